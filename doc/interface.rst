@@ -1,0 +1,236 @@
+==========================================
+Deming-LDPC Interface
+==========================================
+
+.. Ruled banner: interface.rst : ports, registers and concurrent requests
+
+1 Overview
+==========
+
+This document gives what is seen at the ports and registers of both shipped
+tops. The code, the slot timing and the exact decoder rules are in the
+Deming-LDPC Codec Specification, which this document cites by section. All
+ports are synchronous to ``clk``. Widths are given at M = 256 and scale with
+M as shown.
+
+2 Ports
+=======
+
+2.1 Common ports
+----------------
+
+Both tops have the clock, the reset, the line input, the APB4 slave and the
+interrupt.
+
+=================== ===== =============== ==============================================
+Port                Dir   Width           Description
+=================== ===== =============== ==============================================
+clk                 in    1               clock, 96 MHz
+rst_n               in    1               asynchronous reset, active low
+s_line_tvalid       in    1               line beat valid
+s_line_tdata        in    6·LANES (192)   LANES LLRs, lane i in bits 6i+5 to 6i
+s_line_tuser        in    2               bit 0 start of frame, bit 1 new set
+s_line_tlast        in    1               beat 15 of position L−1
+apb_psel            in    1               APB4 select
+apb_penable         in    1               APB4 enable
+apb_pwrite          in    1               APB4 write
+apb_paddr           in    12              byte address, bits 1 to 0 ignored
+apb_pwdata          in    32              write data
+apb_pstrb           in    4               byte strobes
+apb_pprot           in    3               ignored
+apb_prdata          out   32              read data
+apb_pready          out   1               always 1, no wait states
+apb_pslverr         out   1               error response
+irq                 out   1               level interrupt, active high
+=================== ===== =============== ==============================================
+
+The line input has no TREADY. A beat is taken in every cycle in which
+TVALID is high.
+
+2.2 Variant B ports
+-------------------
+
+``dmg_rx_top`` adds the soft output.
+
+=================== ===== =============== ==============================================
+Port                Dir   Width           Description
+=================== ===== =============== ==============================================
+m_soft_tvalid       out   1               soft beat valid
+m_soft_tdata        out   8·LANES (256)   LANES posteriors, lane i in bits 8i+7 to 8i
+m_soft_tuser        out   4               SOF, TAIL, UNSAT, CADENCE (bits 0 to 3)
+m_soft_tlast        out   1               last beat of position L−1
+=================== ===== =============== ==============================================
+
+2.3 Variant A ports
+-------------------
+
+``dmg_codec_top`` adds the hard-decision output, the information input and
+the coded output.
+
+=================== ===== =============== ==============================================
+Port                Dir   Width           Description
+=================== ===== =============== ==============================================
+m_hard_tvalid       out   1               hard-decision beat valid
+m_hard_tdata        out   M/4 (64)        information bits, lane i in bit i
+m_hard_tuser        out   4               SOF, TAIL, UNSAT, CADENCE (bits 0 to 3)
+m_hard_tlast        out   1               last beat of position L−1
+s_info_tvalid       in    1               information beat valid
+s_info_tready       out   1               information beat accepted when both are high
+s_info_tdata        in    M/4 (64)        information bits, lane i in bit i
+s_info_tlast        in    1               beat 3 of position L−4
+m_coded_tvalid      out   1               coded beat valid
+m_coded_tdata       out   LANES (32)      coded bits, lane i in bit i
+m_coded_tuser       out   2               bit 0 start of frame, bit 1 new set
+m_coded_tlast       out   1               beat 15 of position L−1
+=================== ===== =============== ==============================================
+
+The decoder outputs and the coded output have no TREADY. Their cadence is
+given in the Deming-LDPC Codec Specification, sections 4 and 5.
+
+3 Registers
+===========
+
+3.1 Access
+----------
+
+The APB4 slave has no wait states. A write to a read-only register, an
+access to an address not listed below, and a write with a strobe on a byte
+above bit 31 of a field have no effect on other registers. Reads of unlisted
+addresses return 0 with PSLVERR high, and writes to them or to a read-only
+register return PSLVERR high. Writes honour PSTRB byte by byte. An access
+completes in the cycle in which PSEL, PENABLE and PREADY are high.
+
+3.2 Register map
+----------------
+
+The registers are listed below. Unlisted bits read as 0.
+
+======= =============== ====== ===========================================================
+Offset  Name            Access Fields
+======= =============== ====== ===========================================================
+0x000   ID              RO     0x444D4701
+0x004   PARAM           RO     bits 15:0 M, 19:16 D, 23:20 W_MAX, 24 variant (1 = A)
+0x008   CTRL            RW     bit 0 DEC_EN (1), bit 1 ENC_EN (1), bit 2 SYNC_SET (0)
+0x00C   COMMAND         WO     bit 0 APPLY_DEC, bit 1 APPLY_ENC, reads as 0
+0x010   STATUS          RO     see 3.3
+0x014   IRQ_STATUS      W1C    see 3.4
+0x018   IRQ_ENABLE      RW     same bits as IRQ_STATUS, reset 0
+0x020   CFG_W           RW     bits 3:0, reset 6
+0x024   CFG_I           RW     bits 3:0, reset 2
+0x028   CFG_P           RW     bits 7:0, reset 16
+0x02C   CFG_L           RW     bits 9:0, reset 64
+0x030   CFG_T           RW     bits 2:0, reset 3
+0x040   DEC_ACTIVE      RO     applied decoder set: 3:0 W, 7:4 I, 10:8 T, 23:16 P
+0x044   DEC_ACTIVE_L    RO     applied decoder set: 9:0 L
+0x048   ENC_ACTIVE      RO     applied encoder set, as DEC_ACTIVE (variant A)
+0x04C   ENC_ACTIVE_L    RO     applied encoder set, as DEC_ACTIVE_L (variant A)
+0x080   CNT_POSITIONS   RC     positions emitted by the decoder
+0x084   CNT_CORRECTED   RC     corrected bits, summed over positions
+0x088   CNT_UNSAT       RC     unsatisfied checks, summed over exiting row blocks
+0x08C   CNT_CADENCE     RC     cadence errors
+0x090   CNT_RECON_DROP  RC     frames dropped for a W or P change
+0x094   CNT_UNSAT_POS   RC     positions emitted with the UNSAT flag
+0x098   CNT_ENC_LATE    RC     information beats encoded as zero (variant A)
+0x09C   CNT_ENC_LAST    RC     information TLAST errors (variant A)
+0x100   TABLE[n]        RW     32 entries at 0x100 + 4n, n = 8e + 2j + c, bits log2(M)−1:0
+======= =============== ====== ===========================================================
+
+TABLE holds the shadow shift table S[e][j][c] and resets to the shipped
+table. The CFG registers and TABLE are the shadow set, and software changes
+nothing in the datapath by writing them. Bits above a field's width are
+dropped on write. In variant B, APPLY_ENC, ENC_EN and the encoder counters
+have no effect and read as 0.
+
+Counters (RC) are 32 bits and saturate at 2^32−1. A write of any value to a
+counter clears it. When an increment falls in the cycle of the clearing
+write, the counter holds that increment after the cycle.
+
+3.3 STATUS
+----------
+
+STATUS reports the result of the last APPLY of each side and the decoder
+state.
+
+====== ================ =========================================================
+Bits   Name             Meaning
+====== ================ =========================================================
+3:0    DEC_CODE         status code of the last APPLY_DEC (Codec Specification 9.2)
+7:4    ENC_CODE         status code of the last APPLY_ENC
+8      DEC_PENDING      a decoder set is pending
+9      ENC_PENDING      an encoder set is pending
+10     DEC_IDLE         the decoder is idle
+11     DEC_WAIT         a W or P change waits for the decoder to become idle
+====== ================ =========================================================
+
+3.4 Interrupts
+--------------
+
+``irq`` is high while any bit of IRQ_STATUS & IRQ_ENABLE is set. Each
+IRQ_STATUS bit is set by its event and cleared by writing 1 to it. When an
+event falls in the cycle of a write that clears its bit, the bit stays set.
+
+===== =========== ===================================================
+Bit   Name        Set by
+===== =========== ===================================================
+0     REFUSED     an APPLY_DEC or APPLY_ENC refused
+1     CADENCE     a cadence error
+2     RECON_DROP  a frame dropped for a W or P change
+3     UNSAT       a position emitted with the UNSAT flag
+4     ENC_ERR     an information beat late or a TLAST error
+5     DEC_TAKE    the decoder took a pending set
+===== =========== ===================================================
+
+4 Concurrent Requests
+=====================
+
+4.1 APPLY and the start of frame
+--------------------------------
+
+The APPLY_DEC check and capture happen in the cycle in which the write to
+COMMAND completes, and the set is pending from the next cycle. A start of
+frame whose beat is on the line in cycle n takes a set whose APPLY_DEC
+completed in cycle n or earlier. When an APPLY_DEC completes in the same
+cycle in which a pending set is taken, the taken set is the one that was
+pending before, and the new set stays pending for a later frame.
+
+4.2 APPLY while a set is pending
+--------------------------------
+
+An accepted APPLY replaces the pending set of its side. A refused APPLY
+leaves it pending and unchanged.
+
+4.3 Shadow writes
+-----------------
+
+A shadow write after an APPLY prepares the next APPLY. The APB slave
+completes one access at a time, so a shadow write and an APPLY never fall in
+one cycle. Writing COMMAND with both APPLY bits applies the same shadow set
+to both sides in that cycle, each with its own check and status code.
+
+4.4 Counters and interrupt bits
+-------------------------------
+
+A clearing write and an increment in one cycle leave the increment (3.2).
+A W1C write and a setting event in one cycle leave the bit set (3.4).
+Several events in one cycle each increment their own counter, and the
+corrected-bit and unsatisfied-check counters add the whole count of the
+position at once.
+
+4.5 Decoder enable
+------------------
+
+With CTRL.DEC_EN = 0 no start of frame is accepted, and ignored beats are
+not counted. Frames already accepted are decoded and emitted in full.
+CTRL.ENC_EN = 0 stops the encoder at its next frame start, with TREADY low.
+
+5 Reset
+=======
+
+``rst_n`` is asynchronous and its release must be synchronous to ``clk``.
+The block has one clock domain, so a reset always resets the whole block.
+While ``rst_n`` is low, no port accepts a transfer: s_info_tready is low,
+the line input is ignored and an APB access has no effect and returns
+PRDATA 0 and PSLVERR 0. Every output valid and ``irq`` are low. In the first
+cycle after the release, the APB slave accepts an access and the line input
+accepts a start of frame. After reset every register holds its reset value,
+no set is pending, STATUS codes read 15 (NONE) and the decoder is idle.

@@ -1,0 +1,462 @@
+==========================================
+Deming-LDPC Codec Specification
+==========================================
+
+.. Ruled banner: specification.rst : code, timing and exact decoder rules
+
+1 Design
+========
+
+Deming-LDPC encodes and decodes a terminated, periodic time-variant
+quasi-cyclic spatially coupled LDPC code built on the (4,8)-regular
+protograph. The decoder is a windowed layered offset min-sum decoder whose
+schedule is the same in every slot, so every position leaves exactly
+(W+2)·P cycles after its first beat was due. The block runs on one clock
+(``clk``, 96 MHz) with one active-low asynchronous reset (``rst_n``).
+
+Two tops are shipped. Variant A (``dmg_codec_top``) holds the streaming
+encoder and a decoder with hard-decision output. Variant B (``dmg_rx_top``)
+holds a decoder with 8-bit soft output and no encoder. Both share
+``dmg_decoder_core``. Ports and registers are specified in the interface
+document (Deming-LDPC Interface, sections 2 and 3).
+
+2 Parameters
+============
+
+The design-time parameters below are fixed in ``dmg_pkg``. M is chosen at
+build time (256 shipped, 32 for layout, 8 for proofs). Every bus width
+scales with M, but beat counts do not.
+
+======== ============================================== =========
+Name     Meaning                                        Value
+======== ============================================== =========
+M        circulant size, lanes per column               256
+LANES    LLRs or bits per line beat, M/8                32
+W_MAX    largest window                                 8
+NB       position banks, W_MAX + 4                      12
+I_MAX    largest iteration count                        8
+T_MAX    largest period                                 4
+D        issue read to visible write-back, in cycles    5
+A        cycle of the first issue of a slot             2
+C        commit at cycle 15 + C of the slot             2
+X        exit capture cycle                             5
+β        min-sum offset                                 1
+======== ============================================== =========
+
+The run-time fields form one configuration set. The reset values give a
+working decoder without software.
+
+============ ============ ==================================
+Field        Range        Reset value
+============ ============ ==================================
+W            4 to 8       6
+I            1 to 8       2
+P            16 to 255    16
+L            16 to 512    64
+T            1 to 4       3
+S[e][j][c]   0 to M−1     the shipped T = 3 table
+============ ============ ==================================
+
+A set fits when both of the following hold, with S = max(W, D):
+
+- (I−1)·S + W ≤ P, so every issue of a slot starts inside the slot.
+- (I−1)·S + D ≤ P − 1, so the last issue of a row block in one slot and its
+  first issue in the next are at least D cycles apart.
+
+A set that is out of range or does not fit is refused (section 9.2).
+
+3 The Code
+==========
+
+A frame holds positions t = 0 to L−1. Position t has an information column
+(c = 0) and a parity column (c = 1) of M bits each. Bit b of a position
+(b = 0 to 2M−1) is information bit b when b < M and parity bit b−M
+otherwise.
+
+Row block t (t = 0 to L−1) holds M checks. Check r of row block t joins,
+for j = 0 to 3 and c = 0 to 1 with t−j ≥ 0, bit (r + p) mod M of column c
+of position t−j, where p = S[(t−j) mod T][j][c]. The phase e = (t−j) mod T
+is the frame-relative position of the column modulo T, as in the reuse-T
+construction of Memory Efficient Quasi-Cyclic Spatially Coupled LDPC Codes
+(Section II). Edges with t−j < 0 are absent, so row blocks 0, 1 and 2 have
+degree 2, 4 and 6. Entries S[e][·][·] with e ≥ T are unused.
+
+The information columns of positions L−3, L−2 and L−1 (the tail positions)
+are zero, are not sent, and are pinned in the decoder. The rate is
+(L−3)/(2L).
+
+The encoder solves row block t for the parity column of position t. With σ
+the XOR of the seven other present contributions of row block t (the
+information column of t through its circulant and both columns of t−1 to
+t−3), parity bit k is σ[(k − S[t mod T][0][1]) mod M]. The encoder history
+clears at each frame start.
+
+The shipped table has T = 3 and girth 8 or more at M = 256, as found by the
+girth checker (``dv/scripts/dmg_girth.py``). Its values are in
+``rtl/dmg_shipped_table.svh``.
+
+4 Stream Formats
+================
+
+All streams are AXI4-Stream on ``clk``. A positive LLR means bit 0. Beat
+counts per position are fixed and listed below at M = 256.
+
+=================== ======== ======= ============================ ==========================================
+Stream              Variant  TREADY  Beat                         Beats per position
+=================== ======== ======= ============================ ==========================================
+line input          A, B     no      LANES LLRs of 6 bits          16, beat k at cycle k of its slot
+soft output         B        no      LANES posteriors of 8 bits    16, at cycles 0 to 15 of a slot
+hard-decision out   A        no      M/4 information bits          4, at cycles 0 to 3 of a slot
+information input   A        yes     M/4 information bits          4, positions 0 to L−4 only
+coded output        A        no      LANES coded bits              16, beat k at cycle k of its slot
+=================== ======== ======= ============================ ==========================================
+
+On the line, soft and coded streams, lane i of beat k carries bit
+k·LANES + i of the position, so beats 0 to 7 carry the information column
+and beats 8 to 15 the parity column. On the information and hard-decision
+streams, lane i of beat k carries information bit k·(M/4) + i.
+
+A tail position sends beats 8 to 15 only, at cycles 8 to 15 of its slot, and
+cycles 0 to 7 of its slot stay idle. The decoder outputs of a tail position
+also start 8 cycles into the slot: variant B sends its 8 parity beats at
+cycles 8 to 15, and variant A sends 4 all-zero beats at cycles 8 to 11.
+
+Line-input TUSER bit 0 marks the start of frame on beat 0 of position 0, and
+bit 1 marks a start of frame that begins a new configuration set (section
+8.3). TLAST marks beat 15 of position L−1. The coded output uses exactly the
+line input's cadence, TUSER and TLAST, so an encoder output mapped to LLRs is
+a valid decoder input.
+
+Decoder output TUSER holds four bits, each valid on every beat of the
+position:
+
+===== ========= ===========================================================
+Bit   Name      Meaning
+===== ========= ===========================================================
+0     SOF       first beat of position 0 only
+1     TAIL      the position is a tail position
+2     UNSAT     the syndrome of the exiting row block is not zero
+3     CADENCE   a cadence error was found in the position's input slot
+===== ========= ===========================================================
+
+Output TLAST is set on the last beat of position L−1 (beat 15 in variant B,
+beat 3 or, for a tail position, the fourth beat in variant A).
+
+5 Slot Timing
+=============
+
+5.1 Grid
+--------
+
+The slot grid counts slots g of P cycles, and cycles of a slot are counted
+at the line input port. Position g of the running grid arrives in slot g,
+and row block g is the row block whose newest position is g. All cycle
+numbers in this section are slot cycles.
+
+In slot g the decoder works on the window of row blocks g−W to g−1. Window
+index k (0 to W−1) holds row block g−W+k. The target of slot g is position
+g−W. The events of slot g are listed below.
+
+=============================================================== =============================
+Event                                                           Cycle of slot g
+=============================================================== =============================
+beat k of position g arrives                                    k, for k = 0 to 15
+position g is committed to bank g mod NB                        15 + C (17, in slot g+1 at P = 16)
+pass i issues window index k                                    A + i·S + k, S = max(W, D)
+exit capture of target g−W−1                                    X
+first output beat of position g−W−2                             0, or 8 for a tail position
+=============================================================== =============================
+
+An issue at cycle c reads the stores as left by every write-back of issues
+at cycles c−D and earlier, and by none later. An issue of the last pass may
+fall into cycles 0 to A−1 of the next slot, which is allowed because that
+slot's first issue is at cycle A.
+
+5.2 Bubbles and passes
+----------------------
+
+A window index whose row block does not exist is a bubble, and no other
+issue moves. A row block exists when its newest position belongs to an
+accepted frame. Pass i issues a row block only when i is below the I of the
+row block's own frame.
+
+The first issue of row block g is pass 0 at index W−1 of slot g+1, and it
+reads an all-zero message state (a first visit). Every row block is issued
+W·I times in all.
+
+5.3 Latency
+-----------
+
+The latency reference of a position is the cycle at which its first beat is
+due: cycle 0 of its slot, or cycle 8 for a tail position. The first output
+beat of position t comes exactly (W+2)·P cycles after that reference, at
+cycle 0 (or 8) of slot t+W+2, whatever the noise, whether beats were
+missing, and through reconfiguration.
+
+The target t = g−W is final after the last write-back of slot g and before
+the first write-back of slot g+1 to it. Cycle X lies between the two for
+every fitting set. The exit unit double-buffers its capture, because the
+capture of t+1 comes while t is still being sent.
+
+5.4 Idle and frame starts
+-------------------------
+
+The decoder is idle when no position is in flight, output beats included.
+It leaves reset idle. After the last position g_last of a frame has arrived,
+and unless another frame has started, the decoder becomes idle at cycle 0 of
+slot g_last+W+3.
+
+While idle the decoder ignores every beat until a start of frame (a valid
+beat with TUSER bit 0). That beat becomes cycle 0 of slot 0 of a new grid,
+and beat 0 of position 0.
+
+While not idle the grid runs free. A start of frame is accepted only at
+cycle 0 of a slot that follows the previous frame's last position, that is
+in slot g_last+1 or later. Frames may be sent back to back.
+
+6 Row Update and Delta Write-back
+=================================
+
+6.1 Number formats
+------------------
+
+The formats below are exact.
+
+=============== ================================ ===============================
+Quantity        Format                           Range
+=============== ================================ ===============================
+channel LLR     6-bit two's complement           −31 to 31 (−32 enters as −31)
+posterior λ     8-bit two's complement           −127 to 127, pinned bits +127
+message r       sign and 5-bit magnitude         −31 to 31
+delta δ         7-bit two's complement           −62 to 62
+=============== ================================ ===============================
+
+6.2 Commit
+----------
+
+A committed position holds, for every bit, the channel LLR sign-extended to
+8 bits, with −32 replaced by −31. A missing beat enters its 32 LLRs as 0.
+The information column of a tail position is +127.
+
+6.3 Row update
+--------------
+
+An issue of row block t at cycle c does the following for every present
+edge e (one per position t−j and column c) and every check lane r. The edge
+index is e = 2·(position mod 4) + c.
+
+1. λe is the posterior of bit (r + pe) mod M of that column, as seen at
+   cycle c under the rule of section 5.1.
+2. r_old is rebuilt from the message state: magnitude min2 when e = idx and
+   min1 otherwise, and the stored sign of e. On a first visit r_old is 0.
+3. q = λe − r_old, without saturation. The sign is s = (q < 0) and the
+   magnitude is m = min(|q|, 31).
+4. Over the present edges, min1 is the smallest m, idx is an edge that holds
+   it, and min2 is the smallest m of the other present edges.
+5. r_new has magnitude max((e = idx ? min2 : min1) − β, 0) and a sign equal
+   to the XOR of the s of all other present edges.
+6. The message state receives max(min1 − β, 0), max(min2 − β, 0), idx and
+   the signs of r_new.
+7. δ = r_new − r_old is inverse-shifted back to bit order, so it applies to
+   bit (r + pe) mod M.
+8. The write-back adds δ to the posterior with saturation to ±127, on the
+   value stored when it lands, and the result is visible at cycle c + D.
+   Pinned columns keep +127 and absent edges write nothing.
+
+Ties in min1 change no message, because then min1 = min2, so the tie rule of
+idx is internal. A message of magnitude 0 is the value 0 whatever its sign.
+
+6.4 Ordering
+------------
+
+Write-backs land in issue order, one row block per cycle, so each bank takes
+at most one write per cycle and no update is lost. A read within D cycles of
+an update sees the old value. The fit rules keep two issues of the same row
+block at least D cycles apart, so a row block never reads its own message
+state before its previous update is written.
+
+6.5 Storage
+-----------
+
+The window LLR store holds NB banks of 2M posteriors, with position g in
+bank g mod NB. NB is a multiple of 4, so the four positions of a row block
+fall in four different bank groups (bank mod 4). The check-message store
+holds W_MAX entries, with row block g in entry g mod W_MAX. Both stores are
+built from flops, with a register and write enable for every bank or entry
+and explicit read multiplexers, because every issue reads four whole banks
+while the write-back rewrites four others in the same cycle. No SRAM macro
+is used.
+
+7 Exit and Output
+=================
+
+7.1 Capture and hard decisions
+------------------------------
+
+At cycle X of slot g+1 the exit unit copies the posteriors of target
+t = g−W. The hard decision of a bit is 1 when its posterior is negative.
+
+7.2 Syndrome
+------------
+
+The syndrome of the exiting row block t is computed from the hard decisions
+emitted for positions t−3, t−2 and t−1 of the same frame and the hard
+decisions of t, over the present edges of row block t. The count of
+unsatisfied checks (0 to M) is reported to the counters, and the UNSAT flag
+is set on the position's output beats when the count is not zero.
+
+7.3 Corrected bits
+------------------
+
+The corrected-bit count of a position is the number of its 2M bits whose
+hard decision differs from the sign of its committed channel value (bit 1
+when the committed value is negative). Pinned bits never count.
+
+7.4 Output
+----------
+
+Variant B sends the 2M posteriors of the position as 16 beats of LANES
+8-bit values. Variant A sends the M information hard decisions as 4 beats
+of M/4 bits. A tail position sends only its parity beats in variant B and
+four all-zero beats in variant A, starting at cycle 8.
+
+8 Frames, Contexts and Reconfiguration
+======================================
+
+8.1 Frame contexts
+------------------
+
+A frame context holds the table, T, L and I. The decoder keeps two, because
+the window can hold the end of one frame and the start of the next. Every
+position and issue carries its context tag. A row block never mixes frames,
+because edges into the previous frame are absent. W and P are the same for
+every position in flight, because they set the latency and the grid.
+
+8.2 Applied set
+---------------
+
+The decoder runs on its applied set. Software writes the shadow fields and
+then APPLY_DEC. The register file checks the set and, when it is accepted,
+captures it as the pending set. An APPLY_DEC while a set is pending replaces
+it. A refused set changes neither the pending nor the applied set.
+
+When a start of frame is accepted and a set is pending (and, with SYNC_SET,
+the start of frame carries TUSER bit 1), the pending set becomes the applied
+set and that frame is the first decoded with it. The frame context is loaded
+from the applied set at every accepted start of frame, so a table switch
+requested in the middle of a frame takes effect at the next frame boundary.
+
+8.3 Changes of W or P
+---------------------
+
+When the pending set changes W or P and the decoder is not idle, a start of
+frame that would otherwise be accepted is dropped with its whole frame and
+counted as a reconfiguration drop. From then on every beat is ignored, every
+further start of frame is counted as a reconfiguration drop, and the first
+start of frame that finds the decoder idle takes the set and realigns the
+grid. On a gap-free link exactly one frame is lost. With the decoder idle, a
+start of frame takes any pending set at once.
+
+The encoder marks the first frame of each new encoder set with TUSER bit 1
+on its start of frame. With CTRL.SYNC_SET = 1 the decoder takes a pending set
+only at such a start of frame, so a far decoder switches on the first frame
+coded with the new table whatever the line delay. With SYNC_SET = 0 (reset)
+it takes the set at the next accepted start of frame.
+
+8.4 After reset
+---------------
+
+After reset both the encoder and the decoder run the reset-value set, and no
+set is pending. An APPLY accepted while the decoder is idle takes effect at
+the next start of frame, so software that restores another set after a reset
+must do so before the line's next start of frame.
+
+9 Errors
+========
+
+9.1 Cadence errors
+------------------
+
+At most one cadence error is counted per cycle. Every cadence error
+increments CNT_CADENCE and sets IRQ_STATUS.CADENCE. The cases are these.
+
+=============================================================== =================================================================
+Case                                                            Action
+=============================================================== =================================================================
+expected cycle of a position without a beat                     LLRs enter as 0, error, position flagged
+beat at a cycle its slot does not expect (cycles 16 to P−1,     beat dropped, error, the position of that slot flagged when the
+cycles 0 to 7 of a tail position, a slot without a frame)       slot holds one
+start of frame off the grid or inside a frame                   beat dropped (its LLRs enter as 0), error, the position flagged,
+                                                                the frame in progress continues
+TLAST on an expected beat other than beat 15 of position L−1,   error, position flagged, data kept, framing follows L
+or missing on that beat
+beats while idle before a start of frame                        ignored, not counted
+start of frame while a W or P change waits for idle             frame dropped and ignored, CNT_RECON_DROP counted (section 8.3)
+=============================================================== =================================================================
+
+The cadence flag of a position (output TUSER bit 3) is set when any error
+above was counted in its slot.
+
+9.2 Refused sets
+----------------
+
+APPLY_DEC and APPLY_ENC check the shadow set in the order of the status
+codes below and report the first rule that fails. A refused set sets
+IRQ_STATUS.REFUSED and changes nothing else.
+
+===== =========== =================================================
+Code  Name        Rule that failed
+===== =========== =================================================
+0     OK          none, the set is accepted
+1     W_RANGE     4 ≤ W ≤ 8
+2     I_RANGE     1 ≤ I ≤ 8
+3     P_RANGE     16 ≤ P ≤ 255
+4     L_RANGE     16 ≤ L ≤ 512
+5     T_RANGE     1 ≤ T ≤ 4
+6     FIT_SLOT    (I−1)·S + W ≤ P
+7     FIT_WB      (I−1)·S + D ≤ P − 1
+15    NONE        no APPLY since reset
+===== =========== =================================================
+
+10 Reset
+========
+
+The block has one clock domain and one reset. Reset clears all control
+state and leaves the stores alone. Nothing in them is used before it is
+written, because banks are committed before they are read and a first visit
+reads a zero message state. While ``rst_n`` is low no port accepts a
+transfer: TREADY is low, PREADY is high but the APB slave ignores the access
+and returns zero, and the line input is ignored. Every output valid is low
+during reset and in the first cycle after it.
+
+After reset the register file holds its reset values with the decoder and
+encoder enabled. Positions in flight at reset are lost without output. The
+decoder is idle and decoding resumes at the next start of frame, with the
+same latency.
+
+11 Encoder
+==========
+
+The encoder takes information beats (M/4 bits each, four per position, for
+positions 0 to L−4) with backpressure and drives the coded output at the
+line cadence. Its rules are fixed here.
+
+- Its slot grid runs free from reset at its own P. A frame starts at cycle 0
+  of a grid slot once the information of its position 0 is buffered, and
+  slots before that stay empty.
+- It takes its captured set at its next frame start and marks that frame's
+  start of frame with TUSER bit 1. Before the first frame of a set that
+  changes W or P, it leaves W_MAX + 3 empty slots at the old P.
+- After reset it leaves L + W_MAX + 3 empty slots before its first frame,
+  with L of the reset set, holding TREADY low once its buffer is full, so a
+  far decoder that was in the middle of a frame is idle when that frame
+  arrives.
+- Each information beat keeps its place in the frame. A beat missing at the
+  slot start of its position is encoded as zero and counted in
+  CNT_ENC_LATE. When it arrives later it is accepted and discarded, and the
+  following beats keep their own places. TLAST is still honoured on a
+  discarded beat.
+- TLAST on information beat 3 of position L−4 ends the frame. An early TLAST
+  zero-fills the rest of the frame, and beats after a missing TLAST are
+  dropped up to the next TLAST. Both are counted in CNT_ENC_LAST.
+- Every encoded frame satisfies H·c = 0.
