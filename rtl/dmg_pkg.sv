@@ -1,0 +1,342 @@
+// =============================================================================
+// dmg_pkg.sv : parameters, configuration and unit interface types
+// =============================================================================
+
+`ifndef DMG_M
+`define DMG_M 256
+`endif
+
+package dmg_pkg;
+
+  // ---------------------------------------------------------------------------
+  // Design-time parameters
+  // ---------------------------------------------------------------------------
+  localparam int unsigned M          = `DMG_M;        // circulant size
+  localparam int unsigned SHIFT_W    = $clog2(M);
+  localparam int unsigned LANES      = M / 8;         // LLRs per line beat
+  localparam int unsigned BEATS      = 16;            // line, soft and coded beats per position
+  localparam int unsigned TAIL_BEAT  = 8;             // first beat of a tail position
+  localparam int unsigned HD_BEATS   = 4;             // hard-decision and information beats
+  localparam int unsigned HD_W       = M / 4;         // bits per hard-decision beat
+  localparam int unsigned COLS       = 2;             // information and parity column
+  localparam int unsigned DL         = 4;             // positions per row block
+  localparam int unsigned EDGES      = DL * COLS;     // check degree
+  localparam int unsigned EDGE_W     = $clog2(EDGES);
+  localparam int unsigned GROUPS     = 4;             // bank groups, bank mod 4
+  localparam int unsigned W_MIN      = 4;
+  localparam int unsigned W_MAX      = 8;
+  localparam int unsigned NB         = W_MAX + 4;     // position banks
+  localparam int unsigned GROUP_BANKS = NB / GROUPS;  // banks per group
+  localparam int unsigned BANK_W     = $clog2(NB);
+  localparam int unsigned GSEL_W     = $clog2(GROUP_BANKS);
+  localparam int unsigned ENTRY_W    = $clog2(W_MAX); // message entries
+  localparam int unsigned I_MAX      = 8;
+  localparam int unsigned T_MAX      = 4;
+  localparam int unsigned PHASE_W    = $clog2(T_MAX);
+  localparam int unsigned P_MIN      = 16;
+  localparam int unsigned P_MAX      = 255;
+  localparam int unsigned L_MIN      = 16;
+  localparam int unsigned L_MAX      = 512;
+  localparam int unsigned TAILS      = 3;             // positions with a known-zero information column
+  localparam int unsigned CONTEXTS   = 2;             // decoder frame contexts
+
+  // Slot timing, in slot cycles of the line port
+  localparam int unsigned D          = 5;             // read to visible write-back
+  localparam int unsigned ISSUE_A    = 2;             // pass 0, index 0
+  localparam int unsigned COMMIT_C   = 2;             // commit at cycle 15 + C
+  localparam int unsigned CAPTURE_X  = 5;             // exit capture of the target
+
+  // Number formats
+  localparam int unsigned LLR_W      = 6;
+  localparam int unsigned POST_W     = 8;
+  localparam int unsigned MAG_W      = 5;
+  localparam int unsigned MSG_W      = MAG_W + 1;
+  localparam int unsigned DELTA_W    = 7;
+  localparam int unsigned Q_W        = 9;
+  localparam int          LLR_MAX    = 31;
+  localparam int          POST_MAX   = 127;
+  localparam int          MAG_MAX    = 31;
+  localparam int unsigned BETA       = 1;             // min-sum offset
+
+  // Field widths
+  localparam int unsigned W_W        = 4;
+  localparam int unsigned I_W        = 4;
+  localparam int unsigned P_W        = 8;
+  localparam int unsigned L_W        = 10;
+  localparam int unsigned T_W        = 3;
+  localparam int unsigned POS_W      = L_W;
+  localparam int unsigned CYCLE_W    = P_W;
+  localparam int unsigned COUNT_W    = 32;
+  localparam int unsigned CORR_W     = $clog2(COLS * M + 1);
+  localparam int unsigned UNSAT_W    = $clog2(M + 1);
+
+  // Stream widths
+  localparam int unsigned LINE_W     = LANES * LLR_W;
+  localparam int unsigned SOFT_W     = LANES * POST_W;
+  localparam int unsigned CODED_W    = LANES;
+  localparam int unsigned INFO_W     = HD_W;
+  localparam int unsigned LINE_USER_W = 2;            // start of frame, new set
+  localparam int unsigned OUT_USER_W  = 4;            // start of frame, tail, unsatisfied, cadence
+
+  // Line and coded TUSER bits
+  localparam int unsigned USER_SOF    = 0;
+  localparam int unsigned USER_NEWSET = 1;
+
+  // Decoder output TUSER bits
+  localparam int unsigned OUT_SOF     = 0;
+  localparam int unsigned OUT_TAIL    = 1;
+  localparam int unsigned OUT_UNSAT   = 2;
+  localparam int unsigned OUT_CADENCE = 3;
+
+  // ---------------------------------------------------------------------------
+  // Configuration
+  // ---------------------------------------------------------------------------
+  typedef logic [SHIFT_W-1:0] shift_t;
+
+  // table[e][j][c]: phase e, row-block offset j, column c
+  typedef shift_t [T_MAX-1:0][DL-1:0][COLS-1:0] table_t;
+
+  typedef struct packed {
+    table_t           shifts;
+    logic [T_W-1:0]   t;
+    logic [L_W-1:0]   l;
+    logic [P_W-1:0]   p;
+    logic [I_W-1:0]   i;
+    logic [W_W-1:0]   w;
+  } cfg_t;
+
+  // Frame context: what may differ between two frames in flight
+  typedef struct packed {
+    table_t           shifts;
+    logic [T_W-1:0]   t;
+    logic [L_W-1:0]   l;
+    logic [I_W-1:0]   i;
+  } ctx_t;
+
+  // Shipped table and reset set
+  `include "dmg_shipped_table.svh"
+
+  localparam cfg_t CFG_RESET = '{
+    shifts: SHIPPED_TABLE,
+    t     : T_W'(SHIPPED_T),
+    l     : L_W'(64),
+    p     : P_W'(16),
+    i     : I_W'(2),
+    w     : W_W'(6)
+  };
+
+  // APPLY status codes, first failed rule
+  typedef enum logic [3:0] {
+    ST_OK       = 4'd0,
+    ST_W_RANGE  = 4'd1,
+    ST_I_RANGE  = 4'd2,
+    ST_P_RANGE  = 4'd3,
+    ST_L_RANGE  = 4'd4,
+    ST_T_RANGE  = 4'd5,
+    ST_FIT_SLOT = 4'd6,
+    ST_FIT_WB   = 4'd7,
+    ST_NONE     = 4'd15
+  } apply_status_e;
+
+  // ---------------------------------------------------------------------------
+  // Slot grid and position tags
+  // ---------------------------------------------------------------------------
+  // cycle is the slot cycle of the line beat held in the slotter input
+  // register, so every unit schedules in line-port slot cycles one clock late.
+  typedef struct packed {
+    logic               first;    // cycle == 0
+    logic               last;     // cycle == P - 1
+    logic [CYCLE_W-1:0] cycle;
+  } grid_t;
+
+  // One tag per slot, presented for one clock at cycle 0 of the next slot
+  typedef struct packed {
+    logic               strobe;
+    logic               valid;    // slot held a position of a frame
+    logic               ctx;
+    logic [POS_W-1:0]   pos;      // frame-relative index
+    logic [PHASE_W-1:0] phase;    // pos mod T
+    logic               first;    // pos == 0
+    logic               last;     // pos == L - 1
+    logic               tail;     // pos >= L - 3
+    logic               cadence;  // cadence error in the slot
+    logic [BANK_W-1:0]  bank;     // slot index mod NB
+  } slot_tag_t;
+
+  // Frame start, presented for one clock when a start of frame is accepted
+  typedef struct packed {
+    logic strobe;
+    logic ctx;
+    logic take;                   // the pending set becomes the applied set
+  } frame_start_t;
+
+  // ---------------------------------------------------------------------------
+  // Window LLR store
+  // ---------------------------------------------------------------------------
+  typedef logic signed [LLR_W-1:0]  llr_t;
+  typedef logic signed [POST_W-1:0] post_t;
+  typedef post_t [COLS-1:0][M-1:0]  position_t;
+
+  typedef struct packed {
+    logic               valid;
+    logic [BANK_W-1:0]  bank;
+    position_t          post;
+  } commit_t;
+
+  // Issue and write-back select one bank of each group
+  typedef logic [GROUPS-1:0][GSEL_W-1:0] group_sel_t;
+
+  // ---------------------------------------------------------------------------
+  // Sequencer to code table
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic               valid;    // not a bubble
+    logic               first;    // first visit, zero message state
+    logic               ctx;
+    logic [POS_W-1:0]   pos;      // frame-relative index of the row block
+    logic [PHASE_W-1:0] phase;    // pos mod T
+    logic [BANK_W-1:0]  bank;     // bank of the newest position
+    logic [ENTRY_W-1:0] entry;    // message entry
+  } issue_req_t;
+
+  // ---------------------------------------------------------------------------
+  // Code table to datapath
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic   present;
+    logic   pinned;
+    shift_t shift;
+  } edge_t;
+
+  // Edges of an issue are ordered by bank group, edge index = 2 * group + column
+  typedef edge_t [GROUPS-1:0][COLS-1:0] issue_edges_t;
+
+  typedef struct packed {
+    logic               valid;
+    logic               first;
+    logic [ENTRY_W-1:0] entry;
+    group_sel_t         sel;
+    issue_edges_t       edges;
+  } issue_t;
+
+  // Syndrome query, edges ordered by row-block offset j
+  typedef edge_t [DL-1:0][COLS-1:0] query_edges_t;
+
+  // ---------------------------------------------------------------------------
+  // Check messages
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic [EDGES-1:0]   sign;
+    logic [EDGE_W-1:0]  idx;
+    logic [MAG_W-1:0]   min2;
+    logic [MAG_W-1:0]   min1;
+  } msg_state_t;
+
+  typedef msg_state_t [M-1:0] msg_row_t;
+
+  typedef struct packed {
+    logic               valid;
+    logic [ENTRY_W-1:0] entry;
+    msg_row_t           state;
+  } msg_write_t;
+
+  // ---------------------------------------------------------------------------
+  // Row processor to write-back
+  // ---------------------------------------------------------------------------
+  typedef logic signed [DELTA_W-1:0]      delta_t;
+  typedef delta_t [M-1:0]                 delta_col_t;
+  typedef delta_col_t [GROUPS-1:0][COLS-1:0] delta_row_t;
+
+  typedef struct packed {
+    logic         valid;
+    group_sel_t   sel;
+    issue_edges_t edges;          // present and pinned decide the writes
+    delta_row_t   delta;          // in bit order, after the inverse shift
+  } wb_req_t;
+
+  // ---------------------------------------------------------------------------
+  // Exit
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic               valid;
+    logic               ctx;
+    logic [POS_W-1:0]   pos;
+    logic [PHASE_W-1:0] phase;
+    logic               first;
+    logic               last;
+    logic               tail;
+    logic               cadence;
+    logic [BANK_W-1:0]  bank;
+  } exit_req_t;
+
+  // Per exiting position, one clock at its first output beat
+  typedef struct packed {
+    logic               valid;
+    logic               unsat_flag;
+    logic [UNSAT_W-1:0] unsat;
+    logic [CORR_W-1:0]  corrected;
+  } exit_stats_t;
+
+  // ---------------------------------------------------------------------------
+  // Register file and decoder control
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic pending_valid;
+    cfg_t pending;
+    logic enable;
+    logic sync_set;               // take a set only at a start of frame marked new set
+  } dec_ctrl_t;
+
+  typedef struct packed {
+    logic take;                   // pending set taken this clock
+    logic frame_start;
+    logic cadence_err;
+    logic recon_drop;
+    logic idle;
+    logic wait_idle;              // a W or P change waits for idle
+    cfg_t applied;
+  } dec_status_t;
+
+  // APB4 slave
+  localparam int unsigned APB_ADDR_W = 12;
+  localparam int unsigned APB_DATA_W = 32;
+
+  typedef struct packed {
+    logic                    psel;
+    logic                    penable;
+    logic                    pwrite;
+    logic [APB_ADDR_W-1:0]   paddr;
+    logic [APB_DATA_W-1:0]   pwdata;
+    logic [APB_DATA_W/8-1:0] pstrb;
+    logic [2:0]              pprot;
+  } apb_req_t;
+
+  typedef struct packed {
+    logic [APB_DATA_W-1:0] prdata;
+    logic                  pready;
+    logic                  pslverr;
+  } apb_rsp_t;
+
+  // Encoder control, used with the codec top
+  typedef struct packed {
+    logic pending_valid;
+    cfg_t pending;
+    logic enable;
+  } enc_ctrl_t;
+
+  typedef struct packed {
+    logic take;
+    logic frame_start;
+    logic info_late;
+    logic last_err;
+    cfg_t applied;
+  } enc_status_t;
+
+  // ---------------------------------------------------------------------------
+  // Helpers
+  // ---------------------------------------------------------------------------
+  function automatic logic [W_W-1:0] spacing(input logic [W_W-1:0] w);
+    return (w > W_W'(D)) ? w : W_W'(D);
+  endfunction
+
+endpackage
