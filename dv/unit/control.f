@@ -1,0 +1,6 @@
++incdir+rtl
+rtl/dmg_pkg.sv
+rtl/dmg_slotter.sv
+rtl/dmg_code_table.sv
+rtl/dmg_sequencer.sv
+dv/unit/dmg_control_tb.sv

@@ -1,0 +1,811 @@
+// =============================================================================
+// dmg_control_tb.sv : slotter, sequencer and code table directed test
+// =============================================================================
+
+module dmg_control_tb;
+  import dmg_pkg::*;
+
+  localparam int CLOCK_PERIOD = 10;
+  localparam int REPORT_MAX = 30;
+  localparam int FRAMES = 8;
+  localparam int GRIDS = 4;
+  localparam int CHECK_END = 100000;
+  localparam int TAIL_COUNT = TAILS;
+
+  // ---------------------------------------------------------------------------
+  // Devices
+  // ---------------------------------------------------------------------------
+  logic                                    clk;
+  logic                                    rst_n;
+  logic                                    line_valid;
+  logic         [     LINE_W-1:0]          line_data;
+  logic         [LINE_USER_W-1:0]          line_user;
+  logic                                    line_last;
+  dec_ctrl_t                               ctrl;
+  dec_status_t                             status;
+  frame_start_t                            frame_start;
+  grid_t                                   grid;
+  slot_tag_t                               tag;
+  commit_t                                 commit;
+  cfg_t                                    applied;
+  logic         [            1:0][I_W-1:0] ctx_iter;
+  issue_req_t                              issue_req;
+  issue_t                                  issue;
+  exit_req_t                               exit_req;
+  query_edges_t                            query_edges;
+
+  dmg_slotter u_slotter (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .line_valid (line_valid),
+      .line_data  (line_data),
+      .line_user  (line_user),
+      .line_last  (line_last),
+      .ctrl       (ctrl),
+      .applied    (applied),
+      .status     (status),
+      .frame_start(frame_start),
+      .grid       (grid),
+      .tag        (tag),
+      .commit     (commit)
+  );
+
+  dmg_code_table u_code_table (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .frame_start(frame_start),
+      .pending    (ctrl.pending),
+      .applied    (applied),
+      .ctx_iter   (ctx_iter),
+      .issue_req  (issue_req),
+      .issue      (issue),
+      .query_req  (exit_req),
+      .query_edges(query_edges)
+  );
+
+  dmg_sequencer u_sequencer (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .grid     (grid),
+      .tag      (tag),
+      .idle     (status.idle),
+      .applied  (applied),
+      .ctx_iter (ctx_iter),
+      .issue_req(issue_req),
+      .exit_req (exit_req)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #(CLOCK_PERIOD / 2) clk = ~clk;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Reference model
+  // ---------------------------------------------------------------------------
+  // Times are clock numbers. A beat driven in port clock n is in the input
+  // register, and its events are expected, in clock n + 1.
+  typedef struct {
+    int     grid_id;
+    int     origin;   // port clock of cycle 0 of grid slot 0
+    int     p;
+    int     w;
+    int     i;
+    int     l;
+    int     t;
+    int     sf;       // grid slot of position 0
+    int     ctx;
+    int     stop;     // no event expected from this clock on
+    table_t shifts;
+  } frame_m_t;
+
+  frame_m_t               frames        [FRAMES];
+
+  // Line schedule by port clock
+  bit                     beat_valid    [int];
+  logic      [LINE_W-1:0] beat_data     [int];
+  logic      [       1:0] beat_user     [int];
+  bit                     beat_last     [int];
+
+  // Expected events by clock
+  commit_t                exp_commit    [int];
+  issue_t                 exp_issue     [int];
+  int                     exp_block     [int];
+  int                     exp_grid      [int];
+  exit_req_t              exp_exit      [int];
+  slot_tag_t              exp_tag       [int];
+  bit                     exp_err       [int];
+  bit                     exp_start     [int];
+  bit                     exp_take      [int];
+  int                     exp_ctx       [int];
+  bit                     exp_recon     [int];
+
+  // Grid spans [first, end) of clocks with a known slot cycle
+  int                     span_first    [ GRIDS];
+  int                     span_end      [ GRIDS];
+  int                     span_origin   [ GRIDS];
+  int                     span_p        [ GRIDS];
+
+  // Busy and wait intervals [first, end)
+  int                     busy_first    [     $];
+  int                     busy_end      [     $];
+  int                     wait_first    [     $];
+  int                     wait_end      [     $];
+
+  // Control schedule
+  int                     apply_clock   [     $];
+  cfg_t                   apply_set     [     $];
+  bit                     apply_sync    [     $];
+  int                     reset_clock;
+  int                     release_clock;
+  int                     disable_clock;
+  int                     enable_clock;
+  int                     end_clock;
+
+  int                     entry_offset  [ GRIDS];
+  bit                     entry_known   [ GRIDS];
+
+  int                     now;
+  int                     passed;
+  int                     failed;
+
+  function automatic void score(bit ok, string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      if (failed <= REPORT_MAX) begin
+        $error("clock %0d: %s", now, what);
+      end
+    end
+  endfunction
+
+  function automatic int wrap(int value, int modulus);
+    return ((value % modulus) + modulus) % modulus;
+  endfunction
+
+  function automatic table_t random_table();
+    table_t result;
+
+    for (int e = 0; e < T_MAX; e++) begin
+      for (int j = 0; j < DL; j++) begin
+        for (int c = 0; c < COLS; c++) begin
+          result[e][j][c] = shift_t'($urandom_range(M - 1));
+        end
+      end
+    end
+    return result;
+  endfunction
+
+  function automatic cfg_t make_set(int w, int i, int p, int l, int t, table_t shifts);
+    cfg_t set;
+
+    set.w      = W_W'(w);
+    set.i      = I_W'(i);
+    set.p      = P_W'(p);
+    set.l      = L_W'(l);
+    set.t      = T_W'(t);
+    set.shifts = shifts;
+    return set;
+  endfunction
+
+  function automatic frame_m_t make_frame(int grid_id, int origin, cfg_t set, int sf, int ctx);
+    frame_m_t frame;
+
+    frame.grid_id = grid_id;
+    frame.origin  = origin;
+    frame.p       = int'(set.p);
+    frame.w       = int'(set.w);
+    frame.i       = int'(set.i);
+    frame.l       = int'(set.l);
+    frame.t       = int'(set.t);
+    frame.sf      = sf;
+    frame.ctx     = ctx;
+    frame.stop    = CHECK_END;
+    frame.shifts  = set.shifts;
+    return frame;
+  endfunction
+
+  function automatic int slot_clock(frame_m_t frame, int slot);
+    return frame.origin + slot * frame.p;
+  endfunction
+
+  function automatic post_t committed(logic [LLR_W-1:0] llr);
+    if (llr == 6'b100000) begin
+      return post_t'(-LLR_MAX);
+    end
+    return post_t'(llr_t'(llr));
+  endfunction
+
+  // One edge of row block pos, for position pos - j and column c
+  function automatic edge_t model_edge(frame_m_t frame, int pos, int j, int c);
+    edge_t result;
+    int    q;
+
+    q              = pos - j;
+    result.present = (q >= 0);
+    result.pinned  = (c == 0) && (q >= frame.l - TAIL_COUNT);
+    result.shift   = result.present ? frame.shifts[q%frame.t][j][c] : '0;
+    return result;
+  endfunction
+
+  function automatic issue_t model_issue(frame_m_t frame, int pos, bit first);
+    issue_t result;
+    int     bank;
+
+    result       = '0;
+    result.valid = 1'b1;
+    result.first = first;
+    bank         = wrap(frame.sf + pos, NB);
+    for (int k = 0; k < GROUPS; k++) begin
+      int j;
+
+      j = 0;
+      for (int n = 0; n < DL; n++) begin
+        if (wrap(frame.sf + pos - n, GROUPS) == k) begin
+          j = n;
+        end
+      end
+      result.sel[k] = GSEL_W'(wrap(bank - j, NB) / GROUPS);
+      for (int c = 0; c < COLS; c++) begin
+        result.edges[k][c] = model_edge(frame, pos, j, c);
+      end
+    end
+    return result;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Scenario builders
+  // ---------------------------------------------------------------------------
+  function automatic void put_beat(int clock, logic [1:0] user, bit last);
+    logic [LINE_W-1:0] data;
+
+    for (int lane = 0; lane < LANES; lane++) begin
+      data[lane*LLR_W+:LLR_W] = ($urandom_range(7) == 0) ? 6'b100000 : LLR_W'($urandom);
+    end
+    beat_valid[clock] = 1'b1;
+    beat_data[clock]  = data;
+    beat_user[clock]  = user;
+    beat_last[clock]  = last;
+  endfunction
+
+  function automatic void expect_error(int port_clock, int stop);
+    if (port_clock + 1 < stop) begin
+      exp_err[port_clock+1] = 1'b1;
+    end
+  endfunction
+
+  // Sends position pos of frame f with at most one fault of each kind
+  function automatic void send_position(int f, int pos, int missing, int bad_sof, int last_flip,
+                                        int stray);
+    frame_m_t  frame;
+    int        slot;
+    int        base;
+    bit        tail;
+    bit        last_pos;
+    bit        flagged;
+    position_t post;
+    slot_tag_t tag_m;
+
+    frame    = frames[f];
+    slot     = frame.sf + pos;
+    base     = slot_clock(frame, slot);
+    tail     = (pos >= frame.l - TAIL_COUNT);
+    last_pos = (pos == frame.l - 1);
+    flagged  = 1'b0;
+    post     = '0;
+
+    for (int k = 0; k < BEATS; k++) begin
+      int         clock;
+      logic [1:0] user;
+      bit         last;
+
+      clock = base + k;
+      if ((tail && (k < TAIL_BEAT)) || (clock >= frame.stop)) begin
+        continue;
+      end
+      if (k == missing) begin
+        expect_error(clock, frame.stop);
+        flagged = 1'b1;
+        continue;
+      end
+
+      user = '0;
+      user[USER_SOF] = ((pos == 0) && (k == 0)) || (k == bad_sof);
+      last = (last_pos && (k == BEATS - 1)) ^ (k == last_flip);
+      put_beat(clock, user, last);
+
+      if (k == bad_sof) begin
+        expect_error(clock, frame.stop);
+        flagged = 1'b1;
+        continue;
+      end
+      if (k == last_flip) begin
+        expect_error(clock, frame.stop);
+        flagged = 1'b1;
+      end
+      for (int lane = 0; lane < LANES; lane++) begin
+        int b;
+
+        b = k * LANES + lane;
+        post[b/M][b%M] = committed(beat_data[clock][lane*LLR_W+:LLR_W]);
+      end
+    end
+
+    if (stray >= 0) begin
+      put_beat(base + stray, 2'b00, 1'b0);
+      expect_error(base + stray, frame.stop);
+      flagged = 1'b1;
+    end
+
+    if (tail) begin
+      for (int n = 0; n < M; n++) begin
+        post[0][n] = post_t'(POST_MAX);
+      end
+    end
+
+    // Commit at cycle 15 + C of the slot
+    if (base + BEATS - 1 + COMMIT_C + 1 < frame.stop) begin
+      exp_commit[base+BEATS-1+COMMIT_C+1] = '{valid: 1'b1, bank: BANK_W'(slot % NB), post: post};
+    end
+
+    tag_m.strobe  = 1'b1;
+    tag_m.valid   = 1'b1;
+    tag_m.ctx     = frame.ctx[0];
+    tag_m.pos     = POS_W'(pos);
+    tag_m.phase   = PHASE_W'(pos % frame.t);
+    tag_m.first   = (pos == 0);
+    tag_m.last    = last_pos;
+    tag_m.tail    = tail;
+    tag_m.cadence = flagged;
+    tag_m.bank    = BANK_W'(slot % NB);
+    if (slot_clock(frame, slot + 1) + 1 < frame.stop) begin
+      exp_tag[slot_clock(frame, slot+1)+1] = tag_m;
+    end
+
+    // Exit at cycle X of slot pos + W + 1
+    if (slot_clock(frame, slot + frame.w + 1) + CAPTURE_X + 1 < frame.stop) begin
+      exp_exit[slot_clock(
+          frame, slot+frame.w+1
+      )+CAPTURE_X+1] =
+      '{
+          valid  : 1'b1,
+          ctx    : tag_m.ctx,
+          pos    : tag_m.pos,
+          phase  : tag_m.phase,
+          first  : tag_m.first,
+          last   : tag_m.last,
+          tail   : tag_m.tail,
+          cadence: tag_m.cadence,
+          bank   : tag_m.bank
+      };
+    end
+  endfunction
+
+  // Issues of every row block of frame f
+  function automatic void expect_issues(int f);
+    frame_m_t frame;
+    int       spacing_m;
+
+    frame     = frames[f];
+    spacing_m = (frame.w > D) ? frame.w : D;
+    for (int pos = 0; pos < frame.l; pos++) begin
+      int block;
+
+      block = frame.sf + pos;
+      for (int s = block + 1; s <= block + frame.w; s++) begin
+        int k;
+
+        k = block - s + frame.w;
+        for (int i = 0; i < frame.i; i++) begin
+          int clock;
+
+          clock = slot_clock(frame, s) + ISSUE_A + i * spacing_m + k + 1;
+          if (clock < frame.stop) begin
+            if (exp_issue.exists(clock)) begin
+              $error("model: two issues expected at clock %0d", clock);
+            end
+            exp_issue[clock] = model_issue(frame, pos, (s == block + 1) && (i == 0));
+            exp_block[clock] = block;
+            exp_grid[clock]  = frame.grid_id;
+          end
+        end
+      end
+    end
+  endfunction
+
+  function automatic void expect_start(int port_clock, int ctx, bit take);
+    exp_start[port_clock+1] = 1'b1;
+    exp_take[port_clock+1]  = take;
+    exp_ctx[port_clock+1]   = ctx;
+  endfunction
+
+  // Idle from cycle 0 of slot g_last + W + 3
+  function automatic int idle_clock(frame_m_t frame);
+    return slot_clock(frame, frame.sf + frame.l - 1 + frame.w + 3) + 1;
+  endfunction
+
+  function automatic bit in_spans(int clock, ref int first[$], ref int last[$]);
+    for (int n = 0; n < first.size(); n++) begin
+      if ((clock >= first[n]) && (clock < last[n])) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Scenario
+  // ---------------------------------------------------------------------------
+  cfg_t set_a;
+  cfg_t set_b;
+  cfg_t set_c;
+  cfg_t set_d;
+  cfg_t set_e;
+
+  function automatic void build();
+    int g1;
+    int g2;
+    int dropped;
+    int restart;
+    int g4;
+
+    set_a = make_set(4, 2, 16, 16, 3, random_table());
+    set_b = make_set(4, 3, 16, 20, 2, random_table());
+    set_c = make_set(8, 2, 17, 16, 3, random_table());
+    set_d = make_set(5, 1, 17, 18, 1, random_table());
+
+    apply_clock.push_back(0);
+    apply_set.push_back(set_a);
+    apply_sync.push_back(1'b0);
+    apply_clock.push_back(100);
+    apply_set.push_back(set_b);
+    apply_sync.push_back(1'b0);
+    apply_clock.push_back(300);
+    apply_set.push_back(set_c);
+    apply_sync.push_back(1'b0);
+    apply_clock.push_back(1000);
+    apply_set.push_back(set_d);
+    apply_sync.push_back(1'b1);
+
+    // Frame 0: start of frame in the first clock after reset, P = 16
+    g1 = 0;
+    frames[0] = make_frame(0, g1, set_a, 0, 0);
+    expect_start(g1, 0, 1'b1);
+    for (int pos = 0; pos < frames[0].l; pos++) begin
+      send_position(0, pos, (pos == 2) ? 5 : -1, (pos == 4) ? 0 : -1, (pos == 7) ? 9 : -1,
+                    (pos == 14) ? 2 : -1);
+    end
+    expect_issues(0);
+
+    // Frame 1: back to back, takes a set of the same W and P
+    frames[1] = make_frame(0, g1, set_b, 16, 1);
+    expect_start(slot_clock(frames[1], 16), 1, 1'b1);
+    for (int pos = 0; pos < frames[1].l; pos++) begin
+      send_position(1, pos, -1, -1, (pos == frames[1].l - 1) ? 15 : -1, -1);
+    end
+    expect_issues(1);
+    busy_first.push_back(g1 + 2);
+    busy_end.push_back(idle_clock(frames[1]));
+
+    // A W and P change while busy drops the next frame and one more start
+    dropped = slot_clock(frames[1], 36);
+    exp_recon[dropped+1] = 1'b1;
+    for (int slot = 0; slot < 6; slot++) begin
+      for (int k = 0; k < BEATS; k++) begin
+        put_beat(dropped + slot * 16 + k, ((slot == 0) && (k == 0)) ? 2'b01 : 2'b00, 1'b0);
+      end
+    end
+    beat_user[dropped+40] = 2'b01;
+    exp_recon[dropped+41] = 1'b1;
+    wait_first.push_back(dropped + 2);
+    wait_end.push_back(idle_clock(frames[1]));
+
+    span_first[0]  = g1 + 1;
+    span_origin[0] = g1;
+    span_p[0]      = 16;
+
+    // Frame 2: realign to P = 17 and W = 8 in the first idle clock, where
+    // tags of the old window are still in the history
+    g2             = idle_clock(frames[1]) - 1;
+    span_end[0]    = g2 + 1;
+    span_first[1]  = g2 + 1;
+    span_origin[1] = g2;
+    span_p[1]      = 17;
+    frames[2]      = make_frame(1, g2, set_c, 0, 0);
+    expect_start(g2, 0, 1'b1);
+    for (int pos = 0; pos < frames[2].l; pos++) begin
+      send_position(2, pos, (pos == 5) ? 15 : -1, -1, (pos == 15) ? 15 : -1, (pos == 3) ? 16 : -1);
+    end
+    expect_issues(2);
+
+    // Start of frame off the grid between frames
+    put_beat(slot_clock(frames[2], 16) + 3, 2'b01, 1'b0);
+    expect_error(slot_clock(frames[2], 16) + 3, CHECK_END);
+
+    // Frame 3: SYNC_SET holds set D back, so the applied set runs again, and
+    // a reset in the middle of it drops everything in flight
+    reset_clock = slot_clock(frames[2], 18) + 8 * 17 + 5;
+    release_clock = reset_clock + 3;
+    frames[3] = make_frame(1, g2, set_c, 18, 1);
+    frames[3].stop = reset_clock;
+    expect_start(slot_clock(frames[3], 18), 1, 1'b0);
+    for (int pos = 0; pos < frames[3].l; pos++) begin
+      send_position(3, pos, -1, -1, -1, -1);
+    end
+    expect_issues(3);
+    busy_first.push_back(g2 + 2);
+    busy_end.push_back(reset_clock);
+    span_end[1] = reset_clock;
+
+    // Frame 4: reset set, start of frame in the first clock after the release
+    restart = release_clock;
+    frames[4] = make_frame(2, restart, CFG_RESET, 0, 0);
+    expect_start(restart, 0, 1'b0);
+    for (int pos = 0; pos < frames[4].l; pos++) begin
+      send_position(4, pos, -1, -1, -1, -1);
+    end
+    expect_issues(4);
+    busy_first.push_back(restart + 2);
+    busy_end.push_back(idle_clock(frames[4]));
+    span_first[2]  = restart + 1;
+    span_origin[2] = restart;
+    span_p[2]      = 16;
+
+    // A start of frame with the decoder disabled is ignored
+    disable_clock  = idle_clock(frames[4]) + 20;
+    put_beat(disable_clock + 20, 2'b01, 1'b0);
+    put_beat(disable_clock + 21, 2'b00, 1'b0);
+    enable_clock = disable_clock + 60;
+
+    // Frame 5: SYNC_SET takes a long-slot set at a start of frame marked new set
+    set_e = make_set(6, 3, 40, 16, 4, random_table());
+    apply_clock.push_back(enable_clock + 5);
+    apply_set.push_back(set_e);
+    apply_sync.push_back(1'b1);
+    g4 = enable_clock + 20;
+    span_end[2] = g4 + 1;
+    frames[5] = make_frame(3, g4, set_e, 0, 1);
+    expect_start(g4, 1, 1'b1);
+    for (int pos = 0; pos < frames[5].l; pos++) begin
+      send_position(5, pos, (pos == 9) ? 0 : -1, -1, -1, (pos == 10) ? 39 : -1);
+    end
+    beat_user[g4] = 2'b11;
+    expect_issues(5);
+    busy_first.push_back(g4 + 2);
+    busy_end.push_back(idle_clock(frames[5]));
+    span_first[3]  = g4 + 1;
+    span_origin[3] = g4;
+    span_p[3]      = 40;
+    end_clock      = idle_clock(frames[5]) + 50;
+    span_end[3]    = end_clock;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Stimulus and checks
+  // ---------------------------------------------------------------------------
+  int applies_done;
+  bit took;
+
+  task automatic drive(int clock);
+    line_valid = beat_valid.exists(clock) && (clock < reset_clock || clock >= release_clock);
+    line_data  = line_valid ? beat_data[clock] : '0;
+    line_user  = line_valid ? beat_user[clock] : '0;
+    line_last  = line_valid ? beat_last[clock] : 1'b0;
+
+    if (took) begin
+      ctrl.pending_valid = 1'b0;
+    end
+    if ((applies_done < apply_clock.size()) && (clock >= apply_clock[applies_done])) begin
+      ctrl.pending_valid = 1'b1;
+      ctrl.pending       = apply_set[applies_done];
+      ctrl.sync_set      = apply_sync[applies_done];
+      applies_done++;
+    end
+    // The register file drops its pending set at reset
+    if (clock == reset_clock) begin
+      ctrl.pending_valid = 1'b0;
+      ctrl.sync_set      = 1'b0;
+    end
+    ctrl.enable = !((clock >= disable_clock) && (clock < enable_clock));
+  endtask
+
+  task automatic check(int clock);
+    bit in_reset;
+
+    in_reset = (clock >= reset_clock) && (clock < release_clock);
+
+    // Grid
+    for (int s = 0; s < GRIDS; s++) begin
+      if ((span_p[s] != 0) && (clock >= span_first[s]) && (clock < span_end[s])) begin
+        score(
+            int'(grid.cycle) == wrap(clock - 1 - span_origin[s], span_p[s]), $sformatf(
+            "grid cycle %0d, expected %0d", grid.cycle, wrap(clock - 1 - span_origin[s], span_p[s])
+            ));
+      end
+    end
+
+    // Commit
+    if (exp_commit.exists(clock)) begin
+      score(commit.valid && (commit.bank == exp_commit[clock].bank), $sformatf(
+            "commit valid %0b bank %0d, expected bank %0d",
+            commit.valid,
+            commit.bank,
+            exp_commit[clock].bank
+            ));
+      score(commit.post == exp_commit[clock].post, "commit posteriors differ");
+    end else begin
+      score(!commit.valid, "unexpected commit");
+    end
+
+    // Issue
+    if (exp_issue.exists(clock)) begin
+      issue_t want;
+      int     g;
+
+      want = exp_issue[clock];
+      g    = exp_grid[clock];
+      score(issue.valid && (issue.first == want.first), $sformatf(
+            "issue valid %0b first %0b, expected row block %0d first %0b",
+            issue.valid,
+            issue.first,
+            exp_block[clock],
+            want.first
+            ));
+      if (!entry_known[g]) begin
+        entry_known[g]  = 1'b1;
+        entry_offset[g] = wrap(int'(issue.entry) - exp_block[clock], W_MAX);
+      end
+      score(int'(issue.entry) == wrap(exp_block[clock] + entry_offset[g], W_MAX), $sformatf(
+            "issue entry %0d for row block %0d", issue.entry, exp_block[clock]));
+      for (int k = 0; k < GROUPS; k++) begin
+        for (int c = 0; c < COLS; c++) begin
+          score(
+              (issue.edges[k][c].present == want.edges[k][c].present) &&
+                (issue.edges[k][c].pinned == want.edges[k][c].pinned),
+              $sformatf(
+              "row block %0d group %0d column %0d present %0b pinned %0b, expected %0b %0b",
+              exp_block[clock],
+              k,
+              c,
+              issue.edges[k][c].present,
+              issue.edges[k][c].pinned,
+              want.edges[k][c].present,
+              want.edges[k][c].pinned
+              ));
+          if (want.edges[k][c].present) begin
+            score(
+                (issue.edges[k][c].shift == want.edges[k][c].shift) &&
+                  (issue.sel[k] == want.sel[k]),
+                $sformatf(
+                "row block %0d group %0d column %0d shift %0d sel %0d, expected %0d %0d",
+                exp_block[clock],
+                k,
+                c,
+                issue.edges[k][c].shift,
+                issue.sel[k],
+                want.edges[k][c].shift,
+                want.sel[k]
+                ));
+          end
+        end
+      end
+    end else begin
+      score(!issue.valid, "unexpected issue");
+    end
+
+    // Tags and exits
+    if (exp_tag.exists(clock)) begin
+      score(tag.strobe && (tag == exp_tag[clock]), $sformatf(
+            "tag %p, expected %p", tag, exp_tag[clock]));
+    end else begin
+      score(!(tag.strobe && tag.valid), "unexpected valid tag");
+    end
+
+    if (exp_exit.exists(clock)) begin
+      score(exit_req == exp_exit[clock], $sformatf("exit %p, expected %p", exit_req, exp_exit[clock]
+            ));
+      for (int j = 0; j < DL; j++) begin
+        for (int c = 0; c < COLS; c++) begin
+          edge_t want;
+
+          want = model_edge(frames[0], 0, 0, 0);
+          for (int f = 0; f < FRAMES; f++) begin
+            if ((frames[f].p != 0) && (frames[f].ctx == int'(exit_req.ctx)) && (clock >= slot_clock(
+                    frames[f], frames[f].sf
+                )) && (clock < slot_clock(
+                    frames[f], frames[f].sf + frames[f].l + frames[f].w + 3
+                ))) begin
+              want = model_edge(frames[f], int'(exit_req.pos), j, c);
+            end
+          end
+          score(
+              (query_edges[j][c].present == want.present) &&
+                (query_edges[j][c].pinned == want.pinned) &&
+                (!want.present || (query_edges[j][c].shift == want.shift)),
+              $sformatf("query offset %0d column %0d of position %0d", j, c, exit_req.pos));
+        end
+      end
+    end else begin
+      score(!exit_req.valid, "unexpected exit");
+    end
+
+    // Status
+    score(status.cadence_err == exp_err.exists(clock), $sformatf(
+          "cadence error %0b, expected %0b", status.cadence_err, exp_err.exists(clock)));
+    score(status.recon_drop == exp_recon.exists(clock), $sformatf(
+          "recon drop %0b, expected %0b", status.recon_drop, exp_recon.exists(clock)));
+    score(status.frame_start == exp_start.exists(clock), $sformatf(
+          "frame start %0b, expected %0b", status.frame_start, exp_start.exists(clock)));
+    if (exp_start.exists(clock)) begin
+      score((status.take == exp_take[clock]) && (frame_start.ctx == exp_ctx[clock][0]), $sformatf(
+            "take %0b ctx %0b, expected %0b %0d",
+            status.take,
+            frame_start.ctx,
+            exp_take[clock],
+            exp_ctx[clock]
+            ));
+    end else begin
+      score(!status.take, "take without a frame start");
+    end
+    score(status.idle == (in_reset || !in_spans(clock, busy_first, busy_end)), $sformatf(
+          "idle %0b", status.idle));
+    score(status.wait_idle == in_spans(clock, wait_first, wait_end), $sformatf(
+          "wait for idle %0b", status.wait_idle));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Run
+  // ---------------------------------------------------------------------------
+  initial begin
+    rst_n        = 1'b0;
+    line_valid   = 1'b0;
+    line_data    = '0;
+    line_user    = '0;
+    line_last    = 1'b0;
+    ctrl         = '0;
+    ctrl.enable  = 1'b1;
+    passed       = 0;
+    failed       = 0;
+    applies_done = 0;
+    took         = 1'b0;
+    for (int f = 0; f < FRAMES; f++) begin
+      frames[f].p = 0;
+    end
+    for (int s = 0; s < GRIDS; s++) begin
+      span_p[s] = 0;
+    end
+    build();
+
+    repeat (3) @(posedge clk);
+    #1;
+    rst_n = 1'b1;
+    now   = 0;
+    drive(now);
+
+    while (now < end_clock) begin
+      @(posedge clk);
+      now++;
+      #1;
+      if (now == reset_clock) begin
+        rst_n = 1'b0;
+      end
+      if (now == release_clock) begin
+        rst_n = 1'b1;
+      end
+      drive(now);
+      @(negedge clk);
+      check(now);
+      took = status.take;
+    end
+
+    $display("dmg_control_tb: M=%0d, %0d issues and %0d commits expected", M, exp_issue.size(),
+             exp_commit.size());
+    if (failed != 0) begin
+      $error("dmg_control_tb failed");
+    end
+    $display("dmg_control_tb: %0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,237 @@
+// =============================================================================
+// dmg_code_table.sv : applied set, frame contexts and edge lookup
+// =============================================================================
+
+module dmg_code_table
+  import dmg_pkg::*;
+#(
+    parameter  type         cfg_t         = dmg_pkg::cfg_t,
+    parameter  type         ctx_t         = dmg_pkg::ctx_t,
+    parameter  type         frame_start_t = dmg_pkg::frame_start_t,
+    parameter  type         issue_req_t   = dmg_pkg::issue_req_t,
+    parameter  type         issue_t       = dmg_pkg::issue_t,
+    parameter  type         exit_req_t    = dmg_pkg::exit_req_t,
+    parameter  type         query_edges_t = dmg_pkg::query_edges_t,
+    localparam int unsigned CONTEXTS      = 2
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Frame start from the slotter, pending set from the register file
+    input frame_start_t frame_start,
+    input cfg_t         pending,
+
+    // Applied set and context iterations
+    output cfg_t                         applied,
+    output logic [CONTEXTS-1:0][I_W-1:0] ctx_iter,
+
+    // Issue, registered
+    input  issue_req_t issue_req,
+    output issue_t     issue,
+
+    // Syndrome query of the exit unit, combinational, reads ctx, pos and phase
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  exit_req_t    query_req,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output query_edges_t query_edges
+);
+
+  localparam int unsigned OFFSET_W = $clog2(DL);
+  localparam int unsigned GROUP_W = $clog2(GROUPS);
+  localparam int unsigned E_W = PHASE_W + 2;
+
+  if ((GROUPS != DL) || (NB % GROUPS != 0) || ((GROUPS & (GROUPS - 1)) != 0)) begin : g_bank_check
+    $error("banks must split into DL groups of a power of two");
+  end
+
+  // ---------------------------------------------------------------------------
+  // Edge of a row block
+  // ---------------------------------------------------------------------------
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic ctx_t context_of(input cfg_t set);
+    ctx_t result;
+
+    result.shifts = set.shifts;
+    result.t      = set.t;
+    result.l      = set.l;
+    result.i      = set.i;
+    return result;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Column c of position pos - offset in the row block of position pos
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic edge_t edge_of(input ctx_t frame, input logic [POS_W-1:0] pos,
+                                    input logic [PHASE_W-1:0] phase,
+                                    input logic [OFFSET_W-1:0] offset, input int unsigned column);
+    edge_t                 result;
+    logic signed [E_W-1:0] e;
+    logic        [L_W+1:0] reach;
+    logic        [L_W+1:0] tail_start;
+
+    // (phase - offset) mod T, with T at least 1
+    e = signed'(E_W'(phase)) - signed'(E_W'(offset));
+    for (int n = 1; n < DL; n++) begin
+      if (e < 0) begin
+        e = e + signed'(E_W'(frame.t));
+      end
+    end
+
+    reach          = (L_W + 2)'(pos) + (L_W + 2)'(TAILS);
+    tail_start     = (L_W + 2)'(frame.l) + (L_W + 2)'(offset);
+
+    result.present = (pos >= POS_W'(offset));
+    result.pinned  = (column == 0) && result.present && (reach >= tail_start);
+    result.shift   = frame.shifts[e[PHASE_W-1:0]][offset][column];
+    return result;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ---------------------------------------------------------------------------
+  // Applied set and frame contexts
+  // ---------------------------------------------------------------------------
+  cfg_t applied_q;
+  ctx_t context_q [CONTEXTS];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      applied_q <= CFG_RESET;
+      for (int x = 0; x < CONTEXTS; x++) begin
+        context_q[x] <= context_of(CFG_RESET);
+      end
+    end else if (frame_start.strobe) begin
+      if (frame_start.take) begin
+        applied_q                  <= pending;
+        context_q[frame_start.ctx] <= context_of(pending);
+      end else begin
+        context_q[frame_start.ctx] <= context_of(applied_q);
+      end
+    end
+  end
+
+  assign applied = applied_q;
+
+  always_comb begin
+    for (int x = 0; x < CONTEXTS; x++) begin
+      ctx_iter[x] = context_q[x].i;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Issue edges
+  // ---------------------------------------------------------------------------
+  ctx_t                              issue_ctx;
+  logic   [GROUPS-1:0][OFFSET_W-1:0] group_offset;
+  logic   [GROUPS-1:0][  BANK_W-1:0] group_bank;
+  issue_t                            issue_next;
+  issue_t                            issue_q;
+
+  always_comb begin
+    issue_ctx        = context_q[issue_req.ctx];
+
+    issue_next       = '0;
+    issue_next.valid = issue_req.valid;
+    issue_next.first = issue_req.first;
+    issue_next.entry = issue_req.entry;
+
+    for (int k = 0; k < GROUPS; k++) begin
+      // Offset j of the position that sits in bank group k
+      group_offset[k] = issue_req.bank[GROUP_W-1:0] - GROUP_W'(k);
+
+      if (issue_req.bank >= BANK_W'(group_offset[k])) begin
+        group_bank[k] = issue_req.bank - BANK_W'(group_offset[k]);
+      end else begin
+        group_bank[k] = issue_req.bank + BANK_W'(NB) - BANK_W'(group_offset[k]);
+      end
+
+      issue_next.sel[k] = GSEL_W'(group_bank[k] >> GROUP_W);
+
+      for (int c = 0; c < COLS; c++) begin
+        issue_next.edges[k][c] =
+            edge_of(issue_ctx, issue_req.pos, issue_req.phase, group_offset[k], c);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issue_q <= '0;
+    end else begin
+      issue_q.valid <= issue_next.valid;
+      if (issue_next.valid) begin
+        issue_q <= issue_next;
+      end
+    end
+  end
+
+  assign issue = issue_q;
+
+  // ---------------------------------------------------------------------------
+  // Query edges
+  // ---------------------------------------------------------------------------
+  ctx_t query_ctx;
+
+  always_comb begin
+    query_ctx = context_q[query_req.ctx];
+    for (int j = 0; j < DL; j++) begin
+      for (int c = 0; c < COLS; c++) begin
+        query_edges[j][c] = edge_of(query_ctx, query_req.pos, query_req.phase, OFFSET_W'(j), c);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  // Lint takes disable iff for a synchronous use of the reset.
+  // verilator lint_off SYNCASYNCNET
+  logic [    W_W-1:0] pending_spacing;
+  logic [GROUP_W-1:0] group_of_newest_q;
+
+  assign pending_spacing = spacing(pending.w);
+
+  always_ff @(posedge clk) begin
+    group_of_newest_q <= issue_req.bank[GROUP_W-1:0];
+  end
+
+  a_take_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (frame_start.strobe && frame_start.take) |->
+      (pending.w >= W_W'(W_MIN)) && (pending.w <= W_W'(W_MAX)) &&
+      (pending.i >= I_W'(1)) && (pending.i <= I_W'(I_MAX)) &&
+      (pending.p >= P_W'(P_MIN)) &&
+      (pending.l >= L_W'(L_MIN)) && (pending.l <= L_W'(L_MAX)) &&
+      (pending.t >= T_W'(1)) && (pending.t <= T_W'(T_MAX)))
+  else $error("taken set out of range");
+
+  a_take_fits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (frame_start.strobe && frame_start.take) |->
+      ((int'(pending.i) - 1) * int'(pending_spacing) + int'(pending.w) <= int'(pending.p)) &&
+      ((int'(pending.i) - 1) * int'(pending_spacing) + int'(D) <= int'(pending.p) - 1))
+  else $error("taken set does not fit the slot");
+
+  a_issue_bank_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    issue_req.valid |-> (issue_req.bank < BANK_W'(NB)))
+  else $error("issue bank %0d out of range", issue_req.bank);
+
+  a_issue_phase_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    issue_req.valid |-> (T_W'(issue_req.phase) < issue_ctx.t))
+  else $error("issue phase %0d not below T %0d", issue_req.phase, issue_ctx.t);
+
+  a_issue_newest_present :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    issue.valid |-> issue.edges[group_of_newest_q][1].present)
+  else $error("newest position of an issue is absent");
+
+  a_query_phase_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    query_req.valid |-> (T_W'(query_req.phase) < query_ctx.t))
+  else $error("query phase %0d not below T %0d", query_req.phase, query_ctx.t);
+  // verilator lint_on SYNCASYNCNET
+`endif
+
+endmodule

@@ -1,0 +1,360 @@
+// =============================================================================
+// dmg_sequencer.sv : window schedule of row-block issues and exits
+// =============================================================================
+
+module dmg_sequencer
+  import dmg_pkg::*;
+#(
+    parameter  type         cfg_t       = dmg_pkg::cfg_t,
+    parameter  type         grid_t      = dmg_pkg::grid_t,
+    parameter  type         slot_tag_t  = dmg_pkg::slot_tag_t,
+    parameter  type         issue_req_t = dmg_pkg::issue_req_t,
+    parameter  type         exit_req_t  = dmg_pkg::exit_req_t,
+    localparam int unsigned CONTEXTS    = 2
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Shared structs carry fields that this unit does not read
+    /* verilator lint_off UNUSEDSIGNAL */
+
+    // Slot grid, tags and idle state from the slotter
+    input grid_t     grid,
+    input slot_tag_t tag,
+    input logic      idle,
+
+    // Applied set and context iterations from the code table
+    input cfg_t applied,
+
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic [CONTEXTS-1:0][I_W-1:0] ctx_iter,
+
+    // One clock ahead of the issue cycle
+    output issue_req_t issue_req,
+
+    // At the capture cycle
+    output exit_req_t exit_req
+);
+
+  localparam int unsigned HISTORY = W_MAX + 1;
+  localparam int unsigned ISSUE_LEAD = 2;
+
+  // The run starts at cycle 0, two clocks before the issue at cycle A, so the
+  // tag arriving in that clock is bypassed into the window.
+  if (ISSUE_A != ISSUE_LEAD) begin : g_lead_check
+    $error("issue cycle A must equal the sequencer lead");
+  end
+
+  if ((W_MAX & (W_MAX - 1)) != 0) begin : g_entry_check
+    $error("message entries wrap by truncation, W_MAX must be a power of two");
+  end
+
+  // ---------------------------------------------------------------------------
+  // Tag history
+  // ---------------------------------------------------------------------------
+  slot_tag_t history_q[HISTORY];
+  slot_tag_t window   [HISTORY];
+
+  // Tags older than the window of a smaller W stay behind after a frame, so
+  // the history is cleared while idle to keep a larger new W from reading them.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int d = 0; d < HISTORY; d++) begin
+        history_q[d] <= '0;
+      end
+    end else if (idle) begin
+      for (int d = 0; d < HISTORY; d++) begin
+        history_q[d].valid <= 1'b0;
+      end
+    end else if (tag.strobe) begin
+      history_q[0] <= tag;
+      for (int d = 1; d < HISTORY; d++) begin
+        history_q[d] <= history_q[d-1];
+      end
+    end
+  end
+
+  // Newest slot first, including the tag of this clock
+  always_comb begin
+    for (int d = 0; d < HISTORY; d++) begin
+      if (!tag.strobe) begin
+        window[d] = history_q[d];
+      end else if (d == 0) begin
+        window[d] = tag;
+      end else begin
+        window[d] = history_q[d-1];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Pass and index counters
+  // ---------------------------------------------------------------------------
+  logic [    W_W-1:0] spacing_w;
+  logic [    I_W-1:0] pass_q;
+  logic [    W_W-1:0] index_q;
+  logic [ENTRY_W-1:0] slot_q;
+  logic [    I_W-1:0] pass_now;
+  logic [    W_W-1:0] index_now;
+  logic [ENTRY_W-1:0] slot_now;
+
+  always_comb begin
+    spacing_w = spacing(applied.w);
+    pass_now  = grid.first ? '0 : pass_q;
+    index_now = grid.first ? '0 : index_q;
+    slot_now  = grid.first ? slot_q + ENTRY_W'(1) : slot_q;
+  end
+
+  // The pass count saturates at I_MAX, where every index is a bubble
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pass_q  <= '0;
+      index_q <= '0;
+      slot_q  <= '0;
+    end else begin
+      slot_q <= slot_now;
+      if (index_now >= spacing_w - W_W'(1)) begin
+        index_q <= '0;
+        pass_q  <= (pass_now == I_W'(I_MAX)) ? pass_now : pass_now + I_W'(1);
+      end else begin
+        index_q <= index_now + W_W'(1);
+        pass_q  <= pass_now;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Issue request
+  // ---------------------------------------------------------------------------
+  logic       in_window;
+  /* verilator lint_off UNUSEDSIGNAL */
+  slot_tag_t  block;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic       issuing;
+  issue_req_t issue_q;
+
+  always_comb begin
+    in_window = (index_now < applied.w);
+
+    // Window index k holds the row block W - 1 - k slots back
+    block = window[0];
+    for (int d = 1; d < W_MAX; d++) begin
+      if (W_W'(d) == applied.w - W_W'(1) - index_now) begin
+        block = window[d];
+      end
+    end
+
+    issuing = in_window && block.valid && (pass_now < ctx_iter[block.ctx]);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issue_q <= '0;
+    end else begin
+      issue_q.valid <= issuing;
+      if (issuing) begin
+        issue_q.first <= (pass_now == '0) && (index_now == applied.w - W_W'(1));
+        issue_q.ctx   <= block.ctx;
+        issue_q.pos   <= block.pos;
+        issue_q.phase <= block.phase;
+        issue_q.bank  <= block.bank;
+        issue_q.entry <= slot_now - ENTRY_W'(applied.w) + ENTRY_W'(index_now);
+      end
+    end
+  end
+
+  assign issue_req = issue_q;
+
+  // ---------------------------------------------------------------------------
+  // Exit request
+  // ---------------------------------------------------------------------------
+  /* verilator lint_off UNUSEDSIGNAL */
+  slot_tag_t target;
+  /* verilator lint_on UNUSEDSIGNAL */
+  exit_req_t exit_q;
+
+  // The target g - W is W slots behind the newest tag
+  always_comb begin
+    target = history_q[0];
+    for (int d = 1; d < HISTORY; d++) begin
+      if (W_W'(d) == applied.w) begin
+        target = history_q[d];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      exit_q <= '0;
+    end else if (grid.cycle == CYCLE_W'(CAPTURE_X - 1)) begin
+      exit_q.valid   <= target.valid;
+      exit_q.ctx     <= target.ctx;
+      exit_q.pos     <= target.pos;
+      exit_q.phase   <= target.phase;
+      exit_q.first   <= target.first;
+      exit_q.last    <= target.last;
+      exit_q.tail    <= target.tail;
+      exit_q.cadence <= target.cadence;
+      exit_q.bank    <= target.bank;
+    end else begin
+      exit_q.valid <= 1'b0;
+    end
+  end
+
+  assign exit_req = exit_q;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  // Lint takes disable iff for a synchronous use of the reset.
+  // verilator lint_off SYNCASYNCNET
+  localparam int unsigned COUNT_MAX = W_MAX * I_MAX;
+
+  logic [I_W-1:0] issue_pass_q;
+  logic [W_W-1:0] issue_index_q;
+  logic [31:0]    run_q;
+  logic [31:0]    issue_run_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issue_pass_q  <= '0;
+      issue_index_q <= '0;
+      run_q         <= '0;
+      issue_run_q   <= '0;
+    end else begin
+      issue_pass_q  <= pass_now;
+      issue_index_q <= index_now;
+      issue_run_q   <= grid.first ? run_q + 1 : run_q;
+      if (grid.first) begin
+        run_q <= run_q + 1;
+      end
+    end
+  end
+
+  // Per message entry: spacing, pass order and issue count of its row block
+  logic [W_MAX-1:0][2:0] since_q;
+  logic [W_MAX-1:0][I_W-1:0] last_pass_q;
+  logic [W_MAX-1:0][31:0] last_run_q;
+  logic [W_MAX-1:0][7:0] count_q;
+  logic [W_MAX-1:0][7:0] expect_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      since_q     <= '1;
+      last_pass_q <= '0;
+      last_run_q  <= '0;
+      count_q     <= '0;
+      expect_q    <= '0;
+    end else begin
+      for (int e = 0; e < W_MAX; e++) begin
+        if (issue_req.valid && (issue_req.entry == ENTRY_W'(e))) begin
+          since_q[e]     <= 3'd1;
+          last_pass_q[e] <= issue_pass_q;
+          last_run_q[e]  <= issue_run_q;
+          if (issue_req.first) begin
+            count_q[e]  <= 8'd1;
+            expect_q[e] <= 8'(applied.w * ctx_iter[issue_req.ctx]);
+          end else begin
+            count_q[e] <= count_q[e] + 8'd1;
+          end
+        end else if (since_q[e] != 3'd7) begin
+          since_q[e] <= since_q[e] + 3'd1;
+        end
+      end
+    end
+  end
+
+  a_issue_in_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    issue_req.valid |-> (issue_index_q < applied.w) && (issue_pass_q < I_W'(I_MAX)))
+  else $error("issue outside the window, index %0d pass %0d", issue_index_q, issue_pass_q);
+
+  a_issue_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (issue_req.valid && !issue_req.first) |-> (since_q[issue_req.entry] >= 3'(D)))
+  else
+    $error(
+        "row block of entry %0d issued %0d cycles after its previous issue",
+        issue_req.entry,
+        since_q[issue_req.entry]
+    );
+
+  a_issue_pass_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (issue_req.valid && !issue_req.first) |->
+      ((issue_run_q == last_run_q[issue_req.entry]) &&
+       (issue_pass_q == last_pass_q[issue_req.entry] + I_W'(1))) ||
+      ((issue_run_q == last_run_q[issue_req.entry] + 1) && (issue_pass_q == '0) &&
+       (last_pass_q[issue_req.entry] == ctx_iter[issue_req.ctx] - I_W'(1))))
+  else $error("row block of entry %0d issued out of pass order", issue_req.entry);
+
+  a_issue_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (issue_req.valid && issue_req.first) |->
+      (issue_pass_q == '0) && (issue_index_q == applied.w - W_W'(1)))
+  else $error("first visit not at pass 0 of the newest index");
+
+  a_issue_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (issue_req.valid && issue_req.first) |->
+      (count_q[issue_req.entry] == expect_q[issue_req.entry]))
+  else
+    $error(
+        "row block of entry %0d left after %0d of %0d issues",
+        issue_req.entry,
+        count_q[issue_req.entry],
+        expect_q[issue_req.entry]
+    );
+
+  a_issue_count_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    issue_req.valid |-> (count_q[issue_req.entry] < 8'(COUNT_MAX)))
+  else $error("row block of entry %0d issued too often", issue_req.entry);
+
+  // Exits leave in position order, one per slot within a frame
+  logic             exit_seen_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  exit_req_t        exit_prev_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic      [31:0] exit_run_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      exit_seen_q <= 1'b0;
+      exit_prev_q <= '0;
+      exit_run_q  <= '0;
+    end else if (exit_req.valid) begin
+      exit_seen_q <= 1'b1;
+      exit_prev_q <= exit_req;
+      exit_run_q  <= run_q;
+    end
+  end
+
+  a_exit_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    exit_req.valid |-> (grid.cycle == CYCLE_W'(CAPTURE_X)))
+  else $error("exit request at cycle %0d", grid.cycle);
+
+  a_exit_next :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (exit_req.valid && !exit_req.first && exit_seen_q) |->
+      (exit_req.ctx == exit_prev_q.ctx) && !exit_prev_q.last &&
+      (exit_req.pos == exit_prev_q.pos + POS_W'(1)) && (run_q == exit_run_q + 1))
+  else $error("exit of position %0d does not follow position %0d", exit_req.pos, exit_prev_q.pos);
+
+  a_exit_frame :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (exit_req.valid && exit_req.first) |->
+      (exit_req.pos == '0) && (!exit_seen_q || exit_prev_q.last))
+  else $error("frame exit starts before the previous frame has left");
+
+  a_exit_open_frame :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (exit_seen_q && !exit_prev_q.last && (grid.cycle == CYCLE_W'(CAPTURE_X)) &&
+     (run_q == exit_run_q + 1)) |-> exit_req.valid)
+  else $error("frame stopped exiting after position %0d", exit_prev_q.pos);
+  // verilator lint_on SYNCASYNCNET
+`endif
+
+endmodule

@@ -1,0 +1,484 @@
+// =============================================================================
+// dmg_slotter.sv : line input, slot grid, cadence checks and staging
+// =============================================================================
+
+module dmg_slotter
+  import dmg_pkg::*;
+#(
+    parameter type cfg_t         = dmg_pkg::cfg_t,
+    parameter type dec_ctrl_t    = dmg_pkg::dec_ctrl_t,
+    parameter type dec_status_t  = dmg_pkg::dec_status_t,
+    parameter type grid_t        = dmg_pkg::grid_t,
+    parameter type slot_tag_t    = dmg_pkg::slot_tag_t,
+    parameter type frame_start_t = dmg_pkg::frame_start_t,
+    parameter type commit_t      = dmg_pkg::commit_t
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Line input
+    input logic                   line_valid,
+    input logic [     LINE_W-1:0] line_data,
+    input logic [LINE_USER_W-1:0] line_user,
+    input logic                   line_last,
+
+    // Register file and code table
+    input  dec_ctrl_t    ctrl,
+    input  cfg_t         applied,
+    output dec_status_t  status,
+    output frame_start_t frame_start,
+
+    // Slot grid and position tags
+    output grid_t     grid,
+    output slot_tag_t tag,
+
+    // Commit to the window LLR store
+    output commit_t commit
+);
+
+  localparam int unsigned BEAT_W = $clog2(BEATS);
+  localparam int unsigned LEFT_W = W_W;
+  localparam int unsigned STAGES = 2;
+  localparam int unsigned LAST_BEAT = BEATS - 1;
+  localparam int unsigned COL_BEATS = BEATS / COLS;
+
+  typedef struct packed {
+    logic              valid;
+    logic [BANK_W-1:0] bank;
+    logic              stage;
+    logic              tail;
+  } commit_step_t;
+
+  // ---------------------------------------------------------------------------
+  // Input register
+  // ---------------------------------------------------------------------------
+  logic                   in_valid_q;
+  logic [     LINE_W-1:0] in_data_q;
+  logic [LINE_USER_W-1:0] in_user_q;
+  logic                   in_last_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_valid_q <= 1'b0;
+      in_user_q  <= '0;
+      in_last_q  <= 1'b0;
+    end else begin
+      in_valid_q <= line_valid;
+      in_user_q  <= line_user;
+      in_last_q  <= line_last;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (line_valid) begin
+      in_data_q <= line_data;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Decoder state
+  // ---------------------------------------------------------------------------
+  logic               idle_q;
+  logic               wait_q;
+  logic [ LEFT_W-1:0] left_q;
+  logic               ctx_next_q;
+
+  logic               slot_valid_q;
+  logic [  POS_W-1:0] pos_q;
+  logic [PHASE_W-1:0] phase_q;
+  logic               slot_first_q;
+  logic               slot_last_q;
+  logic               slot_tail_q;
+  logic               frame_ctx_q;
+  logic [    L_W-1:0] frame_l_q;
+  logic [    T_W-1:0] frame_t_q;
+  logic [ BANK_W-1:0] bank_q;
+  logic               stage_q;
+  logic               flag_q;
+
+  logic [CYCLE_W-1:0] cycle_q;
+  logic               first_q;
+  logic               last_q;
+
+  // ---------------------------------------------------------------------------
+  // Start of frame
+  // ---------------------------------------------------------------------------
+  logic               sof_beat;
+  logic               take_ready;
+  logic               size_change;
+  logic               realign;
+  logic               grid_start;
+  logic               drop;
+  logic               accept;
+  logic               take;
+  logic               recon_drop;
+
+  assign sof_beat = in_valid_q && in_user_q[USER_SOF];
+  assign take_ready = ctrl.pending_valid && (!ctrl.sync_set || in_user_q[USER_NEWSET]);
+  assign size_change = (ctrl.pending.w != applied.w) || (ctrl.pending.p != applied.p);
+
+  // An idle decoder realigns the grid so that the start of frame is cycle 0.
+  assign realign = idle_q && ctrl.enable && sof_beat;
+  assign grid_start = !idle_q && !wait_q && ctrl.enable && sof_beat && !slot_valid_q &&
+                      (cycle_q == '0);
+  assign drop = grid_start && take_ready && size_change;
+  assign accept = realign || (grid_start && !drop);
+  assign take = accept && take_ready;
+  assign recon_drop = drop || (wait_q && ctrl.enable && sof_beat);
+
+  // ---------------------------------------------------------------------------
+  // Slot grid
+  // ---------------------------------------------------------------------------
+  logic [CYCLE_W-1:0] cycle_next;
+
+  always_comb begin
+    grid.cycle = realign ? '0 : cycle_q;
+    grid.first = realign || first_q;
+    grid.last  = last_q && !realign;
+  end
+
+  always_comb begin
+    if (realign) begin
+      cycle_next = CYCLE_W'(1);
+    end else if (grid.last) begin
+      cycle_next = '0;
+    end else begin
+      cycle_next = cycle_q + CYCLE_W'(1);
+    end
+  end
+
+  // A new P is applied only at a realign, where the next cycle is 1, so the
+  // wrap compare may use the set that is applied now.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cycle_q <= '0;
+      first_q <= 1'b1;
+      last_q  <= 1'b0;
+    end else begin
+      cycle_q <= cycle_next;
+      first_q <= (cycle_next == '0);
+      last_q  <= (cycle_next == applied.p - P_W'(1));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Position of the current slot
+  // ---------------------------------------------------------------------------
+  logic               cur_valid;
+  logic [  POS_W-1:0] cur_pos;
+  logic [PHASE_W-1:0] cur_phase;
+  logic               cur_first;
+  logic               cur_last;
+  logic               cur_tail;
+  logic               cur_ctx;
+  logic [ BANK_W-1:0] cur_bank;
+
+  always_comb begin
+    cur_valid = accept || slot_valid_q;
+    cur_pos   = accept ? '0 : pos_q;
+    cur_phase = accept ? '0 : phase_q;
+    cur_first = accept || slot_first_q;
+    cur_last  = !accept && slot_last_q;
+    cur_tail  = !accept && slot_tail_q;
+    cur_ctx   = accept ? ctx_next_q : frame_ctx_q;
+    cur_bank  = realign ? '0 : bank_q;
+  end
+
+  // Next slot
+  logic [  POS_W-1:0] next_pos;
+  logic [PHASE_W-1:0] next_phase;
+  logic [ BANK_W-1:0] next_bank;
+  logic               next_last;
+  logic               next_tail;
+
+  always_comb begin
+    next_pos   = cur_pos + POS_W'(1);
+    next_phase = (T_W'(cur_phase) + T_W'(1) == frame_t_q) ? '0 : cur_phase + PHASE_W'(1);
+    next_bank  = (cur_bank == BANK_W'(NB - 1)) ? '0 : cur_bank + BANK_W'(1);
+    next_last  = (next_pos == frame_l_q - L_W'(1));
+    next_tail  = ((L_W + 1)'(next_pos) + (L_W + 1)'(TAILS) >= (L_W + 1)'(frame_l_q));
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_valid_q <= 1'b0;
+      pos_q        <= '0;
+      phase_q      <= '0;
+      slot_first_q <= 1'b0;
+      slot_last_q  <= 1'b0;
+      slot_tail_q  <= 1'b0;
+      frame_ctx_q  <= 1'b0;
+      frame_l_q    <= CFG_RESET.l;
+      frame_t_q    <= CFG_RESET.t;
+      ctx_next_q   <= 1'b0;
+      bank_q       <= '0;
+      stage_q      <= 1'b0;
+    end else if (grid.last) begin
+      slot_valid_q <= cur_valid && !cur_last;
+      pos_q        <= next_pos;
+      phase_q      <= next_phase;
+      slot_first_q <= 1'b0;
+      slot_last_q  <= next_last;
+      slot_tail_q  <= next_tail;
+      bank_q       <= next_bank;
+      stage_q      <= !stage_q;
+    end else if (accept) begin
+      slot_valid_q <= 1'b1;
+      pos_q        <= '0;
+      phase_q      <= '0;
+      slot_first_q <= 1'b1;
+      slot_last_q  <= 1'b0;
+      slot_tail_q  <= 1'b0;
+      frame_ctx_q  <= ctx_next_q;
+      frame_l_q    <= take ? ctrl.pending.l : applied.l;
+      frame_t_q    <= take ? ctrl.pending.t : applied.t;
+      ctx_next_q   <= !ctx_next_q;
+      bank_q       <= cur_bank;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Cadence checks
+  // ---------------------------------------------------------------------------
+  logic              in_beats;
+  logic [BEAT_W-1:0] beat;
+  logic              expected;
+  logic              last_due;
+  logic              sof_bad;
+  logic              staged;
+  logic              frame_error;
+  logic              gap_error;
+  logic              cadence_err;
+
+  always_comb begin
+    in_beats = (grid.cycle < CYCLE_W'(BEATS));
+    beat = grid.cycle[BEAT_W-1:0];
+    expected = cur_valid && in_beats && (!cur_tail || (beat >= BEAT_W'(TAIL_BEAT)));
+    last_due = cur_last && (beat == BEAT_W'(LAST_BEAT));
+    sof_bad = sof_beat && !accept;
+    staged = expected && in_valid_q && !sof_bad;
+
+    frame_error = (expected && !in_valid_q) ||
+                  (!expected && in_valid_q) ||
+                  (expected && sof_bad) ||
+                  (expected && in_valid_q && (in_last_q != last_due));
+
+    // Outside a frame, beats are checked only while the grid is live
+    gap_error = !idle_q && !wait_q && ctrl.enable && in_valid_q &&
+                !(sof_beat && (grid.cycle == '0));
+
+    cadence_err = cur_valid ? frame_error : gap_error;
+  end
+
+  // Flag of the current slot
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flag_q <= 1'b0;
+    end else if (grid.last) begin
+      flag_q <= 1'b0;
+    end else begin
+      flag_q <= flag_q || cadence_err;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Idle and reconfiguration wait
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      idle_q <= 1'b1;
+      wait_q <= 1'b0;
+      left_q <= '0;
+    end else if (accept) begin
+      idle_q <= 1'b0;
+      left_q <= '0;
+    end else begin
+      if (drop) begin
+        wait_q <= 1'b1;
+      end
+
+      // Idle at cycle 0 of slot g_last + W + 3
+      if (grid.last) begin
+        if (cur_valid && cur_last) begin
+          left_q <= applied.w + LEFT_W'(2);
+        end else if (left_q == LEFT_W'(1)) begin
+          left_q <= '0;
+          idle_q <= 1'b1;
+          wait_q <= 1'b0;
+        end else if (left_q != '0) begin
+          left_q <= left_q - LEFT_W'(1);
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Slot tag
+  // ---------------------------------------------------------------------------
+  slot_tag_t tag_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_q <= '0;
+    end else if (grid.last) begin
+      tag_q.strobe  <= 1'b0;
+      tag_q.valid   <= cur_valid;
+      tag_q.ctx     <= cur_ctx;
+      tag_q.pos     <= cur_pos;
+      tag_q.phase   <= cur_phase;
+      tag_q.first   <= cur_first;
+      tag_q.last    <= cur_last;
+      tag_q.tail    <= cur_tail;
+      tag_q.cadence <= cur_valid && (flag_q || cadence_err);
+      tag_q.bank    <= cur_bank;
+    end
+  end
+
+  always_comb begin
+    tag        = tag_q;
+    tag.strobe = grid.first;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Staging buffers
+  // ---------------------------------------------------------------------------
+  logic [LINE_W-1:0]            stage_data_q[STAGES][BEATS];
+  logic [STAGES-1:0][BEATS-1:0] received_q;
+
+  always_ff @(posedge clk) begin
+    if (staged) begin
+      stage_data_q[stage_q][beat] <= in_data_q;
+    end
+  end
+
+  // Every beat flag of the current buffer is rewritten during its slot
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      received_q <= '0;
+    end else if (in_beats) begin
+      received_q[stage_q][beat] <= staged;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Commit, C cycles after beat 15
+  // ---------------------------------------------------------------------------
+  commit_step_t commit_step_q[COMMIT_C];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int d = 0; d < COMMIT_C; d++) begin
+        commit_step_q[d] <= '0;
+      end
+    end else begin
+      commit_step_q[0].valid <= cur_valid && (grid.cycle == CYCLE_W'(LAST_BEAT));
+      commit_step_q[0].bank  <= cur_bank;
+      commit_step_q[0].stage <= stage_q;
+      commit_step_q[0].tail  <= cur_tail;
+      for (int d = 1; d < COMMIT_C; d++) begin
+        commit_step_q[d] <= commit_step_q[d-1];
+      end
+    end
+  end
+
+  always_comb begin
+    commit.valid = commit_step_q[COMMIT_C-1].valid;
+    commit.bank  = commit_step_q[COMMIT_C-1].bank;
+    for (int c = 0; c < COLS; c++) begin
+      for (int n = 0; n < M; n++) begin
+        logic        [BEAT_W-1:0] k;
+        int unsigned              lane;
+        llr_t                     llr;
+
+        k    = BEAT_W'(c * COL_BEATS + n / LANES);
+        lane = n % LANES;
+        llr  = stage_data_q[commit_step_q[COMMIT_C-1].stage][k][lane*LLR_W+:LLR_W];
+
+        if ((c == 0) && commit_step_q[COMMIT_C-1].tail) begin
+          commit.post[c][n] = post_t'(POST_MAX);
+        end else if (!received_q[commit_step_q[COMMIT_C-1].stage][k]) begin
+          commit.post[c][n] = '0;
+        end else if (llr == llr_t'(-LLR_MAX - 1)) begin
+          commit.post[c][n] = post_t'(-LLR_MAX);
+        end else begin
+          commit.post[c][n] = post_t'(llr);
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Status and frame start
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    status             = '0;
+    status.take        = take;
+    status.frame_start = accept;
+    status.cadence_err = cadence_err;
+    status.recon_drop  = recon_drop;
+    status.idle        = idle_q;
+    status.wait_idle   = wait_q;
+    status.applied     = applied;
+
+    frame_start.strobe = accept;
+    frame_start.ctx    = ctx_next_q;
+    frame_start.take   = take;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  // Lint takes disable iff for a synchronous use of the reset.
+  // verilator lint_off SYNCASYNCNET
+  a_cycle_range :
+  assert property (@(posedge clk) disable iff (!rst_n) grid.cycle < applied.p)
+  else $error("grid cycle %0d not below P %0d", grid.cycle, applied.p);
+
+  a_accept_on_grid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    accept |-> (grid.cycle == '0) && !slot_valid_q)
+  else $error("start of frame accepted at cycle %0d", grid.cycle);
+
+  a_accept_or_drop :
+  assert property (@(posedge clk) disable iff (!rst_n) !(accept && recon_drop))
+  else $error("start of frame both accepted and dropped");
+
+  a_take_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) take |-> ctrl.pending_valid)
+  else $error("take without a pending set");
+
+  a_idle_no_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) !(idle_q && wait_q))
+  else $error("idle and waiting for idle at once");
+
+  a_idle_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) idle_q |-> !slot_valid_q && (left_q == '0))
+  else $error("idle with a position in flight");
+
+  a_wait_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) wait_q |-> !slot_valid_q)
+  else $error("waiting for idle inside a frame");
+
+  a_commit_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) commit.valid |-> ($past(
+      grid.cycle, 2
+  ) == CYCLE_W'(LAST_BEAT)))
+  else $error("commit not two cycles after beat 15");
+
+  a_commit_bank_range :
+  assert property (@(posedge clk) disable iff (!rst_n) commit.valid |-> (commit.bank < BANK_W'(NB)))
+  else $error("commit bank %0d out of range", commit.bank);
+
+  a_tag_tail_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (tag.strobe && tag.valid && tag.last) |-> tag.tail)
+  else $error("last position of a frame not a tail position");
+
+  a_phase_range :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_valid_q |-> (T_W'(phase_q) < frame_t_q))
+  else $error("phase %0d not below T %0d", phase_q, frame_t_q);
+  // verilator lint_on SYNCASYNCNET
+`endif
+
+endmodule
