@@ -94,8 +94,8 @@ given in the Deming-LDPC Codec Specification, sections 4 and 5.
 ----------
 
 The APB4 slave has no wait states. A write to a read-only register, an
-access to an address not listed below, and a write with a strobe on a byte
-above bit 31 of a field have no effect on other registers. Reads of unlisted
+access to an address not listed below, and bits written above the width of
+a field have no effect. Reads of unlisted
 addresses return 0 with PSLVERR high, and writes to them or to a read-only
 register return PSLVERR high. Writes honour PSTRB byte by byte. An access
 completes in the cycle in which PSEL, PENABLE and PREADY are high.
@@ -142,8 +142,9 @@ dropped on write. In variant B, APPLY_ENC, ENC_EN and the encoder counters
 have no effect and read as 0.
 
 Counters (RC) are 32 bits and saturate at 2^32−1. A write of any value to a
-counter clears it. When an increment falls in the cycle of the clearing
-write, the counter holds that increment after the cycle.
+counter clears the bytes selected by PSTRB. When an increment falls in the
+cycle of the clearing write, the increment is added to the cleared value.
+COMMAND acts only when PSTRB bit 0 is set.
 
 3.3 STATUS
 ----------

@@ -11,8 +11,7 @@ module dmg_code_table
     parameter  type         issue_req_t   = dmg_pkg::issue_req_t,
     parameter  type         issue_t       = dmg_pkg::issue_t,
     parameter  type         exit_req_t    = dmg_pkg::exit_req_t,
-    parameter  type         query_edges_t = dmg_pkg::query_edges_t,
-    localparam int unsigned CONTEXTS      = 2
+    parameter  type         query_edges_t = dmg_pkg::query_edges_t
 ) (
     input logic clk,
     input logic rst_n,

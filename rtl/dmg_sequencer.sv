@@ -9,8 +9,7 @@ module dmg_sequencer
     parameter  type         grid_t      = dmg_pkg::grid_t,
     parameter  type         slot_tag_t  = dmg_pkg::slot_tag_t,
     parameter  type         issue_req_t = dmg_pkg::issue_req_t,
-    parameter  type         exit_req_t  = dmg_pkg::exit_req_t,
-    localparam int unsigned CONTEXTS    = 2
+    parameter  type         exit_req_t  = dmg_pkg::exit_req_t
 ) (
     input logic clk,
     input logic rst_n,

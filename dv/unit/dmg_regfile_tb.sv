@@ -1,0 +1,781 @@
+// =============================================================================
+// dmg_regfile_tb.sv : directed register file testbench, both variants
+// =============================================================================
+
+module dmg_regfile_tb;
+  import dmg_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // Register map (Deming-LDPC Interface, section 3)
+  // ---------------------------------------------------------------------------
+  typedef logic [APB_ADDR_W-1:0] addr_t;
+  typedef logic [APB_DATA_W-1:0] word_t;
+
+  // verilog_format: off
+  localparam addr_t ID             = 12'h000;
+  localparam addr_t PARAM          = 12'h004;
+  localparam addr_t CTRL           = 12'h008;
+  localparam addr_t COMMAND        = 12'h00C;
+  localparam addr_t STATUS         = 12'h010;
+  localparam addr_t IRQ_STATUS     = 12'h014;
+  localparam addr_t IRQ_ENABLE     = 12'h018;
+  localparam addr_t CFG_W          = 12'h020;
+  localparam addr_t CFG_I          = 12'h024;
+  localparam addr_t CFG_P          = 12'h028;
+  localparam addr_t CFG_L          = 12'h02C;
+  localparam addr_t CFG_T          = 12'h030;
+  localparam addr_t DEC_ACTIVE     = 12'h040;
+  localparam addr_t DEC_ACTIVE_L   = 12'h044;
+  localparam addr_t ENC_ACTIVE     = 12'h048;
+  localparam addr_t ENC_ACTIVE_L   = 12'h04C;
+  localparam addr_t CNT_POSITIONS  = 12'h080;
+  localparam addr_t CNT_CORRECTED  = 12'h084;
+  localparam addr_t CNT_UNSAT      = 12'h088;
+  localparam addr_t CNT_CADENCE    = 12'h08C;
+  localparam addr_t CNT_RECON_DROP = 12'h090;
+  localparam addr_t CNT_UNSAT_POS  = 12'h094;
+  localparam addr_t CNT_ENC_LATE   = 12'h098;
+  localparam addr_t CNT_ENC_LAST   = 12'h09C;
+  localparam addr_t TABLE          = 12'h100;
+
+  localparam word_t ID_VALUE   = 32'h444D_4701;
+  localparam word_t CODES_NONE = 32'h0000_00FF;
+
+  localparam int unsigned IRQ_CADENCE  = 1;
+  localparam int unsigned IRQ_RECON    = 2;
+  localparam int unsigned IRQ_UNSAT    = 3;
+  localparam int unsigned IRQ_ENC_ERR  = 4;
+  localparam int unsigned IRQ_DEC_TAKE = 5;
+
+  localparam int unsigned PERIOD = 10;
+  localparam int unsigned SETS   = 18;
+  // verilog_format: on
+
+  // ---------------------------------------------------------------------------
+  // Devices under test
+  // ---------------------------------------------------------------------------
+  // Both variants are built side by side. The bus and the status inputs go to
+  // the variant under test, and the other one sees an idle bus and no events.
+  logic        clk;
+  logic        rst_n;
+  bit          variant;
+  apb_req_t    apb_req;
+  apb_rsp_t    apb_rsp;
+  dec_ctrl_t   dec_ctrl;
+  dec_status_t dec_status;
+  enc_ctrl_t   enc_ctrl;
+  enc_status_t enc_status;
+  exit_stats_t exit_stats;
+  logic        irq;
+
+  apb_req_t    apb_req_a;
+  apb_req_t    apb_req_b;
+  apb_rsp_t    apb_rsp_a;
+  apb_rsp_t    apb_rsp_b;
+  dec_ctrl_t   dec_ctrl_a;
+  dec_ctrl_t   dec_ctrl_b;
+  dec_status_t dec_status_a;
+  dec_status_t dec_status_b;
+  enc_ctrl_t   enc_ctrl_a;
+  enc_ctrl_t   enc_ctrl_b;
+  enc_status_t enc_status_a;
+  exit_stats_t exit_stats_a;
+  exit_stats_t exit_stats_b;
+  logic        irq_a;
+  logic        irq_b;
+
+  int unsigned passed;
+  int unsigned failed;
+
+  always_comb begin
+    apb_req_a         = apb_req;
+    apb_req_b         = apb_req;
+    apb_req_a.psel    = apb_req.psel && variant;
+    apb_req_a.penable = apb_req.penable && variant;
+    apb_req_b.psel    = apb_req.psel && !variant;
+    apb_req_b.penable = apb_req.penable && !variant;
+
+    dec_status_a      = dec_status;
+    dec_status_b      = dec_status;
+    enc_status_a      = enc_status;
+    exit_stats_a      = exit_stats;
+    exit_stats_b      = exit_stats;
+    if (variant) begin
+      dec_status_b         = '0;
+      dec_status_b.applied = CFG_RESET;
+      exit_stats_b         = '0;
+    end else begin
+      dec_status_a         = '0;
+      dec_status_a.applied = CFG_RESET;
+      enc_status_a         = '0;
+      exit_stats_a         = '0;
+    end
+
+    apb_rsp  = variant ? apb_rsp_a : apb_rsp_b;
+    dec_ctrl = variant ? dec_ctrl_a : dec_ctrl_b;
+    enc_ctrl = variant ? enc_ctrl_a : enc_ctrl_b;
+    irq      = variant ? irq_a : irq_b;
+  end
+
+  dmg_regfile #(
+    .VARIANT_A(1'b1)
+  ) dut_a (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .apb_req   (apb_req_a),
+    .apb_rsp   (apb_rsp_a),
+    .dec_ctrl  (dec_ctrl_a),
+    .dec_status(dec_status_a),
+    .enc_ctrl  (enc_ctrl_a),
+    .enc_status(enc_status_a),
+    .exit_stats(exit_stats_a),
+    .irq       (irq_a)
+  );
+
+  // Variant B encoder status is tied off, as in the variant B top
+  dmg_regfile #(
+    .VARIANT_A(1'b0)
+  ) dut_b (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .apb_req   (apb_req_b),
+    .apb_rsp   (apb_rsp_b),
+    .dec_ctrl  (dec_ctrl_b),
+    .dec_status(dec_status_b),
+    .enc_ctrl  (enc_ctrl_b),
+    .enc_status('0),
+    .exit_stats(exit_stats_b),
+    .irq       (irq_b)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #(PERIOD / 2) clk = !clk;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Checks and expected values
+  // ---------------------------------------------------------------------------
+  function automatic void check(input bit ok, input string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      $error("variant %s: %s", variant ? "A" : "B", what);
+    end
+  endfunction
+
+  function automatic void expect_equal(input string what, input word_t actual,
+                                       input word_t expected);
+    check(actual === expected, $sformatf("%s: read %h, expected %h", what, actual, expected));
+  endfunction
+
+  function automatic word_t param_value();
+    return word_t'(M) | (word_t'(5) << 16) | (word_t'(8) << 20) | (word_t'(variant) << 24);
+  endfunction
+
+  // First failed rule of the refused-set table
+  function automatic int unsigned expected_code(input int w, input int i, input int p, input int l,
+                                                input int t);
+    int s;
+    s = (w > 5) ? w : 5;
+    if (w < 4 || w > 8) return 1;
+    if (i < 1 || i > 8) return 2;
+    if (p < 16 || p > 255) return 3;
+    if (l < 16 || l > 512) return 4;
+    if (t < 1 || t > 4) return 5;
+    if ((i - 1) * s + w > p) return 6;
+    if ((i - 1) * s + 5 > p - 1) return 7;
+    return 0;
+  endfunction
+
+  // Counters are preset through the hierarchy, because counting up to these
+  // values would take too long.
+  function automatic void preset_counter(input int unsigned index, input word_t value);
+    if (variant) begin
+      dut_a.count_q[index] = value;
+    end else begin
+      dut_b.count_q[index] = value;
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Bus and event drivers, all driven at the falling edge
+  // ---------------------------------------------------------------------------
+  task automatic apb_setup(input bit write, input addr_t addr, input word_t data,
+                           input logic [3:0] strobe);
+    @(negedge clk);
+    apb_req.psel    = 1'b1;
+    apb_req.penable = 1'b0;
+    apb_req.pwrite  = write;
+    apb_req.paddr   = addr;
+    apb_req.pwdata  = data;
+    apb_req.pstrb   = strobe;
+    apb_req.pprot   = 3'b010;
+  endtask
+
+  task automatic apb_enable();
+    @(negedge clk);
+    apb_req.penable = 1'b1;
+  endtask
+
+  // Sample just before the completing edge, then release the bus and events
+  task automatic apb_complete(output word_t data, output logic error);
+    #(PERIOD / 2 - 1);
+    check(apb_rsp.pready === 1'b1, "PREADY low");
+    data  = apb_rsp.prdata;
+    error = apb_rsp.pslverr;
+    @(posedge clk);
+    #1;
+    apb_req.psel    = 1'b0;
+    apb_req.penable = 1'b0;
+    clear_events();
+  endtask
+
+  task automatic write_reg(input addr_t addr, input word_t data, input logic [3:0] strobe = 4'hF,
+                           input logic expect_error = 1'b0);
+    word_t unused;
+    logic  error;
+    apb_setup(1'b1, addr, data, strobe);
+    apb_enable();
+    apb_complete(unused, error);
+    check(error === expect_error, $sformatf("write %h: PSLVERR %b", addr, error));
+  endtask
+
+  task automatic read_reg(input addr_t addr, output word_t data, input logic expect_error = 1'b0);
+    logic error;
+    apb_setup(1'b0, addr, '0, 4'h0);
+    apb_enable();
+    apb_complete(data, error);
+    check(error === expect_error, $sformatf("read %h: PSLVERR %b", addr, error));
+  endtask
+
+  task automatic check_reg(input addr_t addr, input word_t expected,
+                           input logic expect_error = 1'b0);
+    word_t data;
+    read_reg(addr, data, expect_error);
+    expect_equal($sformatf("register %h", addr), data, expected);
+  endtask
+
+  function automatic void clear_events();
+    dec_status.take        = 1'b0;
+    dec_status.frame_start = 1'b0;
+    dec_status.cadence_err = 1'b0;
+    dec_status.recon_drop  = 1'b0;
+    enc_status.take        = 1'b0;
+    enc_status.frame_start = 1'b0;
+    enc_status.info_late   = 1'b0;
+    enc_status.last_err    = 1'b0;
+    exit_stats             = '0;
+  endfunction
+
+  task automatic pulse_cycle();
+    @(posedge clk);
+    #1;
+    clear_events();
+  endtask
+
+  function automatic void set_stats(input int unsigned unsat, input int unsigned corrected);
+    exit_stats.valid      = 1'b1;
+    exit_stats.unsat      = UNSAT_W'(unsat);
+    exit_stats.unsat_flag = (unsat != 0);
+    exit_stats.corrected  = CORR_W'(corrected);
+  endfunction
+
+  task automatic write_set(input int w, input int i, input int p, input int l, input int t);
+    write_reg(CFG_W, word_t'(w));
+    write_reg(CFG_I, word_t'(i));
+    write_reg(CFG_P, word_t'(p));
+    write_reg(CFG_L, word_t'(l));
+    write_reg(CFG_T, word_t'(t));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Tests
+  // ---------------------------------------------------------------------------
+  task automatic check_reset_values();
+    check_reg(ID, ID_VALUE);
+    check_reg(PARAM, param_value());
+    check_reg(CTRL, variant ? 32'h3 : 32'h1);
+    check_reg(COMMAND, 32'h0);
+    check_reg(STATUS, CODES_NONE | (word_t'(dec_status.idle) << 10));
+    check_reg(IRQ_STATUS, 32'h0);
+    check_reg(IRQ_ENABLE, 32'h0);
+    check_reg(CFG_W, 32'd6);
+    check_reg(CFG_I, 32'd2);
+    check_reg(CFG_P, 32'd16);
+    check_reg(CFG_L, 32'd64);
+    check_reg(CFG_T, 32'd3);
+    for (int k = 0; k < 8; k++) begin
+      check_reg(CNT_POSITIONS + addr_t'(4 * k), 32'h0);
+    end
+    for (int n = 0; n < 32; n++) begin
+      check_reg(TABLE + addr_t'(4 * n), word_t'(SHIPPED_TABLE[n/8][(n/2)%4][n%2]));
+    end
+    check(dec_ctrl.pending_valid === 1'b0 && enc_ctrl.pending_valid === 1'b0,
+          "a set is pending after reset");
+    check(dec_ctrl.enable === 1'b1 && dec_ctrl.sync_set === 1'b0 && enc_ctrl.enable === variant,
+          "control outputs not at reset values");
+    check(irq === 1'b0, "irq high after reset");
+  endtask
+
+  task automatic test_access_in_reset();
+    word_t data;
+    logic  error;
+
+    // Setup and access both inside reset
+    @(negedge clk);
+    rst_n = 1'b0;
+    apb_setup(1'b1, CFG_W, 32'd7, 4'hF);
+    apb_enable();
+    apb_complete(data, error);
+    check(error === 1'b0, "PSLVERR on a write during reset");
+    apb_setup(1'b0, ID, '0, 4'h0);
+    apb_enable();
+    apb_complete(data, error);
+    expect_equal("read during reset", data, 32'h0);
+    check(error === 1'b0, "PSLVERR on a read during reset");
+    check(irq === 1'b0 && dec_ctrl.pending_valid === 1'b0, "irq or pending during reset");
+
+    // Setup in the last reset cycle, access in the first cycle after it
+    apb_setup(1'b1, CFG_W, 32'd5, 4'hF);
+    apb_enable();
+    rst_n = 1'b1;
+    apb_complete(data, error);
+    check(error === 1'b0, "first write after reset refused");
+    check_reg(CFG_W, 32'd5);
+    write_reg(CFG_W, 32'd6);
+
+    // Read as the first access after reset
+    @(negedge clk);
+    rst_n = 1'b0;
+    apb_setup(1'b0, PARAM, '0, 4'h0);
+    apb_enable();
+    rst_n = 1'b1;
+    apb_complete(data, error);
+    expect_equal("first read after reset", data, param_value());
+  endtask
+
+  task automatic test_apply_codes();
+    int          sets     [SETS][5];
+    int unsigned code;
+    cfg_t        previous;
+    word_t       status;
+    word_t       irq_bits;
+
+    // One set for every code, and sets that fail several rules
+    sets = '{
+      '{6, 2, 16, 64, 3},
+      '{3, 2, 16, 64, 3},
+      '{9, 0, 15, 15, 0},
+      '{6, 0, 16, 64, 3},
+      '{6, 9, 16, 64, 3},
+      '{6, 2, 15, 64, 3},
+      '{6, 2, 16, 15, 3},
+      '{6, 2, 16, 513, 3},
+      '{6, 2, 16, 64, 0},
+      '{6, 2, 16, 64, 5},
+      '{8, 8, 63, 64, 3},
+      '{4, 4, 19, 64, 3},
+      '{4, 4, 20, 64, 3},
+      '{4, 4, 21, 64, 1},
+      '{8, 8, 64, 512, 4},
+      '{5, 3, 16, 16, 1},
+      '{5, 3, 15, 16, 1},
+      '{4, 1, 16, 16, 2}
+    };
+
+    for (int n = 0; n < SETS; n++) begin
+      code = expected_code(sets[n][0], sets[n][1], sets[n][2], sets[n][3], sets[n][4]);
+      write_set(sets[n][0], sets[n][1], sets[n][2], sets[n][3], sets[n][4]);
+      write_reg(IRQ_STATUS, 32'h3F);
+      previous = dec_ctrl.pending;
+
+      write_reg(COMMAND, 32'h3);
+      read_reg(STATUS, status);
+      expect_equal($sformatf("set %0d decoder code", n), status & 32'hF, word_t'(code));
+      expect_equal($sformatf("set %0d encoder code", n), (status >> 4) & 32'hF,
+                   variant ? word_t'(code) : 32'hF);
+      read_reg(IRQ_STATUS, irq_bits);
+      expect_equal($sformatf("set %0d refused bit", n), irq_bits & 32'h1, word_t'(code != 0));
+
+      if (code == 0) begin
+        check(
+          dec_ctrl.pending_valid === 1'b1 && dec_ctrl.pending.w === W_W'(sets[n][0]) &&
+              dec_ctrl.pending.i === I_W'(sets[n][1]) && dec_ctrl.pending.p === P_W'(sets[n][2]) &&
+              dec_ctrl.pending.l === L_W'(sets[n][3]) && dec_ctrl.pending.t === T_W'(sets[n][4]) &&
+              dec_ctrl.pending.shifts === SHIPPED_TABLE,
+          $sformatf("set %0d accepted but not pending", n));
+        expect_equal("pending bits", (status >> 8) & 32'h3, variant ? 32'h3 : 32'h1);
+        check(
+          !variant || (enc_ctrl.pending_valid === 1'b1 && enc_ctrl.pending === dec_ctrl.pending),
+          $sformatf("set %0d not pending for the encoder", n));
+      end else begin
+        check(dec_ctrl.pending === previous, $sformatf("refused set %0d changed the pending set", n
+              ));
+      end
+      check(variant || enc_ctrl.pending_valid === 1'b0, "variant B encoder set pending");
+    end
+
+    // Refused while a set is pending leaves it pending
+    write_set(6, 2, 16, 64, 3);
+    write_reg(COMMAND, 32'h1);
+    write_reg(CFG_W, 32'd12);
+    write_reg(COMMAND, 32'h1);
+    check(dec_ctrl.pending_valid === 1'b1 && dec_ctrl.pending.w === W_W'(6),
+          "refused APPLY disturbed the pending set");
+    check_reg(STATUS,
+              32'h1 | (variant ? 32'h00 : 32'hF0) | (32'h1 << 8) |
+              (word_t'(variant) << 9) | (word_t'(dec_status.idle) << 10));
+    write_reg(CFG_W, 32'd6);
+
+    // A table write reaches the pending set only through APPLY
+    write_reg(TABLE + 12'h2C, 32'h3);
+    check(dec_ctrl.pending.shifts[1][1][1] === SHIPPED_TABLE[1][1][1],
+          "shadow table write changed the pending set");
+    write_reg(COMMAND, 32'h1);
+    check(dec_ctrl.pending.shifts[1][1][1] === shift_t'(3), "applied table entry 11 missing");
+    write_reg(TABLE + 12'h2C, word_t'(SHIPPED_TABLE[1][1][1]));
+  endtask
+
+  task automatic test_apply_take();
+    word_t data;
+    logic  error;
+
+    // Take alone clears the pending set and raises DEC_TAKE
+    write_reg(IRQ_STATUS, 32'h3F);
+    write_set(6, 2, 16, 64, 3);
+    write_reg(COMMAND, 32'h1);
+    @(negedge clk);
+    dec_status.take        = 1'b1;
+    dec_status.frame_start = 1'b1;
+    pulse_cycle();
+    check(dec_ctrl.pending_valid === 1'b0, "take did not clear the pending set");
+    check_reg(IRQ_STATUS, 32'h1 << IRQ_DEC_TAKE);
+
+    // APPLY in the clock of a take keeps its new set pending
+    write_reg(COMMAND, 32'h1);
+    write_reg(CFG_P, 32'd40);
+    apb_setup(1'b1, COMMAND, 32'h1, 4'hF);
+    apb_enable();
+    dec_status.take        = 1'b1;
+    dec_status.frame_start = 1'b1;
+    check(dec_ctrl.pending.p === P_W'(16), "taken set is not the earlier one");
+    apb_complete(data, error);
+    check(dec_ctrl.pending_valid === 1'b1 && dec_ctrl.pending.p === P_W'(40),
+          "APPLY in the clock of a take lost its set");
+
+    // Refused APPLY in the clock of a take does not keep the old set
+    write_reg(CFG_W, 32'd2);
+    apb_setup(1'b1, COMMAND, 32'h1, 4'hF);
+    apb_enable();
+    dec_status.take        = 1'b1;
+    dec_status.frame_start = 1'b1;
+    apb_complete(data, error);
+    check(dec_ctrl.pending_valid === 1'b0, "refused APPLY kept a taken set pending");
+    check_reg(STATUS,
+              32'h1 | (variant ? 32'h00 : 32'hF0) | (word_t'(variant) << 9) |
+              (word_t'(dec_status.idle) << 10));
+    write_set(6, 2, 16, 64, 3);
+
+    // Encoder take, variant A only
+    if (variant) begin
+      write_reg(COMMAND, 32'h2);
+      check(enc_ctrl.pending_valid === 1'b1, "encoder APPLY not pending");
+      @(negedge clk);
+      enc_status.take        = 1'b1;
+      enc_status.frame_start = 1'b1;
+      pulse_cycle();
+      check(enc_ctrl.pending_valid === 1'b0, "encoder take did not clear its pending set");
+    end
+  endtask
+
+  task automatic test_counters();
+    word_t data;
+    logic  error;
+
+    // Every source
+    write_reg(IRQ_STATUS, 32'h3F);
+    @(negedge clk);
+    set_stats(3, 9);
+    dec_status.cadence_err = 1'b1;
+    dec_status.recon_drop  = 1'b1;
+    enc_status.info_late   = 1'b1;
+    enc_status.last_err    = 1'b1;
+    pulse_cycle();
+    @(negedge clk);
+    set_stats(0, 4);
+    pulse_cycle();
+    check_reg(CNT_POSITIONS, 32'd2);
+    check_reg(CNT_CORRECTED, 32'd13);
+    check_reg(CNT_UNSAT, 32'd3);
+    check_reg(CNT_CADENCE, 32'd1);
+    check_reg(CNT_RECON_DROP, 32'd1);
+    check_reg(CNT_UNSAT_POS, 32'd1);
+    check_reg(CNT_ENC_LATE, variant ? 32'd1 : 32'd0);
+    check_reg(CNT_ENC_LAST, variant ? 32'd1 : 32'd0);
+    check_reg(IRQ_STATUS,
+              (32'h1 << IRQ_CADENCE) | (32'h1 << IRQ_RECON) | (32'h1 << IRQ_UNSAT) |
+              (word_t'(variant) << IRQ_ENC_ERR));
+
+    // Clear in the clock of an increment keeps the increment
+    apb_setup(1'b1, CNT_CORRECTED, 32'hDEAD_BEEF, 4'hF);
+    apb_enable();
+    set_stats(5, 7);
+    apb_complete(data, error);
+    check_reg(CNT_CORRECTED, 32'd7);
+    check_reg(CNT_UNSAT, 32'd8);
+    write_reg(CNT_UNSAT, 32'h0);
+    check_reg(CNT_UNSAT, 32'd0);
+
+    // Clear honours PSTRB
+    preset_counter(0, 32'h1234_5678);
+    write_reg(CNT_POSITIONS, 32'h0, 4'b0101);
+    check_reg(CNT_POSITIONS, 32'h1200_5600);
+    write_reg(CNT_POSITIONS, 32'h0, 4'b0000);
+    check_reg(CNT_POSITIONS, 32'h1200_5600);
+
+    // Saturation, started close to the top
+    preset_counter(1, 32'hFFFF_FFF0);
+    @(negedge clk);
+    set_stats(0, 2 * M);
+    pulse_cycle();
+    check_reg(CNT_CORRECTED, 32'hFFFF_FFFF);
+    @(negedge clk);
+    set_stats(0, 1);
+    pulse_cycle();
+    check_reg(CNT_CORRECTED, 32'hFFFF_FFFF);
+
+    // Clear of a saturated counter with an increment
+    apb_setup(1'b1, CNT_CORRECTED, 32'h0, 4'hF);
+    apb_enable();
+    set_stats(0, 2);
+    apb_complete(data, error);
+    check_reg(CNT_CORRECTED, 32'd2);
+  endtask
+
+  task automatic test_interrupts();
+    word_t data;
+    logic  error;
+
+    write_reg(IRQ_STATUS, 32'h3F);
+    check_reg(IRQ_STATUS, 32'h0);
+    write_reg(IRQ_ENABLE, 32'hFFFF_FFFF);
+    check_reg(IRQ_ENABLE, 32'h3F);
+
+    // irq follows the status bit from the clock after the event
+    @(negedge clk);
+    dec_status.cadence_err = 1'b1;
+    #1;
+    check(irq === 1'b0, "irq not registered");
+    pulse_cycle();
+    check(irq === 1'b1, "irq low with CADENCE set and enabled");
+
+    // W1C in the clock of a setting event leaves the bit set
+    apb_setup(1'b1, IRQ_STATUS, 32'h2, 4'hF);
+    apb_enable();
+    dec_status.cadence_err = 1'b1;
+    apb_complete(data, error);
+    check_reg(IRQ_STATUS, 32'h2);
+
+    // W1C without strobe on byte 0 does nothing
+    write_reg(IRQ_STATUS, 32'h2, 4'b1110);
+    check_reg(IRQ_STATUS, 32'h2);
+
+    // Disable masks irq, enable restores it
+    write_reg(IRQ_ENABLE, 32'h0);
+    #1;
+    check(irq === 1'b0, "irq high with IRQ_ENABLE zero");
+    write_reg(IRQ_ENABLE, 32'h2);
+    #1;
+    check(irq === 1'b1, "irq low after enabling a set bit");
+    write_reg(IRQ_STATUS, 32'h2);
+    #1;
+    check(irq === 1'b0, "irq high after clearing its bit");
+
+    // REFUSED and ENC_ERR
+    write_reg(IRQ_ENABLE, 32'h3F);
+    write_reg(CFG_T, 32'd0);
+    write_reg(COMMAND, 32'h1);
+    read_reg(IRQ_STATUS, data);
+    expect_equal("REFUSED bit", data, 32'h1);
+    write_reg(CFG_T, 32'd3);
+    @(negedge clk);
+    enc_status.last_err = 1'b1;
+    pulse_cycle();
+    check_reg(IRQ_STATUS, 32'h1 | (word_t'(variant) << IRQ_ENC_ERR));
+    write_reg(IRQ_STATUS, 32'h3F);
+    write_reg(IRQ_ENABLE, 32'h0);
+  endtask
+
+  task automatic test_strobes_and_errors();
+    word_t data;
+
+    // Byte strobes on a two-byte field
+    write_reg(CFG_L, 32'h0000_02AB, 4'b0001);
+    check_reg(CFG_L, 32'h0000_00AB);
+    write_reg(CFG_L, 32'h0000_0300, 4'b0010);
+    check_reg(CFG_L, 32'h0000_03AB);
+    write_reg(CFG_L, 32'h0000_0040, 4'b0000);
+    check_reg(CFG_L, 32'h0000_03AB);
+    write_reg(CFG_L, 32'hFFFF_0040, 4'b1101);
+    check_reg(CFG_L, 32'h0000_0340);
+    write_reg(CFG_L, 32'd64);
+
+    // Bits above a field are dropped
+    write_reg(CFG_W, 32'hFFFF_FFF7);
+    check_reg(CFG_W, 32'd7);
+    write_reg(CFG_W, 32'd6);
+    write_reg(TABLE + 12'h04, 32'hFFFF_FFFF);
+    check_reg(TABLE + 12'h04, word_t'(M - 1));
+    write_reg(TABLE + 12'h04, 32'h0, 4'b1110);
+    check_reg(TABLE + 12'h04, word_t'(M - 1));
+    write_reg(TABLE + 12'h04, word_t'(SHIPPED_TABLE[0][0][1]));
+
+    // CTRL bits
+    write_reg(CTRL, 32'h4);
+    check_reg(CTRL, 32'h4);
+    check(dec_ctrl.enable === 1'b0 && dec_ctrl.sync_set === 1'b1 && enc_ctrl.enable === 1'b0,
+          "CTRL outputs do not follow CTRL");
+    write_reg(CTRL, 32'h7, 4'b0000);
+    check_reg(CTRL, 32'h4);
+    write_reg(CTRL, 32'h3);
+    check_reg(CTRL, variant ? 32'h3 : 32'h1);
+    check(enc_ctrl.enable === variant, "ENC_EN output wrong");
+
+    // COMMAND without strobe on byte 0 applies nothing
+    write_reg(IRQ_STATUS, 32'h3F);
+    write_reg(CFG_W, 32'd2);
+    write_reg(COMMAND, 32'h3, 4'b1110);
+    check_reg(IRQ_STATUS, 32'h0);
+    write_reg(CFG_W, 32'd6);
+
+    // Unlisted addresses
+    check_reg(12'h01C, 32'h0, 1'b1);
+    check_reg(12'h034, 32'h0, 1'b1);
+    check_reg(12'h07C, 32'h0, 1'b1);
+    check_reg(12'h0A0, 32'h0, 1'b1);
+    check_reg(12'h180, 32'h0, 1'b1);
+    check_reg(12'hFFC, 32'h0, 1'b1);
+    write_reg(12'h01C, 32'hFFFF_FFFF, 4'hF, 1'b1);
+    write_reg(12'h180, 32'hFFFF_FFFF, 4'hF, 1'b1);
+
+    // Read-only registers
+    write_reg(ID, 32'h0, 4'hF, 1'b1);
+    write_reg(PARAM, 32'h0, 4'hF, 1'b1);
+    write_reg(STATUS, 32'h0, 4'hF, 1'b1);
+    write_reg(DEC_ACTIVE, 32'h0, 4'hF, 1'b1);
+    write_reg(DEC_ACTIVE_L, 32'h0, 4'hF, 1'b1);
+    write_reg(ENC_ACTIVE, 32'h0, 4'hF, 1'b1);
+    write_reg(ENC_ACTIVE_L, 32'h0, 4'hF, 1'b1);
+    check_reg(ID, ID_VALUE);
+    check_reg(PARAM, param_value());
+
+    // Bits 1:0 of the address are ignored
+    check_reg(ID + 12'h3, ID_VALUE);
+    read_reg(COMMAND, data);
+    expect_equal("COMMAND read", data, 32'h0);
+  endtask
+
+  task automatic test_applied_sets();
+    word_t data;
+
+    dec_status.applied   = CFG_RESET;
+    dec_status.applied.w = W_W'(7);
+    dec_status.applied.i = I_W'(5);
+    dec_status.applied.t = T_W'(4);
+    dec_status.applied.p = P_W'(200);
+    dec_status.applied.l = L_W'(500);
+    enc_status.applied   = CFG_RESET;
+    enc_status.applied.w = W_W'(8);
+    enc_status.applied.i = I_W'(1);
+    enc_status.applied.t = T_W'(2);
+    enc_status.applied.p = P_W'(255);
+    enc_status.applied.l = L_W'(16);
+    check_reg(DEC_ACTIVE, 32'h00C8_0457);
+    check_reg(DEC_ACTIVE_L, 32'd500);
+    check_reg(ENC_ACTIVE, variant ? 32'h00FF_0218 : 32'h0);
+    check_reg(ENC_ACTIVE_L, variant ? 32'd16 : 32'h0);
+    dec_status.applied   = CFG_RESET;
+    enc_status.applied   = CFG_RESET;
+
+    dec_status.idle      = 1'b0;
+    dec_status.wait_idle = 1'b1;
+    read_reg(STATUS, data);
+    expect_equal("STATUS idle and wait", data & 32'hC00, 32'h800);
+    dec_status.idle      = 1'b1;
+    dec_status.wait_idle = 1'b0;
+    read_reg(STATUS, data);
+    expect_equal("STATUS idle and wait", data & 32'hC00, 32'h400);
+  endtask
+
+  task automatic test_reset_mid_traffic();
+    word_t data;
+    logic  error;
+
+    write_set(8, 3, 100, 300, 4);
+    write_reg(COMMAND, 32'h3);
+    write_reg(IRQ_ENABLE, 32'h3F);
+    write_reg(CTRL, 32'h4);
+    write_reg(TABLE + 12'h10, 32'h1);
+
+    // Reset lands in the access cycle of a write with events
+    apb_setup(1'b1, CFG_P, 32'd50, 4'hF);
+    apb_enable();
+    set_stats(2, 2);
+    dec_status.cadence_err = 1'b1;
+    rst_n                  = 1'b0;
+    apb_complete(data, error);
+    check(error === 1'b0 && irq === 1'b0 && dec_ctrl.pending_valid === 1'b0,
+          "reset in mid-traffic left state behind");
+    @(negedge clk);
+    rst_n = 1'b1;
+    check_reset_values();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Sequence
+  // ---------------------------------------------------------------------------
+  initial begin
+    passed             = 0;
+    failed             = 0;
+    variant            = 1'b1;
+    apb_req            = '0;
+    dec_status         = '0;
+    enc_status         = '0;
+    dec_status.applied = CFG_RESET;
+    enc_status.applied = CFG_RESET;
+    dec_status.idle    = 1'b1;
+    clear_events();
+
+    // Reset with a falling edge, so a random start state is also reset
+    rst_n = 1'b1;
+    #1;
+    rst_n = 1'b0;
+
+    for (int v = 1; v >= 0; v--) begin
+      @(negedge clk);
+      variant = v[0];
+      rst_n   = 1'b0;
+      repeat (3) @(negedge clk);
+      rst_n = 1'b1;
+
+      check_reset_values();
+      test_access_in_reset();
+      test_apply_codes();
+      test_apply_take();
+      test_counters();
+      test_interrupts();
+      test_strobes_and_errors();
+      test_applied_sets();
+      test_reset_mid_traffic();
+      test_access_in_reset();
+      check_reset_values();
+    end
+
+    repeat (2) @(negedge clk);
+    $display("dmg_regfile_tb M=%0d: %0d passed, %0d failed", M, passed, failed);
+    $finish;
+  end
+
+endmodule

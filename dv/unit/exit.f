@@ -1,0 +1,4 @@
++incdir+rtl
+rtl/dmg_pkg.sv
+rtl/dmg_exit.sv
+dv/unit/dmg_exit_tb.sv

@@ -1,0 +1,576 @@
+// =============================================================================
+// dmg_regfile.sv : APB4 register file, APPLY checks and counters
+// =============================================================================
+
+module dmg_regfile
+  import dmg_pkg::*;
+#(
+  parameter type apb_req_t    = dmg_pkg::apb_req_t,
+  parameter type apb_rsp_t    = dmg_pkg::apb_rsp_t,
+  parameter type cfg_t        = dmg_pkg::cfg_t,
+  parameter type dec_ctrl_t   = dmg_pkg::dec_ctrl_t,
+  parameter type dec_status_t = dmg_pkg::dec_status_t,
+  parameter type enc_ctrl_t   = dmg_pkg::enc_ctrl_t,
+  parameter type enc_status_t = dmg_pkg::enc_status_t,
+  parameter type exit_stats_t = dmg_pkg::exit_stats_t,
+  parameter bit  VARIANT_A    = 1'b1
+) (
+  input logic clk,
+  // The assertions sample rst_n through disable iff, which lint takes for a
+  // synchronous use of the asynchronous reset.
+  /* verilator lint_off SYNCASYNCNET */
+  input logic rst_n,
+  /* verilator lint_on SYNCASYNCNET */
+
+  // APB4 slave, PPROT and PADDR[1:0] are ignored
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  apb_req_t apb_req,
+  /* verilator lint_on UNUSEDSIGNAL */
+  output apb_rsp_t apb_rsp,
+
+  // Decoder control, frame_start is only checked by the assertions
+  output dec_ctrl_t   dec_ctrl,
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  dec_status_t dec_status,
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Encoder control, tied off in variant B
+  output enc_ctrl_t   enc_ctrl,
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  enc_status_t enc_status,
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Exit counts
+  input exit_stats_t exit_stats,
+
+  // Interrupt
+  output logic irq
+);
+
+  // ---------------------------------------------------------------------------
+  // Register map
+  // ---------------------------------------------------------------------------
+  typedef logic [APB_ADDR_W-1:0] addr_t;
+  typedef logic [APB_DATA_W-1:0] word_t;
+
+  // verilog_format: off
+  localparam addr_t ADDR_ID           = 12'h000;
+  localparam addr_t ADDR_PARAM        = 12'h004;
+  localparam addr_t ADDR_CTRL         = 12'h008;
+  localparam addr_t ADDR_COMMAND      = 12'h00C;
+  localparam addr_t ADDR_STATUS       = 12'h010;
+  localparam addr_t ADDR_IRQ_STATUS   = 12'h014;
+  localparam addr_t ADDR_IRQ_ENABLE   = 12'h018;
+  localparam addr_t ADDR_CFG_W        = 12'h020;
+  localparam addr_t ADDR_CFG_I        = 12'h024;
+  localparam addr_t ADDR_CFG_P        = 12'h028;
+  localparam addr_t ADDR_CFG_L        = 12'h02C;
+  localparam addr_t ADDR_CFG_T        = 12'h030;
+  localparam addr_t ADDR_DEC_ACTIVE   = 12'h040;
+  localparam addr_t ADDR_DEC_ACTIVE_L = 12'h044;
+  localparam addr_t ADDR_ENC_ACTIVE   = 12'h048;
+  localparam addr_t ADDR_ENC_ACTIVE_L = 12'h04C;
+  localparam addr_t ADDR_COUNTERS     = 12'h080;
+  localparam addr_t ADDR_TABLE        = 12'h100;
+
+  localparam word_t ID_VALUE = 32'h444D_4701;
+
+  // Counters, in address order
+  localparam int unsigned CNT_POSITIONS  = 0;
+  localparam int unsigned CNT_CORRECTED  = 1;
+  localparam int unsigned CNT_UNSAT      = 2;
+  localparam int unsigned CNT_CADENCE    = 3;
+  localparam int unsigned CNT_RECON_DROP = 4;
+  localparam int unsigned CNT_UNSAT_POS  = 5;
+  localparam int unsigned CNT_ENC_LATE   = 6;
+  localparam int unsigned CNT_ENC_LAST   = 7;
+  localparam int unsigned COUNTERS       = 8;
+
+  // IRQ_STATUS bits
+  localparam int unsigned IRQ_REFUSED    = 0;
+  localparam int unsigned IRQ_CADENCE    = 1;
+  localparam int unsigned IRQ_RECON_DROP = 2;
+  localparam int unsigned IRQ_UNSAT      = 3;
+  localparam int unsigned IRQ_ENC_ERR    = 4;
+  localparam int unsigned IRQ_DEC_TAKE   = 5;
+  localparam int unsigned IRQ_W          = 6;
+
+  // CTRL bits
+  localparam int unsigned CTRL_DEC_EN   = 0;
+  localparam int unsigned CTRL_ENC_EN   = 1;
+  localparam int unsigned CTRL_SYNC_SET = 2;
+  localparam int unsigned CTRL_W        = 3;
+
+  // COMMAND bits
+  localparam int unsigned CMD_APPLY_DEC = 0;
+  localparam int unsigned CMD_APPLY_ENC = 1;
+
+  localparam int unsigned ENTRIES  = T_MAX * DL * COLS;
+  localparam int unsigned ENTRY_AW = $clog2(ENTRIES);
+  localparam int unsigned INC_W    = CORR_W;
+  localparam int unsigned SPAN_W   = 2 * W_W + 2;
+  localparam int unsigned BYTES    = APB_DATA_W / 8;
+
+  localparam logic [CTRL_W-1:0] CTRL_RESET    = {1'b0, VARIANT_A, 1'b1};
+  localparam logic [CTRL_W-1:0] CTRL_WRITABLE = {1'b1, VARIANT_A, 1'b1};
+  // verilog_format: on
+
+  typedef shift_t [ENTRIES-1:0] entries_t;
+
+  // ---------------------------------------------------------------------------
+  // Helpers
+  // ---------------------------------------------------------------------------
+  function automatic word_t byte_mask(input logic [BYTES-1:0] strobe);
+    word_t mask;
+    for (int n = 0; n < BYTES; n++) begin
+      mask[n*8+:8] = {8{strobe[n]}};
+    end
+    return mask;
+  endfunction
+
+  function automatic word_t merge(input word_t current, input word_t data, input word_t mask);
+    return (current & ~mask) | (data & mask);
+  endfunction
+
+  // Rules of the refused-set table, first failure wins. The shift table is
+  // not checked, so its bits are unused here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic apply_status_e check_set(input cfg_t set);
+    logic [SPAN_W-1:0] span;
+    logic [SPAN_W-1:0] period;
+
+    span   = SPAN_W'(set.i - I_W'(1)) * SPAN_W'(spacing(set.w));
+    period = SPAN_W'(set.p);
+
+    if ((set.w < W_W'(W_MIN)) || (set.w > W_W'(W_MAX))) begin
+      return ST_W_RANGE;
+    end
+    if ((set.i < I_W'(1)) || (set.i > I_W'(I_MAX))) begin
+      return ST_I_RANGE;
+    end
+    if (set.p < P_W'(P_MIN)) begin
+      return ST_P_RANGE;
+    end
+    if ((set.l < L_W'(L_MIN)) || (set.l > L_W'(L_MAX))) begin
+      return ST_L_RANGE;
+    end
+    if ((set.t < T_W'(1)) || (set.t > T_W'(T_MAX))) begin
+      return ST_T_RANGE;
+    end
+    if (span + SPAN_W'(set.w) > period) begin
+      return ST_FIT_SLOT;
+    end
+    if (span + SPAN_W'(D) + SPAN_W'(1) > period) begin
+      return ST_FIT_WB;
+    end
+    return ST_OK;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ---------------------------------------------------------------------------
+  // Declarations
+  // ---------------------------------------------------------------------------
+  addr_t                                     addr;
+  logic                                      access;
+  logic                                      write;
+  word_t                                     wmask;
+  logic                                      hit_table;
+  logic          [  ENTRY_AW-1:0]            table_index;
+  logic          [   PHASE_W-1:0]            table_phase;
+  logic          [$clog2(DL)-1:0]            table_offset;
+  logic                                      table_column;
+  logic          [  COUNTERS-1:0]            hit_counter;
+
+  logic          [    CTRL_W-1:0]            ctrl_q;
+  logic          [     IRQ_W-1:0]            irq_status_q;
+  logic          [     IRQ_W-1:0]            irq_enable_q;
+  logic          [     IRQ_W-1:0]            irq_status_d;
+  logic          [     IRQ_W-1:0]            irq_enable_d;
+  logic          [     IRQ_W-1:0]            irq_event;
+  logic          [     IRQ_W-1:0]            irq_clear;
+  logic                                      irq_q;
+
+  cfg_t                                      shadow_q;
+  entries_t                                  shadow_entries;
+  apply_status_e                             shadow_code;
+  logic                                      apply_dec;
+  logic                                      apply_enc;
+  logic                                      accepted;
+
+  cfg_t                                      dec_pending_q;
+  logic                                      dec_pending_valid_q;
+  apply_status_e                             dec_code_q;
+  cfg_t                                      enc_pending_q;
+  logic                                      enc_pending_valid_q;
+  apply_status_e                             enc_code_q;
+  logic                                      enc_take;
+
+  word_t         [  COUNTERS-1:0]            count_q;
+  logic          [  COUNTERS-1:0][INC_W-1:0] increment;
+  word_t         [  COUNTERS-1:0]            count_clear;
+
+  word_t                                     read_data;
+  logic                                      listed;
+  logic                                      read_only;
+
+  // ---------------------------------------------------------------------------
+  // Access decode
+  // ---------------------------------------------------------------------------
+  assign addr = {apb_req.paddr[APB_ADDR_W-1:2], 2'b00};
+  assign access = apb_req.psel && apb_req.penable;
+  assign write = access && apb_req.pwrite;
+  assign wmask = byte_mask(apb_req.pstrb);
+
+  assign hit_table = (addr >= ADDR_TABLE) && (addr < ADDR_TABLE + addr_t'(4 * ENTRIES));
+  assign table_index = addr[ENTRY_AW+1:2];
+
+  // Entry n = 8e + 2j + c
+  assign {table_phase, table_offset, table_column} = table_index;
+
+  for (genvar k = 0; k < COUNTERS; k++) begin : g_hit_counter
+    assign hit_counter[k] = (addr == ADDR_COUNTERS + addr_t'(4 * k));
+  end
+
+  // ---------------------------------------------------------------------------
+  // Control and shadow set
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctrl_q <= CTRL_RESET;
+    end else if (write && (addr == ADDR_CTRL)) begin
+      ctrl_q <= CTRL_W'(merge(word_t'(ctrl_q), apb_req.pwdata, wmask)) & CTRL_WRITABLE;
+    end
+  end
+
+  assign shadow_entries = entries_t'(shadow_q.shifts);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_q <= CFG_RESET;
+    end else if (write) begin
+      case (addr)
+        ADDR_CFG_W: shadow_q.w <= W_W'(merge(word_t'(shadow_q.w), apb_req.pwdata, wmask));
+        ADDR_CFG_I: shadow_q.i <= I_W'(merge(word_t'(shadow_q.i), apb_req.pwdata, wmask));
+        ADDR_CFG_P: shadow_q.p <= P_W'(merge(word_t'(shadow_q.p), apb_req.pwdata, wmask));
+        ADDR_CFG_L: shadow_q.l <= L_W'(merge(word_t'(shadow_q.l), apb_req.pwdata, wmask));
+        ADDR_CFG_T: shadow_q.t <= T_W'(merge(word_t'(shadow_q.t), apb_req.pwdata, wmask));
+        default: begin
+          if (hit_table) begin
+            shadow_q.shifts[table_phase][table_offset][table_column] <=
+              SHIFT_W'(merge(word_t'(shadow_entries[table_index]), apb_req.pwdata, wmask));
+          end
+        end
+      endcase
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // APPLY
+  // ---------------------------------------------------------------------------
+  assign shadow_code = check_set(shadow_q);
+  assign accepted = (shadow_code == ST_OK);
+  assign enc_take = VARIANT_A && enc_status.take;
+
+  assign apply_dec = write && (addr == ADDR_COMMAND) && apb_req.pstrb[0] &&
+                     apb_req.pwdata[CMD_APPLY_DEC];
+  assign apply_enc = VARIANT_A && write && (addr == ADDR_COMMAND) && apb_req.pstrb[0] &&
+                     apb_req.pwdata[CMD_APPLY_ENC];
+
+  // An APPLY in the clock of a take wins, and its set stays pending
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dec_pending_q       <= CFG_RESET;
+      dec_pending_valid_q <= 1'b0;
+      dec_code_q          <= ST_NONE;
+    end else begin
+      if (apply_dec) begin
+        dec_code_q <= shadow_code;
+      end
+      if (apply_dec && accepted) begin
+        dec_pending_q       <= shadow_q;
+        dec_pending_valid_q <= 1'b1;
+      end else if (dec_status.take) begin
+        dec_pending_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      enc_pending_q       <= CFG_RESET;
+      enc_pending_valid_q <= 1'b0;
+      enc_code_q          <= ST_NONE;
+    end else begin
+      if (apply_enc) begin
+        enc_code_q <= shadow_code;
+      end
+      if (apply_enc && accepted) begin
+        enc_pending_q       <= shadow_q;
+        enc_pending_valid_q <= 1'b1;
+      end else if (enc_take) begin
+        enc_pending_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    dec_ctrl               = '0;
+    dec_ctrl.pending_valid = dec_pending_valid_q;
+    dec_ctrl.pending       = dec_pending_q;
+    dec_ctrl.enable        = ctrl_q[CTRL_DEC_EN];
+    dec_ctrl.sync_set      = ctrl_q[CTRL_SYNC_SET];
+
+    enc_ctrl               = '0;
+    enc_ctrl.pending_valid = enc_pending_valid_q;
+    enc_ctrl.pending       = enc_pending_q;
+    enc_ctrl.enable        = ctrl_q[CTRL_ENC_EN];
+  end
+
+  // ---------------------------------------------------------------------------
+  // Interrupts
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    irq_event                 = '0;
+    irq_event[IRQ_REFUSED]    = (apply_dec || apply_enc) && !accepted;
+    irq_event[IRQ_CADENCE]    = dec_status.cadence_err;
+    irq_event[IRQ_RECON_DROP] = dec_status.recon_drop;
+    irq_event[IRQ_UNSAT]      = exit_stats.valid && exit_stats.unsat_flag;
+    irq_event[IRQ_ENC_ERR]    = VARIANT_A && (enc_status.info_late || enc_status.last_err);
+    irq_event[IRQ_DEC_TAKE]   = dec_status.take;
+  end
+
+  always_comb begin
+    irq_clear    = '0;
+    irq_enable_d = irq_enable_q;
+    if (write && (addr == ADDR_IRQ_STATUS)) begin
+      irq_clear = apb_req.pwdata[IRQ_W-1:0] & wmask[IRQ_W-1:0];
+    end
+    if (write && (addr == ADDR_IRQ_ENABLE)) begin
+      irq_enable_d = IRQ_W'(merge(word_t'(irq_enable_q), apb_req.pwdata, wmask));
+    end
+    irq_status_d = (irq_status_q & ~irq_clear) | irq_event;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq_status_q <= '0;
+      irq_enable_q <= '0;
+      irq_q        <= 1'b0;
+    end else begin
+      irq_status_q <= irq_status_d;
+      irq_enable_q <= irq_enable_d;
+      irq_q        <= |(irq_status_d & irq_enable_d);
+    end
+  end
+
+  assign irq = irq_q;
+
+  // ---------------------------------------------------------------------------
+  // Counters
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    increment = '0;
+    if (exit_stats.valid) begin
+      increment[CNT_POSITIONS] = INC_W'(1);
+      increment[CNT_CORRECTED] = INC_W'(exit_stats.corrected);
+      increment[CNT_UNSAT]     = INC_W'(exit_stats.unsat);
+      increment[CNT_UNSAT_POS] = INC_W'(exit_stats.unsat_flag);
+    end
+    increment[CNT_CADENCE]    = INC_W'(dec_status.cadence_err);
+    increment[CNT_RECON_DROP] = INC_W'(dec_status.recon_drop);
+    if (VARIANT_A) begin
+      increment[CNT_ENC_LATE] = INC_W'(enc_status.info_late);
+      increment[CNT_ENC_LAST] = INC_W'(enc_status.last_err);
+    end
+  end
+
+  // A clearing write honours PSTRB, and an increment in the same clock is kept
+  for (genvar k = 0; k < COUNTERS; k++) begin : g_counter
+    logic [APB_DATA_W:0] sum;
+
+    assign count_clear[k] = (write && hit_counter[k]) ? wmask : '0;
+    assign sum            = {1'b0, count_q[k] & ~count_clear[k]} + (APB_DATA_W + 1)'(increment[k]);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        count_q[k] <= '0;
+      end else if (sum[APB_DATA_W]) begin
+        count_q[k] <= '1;
+      end else begin
+        count_q[k] <= sum[APB_DATA_W-1:0];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Read and response
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    read_data = '0;
+    listed    = 1'b1;
+    read_only = 1'b0;
+
+    case (addr)
+      ADDR_ID: begin
+        read_data = ID_VALUE;
+        read_only = 1'b1;
+      end
+      ADDR_PARAM: begin
+        read_data[15:0]  = 16'(M);
+        read_data[19:16] = 4'(D);
+        read_data[23:20] = 4'(W_MAX);
+        read_data[24]    = VARIANT_A;
+        read_only        = 1'b1;
+      end
+      ADDR_CTRL:       read_data[CTRL_W-1:0] = ctrl_q;
+      ADDR_COMMAND:    read_data = '0;
+      ADDR_STATUS: begin
+        read_data[3:0] = dec_code_q;
+        read_data[7:4] = enc_code_q;
+        read_data[8]   = dec_pending_valid_q;
+        read_data[9]   = enc_pending_valid_q;
+        read_data[10]  = dec_status.idle;
+        read_data[11]  = dec_status.wait_idle;
+        read_only      = 1'b1;
+      end
+      ADDR_IRQ_STATUS: read_data[IRQ_W-1:0] = irq_status_q;
+      ADDR_IRQ_ENABLE: read_data[IRQ_W-1:0] = irq_enable_q;
+      ADDR_CFG_W:      read_data[W_W-1:0] = shadow_q.w;
+      ADDR_CFG_I:      read_data[I_W-1:0] = shadow_q.i;
+      ADDR_CFG_P:      read_data[P_W-1:0] = shadow_q.p;
+      ADDR_CFG_L:      read_data[L_W-1:0] = shadow_q.l;
+      ADDR_CFG_T:      read_data[T_W-1:0] = shadow_q.t;
+      ADDR_DEC_ACTIVE: begin
+        read_data[3:0]   = dec_status.applied.w;
+        read_data[7:4]   = dec_status.applied.i;
+        read_data[10:8]  = dec_status.applied.t;
+        read_data[23:16] = dec_status.applied.p;
+        read_only        = 1'b1;
+      end
+      ADDR_DEC_ACTIVE_L: begin
+        read_data[L_W-1:0] = dec_status.applied.l;
+        read_only          = 1'b1;
+      end
+      ADDR_ENC_ACTIVE: begin
+        if (VARIANT_A) begin
+          read_data[3:0]   = enc_status.applied.w;
+          read_data[7:4]   = enc_status.applied.i;
+          read_data[10:8]  = enc_status.applied.t;
+          read_data[23:16] = enc_status.applied.p;
+        end
+        read_only = 1'b1;
+      end
+      ADDR_ENC_ACTIVE_L: begin
+        if (VARIANT_A) begin
+          read_data[L_W-1:0] = enc_status.applied.l;
+        end
+        read_only = 1'b1;
+      end
+      default: begin
+        if (hit_table) begin
+          read_data[SHIFT_W-1:0] = shadow_entries[table_index];
+        end else if (|hit_counter) begin
+          for (int k = 0; k < COUNTERS; k++) begin
+            if (hit_counter[k]) begin
+              read_data = count_q[k];
+            end
+          end
+        end else begin
+          listed = 1'b0;
+        end
+      end
+    endcase
+  end
+
+  // The slave must answer zero while rst_n is low, when the read multiplexer
+  // still sees the reset values, so the response is gated with rst_n itself.
+  always_comb begin
+    apb_rsp         = '0;
+    apb_rsp.pready  = 1'b1;
+    apb_rsp.prdata  = (rst_n && access && !apb_req.pwrite && listed) ? read_data : '0;
+    apb_rsp.pslverr = rst_n && access && (!listed || (apb_req.pwrite && read_only));
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  a_apb_enable_after_setup :
+  assert property (@(posedge clk) disable iff (!rst_n) apb_req.penable |-> apb_req.psel && $past(
+    apb_req.psel && !apb_req.penable
+  ))
+  else $error("PENABLE without a setup cycle");
+
+  a_apb_setup_then_access :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    apb_req.psel && !apb_req.penable |=> apb_req.psel && apb_req.penable)
+  else $error("setup cycle not followed by an access cycle");
+
+  a_apb_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) apb_req.psel && !apb_req.penable |=> $stable(
+    apb_req.paddr
+  ) && $stable(
+    apb_req.pwrite
+  ) && $stable(
+    apb_req.pwdata
+  ) && $stable(
+    apb_req.pstrb
+  ))
+  else $error("APB request changed between setup and access");
+
+  a_apb_known :
+  assert property (@(posedge clk) disable iff (!rst_n) apb_req.psel |-> !$isunknown(
+    {apb_req.penable, apb_req.pwrite, apb_req.paddr, apb_req.pstrb}
+  ))
+  else $error("unknown APB control while selected");
+
+  a_apb_response :
+  assert property (@(posedge clk) disable iff (!rst_n) apb_rsp.pready && !$isunknown(
+    apb_rsp.pslverr
+  ))
+  else $error("PREADY low or PSLVERR unknown");
+
+  a_dec_pending_fits :
+  assert property (@(posedge clk) disable iff (!rst_n) dec_ctrl.pending_valid |-> check_set(
+    dec_ctrl.pending
+  ) == ST_OK)
+  else $error("pending decoder set does not fit, code %0d", check_set(dec_ctrl.pending));
+
+  a_enc_pending_fits :
+  assert property (@(posedge clk) disable iff (!rst_n) enc_ctrl.pending_valid |-> check_set(
+    enc_ctrl.pending
+  ) == ST_OK)
+  else $error("pending encoder set does not fit, code %0d", check_set(enc_ctrl.pending));
+
+  a_dec_take :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dec_status.take |-> dec_pending_valid_q && dec_status.frame_start)
+  else $error("decoder take without a pending set or a frame start");
+
+  a_enc_take :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    enc_take |-> enc_pending_valid_q && enc_status.frame_start)
+  else $error("encoder take without a pending set or a frame start");
+
+  if (!VARIANT_A) begin : g_check_variant_b
+    a_enc_idle :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !enc_ctrl.pending_valid && !enc_ctrl.enable)
+    else $error("encoder control active in variant B");
+  end
+
+  a_irq_level :
+  assert property (@(posedge clk) disable iff (!rst_n) irq == |(irq_status_q & irq_enable_q))
+  else $error("irq does not follow IRQ_STATUS and IRQ_ENABLE");
+
+  for (genvar k = 0; k < COUNTERS; k++) begin : g_check_counter
+    a_counter_no_wrap :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (count_clear[k] == '0) |=> count_q[k] >= $past(
+      count_q[k]
+    ))
+    else $error("counter %0d wrapped from %0h to %0h", k, $past(count_q[k]), count_q[k]);
+  end
+`endif
+
+endmodule

@@ -1,0 +1,157 @@
+/* =============================================================================
+ * dmg_regs.h : Deming-LDPC register offsets and fields
+ * =============================================================================
+ */
+
+#ifndef DMG_REGS_H
+#define DMG_REGS_H
+
+/* -----------------------------------------------------------------------------
+ * Offsets
+ * -----------------------------------------------------------------------------
+ */
+#define DMG_ID                  0x000u
+#define DMG_PARAM               0x004u
+#define DMG_CTRL                0x008u
+#define DMG_COMMAND             0x00Cu
+#define DMG_STATUS              0x010u
+#define DMG_IRQ_STATUS          0x014u
+#define DMG_IRQ_ENABLE          0x018u
+#define DMG_CFG_W               0x020u
+#define DMG_CFG_I               0x024u
+#define DMG_CFG_P               0x028u
+#define DMG_CFG_L               0x02Cu
+#define DMG_CFG_T               0x030u
+#define DMG_DEC_ACTIVE          0x040u
+#define DMG_DEC_ACTIVE_L        0x044u
+#define DMG_ENC_ACTIVE          0x048u
+#define DMG_ENC_ACTIVE_L        0x04Cu
+#define DMG_CNT_POSITIONS       0x080u
+#define DMG_CNT_CORRECTED       0x084u
+#define DMG_CNT_UNSAT           0x088u
+#define DMG_CNT_CADENCE         0x08Cu
+#define DMG_CNT_RECON_DROP      0x090u
+#define DMG_CNT_UNSAT_POS       0x094u
+#define DMG_CNT_ENC_LATE        0x098u
+#define DMG_CNT_ENC_LAST        0x09Cu
+#define DMG_TABLE_BASE          0x100u
+
+/* TABLE entry n = 8e + 2j + c holds S[e][j][c] */
+#define DMG_TABLE_ENTRIES       32u
+#define DMG_TABLE_INDEX(e, j, c) (8u * (unsigned)(e) + 2u * (unsigned)(j) + (unsigned)(c))
+#define DMG_TABLE(e, j, c)      (DMG_TABLE_BASE + 4u * DMG_TABLE_INDEX(e, j, c))
+#define DMG_TABLE_MASK(m)       ((unsigned)(m) - 1u)
+
+/* -----------------------------------------------------------------------------
+ * ID and PARAM
+ * -----------------------------------------------------------------------------
+ */
+#define DMG_ID_VALUE            0x444D4701u
+
+#define DMG_PARAM_M_SHIFT       0u
+#define DMG_PARAM_M_MASK        0x0000FFFFu
+#define DMG_PARAM_D_SHIFT       16u
+#define DMG_PARAM_D_MASK        0x000F0000u
+#define DMG_PARAM_W_MAX_SHIFT   20u
+#define DMG_PARAM_W_MAX_MASK    0x00F00000u
+#define DMG_PARAM_VARIANT_SHIFT 24u
+#define DMG_PARAM_VARIANT_MASK  0x01000000u
+
+/* -----------------------------------------------------------------------------
+ * CTRL and COMMAND
+ * -----------------------------------------------------------------------------
+ */
+#define DMG_CTRL_DEC_EN_SHIFT   0u
+#define DMG_CTRL_DEC_EN_MASK    0x00000001u
+#define DMG_CTRL_ENC_EN_SHIFT   1u
+#define DMG_CTRL_ENC_EN_MASK    0x00000002u
+#define DMG_CTRL_SYNC_SET_SHIFT 2u
+#define DMG_CTRL_SYNC_SET_MASK  0x00000004u
+
+#define DMG_COMMAND_APPLY_DEC_SHIFT 0u
+#define DMG_COMMAND_APPLY_DEC_MASK  0x00000001u
+#define DMG_COMMAND_APPLY_ENC_SHIFT 1u
+#define DMG_COMMAND_APPLY_ENC_MASK  0x00000002u
+
+/* -----------------------------------------------------------------------------
+ * STATUS and APPLY status codes
+ * -----------------------------------------------------------------------------
+ */
+#define DMG_STATUS_DEC_CODE_SHIFT    0u
+#define DMG_STATUS_DEC_CODE_MASK     0x0000000Fu
+#define DMG_STATUS_ENC_CODE_SHIFT    4u
+#define DMG_STATUS_ENC_CODE_MASK     0x000000F0u
+#define DMG_STATUS_DEC_PENDING_SHIFT 8u
+#define DMG_STATUS_DEC_PENDING_MASK  0x00000100u
+#define DMG_STATUS_ENC_PENDING_SHIFT 9u
+#define DMG_STATUS_ENC_PENDING_MASK  0x00000200u
+#define DMG_STATUS_DEC_IDLE_SHIFT    10u
+#define DMG_STATUS_DEC_IDLE_MASK     0x00000400u
+#define DMG_STATUS_DEC_WAIT_SHIFT    11u
+#define DMG_STATUS_DEC_WAIT_MASK     0x00000800u
+
+#define DMG_CODE_OK             0u
+#define DMG_CODE_W_RANGE        1u
+#define DMG_CODE_I_RANGE        2u
+#define DMG_CODE_P_RANGE        3u
+#define DMG_CODE_L_RANGE        4u
+#define DMG_CODE_T_RANGE        5u
+#define DMG_CODE_FIT_SLOT       6u
+#define DMG_CODE_FIT_WB         7u
+#define DMG_CODE_NONE           15u
+
+/* -----------------------------------------------------------------------------
+ * IRQ_STATUS and IRQ_ENABLE
+ * -----------------------------------------------------------------------------
+ */
+#define DMG_IRQ_REFUSED_SHIFT    0u
+#define DMG_IRQ_REFUSED_MASK     0x00000001u
+#define DMG_IRQ_CADENCE_SHIFT    1u
+#define DMG_IRQ_CADENCE_MASK     0x00000002u
+#define DMG_IRQ_RECON_DROP_SHIFT 2u
+#define DMG_IRQ_RECON_DROP_MASK  0x00000004u
+#define DMG_IRQ_UNSAT_SHIFT      3u
+#define DMG_IRQ_UNSAT_MASK       0x00000008u
+#define DMG_IRQ_ENC_ERR_SHIFT    4u
+#define DMG_IRQ_ENC_ERR_MASK     0x00000010u
+#define DMG_IRQ_DEC_TAKE_SHIFT   5u
+#define DMG_IRQ_DEC_TAKE_MASK    0x00000020u
+#define DMG_IRQ_ALL_MASK         0x0000003Fu
+
+/* -----------------------------------------------------------------------------
+ * Shadow set
+ * -----------------------------------------------------------------------------
+ */
+#define DMG_CFG_W_SHIFT         0u
+#define DMG_CFG_W_MASK          0x0000000Fu
+#define DMG_CFG_I_SHIFT         0u
+#define DMG_CFG_I_MASK          0x0000000Fu
+#define DMG_CFG_P_SHIFT         0u
+#define DMG_CFG_P_MASK          0x000000FFu
+#define DMG_CFG_L_SHIFT         0u
+#define DMG_CFG_L_MASK          0x000003FFu
+#define DMG_CFG_T_SHIFT         0u
+#define DMG_CFG_T_MASK          0x00000007u
+
+#define DMG_CFG_W_RESET         6u
+#define DMG_CFG_I_RESET         2u
+#define DMG_CFG_P_RESET         16u
+#define DMG_CFG_L_RESET         64u
+#define DMG_CFG_T_RESET         3u
+
+/* -----------------------------------------------------------------------------
+ * Applied sets
+ * -----------------------------------------------------------------------------
+ */
+#define DMG_ACTIVE_W_SHIFT      0u
+#define DMG_ACTIVE_W_MASK       0x0000000Fu
+#define DMG_ACTIVE_I_SHIFT      4u
+#define DMG_ACTIVE_I_MASK       0x000000F0u
+#define DMG_ACTIVE_T_SHIFT      8u
+#define DMG_ACTIVE_T_MASK       0x00000700u
+#define DMG_ACTIVE_P_SHIFT      16u
+#define DMG_ACTIVE_P_MASK       0x00FF0000u
+#define DMG_ACTIVE_L_SHIFT      0u
+#define DMG_ACTIVE_L_MASK       0x000003FFu
+
+#endif /* DMG_REGS_H */
