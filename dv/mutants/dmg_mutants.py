@@ -1,0 +1,198 @@
+#!/usr/bin/env python3
+# =============================================================================
+# dmg_mutants.py : draw, apply and run one-line RTL mutants
+# =============================================================================
+"""Deliberate test bugs: each mutant is one line of a unit changed by one
+operator, applied to a copy of the repository and run against one test."""
+
+import argparse
+import csv
+import os
+import re
+import shutil
+import subprocess
+import sys
+
+ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
+FIELDS = ["id", "class", "file", "line", "old", "new", "test"]
+
+# Fixed operator list, tried in this order on a drawn line
+OPERATORS = [
+    (r" == ", " != "),
+    (r" != ", " == "),
+    (r" && ", " || "),
+    (r" \|\| ", " && "),
+    (r" >= ", " > "),
+    (r" > ", " >= "),
+    (r" < ", " <= "),
+    (r" \+ ", " - "),
+    (r" - ", " + "),
+    (r"1'b1", "1'b0"),
+    (r"1'b0", "1'b1"),
+    (r" \^ ", " | "),
+    (r" & ", " | "),
+    (r" \| ", " & "),
+    (r"!", ""),
+    (r"~", ""),
+    (r"'1", "'0"),
+    (r"'0", "'1"),
+]
+
+# Units, their class and the test that runs against their mutants
+UNITS = {
+    "rtl/dmg_slotter.sv":         ("control", "top:t_corners"),
+    "rtl/dmg_sequencer.sv":       ("control", "top:t_corners"),
+    "rtl/dmg_code_table.sv":      ("control", "top:t_all_t"),
+    "rtl/dmg_exit.sv":            ("control", "top:t_corners"),
+    "rtl/dmg_regfile.sv":         ("control", "top:t_regs"),
+    "rtl/dmg_cyclic_shifter.sv":  ("data",    "unit:cyclic_shifter"),
+    "rtl/dmg_check_unit.sv":      ("data",    "unit:row_processor"),
+    "rtl/dmg_row_processor.sv":   ("data",    "unit:row_processor"),
+    "rtl/dmg_llr_store.sv":       ("data",    "unit:delta_writeback"),
+    "rtl/dmg_msg_store.sv":       ("data",    "unit:msg_store"),
+    "rtl/dmg_delta_writeback.sv": ("data",    "unit:delta_writeback"),
+}
+
+SKIP = re.compile(r"^\s*(//|`|import|module|endmodule|parameter|localparam|typedef|input|output|for\b|"
+                  r"assert|assume|cover|property|endproperty|sequence)|\$|\|->|\|=>|##")
+
+
+def candidates(path):
+    """Lines of logic that one operator of the list can change."""
+    lines = []
+    in_checks = False
+    with open(os.path.join(ROOT, path)) as handle:
+        for number, text in enumerate(handle, start=1):
+            code = text.split("//")[0].rstrip("\n")
+            if re.search(r"^\s*`(ifdef|ifndef)\s+(SYNTHESIS|VERILATOR)|^\s*//\s*Assertions\s*$", text):
+                in_checks = True
+            if in_checks or not code.strip() or SKIP.search(code):
+                continue
+            if any(re.search(pattern, code) for pattern, _ in OPERATORS):
+                lines.append((number, code))
+    return lines
+
+
+def mutate(code):
+    for pattern, replacement in OPERATORS:
+        if re.search(pattern, code):
+            return re.sub(pattern, replacement, code, count=1)
+    return None
+
+
+def read_table():
+    if not os.path.exists(TABLE):
+        return []
+    with open(TABLE) as handle:
+        return [row for row in csv.DictReader(
+            (line for line in handle if not line.startswith("#")), delimiter="\t")]
+
+
+def write_table(rows):
+    with open(TABLE, "w") as handle:
+        handle.write("# Deliberate test bugs: one-line RTL mutants, each applied to a copy.\n")
+        handle.write("# Drawn by dv/mutants/dmg_mutants.py draw; rows are only added.\n")
+        writer = csv.DictWriter(handle, FIELDS, delimiter="\t", lineterminator="\n")
+        writer.writeheader()
+        writer.writerows(rows)
+
+
+def shuf_pick(items, count, seed):
+    """Draw with shuf from a fixed random source so the draw repeats."""
+    source = os.path.join("/tmp", f"dmg_mutant_seed_{seed}")
+    with open(source, "wb") as handle:
+        handle.write((str(seed) * 4096).encode())
+    result = subprocess.run(["shuf", "-n", str(count), f"--random-source={source}"],
+                            input="\n".join(items) + "\n", capture_output=True, text=True, check=True)
+    return [line for line in result.stdout.splitlines() if line]
+
+
+def draw(args):
+    rows = read_table()
+    taken = {(row["file"], row["line"]) for row in rows}
+    next_id = max([int(row["id"]) for row in rows] + [0]) + 1
+    for unit_class in ("control", "data"):
+        pool = []
+        for path, (kind, _) in UNITS.items():
+            if kind != unit_class or path not in args.units:
+                continue
+            for number, _ in candidates(path):
+                if (path, str(number)) not in taken:
+                    pool.append(f"{path}:{number}")
+        for item in shuf_pick(pool, args.count // 2, args.seed):
+            path, number = item.rsplit(":", 1)
+            with open(os.path.join(ROOT, path)) as handle:
+                old = handle.read().splitlines()[int(number) - 1]
+            new = mutate(old.split("//")[0].rstrip()) or ""
+            rows.append({"id": str(next_id), "class": unit_class, "file": path, "line": number,
+                         "old": old.strip(), "new": new.strip(), "test": UNITS[path][1]})
+            next_id += 1
+    write_table(rows)
+    print(f"{len(rows)} rows in {os.path.relpath(TABLE, ROOT)}")
+
+
+def apply(row, tree):
+    path = os.path.join(tree, row["file"])
+    with open(path) as handle:
+        lines = handle.read().splitlines(keepends=True)
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        return False
+    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    with open(path, "w") as handle:
+        handle.writelines(lines)
+    return True
+
+
+def run(args):
+    rows = [row for row in read_table() if not args.only or row["id"] in args.only]
+    killed = survived = broken = 0
+    for row in rows:
+        tree = os.path.join(args.work, f"mutant_{row['id']}")
+        shutil.rmtree(tree, ignore_errors=True)
+        shutil.copytree(ROOT, tree, ignore=shutil.ignore_patterns("build", ".git"))
+        if not apply(row, tree):
+            print(f"mutant {row['id']}: line gone")
+            broken += 1
+            continue
+        result = subprocess.run(["make", "-s", "-C", tree, "mutant-test", f"MUTANT_TEST={row['test']}"],
+                                capture_output=True, text=True)
+        log = result.stdout + result.stderr
+        with open(os.path.join(args.work, f"mutant_{row['id']}.log"), "w") as handle:
+            handle.write(log)
+        if "MUTANT-BUILD-ERROR" in log:
+            verdict = "build error"
+            broken += 1
+        elif result.returncode != 0:
+            verdict = "killed"
+            killed += 1
+        else:
+            verdict = "SURVIVED"
+            survived += 1
+        print(f"mutant {row['id']:>3} {row['class']:<8} {row['file']}:{row['line']} {verdict}")
+    print(f"{killed} passed, {survived} failed")
+    return 1 if survived or broken else 0
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    sub = parser.add_subparsers(dest="command", required=True)
+    parser_draw = sub.add_parser("draw")
+    parser_draw.add_argument("--count", type=int, default=30)
+    parser_draw.add_argument("--seed", type=int, default=2026)
+    parser_draw.add_argument("--units", nargs="+", default=list(UNITS))
+    parser_run = sub.add_parser("run")
+    parser_run.add_argument("--work", default=os.path.join(ROOT, "build", "mutants"))
+    parser_run.add_argument("--only", nargs="*")
+    args = parser.parse_args()
+    if args.command == "draw":
+        draw(args)
+        return 0
+    os.makedirs(args.work, exist_ok=True)
+    return run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
