@@ -1,0 +1,135 @@
+# =============================================================================
+# synth.tcl : gatesyn script, one top at one circulant size
+# =============================================================================
+#
+# gatesyn tools/synth.tcl FILE_LIST TOP M OUT_DIR THREADS
+#
+# Runs from the top of the repository, reads the file list with DMG_M set and
+# writes the netlist and reports into OUT_DIR. Exits with 1 after the reports
+# if an array was taken for a memory or a macro is in the netlist.
+
+if {[llength $argv] != 5} {
+  puts stderr "usage: gatesyn tools/synth.tcl FILE_LIST TOP M OUT_DIR THREADS"
+  exit 2
+}
+lassign $argv file_list top size out_dir threads
+
+set pdk_cells $::env(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell
+set slow_lib  $pdk_cells/lib/sg13g2_stdcell_slow_1p08V_125C.lib
+set tech_lef  $pdk_cells/lef/sg13g2_tech.lef
+set cell_lef  $pdk_cells/lef/sg13g2_stdcell.lef
+
+file mkdir $out_dir
+
+# -----------------------------------------------------------------------------
+# Libraries
+# -----------------------------------------------------------------------------
+read_liberty $slow_lib
+
+# The LEF gives the wires of the process, without it a wire-load model counts
+read_lef $tech_lef $cell_lef
+
+# Cells that the layout platform bars
+set_dont_use {sg13g2_lgcp_1 sg13g2_sighold sg13g2_slgcp_1 sg13g2_dfrbp_2}
+
+set_tie_cells -high {sg13g2_tiehi L_HI} -low {sg13g2_tielo L_LO}
+set_thread_count $threads
+
+# -----------------------------------------------------------------------------
+# Design
+# -----------------------------------------------------------------------------
+# Registers keep the polarity of the text, so equivalence checks pair them
+set_design_rules -same_polarity
+set_reset_inputs rst_n
+
+# Every inferred memory is built from flops here, whatever its size, so the
+# run reaches its reports and the check at the end refuses the memory.
+set_memory_limit 1048576
+
+set sources {}
+set includes {}
+set list_file [open $file_list r]
+foreach line [split [read $list_file] \n] {
+  set word [string trim $line]
+  if {$word eq "" || [string match "#*" $word] || [string match "//*" $word]} {
+    continue
+  }
+  if {[string match "+incdir+*" $word]} {
+    lappend includes [string range $word 8 end]
+  } else {
+    lappend sources $word
+  }
+}
+close $list_file
+
+set read_options [list -top $top -define DMG_M=$size]
+foreach folder $includes {
+  lappend read_options -include $folder
+}
+read_rtl {*}$read_options {*}$sources
+
+read_sdc syn/dmg.sdc
+
+# -----------------------------------------------------------------------------
+# Build
+# -----------------------------------------------------------------------------
+synthesize
+
+# -----------------------------------------------------------------------------
+# Reports
+# -----------------------------------------------------------------------------
+report_results                     > $out_dir/results.rpt
+report_memories                    > $out_dir/memories.rpt
+report_cell_usage -flat            > $out_dir/cells.rpt
+report_estimate -path_count 4      > $out_dir/estimate.rpt
+report_checks -path_count 20       > $out_dir/paths.rpt
+report_checks -path_count 200 -format end > $out_dir/endpoints.rpt
+report_check_types                 > $out_dir/design_rules.rpt
+report_self_check                  > $out_dir/self_check.rpt
+
+# Worst path into each stage of the row pipeline, issue read to write-back
+set core u_core.u_row_processor
+set stages [list \
+  issue_read    [list $core.load_post* $core.load_state*] \
+  forward_shift [list $core.g_check*.u_check.sort_q* $core.g_check*.u_check.sort_state*] \
+  minimum       [list $core.g_check*.u_check.update_*] \
+  update        [list $core.result_delta* $core.result_state*] \
+  write_back    [list u_core.u_llr_store.g_bank*.column_q*] \
+]
+foreach {stage ends} $stages {
+  report_checks -to [get_cells $ends] -path_count 1 > $out_dir/stage_$stage.rpt
+}
+
+write_netlist $out_dir/$top.v
+
+# -----------------------------------------------------------------------------
+# Memory check
+# -----------------------------------------------------------------------------
+# The stores must be flops with explicit read multiplexers, so any array that
+# was taken for a memory fails, as does any macro or memory cell.
+set memories {}
+set report [open $out_dir/memories.rpt r]
+foreach line [split [read $report] \n] {
+  if {$line ne "" && ![string match "#*" $line]} {
+    lappend memories $line
+  }
+}
+close $report
+
+set macros [get_cells -quiet -filter "is_memory == true || is_macro == true" *]
+
+set summary [open $out_dir/memory_check.txt w]
+puts $summary "inferred memories [llength $memories]"
+foreach line $memories {
+  puts $summary "  $line"
+}
+puts $summary "memory and macro cells [llength $macros]"
+foreach cell $macros {
+  puts $summary "  [get_full_name $cell]"
+}
+close $summary
+
+if {[llength $memories] != 0 || [llength $macros] != 0} {
+  puts stderr "memory check failed, see $out_dir/memory_check.txt"
+  exit 1
+}
