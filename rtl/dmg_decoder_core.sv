@@ -1,0 +1,304 @@
+// =============================================================================
+// dmg_decoder_core.sv : windowed decoder shared by both tops
+// =============================================================================
+
+module dmg_decoder_core
+  import dmg_pkg::*;
+#(
+    parameter  type         cfg_t        = dmg_pkg::cfg_t,
+    parameter  type         dec_ctrl_t   = dmg_pkg::dec_ctrl_t,
+    parameter  type         dec_status_t = dmg_pkg::dec_status_t,
+    parameter  type         exit_stats_t = dmg_pkg::exit_stats_t,
+    parameter  bit          VARIANT_A    = 1'b0,
+    localparam int unsigned DATA_W       = VARIANT_A ? HD_W : SOFT_W
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Line input
+    input logic                   line_valid,
+    input logic [     LINE_W-1:0] line_data,
+    input logic [LINE_USER_W-1:0] line_user,
+    input logic                   line_last,
+
+    // Register file
+    input  dec_ctrl_t   ctrl,
+    output dec_status_t status,
+    output exit_stats_t stats,
+
+    // Decoder output, posteriors or hard decisions
+    output logic                  m_tvalid,
+    output logic [    DATA_W-1:0] m_tdata,
+    output logic [OUT_USER_W-1:0] m_tuser,
+    output logic                  m_tlast
+);
+
+  // ---------------------------------------------------------------------------
+  // Control
+  // ---------------------------------------------------------------------------
+  cfg_t                                 applied;
+  logic         [CONTEXTS-1:0][I_W-1:0] ctx_iter;
+  grid_t                                grid;
+  slot_tag_t                            tag;
+  frame_start_t                         frame_start;
+  commit_t                              commit;
+  issue_req_t                           issue_req;
+  issue_t                               issue;
+  exit_req_t                            exit_req;
+  exit_req_t                            query;
+  query_edges_t                         query_edges;
+
+  dmg_slotter #(
+      .cfg_t        (cfg_t),
+      .dec_ctrl_t   (dec_ctrl_t),
+      .dec_status_t (dec_status_t),
+      .grid_t       (grid_t),
+      .slot_tag_t   (slot_tag_t),
+      .frame_start_t(frame_start_t),
+      .commit_t     (commit_t)
+  ) u_slotter (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .line_valid (line_valid),
+      .line_data  (line_data),
+      .line_user  (line_user),
+      .line_last  (line_last),
+      .ctrl       (ctrl),
+      .applied    (applied),
+      .status     (status),
+      .frame_start(frame_start),
+      .grid       (grid),
+      .tag        (tag),
+      .commit     (commit)
+  );
+
+  dmg_code_table #(
+      .cfg_t        (cfg_t),
+      .ctx_t        (ctx_t),
+      .frame_start_t(frame_start_t),
+      .issue_req_t  (issue_req_t),
+      .issue_t      (issue_t),
+      .exit_req_t   (exit_req_t),
+      .query_edges_t(query_edges_t)
+  ) u_code_table (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .frame_start(frame_start),
+      .pending    (ctrl.pending),
+      .applied    (applied),
+      .ctx_iter   (ctx_iter),
+      .issue_req  (issue_req),
+      .issue      (issue),
+      .query_req  (query),
+      .query_edges(query_edges)
+  );
+
+  dmg_sequencer #(
+      .cfg_t      (cfg_t),
+      .grid_t     (grid_t),
+      .slot_tag_t (slot_tag_t),
+      .issue_req_t(issue_req_t),
+      .exit_req_t (exit_req_t)
+  ) u_sequencer (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .grid     (grid),
+      .tag      (tag),
+      .idle     (status.idle),
+      .applied  (applied),
+      .ctx_iter (ctx_iter),
+      .issue_req(issue_req),
+      .exit_req (exit_req)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Stores
+  // ---------------------------------------------------------------------------
+  post_t      [GROUPS-1:0][COLS-1:0][M-1:0] issue_post;
+  group_sel_t                               wb_sel;
+  post_t      [GROUPS-1:0][COLS-1:0][M-1:0] wb_data;
+  logic       [GROUPS-1:0][COLS-1:0]        wb_we;
+  post_t      [GROUPS-1:0][COLS-1:0][M-1:0] wb_wdata;
+  logic       [BANK_W-1:0]                  exit_bank;
+  position_t                                exit_data;
+  msg_row_t                                 issue_state;
+  msg_write_t                               msg_write;
+
+  dmg_llr_store #(
+      .commit_t   (commit_t),
+      .position_t (position_t),
+      .group_sel_t(group_sel_t)
+  ) u_llr_store (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .commit    (commit),
+      .issue_sel (issue.sel),
+      .issue_data(issue_post),
+      .wb_sel    (wb_sel),
+      .wb_data   (wb_data),
+      .wb_we     (wb_we),
+      .wb_wdata  (wb_wdata),
+      .exit_bank (exit_bank),
+      .exit_data (exit_data)
+  );
+
+  dmg_msg_store #(
+      .msg_row_t  (msg_row_t),
+      .msg_write_t(msg_write_t)
+  ) u_msg_store (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .read_entry(issue.entry),
+      .read_first(issue.first),
+      .read_data (issue_state),
+      .write     (msg_write)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Row update and write-back
+  // ---------------------------------------------------------------------------
+  wb_req_t wb_req;
+
+  dmg_row_processor #(
+      .issue_t    (issue_t),
+      .msg_row_t  (msg_row_t),
+      .msg_write_t(msg_write_t),
+      .wb_req_t   (wb_req_t)
+  ) u_row_processor (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .issue      (issue),
+      .issue_post (issue_post),
+      .issue_state(issue_state),
+      .wb_req     (wb_req),
+      .msg_write  (msg_write)
+  );
+
+  dmg_delta_writeback #(
+      .wb_req_t   (wb_req_t),
+      .group_sel_t(group_sel_t)
+  ) u_delta_writeback (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .req     (wb_req),
+      .wb_sel  (wb_sel),
+      .wb_data (wb_data),
+      .wb_we   (wb_we),
+      .wb_wdata(wb_wdata)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Exit
+  // ---------------------------------------------------------------------------
+  dmg_exit #(
+      .grid_t       (grid_t),
+      .exit_req_t   (exit_req_t),
+      .query_edges_t(query_edges_t),
+      .commit_t     (commit_t),
+      .position_t   (position_t),
+      .exit_stats_t (exit_stats_t),
+      .VARIANT_A    (VARIANT_A)
+  ) u_exit (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .grid       (grid),
+      .period     (applied.p),
+      .req        (exit_req),
+      .exit_bank  (exit_bank),
+      .exit_data  (exit_data),
+      .commit     (commit),
+      .query      (query),
+      .query_edges(query_edges),
+      .m_tvalid   (m_tvalid),
+      .m_tdata    (m_tdata),
+      .m_tuser    (m_tuser),
+      .m_tlast    (m_tlast),
+      .stats      (stats)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  localparam int unsigned RESULT_LAG = D - 1;
+
+  typedef struct packed {
+    logic               valid;
+    logic [ENTRY_W-1:0] entry;
+    group_sel_t         sel;
+    issue_edges_t       edges;
+  } issue_trace_t;
+
+  logic [DATA_W+OUT_USER_W:0] beat;
+
+  assign beat = {m_tdata, m_tuser, m_tlast};
+
+  // Issue trail, reset so that nothing reaches across a short reset
+  issue_trace_t [RESULT_LAG-1:0] issue_trail;
+  issue_trace_t                  issue_due;
+  logic                          route_ok;
+  logic                          entry_ok;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issue_trail <= '0;
+    end else begin
+      issue_trail[0] <= '{
+          valid: issue.valid,
+          entry: issue.entry,
+          sel: issue.sel,
+          edges: issue.edges
+      };
+      for (int k = 1; k < RESULT_LAG; k++) begin
+        issue_trail[k] <= issue_trail[k-1];
+      end
+    end
+  end
+
+  always_comb begin
+    issue_due = issue_trail[RESULT_LAG-1];
+    route_ok  = (wb_req.sel == issue_due.sel) && (wb_req.edges == issue_due.edges);
+    entry_ok  = msg_write.entry == issue_due.entry;
+  end
+
+  // Output stream
+  a_quiet_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !m_tvalid && !stats.valid)
+  else $error("decoder output valid during reset");
+
+  a_quiet_after_reset :
+  assert property (@(posedge clk) $rose(rst_n) |=> !m_tvalid)
+  else $error("decoder output valid in the first cycle after reset");
+
+  a_valid_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(m_tvalid))
+  else $error("decoder output valid unknown");
+
+  a_beat_known :
+  assert property (@(posedge clk) disable iff (!rst_n) m_tvalid |-> !$isunknown(beat))
+  else $error("decoder output beat holds X");
+
+  a_last_in_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) m_tlast |-> m_tvalid)
+  else $error("decoder output TLAST without TVALID");
+
+  // Every issue reaches write-back exactly D - 1 cycles later, with its own
+  // selects, edges and message entry, so its write is visible at D.
+  a_result_per_issue :
+  assert property (@(posedge clk) disable iff (!rst_n) wb_req.valid == issue_due.valid)
+  else $error("write-back request not D - 1 cycles after its issue");
+
+  a_result_route :
+  assert property (@(posedge clk) disable iff (!rst_n) wb_req.valid |-> route_ok)
+  else $error("write-back request routed unlike its issue");
+
+  a_message_per_result :
+  assert property (@(posedge clk) disable iff (!rst_n) msg_write.valid == wb_req.valid)
+  else $error("message write without its write-back request");
+
+  a_message_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) msg_write.valid |-> entry_ok)
+  else $error("message write to another entry than its issue read");
+`endif
+
+endmodule
