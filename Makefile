@@ -1,0 +1,271 @@
+# =============================================================================
+# Makefile : lint, elaboration and regression of the codec
+# =============================================================================
+
+SHELL       := bash
+.SHELLFLAGS := -eu -o pipefail -c
+.DEFAULT_GOAL := help
+
+include tools/tools.mk
+
+BUILD        ?= build
+JOBS         ?= 4
+TEST_TIMEOUT ?= 600
+PYTHON       ?= python3
+
+# -----------------------------------------------------------------------------
+# Shipped builds
+# -----------------------------------------------------------------------------
+# Variant B is always shipped, variant A once its file list exists.
+VARIANTS      := rx $(if $(wildcard rtl/dmg_codec.f),codec)
+LIST_rx       := rtl/dmg_rx.f
+TOP_rx        := dmg_rx_top
+LIST_codec    := rtl/dmg_codec.f
+TOP_codec     := dmg_codec_top
+
+# 256 is shipped, 32 is laid out and 8 is proved
+LINT_M        ?= 256 32 8
+ELAB_M        ?= 256 32 8
+
+# Ports of the Deming-LDPC Interface, sections 2.1 to 2.3, as DIRECTION:NAME
+# or DIRECTION:NAME:WIDTH at a given M, checked by the synthesis lint
+calc          = $(shell echo $$(($(1))))
+PORTS_COMMON  = in:clk in:rst_n \
+                in:s_line_tvalid in:s_line_tdata:$(call calc,6 * $(1) / 8) in:s_line_tuser:2 in:s_line_tlast \
+                in:apb_psel in:apb_penable in:apb_pwrite in:apb_paddr:12 in:apb_pwdata:32 \
+                in:apb_pstrb:4 in:apb_pprot:3 out:apb_prdata:32 out:apb_pready out:apb_pslverr \
+                out:irq
+PORTS_rx      = $(call PORTS_COMMON,$(1)) \
+                out:m_soft_tvalid out:m_soft_tdata:$(1) out:m_soft_tuser:4 out:m_soft_tlast
+PORTS_codec   = $(call PORTS_COMMON,$(1)) \
+                out:m_hard_tvalid out:m_hard_tdata:$(call calc,$(1) / 4) out:m_hard_tuser:4 out:m_hard_tlast \
+                in:s_info_tvalid out:s_info_tready in:s_info_tdata:$(call calc,$(1) / 4) in:s_info_tlast \
+                out:m_coded_tvalid out:m_coded_tdata:$(call calc,$(1) / 8) out:m_coded_tuser:2 out:m_coded_tlast
+
+VERILATOR     ?= verilator
+SLANG         ?= slang
+LINT_WAIVERS  := rtl/dmg_lint.vlt
+
+# A width cast that is exact at one M is needed at another, so slang's
+# useless-cast warning is waived.
+SLANG_WAIVERS := -Wno-useless-cast
+
+# -----------------------------------------------------------------------------
+# Regression
+# -----------------------------------------------------------------------------
+TEST_DIR      := $(BUILD)/test
+TESTS_LIST    := dv/tests.list
+TB_LIST       := dv/top.f
+TB_TOP        := dmg_tb_top
+TB_DUT        := dmg_rx_top
+MODEL_LIST    := dv/model/model.f
+MODEL_TOP     := dmg_model_selftest
+MODEL_M       ?= 32
+UNIT_M        ?= 32 8
+UNIT_SEED     ?= 1
+
+# Each dv/unit/NAME.f runs top dmg_NAME_tb at every UNIT_M, and a list that
+# is already named dmg_NAME_tb.f runs top dmg_NAME_tb.
+UNIT_NAMES    := $(basename $(notdir $(wildcard dv/unit/*.f)))
+unit_top       = $(if $(filter dmg_%_tb,$(1)),$(1),dmg_$(1)_tb)
+UNIT_RUNS     := $(foreach n,$(UNIT_NAMES),$(foreach m,$(UNIT_M),unit-$(n)-m$(m)))
+
+# Every script under dv/ that takes --selftest runs it.
+PY_SCRIPTS    := $(shell grep -l -- '--selftest' $(wildcard dv/*/*.py) /dev/null)
+PY_RUNS       := $(foreach s,$(PY_SCRIPTS),py-$(basename $(notdir $(s))))
+
+MODEL_RUNS    := $(if $(wildcard $(MODEL_LIST)),model-m$(MODEL_M),missing-model)
+
+# The model list serves the testbench too, so the self-test top is added here
+# unless the list names it.
+MODEL_TEST    := dv/model/$(MODEL_TOP).sv
+MODEL_SOURCES := $(MODEL_LIST) $(if $(shell grep -s $(notdir $(MODEL_TEST)) $(MODEL_LIST)),,$(MODEL_TEST))
+
+# A line of dv/tests.list reads NAME SEED M [ARG ...], where an ARG is a
+# plusarg or the word random-init (a random start state of every flop of the
+# design). Blank lines and text from # on are skipped, and any other line fails
+# as a run. A run is named list-LINE-NAME-sSEED-mM after its line number.
+LIST_RUNS     := $(if $(wildcard $(TESTS_LIST)),$(shell awk '{ sub(/\#.*/, "") } \
+                   NF >= 3 && $$2 ~ /^[0-9]+$$/ && $$3 ~ /^[0-9]+$$/ { printf "list-%d-%s-s%s-m%s\n", NR, $$1, $$2, $$3; next } \
+                   NF > 0 { printf "badline-%d\n", NR }' $(TESTS_LIST)),missing-tests)
+LIST_RUNS     := $(or $(LIST_RUNS),empty-tests)
+LIST_RUNS     += $(if $(wildcard $(TB_LIST)),,missing-testbench)
+
+RUNS          := $(UNIT_RUNS) $(MODEL_RUNS) $(PY_RUNS) $(LIST_RUNS)
+RESULTS       := $(addprefix $(TEST_DIR)/,$(addsuffix .result,$(RUNS)))
+
+# Verdict of one simulation log: exit code 0, and the last line that ends in
+# "N passed, N failed" counts at least one pass and no failure. Arguments are the
+# exit code and the log.
+define sim_verdict
+awk -v rc=$(1) '/(^|[^0-9])[0-9]+ passed, [0-9]+ failed[[:space:]]*$$/ { passed = $$(NF - 3); failed = $$(NF - 1); seen = 1 } \
+  END { \
+    if (rc == 124) print "FAIL time-out"; \
+    else if (rc != 0) print "FAIL exit code " rc; \
+    else if (!seen) print "FAIL no closing count"; \
+    else if (failed != 0) print "FAIL " failed " failed"; \
+    else if (passed == 0) print "FAIL nothing checked"; \
+    else print "PASS " passed " passed"; \
+  }' $(2)
+endef
+
+# Writes the verdict of one run and reports it, so the run itself never stops make
+report = echo "$$verdict" > $@; echo "$${verdict%% *} $(basename $(notdir $@))"
+
+# Stem VARIANT-mM or NAME-mM of a lint, elab or unit target
+stem_name = $(word 1,$(subst -m, ,$(1)))
+stem_m    = $(word 2,$(subst -m, ,$(1)))
+
+# -----------------------------------------------------------------------------
+# Targets
+# -----------------------------------------------------------------------------
+.PHONY: help lint elab test ber versions clean
+
+help:
+	@echo "make lint      Verilator and slang on every shipped build"
+	@echo "make elab      synthesis lint of every shipped build"
+	@echo "make test      unit, model, script and top-level tests"
+	@echo "make ber       BER study of the model"
+	@echo "make versions  versions of the simulator and the synthesis tool"
+	@echo "make clean     remove $(BUILD)/"
+
+versions:
+	@$(TOOL_VERSIONS)
+	@$(VERILATOR) --version
+	@$(SLANG) --version
+
+clean:
+	rm -rf $(BUILD)
+
+# -----------------------------------------------------------------------------
+# Lint
+# -----------------------------------------------------------------------------
+LINT_STAMPS := $(foreach v,$(VARIANTS),$(foreach m,$(LINT_M),$(BUILD)/lint/$(v)-m$(m).ok))
+
+lint: $(LINT_STAMPS)
+	@echo "lint passed: $(strip $(VARIANTS)) at M = $(LINT_M)"
+
+$(BUILD)/lint/%.ok: FORCE
+	@mkdir -p $(@D)
+	@list=$(LIST_$(call stem_name,$*)); top=$(TOP_$(call stem_name,$*)); \
+	test -f $$list || { echo "lint $*: $$list is missing"; exit 1; }; \
+	$(VERILATOR) --lint-only -Wall --top-module $$top -DDMG_M=$(call stem_m,$*) \
+	  $(LINT_WAIVERS) -f $$list > $(@D)/$*.verilator.log 2>&1 \
+	  || { cat $(@D)/$*.verilator.log; echo "lint $*: Verilator failed"; exit 1; }; \
+	$(SLANG) -q --error-limit=0 -Wextra $(SLANG_WAIVERS) -Werror --top $$top -DDMG_M=$(call stem_m,$*) \
+	  -f $$list > $(@D)/$*.slang.log 2>&1 \
+	  || { cat $(@D)/$*.slang.log; echo "lint $*: slang failed"; exit 1; }; \
+	touch $@; echo "lint $* clean"
+
+# -----------------------------------------------------------------------------
+# Synthesis lint
+# -----------------------------------------------------------------------------
+ELAB_STAMPS := $(foreach v,$(VARIANTS),$(foreach m,$(ELAB_M),$(BUILD)/elab/$(v)-m$(m).ok))
+
+elab: $(ELAB_STAMPS)
+	@echo "elab passed: $(strip $(VARIANTS)) at M = $(ELAB_M)"
+
+$(BUILD)/elab/%.ok: FORCE
+	@mkdir -p $(@D)
+	@list=$(LIST_$(call stem_name,$*)); top=$(TOP_$(call stem_name,$*)); \
+	log=$(@D)/$*.log; \
+	test -f $$list || { echo "elab $*: $$list is missing"; exit 1; }; \
+	$(call syn_elab,$$list +define+DMG_M=$(call stem_m,$*),$$top,$(call PORTS_$(call stem_name,$*),$(call stem_m,$*))) \
+	  > $$log 2>&1 \
+	  || { cat $$log; echo "elab $*: refused"; exit 1; }; \
+	if grep -E '$(SYN_FINDING)' $$log; then echo "elab $*: findings in $$log"; exit 1; fi; \
+	touch $@; echo "elab $* clean"
+
+# -----------------------------------------------------------------------------
+# Tests
+# -----------------------------------------------------------------------------
+# Every run leaves a result file, and the count below treats a missing or
+# failed result as a failure.
+test:
+	@rm -rf $(TEST_DIR)
+	@mkdir -p $(TEST_DIR)
+	@$(MAKE) --no-print-directory -k -j$(JOBS) test-runs || true
+	@passed=0; failed=0; \
+	for run in $(RUNS); do \
+	  result=$(TEST_DIR)/$$run.result; \
+	  if [ -f $$result ] && grep -q '^PASS' $$result; then \
+	    passed=$$((passed + 1)); \
+	  else \
+	    failed=$$((failed + 1)); \
+	    echo "failed: $$run ($$(cat $$result 2>/dev/null || echo no result))"; \
+	  fi; \
+	done; \
+	echo "$$passed passed, $$failed failed"; \
+	test $$failed -eq 0
+
+.PHONY: test-runs
+test-runs: $(RESULTS)
+
+$(TEST_DIR)/unit-%.result:
+	@log=$(TEST_DIR)/unit-$*.log; rc=0; \
+	timeout $(TEST_TIMEOUT) $(call sim_run,dv/unit/$(call stem_name,$*).f,$(call unit_top,$(call stem_name,$*)),$(UNIT_SEED),+define+DMG_M=$(call stem_m,$*)) \
+	  > $$log 2>&1 || rc=$$?; \
+	verdict=$$($(call sim_verdict,$$rc,$$log)); \
+	$(report)
+
+$(TEST_DIR)/model-%.result:
+	@log=$(TEST_DIR)/model-$*.log; rc=0; \
+	timeout $(TEST_TIMEOUT) $(call sim_run,$(MODEL_SOURCES),$(MODEL_TOP),$(UNIT_SEED),+define+DMG_M=$(MODEL_M)) \
+	  > $$log 2>&1 || rc=$$?; \
+	verdict=$$($(call sim_verdict,$$rc,$$log)); \
+	$(report)
+
+$(TEST_DIR)/py-%.result:
+	@log=$(TEST_DIR)/py-$*.log; rc=0; \
+	script=$(filter %/$*.py,$(PY_SCRIPTS)); \
+	timeout $(TEST_TIMEOUT) $(PYTHON) $$script --selftest > $$log 2>&1 || rc=$$?; \
+	if [ $$rc -eq 0 ]; then verdict=PASS; elif [ $$rc -eq 124 ]; then verdict="FAIL time-out"; \
+	else verdict="FAIL exit code $$rc"; fi; \
+	$(report)
+
+$(TEST_DIR)/list-%.result:
+	@line=$(word 1,$(subst -, ,$*)); log=$(TEST_DIR)/list-$*.log; rc=0; \
+	set -- $$(sed -n "$${line}p" $(TESTS_LIST) | sed 's/#.*//'); \
+	name=$$1; seed=$$2; m=$$3; shift 3; \
+	args=""; init=""; \
+	for arg in "$$@"; do \
+	  case $$arg in \
+	    random-init) init="$(call sim_random_init,$(TB_DUT),$$seed)" ;; \
+	    +*)          args="$$args $$arg" ;; \
+	    *)           verdict="FAIL bad word $$arg"; $(report); exit 0 ;; \
+	  esac; \
+	done; \
+	timeout $(TEST_TIMEOUT) $(call sim_run,$(TB_LIST),$(TB_TOP),$$seed,+define+DMG_M=$$m +TEST=$$name $$args $$init) \
+	  > $$log 2>&1 || rc=$$?; \
+	verdict=$$($(call sim_verdict,$$rc,$$log)); \
+	$(report)
+
+# A file that the regression needs and that is missing fails as a run.
+$(TEST_DIR)/missing-%.result:
+	@case $* in \
+	  model)     verdict="FAIL $(MODEL_LIST) is missing" ;; \
+	  tests)     verdict="FAIL $(TESTS_LIST) is missing" ;; \
+	  testbench) verdict="FAIL $(TB_LIST) is missing" ;; \
+	esac; \
+	$(report)
+
+$(TEST_DIR)/badline-%.result:
+	@verdict="FAIL line $* of $(TESTS_LIST) is not NAME SEED M [ARG ...]"; \
+	$(report)
+
+$(TEST_DIR)/empty-tests.result:
+	@verdict="FAIL $(TESTS_LIST) holds no run"; \
+	$(report)
+
+# -----------------------------------------------------------------------------
+# BER study, outside CI
+# -----------------------------------------------------------------------------
+# BER_ARGS=--report also writes the study page into doc/
+BER_ARGS ?=
+
+ber:
+	@mkdir -p $(BUILD)/ber
+	$(PYTHON) dv/scripts/dmg_ber.py --study $(BER_ARGS) 2>&1 | tee $(BUILD)/ber/study.log
+
+.PHONY: FORCE
+FORCE:

@@ -1,0 +1,91 @@
+# Deming-LDPC
+
+<!-- README.md : overview, build and test of the codec -->
+
+Deming-LDPC is a streaming codec for a terminated, periodic time-variant
+quasi-cyclic spatially coupled LDPC code on the (4,8)-regular protograph.
+The decoder is a windowed layered offset min-sum decoder whose schedule is
+the same in every slot, so every position leaves exactly (W+2)·P cycles
+after its first beat was due. It runs on one 96 MHz clock in IHP SG13G2.
+
+Two tops share the decoder core. Variant B (`dmg_rx_top`) sends 8-bit
+posteriors for an outer soft decoder. Variant A (`dmg_codec_top`) adds the
+streaming encoder and sends hard decisions.
+
+## Block diagram
+
+The decoder path of variant B is drawn below.
+
+```
+ apb ◄──► register file ──► irq
+            │     ▲
+    control │     │ status, counts
+            ▼     │
+ s_line ──► slotter ────── commit ──────► window LLR store ◄──── delta write-back
+            │                              │            │              ▲
+ grid, tags │                   issue read │            │ exit read    │ deltas
+            ▼                              ▼            │              │
+        sequencer ──► code table ──► row processor ─────┼──────────────┘
+            │           ▲                  ▲  │         │
+            │           │                  │  ▼         │
+            │           │         check-message store   │
+            │           │ query                         │
+            │           └──────────── exit unit ◄───────┘
+            │  exit target               ▲   │
+            └────────────────────────────┘   ▼
+                                           m_soft
+```
+
+## Features
+
+- Code tables of period T = 1 to 4, held in flops and applied at a frame
+  boundary, with circulant size M = 256 (32 for layout, 8 for proofs).
+- Run-time window W = 4 to 8, iterations I = 1 to 8, slot period P = 16 to
+  255 and frame length L = 16 to 512, checked against the schedule on APPLY.
+- Line input of 32 six-bit LLRs per cycle without backpressure, with cadence
+  errors flagged, counted and kept out of the window.
+- Fixed latency of (W+2)·P cycles through noise, missing beats and
+  reconfiguration.
+- Window LLR store and check-message store built from flops, with no SRAM
+  macro.
+- APB4 register file with counters for positions, corrected bits,
+  unsatisfied checks and cadence errors, and one level interrupt.
+
+The ports and registers are specified in the Deming-LDPC Interface, and
+the code, the slot timing and the decoder rules in the Deming-LDPC Codec
+Specification, both in `doc/`. Known issues are listed in
+`doc/known_issues.rst`.
+
+## Build and test
+
+The checks run from the repository root and write only into `build/`.
+
+| Command     | Checks                                                                   |
+|-------------|--------------------------------------------------------------------------|
+| `make lint` | Verilator and slang on every shipped build at M = 256, 32 and 8           |
+| `make elab` | synthesis lint: no latch, combinational loop, undriven or multiply driven net, and the ports of the interface |
+| `make test` | unit testbenches, model self-test, script self-tests and `dv/tests.list`  |
+| `make ber`  | BER study of the model against a floating-point sum-product decoder      |
+
+CI runs `.ci/run`, which installs the Python packages and then runs
+`make --keep-going lint elab test`. Every test run leaves its log under `build/test/`,
+and `make test` ends with one line that counts the runs that passed and
+failed.
+
+The simulator and synthesis tool, their versions and the step that each
+tool runs are described in `tools/README.rst`, and their commands are in
+`tools/tools.mk`.
+
+## Measured results
+
+The results below were measured on the present sources. Top-level results
+(latency, dropped slots and BER) will be added once `dv/tests.list` and the
+BER study have been run.
+
+| Check                                  | Setting                 | Result           |
+|----------------------------------------|-------------------------|------------------|
+| lint of `dmg_rx_top`                   | M = 256, 32 and 8       | no finding       |
+| synthesis lint of `dmg_rx_top`         | M = 256, 32 and 8       | no finding       |
+| unit testbenches (7)                   | M = 32 and 8, seed 1    | 14 of 14 passed  |
+| model self-test                        | M = 32                  | passed           |
+| script self-tests (girth, code, BER)   |                         | 3 of 3 passed    |
