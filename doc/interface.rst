@@ -138,8 +138,11 @@ Offset  Name            Access Fields
 TABLE holds the shadow shift table S[e][j][c] and resets to the shipped
 table. The CFG registers and TABLE are the shadow set, and software changes
 nothing in the datapath by writing them. Bits above a field's width are
-dropped on write. In variant B, APPLY_ENC, ENC_EN and the encoder counters
-have no effect and read as 0.
+dropped on write. In variant B, APPLY_ENC has no effect, CTRL.ENC_EN,
+ENC_PENDING, ENC_ACTIVE, ENC_ACTIVE_L and the encoder counters read as 0, and
+ENC_CODE reads 15 (NONE). IRQ_ENABLE is fully writable in both variants.
+
+A CTRL write takes effect in the cycle after the access completes.
 
 Counters (RC) are 32 bits and saturate at 2^32−1. A write of any value to a
 counter clears the bytes selected by PSTRB. When an increment falls in the
@@ -160,7 +163,7 @@ Bits   Name             Meaning
 8      DEC_PENDING      a decoder set is pending
 9      ENC_PENDING      an encoder set is pending
 10     DEC_IDLE         the decoder is idle
-11     DEC_WAIT         a W or P change waits for the decoder to become idle
+11     DEC_WAIT         a frame was dropped for a W or P change and the decoder is not yet idle
 ====== ================ =========================================================
 
 3.4 Interrupts
@@ -220,8 +223,20 @@ position at once.
 4.5 Decoder enable
 ------------------
 
-With CTRL.DEC_EN = 0 no start of frame is accepted, and ignored beats are
-not counted. Frames already accepted are decoded and emitted in full.
+With CTRL.DEC_EN = 0 no start of frame is accepted, beats outside an
+accepted frame are ignored and not counted, and no reconfiguration drop is
+counted. Frames already accepted are decoded and emitted in full, with their
+cadence checks.
+
+4.6 Event cycles
+----------------
+
+A cadence error, a reconfiguration drop and a take of a pending set count in
+the cycle of the line beat that causes them, or a fixed number of cycles
+later. The counters of a position (CNT_POSITIONS, CNT_CORRECTED, CNT_UNSAT,
+CNT_UNSAT_POS) and IRQ_STATUS.UNSAT count in the cycle of its first output
+beat, or a fixed number of cycles later. Software reads counters exactly
+once the decoder has been idle for a slot.
 CTRL.ENC_EN = 0 stops the encoder at its next frame start, with TREADY low.
 
 5 Reset
