@@ -1,0 +1,119 @@
+// =============================================================================
+// dmg_model_cfg.svh : one configuration set and its checks
+// =============================================================================
+
+// `table` is a reserved word, so the shift table is the member `shift`
+class dmg_cfg;
+  int W;
+  int I;
+  int P;
+  int L;
+  int T;
+  int shift[T_MAX][DL][COLS];
+
+  function new();
+    set_reset();
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Reset set
+  // ---------------------------------------------------------------------------
+  function void set_reset();
+    W = 6;
+    I = 2;
+    P = 16;
+    L = 64;
+    T = int'(SHIPPED_T);
+    foreach (shift[e, j, c]) shift[e][j][c] = int'(SHIPPED_TABLE[e][j][c]);
+  endfunction
+
+  function dmg_cfg copy();
+    dmg_cfg other = new();
+    other.W = W;
+    other.I = I;
+    other.P = P;
+    other.L = L;
+    other.T = T;
+    other.shift = shift;
+    return other;
+  endfunction
+
+  function bit same_grid(dmg_cfg other);
+    return other.W == W && other.P == P;
+  endfunction
+
+  function bit equals(dmg_cfg other);
+    return other.W == W && other.I == I && other.P == P && other.L == L && other.T == T &&
+           other.shift == shift;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Checks
+  // ---------------------------------------------------------------------------
+  function int spacing(int delay = D);
+    return max_int(W, delay);
+  endfunction
+
+  function bit fits(int delay = D);
+    int s = spacing(delay);
+    return (I - 1) * s + W <= P && (I - 1) * s + delay <= P - 1;
+  endfunction
+
+  // Rules in the order of the status codes, first failure wins
+  function int code(int delay = D);
+    int s = spacing(delay);
+    if (W < 4 || W > W_MAX) return CODE_W_RANGE;
+    if (I < 1 || I > I_MAX) return CODE_I_RANGE;
+    if (P < 16 || P > 255) return CODE_P_RANGE;
+    if (L < 16 || L > 512) return CODE_L_RANGE;
+    if (T < 1 || T > T_MAX) return CODE_T_RANGE;
+    if ((I - 1) * s + W > P) return CODE_FIT_SLOT;
+    if ((I - 1) * s + delay > P - 1) return CODE_FIT_WB;
+    return CODE_OK;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Table register view, n = 8e + 2j + c
+  // ---------------------------------------------------------------------------
+  function int entry(int n);
+    return shift[n / 8][(n / 2) % DL][n % 2];
+  endfunction
+
+  function void set_entry(int n, int value);
+    shift[n / 8][(n / 2) % DL][n % 2] = value;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Random fitting set, parameters drawn with $urandom
+  // ---------------------------------------------------------------------------
+  function void draw(int p_max = 64, int l_min = 16, int l_max = 64);
+    do begin
+      W = 4 + $urandom_range(W_MAX - 4);
+      I = 1 + $urandom_range(I_MAX - 1);
+      P = 16 + $urandom_range(p_max - 16);
+    end while (!fits());
+    L = l_min + $urandom_range(l_max - l_min);
+    T = 1 + $urandom_range(T_MAX - 1);
+    foreach (shift[e, j, c]) shift[e][j][c] = $urandom_range(M - 1);
+  endfunction
+
+  function string describe();
+    return $sformatf("W=%0d I=%0d P=%0d L=%0d T=%0d", W, I, P, L, T);
+  endfunction
+
+  // Dump header lines, table entries in phase, offset, column order
+  function void write_header(int fd, int delay = D);
+    string entries = "";
+    $fdisplay(fd, "// M = %0d", M);
+    $fdisplay(fd, "// W = %0d", W);
+    $fdisplay(fd, "// I = %0d", I);
+    $fdisplay(fd, "// D = %0d", delay);
+    $fdisplay(fd, "// P = %0d", P);
+    $fdisplay(fd, "// L = %0d", L);
+    $fdisplay(fd, "// T = %0d", T);
+    for (int e = 0; e < T; e++)
+      for (int j = 0; j < DL; j++)
+        for (int c = 0; c < COLS; c++) entries = {entries, $sformatf(" %0d", shift[e][j][c])};
+    $fdisplay(fd, "// S =%s", entries);
+  endfunction
+endclass

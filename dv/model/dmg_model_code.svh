@@ -1,0 +1,103 @@
+// =============================================================================
+// dmg_model_code.svh : reference encoder, syndrome and LLR framing
+// =============================================================================
+
+class dmg_code;
+
+  // ---------------------------------------------------------------------------
+  // Encoder
+  // ---------------------------------------------------------------------------
+  // info holds the information columns of positions 0 to L-4
+  static function void encode(dmg_cfg cfg, column_t info[], output position_t word[]);
+    word = new[cfg.L];
+    foreach (word[t]) word[t] = '0;
+    for (int t = 0; t < cfg.L - TAILS && t < info.size(); t++) word[t][M-1:0] = info[t];
+
+    for (int t = 0; t < cfg.L; t++) begin
+      column_t sigma  = '0;
+      int      parity = cfg.shift[t % cfg.T][0][1];
+      for (int r = 0; r < M; r++) begin
+        bit sum = 0;
+        for (int j = 0; j < DL; j++) begin
+          if (t - j < 0) continue;
+          for (int c = 0; c < COLS; c++) begin
+            if (j == 0 && c == 1) continue;
+            sum ^= word[t - j][c * M + ((r + cfg.shift[(t - j) % cfg.T][j][c]) & MASK)];
+          end
+        end
+        sigma[r] = sum;
+      end
+      for (int k = 0; k < M; k++) word[t][M + k] = sigma[(k - parity) & MASK];
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Syndrome
+  // ---------------------------------------------------------------------------
+  static function int row_unsatisfied(dmg_cfg cfg, const ref position_t word[], input int t);
+    int count = 0;
+    for (int r = 0; r < M; r++) begin
+      bit sum = 0;
+      for (int j = 0; j < DL; j++) begin
+        if (t - j < 0) continue;
+        for (int c = 0; c < COLS; c++)
+          sum ^= word[t - j][c * M + ((r + cfg.shift[(t - j) % cfg.T][j][c]) & MASK)];
+      end
+      count += sum;
+    end
+    return count;
+  endfunction
+
+  static function int unsatisfied(dmg_cfg cfg, const ref position_t word[]);
+    int count = 0;
+    for (int t = 0; t < cfg.L; t++) count += row_unsatisfied(cfg, word, t);
+    return count;
+  endfunction
+
+  // Codeword check: every check satisfied and the tail information zero
+  static function bit is_codeword(dmg_cfg cfg, const ref position_t word[]);
+    if (word.size() != cfg.L) return 0;
+    for (int t = cfg.L - TAILS; t < cfg.L; t++)
+      if (word[t][M-1:0] != '0) return 0;
+    return unsatisfied(cfg, word) == 0;
+  endfunction
+
+  // One frame, one bit per line, position then bit
+  static function int dump_word(string path, dmg_cfg cfg, const ref position_t word[]);
+    int fd = $fopen(path, "w");
+    if (fd == 0) return -1;
+    cfg.write_header(fd);
+    $fdisplay(fd, "// frames = 1");
+    foreach (word[t])
+      for (int b = 0; b < BITS; b++) $fdisplay(fd, "%0d", word[t][b]);
+    $fclose(fd);
+    return 0;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // LLR framing
+  // ---------------------------------------------------------------------------
+  // Flips the sign of each channel value where the word holds a 1
+  static function void map_word(const ref position_t word[], input byte magnitude[],
+                                output byte llr[]);
+    llr = new[word.size() * BITS];
+    foreach (llr[k]) begin
+      int value = int'(magnitude[k]);
+      llr[k] = byte'(word[k / BITS][k % BITS] ? -value : value);
+    end
+  endfunction
+
+  static function void constant_word(const ref position_t word[], input int magnitude,
+                                     output byte llr[]);
+    byte flat[] = new[word.size() * BITS];
+    foreach (flat[k]) flat[k] = byte'(magnitude);
+    map_word(word, flat, llr);
+  endfunction
+
+  // Beat k of position t as line TDATA, LANES six-bit lanes
+  static function bit [LANES*6-1:0] line_beat(const ref byte llr[], input int t, int k);
+    bit [LANES*6-1:0] data = '0;
+    for (int i = 0; i < LANES; i++) data[6 * i +: 6] = 6'(llr[t * BITS + k * LANES + i]);
+    return data;
+  endfunction
+endclass

@@ -1,0 +1,788 @@
+// =============================================================================
+// dmg_model_core.svh : cycle-accurate model of the decoder tops
+// =============================================================================
+
+class dmg_position_record;
+  int       frame;
+  int       position;
+  longint   reference_cycle;
+  longint   output_cycle;
+  bit [3:0] user;
+  int       unsatisfied;
+  int       corrected;
+endclass
+
+// Event cycles chosen where the specification leaves them open:
+//   cadence error, reconfiguration drop and set take count in the line cycle
+//   of the beat; a position counts in the cycle of its first output beat.
+// A register updated by an event in cycle n reads the new value from n + 1.
+// Counter reads are exact whatever the RTL pipeline only once the decoder has
+// been idle for a slot; exp_irq_exact is low in cycles whose irq depends on
+// such a chosen event cycle.
+class dmg_model;
+  localparam int IRQ_SLACK        = 4;
+
+  // The variant A encoder is not modelled: exp_info_ready and the coded output
+  // stay low, ENC_ACTIVE keeps the reset set and CNT_ENC_* stay 0. A testbench
+  // must not count those ports or registers as checked.
+  localparam bit ENCODER_MODELLED = 0;
+
+  // ---------------------------------------------------------------------------
+  // Expected port values
+  // ---------------------------------------------------------------------------
+  bit [31:0]           exp_prdata;
+  bit                  exp_pslverr;
+  bit                  exp_soft_valid;
+  bit [LANES*8-1:0]    exp_soft_data;
+  bit [3:0]            exp_soft_user;
+  bit                  exp_soft_last;
+  bit                  exp_hard_valid;
+  bit [M/4-1:0]        exp_hard_data;
+  bit [3:0]            exp_hard_user;
+  bit                  exp_hard_last;
+  bit                  exp_info_ready;
+  bit                  exp_coded_valid;
+  bit [LANES-1:0]      exp_coded_data;
+  bit [1:0]            exp_coded_user;
+  bit                  exp_coded_last;
+  bit                  exp_irq;
+  bit                  exp_irq_exact;
+
+  // ---------------------------------------------------------------------------
+  // Bookkeeping
+  // ---------------------------------------------------------------------------
+  longint unsigned     cycle;
+  int                  positions_out;
+  int                  frames_accepted;
+  dmg_position_record  records[$];
+  bit                  variant_a;
+
+  // ---------------------------------------------------------------------------
+  // Register file
+  // ---------------------------------------------------------------------------
+  bit                  dec_en;
+  bit                  enc_en;
+  bit                  sync_set;
+  bit [IRQ_BITS-1:0]   irq_status;
+  bit [IRQ_BITS-1:0]   irq_enable;
+  bit [3:0]            dec_code;
+  bit [3:0]            enc_code;
+  longint              counters[COUNTERS];
+  dmg_cfg              shadow;
+  dmg_cfg              applied;
+  dmg_cfg              pending;
+  bit                  pending_valid;
+  dmg_cfg              enc_applied;
+  dmg_cfg              enc_pending;
+  bit                  enc_pending_valid;
+
+  // Effects of this cycle, applied at its end
+  longint              increment[COUNTERS];
+  bit [31:0]           clear_mask[COUNTERS];
+  bit [IRQ_BITS-1:0]   irq_set;
+  bit [IRQ_BITS-1:0]   irq_clear;
+  bit                  write_now;
+  int                  write_addr;
+  bit [31:0]           write_data;
+  bit [3:0]            write_strb;
+  bit                  apply_dec_now;
+  int                  apply_dec_code;
+  dmg_cfg              apply_dec_set;
+  bit                  apply_dec_taken;
+  bit                  apply_enc_now;
+  int                  apply_enc_code;
+  bit                  pending_taken;
+  longint              irq_loose_until;
+
+  // ---------------------------------------------------------------------------
+  // Grid and frames
+  // ---------------------------------------------------------------------------
+  bit                  idle;
+  bit                  dropping;
+  int                  slot;
+  int                  phase;
+  longint              origin;
+  int                  last_position;
+
+  localparam int FRAMES = 4;
+  bit                  frame_valid[FRAMES];
+  int                  frame_start[FRAMES];
+  int                  frame_number[FRAMES];
+  dmg_cfg              frame_cfg[FRAMES];
+  int                  frame_next;
+
+  // ---------------------------------------------------------------------------
+  // Datapath state
+  // ---------------------------------------------------------------------------
+  dmg_engine           engine;
+  byte                 line_llr[2 * BITS];
+  byte                 channel[NB * BITS];
+  bit                  position_cadence[NB];
+  byte                 exit_post[2 * BITS];
+  byte                 hard[DL * BITS];
+  bit                  exit_valid[2];
+  int                  exit_position[2];
+  int                  exit_frame[2];
+  int                  exit_t[2];
+  bit                  exit_tail[2];
+  bit                  exit_last[2];
+  bit                  exit_cadence[2];
+  int                  exit_unsat[2];
+  int                  exit_corrected[2];
+  longint              exit_reference[2];
+  bit                  emit_now;
+  int                  emit_buffer;
+
+  function new(bit variant_a);
+    if ((M & (M - 1)) != 0 || M < 8) $fatal(1, "dmg_model: M = %0d is not a power of two", M);
+    this.variant_a = variant_a;
+    shadow         = new();
+    applied        = new();
+    pending        = new();
+    enc_applied    = new();
+    enc_pending    = new();
+    foreach (frame_cfg[f]) frame_cfg[f] = new();
+    engine         = new();
+    cycle          = 0;
+    positions_out  = 0;
+    frames_accepted = 0;
+    reset_state();
+    clear_outputs();
+  endfunction
+
+  function int num_records();
+    return records.size();
+  endfunction
+
+  function dmg_position_record get_record(int k);
+    return records[k];
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Reset
+  // ---------------------------------------------------------------------------
+  function void reset_state();
+    dec_en            = 1;
+    enc_en            = variant_a;
+    sync_set          = 0;
+    irq_status        = '0;
+    irq_enable        = '0;
+    dec_code          = 4'(CODE_NONE);
+    enc_code          = 4'(CODE_NONE);
+    foreach (counters[k]) counters[k] = 0;
+    shadow.set_reset();
+    applied.set_reset();
+    enc_applied.set_reset();
+    pending_valid     = 0;
+    enc_pending_valid = 0;
+    irq_loose_until   = -1;
+    idle              = 1;
+    dropping          = 0;
+    slot              = 0;
+    phase             = 0;
+    origin            = 0;
+    last_position     = 0;
+    emit_now          = 0;
+    invalidate_frames();
+    engine.drop_pending();
+  endfunction
+
+  function void invalidate_frames();
+    foreach (frame_valid[f]) frame_valid[f] = 0;
+    exit_valid[0] = 0;
+    exit_valid[1] = 0;
+  endfunction
+
+  function void clear_outputs();
+    exp_soft_valid  = 0;
+    exp_soft_data   = '0;
+    exp_soft_user   = '0;
+    exp_soft_last   = 0;
+    exp_hard_valid  = 0;
+    exp_hard_data   = '0;
+    exp_hard_user   = '0;
+    exp_hard_last   = 0;
+    exp_info_ready  = 0;
+    exp_coded_valid = 0;
+    exp_coded_data  = '0;
+    exp_coded_user  = '0;
+    exp_coded_last  = 0;
+    exp_irq         = 0;
+    exp_irq_exact   = 1;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // One clock cycle
+  // ---------------------------------------------------------------------------
+  // The exp_ values after tick(n) hold for cycle n + 1 provided rst_n stays
+  // high in it. Reset is asynchronous: a cycle with rst_n low expects every
+  // valid and irq low, whatever was predicted.
+  function void tick(bit rst_n,
+                     bit line_valid, bit [LANES*6-1:0] line_data, bit [1:0] line_user, bit line_last,
+                     bit psel, bit penable, bit pwrite, bit [11:0] paddr, bit [31:0] pwdata, bit [3:0] pstrb,
+                     bit info_valid, bit [M/4-1:0] info_data, bit info_last);
+    longint now = longint'(cycle);
+
+    if (!rst_n) begin
+      reset_state();
+      clear_outputs();
+      exp_prdata  = '0;
+      exp_pslverr = 0;
+      cycle++;
+      return;
+    end
+
+    foreach (increment[k]) increment[k] = 0;
+    foreach (clear_mask[k]) clear_mask[k] = '0;
+    irq_set         = '0;
+    irq_clear       = '0;
+    write_now       = 0;
+    apply_dec_now   = 0;
+    apply_dec_taken = 0;
+    apply_enc_now   = 0;
+    pending_taken   = 0;
+
+    bus_access(psel && penable, pwrite, paddr, pwdata, pstrb);
+    line_step(now, line_valid, line_data, line_user, line_last);
+    if (!idle) datapath_step(now);
+    if (emit_now) emit_events();
+    end_of_cycle(now);
+    advance();
+    predict(now + 1);
+    cycle++;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // APB slave
+  // ---------------------------------------------------------------------------
+  function bit [31:0] read_value(int word, output bit error);
+    error = 0;
+    if (word >= ADDR_TABLE && word < ADDR_TABLE + 4 * 32)
+      return 32'(shadow.entry((word - ADDR_TABLE) / 4));
+    if (word >= ADDR_COUNTERS && word < ADDR_COUNTERS + 4 * COUNTERS) begin
+      int k = (word - ADDR_COUNTERS) / 4;
+      if (!variant_a && (k == CNT_ENC_LATE || k == CNT_ENC_LAST)) return '0;
+      return 32'(counters[k]);
+    end
+    case (word)
+      ADDR_ID:           return ID_VALUE;
+      ADDR_PARAM:        return 32'(M) | (32'(D) << 16) | (32'(W_MAX) << 20) | (32'(variant_a) << 24);
+      ADDR_CTRL:         return {29'd0, sync_set, enc_en && variant_a, dec_en};
+      ADDR_COMMAND:      return '0;
+      ADDR_STATUS:       return status_value();
+      ADDR_IRQ_STATUS:   return 32'(irq_status);
+      ADDR_IRQ_ENABLE:   return 32'(irq_enable);
+      ADDR_CFG_W:        return 32'(shadow.W);
+      ADDR_CFG_I:        return 32'(shadow.I);
+      ADDR_CFG_P:        return 32'(shadow.P);
+      ADDR_CFG_L:        return 32'(shadow.L);
+      ADDR_CFG_T:        return 32'(shadow.T);
+      ADDR_DEC_ACTIVE:   return active_value(applied);
+      ADDR_DEC_ACTIVE_L: return 32'(applied.L);
+      ADDR_ENC_ACTIVE:   return variant_a ? active_value(enc_applied) : '0;
+      ADDR_ENC_ACTIVE_L: return variant_a ? 32'(enc_applied.L) : '0;
+      default: begin
+        error = 1;
+        return '0;
+      end
+    endcase
+  endfunction
+
+  function bit [31:0] active_value(dmg_cfg set);
+    return 32'(set.W) | (32'(set.I) << 4) | (32'(set.T) << 8) | (32'(set.P) << 16);
+  endfunction
+
+  // An idle variant B keeps ENC_CODE at NONE, as after reset
+  function bit [31:0] status_value();
+    bit wait_idle = dropping && !idle;
+    return 32'(dec_code) | (32'(enc_code) << 4) | (32'(pending_valid) << 8) |
+           (32'(enc_pending_valid && variant_a) << 9) | (32'(idle) << 10) | (32'(wait_idle) << 11);
+  endfunction
+
+  function bit read_only(int word);
+    return word == ADDR_ID || word == ADDR_PARAM || word == ADDR_STATUS ||
+           word == ADDR_DEC_ACTIVE || word == ADDR_DEC_ACTIVE_L ||
+           word == ADDR_ENC_ACTIVE || word == ADDR_ENC_ACTIVE_L;
+  endfunction
+
+  function void bus_access(bit access, bit pwrite, bit [11:0] paddr, bit [31:0] pwdata, bit [3:0] pstrb);
+    int        word = int'({paddr[11:2], 2'b00});
+    bit        error;
+
+    exp_prdata  = '0;
+    exp_pslverr = 0;
+    if (!access) return;
+
+    if (!pwrite) begin
+      exp_prdata  = read_value(word, error);
+      exp_pslverr = error;
+      return;
+    end
+
+    void'(read_value(word, error));
+    if (error || read_only(word)) begin
+      exp_pslverr = 1;
+      return;
+    end
+
+    write_now  = 1;
+    write_addr = word;
+    write_data = pwdata;
+    write_strb = pstrb;
+
+    // The APPLY check and capture belong to this cycle, the pending set to the next
+    if (word == ADDR_COMMAND && pstrb[0]) begin
+      if (pwdata[0]) begin
+        apply_dec_now  = 1;
+        apply_dec_code = shadow.code();
+        apply_dec_set  = shadow.copy();
+      end
+      if (pwdata[1] && variant_a) begin
+        apply_enc_now  = 1;
+        apply_enc_code = shadow.code();
+      end
+    end
+  endfunction
+
+  function bit [31:0] merge(bit [31:0] old, bit [31:0] data, bit [3:0] strb);
+    bit [31:0] value = old;
+    for (int b = 0; b < 4; b++)
+      if (strb[b]) value[8 * b +: 8] = data[8 * b +: 8];
+    return value;
+  endfunction
+
+  // Register writes, honouring PSTRB byte by byte
+  function void register_write();
+    bit [31:0] value;
+    if (!write_now) return;
+
+    if (write_addr >= ADDR_TABLE && write_addr < ADDR_TABLE + 4 * 32) begin
+      int n = (write_addr - ADDR_TABLE) / 4;
+      value = merge(32'(shadow.entry(n)), write_data, write_strb);
+      shadow.set_entry(n, int'(value[SHIFT_W-1:0]));
+      return;
+    end
+
+    // A write clears the bytes of a counter that PSTRB selects
+    if (write_addr >= ADDR_COUNTERS && write_addr < ADDR_COUNTERS + 4 * COUNTERS) begin
+      int k = (write_addr - ADDR_COUNTERS) / 4;
+      if (variant_a || (k != CNT_ENC_LATE && k != CNT_ENC_LAST)) begin
+        for (int b = 0; b < 4; b++) if (write_strb[b]) clear_mask[k][8*b+:8] = 8'hFF;
+      end
+      return;
+    end
+
+    case (write_addr)
+      ADDR_CTRL: begin
+        value    = merge({29'd0, sync_set, enc_en, dec_en}, write_data, write_strb);
+        dec_en   = value[0];
+        if (variant_a) enc_en = value[1];
+        sync_set = value[2];
+      end
+      ADDR_IRQ_STATUS: if (write_strb[0]) irq_clear = write_data[IRQ_BITS-1:0];
+      ADDR_IRQ_ENABLE: begin
+        value      = merge(32'(irq_enable), write_data, write_strb);
+        irq_enable = value[IRQ_BITS-1:0];
+      end
+      ADDR_CFG_W: shadow.W = int'(merge(32'(shadow.W), write_data, write_strb) & 32'hF);
+      ADDR_CFG_I: shadow.I = int'(merge(32'(shadow.I), write_data, write_strb) & 32'hF);
+      ADDR_CFG_P: shadow.P = int'(merge(32'(shadow.P), write_data, write_strb) & 32'hFF);
+      ADDR_CFG_L: shadow.L = int'(merge(32'(shadow.L), write_data, write_strb) & 32'h3FF);
+      ADDR_CFG_T: shadow.T = int'(merge(32'(shadow.T), write_data, write_strb) & 32'h7);
+      default: ;
+    endcase
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Frames
+  // ---------------------------------------------------------------------------
+  function int frame_of(int position);
+    for (int f = 0; f < FRAMES; f++)
+      if (frame_valid[f] && position >= frame_start[f] && position < frame_start[f] + frame_cfg[f].L)
+        return f;
+    return -1;
+  endfunction
+
+  function bit is_tail(int f, int position);
+    return position - frame_start[f] >= frame_cfg[f].L - TAILS;
+  endfunction
+
+  function void open_frame(int start);
+    int f = frame_next;
+    frame_next      = (frame_next + 1) % FRAMES;
+    frame_valid[f]  = 1;
+    frame_start[f]  = start;
+    frame_number[f] = frames_accepted;
+    frame_cfg[f]    = applied.copy();
+    frames_accepted++;
+    last_position   = start + applied.L - 1;
+  endfunction
+
+  // The set a start of frame would take: the one pending before this cycle,
+  // else one whose APPLY_DEC completes in this cycle
+  function dmg_cfg candidate(bit new_set);
+    if (sync_set && !new_set) return null;
+    if (pending_valid) return pending;
+    if (apply_dec_now && apply_dec_code == CODE_OK) return apply_dec_set;
+    return null;
+  endfunction
+
+  function void take(dmg_cfg set, longint now);
+    if (set == null) return;
+    applied = set.copy();
+    if (pending_valid) pending_taken = 1;
+    else apply_dec_taken = 1;
+    irq_set[IRQ_DEC_TAKE] = 1;
+    loosen(now + wide(1 + IRQ_SLACK));
+  endfunction
+
+  function void cadence(int f, longint now);
+    increment[CNT_CADENCE] = 1;
+    irq_set[IRQ_CADENCE]   = 1;
+    if (f >= 0) position_cadence[slot % NB] = 1;
+    loosen(now + wide(1 + IRQ_SLACK));
+  endfunction
+
+  function void drop(longint now);
+    increment[CNT_RECON_DROP] = 1;
+    irq_set[IRQ_RECON_DROP]   = 1;
+    dropping                  = 1;
+    loosen(now + wide(1 + IRQ_SLACK));
+  endfunction
+
+  function void loosen(longint limit);
+    if (limit > irq_loose_until) irq_loose_until = limit;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Line input
+  // ---------------------------------------------------------------------------
+  function void start_slot();
+    int half = (slot % 2) * BITS;
+    for (int b = 0; b < BITS; b++) line_llr[half + b] = 0;
+    position_cadence[slot % NB] = 0;
+  endfunction
+
+  function void store_beat(bit [LANES*6-1:0] data);
+    int at = (slot % 2) * BITS + phase * LANES;
+    for (int i = 0; i < LANES; i++) begin
+      int value = int'($signed(data[6 * i +: 6]));
+      if (value < -CHAN_MAX) value = -CHAN_MAX;
+      line_llr[at + i] = byte'(value);
+    end
+  endfunction
+
+  function void take_beat(int f, longint now, bit [LANES*6-1:0] data, bit last);
+    bit due_last = slot - frame_start[f] == frame_cfg[f].L - 1 && phase == BEATS - 1;
+    store_beat(data);
+    if (last != due_last) cadence(f, now);
+  endfunction
+
+  // Questions on the specification, resolved here:
+  //   With DEC_EN = 0, beats that belong to no accepted frame are ignored and
+  //   not counted; beats of accepted frames are still checked.
+  //   A W or P change drops a start of frame only when that start of frame
+  //   would take the set (SYNC_SET = 0, or TUSER bit 1).
+  function void line_step(longint now, bit valid, bit [LANES*6-1:0] data, bit [1:0] user, bit last);
+    bit     sof = valid && user[0];
+    int     f;
+    bit     expected;
+    dmg_cfg set;
+
+    if (idle) begin
+      if (!sof || !dec_en) return;
+      take(candidate(user[1]), now);
+      invalidate_frames();
+      engine.drop_pending();
+      idle     = 0;
+      dropping = 0;
+      origin   = now;
+      slot     = 0;
+      phase    = 0;
+      open_frame(0);
+      start_slot();
+      take_beat(frame_of(0), now, data, last);
+      return;
+    end
+
+    f        = frame_of(slot);
+    expected = f >= 0 && phase < BEATS && (!is_tail(f, slot) || phase >= BEATS / 2);
+
+    if (sof) begin
+      if (phase == 0 && slot > last_position) begin
+        if (!dec_en) return;
+        if (dropping) begin
+          drop(now);
+          return;
+        end
+        set = candidate(user[1]);
+        if (set != null && !set.same_grid(applied)) begin
+          drop(now);
+          return;
+        end
+        take(set, now);
+        open_frame(slot);
+        take_beat(frame_of(slot), now, data, last);
+        return;
+      end
+      if (dropping) drop(now);
+      else if (dec_en || f >= 0) cadence(f, now);
+      return;
+    end
+
+    if (valid) begin
+      if (expected) take_beat(f, now, data, last);
+      else if (!dropping && (dec_en || f >= 0)) cadence(f, now);
+    end else if (expected) cadence(f, now);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Decoder datapath
+  // ---------------------------------------------------------------------------
+  function void datapath_step(longint now);
+    longint relative = now - origin;
+    int     period   = applied.P;
+    int     spacing  = applied.spacing();
+    int     source;
+    int     offset;
+
+    engine.land(now);
+
+    if (relative >= longint'(COMMIT_AT) && (relative - longint'(COMMIT_AT)) % longint'(period) == 0)
+      commit(int'((relative - longint'(COMMIT_AT)) / longint'(period)));
+
+    // The last pass of the previous slot may spill into cycles 0 to A-1
+    source = phase >= A ? slot : slot - 1;
+    offset = phase >= A ? phase - A : phase + period - A;
+    if (source >= 0 && offset % spacing < applied.W)
+      issue_row(now, source, offset / spacing, offset % spacing);
+
+    if (phase == X) exit_capture(now, slot - 1 - applied.W);
+  endfunction
+
+  function void commit(int position);
+    int f = frame_of(position);
+    int half = (position % 2) * BITS;
+    int bank = (position % NB) * BITS;
+    bit tail;
+    if (f < 0) return;
+    tail = is_tail(f, position);
+    for (int b = 0; b < BITS; b++) begin
+      byte value = (tail && b < M) ? byte'(LLR_MAX) : line_llr[half + b];
+      engine.lam[bank + b] = value;
+      channel[bank + b]    = value;
+    end
+  endfunction
+
+  function void issue_row(longint now, int source, int pass, int index);
+    int rb = source - applied.W + index;
+    int f;
+    int t;
+    dmg_cfg set;
+
+    if (rb < 0) return;
+    f = frame_of(rb);
+    if (f < 0) return;
+    set = frame_cfg[f];
+    if (pass >= set.I) return;
+    t = rb - frame_start[f];
+
+    engine.clear_edges();
+    for (int j = 0; j < DL; j++) begin
+      int position = rb - j;
+      if (t - j < 0) continue;
+      for (int c = 0; c < COLS; c++) begin
+        int e = 2 * (position % DL) + c;
+        engine.present[e]  = 1;
+        engine.writable[e] = !(c == 0 && t - j >= set.L - TAILS);
+        engine.base[e]     = (position % NB) * BITS + c * M;
+        engine.shift[e]    = set.shift[(t - j) % set.T][j][c];
+      end
+    end
+    engine.issue(now, rb % W_MAX, pass == 0 && index == applied.W - 1);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Exit
+  // ---------------------------------------------------------------------------
+  function void exit_capture(longint now, int position);
+    int     f;
+    int     t;
+    int     buffer;
+    int     bank;
+    int     ring;
+    int     unsat;
+    int     corrected;
+    bit     tail;
+    dmg_cfg set;
+
+    if (position < 0) return;
+    f = frame_of(position);
+    if (f < 0) return;
+    set    = frame_cfg[f];
+    t      = position - frame_start[f];
+    tail   = t >= set.L - TAILS;
+    buffer = position % 2;
+    bank   = (position % NB) * BITS;
+    ring   = (position % DL) * BITS;
+
+    // Hard decisions and corrected bits
+    corrected = 0;
+    for (int b = 0; b < BITS; b++) begin
+      byte value = engine.lam[bank + b];
+      exit_post[buffer * BITS + b] = value;
+      hard[ring + b] = byte'(value < 0);
+      if (tail && b < M) continue;
+      if ((value < 0) != (channel[bank + b] < 0)) corrected++;
+    end
+
+    // Syndrome of row block t from the emitted decisions of t-3 to t
+    unsat = 0;
+    for (int r = 0; r < M; r++) begin
+      int sum = 0;
+      for (int j = 0; j < DL; j++) begin
+        if (t - j < 0) continue;
+        for (int c = 0; c < COLS; c++)
+          sum ^= int'(hard[((position - j) % DL) * BITS + c * M + ((r + set.shift[(t - j) % set.T][j][c]) & MASK)]);
+      end
+      unsat += sum;
+    end
+
+    exit_valid[buffer]     = 1;
+    exit_position[buffer]  = position;
+    exit_frame[buffer]     = frame_number[f];
+    exit_t[buffer]         = t;
+    exit_tail[buffer]      = tail;
+    exit_last[buffer]      = t == set.L - 1;
+    exit_cadence[buffer]   = position_cadence[position % NB];
+    exit_unsat[buffer]     = unsat;
+    exit_corrected[buffer] = corrected;
+    exit_reference[buffer] = origin + wide(position * applied.P + (tail ? BEATS / 2 : 0));
+
+    if (unsat != 0)
+      loosen(origin + wide((position + applied.W + 2) * applied.P + BEATS + IRQ_SLACK));
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // End of cycle
+  // ---------------------------------------------------------------------------
+  function void emit_events();
+    increment[CNT_POSITIONS] += 1;
+    increment[CNT_CORRECTED] += longint'(exit_corrected[emit_buffer]);
+    increment[CNT_UNSAT]     += longint'(exit_unsat[emit_buffer]);
+    if (exit_unsat[emit_buffer] != 0) begin
+      increment[CNT_UNSAT_POS] += 1;
+      irq_set[IRQ_UNSAT] = 1;
+    end
+    emit_now = 0;
+  endfunction
+
+  function void end_of_cycle(longint now);
+    register_write();
+
+    // APPLY results; a set taken in this cycle was the one pending before
+    if (apply_dec_now) begin
+      dec_code = 4'(apply_dec_code);
+      if (apply_dec_code != CODE_OK) irq_set[IRQ_REFUSED] = 1;
+    end
+    if (pending_taken) pending_valid = 0;
+    if (apply_dec_now && apply_dec_code == CODE_OK && !apply_dec_taken) begin
+      pending       = apply_dec_set;
+      pending_valid = 1;
+    end
+    if (apply_enc_now) begin
+      enc_code = 4'(apply_enc_code);
+      if (apply_enc_code != CODE_OK) irq_set[IRQ_REFUSED] = 1;
+      else begin
+        enc_pending       = shadow.copy();
+        enc_pending_valid = 1;
+      end
+    end
+
+    foreach (counters[k]) begin
+      longint value = longint'(32'(counters[k]) & ~clear_mask[k]);
+      value = value + increment[k];
+      if (value > 64'hFFFF_FFFF) value = 64'hFFFF_FFFF;
+      counters[k] = value;
+    end
+
+    irq_status = (irq_status & ~irq_clear) | irq_set;
+  endfunction
+
+  // The decoder turns idle at cycle 0 of slot g_last + W + 3
+  function void advance();
+    if (idle) return;
+    phase++;
+    if (phase == applied.P) begin
+      phase = 0;
+      slot++;
+      if (slot == last_position + applied.W + 3) begin
+        idle     = 1;
+        dropping = 0;
+        invalidate_frames();
+        return;
+      end
+      start_slot();
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Outputs of the next cycle
+  // ---------------------------------------------------------------------------
+  function void predict(longint next);
+    int position;
+    int buffer;
+    int beat;
+    int first;
+
+    clear_outputs();
+    exp_irq       = |(irq_status & irq_enable);
+    exp_irq_exact = next > irq_loose_until;
+    if (idle) return;
+
+    position = slot - applied.W - 2;
+    if (position < 0) return;
+    buffer = position % 2;
+    if (!exit_valid[buffer] || exit_position[buffer] != position) return;
+
+    first = exit_tail[buffer] ? BEATS / 2 : 0;
+    if (variant_a) begin
+      if (phase < first || phase >= first + INFO_BEATS) return;
+      beat           = phase - first;
+      exp_hard_valid = 1;
+      exp_hard_user  = user_bits(buffer, beat == 0);
+      exp_hard_last  = exit_last[buffer] && beat == INFO_BEATS - 1;
+      if (!exit_tail[buffer])
+        for (int i = 0; i < INFO_LANES; i++)
+          exp_hard_data[i] = exit_post[buffer * BITS + beat * INFO_LANES + i] < 0;
+    end else begin
+      if (phase < first || phase >= BEATS) return;
+      beat           = phase;
+      exp_soft_valid = 1;
+      exp_soft_user  = user_bits(buffer, beat == 0);
+      exp_soft_last  = exit_last[buffer] && beat == BEATS - 1;
+      for (int i = 0; i < LANES; i++)
+        exp_soft_data[8 * i +: 8] = exit_post[buffer * BITS + beat * LANES + i];
+    end
+
+    if (phase == first) begin
+      dmg_position_record record = new();
+      record.frame           = exit_frame[buffer];
+      record.position        = exit_t[buffer];
+      record.reference_cycle = exit_reference[buffer];
+      record.output_cycle    = next;
+      record.user            = user_bits(buffer, exit_t[buffer] == 0);
+      record.unsatisfied     = exit_unsat[buffer];
+      record.corrected       = exit_corrected[buffer];
+      records.push_back(record);
+      positions_out++;
+      emit_now    = 1;
+      emit_buffer = buffer;
+    end
+  endfunction
+
+  function bit [3:0] user_bits(int buffer, bit first_beat);
+    return {exit_cadence[buffer], exit_unsat[buffer] != 0, exit_tail[buffer],
+            first_beat && exit_t[buffer] == 0};
+  endfunction
+endclass

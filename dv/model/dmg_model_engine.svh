@@ -1,0 +1,278 @@
+// =============================================================================
+// dmg_model_engine.svh : row update, delta write-back and offline decoder
+// =============================================================================
+
+class dmg_engine;
+  localparam int RING = 32;
+
+  // ---------------------------------------------------------------------------
+  // Stores
+  // ---------------------------------------------------------------------------
+  // Posteriors of one frame offline, or of the NB banks in the cycle model
+  byte lam[L_MAX * BITS];
+  byte min1[W_MAX * M];
+  byte min2[W_MAX * M];
+  byte idx[W_MAX * M];
+  byte signs[W_MAX * M];
+  int  delay;
+
+  // Edges of the next issue, staged by the caller
+  bit  present[EDGES];
+  bit  writable[EDGES];
+  int  base[EDGES];
+  int  shift[EDGES];
+
+  // Pending write-backs, oldest at head
+  longint wb_land[RING];
+  bit     wb_write[RING][EDGES];
+  int     wb_base[RING][EDGES];
+  int     wb_shift[RING][EDGES];
+  byte    wb_delta[RING * EDGES * M];
+  int     wb_head;
+  int     wb_count;
+
+  function new(int delay = D);
+    this.delay = delay;
+    drop_pending();
+  endfunction
+
+  function void drop_pending();
+    wb_head  = 0;
+    wb_count = 0;
+  endfunction
+
+  function void clear_edges();
+    foreach (present[e]) begin
+      present[e]  = 0;
+      writable[e] = 0;
+      base[e]     = 0;
+      shift[e]    = 0;
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Write-back
+  // ---------------------------------------------------------------------------
+  // Applies, in issue order, every write-back visible to a read at cycle now
+  function void land(longint now);
+    while (wb_count > 0 && wb_land[wb_head] <= now) begin
+      apply(wb_head);
+      wb_head  = (wb_head + 1) % RING;
+      wb_count = wb_count - 1;
+    end
+  endfunction
+
+  function void land_all();
+    while (wb_count > 0) begin
+      apply(wb_head);
+      wb_head  = (wb_head + 1) % RING;
+      wb_count = wb_count - 1;
+    end
+  endfunction
+
+  function void apply(int slot);
+    for (int e = 0; e < EDGES; e++) begin
+      int from;
+      int to;
+      if (!wb_write[slot][e]) continue;
+      from = (slot * EDGES + e) * M;
+      to   = wb_base[slot][e];
+      for (int r = 0; r < M; r++) begin
+        int address = to + ((r + wb_shift[slot][e]) & MASK);
+        int value   = int'(lam[address]) + int'(wb_delta[from + r]);
+        if (value > LLR_MAX) value = LLR_MAX;
+        if (value < -LLR_MAX) value = -LLR_MAX;
+        lam[address] = byte'(value);
+      end
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Row update
+  // ---------------------------------------------------------------------------
+  // Reads the posteriors now, updates the message entry at once and queues the
+  // deltas to land at now + delay. The entry is written early because the fit
+  // rules keep the next issue of the same row block delay cycles away.
+  function void issue(longint now, int entry, bit first);
+    int slot;
+    int state;
+    int q_sign[EDGES];
+    int q_mag[EDGES];
+    int r_old[EDGES];
+
+    if (wb_count == RING) $fatal(1, "write-back queue overflow");
+    slot = (wb_head + wb_count) % RING;
+
+    for (int r = 0; r < M; r++) begin
+      int lowest   = MSG_MAX + 1;
+      int second   = MSG_MAX + 1;
+      int holder   = 0;
+      int parity   = 0;
+      int new_bits = 0;
+      int old_min1;
+      int old_min2;
+      int old_idx;
+      int old_signs;
+
+      state     = entry * M + r;
+      old_min1  = int'(min1[state]);
+      old_min2  = int'(min2[state]);
+      old_idx   = int'(idx[state]);
+      old_signs = int'(signs[state]);
+
+      for (int e = 0; e < EDGES; e++) begin
+        int value;
+        int q;
+        int mag;
+        if (!present[e]) continue;
+        value = int'(lam[base[e] + ((r + shift[e]) & MASK)]);
+        if (first) r_old[e] = 0;
+        else begin
+          mag      = (e == old_idx) ? old_min2 : old_min1;
+          r_old[e] = old_signs[e] ? -mag : mag;
+        end
+        q         = value - r_old[e];
+        q_sign[e] = int'(q < 0);
+        mag       = q < 0 ? -q : q;
+        if (mag > MSG_MAX) mag = MSG_MAX;
+        q_mag[e] = mag;
+        parity ^= q_sign[e];
+        if (mag < lowest) begin
+          second = lowest;
+          lowest = mag;
+          holder = e;
+        end else if (mag < second) second = mag;
+      end
+
+      for (int e = 0; e < EDGES; e++) begin
+        int mag;
+        int sign;
+        int r_new;
+        if (!present[e]) continue;
+        mag = ((e == holder) ? second : lowest) - BETA;
+        if (mag < 0) mag = 0;
+        sign = parity ^ q_sign[e];
+        r_new = (sign != 0) ? -mag : mag;
+        new_bits |= sign << e;
+        wb_delta[(slot * EDGES + e) * M + r] = byte'(r_new - r_old[e]);
+      end
+
+      lowest = lowest - BETA;
+      second = second - BETA;
+      min1[state]  = byte'(lowest < 0 ? 0 : lowest);
+      min2[state]  = byte'(second < 0 ? 0 : second);
+      idx[state]   = byte'(holder);
+      signs[state] = byte'(new_bits);
+    end
+
+    wb_land[slot] = now + longint'(delay);
+    for (int e = 0; e < EDGES; e++) begin
+      wb_write[slot][e] = present[e] && writable[e];
+      wb_base[slot][e]  = base[e];
+      wb_shift[slot][e] = shift[e];
+    end
+    wb_count = wb_count + 1;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Offline decoder
+  // ---------------------------------------------------------------------------
+  // Decodes one frame alone on the slot schedule of section 5, without a cycle
+  // loop. llr holds the channel values of every position, position then bit;
+  // post receives the posteriors of every position as captured at its exit.
+  // Returns the status code of the set, and decodes only when it is 0.
+  static function int decode_frame(dmg_cfg cfg, const ref byte llr[], output byte post[],
+                                   input int delay = D);
+    dmg_engine engine;
+    int        status;
+    int        s_step;
+
+    status = cfg.code(delay);
+    post   = new[cfg.L * BITS];
+    if (status != CODE_OK) return status;
+    if (delay < 1 || delay >= RING) return CODE_FIT_WB;
+    if (llr.size() < cfg.L * BITS) $fatal(1, "decode_frame: %0d channel values for L = %0d", llr.size(), cfg.L);
+
+    engine = new(delay);
+    s_step = cfg.spacing(delay);
+
+    // Commit every position up front: no read of a position precedes its commit
+    for (int t = 0; t < cfg.L; t++)
+      for (int b = 0; b < BITS; b++) begin
+        int value = int'(llr[t * BITS + b]);
+        if (value < -CHAN_MAX) value = -CHAN_MAX;
+        if (value > CHAN_MAX) value = CHAN_MAX;
+        if (b < M && t >= cfg.L - TAILS) value = LLR_MAX;
+        engine.lam[t * BITS + b] = byte'(value);
+      end
+
+    // Slots in order, events of a slot in cycle order
+    for (int s = 1; s <= cfg.L + cfg.W; s++) begin
+      int     target   = s - 1 - cfg.W;
+      longint capture  = wide(s * cfg.P + X);
+      bit     captured = target < 0 || target >= cfg.L;
+
+      for (int i = 0; i < cfg.I; i++)
+        for (int k = 0; k < cfg.W; k++) begin
+          int     rb = s - cfg.W + k;
+          longint at = wide(s * cfg.P + A + i * s_step + k);
+          if (rb < 0 || rb >= cfg.L) continue;
+          if (!captured && at >= capture) begin
+            engine.exit_copy(target, capture, post);
+            captured = 1;
+          end
+          engine.land(at);
+          engine.stage_frame_row(cfg, rb);
+          engine.issue(at, rb % W_MAX, i == 0 && k == cfg.W - 1);
+        end
+
+      if (!captured) engine.exit_copy(target, capture, post);
+    end
+    return CODE_OK;
+  endfunction
+
+  function void stage_frame_row(dmg_cfg cfg, int rb);
+    clear_edges();
+    for (int j = 0; j < DL; j++) begin
+      int pos = rb - j;
+      if (pos < 0) continue;
+      for (int c = 0; c < COLS; c++) begin
+        int e = 2 * (pos % DL) + c;
+        present[e]  = 1;
+        writable[e] = !(c == 0 && pos >= cfg.L - TAILS);
+        base[e]     = pos * BITS + c * M;
+        shift[e]    = cfg.shift[pos % cfg.T][j][c];
+      end
+    end
+  endfunction
+
+  function void exit_copy(int t, longint at, ref byte post[]);
+    land(at);
+    for (int b = 0; b < BITS; b++) post[t * BITS + b] = lam[t * BITS + b];
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Dumps, one decimal per line, position then bit
+  // ---------------------------------------------------------------------------
+  static function int dump_values(string path, dmg_cfg cfg, string what, const ref byte values[],
+                                  input int delay = D);
+    int fd = $fopen(path, "w");
+    if (fd == 0) return -1;
+    cfg.write_header(fd, delay);
+    $fdisplay(fd, "// values = %s", what);
+    $fdisplay(fd, "// positions = %0d", cfg.L);
+    foreach (values[k]) $fdisplay(fd, "%0d", values[k]);
+    $fclose(fd);
+    return 0;
+  endfunction
+
+  static function int dump_posteriors(string path, dmg_cfg cfg, const ref byte post[],
+                                      input int delay = D);
+    return dump_values(path, cfg, "posterior", post, delay);
+  endfunction
+
+  static function int dump_channel(string path, dmg_cfg cfg, const ref byte llr[],
+                                   input int delay = D);
+    return dump_values(path, cfg, "channel", llr, delay);
+  endfunction
+endclass

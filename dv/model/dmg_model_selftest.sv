@@ -1,0 +1,986 @@
+// =============================================================================
+// dmg_model_selftest.sv : self-test of the reference model
+// =============================================================================
+
+module dmg_model_selftest;
+  import dmg_model_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // Line faults
+  // ---------------------------------------------------------------------------
+  localparam int FAULT_MISSING = 0;
+  localparam int FAULT_SOF     = 1;
+  localparam int FAULT_LAST    = 2;
+  localparam int FAULT_EXTRA   = 3;
+  localparam int FAULT_STRAY   = 4;
+
+  typedef struct {
+    int t;
+    int k;
+    int kind;
+  } fault_t;
+
+  // ---------------------------------------------------------------------------
+  // A frame on the line and what came back of it
+  // ---------------------------------------------------------------------------
+  class sent_frame;
+    dmg_cfg    cfg;
+    longint    start;
+    longint    stop;
+    bit        new_set;
+    bit        emitted;
+    fault_t    faults[$];
+    position_t word[];
+    byte       llr[];
+    byte       expected[];
+    byte       received[];
+    bit        hard[];
+    bit [3:0]  user[];
+    int        beats_seen;
+
+    function new(dmg_cfg cfg, longint start);
+      this.cfg   = cfg.copy();
+      this.start = start;
+      stop       = start + length();
+      new_set    = 0;
+      emitted    = 1;
+      received   = new[cfg.L * BITS];
+      hard       = new[cfg.L * M];
+      user       = new[cfg.L];
+      beats_seen = 0;
+    endfunction
+
+    function longint length();
+      return wide(cfg.L * cfg.P);
+    endfunction
+
+    function int beats_due(bit variant_a);
+      return variant_a ? cfg.L * INFO_BEATS : (cfg.L - TAILS) * BEATS + TAILS * BEATS / 2;
+    endfunction
+
+    function bit is_tail(int t);
+      return t >= cfg.L - TAILS;
+    endfunction
+
+    function bit due(int t, int k);
+      return k < BEATS && !(is_tail(t) && k < BEATS / 2);
+    endfunction
+
+    function int first_beat(int t);
+      return is_tail(t) ? BEATS / 2 : 0;
+    endfunction
+
+    // Random information, encoded, then channel values around the codeword
+    function void fill(int kind);
+      column_t info[] = new[cfg.L - TAILS];
+      byte     magnitude[];
+      foreach (info[t])
+        for (int b = 0; b < M; b += 32) info[t][b +: 32] = $urandom;
+      dmg_code::encode(cfg, info, word);
+      magnitude = new[cfg.L * BITS];
+      foreach (magnitude[k]) begin
+        case (kind)
+          0:       magnitude[k] = byte'(CHAN_MAX);
+          1:       magnitude[k] = byte'(int'($urandom_range(40)) - 14);
+          default: magnitude[k] = byte'(int'($urandom_range(62)) - 31);
+        endcase
+      end
+      dmg_code::map_word(word, magnitude, llr);
+
+      // Full-scale noise also sends -32, which the decoder takes as -31
+      if (kind == 2)
+        foreach (llr[k]) if ($urandom_range(15) == 0) llr[k] = -8'sd32;
+    endfunction
+
+    function int fault_at(int t, int k);
+      foreach (faults[n])
+        if (faults[n].t == t && faults[n].k == k) return faults[n].kind;
+      return -1;
+    endfunction
+
+    function bit flagged(int t);
+      foreach (faults[n])
+        if (faults[n].t == t) return 1;
+      return 0;
+    endfunction
+
+    // One fault of each kind on four different positions after the first
+    function void add_faults();
+      int taken[$];
+      int t;
+      for (int kind = FAULT_MISSING; kind <= FAULT_EXTRA; kind++) begin
+        int k;
+        if (kind == FAULT_EXTRA && cfg.P == BEATS) t = cfg.L - 1 - $urandom_range(TAILS - 1);
+        else t = 1 + $urandom_range(cfg.L - 2);
+        if (t inside {taken}) begin
+          kind--;
+          continue;
+        end
+        if (kind == FAULT_EXTRA)
+          k = is_tail(t) ? $urandom_range(BEATS / 2 - 1) : BEATS + $urandom_range(cfg.P - BEATS - 1);
+        else if (is_tail(t)) k = BEATS / 2 + $urandom_range(BEATS / 2 - 1);
+        else k = $urandom_range(BEATS - 1);
+        if (kind == FAULT_EXTRA && !is_tail(t) && cfg.P == BEATS) begin
+          kind--;
+          continue;
+        end
+        taken.push_back(t);
+        faults.push_back('{t, k, kind});
+      end
+    endfunction
+
+    // Offline decode of what the decoder keeps
+    function int decode();
+      byte heard[] = llr;
+      foreach (faults[n])
+        if (faults[n].kind == FAULT_MISSING || faults[n].kind == FAULT_SOF)
+          for (int i = 0; i < LANES; i++) heard[faults[n].t * BITS + faults[n].k * LANES + i] = 0;
+      return dmg_engine::decode_frame(cfg, heard, expected);
+    endfunction
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // Driver around one model
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    bit        write;
+    bit [11:0] addr;
+    bit [31:0] data;
+  } bus_op_t;
+
+  class bench;
+    dmg_model   model;
+    sent_frame  frames[$];
+    bus_op_t    ops[$];
+    bit         bus_access;
+    bit [31:0]  reads[$];
+    bit         read_errors[$];
+    longint     cycle;
+    int         beat_errors;
+    string      first_error;
+
+    function new(bit variant_a = 0);
+      model       = new(variant_a);
+      cycle       = 0;
+      bus_access  = 0;
+      beat_errors = 0;
+      first_error = "";
+    endfunction
+
+    function void fault(string what);
+      if (beat_errors == 0) first_error = what;
+      beat_errors++;
+    endfunction
+
+    function void reset(int cycles = 2);
+      repeat (cycles) begin
+        model.tick(0, 0, '0, '0, 0, 1, 1, 1, 12'(ADDR_CFG_W), 32'h9, 4'hF, 0, '0, 0);
+        if (model.exp_soft_valid || model.exp_hard_valid || model.exp_irq || model.exp_prdata != 0 || model.exp_pslverr)
+          fault($sformatf("cycle %0d: activity during reset", cycle));
+        cycle++;
+      end
+    endfunction
+
+    function sent_frame send(dmg_cfg cfg, longint start, int kind);
+      sent_frame frame = new(cfg, start);
+      frame.fill(kind);
+      frames.push_back(frame);
+      return frame;
+    endfunction
+
+    function longint end_of_frames();
+      longint last = cycle;
+      foreach (frames[n])
+        if (frames[n].stop > last) last = frames[n].stop;
+      return last;
+    endfunction
+
+    function void write(int addr, bit [31:0] data);
+      ops.push_back('{1, 12'(addr), data});
+    endfunction
+
+    function void read(int addr);
+      ops.push_back('{0, 12'(addr), 0});
+    endfunction
+
+    // Shadow set, then APPLY_DEC
+    function void shadow(dmg_cfg cfg);
+      write(ADDR_CFG_W, cfg.W);
+      write(ADDR_CFG_I, cfg.I);
+      write(ADDR_CFG_P, cfg.P);
+      write(ADDR_CFG_L, cfg.L);
+      write(ADDR_CFG_T, cfg.T);
+      for (int n = 0; n < 32; n++) write(ADDR_TABLE + 4 * n, cfg.entry(n));
+    endfunction
+
+    function void apply(dmg_cfg cfg);
+      shadow(cfg);
+      write(ADDR_COMMAND, 1);
+    endfunction
+
+    // An access phase in the current cycle, without a setup cycle before it
+    function bit [31:0] access_now(bit write_access, int addr, bit [31:0] data = 0);
+      if (ops.size() != 0) $fatal(1, "access_now with accesses queued");
+      ops.push_back('{write_access, 12'(addr), data});
+      bus_access = 1;
+      step();
+      return model.exp_prdata;
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // One cycle
+    // -------------------------------------------------------------------------
+    function void step();
+      bit               valid   = 0;
+      bit [LANES*6-1:0] data    = '0;
+      bit [1:0]         user    = '0;
+      bit               last    = 0;
+      bit               psel    = 0;
+      bit               penable = 0;
+      bit               pwrite  = 0;
+      bit [11:0]        paddr   = '0;
+      bit [31:0]        pwdata  = '0;
+
+      foreach (frames[n]) begin
+        sent_frame f = frames[n];
+        longint    relative = cycle - f.start;
+        int        t;
+        int        k;
+        int        kind;
+        if (relative < 0 || cycle >= f.stop) continue;
+        t    = int'(relative / longint'(f.cfg.P));
+        k    = int'(relative % longint'(f.cfg.P));
+        kind = f.fault_at(t, k);
+        if (!f.due(t, k)) begin
+          if (kind == FAULT_EXTRA || kind == FAULT_STRAY) begin
+            valid = 1;
+            data  = dmg_code::line_beat(f.llr, t, BEATS - 1);
+            user  = {1'b0, kind == FAULT_STRAY};
+          end
+          continue;
+        end
+        if (kind == FAULT_MISSING) continue;
+        valid = 1;
+        data  = dmg_code::line_beat(f.llr, t, k);
+        user  = {f.new_set && t == 0 && k == 0, (t == 0 && k == 0) || kind == FAULT_SOF};
+        last  = (t == f.cfg.L - 1 && k == BEATS - 1) != (kind == FAULT_LAST);
+      end
+
+      if (ops.size() > 0) begin
+        psel    = 1;
+        penable = bus_access;
+        pwrite  = ops[0].write;
+        paddr   = ops[0].addr;
+        pwdata  = ops[0].data;
+      end
+
+      model.tick(1, valid, data, user, last, psel, penable, pwrite, paddr, pwdata, 4'hF, 0, '0, 0);
+
+      if (psel && penable) begin
+        if (!ops[0].write) begin
+          reads.push_back(model.exp_prdata);
+          read_errors.push_back(model.exp_pslverr);
+        end
+        void'(ops.pop_front());
+        bus_access = 0;
+      end else if (psel) bus_access = 1;
+
+      observe(cycle + 1);
+      cycle++;
+    endfunction
+
+    // Decoder output expected from the driver's own schedule: first beat
+    // (W+2)*P after the beat was due
+    function void observe(longint at);
+      bit due = 0;
+      bit valid = model.variant_a ? model.exp_hard_valid : model.exp_soft_valid;
+      foreach (frames[n]) begin
+        sent_frame f = frames[n];
+        longint    relative = at - f.start - wide((f.cfg.W + 2) * f.cfg.P);
+        int        t;
+        int        k;
+        int        beat;
+        bit [3:0]  user;
+        bit        last;
+        if (!f.emitted || relative < 0 || relative >= f.length()) continue;
+        t    = int'(relative / longint'(f.cfg.P));
+        k    = int'(relative % longint'(f.cfg.P));
+        beat = k - f.first_beat(t);
+        if (model.variant_a ? (beat < 0 || beat >= INFO_BEATS) : !f.due(t, k)) continue;
+        due = 1;
+        if (!valid) begin
+          fault($sformatf("cycle %0d: no beat %0d of position %0d", at, k, t));
+          continue;
+        end
+        user = model.variant_a ? model.exp_hard_user : model.exp_soft_user;
+        last = model.variant_a ? model.exp_hard_last : model.exp_soft_last;
+        if (user[0] != (t == 0 && k == 0) || user[1] != f.is_tail(t) ||
+            last != (t == f.cfg.L - 1 && (model.variant_a ? beat == INFO_BEATS - 1 : k == BEATS - 1)))
+          fault($sformatf("cycle %0d: framing of beat %0d of position %0d", at, k, t));
+        if (model.variant_a) begin
+          if (f.is_tail(t) && model.exp_hard_data != '0) fault($sformatf("cycle %0d: tail data not zero", at));
+          for (int i = 0; i < INFO_LANES; i++) f.hard[t * M + beat * INFO_LANES + i] = model.exp_hard_data[i];
+        end else
+          for (int i = 0; i < LANES; i++)
+            f.received[t * BITS + k * LANES + i] = byte'(model.exp_soft_data[8 * i +: 8]);
+        if (beat == 0) f.user[t] = user;
+        else if (user[3:2] != f.user[t][3:2])
+          fault($sformatf("cycle %0d: flags change inside position %0d", at, t));
+        f.beats_seen++;
+      end
+      if (!due && valid) fault($sformatf("cycle %0d: beat nobody sent", at));
+      if (model.variant_a ? model.exp_soft_valid : model.exp_hard_valid) fault($sformatf("cycle %0d: other variant's output", at));
+    endfunction
+
+    function void run_until(longint limit);
+      while (cycle < limit) step();
+    endfunction
+
+    function void run_bus();
+      while (ops.size() > 0) step();
+    endfunction
+
+    // Quiet: the last frame is out and the decoder has been idle for a slot
+    function void run_quiet();
+      run_until(end_of_frames() + wide((W_MAX + 4) * 256));
+      run_bus();
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Results of one frame
+    // -------------------------------------------------------------------------
+    function int posterior_mismatches(sent_frame f);
+      int wrong = 0;
+      for (int t = 0; t < f.cfg.L; t++)
+        for (int b = f.is_tail(t) ? M : 0; b < BITS; b++)
+          if (f.received[t * BITS + b] != f.expected[t * BITS + b]) wrong++;
+      return wrong;
+    endfunction
+
+    function int hard_mismatches(sent_frame f);
+      int wrong = 0;
+      for (int t = 0; t < f.cfg.L - TAILS; t++)
+        for (int b = 0; b < M; b++)
+          if (f.hard[t * M + b] != (f.expected[t * BITS + b] < 0)) wrong++;
+      return wrong;
+    endfunction
+
+    function int decision_mismatches(sent_frame f);
+      int wrong = 0;
+      if (model.variant_a) begin
+        for (int t = 0; t < f.cfg.L - TAILS; t++)
+          for (int b = 0; b < M; b++)
+            if (f.hard[t * M + b] != f.word[t][b]) wrong++;
+        return wrong;
+      end
+      for (int t = 0; t < f.cfg.L; t++)
+        for (int b = f.is_tail(t) ? M : 0; b < BITS; b++)
+          if ((f.received[t * BITS + b] < 0) != f.word[t][b]) wrong++;
+      return wrong;
+    endfunction
+
+    // Records against the driver's schedule, emitted frames in order
+    function int latency_faults();
+      int        wrong   = 0;
+      int        counted = 0;
+      sent_frame out[$];
+      foreach (frames[n]) if (frames[n].emitted) out.push_back(frames[n]);
+      foreach (out[n]) counted += out[n].cfg.L;
+      if (model.num_records() != counted) wrong++;
+      for (int k = 0; k < model.num_records(); k++) begin
+        dmg_position_record record = model.get_record(k);
+        sent_frame          f;
+        longint             due;
+        if (record.frame - first_record_frame() >= out.size()) begin
+          wrong++;
+          continue;
+        end
+        f   = out[record.frame - first_record_frame()];
+        due = f.start + wide(record.position * f.cfg.P + (f.is_tail(record.position) ? BEATS / 2 : 0));
+        if (record.reference_cycle != due) wrong++;
+        if (record.output_cycle - record.reference_cycle != wide((f.cfg.W + 2) * f.cfg.P)) wrong++;
+      end
+      return wrong;
+    endfunction
+
+    function int first_record_frame();
+      return model.num_records() > 0 ? model.get_record(0).frame : 0;
+    endfunction
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // Tally
+  // ---------------------------------------------------------------------------
+  int passed = 0;
+  int failed = 0;
+
+  function automatic void check(bit condition, string what);
+    if (condition) passed++;
+    else begin
+      failed++;
+      $display("FAIL: %s", what);
+    end
+  endfunction
+
+  function automatic void check_bench(bench b, string name);
+    check(b.latency_faults() == 0, $sformatf("%s: %0d latency faults", name, b.latency_faults()));
+    check(b.beat_errors == 0, $sformatf("%s: %0d beat faults, first: %s", name, b.beat_errors, b.first_error));
+  endfunction
+
+  function automatic dmg_cfg small_set(int w, int i, int p, int l);
+    dmg_cfg set = new();
+    set.W = w;
+    set.I = i;
+    set.P = p;
+    set.L = l;
+    return set;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Encoder and syndrome
+  // ---------------------------------------------------------------------------
+  function automatic void test_encoder(int rounds);
+    for (int n = 0; n < rounds; n++) begin
+      dmg_cfg    cfg = new();
+      column_t   info[];
+      position_t word[];
+      int        t;
+      int        b;
+      cfg.draw(64, 16, 40);
+      info = new[cfg.L - TAILS];
+      foreach (info[k])
+        for (int bit_index = 0; bit_index < M; bit_index += 32) info[k][bit_index +: 32] = $urandom;
+      dmg_code::encode(cfg, info, word);
+      check(dmg_code::is_codeword(cfg, word), $sformatf("encoder codeword, %s", cfg.describe()));
+
+      // Information kept in place
+      t = $urandom_range(cfg.L - TAILS - 1);
+      check(word[t][M-1:0] == info[t], $sformatf("information column kept, %s", cfg.describe()));
+
+      // One flipped bit shows
+      t = $urandom_range(cfg.L - 1);
+      b = (t >= cfg.L - TAILS) ? M + $urandom_range(M - 1) : $urandom_range(BITS - 1);
+      word[t][b] = !word[t][b];
+      check(dmg_code::unsatisfied(cfg, word) > 0, $sformatf("single error seen at %0d.%0d, %s", t, b, cfg.describe()));
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Register file
+  // ---------------------------------------------------------------------------
+  function automatic void test_registers();
+    bench   b   = new();
+    dmg_cfg set = new();
+    b.reset();
+    b.read(ADDR_ID);
+    b.read(ADDR_PARAM);
+    b.read(ADDR_CTRL);
+    b.read(ADDR_STATUS);
+    b.read(ADDR_DEC_ACTIVE);
+    b.read(ADDR_DEC_ACTIVE_L);
+    b.read(ADDR_CFG_W);
+    b.read('h01C);
+    b.read(ADDR_TABLE + 4 * 9);
+    b.read(ADDR_COMMAND);
+    b.read(ADDR_ENC_ACTIVE);
+    b.run_bus();
+    check(b.reads[0] == 32'h444D_4701 && !b.read_errors[0], "ID");
+    check(b.reads[1] == (32'(M) | 32'h0085_0000), $sformatf("PARAM reads %h", b.reads[1]));
+    check(b.reads[2] == 32'h1, $sformatf("CTRL reads %h", b.reads[2]));
+    check(b.reads[3] == 32'h4FF, $sformatf("STATUS after reset reads %h", b.reads[3]));
+    check(b.reads[4] == (32'h0010_0026 | (32'(SHIPPED_T) << 8)), $sformatf("DEC_ACTIVE reads %h", b.reads[4]));
+    check(b.reads[5] == 64, "DEC_ACTIVE_L");
+    check(b.reads[6] == 6, "CFG_W reset, the write during reset ignored");
+    check(b.reads[7] == 0 && b.read_errors[7], "unlisted read errors");
+    check(b.reads[8] == 32'(set.entry(9)), "TABLE[9] holds the shipped entry");
+    check(b.reads[9] == 0 && !b.read_errors[9], "COMMAND reads 0");
+    check(b.reads[10] == 0 && !b.read_errors[10], "ENC_ACTIVE reads 0 in variant B");
+
+    // Read-only and unlisted writes
+    void'(b.access_now(1, ADDR_ID, 0));
+    check(b.model.exp_pslverr == 1, "write to ID errors");
+    void'(b.access_now(1, 'h17C + 4, 0));
+    check(b.model.exp_pslverr == 1, "write past TABLE errors");
+    void'(b.access_now(1, ADDR_COUNTERS + 4 * CNT_CADENCE, 0));
+    check(b.model.exp_pslverr == 0, "counter write accepted");
+
+    // Strobes
+    b.model.tick(1, 0, '0, '0, 0, 1, 1, 1, 12'(ADDR_CFG_L), 32'h0000_0302, 4'b0001, 0, '0, 0);
+    b.cycle++;
+    check(b.access_now(0, ADDR_CFG_L) == 32'h0000_0002, "CFG_L low byte only");
+    void'(b.access_now(1, ADDR_CFG_P, 32'h0000_01FF));
+    check(b.access_now(0, ADDR_CFG_P) == 32'h0000_00FF, "CFG_P drops bits above its field");
+
+    // W1C and enable
+    void'(b.access_now(1, ADDR_CFG_W, 3));
+    void'(b.access_now(1, ADDR_COMMAND, 1));
+    void'(b.access_now(1, ADDR_IRQ_ENABLE, 1));
+    check(b.model.exp_irq == 1, "irq follows REFUSED once enabled");
+    void'(b.access_now(1, ADDR_IRQ_STATUS, 32'h3E));
+    check(b.model.exp_irq == 1, "W1C of other bits keeps REFUSED");
+    void'(b.access_now(1, ADDR_IRQ_STATUS, 32'h01));
+    check(b.model.exp_irq == 0, "W1C clears REFUSED");
+    check(b.beat_errors == 0, $sformatf("registers: %s", b.first_error));
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Refused sets
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    int w;
+    int i;
+    int p;
+    int l;
+    int t;
+    int code;
+  } refusal_t;
+
+  function automatic void test_refused();
+    refusal_t cases[] = '{
+      '{ 6, 2,  16,  64, 3, 0},
+      '{ 3, 2,  16,  64, 3, 1},
+      '{ 9, 0,  10,   5, 0, 1},
+      '{ 6, 0,  16,  64, 3, 2},
+      '{ 6, 9,  16,  64, 3, 2},
+      '{ 6, 2,  15,  64, 3, 3},
+      '{ 6, 2,  16,  15, 3, 4},
+      '{ 6, 2,  16, 513, 0, 4},
+      '{ 6, 2,  16, 512, 0, 5},
+      '{ 6, 2,  16,  64, 5, 5},
+      '{ 8, 3,  16,  64, 3, 6},
+      '{ 8, 2,  16,  16, 4, 0},
+      '{ 4, 4,  20,  64, 1, 7},
+      '{ 5, 4,  20,  64, 1, 7},
+      '{ 5, 4,  21,  64, 1, 0},
+      '{ 8, 8,  63, 512, 4, 6},
+      '{ 8, 8,  64, 512, 4, 0}
+    };
+    bench   b   = new();
+    dmg_cfg set = new();
+    int     n   = 0;
+    b.reset();
+    foreach (cases[k]) begin
+      set.W = cases[k].w;
+      set.I = cases[k].i;
+      set.P = cases[k].p;
+      set.L = cases[k].l;
+      set.T = cases[k].t;
+      check(set.code() == cases[k].code, $sformatf("code of %s is %0d", set.describe(), set.code()));
+      b.write(ADDR_IRQ_STATUS, 32'h3F);
+      b.apply(set);
+      b.read(ADDR_STATUS);
+      b.read(ADDR_IRQ_STATUS);
+      b.run_bus();
+      check(b.reads[n][3:0] == 4'(cases[k].code), $sformatf("STATUS code %0d for %s", b.reads[n][3:0], set.describe()));
+      check(b.reads[n][8] == 1, "DEC_PENDING kept by a refused set");
+      check(b.reads[n + 1][0] == (cases[k].code != 0), "REFUSED interrupt bit");
+      n += 2;
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Decoding through the cycle model
+  // ---------------------------------------------------------------------------
+  function automatic void check_frame(bench b, sent_frame f, string name, bit noiseless);
+    int status = f.decode();
+    check(status == 0, $sformatf("%s: offline decode ran (code %0d)", name, status));
+    check(f.beats_seen == f.beats_due(b.model.variant_a),
+          $sformatf("%s: %0d of %0d beats out", name, f.beats_seen, f.beats_due(b.model.variant_a)));
+    if (b.model.variant_a)
+      check(b.hard_mismatches(f) == 0,
+            $sformatf("%s: %0d hard decisions differ from the offline decoder, %s", name, b.hard_mismatches(f), f.cfg.describe()));
+    else
+      check(b.posterior_mismatches(f) == 0,
+            $sformatf("%s: %0d posteriors differ from the offline decoder, %s", name, b.posterior_mismatches(f), f.cfg.describe()));
+    for (int t = 0; t < f.cfg.L; t++)
+      if (f.user[t][3] != f.flagged(t)) begin
+        check(0, $sformatf("%s: CADENCE flag %0d on position %0d", name, f.user[t][3], t));
+        break;
+      end
+    if (noiseless) begin
+      int flagged = 0;
+      check(b.decision_mismatches(f) == 0, $sformatf("%s: %0d decisions differ from the codeword", name, b.decision_mismatches(f)));
+      foreach (f.user[t]) flagged += f.user[t][2];
+      check(flagged == 0, $sformatf("%s: %0d positions flagged UNSAT", name, flagged));
+    end
+  endfunction
+
+  // A noiseless codeword frame decodes to itself, checked through the counters
+  function automatic void test_noiseless();
+    bench      b   = new();
+    dmg_cfg    set = new();
+    sent_frame f;
+    set.draw(40, 16, 32);
+    b.reset();
+    b.apply(set);
+    b.run_bus();
+    f = b.send(set, b.cycle + 3, 0);
+    b.run_quiet();
+    check_frame(b, f, "noiseless", 1);
+    b.read(ADDR_COUNTERS + 4 * CNT_POSITIONS);
+    b.read(ADDR_COUNTERS + 4 * CNT_CORRECTED);
+    b.read(ADDR_COUNTERS + 4 * CNT_UNSAT);
+    b.read(ADDR_COUNTERS + 4 * CNT_CADENCE);
+    b.read(ADDR_COUNTERS + 4 * CNT_UNSAT_POS);
+    b.run_bus();
+    check(b.reads[0] == set.L, $sformatf("CNT_POSITIONS %0d", b.reads[0]));
+    check(b.reads[1] == 0, $sformatf("CNT_CORRECTED %0d", b.reads[1]));
+    check(b.reads[2] == 0, $sformatf("CNT_UNSAT %0d", b.reads[2]));
+    check(b.reads[3] == 0 && b.reads[4] == 0, "no cadence error, no UNSAT position");
+    check_bench(b, "noiseless");
+  endfunction
+
+  // Two frames back to back with two contexts of one grid; line faults in the first
+  function automatic void test_contexts(int round);
+    bench      b      = new();
+    dmg_cfg    first  = new();
+    dmg_cfg    second = new();
+    sent_frame f0;
+    sent_frame f1;
+    string     name = $sformatf("contexts %0d", round);
+    int        unsat;
+    int        flagged;
+
+    first.draw(48, 16, 40);
+    second.draw(48, 16, 40);
+    second.W = first.W;
+    second.P = first.P;
+    while (second.code() != 0) second.I--;
+
+    b.reset();
+    b.apply(first);
+    b.run_bus();
+    f0 = b.send(first, b.cycle + wide(1 + int'($urandom_range(5))), 1 + round % 2);
+    f0.add_faults();
+    f1 = b.send(second, f0.stop, 1 + (round + 1) % 2);
+    f1.new_set = 1;
+
+    // The second set is applied while the first frame streams
+    b.run_until(f0.start + wide(2 * first.P));
+    b.apply(second);
+    b.run_quiet();
+
+    check_frame(b, f0, {name, " first frame"}, 0);
+    check_frame(b, f1, {name, " second frame"}, 0);
+    b.read(ADDR_COUNTERS + 4 * CNT_CADENCE);
+    b.read(ADDR_COUNTERS + 4 * CNT_POSITIONS);
+    b.read(ADDR_IRQ_STATUS);
+    b.read(ADDR_DEC_ACTIVE);
+    b.read(ADDR_COUNTERS + 4 * CNT_UNSAT);
+    b.read(ADDR_COUNTERS + 4 * CNT_UNSAT_POS);
+    b.run_bus();
+    check(b.reads[0] == f0.faults.size(), $sformatf("%s: CNT_CADENCE %0d for %0d faults", name, b.reads[0], f0.faults.size()));
+    check(b.reads[1] == first.L + second.L, $sformatf("%s: CNT_POSITIONS %0d", name, b.reads[1]));
+    check(b.reads[2][1] && b.reads[2][5], $sformatf("%s: IRQ_STATUS %h", name, b.reads[2]));
+    check(b.reads[3] == (second.W | second.I << 4 | second.T << 8 | second.P << 16), $sformatf("%s: DEC_ACTIVE %h", name, b.reads[3]));
+
+    // Counters against the records, UNSAT flags against the counts
+    unsat   = 0;
+    flagged = 0;
+    for (int k = 0; k < b.model.num_records(); k++) begin
+      unsat   += b.model.get_record(k).unsatisfied;
+      flagged += b.model.get_record(k).user[2];
+      if (b.model.get_record(k).user[2] != (b.model.get_record(k).unsatisfied != 0))
+        check(0, $sformatf("%s: UNSAT flag against count", name));
+    end
+    check(b.reads[4] == unsat && b.reads[5] == flagged, $sformatf("%s: CNT_UNSAT %0d, CNT_UNSAT_POS %0d", name, b.reads[4], b.reads[5]));
+    check_bench(b, name);
+  endfunction
+
+  // A W change while busy drops exactly the next frame of a gap-free link
+  function automatic void test_reconfigure();
+    bench      b     = new();
+    dmg_cfg    first = new();
+    dmg_cfg    other = new();
+    sent_frame f0;
+    sent_frame f1;
+    sent_frame f2;
+
+    first.draw(32, 16, 24);
+    other.draw(32, 16, 24);
+    other.W = first.W == 4 ? 5 : 4;
+    while (other.code() != 0) other.I--;
+
+    b.reset();
+    b.apply(first);
+    b.run_bus();
+    f0 = b.send(first, b.cycle + 2, 1);
+    f1 = b.send(first, f0.stop, 1);
+    f1.emitted = 0;
+    f2 = b.send(other, f1.stop, 1);
+    b.run_until(f0.start + wide(3 * first.P));
+    b.apply(other);
+    b.read(ADDR_STATUS);
+    b.run_quiet();
+
+    check_frame(b, f0, "before the W change", 0);
+    check_frame(b, f2, "after the W change", 0);
+    b.read(ADDR_COUNTERS + 4 * CNT_RECON_DROP);
+    b.read(ADDR_COUNTERS + 4 * CNT_CADENCE);
+    b.read(ADDR_STATUS);
+    b.run_bus();
+    check(!b.reads[0][11] && b.reads[0][8], $sformatf("DEC_WAIT low and a set pending before the first drop, STATUS %h", b.reads[0]));
+    check(b.reads[1] == 1, $sformatf("CNT_RECON_DROP %0d", b.reads[1]));
+    check(b.reads[2] == 0, $sformatf("CNT_CADENCE %0d after a drop", b.reads[2]));
+    check(b.reads[3][11:8] == 4'b0100, $sformatf("STATUS %h when quiet", b.reads[3]));
+    check_bench(b, "reconfiguration");
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Idle, reset and same-cycle rules
+  // ---------------------------------------------------------------------------
+  // Idle from cycle 0 of slot g_last + W + 3; a start of frame then opens a new grid
+  function automatic void test_idle();
+    bench      b   = new();
+    dmg_cfg    set = small_set(4, 1, 20, 16);
+    sent_frame f0;
+    sent_frame f1;
+    longint    idle_at;
+
+    b.reset();
+    b.apply(set);
+    b.run_bus();
+    f0      = b.send(set, b.cycle + 4, 1);
+    idle_at = f0.start + wide((set.L - 1 + set.W + 3) * set.P);
+    b.run_until(idle_at - 1);
+    check(b.access_now(0, ADDR_STATUS) == 32'h0F0, "busy in the last cycle of slot g_last + W + 2");
+    check(b.access_now(0, ADDR_STATUS) == 32'h4F0, "idle at cycle 0 of slot g_last + W + 3");
+    f1 = b.send(set, b.cycle + 7, 2);
+    b.run_quiet();
+    check_frame(b, f0, "idle: first frame", 0);
+    check_frame(b, f1, "idle: frame on a new grid", 0);
+    check_bench(b, "idle");
+  endfunction
+
+  // Reset in mid-frame loses the frame; a start of frame and an access in the
+  // first cycle after reset are taken
+  function automatic void test_reset();
+    bench      b         = new();
+    dmg_cfg    set       = new();
+    dmg_cfg    reset_set = new();
+    sent_frame f0;
+    sent_frame f1;
+    set.draw(40, 16, 24);
+
+    b.reset();
+    b.apply(set);
+    b.run_bus();
+    f0 = b.send(set, b.cycle + 2, 1);
+    b.run_until(f0.start + wide(set.W * set.P + 5));
+    f0.stop    = b.cycle;
+    f0.emitted = 0;
+    b.reset(3);
+
+    // The reset set is in force again
+    f1 = b.send(reset_set, b.cycle, 1);
+    check(b.access_now(0, ADDR_STATUS) == 32'h4FF, "STATUS in the first cycle after reset");
+    b.run_quiet();
+    check_frame(b, f1, "first frame after reset", 0);
+    b.read(ADDR_COUNTERS + 4 * CNT_POSITIONS);
+    b.read(ADDR_COUNTERS + 4 * CNT_CADENCE);
+    b.run_bus();
+    check(b.reads[1] == f1.cfg.L && b.reads[2] == 0, $sformatf("counters after reset: %0d, %0d", b.reads[1], b.reads[2]));
+    check_bench(b, "reset");
+  endfunction
+
+  // APPLY_DEC in the cycle of a start of frame
+  function automatic void test_apply_race();
+    bench      b     = new();
+    dmg_cfg    one   = small_set(5, 2, 24, 16);
+    dmg_cfg    two   = small_set(5, 1, 24, 17);
+    dmg_cfg    three = small_set(5, 3, 24, 18);
+    sent_frame f0;
+    sent_frame f1;
+    sent_frame f2;
+
+    // Nothing pending before: the start of frame takes the set applied with it
+    b.reset();
+    b.shadow(one);
+    b.run_bus();
+    f0 = b.send(one, b.cycle, 1);
+    void'(b.access_now(1, ADDR_COMMAND, 1));
+    check(b.access_now(0, ADDR_STATUS) == 32'h0F0, "set taken in its APPLY cycle");
+
+    // A set pending before: it is taken, the one applied with the start of frame waits
+    b.apply(two);
+    b.shadow(three);
+    b.run_bus();
+    f1 = b.send(two, f0.stop, 2);
+    b.run_until(f1.start);
+    void'(b.access_now(1, ADDR_COMMAND, 1));
+    check(b.access_now(0, ADDR_STATUS) == 32'h1F0, "new set pending after the take");
+    f2 = b.send(three, f1.stop, 1);
+    b.run_quiet();
+    check_frame(b, f0, "taken with its APPLY", 0);
+    check_frame(b, f1, "pending before", 0);
+    check_frame(b, f2, "applied with a take", 0);
+    check_bench(b, "APPLY race");
+  endfunction
+
+  // A clearing write in the cycle of an event keeps the event
+  function automatic void test_clear_race();
+    bench      b   = new();
+    dmg_cfg    set = small_set(4, 1, 16, 16);
+    sent_frame f0;
+    b.reset();
+    b.apply(set);
+    b.run_bus();
+    f0 = b.send(set, b.cycle + 3, 1);
+    f0.faults.push_back('{2, 4, FAULT_MISSING});
+    f0.faults.push_back('{5, 9, FAULT_MISSING});
+    f0.faults.push_back('{8, 0, FAULT_SOF});
+    f0.faults.push_back('{set.L - 2, 3, FAULT_EXTRA});
+    f0.faults.push_back('{set.L - 1, 0, FAULT_STRAY});
+
+    b.run_until(f0.start + wide(2 * set.P + 4));
+    void'(b.access_now(1, ADDR_IRQ_STATUS, 32'h3F));
+    check(b.access_now(0, ADDR_IRQ_STATUS) == 32'h2, "CADENCE stays set through a W1C in its event cycle");
+    void'(b.access_now(1, ADDR_IRQ_STATUS, 32'h2));
+    check(b.access_now(0, ADDR_IRQ_STATUS) == 32'h0, "W1C clears CADENCE in a quiet cycle");
+    b.run_until(f0.start + wide(5 * set.P + 9));
+    void'(b.access_now(1, ADDR_COUNTERS + 4 * CNT_CADENCE, 0));
+    check(b.access_now(0, ADDR_COUNTERS + 4 * CNT_CADENCE) == 1, "counter holds the increment of its clearing cycle");
+    b.run_quiet();
+    check(b.access_now(0, ADDR_COUNTERS + 4 * CNT_CADENCE) == 4, "three more cadence errors");
+    check_frame(b, f0, "clear race", 0);
+    check_bench(b, "clear race");
+  endfunction
+
+  // DEC_EN = 0 ignores a frame without counting, even behind a frame still in
+  // flight; SYNC_SET waits for TUSER bit 1
+  function automatic void test_enable_sync();
+    bench      b   = new();
+    dmg_cfg    one = small_set(6, 2, 18, 16);
+    dmg_cfg    two = small_set(6, 1, 18, 20);
+    sent_frame fa;
+    sent_frame f0;
+    sent_frame f1;
+    sent_frame f2;
+    b.reset();
+    b.apply(one);
+    b.run_bus();
+    fa = b.send(one, b.cycle + 1, 1);
+    b.run_until(fa.start + wide(3 * one.P));
+    b.write(ADDR_CTRL, 0);
+    b.run_bus();
+    f0 = b.send(one, fa.stop, 1);
+    f0.emitted = 0;
+    b.run_until(f0.stop + 3);
+    b.write(ADDR_CTRL, 32'h5);
+    b.apply(two);
+    b.run_bus();
+    f1 = b.send(one, b.cycle + 1, 1);
+    f2 = b.send(two, f1.stop, 1);
+    f2.new_set = 1;
+    b.run_until(f1.start + 5);
+    b.read(ADDR_STATUS);
+    b.run_quiet();
+    b.read(ADDR_COUNTERS + 4 * CNT_CADENCE);
+    b.read(ADDR_COUNTERS + 4 * CNT_POSITIONS);
+    b.read(ADDR_STATUS);
+    b.run_bus();
+    check(b.reads[0][8], "SYNC_SET keeps the set pending over a plain start of frame");
+    check(b.reads[1] == 0, $sformatf("DEC_EN = 0 counts nothing, CNT_CADENCE %0d", b.reads[1]));
+    check(b.reads[2] == fa.cfg.L + f1.cfg.L + two.L, $sformatf("CNT_POSITIONS %0d", b.reads[2]));
+    check(!b.reads[3][8], "set taken by TUSER bit 1");
+    check_frame(b, fa, "frame before DEC_EN = 0", 0);
+    check_frame(b, f1, "before the marked frame", 0);
+    check_frame(b, f2, "marked frame", 0);
+    check_bench(b, "enable and sync");
+  endfunction
+
+  // Variant A: hard decisions of the information column, four beats a position
+  function automatic void test_variant_a();
+    bench      b   = new(1);
+    dmg_cfg    set = new();
+    sent_frame f0;
+    sent_frame f1;
+    set.draw(40, 16, 24);
+    b.reset();
+    b.read(ADDR_PARAM);
+    b.read(ADDR_CTRL);
+    b.apply(set);
+    b.run_bus();
+    f0 = b.send(set, b.cycle + 2, 1);
+    f0.add_faults();
+    f1 = b.send(set, f0.stop, 0);
+    b.run_quiet();
+    check(b.reads[0] == (32'(M) | 32'h0185_0000), $sformatf("variant A PARAM reads %h", b.reads[0]));
+    check(b.reads[1] == 32'h3, $sformatf("variant A CTRL reads %h", b.reads[1]));
+    check_frame(b, f0, "variant A, faults", 0);
+    check_frame(b, f1, "variant A, noiseless", 1);
+    check_bench(b, "variant A");
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Throughput: back-to-back frames at the densest schedule
+  // ---------------------------------------------------------------------------
+  function automatic void test_speed(int count);
+    bench      b   = new();
+    dmg_cfg    set = small_set(8, 2, 16, 64);
+    sent_frame sent[$];
+    longint    start;
+    int        wrong = 0;
+    b.reset();
+    b.apply(set);
+    b.run_bus();
+    start = b.cycle + 1;
+    for (int n = 0; n < count; n++) sent.push_back(b.send(set, start + wide(n * set.L * set.P), 1));
+    b.run_quiet();
+    foreach (sent[n]) begin
+      void'(sent[n].decode());
+      wrong += b.posterior_mismatches(sent[n]);
+    end
+    check(wrong == 0 && b.beat_errors == 0,
+          $sformatf("%0d frames: %0d posteriors differ, %0d beat faults", count, wrong, b.beat_errors));
+    $display("speed run: %0d frames of L = 64 at M = %0d, %0d cycles", count, M, b.cycle);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Dump for the NumPy port
+  // ---------------------------------------------------------------------------
+  function automatic void write_dumps(string stem);
+    dmg_cfg    set = new();
+    sent_frame frame;
+    set.draw(64, 16, 48);
+    frame = new(set, 0);
+    frame.fill(2);
+    check(frame.decode() == 0, "dump frame decodes");
+    check(dmg_engine::dump_channel({stem, ".channel"}, set, frame.llr) == 0, "channel dump written");
+    check(dmg_engine::dump_posteriors({stem, ".posterior"}, set, frame.expected) == 0, "posterior dump written");
+    check(dmg_code::dump_word({stem, ".word"}, set, frame.word) == 0, "codeword dump written");
+  endfunction
+
+  initial begin
+    int    seed;
+    int    speed_frames;
+    string stem;
+
+    // Draws follow the simulator seed unless +seed=N is given
+    if ($value$plusargs("seed=%d", seed)) begin
+      void'($urandom(seed));
+      $display("model self-test, M = %0d, seed %0d", M, seed);
+    end else $display("model self-test, M = %0d, simulator seed", M);
+
+    if ($value$plusargs("speed=%d", speed_frames)) test_speed(speed_frames);
+    else begin
+      test_encoder(6);
+      test_registers();
+      test_refused();
+      test_noiseless();
+      for (int round = 0; round < 3; round++) test_contexts(round);
+      test_reconfigure();
+      test_idle();
+      test_reset();
+      test_apply_race();
+      test_clear_race();
+      test_enable_sync();
+      test_variant_a();
+      if ($value$plusargs("dump=%s", stem)) write_dumps(stem);
+    end
+
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "model self-test failed");
+    $finish;
+  end
+endmodule
