@@ -1,0 +1,451 @@
+// =============================================================================
+// dmg_tb_checkers.svh : model scoreboard, latency checker and coverage
+// =============================================================================
+
+// -----------------------------------------------------------------------------
+// Coverage
+// -----------------------------------------------------------------------------
+class dmg_tb_coverage;
+  covergroup cg_set with function sample(int t, int w, int i, int p, int l, int kind);
+    cp_t: coverpoint t {
+      bins one   = {1};
+      bins two   = {2};
+      bins three = {3};
+      bins four  = {4};
+    }
+    cp_w: coverpoint w {
+      bins values[] = {[4:8]};
+    }
+    cp_i: coverpoint i {
+      bins values[] = {[1:8]};
+    }
+    cp_p: coverpoint p {
+      bins least  = {16};
+      bins next   = {17};
+      bins short_ = {[18:31]};
+      bins middle = {[32:63]};
+      bins long_  = {[64:255]};
+    }
+    cp_l: coverpoint l {
+      bins least  = {16};
+      bins short_ = {[17:63]};
+      bins middle = {[64:127]};
+      bins long_  = {[128:511]};
+      bins most   = {512};
+    }
+    cp_table: coverpoint kind {
+      bins random  = {TABLE_RANDOM};
+      bins zero    = {TABLE_ZERO};
+      bins top     = {TABLE_TOP};
+      bins equal   = {TABLE_EQUAL};
+      bins shipped = {TABLE_SHIPPED};
+    }
+    t_by_table: cross cp_t, cp_table;
+  endgroup
+
+  covergroup cg_frame with function sample(int data, int fate, bit new_set);
+    cp_data: coverpoint data {
+      bins noisy     = {DATA_NOISY};
+      bins codeword  = {DATA_CODEWORD};
+      bins random    = {DATA_RANDOM};
+      bins zero      = {DATA_ZERO};
+      bins saturated = {DATA_SATURATED};
+    }
+    cp_fate: coverpoint fate {
+      bins accepted        = {FATE_ACCEPTED};
+      bins dropped_cadence = {FATE_DROPPED_CADENCE};
+      bins dropped_recon   = {FATE_DROPPED_RECON};
+      bins ignored         = {FATE_IGNORED};
+    }
+    cp_new_set: coverpoint new_set;
+  endgroup
+
+  covergroup cg_error with function sample(int kind);
+    cp_kind: coverpoint kind {
+      bins missing_beat   = {ERR_MISSING_BEAT};
+      bins missing_sof    = {ERR_MISSING_SOF};
+      bins extra_beat     = {ERR_EXTRA_BEAT};
+      bins tail_early     = {ERR_TAIL_EARLY};
+      bins sof_inside     = {ERR_SOF_INSIDE};
+      bins sof_off_grid   = {ERR_SOF_OFF_GRID};
+      bins tlast_early    = {ERR_TLAST_EARLY};
+      bins tlast_missing  = {ERR_TLAST_MISSING};
+      bins late_last_beat = {ERR_LATE_LAST_BEAT};
+      bins stray_before   = {ERR_STRAY_BEFORE};
+    }
+  endgroup
+
+  covergroup cg_output with function sample(bit tail, bit unsat, bit cadence, bit first);
+    cp_tail:       coverpoint tail;
+    cp_unsat:      coverpoint unsat;
+    cp_cadence:    coverpoint cadence;
+    cp_first:      coverpoint first;
+    tail_by_unsat: cross cp_tail, cp_unsat;
+  endgroup
+
+  covergroup cg_reset with function sample(bit traffic);
+    cp_traffic: coverpoint traffic {
+      bins idle    = {0};
+      bins traffic = {1};
+    }
+  endgroup
+
+  covergroup cg_code with function sample(int code);
+    cp_code: coverpoint code {
+      bins values[] = {[0:7]};
+      bins none     = {15};
+    }
+  endgroup
+
+  function new();
+    cg_set    = new();
+    cg_frame  = new();
+    cg_error  = new();
+    cg_output = new();
+    cg_reset  = new();
+    cg_code   = new();
+  endfunction
+
+  function void sample_set(dmg_tb_set set);
+    cg_set.sample(set.T, set.W, set.I, set.P, set.L, int'(set.kind));
+  endfunction
+
+  function void sample_frame(dmg_tb_frame frame);
+    cg_frame.sample(int'(frame.data), int'(frame.fate), frame.new_set);
+  endfunction
+
+  function void sample_error(error_kind_e kind);
+    cg_error.sample(int'(kind));
+  endfunction
+
+  function void report();
+    $display("coverage: sets %0.1f%%, frames %0.1f%%, errors %0.1f%%, outputs %0.1f%%, resets %0.1f%%, codes %0.1f%%",
+             cg_set.get_coverage(), cg_frame.get_coverage(), cg_error.get_coverage(),
+             cg_output.get_coverage(), cg_reset.get_coverage(), cg_code.get_coverage());
+  endfunction
+endclass
+
+// -----------------------------------------------------------------------------
+// Latency checker
+// -----------------------------------------------------------------------------
+// Works from what the line driver sent and the slot timing alone:
+// every accepted position leaves once, in order, (W+2)*P cycles after its
+// reference cycle, with the flags its frame and errors call for.
+class dmg_tb_latency;
+  virtual dmg_ctl_if              ctl;
+  virtual dmg_out_if #(OUT_WIDTH) out;
+  dmg_tb_coverage                 coverage;
+
+  dmg_tb_record                   due[$];
+  dmg_tb_record                   running;
+  int                             beat;
+  int                             length;
+
+  longint                         sent;
+  longint                         emitted;
+  longint                         emitted_since_clear;
+  longint                         last_first_beat;
+  longint                         lost;
+  longint                         latency_min = -1;
+  longint                         latency_max = -1;
+
+  function new(virtual dmg_ctl_if ctl, virtual dmg_out_if #(OUT_WIDTH) out);
+    this.ctl = ctl;
+    this.out = out;
+  endfunction
+
+  function void push(dmg_tb_record position);
+    due.push_back(position);
+    sent++;
+  endfunction
+
+  function bit quiet();
+    return due.size() == 0 && running == null;
+  endfunction
+
+  task run();
+    forever begin
+      @(negedge ctl.clk);
+      step(now());
+    end
+  endtask
+
+  function void step(longint cycle);
+    bit       valid = out.tvalid === 1'b1;
+    bit [3:0] user  = out.tuser;
+    bit       last  = out.tlast === 1'b1;
+    longint   delay;
+
+    if (ctl.rst_n !== 1'b1) begin
+      lost += due.size() + (running != null);
+      due.delete();
+      running             = null;
+      emitted_since_clear = 0;
+      return;
+    end
+
+    // Beats after the first
+    if (running != null) begin
+      beat++;
+      if (!valid) begin
+        dmg_tb_log::fail($sformatf("%s: beat %0d missing", running.describe(), beat));
+        running = null;
+      end else begin
+        bit final_beat = beat == length - 1;
+        dmg_tb_log::check(last == (final_beat && running.t == running.L - 1),
+                          $sformatf("%s: TLAST %0b on beat %0d", running.describe(), last, beat));
+        if (final_beat) running = null;
+        return;
+      end
+    end
+
+    // First beat of a position
+    if (valid) begin
+      if (due.size() == 0) begin
+        dmg_tb_log::fail($sformatf("output position at cycle %0d that no accepted frame sent", cycle));
+        return;
+      end
+      running = due.pop_front();
+      last_first_beat = cycle;
+      emitted++;
+      emitted_since_clear++;
+      beat   = 0;
+      length = running.tail ? OUT_TAIL : OUT_BEATS;
+      delay  = cycle - running.reference;
+      if (latency_min < 0 || delay < latency_min) latency_min = delay;
+      if (delay > latency_max) latency_max = delay;
+      dmg_tb_log::check(cycle == running.due(),
+                        $sformatf("%s: first beat at cycle %0d, due at cycle %0d (latency %0d, expected %0d)",
+                                  running.describe(), cycle, running.due(), delay,
+                                  running.due() - running.reference));
+      dmg_tb_log::check(user[0] == (running.t == 0) && user[1] == running.tail && user[3] == running.flag,
+                        $sformatf("%s: TUSER %4b, expected SOF %0b TAIL %0b CADENCE %0b",
+                                  running.describe(), user, running.t == 0, running.tail, running.flag));
+      if (coverage != null) coverage.cg_output.sample(running.tail, user[2], user[3], running.t == 0);
+      if (length == 1) running = null;
+      return;
+    end
+
+    // A position that did not come out
+    if (due.size() > 0 && due[0].due() < cycle) begin
+      dmg_tb_log::fail($sformatf("%s: due at cycle %0d, not emitted", due[0].describe(), due[0].due()));
+      void'(due.pop_front());
+    end
+  endfunction
+
+  function string figures();
+    return $sformatf("positions sent %0d, emitted %0d, lost in reset %0d, latency min %0d max %0d",
+                     sent, emitted, lost, latency_min, latency_max);
+  endfunction
+endclass
+
+// -----------------------------------------------------------------------------
+// Model scoreboard
+// -----------------------------------------------------------------------------
+// Feeds the reference model every port value of every cycle and compares
+// every output. Output expectations of cycle n come from the model step that
+// ends cycle n-1; read data of an access comes from the step of its own cycle.
+//
+// The model counts line and output events in the cycle of the port beat,
+// where the design may count them a few cycles later. Reads of counters and of the event
+// bits of STATUS and IRQ_STATUS are therefore compared only once the model
+// has been idle for a slot, and irq only where the model marks it exact.
+// While loose is set (clears swept across events) they are not compared.
+class dmg_tb_scoreboard;
+  dmg_model                         model;
+  virtual dmg_ctl_if                ctl;
+  virtual dmg_line_if #(LANES)      line;
+  virtual dmg_apb_if                apb;
+  virtual dmg_out_if #(OUT_WIDTH)   out;
+`ifdef DMG_VARIANT_A
+  virtual dmg_info_if #(HARD_LANES) info;
+  virtual dmg_coded_if #(LANES)     coded;
+`endif
+
+  bit                               primed;
+  bit                               loose;
+  longint                           idle_run;
+  longint                           cycles;
+  longint                           accesses;
+  longint                           masked;
+  longint                           beats;
+
+  // Expectation for the running cycle
+  bit                               exp_valid;
+  bit [OUT_WIDTH-1:0]               exp_data;
+  bit [3:0]                         exp_user;
+  bit                               exp_last;
+  bit                               exp_irq;
+  bit                               exp_irq_exact;
+  bit                               exp_info_ready;
+  bit                               exp_coded_valid;
+  bit [LANES-1:0]                   exp_coded_data;
+  bit [1:0]                         exp_coded_user;
+  bit                               exp_coded_last;
+
+  function new(virtual dmg_ctl_if ctl, virtual dmg_line_if #(LANES) line, virtual dmg_apb_if apb,
+               virtual dmg_out_if #(OUT_WIDTH) out);
+    this.ctl  = ctl;
+    this.line = line;
+    this.apb  = apb;
+    this.out  = out;
+    model     = new(VARIANT_A);
+  endfunction
+
+  task run();
+    forever begin
+      @(negedge ctl.clk);
+      step();
+    end
+  endtask
+
+  function bit settled();
+    return !loose && idle_run > model.applied.P + 2 * dmg_model::IRQ_SLACK;
+  endfunction
+
+  // Bits of a read that the model predicts exactly at this point
+  function bit [31:0] exact_mask(bit [11:0] addr);
+    int word = int'({addr[11:2], 2'b00});
+    if (word >= int'(REG_CNT_POSITIONS) && word <= int'(REG_CNT_ENC_LAST))
+      return settled() ? '1 : '0;
+    if (word == int'(REG_IRQ_STATUS))
+      return settled() ? '1 : 32'(1) << EVENT_REFUSED;
+    if (word == int'(REG_STATUS))
+      return settled() ? '1 : 32'h0000_00FF;
+    if (word == int'(REG_DEC_ACTIVE) || word == int'(REG_DEC_ACTIVE_L))
+      return (settled() || exp_irq_exact) ? '1 : '0;
+    return '1;
+  endfunction
+
+  function string lanes(logic [OUT_WIDTH-1:0] seen, bit [OUT_WIDTH-1:0] expected);
+    string text  = "";
+    int    shown = 0;
+`ifdef DMG_VARIANT_A
+    for (int i = 0; i < OUT_WIDTH && shown < 8; i++) begin
+      if (seen[i] !== expected[i]) begin
+        text = {text, $sformatf(" lane %0d expected %0d seen %b;", i, expected[i], seen[i])};
+        shown++;
+      end
+    end
+`else
+    for (int i = 0; i < LANES && shown < 8; i++) begin
+      if (seen[8 * i +: 8] !== expected[8 * i +: 8]) begin
+        text = {text, $sformatf(" lane %0d expected %0d seen %0d;", i, $signed(expected[8 * i +: 8]),
+                                $signed(seen[8 * i +: 8]))};
+        shown++;
+      end
+    end
+`endif
+    return text;
+  endfunction
+
+  function void step();
+    bit                   rst_n      = ctl.rst_n === 1'b1;
+    logic                 valid      = out.tvalid;
+    logic [OUT_WIDTH-1:0] data       = out.tdata;
+    logic [3:0]           user       = out.tuser;
+    logic                 last       = out.tlast;
+    logic                 irq        = ctl.irq;
+    bit                   ok         = 1;
+    bit [HARD_LANES-1:0]  info_data  = '0;
+    bit                   info_valid = 1'b0;
+    bit                   info_last  = 1'b0;
+    bit                   access;
+
+    cycles++;
+
+    // Outputs of this cycle
+    if (!rst_n) begin
+      if (valid !== 1'b0 || irq !== 1'b0) begin
+        ok = 0;
+        dmg_tb_log::fail($sformatf("in reset: output valid %b irq %b, both must be low", valid, irq));
+      end
+`ifdef DMG_VARIANT_A
+      if (coded.tvalid !== 1'b0 || info.tready !== 1'b0) begin
+        ok = 0;
+        dmg_tb_log::fail("in reset: coded valid or information ready high");
+      end
+`endif
+    end else if (primed) begin
+      if (valid !== exp_valid ||
+          (exp_valid && (user !== exp_user || last !== exp_last || data !== exp_data))) begin
+        ok = 0;
+        dmg_tb_log::fail($sformatf({"decoder output mismatch\n    expected valid %0b user %4b last %0b data %h",
+                                    "\n    seen     valid %b user %4b last %b data %h\n   %s"},
+                                   exp_valid, exp_user, exp_last, exp_data, valid, user, last, data,
+                                   lanes(data, exp_data)));
+      end
+      if (irq !== exp_irq && exp_irq_exact && !loose) begin
+        ok = 0;
+        dmg_tb_log::fail($sformatf("irq %b, expected %0b", irq, exp_irq));
+      end
+`ifdef DMG_VARIANT_A
+      if (info.tready !== exp_info_ready) begin
+        ok = 0;
+        dmg_tb_log::fail($sformatf("s_info_tready %b, expected %0b", info.tready, exp_info_ready));
+      end
+      if (coded.tvalid !== exp_coded_valid ||
+          (exp_coded_valid && (coded.tdata !== exp_coded_data || coded.tuser !== exp_coded_user ||
+                               coded.tlast !== exp_coded_last))) begin
+        ok = 0;
+        dmg_tb_log::fail($sformatf("coded output mismatch: expected valid %0b user %b last %0b data %h, seen valid %b user %b last %b data %h",
+                                   exp_coded_valid, exp_coded_user, exp_coded_last, exp_coded_data,
+                                   coded.tvalid, coded.tuser, coded.tlast, coded.tdata));
+      end
+`endif
+      if (exp_valid) beats++;
+    end
+
+`ifdef DMG_VARIANT_A
+    info_valid = info.tvalid;
+    info_data  = info.tdata;
+    info_last  = info.tlast;
+`endif
+
+    // Model step with the inputs of this cycle
+    model.tick(rst_n, line.tvalid, line.tdata, line.tuser, line.tlast,
+               apb.psel, apb.penable, apb.pwrite, apb.paddr, apb.pwdata, apb.pstrb,
+               info_valid, info_data, info_last);
+
+    // Read data and error of an access phase
+    access = apb.psel === 1'b1 && apb.penable === 1'b1;
+    if (apb.pready !== 1'b1) begin
+      ok = 0;
+      dmg_tb_log::fail($sformatf("PREADY %b, it is always high", apb.pready));
+    end
+    if (access) begin
+      bit [31:0] mask = apb.pwrite ? '1 : exact_mask(apb.paddr);
+      accesses++;
+      if (mask != '1) masked++;
+      if ((apb.prdata & mask) !== (model.exp_prdata & mask) || apb.pslverr !== model.exp_pslverr) begin
+        ok = 0;
+        dmg_tb_log::fail($sformatf("APB %s 0x%03h: PRDATA 0x%h PSLVERR %b, expected 0x%08h PSLVERR %0b under mask 0x%08h",
+                                   apb.pwrite ? "write" : "read", apb.paddr, apb.prdata, apb.pslverr,
+                                   model.exp_prdata, model.exp_pslverr, mask));
+      end
+    end
+    if (ok) dmg_tb_log::passed++;
+    idle_run = (!rst_n || model.idle) ? idle_run + 1 : 0;
+
+    // Expectation of the next cycle
+`ifdef DMG_VARIANT_A
+    exp_valid       = model.exp_hard_valid;
+    exp_data        = model.exp_hard_data;
+    exp_user        = model.exp_hard_user;
+    exp_last        = model.exp_hard_last;
+    exp_info_ready  = model.exp_info_ready;
+    exp_coded_valid = model.exp_coded_valid;
+    exp_coded_data  = model.exp_coded_data;
+    exp_coded_user  = model.exp_coded_user;
+    exp_coded_last  = model.exp_coded_last;
+`else
+    exp_valid       = model.exp_soft_valid;
+    exp_data        = model.exp_soft_data;
+    exp_user        = model.exp_soft_user;
+    exp_last        = model.exp_soft_last;
+`endif
+    exp_irq         = model.exp_irq;
+    exp_irq_exact   = model.exp_irq_exact;
+    primed          = 1;
+  endfunction
+endclass

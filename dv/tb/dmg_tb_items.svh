@@ -1,0 +1,430 @@
+// =============================================================================
+// dmg_tb_items.svh : results, configuration sets, frames and stimulus data
+// =============================================================================
+
+// -----------------------------------------------------------------------------
+// Results
+// -----------------------------------------------------------------------------
+class dmg_tb_log;
+  static int    passed;
+  static int    failed;
+  static int    fail_limit = 1;
+  static bit    abort;
+  static string test_name  = "none";
+  static string setting    = "reset set";
+
+  static function void check(bit ok, string what);
+    if (ok) passed++;
+    else fail(what);
+  endfunction
+
+  static function void fail(string what);
+    failed++;
+    $error("%s seed %0d M %0d cycle %0d: %s\n    running %s", test_name,
+           $get_initial_random_seed(), M, now(), what, setting);
+    if (failed >= fail_limit) abort = 1;
+  endfunction
+
+  static function void note(string what);
+    $display("[%0d] %s", now(), what);
+  endfunction
+endclass
+
+// -----------------------------------------------------------------------------
+// Configuration set
+// -----------------------------------------------------------------------------
+class dmg_tb_set;
+  rand int          W;
+  rand int          I;
+  rand int          P;
+  rand int          L;
+  rand int          T;
+  table_kind_e      kind;
+  bit               draw_kind = 1;
+  int               shift[T_MAX][DL][COLS];
+
+  constraint c_range {
+    W inside {[4:W_MAX]};
+    I inside {[1:I_MAX]};
+    P inside {[16:255]};
+    L inside {[16:512]};
+    T inside {[1:T_MAX]};
+  }
+
+  constraint c_fit {
+    (I - 1) * ((W > D) ? W : D) + W <= P;
+    (I - 1) * ((W > D) ? W : D) + D <= P - 1;
+  }
+
+  function new();
+    W = 6;
+    I = 2;
+    P = 16;
+    L = 64;
+    T = SHIPPED_T;
+    fill(TABLE_SHIPPED);
+  endfunction
+
+  // Table kind drawn outside the solver, six random tables to one of each corner
+  function void post_randomize();
+    int draw = pick(0, 9);
+    if (draw_kind) kind = draw < 6 ? TABLE_RANDOM : table_kind_e'(draw - 5);
+    fill(kind);
+  endfunction
+
+  // Table corners
+  function void fill(table_kind_e table_kind);
+    int same = pick(0, M - 1);
+    kind = table_kind;
+    foreach (shift[e, j, c]) begin
+      case (table_kind)
+        TABLE_ZERO:    shift[e][j][c] = 0;
+        TABLE_TOP:     shift[e][j][c] = M - 1;
+        TABLE_EQUAL:   shift[e][j][c] = same;
+        TABLE_SHIPPED: shift[e][j][c] = int'(SHIPPED_TABLE[e][j][c]);
+        default:       shift[e][j][c] = pick(0, M - 1);
+      endcase
+    end
+  endfunction
+
+  function dmg_tb_set copy();
+    dmg_tb_set other = new();
+    other.W     = W;
+    other.I     = I;
+    other.P     = P;
+    other.L     = L;
+    other.T     = T;
+    other.kind  = kind;
+    other.shift = shift;
+    return other;
+  endfunction
+
+  function bit same_grid(dmg_tb_set other);
+    return other.W == W && other.P == P;
+  endfunction
+
+  // Refusal rules in the order of the status codes
+  function int code();
+    int spacing = W > D ? W : D;
+    if (W < 4 || W > 8) return STATUS_W_RANGE;
+    if (I < 1 || I > 8) return STATUS_I_RANGE;
+    if (P < 16 || P > 255) return STATUS_P_RANGE;
+    if (L < 16 || L > 512) return STATUS_L_RANGE;
+    if (T < 1 || T > 4) return STATUS_T_RANGE;
+    if ((I - 1) * spacing + W > P) return STATUS_FIT_SLOT;
+    if ((I - 1) * spacing + D > P - 1) return STATUS_FIT_WB;
+    return STATUS_OK;
+  endfunction
+
+  function int entry(int n);
+    return shift[n / 8][(n / 2) % DL][n % 2];
+  endfunction
+
+  // DEC_ACTIVE and DEC_ACTIVE_L read values
+  function bit [31:0] active_word();
+    bit [31:0] word = '0;
+    word[3:0]   = 4'(W);
+    word[7:4]   = 4'(I);
+    word[10:8]  = 3'(T);
+    word[23:16] = 8'(P);
+    return word;
+  endfunction
+
+  function bit [31:0] active_length();
+    return 32'(L & 'h3FF);
+  endfunction
+
+  function dmg_cfg model_cfg();
+    dmg_cfg cfg = new();
+    cfg.W     = W;
+    cfg.I     = I;
+    cfg.P     = P;
+    cfg.L     = L;
+    cfg.T     = T;
+    cfg.shift = shift;
+    return cfg;
+  endfunction
+
+  function string describe();
+    return $sformatf("W=%0d I=%0d P=%0d L=%0d T=%0d table=%s", W, I, P, L, T, kind.name());
+  endfunction
+endclass
+
+// -----------------------------------------------------------------------------
+// Frame items
+// -----------------------------------------------------------------------------
+class dmg_tb_error;
+  error_kind_e kind;
+  int          position;
+  int          beat;
+
+  function new(error_kind_e kind, int position = 0, int beat = 0);
+    this.kind     = kind;
+    this.position = position;
+    this.beat     = beat;
+  endfunction
+
+  function string describe();
+    return $sformatf("%s position %0d beat %0d", kind.name(), position, beat);
+  endfunction
+endclass
+
+// One position due at the decoder output
+class dmg_tb_record;
+  int     frame;
+  int     t;
+  int     L;
+  int     W;
+  int     P;
+  bit     tail;
+  bit     flag;
+  longint reference;
+
+  function longint due();
+    return reference + longint'(W + 2) * P;
+  endfunction
+
+  function string describe();
+    return $sformatf("frame %0d position %0d of %0d (W=%0d P=%0d, reference cycle %0d)",
+                     frame, t, L, W, P, reference);
+  endfunction
+endclass
+
+class dmg_tb_frame;
+  int            id;
+  dmg_tb_set     set;
+  data_kind_e    data;
+  int            noise_case;
+  bit            new_set;
+
+  // Placement: gap_slots and shift on the sender's grid, or after_idle, or an absolute start
+  int            gap_slots;
+  int            shift;
+  bit            after_idle;
+  longint        start_at = -1;
+
+  byte           llr[];
+  dmg_tb_error   errors[$];
+
+  // Filled when the line driver schedules the frame
+  bit            scheduled;
+  bit            done;
+  longint        sof_cycle;
+  fate_e         fate;
+  int            cadence;
+  dmg_tb_record  records[];
+
+  function new(dmg_tb_set set, data_kind_e data = DATA_CODEWORD);
+    this.set  = set;
+    this.data = data;
+  endfunction
+
+  function int L();
+    return set.L;
+  endfunction
+
+  function int P();
+    return set.P;
+  endfunction
+
+  function bit has_error(error_kind_e kind);
+    foreach (errors[k]) if (errors[k].kind == kind) return 1;
+    return 0;
+  endfunction
+
+  function string describe();
+    string text = $sformatf("frame %0d %s data=%s", id, set.describe(), data.name());
+    foreach (errors[k]) text = {text, ", ", errors[k].describe()};
+    return text;
+  endfunction
+endclass
+
+// -----------------------------------------------------------------------------
+// Channel cases
+// -----------------------------------------------------------------------------
+// A case file holds the channel values of all-zero codewords, used here as a
+// pool of noise that any frame length draws from.
+class dmg_tb_case;
+  string path;
+  int    m;
+  int    length;
+  int    frames;
+  real   ebn0;
+  int    seed;
+  byte   values[];
+  int    cursor;
+
+  function bit load(string file_path);
+    int    fd;
+    string text;
+    byte   read_values[$];
+    path = file_path;
+    m    = -1;
+    fd   = $fopen(path, "r");
+    if (fd == 0) begin
+      dmg_tb_log::fail($sformatf("case file %s cannot be opened", path));
+      return 0;
+    end
+    while ($fgets(text, fd) > 0) begin
+      int value;
+      text = trim(text);
+      if (text.len() == 0) continue;
+      if (text.len() >= 2 && text.substr(0, 1) == "//") begin
+        header(text.substr(2, text.len() - 1));
+        continue;
+      end
+      if ($sscanf(text, "%h", value) != 1 || value < 0 || value > 63) begin
+        dmg_tb_log::fail($sformatf("case file %s: unparsed line '%s'", path, text));
+        $fclose(fd);
+        return 0;
+      end
+      read_values.push_back(byte'(value >= 32 ? value - 64 : value));
+    end
+    $fclose(fd);
+    values = new[read_values.size()];
+    foreach (read_values[k]) values[k] = read_values[k];
+    if (m != M || length <= 0 || frames <= 0 || values.size() != frames * length * 2 * m) begin
+      dmg_tb_log::fail($sformatf({"case file %s: header M=%0d L=%0d frames=%0d does not match ",
+                                  "%0d values at M=%0d"}, path, m, length, frames,
+                                 values.size(), M));
+      return 0;
+    end
+    cursor = 0;
+    return 1;
+  endfunction
+
+  // Next whole position of channel values, wrapping at the end of the file
+  function void draw(int count, ref byte out[], input int offset);
+    for (int k = 0; k < count; k++) begin
+      out[offset + k] = values[cursor];
+      cursor          = (cursor + 1) % values.size();
+    end
+  endfunction
+
+  static function string trim(string text);
+    int first = 0;
+    int last  = text.len() - 1;
+    while (first <= last && is_space(text[first])) first++;
+    while (last >= first && is_space(text[last])) last--;
+    return first > last ? "" : text.substr(first, last);
+  endfunction
+
+  static function bit is_space(byte c);
+    return c == 8'd32 || c == 8'd9 || c == 8'd10 || c == 8'd13;
+  endfunction
+
+  // Header words are "key value", "key = value" or "key: value"
+  function void header(string text);
+    string words[$];
+    string word = "";
+    for (int k = 0; k < text.len(); k++) begin
+      byte c = text[k];
+      if (is_space(c) || c == "=" || c == ":" || c == ",") begin
+        if (word.len() > 0) words.push_back(word);
+        word = "";
+      end else begin
+        word = {word, string'(c)};
+      end
+    end
+    if (word.len() > 0) words.push_back(word);
+    for (int k = 0; k + 1 < words.size(); k++) begin
+      string key = words[k].tolower();
+      string value = words[k + 1];
+      if (key == "m") m = value.atoi();
+      else if (key == "l") length = value.atoi();
+      else if (key == "frames") frames = value.atoi();
+      else if (key == "seed") seed = value.atoi();
+      else if (key == "eb/n0" || key == "ebn0" || key == "ebn0_db") ebn0 = value.atoreal();
+    end
+  endfunction
+
+  function string describe();
+    return $sformatf("%s (Eb/N0 %.2f dB, %0d frames of L=%0d)", path, ebn0, frames, length);
+  endfunction
+endclass
+
+// -----------------------------------------------------------------------------
+// Stimulus data
+// -----------------------------------------------------------------------------
+class dmg_tb_stimulus;
+  dmg_tb_case cases[$];
+
+  // +CASES=path[,path...]
+  function bit load_plusarg();
+    string list;
+    string path = "";
+    if (!$value$plusargs("CASES=%s", list)) return 1;
+    for (int k = 0; k <= list.len(); k++) begin
+      if (k == list.len() || list[k] == ",") begin
+        if (path.len() > 0) begin
+          dmg_tb_case one = new();
+          if (!one.load(path)) return 0;
+          cases.push_back(one);
+          dmg_tb_log::note($sformatf("channel case %s", one.describe()));
+        end
+        path = "";
+      end else begin
+        path = {path, string'(list[k])};
+      end
+    end
+    return 1;
+  endfunction
+
+  function bit has_noise();
+    return cases.size() > 0;
+  endfunction
+
+  // Random codeword of the frame's set
+  function void codeword(dmg_tb_set set, output position_t word[]);
+    column_t info[] = new[set.L - TAILS];
+    foreach (info[t]) begin
+      for (int k = 0; k < M; k += 32) begin
+        bit [31:0] bits = $urandom();
+        for (int b = 0; b < 32 && k + b < M; b++) info[t][k + b] = bits[b];
+      end
+    end
+    dmg_code::encode(set.model_cfg(), info, word);
+  endfunction
+
+  // Channel value of a bit, the sign flipped where the codeword holds a 1.
+  // A -32 flips to +31, because +32 does not fit six bits.
+  static function byte signed_value(int value, bit one);
+    if (!one) return byte'(value);
+    return byte'(value == -32 ? 31 : -value);
+  endfunction
+
+  function void fill(dmg_tb_frame frame);
+    position_t word[];
+    int        count = frame.L() * BITS;
+    int        magnitude;
+    frame.llr = new[count];
+    if (frame.data == DATA_NOISY && cases.size() == 0) begin
+      dmg_tb_log::fail("noisy frame asked for without +CASES");
+      frame.data = DATA_CODEWORD;
+    end
+    if (frame.data inside {DATA_NOISY, DATA_CODEWORD, DATA_SATURATED}) codeword(frame.set, word);
+    case (frame.data)
+      DATA_ZERO: begin
+        foreach (frame.llr[k]) frame.llr[k] = 0;
+      end
+      DATA_RANDOM: begin
+        foreach (frame.llr[k]) frame.llr[k] = byte'(pick(-32, 31));
+      end
+      DATA_SATURATED: begin
+        foreach (frame.llr[k]) begin
+          bit one = word[k / BITS][k % BITS];
+          frame.llr[k] = one ? byte'($urandom_range(1) ? -32 : -31) : 8'sd31;
+        end
+      end
+      DATA_NOISY: begin
+        dmg_tb_case noise = cases[frame.noise_case % cases.size()];
+        noise.draw(count, frame.llr, 0);
+        foreach (frame.llr[k]) frame.llr[k] = signed_value(frame.llr[k], word[k / BITS][k % BITS]);
+      end
+      default: begin
+        magnitude = pick(4, 31);
+        foreach (frame.llr[k]) frame.llr[k] = signed_value(magnitude, word[k / BITS][k % BITS]);
+      end
+    endcase
+  endfunction
+endclass
