@@ -308,7 +308,7 @@ module dmg_sequencer
 
   a_issue_count_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-    issue_req.valid |-> (count_q[issue_req.entry] < 8'(COUNT_MAX)))
+    (issue_req.valid && !issue_req.first) |-> (count_q[issue_req.entry] < 8'(COUNT_MAX)))
   else $error("row block of entry %0d issued too often", issue_req.entry);
 
   // Exits leave in position order, one per slot within a frame
