@@ -1,0 +1,362 @@
+#!/usr/bin/env python3
+# =============================================================================
+# dmg_code.py : code construction, reference encoder and H check
+# =============================================================================
+
+import argparse
+import pathlib
+import re
+import sys
+
+import numpy as np
+
+# -----------------------------------------------------------------------------
+# Code constants
+# -----------------------------------------------------------------------------
+T_MAX = 4
+DL = 4
+COLS = 2
+EDGES = DL * COLS
+TAILS = 3
+
+REPO = pathlib.Path(__file__).resolve().parents[2]
+SHIPPED_FILE = REPO / "rtl" / "dmg_shipped_table.svh"
+
+SEED_SELFTEST = 20_101
+
+
+# -----------------------------------------------------------------------------
+# Shift tables
+# -----------------------------------------------------------------------------
+def normalize_table(table, period):
+    """Return the table as an int64 array of shape (period, DL, COLS)."""
+    table = np.asarray(table, dtype=np.int64)
+    if table.ndim != 3 or table.shape[1:] != (DL, COLS) or table.shape[0] < period:
+        raise ValueError(f"table shape {table.shape} does not hold T = {period}")
+    return table[:period].copy()
+
+
+def load_shipped(m, path=SHIPPED_FILE):
+    """Parse TABLE_M<m> and SHIPPED_T from the shipped table include."""
+    text = pathlib.Path(path).read_text()
+    period = re.search(r"SHIPPED_T\s*=\s*(\d+)\s*;", text)
+    body = re.search(rf"TABLE_M{m}\s*=\s*(.*?);", text, re.S)
+    if period is None or body is None:
+        raise ValueError(f"{path}: no SHIPPED_T or TABLE_M{m}")
+    values = [int(v) for v in re.findall(r"SHIFT_W'\(\s*(\d+)\s*\)", body.group(1))]
+    if len(values) != T_MAX * DL * COLS:
+        raise ValueError(f"{path}: TABLE_M{m} holds {len(values)} entries")
+
+    # Literal order is phase, offset and column from the highest index down
+    full = np.array(values, dtype=np.int64).reshape(T_MAX, DL, COLS)[::-1, ::-1, ::-1]
+    return normalize_table(full, int(period.group(1))), int(period.group(1))
+
+
+def table_literal(table):
+    """Nested packed-array literal of a (T_MAX, DL, COLS) table, highest index first."""
+    phases = []
+    for e in reversed(range(T_MAX)):
+        rows = []
+        for j in reversed(range(DL)):
+            pair = ", ".join(f"SHIFT_W'({int(table[e][j][c])})" for c in reversed(range(COLS)))
+            rows.append(f"        '{{{pair}}}")
+        phases.append("    '{\n" + ",\n".join(rows) + "\n    }")
+    return "'{\n" + ",\n".join(phases) + "\n}"
+
+
+def padded(table):
+    full = np.zeros((T_MAX, DL, COLS), dtype=np.int64)
+    full[: table.shape[0]] = table
+    return full
+
+
+# -----------------------------------------------------------------------------
+# Parity-check structure
+# -----------------------------------------------------------------------------
+class Code:
+    """H of one frame as index arrays.
+
+    Bit index of bit b of position t is t * 2M + b, check index of check r of
+    row block t is t * M + r. check_bits[n, 2 * j + c] is the bit that check n
+    joins through offset j and column c, or -1 when the edge is absent.
+    """
+
+    def __init__(self, table, period, length, m):
+        self.table = normalize_table(table, period)
+        self.period = period
+        self.length = length
+        self.m = m
+        self.n_bits = length * COLS * m
+        self.n_checks = length * m
+
+        lane = np.arange(m)
+        check_bits = np.full((length, m, EDGES), -1, dtype=np.int64)
+        for t in range(length):
+            for j in range(DL):
+                if t - j < 0:
+                    continue
+                for c in range(COLS):
+                    shift = self.table[(t - j) % period][j][c]
+                    check_bits[t, :, 2 * j + c] = (t - j) * COLS * m + c * m + (lane + shift) % m
+        self.check_bits = check_bits.reshape(self.n_checks, EDGES)
+
+        # Tail information bits are known zeros
+        pinned = np.zeros((length, COLS, m), dtype=bool)
+        pinned[length - TAILS :, 0, :] = True
+        self.pinned = pinned.reshape(-1)
+        info = np.zeros((length, COLS, m), dtype=bool)
+        info[: length - TAILS, 0, :] = True
+        self.info = info.reshape(-1)
+
+    @property
+    def rate(self):
+        return (self.length - TAILS) / (2 * self.length)
+
+    def h_gf2(self, limit=4096):
+        """Dense galois.GF2 H, for small frames only."""
+        import galois
+
+        if self.n_checks > limit:
+            raise ValueError(f"dense H refused above {limit} checks")
+        dense = np.zeros((self.n_checks, self.n_bits), dtype=np.uint8)
+        rows, slots = np.nonzero(self.check_bits >= 0)
+        dense[rows, self.check_bits[rows, slots]] = 1
+        return galois.GF2(dense)
+
+    def syndrome_index(self, words):
+        """Syndrome of words shaped (..., n_bits) from the index arrays."""
+        words = np.asarray(words, dtype=np.uint8)
+        gathered = np.where(self.check_bits >= 0, words[..., self.check_bits], 0)
+        return np.bitwise_xor.reduce(gathered, axis=-1)
+
+
+# -----------------------------------------------------------------------------
+# Reference encoder
+# -----------------------------------------------------------------------------
+def encode(table, period, length, m, info):
+    """Encode information shaped (frames, L-3, M) into (frames, L, 2, M)."""
+    table = normalize_table(table, period)
+    info = np.asarray(info, dtype=np.uint8)
+    frames = info.shape[0]
+    word = np.zeros((frames, length, COLS, m), dtype=np.uint8)
+    word[:, : length - TAILS, 0, :] = info
+
+    for t in range(length):
+        sigma = np.zeros((frames, m), dtype=np.uint8)
+        for j in range(DL):
+            if t - j < 0:
+                continue
+            for c in range(COLS):
+                if j == 0 and c == 1:
+                    continue
+                shift = table[(t - j) % period][j][c]
+                sigma ^= np.roll(word[:, t - j, c, :], -shift, axis=-1)
+        word[:, t, 1, :] = np.roll(sigma, table[t % period][0][1], axis=-1)
+    return word
+
+
+# -----------------------------------------------------------------------------
+# H check with galois
+# -----------------------------------------------------------------------------
+def circulant_gf2(shift, m):
+    import galois
+
+    return galois.GF2(np.roll(np.eye(m, dtype=np.uint8), shift, axis=1))
+
+
+def syndrome_gf2(table, period, word):
+    """Row-block syndromes of one word shaped (L, 2, M), as circulant products over GF(2)."""
+    import galois
+
+    table = normalize_table(table, period)
+    length, _, m = word.shape
+    circulants = {}
+    columns = galois.GF2(np.asarray(word, dtype=np.uint8))
+    syndrome = galois.GF2.Zeros((length, m))
+    for t in range(length):
+        for j in range(DL):
+            if t - j < 0:
+                continue
+            for c in range(COLS):
+                shift = int(table[(t - j) % period][j][c])
+                if shift not in circulants:
+                    circulants[shift] = circulant_gf2(shift, m)
+                syndrome[t] += circulants[shift] @ columns[t - j, c]
+    return np.asarray(syndrome, dtype=np.uint8)
+
+
+# -----------------------------------------------------------------------------
+# Dump files
+# -----------------------------------------------------------------------------
+HEADER = re.compile(r"^//\s*([A-Za-z][\w/]*)\s*[:=]?\s*(.*?)\s*$")
+
+
+def read_dump(path, value):
+    """Read a // header and one value per line; value() parses a line or raises."""
+    header = {}
+    values = []
+    for number, raw in enumerate(pathlib.Path(path).read_text().splitlines(), 1):
+        line = raw.strip()
+        if not line:
+            continue
+        if line.startswith("//"):
+            match = HEADER.match(line)
+            if match:
+                header.setdefault(match.group(1), match.group(2))
+            continue
+        try:
+            values.append(value(line))
+        except ValueError as error:
+            raise ValueError(f"{path}:{number}: unparsed line {raw!r}") from error
+    return header, values
+
+
+def header_int(header, key, path):
+    if key not in header:
+        raise ValueError(f"{path}: header has no {key}")
+    return int(header[key].split()[0])
+
+
+def parse_bit(line):
+    if line not in ("0", "1"):
+        raise ValueError(line)
+    return int(line)
+
+
+def check_encoder_dump(path, table_file):
+    """Check every frame of an encoder dump; return the number of failed frames."""
+    header, bits = read_dump(path, parse_bit)
+    m = header_int(header, "M", path)
+    length = header_int(header, "L", path)
+    frames = header_int(header, "frames", path)
+    if "S" in header:
+        period = header_int(header, "T", path)
+        entries = [int(v) for v in header["S"].split()]
+        if len(entries) != period * DL * COLS or any(not 0 <= v < m for v in entries):
+            raise ValueError(f"{path}: S holds {len(entries)} entries, T = {period} needs {period * DL * COLS}")
+        table = np.array(entries, dtype=np.int64).reshape(period, DL, COLS)
+    else:
+        table, period = load_shipped(m, table_file)
+        if "T" in header and header_int(header, "T", path) != period:
+            raise ValueError(f"{path}: T given without S differs from the shipped T")
+
+    expected = frames * length * COLS * m
+    if len(bits) != expected:
+        raise ValueError(f"{path}: {len(bits)} bits, header promises {expected}")
+    words = np.array(bits, dtype=np.uint8).reshape(frames, length, COLS, m)
+
+    failed = 0
+    reference = encode(table, period, length, m, words[:, : length - TAILS, 0, :])
+    for f in range(frames):
+        problems = []
+        unsatisfied = int(syndrome_gf2(table, period, words[f]).sum())
+        if unsatisfied:
+            problems.append(f"{unsatisfied} unsatisfied checks")
+        tail = int(words[f, length - TAILS :, 0, :].sum())
+        if tail:
+            problems.append(f"{tail} tail information bits set")
+        wrong = np.argwhere(words[f] != reference[f])
+        if len(wrong):
+            t, c, b = wrong[0]
+            problems.append(f"{len(wrong)} bits differ from the reference encoder, first at position {t} bit {c * m + b}")
+        if problems:
+            failed += 1
+            print(f"frame {f}: FAIL, " + ", ".join(problems))
+    print(f"{path}: M = {m}, L = {length}, T = {period}, {frames} frames, {frames - failed} passed, {failed} failed")
+    return failed
+
+
+# -----------------------------------------------------------------------------
+# Self-test
+# -----------------------------------------------------------------------------
+def selftest():
+    import galois
+
+    rng = np.random.default_rng(SEED_SELFTEST)
+    failures = 0
+    passes = 0
+
+    def expect(condition, what):
+        nonlocal failures, passes
+        if condition:
+            passes += 1
+        else:
+            failures += 1
+            print(f"FAIL: {what}")
+
+    for period, length, m in ((1, 16, 8), (3, 16, 8), (4, 20, 8), (2, 17, 16)):
+        table = rng.integers(0, m, size=(period, DL, COLS))
+        code = Code(table, period, length, m)
+        h = code.h_gf2()
+
+        # Full row rank, and the null space is spanned by the information bits
+        expect(np.linalg.matrix_rank(h) == code.n_checks, f"rank of H, T = {period}")
+        info = rng.integers(0, 2, size=(4, length - TAILS, m))
+        words = encode(table, period, length, m, info)
+        flat = words.reshape(4, -1)
+        expect(not np.any(h @ galois.GF2(flat.T)), f"dense H c = 0, T = {period}")
+        expect(not np.any(code.syndrome_index(flat)), f"index H c = 0, T = {period}")
+        expect(not any(syndrome_gf2(table, period, w).any() for w in words), f"circulant H c = 0, T = {period}")
+
+        # Every single-bit error outside the pinned bits shows
+        flipped = flat[0].copy()
+        bit = int(rng.integers(0, code.n_bits))
+        flipped[bit] ^= 1
+        expect(code.syndrome_index(flipped).any(), f"single error seen, T = {period}")
+        expect(syndrome_gf2(table, period, flipped.reshape(length, COLS, m)).any(), f"single error seen by galois, T = {period}")
+
+    # Encoder dump check passes a true dump and fails every damaged one
+    import tempfile
+
+    table, period = load_shipped(32)
+    words = encode(table, period, 16, 32, rng.integers(0, 2, size=(2, 16 - TAILS, 32)))
+    bits = [str(v) for v in words.reshape(-1)]
+    damage = (
+        ("none", lambda b: b, True),
+        ("flipped parity bit", lambda b: b[:40] + [str(1 - int(b[40]))] + b[41:], False),
+        ("tail bit set", lambda b: b[: (16 - 1) * 64] + ["1"] + b[(16 - 1) * 64 + 1 :], False),
+        ("unparsed line", lambda b: b[:7] + ["2"] + b[8:], False),
+        ("missing bit", lambda b: b[:-1], False),
+    )
+    with tempfile.TemporaryDirectory() as folder:
+        path = pathlib.Path(folder) / "encoder.txt"
+        for what, change, good in damage:
+            path.write_text("// M 32\n// L 16\n// frames 2\n" + "\n".join(change(list(bits))) + "\n")
+            try:
+                result = check_encoder_dump(path, SHIPPED_FILE) == 0
+            except ValueError:
+                result = False
+            expect(result == good, f"encoder dump check, {what}")
+
+    # Round trip through the shipped table include
+    for m in (8, 32, 256):
+        table, period = load_shipped(m)
+        expect(table.shape == (period, DL, COLS) and table.max() < m, f"shipped table M = {m}")
+
+    print(f"selftest: {passes} passed, {failures} failed")
+    return failures
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Code construction, reference encoder and H check")
+    parser.add_argument("dumps", nargs="*", help="encoder dumps written by the testbench")
+    parser.add_argument("--table-file", default=str(SHIPPED_FILE), help="shipped table include")
+    parser.add_argument("--selftest", action="store_true")
+    args = parser.parse_args()
+
+    if args.selftest:
+        return 1 if selftest() else 0
+    if not args.dumps:
+        parser.error("no dump given")
+    failed = 0
+    for path in args.dumps:
+        try:
+            failed += check_encoder_dump(path, args.table_file)
+        except (OSError, ValueError) as error:
+            print(f"ERROR: {error}")
+            failed += 1
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
