@@ -83,7 +83,10 @@ class dmg_code;
     llr = new[word.size() * BITS];
     foreach (llr[k]) begin
       int value = int'(magnitude[k]);
-      llr[k] = byte'(word[k / BITS][k % BITS] ? -value : value);
+      value = word[k / BITS][k % BITS] ? -value : value;
+
+      // A flipped -32 would wrap in six bits, so it is clipped to +31
+      llr[k] = byte'((value > 31) ? 31 : value);
     end
   endfunction
 
