@@ -6,25 +6,87 @@ localparam int unsigned SHIPPED_T = 3;
 // M =   8: girth 6
 // M =  32: girth 8
 // M = 256: girth 8
-localparam table_t TABLE_M8 = '{
-    '{'{SHIFT_W'(  0), SHIFT_W'(  0)}, '{SHIFT_W'(  0), SHIFT_W'(  0)}, '{SHIFT_W'(  0), SHIFT_W'(  0)}, '{SHIFT_W'(  0), SHIFT_W'(  0)}},
-    '{'{SHIFT_W'(  7), SHIFT_W'(  3)}, '{SHIFT_W'(  7), SHIFT_W'(  5)}, '{SHIFT_W'(  5), SHIFT_W'(  5)}, '{SHIFT_W'(  5), SHIFT_W'(  2)}},
-    '{'{SHIFT_W'(  0), SHIFT_W'(  3)}, '{SHIFT_W'(  5), SHIFT_W'(  5)}, '{SHIFT_W'(  0), SHIFT_W'(  7)}, '{SHIFT_W'(  1), SHIFT_W'(  2)}},
-    '{'{SHIFT_W'(  6), SHIFT_W'(  7)}, '{SHIFT_W'(  2), SHIFT_W'(  5)}, '{SHIFT_W'(  7), SHIFT_W'(  1)}, '{SHIFT_W'(  6), SHIFT_W'(  4)}}
-  };
-localparam table_t TABLE_M32 = '{
-    '{'{SHIFT_W'(  0), SHIFT_W'(  0)}, '{SHIFT_W'(  0), SHIFT_W'(  0)}, '{SHIFT_W'(  0), SHIFT_W'(  0)}, '{SHIFT_W'(  0), SHIFT_W'(  0)}},
-    '{'{SHIFT_W'( 13), SHIFT_W'( 19)}, '{SHIFT_W'( 28), SHIFT_W'( 11)}, '{SHIFT_W'(  5), SHIFT_W'( 22)}, '{SHIFT_W'(  3), SHIFT_W'( 31)}},
-    '{'{SHIFT_W'( 18), SHIFT_W'( 24)}, '{SHIFT_W'(  2), SHIFT_W'( 13)}, '{SHIFT_W'(  7), SHIFT_W'( 27)}, '{SHIFT_W'( 29), SHIFT_W'( 16)}},
-    '{'{SHIFT_W'(  3), SHIFT_W'( 25)}, '{SHIFT_W'(  0), SHIFT_W'(  0)}, '{SHIFT_W'( 12), SHIFT_W'( 16)}, '{SHIFT_W'( 29), SHIFT_W'(  2)}}
-  };
-localparam table_t TABLE_M256 = '{
-    '{'{SHIFT_W'(  0), SHIFT_W'(  0)}, '{SHIFT_W'(  0), SHIFT_W'(  0)}, '{SHIFT_W'(  0), SHIFT_W'(  0)}, '{SHIFT_W'(  0), SHIFT_W'(  0)}},
-    '{'{SHIFT_W'( 18), SHIFT_W'(153)}, '{SHIFT_W'(103), SHIFT_W'(124)}, '{SHIFT_W'(  5), SHIFT_W'( 36)}, '{SHIFT_W'(205), SHIFT_W'(228)}},
-    '{'{SHIFT_W'(114), SHIFT_W'(196)}, '{SHIFT_W'(122), SHIFT_W'( 96)}, '{SHIFT_W'(136), SHIFT_W'(150)}, '{SHIFT_W'(220), SHIFT_W'( 19)}},
-    '{'{SHIFT_W'( 32), SHIFT_W'( 73)}, '{SHIFT_W'(191), SHIFT_W'( 50)}, '{SHIFT_W'(225), SHIFT_W'( 69)}, '{SHIFT_W'( 90), SHIFT_W'(  2)}}
-  };
 
-localparam table_t SHIPPED_TABLE = (M == 8)  ? TABLE_M8  :
-                                   (M == 32) ? TABLE_M32 :
-                                               TABLE_M256;
+// Literals run from phase T_MAX-1 down to 0, offset 3 down to 0, column 1 then 0
+localparam table_t TABLE_M8 = '{
+    '{
+        '{SHIFT_W'(0), SHIFT_W'(0)},
+        '{SHIFT_W'(0), SHIFT_W'(0)},
+        '{SHIFT_W'(0), SHIFT_W'(0)},
+        '{SHIFT_W'(0), SHIFT_W'(0)}
+    },
+    '{
+        '{SHIFT_W'(4), SHIFT_W'(6)},
+        '{SHIFT_W'(2), SHIFT_W'(0)},
+        '{SHIFT_W'(7), SHIFT_W'(0)},
+        '{SHIFT_W'(2), SHIFT_W'(6)}
+    },
+    '{
+        '{SHIFT_W'(2), SHIFT_W'(6)},
+        '{SHIFT_W'(6), SHIFT_W'(5)},
+        '{SHIFT_W'(6), SHIFT_W'(7)},
+        '{SHIFT_W'(5), SHIFT_W'(7)}
+    },
+    '{
+        '{SHIFT_W'(1), SHIFT_W'(7)},
+        '{SHIFT_W'(2), SHIFT_W'(6)},
+        '{SHIFT_W'(6), SHIFT_W'(7)},
+        '{SHIFT_W'(0), SHIFT_W'(2)}
+    }
+};
+
+localparam table_t TABLE_M32 = '{
+    '{
+        '{SHIFT_W'(0), SHIFT_W'(0)},
+        '{SHIFT_W'(0), SHIFT_W'(0)},
+        '{SHIFT_W'(0), SHIFT_W'(0)},
+        '{SHIFT_W'(0), SHIFT_W'(0)}
+    },
+    '{
+        '{SHIFT_W'(28), SHIFT_W'(30)},
+        '{SHIFT_W'(6), SHIFT_W'(17)},
+        '{SHIFT_W'(11), SHIFT_W'(30)},
+        '{SHIFT_W'(9), SHIFT_W'(8)}
+    },
+    '{
+        '{SHIFT_W'(4), SHIFT_W'(6)},
+        '{SHIFT_W'(2), SHIFT_W'(23)},
+        '{SHIFT_W'(2), SHIFT_W'(5)},
+        '{SHIFT_W'(30), SHIFT_W'(26)}
+    },
+    '{
+        '{SHIFT_W'(20), SHIFT_W'(31)},
+        '{SHIFT_W'(16), SHIFT_W'(2)},
+        '{SHIFT_W'(20), SHIFT_W'(10)},
+        '{SHIFT_W'(0), SHIFT_W'(20)}
+    }
+};
+
+localparam table_t TABLE_M256 = '{
+    '{
+        '{SHIFT_W'(0), SHIFT_W'(0)},
+        '{SHIFT_W'(0), SHIFT_W'(0)},
+        '{SHIFT_W'(0), SHIFT_W'(0)},
+        '{SHIFT_W'(0), SHIFT_W'(0)}
+    },
+    '{
+        '{SHIFT_W'(251), SHIFT_W'(9)},
+        '{SHIFT_W'(145), SHIFT_W'(211)},
+        '{SHIFT_W'(76), SHIFT_W'(156)},
+        '{SHIFT_W'(17), SHIFT_W'(217)}
+    },
+    '{
+        '{SHIFT_W'(6), SHIFT_W'(32)},
+        '{SHIFT_W'(112), SHIFT_W'(46)},
+        '{SHIFT_W'(84), SHIFT_W'(103)},
+        '{SHIFT_W'(19), SHIFT_W'(147)}
+    },
+    '{
+        '{SHIFT_W'(78), SHIFT_W'(208)},
+        '{SHIFT_W'(27), SHIFT_W'(158)},
+        '{SHIFT_W'(97), SHIFT_W'(157)},
+        '{SHIFT_W'(184), SHIFT_W'(227)}
+    }
+};
+
+localparam table_t SHIPPED_TABLE = (M == 8) ? TABLE_M8 : (M == 32) ? TABLE_M32 : TABLE_M256;

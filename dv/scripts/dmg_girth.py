@@ -10,7 +10,7 @@ import time
 import numpy as np
 
 import dmg_code
-from dmg_code import COLS, DL, T_MAX
+from dmg_code import COLS, DL
 
 # -----------------------------------------------------------------------------
 # Seeds and search settings
@@ -19,8 +19,9 @@ SEED_SEARCH = 30_301
 SEED_SELFTEST = 30_302
 SHIPPED_T = 3
 LONGEST = 10          # longest cycle looked for, larger reads as ">=12"
-TRIES_PER_ENTRY = 400
 SEARCH_ROUNDS = 60
+POLISH_SWEEPS = 4
+TARGETS = (8, 6, 4)   # a table of girth 10 was not found at M = 256
 
 HEADER = """\
 // =============================================================================
@@ -45,12 +46,8 @@ def frame_length(period):
     return 3 * period + 8
 
 
-def base_edges(table, period, length, present=None):
-    """Edges (row block, column node, shift) of the terminated base matrix.
-
-    Column node 2 * position + c. present[e][j][c] drops unassigned entries
-    during the search.
-    """
+def base_edges(table, period, length):
+    """Edges of the terminated base matrix: row block, column node 2 * position + c, shift, entry."""
     rows, columns, shifts, entries = [], [], [], []
     for t in range(length):
         for j in range(DL):
@@ -58,8 +55,6 @@ def base_edges(table, period, length, present=None):
                 continue
             for c in range(COLS):
                 e = (t - j) % period
-                if present is not None and not present[e][j][c]:
-                    continue
                 rows.append(t)
                 columns.append(2 * (t - j) + c)
                 shifts.append(int(table[e][j][c]))
@@ -87,7 +82,7 @@ def neighbours(rows, columns):
     return same_column, same_row, padded(same_column, DL - 1), padded(same_row, DL * COLS - 1)
 
 
-def girth(table, period, m, present=None, longest=LONGEST, at_least=None, through=None):
+def girth(table, period, m, longest=LONGEST, at_least=None):
     """Girth of the lifted code, or 0 when no cycle up to `longest` exists.
 
     A cycle of length 2i runs through 2i circulants, alternately changing row
@@ -97,14 +92,11 @@ def girth(table, period, m, present=None, longest=LONGEST, at_least=None, throug
     Memory Efficient Quasi-Cyclic Spatially Coupled LDPC Codes, Section II.A).
     The reachable offsets of every such walk are tracked as a boolean vector
     over M, per start edge and per current edge. With at_least set, the
-    search stops at the first cycle shorter than it. With through set to an
-    entry (e, j, c), only cycles through that entry are looked for.
+    search stops at the first cycle shorter than it.
     """
     length = frame_length(period)
-    rows, columns, shifts, entries = base_edges(table, period, length, present)
+    rows, columns, shifts, _ = base_edges(table, period, length)
     n = len(rows)
-    if n == 0:
-        return 0
 
     same_column, same_row, to_check, to_bit = neighbours(rows, columns)
 
@@ -113,11 +105,7 @@ def girth(table, period, m, present=None, longest=LONGEST, at_least=None, throug
     up = (lanes[None, :] - shifts[:, None]) % m      # add p on arrival
 
     # Start with a check-to-bit step from the first rows
-    if through is None:
-        starts = np.nonzero(rows < period + 3)[0]
-    else:
-        e, j, c = through
-        starts = np.nonzero((entries == (e * DL + j) * COLS + c) & (rows < period + 9))[0]
+    starts = np.nonzero(rows < period + 3)[0]
     state = np.zeros((len(starts), n + 1, m), dtype=bool)
     state[np.arange(len(starts)), starts, shifts[starts] % m] = True
 
@@ -204,11 +192,14 @@ def girth_lifted(table, period, m, limit=12):
 def selftest():
     rng = np.random.default_rng(SEED_SELFTEST)
     failures = 0
+    passes = 0
     started = time.time()
 
     def expect(condition, what):
-        nonlocal failures
-        if not condition:
+        nonlocal failures, passes
+        if condition:
+            passes += 1
+        else:
             failures += 1
             print(f"FAIL: {what}")
 
@@ -246,6 +237,18 @@ def selftest():
                 histogram[(period, m, found)] = histogram.get((period, m, found), 0) + 1
     print(f"T = 2 and 3 random tables (T, M, girth): count {dict(sorted(histogram.items()))}")
 
+    # The same bounds on tables searched to avoid short cycles
+    for period, bound, m, sweeps in ((1, 6, 256, 2), (2, 8, 128, 3)):
+        table, clean = search(period, m, bound + 2, rng, sweeps)
+        found = girth(table, period, m)
+        expect(not clean and found == bound, f"T = {period}, M = {m}: searched table has girth {girth_text(found)}, bound {bound}")
+        print(f"T = {period}, M = {m}: searched table reaches girth {girth_text(found)}")
+    for m in (8, 32, 256):
+        table, period = dmg_code.load_shipped(m)
+        found = girth(table, period, m)
+        expect(period == SHIPPED_T and 4 <= found <= 10, f"shipped table, M = {m}: girth {girth_text(found)}")
+        expect(m != 256 or found >= 8, f"shipped table, M = 256: girth {girth_text(found)} below 8")
+
     # Cross-check against a search on the lifted graph
     for period, m, tables in ((1, 8, 6), (2, 8, 6), (3, 8, 6), (4, 8, 4), (3, 16, 3), (2, 32, 1)):
         for _ in range(tables):
@@ -256,7 +259,8 @@ def selftest():
         if m <= 32:
             expect(girth(table, period, m) == girth_lifted(table, period, m), f"lifted graph disagrees on the shipped table, M = {m}")
 
-    print(f"dmg_girth selftest: {'PASS' if failures == 0 else f'{failures} failures'} ({time.time() - started:.1f} s)")
+    print(f"elapsed {time.time() - started:.1f} s")
+    print(f"selftest: {passes} passed, {failures} failed")
     return failures
 
 
@@ -267,8 +271,9 @@ def conflicts(table, period, m, entry, shorter_than):
     """Closed walks shorter than shorter_than through entry, for every value of it.
 
     The walks of girth() are tracked with the entry's shift kept apart as a
-    count k of its net uses, so one pass prices all M values. Returns an array
-    of M walk counts, zero where the value closes no short cycle.
+    count k of its net uses, so one pass prices all M values. Returns walk
+    counts shaped (cycle lengths 4, 6, ... below shorter_than, M), all zero in
+    the column of a value that closes no short cycle.
     """
     length = frame_length(period)
     rows, columns, shifts, entries = base_edges(table, period, length)
@@ -286,10 +291,11 @@ def conflicts(table, period, m, entry, shorter_than):
     down = (lanes[None, :] + fixed[:, None]) % m
     up = (lanes[None, :] - fixed[:, None]) % m
 
+    # A copy of every cycle through the entry passes it below row block T + 9
     starts = np.nonzero(own & (rows < period + 9))[0]
     state = np.zeros((len(starts), n + 1, ks, m), dtype=np.int64)
     state[np.arange(len(starts)), starts, zero + 1, 0] = 1
-    counts = np.zeros(m, dtype=np.int64)
+    counts = np.zeros((halves - 1, m), dtype=np.int64)
     values = np.arange(m)
 
     def step(state, predecessors, index, k_move):
@@ -310,35 +316,66 @@ def conflicts(table, period, m, entry, shorter_than):
             closing = same_row[starts][:, :, None, None] * state[:, :n]
             per_k = closing.sum(axis=(0, 1))
             for k in range(ks):
-                counts += per_k[k, (-(k - zero) * values) % m]
+                counts[half - 2] += per_k[k, (-(k - zero) * values) % m]
         state = step(state, to_bit, up, +1)
     return counts
 
 
 def search(period, m, target, rng, sweeps=SEARCH_ROUNDS):
-    """Min-conflicts search for a table whose girth is at least target."""
+    """Min-conflicts search for a table whose girth is at least target.
+
+    Returns the last table and whether a full sweep found no short cycle.
+    """
     order = [(e, j, c) for e in range(period) for j in range(DL) for c in range(COLS)]
     table = rng.integers(0, m, size=(period, DL, COLS))
     for _ in range(sweeps):
         clean = True
         for k in rng.permutation(len(order)):
             e, j, c = order[k]
-            cost = conflicts(table, period, m, (e, j, c), target)
+            cost = conflicts(table, period, m, (e, j, c), target).sum(axis=0)
             if cost[table[e][j][c]] == 0:
                 continue
             clean = False
             best = np.nonzero(cost == cost.min())[0]
             table[e][j][c] = rng.choice(best)
         if clean:
-            return table
-    return None
+            return table, True
+    return table, False
+
+
+def polish(table, period, m, reached, rng, sweeps=POLISH_SWEEPS):
+    """Fewer cycles of length reached, never a shorter one.
+
+    Each step changes one entry, so only cycles through it change, and the
+    value with the fewest of them is taken. Returns the table and the walk
+    count of that length summed over the entries, before and after.
+    """
+    order = [(e, j, c) for e in range(period) for j in range(DL) for c in range(COLS)]
+
+    def total():
+        return int(sum(conflicts(table, period, m, entry, reached + 2)[-1][table[entry]] for entry in order))
+
+    before = total()
+    for _ in range(sweeps):
+        for k in rng.permutation(len(order)):
+            entry = order[k]
+            cost = conflicts(table, period, m, entry, reached + 2)
+            allowed = cost[:-1].sum(axis=0) == 0
+            score = np.where(allowed, cost[-1], np.iinfo(np.int64).max)
+            if score[table[entry]] > score.min():
+                table[entry] = rng.choice(np.nonzero(score == score.min())[0])
+    return table, before, total()
 
 
 def best_table(period, m, rng, targets):
-    """First table reaching the highest target that a search meets."""
+    """Table of the highest target that a search meets, then polished."""
     for target in targets:
-        table = search(period, m, target, rng)
-        if table is not None and girth(table, period, m, at_least=target) == 0:
+        table, clean = search(period, m, target, rng)
+        if clean and girth(table, period, m, at_least=target) == 0:
+            reached = girth(table, period, m)
+            if reached:
+                table, before, after = polish(table, period, m, reached, rng)
+                print(f"M = {m:3d}: cycles of length {reached}, summed walks through every entry {before} before polishing, {after} after")
             return table, girth(table, period, m)
     raise RuntimeError(f"no table found for M = {m}")
 
@@ -347,13 +384,13 @@ def write_include(path, tables, girths):
     lines = [HEADER, f"localparam int unsigned SHIPPED_T = {SHIPPED_T};", ""]
     for m in (8, 32, 256):
         lines.append(f"// M = {m:3d}: girth {girth_text(girths[m])}")
-    for m in (8, 32, 256):
-        literal = dmg_code.table_literal(dmg_code.padded(tables[m]), 2)
-        lines.append(f"localparam table_t TABLE_M{m} = {literal};")
     lines.append("")
-    lines.append("localparam table_t SHIPPED_TABLE = (M == 8)  ? TABLE_M8  :")
-    lines.append("                                   (M == 32) ? TABLE_M32 :")
-    lines.append("                                               TABLE_M256;")
+    lines.append("// Literals run from phase T_MAX-1 down to 0, offset 3 down to 0, column 1 then 0")
+    for m in (8, 32, 256):
+        literal = dmg_code.table_literal(dmg_code.padded(tables[m]))
+        lines.append(f"localparam table_t TABLE_M{m} = {literal};")
+        lines.append("")
+    lines.append("localparam table_t SHIPPED_TABLE = (M == 8) ? TABLE_M8 : (M == 32) ? TABLE_M32 : TABLE_M256;")
     path.write_text("\n".join(lines) + "\n")
 
 
@@ -391,7 +428,7 @@ def main():
         tables, girths = {}, {}
         for m in (256, 32, 8):
             started = time.time()
-            tables[m], girths[m] = best_table(SHIPPED_T, m, rng, (10, 8, 6, 4))
+            tables[m], girths[m] = best_table(SHIPPED_T, m, rng, TARGETS)
             print(f"M = {m:3d}: girth {girth_text(girths[m])}, table {tables[m].ravel().tolist()} ({time.time() - started:.1f} s)")
         if girths[256] < 8:
             print("ERROR: no T = 3 table of girth 8 or more at M = 256")

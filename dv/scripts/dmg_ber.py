@@ -1,0 +1,825 @@
+#!/usr/bin/env python3
+# =============================================================================
+# dmg_ber.py : decoder models, BER study and model dump check
+# =============================================================================
+
+import argparse
+import os
+import pathlib
+import sys
+import time
+
+os.environ.setdefault("OMP_NUM_THREADS", "1")
+os.environ.setdefault("OPENBLAS_NUM_THREADS", "1")
+
+import numpy as np
+
+import dmg_channel
+import dmg_code
+from dmg_code import COLS, DL, EDGES, TAILS
+
+# -----------------------------------------------------------------------------
+# Decoder defaults and study settings
+# -----------------------------------------------------------------------------
+WINDOW = 6
+ITERATIONS = 2
+SLOT = 16
+DELAY = 5
+ISSUE_A = 2
+CAPTURE_X = 5
+BETA = 1
+
+POST_MAX = 127
+MAG_MAX = 31
+
+SPA_ITERATIONS = 50
+SPA_CLIP = 30.0
+
+STUDY_M = 256
+STUDY_L = 64
+TARGET_BER = 1e-4
+TARGET_GAP_DB = 0.5
+SCALE_TIE_DB = 0.05
+SEED_BER = 50_501
+SEED_SELFTEST = 50_502
+BATCH = 32
+MIN_FRAMES = 32
+MAX_FRAMES = 256
+WANTED_ERRORS = 100
+BISECTIONS = 2
+EXTRA_BISECTIONS = 3
+LOWEST_DB = 0.0
+HIGHEST_DB = 6.0
+STUDY_DELAYS = (4, 7)
+STUDY_BETAS = (0, 2)
+STUDY_SCALES = (1.5, 3.0, 4.0)
+STUDY_SHAPES = ((7, 2), (8, 2), (5, 3))   # (W, I) that fit a slot of 16 cycles
+
+REPO = pathlib.Path(__file__).resolve().parents[2]
+REPORT = REPO / "doc" / "ber_study.rst"
+
+
+# -----------------------------------------------------------------------------
+# Floating-point flooding sum-product decoder
+# -----------------------------------------------------------------------------
+class FloodingDecoder:
+    """Sum-product on the whole frame, tanh rule, pinned bits known.
+
+    Messages are held slot-major, edge 2j + c of every check side by side.
+    """
+
+    def __init__(self, code, iterations=SPA_ITERATIONS):
+        self.code = code
+        self.iterations = iterations
+        slots = code.check_bits.T
+        self.present = slots >= 0
+        self.gather = np.where(self.present, slots, 0)
+
+        # Edges of every bit, padded with a dummy edge that holds 0
+        n_edges = code.n_checks * EDGES
+        flat = np.nonzero(self.present.reshape(-1))[0]
+        bits = slots.reshape(-1)[flat]
+        order = np.argsort(bits, kind="stable")
+        counts = np.bincount(bits, minlength=code.n_bits)
+        self.bit_edges = np.full((code.n_bits, DL), n_edges)
+        slot = np.arange(len(order)) - np.repeat(np.cumsum(counts) - counts, counts)
+        self.bit_edges[bits[order], slot] = flat[order]
+
+    def decode(self, llr):
+        """llr shaped (frames, n_bits); returns hard decisions of the same shape."""
+        code = self.code
+        frames = llr.shape[0]
+        channel = np.where(code.pinned, SPA_CLIP, llr).astype(np.float32)
+        decision = np.zeros((frames, code.n_bits), dtype=np.uint8)
+        active = np.arange(frames)
+        messages = np.zeros((frames, code.n_checks * EDGES + 1), dtype=np.float32)
+        tiny = np.float32(1e-7)
+        edge = np.float32(1.0 - 1e-7)
+
+        for iteration in range(self.iterations + 1):
+            total = channel[active] + messages[:, self.bit_edges].sum(axis=2)
+            hard = (total < 0).astype(np.uint8)
+            decision[active] = hard
+            done = ~code.syndrome_index(hard).any(axis=1)
+            if iteration == self.iterations or done.all():
+                break
+            active = active[~done]
+            total = total[~done]
+            messages = messages[~done]
+
+            # Check update, product of the other tanh(v / 2)
+            incoming = total[:, self.gather] - messages[:, :-1].reshape(len(active), EDGES, code.n_checks)
+            half = np.tanh(np.clip(incoming, -SPA_CLIP, SPA_CLIP) * np.float32(0.5))
+            half[:, ~self.present] = 1.0
+            half = np.where(np.abs(half) < tiny, np.copysign(tiny, half), half)
+            others = np.clip(np.prod(half, axis=1, keepdims=True) / half, -edge, edge)
+            update = np.clip(np.float32(2.0) * np.arctanh(others), -SPA_CLIP, SPA_CLIP)
+            update[:, ~self.present] = 0.0
+            messages[:, :-1] = update.reshape(len(active), -1)
+        return decision
+
+
+# -----------------------------------------------------------------------------
+# Fixed-point windowed layered offset min-sum decoder
+# -----------------------------------------------------------------------------
+class WindowedDecoder:
+    """Bit-exact port of the row update and slot timing of the specification."""
+
+    def __init__(self, code, window=WINDOW, iterations=ITERATIONS, slot=SLOT, delay=DELAY, beta=BETA):
+        self.code = code
+        self.window = window
+        self.iterations = iterations
+        self.slot = slot
+        self.delay = delay
+        self.beta = beta
+        self.spacing = max(window, delay)
+        m, length = code.m, code.length
+        if (iterations - 1) * self.spacing + window > slot or (iterations - 1) * self.spacing + delay > slot - 1:
+            raise ValueError(f"W = {window}, I = {iterations}, D = {delay} do not fit a slot of {slot} cycles")
+
+        # Read and write index of every row block: position, column, lane per edge
+        lanes = np.arange(m)
+        self.rows = []
+        for t in range(length):
+            positions, columns, index, written = [], [], [], []
+            for j in range(DL):
+                if t - j < 0:
+                    continue
+                for c in range(COLS):
+                    shift = code.table[(t - j) % code.period][j][c]
+                    positions.append(t - j)
+                    columns.append(c)
+                    index.append((lanes + shift) % m)
+                    written.append(not (c == 0 and t - j >= length - TAILS))
+            self.rows.append(
+                (
+                    np.array(positions)[:, None],
+                    np.array(columns)[:, None],
+                    np.array(index),
+                    np.array(written),
+                )
+            )
+
+    def issues(self):
+        """(cycle, slot, row block) of every issue, in issue order."""
+        length, window = self.code.length, self.window
+        schedule = []
+        for g in range(1, length + window):
+            for i in range(self.iterations):
+                for k in range(window):
+                    row = g - window + k
+                    if 0 <= row < length:
+                        schedule.append((g * self.slot + ISSUE_A + i * self.spacing + k, g, row))
+        return schedule
+
+    def decode(self, llr):
+        """llr: 6-bit channel values shaped (frames, L, 2M). Returns exit posteriors, same shape.
+
+        Arrays keep frames as the last axis, so one issue works on (edge, lane, frame).
+        """
+        code = self.code
+        m, length = code.m, code.length
+        frames = llr.shape[0]
+        beta = self.beta
+
+        post = np.maximum(llr, -MAG_MAX).astype(np.int16).reshape(frames, length, COLS, m)
+        post = np.ascontiguousarray(post.transpose(1, 2, 3, 0))
+        post[length - TAILS :, 0] = POST_MAX
+        exits = np.zeros_like(post)
+
+        min1 = np.zeros((length, m, frames), dtype=np.int16)
+        min2 = np.zeros((length, m, frames), dtype=np.int16)
+        idx = np.zeros((length, m, frames), dtype=np.int16)
+        sign = np.zeros((length, EDGES, m, frames), dtype=bool)
+        visited = np.zeros(length, dtype=bool)
+
+        pending = []      # (issue cycle, slot, positions, columns, index, delta)
+        captured = 0      # every target of a slot below this is captured
+
+        def capture(g):
+            target = g - self.window
+            if 0 <= target < length:
+                exits[target] = post[target]
+
+        def land(upto):
+            nonlocal captured
+            while pending and pending[0][0] <= upto:
+                _, g, positions, columns, index, delta = pending.pop(0)
+                while captured < g:
+                    capture(captured)
+                    captured += 1
+                if len(delta):
+                    total = post[positions, columns, index] + delta
+                    post[positions, columns, index] = np.clip(total, -POST_MAX, POST_MAX)
+
+        for cycle, g, row in self.issues():
+            land(cycle - self.delay)
+            positions, columns, index, written = self.rows[row]
+            count = len(written)
+            edges = np.arange(count, dtype=np.int16)[:, None, None]
+
+            # Posteriors and old messages
+            lam = post[positions, columns, index]
+            if visited[row]:
+                magnitude = np.where(edges == idx[row], min2[row], min1[row])
+                r_old = np.where(sign[row, :count], -magnitude, magnitude)
+            else:
+                r_old = np.zeros_like(lam)
+            visited[row] = True
+
+            # Row minimum and signs
+            q = lam - r_old
+            s = q < 0
+            mag = np.minimum(np.abs(q), MAG_MAX)
+            low1 = mag.min(axis=0)
+            first = np.argmax(mag == low1, axis=0).astype(np.int16)
+            low2 = np.where(edges == first, MAG_MAX + 1, mag).min(axis=0)
+            parity = np.bitwise_xor.reduce(s, axis=0)
+
+            out1 = np.maximum(low1 - beta, 0).astype(np.int16)
+            out2 = np.maximum(low2 - beta, 0).astype(np.int16)
+            new_sign = s ^ parity
+            new_mag = np.where(edges == first, out2, out1)
+            r_new = np.where(new_sign, -new_mag, new_mag)
+
+            min1[row], min2[row], idx[row] = out1, out2, first
+            sign[row, :count] = new_sign
+
+            # Write-back lands D cycles later, pinned columns excluded
+            delta = (r_new - r_old)[written]
+            pending.append((cycle, g, positions[written], columns[written], index[written], delta))
+
+        land(np.inf)
+        while captured <= length - 1 + self.window:
+            capture(captured)
+            captured += 1
+        return exits.transpose(3, 0, 1, 2).reshape(frames, length, COLS * m)
+
+
+def reference_decode(code, llr, window, iterations, slot, delay, beta, capture_x=CAPTURE_X):
+    """Cycle-by-cycle scalar model of one frame, for the self-test only.
+
+    Written apart from WindowedDecoder: it steps every cycle, captures the
+    target at cycle X as the exit unit does, and numbers edges by
+    2 * (position mod 4) + c.
+    """
+    m, length = code.m, code.length
+    spacing = max(window, delay)
+    post = {}
+    for t in range(length):
+        for c in range(COLS):
+            for b in range(m):
+                pinned = c == 0 and t >= length - TAILS
+                post[t, c, b] = POST_MAX if pinned else max(int(llr[t, c * m + b]), -MAG_MAX)
+    state = {}
+    writes = []
+    exits = np.zeros((length, COLS * m), dtype=np.int64)
+    issue_at = {}
+    for g in range(1, length + window):
+        for i in range(iterations):
+            for k in range(window):
+                if 0 <= g - window + k < length:
+                    issue_at[g * slot + ISSUE_A + i * spacing + k] = g - window + k
+    last = (length + window + 1) * slot + capture_x + 1
+
+    for cycle in range(last):
+        while writes and writes[0][0] <= cycle - delay:
+            _, key, delta = writes.pop(0)
+            post[key] = min(max(post[key] + delta, -POST_MAX), POST_MAX)
+
+        if cycle % slot == capture_x:
+            target = cycle // slot - 1 - window
+            if 0 <= target < length:
+                for c in range(COLS):
+                    for b in range(m):
+                        exits[target, c * m + b] = post[target, c, b]
+
+        if cycle not in issue_at:
+            continue
+        row = issue_at[cycle]
+        edges = []
+        for j in range(DL):
+            if row - j >= 0:
+                for c in range(COLS):
+                    edges.append((2 * ((row - j) % DL) + c, row - j, c, int(code.table[(row - j) % code.period][j][c])))
+        for r in range(m):
+            stored = state.get((row, r))
+            q = {}
+            r_old = {}
+            for e, position, c, shift in edges:
+                if stored is None:
+                    r_old[e] = 0
+                else:
+                    low1, low2, idx, signs = stored
+                    magnitude = low2 if e == idx else low1
+                    r_old[e] = -magnitude if signs[e] else magnitude
+                q[e] = post[position, c, (r + shift) % m] - r_old[e]
+            mags = {e: min(abs(v), MAG_MAX) for e, v in q.items()}
+            idx = min(mags, key=lambda e: (mags[e], -e))
+            low1 = mags[idx]
+            low2 = min(v for e, v in mags.items() if e != idx)
+            out1, out2 = max(low1 - beta, 0), max(low2 - beta, 0)
+            signs = {}
+            for e, position, c, shift in edges:
+                negative = sum(q[o] < 0 for o in q if o != e) % 2 == 1
+                magnitude = out2 if e == idx else out1
+                signs[e] = negative
+                r_new = -magnitude if negative else magnitude
+                if not (c == 0 and position >= length - TAILS):
+                    writes.append((cycle, (position, c, (r + shift) % m), r_new - r_old[e]))
+            state[row, r] = (out1, out2, idx, signs)
+    return exits
+
+
+# -----------------------------------------------------------------------------
+# BER measurement
+# -----------------------------------------------------------------------------
+class Point:
+    def __init__(self):
+        self.frames = 0
+        self.bits = 0
+        self.errors = 0
+        self.frame_errors = 0
+
+    @property
+    def ber(self):
+        return self.errors / self.bits if self.bits else float("nan")
+
+
+class Config:
+    def __init__(self, kind, window=WINDOW, iterations=ITERATIONS, delay=DELAY, beta=BETA, scale=dmg_channel.SCALE):
+        self.kind = kind
+        self.window = window
+        self.iterations = iterations
+        self.delay = delay
+        self.beta = beta
+        self.scale = scale
+
+    @property
+    def name(self):
+        if self.kind == "spa":
+            return "sum-product"
+        return f"min-sum W={self.window} I={self.iterations} D={self.delay} beta={self.beta} scale={self.scale:g}"
+
+    def decoder(self, code):
+        """Function from float LLRs (frames, L, 2M) to hard decisions."""
+        if self.kind == "spa":
+            flooding = FloodingDecoder(code)
+            return lambda llr: flooding.decode(llr.reshape(llr.shape[0], -1)).reshape(llr.shape)
+        windowed = WindowedDecoder(code, self.window, self.iterations, SLOT, self.delay, self.beta)
+        return lambda llr: (windowed.decode(dmg_channel.quantize(llr, self.scale)) < 0).astype(np.uint8)
+
+
+def study_code():
+    table, period = dmg_code.load_shipped(STUDY_M)
+    return dmg_code.Code(table, period, STUDY_L, STUDY_M)
+
+
+def measure(code, decode, ebn0_db):
+    """Batches of the same seeded noise for every decoder, until enough errors or frames."""
+    mask = code.info.reshape(code.length, COLS * code.m)
+    point = Point()
+    batch = 0
+    while point.frames < MIN_FRAMES or (point.errors < WANTED_ERRORS and point.frames < MAX_FRAMES):
+        rng = np.random.default_rng([SEED_BER, int(round(ebn0_db * 1000)), batch])
+        batch += 1
+        llr = dmg_channel.channel_llr(rng, (BATCH, code.length, COLS * code.m), ebn0_db, code.rate)
+        wrong = decode(llr)[:, mask]
+        point.frames += BATCH
+        point.bits += wrong.size
+        point.errors += int(wrong.sum())
+        point.frame_errors += int(wrong.any(axis=1).sum())
+    return point
+
+
+def crossing(curve):
+    """Interval of Eb/N0 where log BER crosses the target, and the two points around it.
+
+    The interval is one interpolated value, or the two points themselves when
+    the upper one saw no error.
+    """
+    ordered = sorted(curve.items())
+    for (x0, p0), (x1, p1) in zip(ordered, ordered[1:]):
+        if p0.ber >= TARGET_BER > p1.ber:
+            if p1.errors == 0:
+                return (x0, x1), x0, x1
+            y0, y1 = np.log10(p0.ber), np.log10(p1.ber)
+            at = x0 + (np.log10(TARGET_BER) - y0) * (x1 - x0) / (y1 - y0)
+            return (at, at), x0, x1
+    return None, None, None
+
+
+def interval_text(low, high):
+    return f"{low:.2f}" if f"{low:.2f}" == f"{high:.2f}" else f"{low:.2f} to {high:.2f}"
+
+
+def study_curve(job):
+    """Coarse steps from the start until the target is bracketed, then two bisections."""
+    config, start, step = job
+    code = study_code()
+    decode = config.decoder(code)
+    curve = {}
+
+    def run(x):
+        curve[x] = measure(code, decode, x)
+        p = curve[x]
+        print(f"  {config.name:44s} {x:5.2f} dB  BER {p.ber:.2e}  {p.errors:6d} errors  {p.frames:4d} frames", flush=True)
+        return p.ber
+
+    x = start
+    direction = 1 if run(x) >= TARGET_BER else -1
+    while LOWEST_DB <= x <= HIGHEST_DB:
+        x = round(x + direction * step, 3)
+        above = run(x) >= TARGET_BER
+        if above != (direction == 1):
+            break
+
+    # Bisect further while the upper point saw no error
+    for count in range(BISECTIONS + EXTRA_BISECTIONS):
+        _, x0, x1 = crossing(curve)
+        if x0 is None or (count >= BISECTIONS and (curve[x1].errors or x1 - x0 < 0.01)):
+            break
+        run(round((x0 + x1) / 2, 4))
+    return config, curve
+
+
+def study_configs():
+    base = dict(window=WINDOW, iterations=ITERATIONS, delay=DELAY, beta=BETA, scale=dmg_channel.SCALE)
+    configs = [Config("spa"), Config("fixed", **base)]
+    for delay in STUDY_DELAYS:
+        configs.append(Config("fixed", **{**base, "delay": delay}))
+    for beta in STUDY_BETAS:
+        configs.append(Config("fixed", **{**base, "beta": beta}))
+    for scale in STUDY_SCALES:
+        configs.append(Config("fixed", **{**base, "scale": scale}))
+    for window, iterations in STUDY_SHAPES:
+        configs.append(Config("fixed", **{**base, "window": window, "iterations": iterations}))
+    return configs
+
+
+def run_study(args):
+    import multiprocessing
+
+    started = time.time()
+    configs = study_configs()
+    jobs = [(c, args.start_spa if c.kind == "spa" else args.start, args.step) for c in configs]
+    with multiprocessing.Pool(args.jobs) as pool:
+        results = pool.map(study_curve, jobs, chunksize=1)
+    elapsed = time.time() - started
+
+    entries = []
+    reference = crossing(results[0][1])[0]
+    for config, curve in results:
+        at, x0, x1 = crossing(curve)
+        bracket = [curve[x] for x in (x0, x1) if x is not None]
+        gap = None
+        if config.kind != "spa" and at is not None and reference is not None:
+            gap = (at[0] - reference[1], at[1] - reference[0])
+        counts = [sum(getattr(p, name) for p in bracket) for name in ("frames", "errors", "frame_errors")]
+        entries.append((config, at, gap, *counts))
+
+    table = rst_table([table_row(entry) for entry in entries])
+    print()
+    print(table)
+    print(f"elapsed {elapsed:.0f} s")
+    if args.report:
+        REPORT.write_text(report_text(entries, table, elapsed))
+        print(f"wrote {REPORT}")
+    return 0
+
+
+def table_row(entry):
+    config, at, gap, frames, errors, frame_errors = entry
+    at_text = "not reached" if at is None else interval_text(*at)
+    counts = (str(frames), str(errors), str(frame_errors))
+    if config.kind == "spa":
+        return ("sum-product", "-", "-", "-", "-", "-", at_text, "-", *counts)
+    gap_text = "-" if gap is None else interval_text(*gap)
+    settings = (config.window, config.iterations, config.delay, config.beta)
+    return ("windowed min-sum", *map(str, settings), f"{config.scale:g}", at_text, gap_text, *counts)
+
+
+def rst_table(rows):
+    widths = [max(len(r[i]) for r in rows + [HEAD]) for i in range(len(HEAD))]
+    rule = "  ".join("=" * w for w in widths)
+    lines = [rule, "  ".join(h.ljust(w) for h, w in zip(HEAD, widths)).rstrip(), rule]
+    lines.extend("  ".join(v.ljust(w) for v, w in zip(r, widths)).rstrip() for r in rows)
+    lines.append(rule)
+    return "\n".join(lines)
+
+
+def report_text(entries, table, elapsed):
+    import textwrap
+
+    base = entries[1]
+    if base[2] is None:
+        verdict = "One of the two decoders did not reach a BER of 1e-4 in the range run, so the gap of the reset set is not known."
+    else:
+        low, high = base[2]
+        if high <= TARGET_GAP_DB:
+            outcome = "meets"
+        elif low > TARGET_GAP_DB:
+            outcome = "misses"
+        else:
+            outcome = "may miss"
+        verdict = (
+            f"With the reset set the windowed decoder reaches a BER of 1e-4 {interval_text(low, high)} dB after the "
+            f"sum-product decoder, so it {outcome} the required {TARGET_GAP_DB} dB."
+        )
+    measured = [e for e in entries[1:] if e[2] is not None]
+    if measured:
+        config, _, gap = min(measured, key=lambda e: e[2][1])[:3]
+        verdict += (
+            f" The smallest gap in the study is {interval_text(*gap)} dB, with W = {config.window}, "
+            f"I = {config.iterations}, D = {config.delay}, β = {config.beta} and scale {config.scale:g}."
+        )
+
+    def siblings(key):
+        """Windowed rows that differ from the reset set in key alone, with a crossing."""
+        fields = [k for k in ("window", "iterations", "delay", "beta", "scale") if k != key]
+        base_config = entries[1][0]
+        return [
+            e for e in entries[1:]
+            if e[1] is not None and all(getattr(e[0], k) == getattr(base_config, k) for k in fields)
+        ]
+
+    betas = siblings("beta")
+    if len(betas) > 1:
+        best = min(betas, key=lambda e: e[1][1])[0]
+        verdict += f" Of the {len(betas)} offsets tried, β = {best.beta} gives the lowest crossing."
+    scales = siblings("scale")
+    if len(scales) > 1:
+        best = min(scales, key=lambda e: e[1][1])
+        close = sorted(e[0].scale for e in scales if e[1][1] - best[1][0] <= SCALE_TIE_DB)
+        names = [f"{s:g}" for s in close]
+        listed = names[0] if len(names) == 1 else ", ".join(names[:-1]) + " and " + names[-1]
+        verdict += (
+            f" Of the {len(scales)} scales tried, the lowest crossing is at scale {best[0].scale:g}, and "
+            f"{'scale' if len(names) == 1 else 'scales'} {listed} lie within {SCALE_TIE_DB} dB of it."
+        )
+    spa_frames = entries[0][5]
+    if entries[0][1] is not None and spa_frames < 10:
+        verdict += (
+            f" The sum-product crossing rests on {spa_frames} failed frame{'s' if spa_frames != 1 else ''}, "
+            "because that decoder fails whole frames near 1e-4, so it is known less precisely than the windowed rows."
+        )
+    if entries[0][1] is not None and entries[0][1][0] != entries[0][1][1]:
+        verdict += (
+            " The sum-product curve falls from above 1e-4 to no error within the interval given, so the"
+            " crossing and the gaps are given as intervals."
+        )
+
+    paragraphs = [
+        (
+            f"The study decodes the shipped T = 3 table at M = {STUDY_M} and L = {STUDY_L} "
+            f"(rate {(STUDY_L - TAILS) / (2 * STUDY_L):.4f}) over BPSK and AWGN with the all-zero codeword. "
+            "Every decoder sees the same seeded noise at a given Eb/N0. The reference is a floating-point "
+            f"flooding sum-product decoder on the whole frame, with at most {SPA_ITERATIONS} iterations and an "
+            "early stop on a zero syndrome. It takes unquantized LLRs, and the tail information bits are known "
+            "to it. The other rows are the bit-exact model of the windowed layered offset min-sum decoder with "
+            f"P = {SLOT}, fed with 6-bit LLRs. The quantizer scale is given in LSBs per unit of channel LLR."
+        ),
+        (
+            "The bit error rate counts the information bits of positions 0 to L−4 only, because the tail "
+            f"information bits are known. Each Eb/N0 point runs batches of {BATCH} frames until {WANTED_ERRORS} "
+            f"bit errors or {MAX_FRAMES} frames. A curve is stepped by 0.25 dB until it crosses 1e-4 and is then "
+            "bisected twice, and again while the point above the crossing has no error. The crossing is "
+            "interpolated linearly in log BER between the two closest points around it, and the frame, "
+            "bit-error and frame-error counts in the table are those of these two points. Errors of a failed "
+            "frame come in bursts, so the frame-error count tells how many independent events a crossing rests on."
+        ),
+    ]
+    results_intro = (
+        "The table below gives the Eb/N0 at which each decoder reaches a BER of 1e-4 and the gap of every "
+        "windowed row to the sum-product row. The first windowed row is the reset set, and each following "
+        f"row changes one setting. Every setting of W and I in the table fits a slot of P = {SLOT} cycles."
+    )
+    closing = (
+        f"The page is written by ``make ber BER_ARGS=--report``, which ran for {elapsed:.0f} s on two processes."
+    )
+
+    def fill(text):
+        return textwrap.fill(text, width=76, break_on_hyphens=False)
+
+    return "\n".join(
+        [
+            ".. =============================================================================",
+            ".. ber_study.rst : error-rate study, generated by dv/scripts/dmg_ber.py",
+            ".. =============================================================================",
+            "",
+            "============================",
+            "Deming-LDPC Error-Rate Study",
+            "============================",
+            "",
+            "1 Method",
+            "========",
+            "",
+            fill(paragraphs[0]),
+            "",
+            fill(paragraphs[1]),
+            "",
+            "2 Results",
+            "=========",
+            "",
+            fill(results_intro),
+            "",
+            table,
+            "",
+            fill(verdict),
+            "",
+            fill(closing),
+            "",
+        ]
+    )
+
+
+HEAD = ("Decoder", "W", "I", "D", "β", "Scale", "Eb/N0 at 1e-4 (dB)", "Gap (dB)", "Frames", "Bit errors", "Frame errors")
+
+
+# -----------------------------------------------------------------------------
+# Model dump check
+# -----------------------------------------------------------------------------
+def parse_post(line):
+    value = int(line, 10)
+    if not -POST_MAX <= value <= POST_MAX:
+        raise ValueError(line)
+    return value
+
+
+def check_model_dump(args):
+    """Compare exit posteriors of the testbench model with the port; return 1 on any difference."""
+    header, values = dmg_code.read_dump(args.dump, parse_post)
+    _, llr = dmg_channel.read_frames(args.llr)
+    m = dmg_code.header_int(header, "M", args.dump)
+    length = dmg_code.header_int(header, "L", args.dump)
+    frames = dmg_code.header_int(header, "frames", args.dump)
+    if llr.shape != (frames, length, COLS * m):
+        raise ValueError(f"{args.llr}: shape {llr.shape} does not match the dump")
+    if len(values) != frames * length * COLS * m:
+        raise ValueError(f"{args.dump}: {len(values)} values, header promises {frames * length * COLS * m}")
+
+    if "S" in header:
+        period = dmg_code.header_int(header, "T", args.dump)
+        entries = [int(v) for v in header["S"].split()]
+        if len(entries) != period * DL * COLS or any(not 0 <= v < m for v in entries):
+            raise ValueError(f"{args.dump}: S holds {len(entries)} entries, T = {period} needs {period * DL * COLS}")
+        table = np.array(entries).reshape(period, DL, COLS)
+    else:
+        table, period = dmg_code.load_shipped(m, args.table_file)
+    setting = {}
+    for key, default in (("W", WINDOW), ("I", ITERATIONS), ("P", SLOT), ("D", DELAY), ("beta", BETA)):
+        setting[key] = dmg_code.header_int(header, key, args.dump) if key in header else default
+
+    code = dmg_code.Code(table, period, length, m)
+    decoder = WindowedDecoder(code, setting["W"], setting["I"], setting["P"], setting["D"], setting["beta"])
+    expected = decoder.decode(llr)
+    got = np.array(values, dtype=np.int64).reshape(frames, length, COLS * m)
+    failed = 0
+    for f in range(frames):
+        wrong = np.argwhere(got[f] != expected[f])
+        if len(wrong):
+            failed += 1
+            t, b = wrong[0]
+            print(f"frame {f}: FAIL, {len(wrong)} posteriors differ, first at position {t} bit {b}: model {got[f, t, b]}, port {expected[f, t, b]}")
+    print(f"{args.dump}: M = {m}, L = {length}, T = {period}, {setting}, {frames} frames, {frames - failed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+# -----------------------------------------------------------------------------
+# Self-test
+# -----------------------------------------------------------------------------
+def reference_flooding(h, pinned, llr, iterations):
+    """Edge-by-edge sum-product on a dense H, for the self-test only."""
+    channel = np.where(pinned, SPA_CLIP, llr)
+    rows, cols = np.nonzero(h)
+    c2v = np.zeros(len(rows))
+    for iteration in range(iterations + 1):
+        total = channel.copy()
+        np.add.at(total, cols, c2v)
+        hard = (total < 0).astype(np.uint8)
+        if iteration == iterations or not ((h @ hard) % 2).any():
+            return hard
+        half = np.tanh(np.clip(total[cols] - c2v, -SPA_CLIP, SPA_CLIP) / 2)
+        update = np.zeros_like(c2v)
+        for k in range(len(rows)):
+            others = rows == rows[k]
+            others[k] = False
+            product = np.clip(np.prod(half[others]), -1 + 1e-7, 1 - 1e-7)
+            update[k] = np.clip(2 * np.arctanh(product), -SPA_CLIP, SPA_CLIP)
+        c2v = update
+
+
+def selftest():
+    import tempfile
+
+    rng = np.random.default_rng(SEED_SELFTEST)
+    failures = 0
+    passes = 0
+
+    def expect(condition, what):
+        nonlocal failures, passes
+        if condition:
+            passes += 1
+        else:
+            failures += 1
+            print(f"FAIL: {what}")
+
+    # Flooding decoder against the dense reference
+    for period, ebn0_db, iterations in ((3, 1.0, 3), (1, 2.0, 10), (2, 0.5, 50)):
+        table = rng.integers(0, 8, size=(period, DL, COLS))
+        code = dmg_code.Code(table, period, 16, 8)
+        h = np.array(code.h_gf2(), dtype=np.int64)
+        llr = dmg_channel.channel_llr(rng, (4, code.n_bits), ebn0_db, code.rate)
+        got = FloodingDecoder(code, iterations).decode(llr)
+        expected = np.array([reference_flooding(h, code.pinned, f, iterations) for f in llr])
+        expect(np.array_equal(got, expected), f"flooding decoder, T = {period}, {iterations} iterations")
+
+    # Windowed decoder against the cycle-by-cycle model, one setting per row
+    settings = (
+        (3, 16, 6, 2, 16, 5, 1, 1.5),
+        (1, 16, 4, 3, 16, 5, 0, 2.0),
+        (4, 17, 8, 2, 16, 5, 2, 1.0),
+        (2, 16, 5, 2, 16, 7, 1, 1.0),
+        (3, 16, 6, 2, 16, 4, 1, 0.5),
+        (3, 20, 8, 8, 80, 5, 1, 1.0),
+    )
+    for period, length, window, iterations, slot, delay, beta, ebn0_db in settings:
+        table = rng.integers(0, 8, size=(period, DL, COLS))
+        code = dmg_code.Code(table, period, length, 8)
+        llr = dmg_channel.quantize(dmg_channel.channel_llr(rng, (2, length, COLS * 8), ebn0_db, code.rate))
+        llr[0, 0, :3] = -32
+        got = WindowedDecoder(code, window, iterations, slot, delay, beta).decode(llr)
+        expected = np.array([reference_decode(code, f, window, iterations, slot, delay, beta) for f in llr])
+        expect(np.array_equal(got, expected), f"windowed decoder, T = {period} W = {window} I = {iterations} D = {delay} beta = {beta}")
+
+    # Dump check passes a true dump and fails a changed or unparsed one
+    table, period = dmg_code.load_shipped(32)
+    code = dmg_code.Code(table, period, 16, 32)
+    llr = dmg_channel.frames_llr(32, 16, 2, 2.0, SEED_SELFTEST)
+    posteriors = WindowedDecoder(code).decode(llr).reshape(-1)
+    with tempfile.TemporaryDirectory() as folder:
+        llr_path = pathlib.Path(folder) / "llr.hex"
+        dump_path = pathlib.Path(folder) / "post.txt"
+        dmg_channel.write_frames(llr_path, llr, 32, 16, 2.0, SEED_SELFTEST, dmg_channel.SCALE)
+        header = "// M 32\n// L 16\n// frames 2\n// W 6\n// I 2\n// P 16\n"
+        arguments = argparse.Namespace(dump=str(dump_path), llr=str(llr_path), table_file=str(dmg_code.SHIPPED_FILE))
+        for change, good in ((None, True), ("value", False), ("line", False)):
+            values = [str(v) for v in posteriors]
+            if change == "value":
+                values[700] = str(int(values[700]) + 1)
+            if change == "line":
+                values[5] = "x"
+            dump_path.write_text(header + "\n".join(values) + "\n")
+            try:
+                result = check_model_dump(arguments) == 0
+            except ValueError:
+                result = False
+            expect(result == good, f"dump check with {change or 'no'} change")
+
+    print(f"selftest: {passes} passed, {failures} failed")
+    return failures
+
+
+# -----------------------------------------------------------------------------
+# Command line
+# -----------------------------------------------------------------------------
+def main():
+    parser = argparse.ArgumentParser(description="Decoder models, BER study and model dump check")
+    parser.add_argument("--study", action="store_true", help="run the BER study")
+    parser.add_argument("--report", action="store_true", help="write the study page")
+    parser.add_argument("--start", type=float, default=2.5, help="first Eb/N0 of a min-sum curve, dB")
+    parser.add_argument("--start-spa", type=float, default=1.75, help="first Eb/N0 of the sum-product curve, dB")
+    parser.add_argument("--step", type=float, default=0.25, help="coarse Eb/N0 step, dB")
+    parser.add_argument("--jobs", type=int, default=2, help="worker processes")
+    parser.add_argument("--dump", help="posterior dump of the testbench model")
+    parser.add_argument("--llr", help="channel file the model decoded")
+    parser.add_argument("--table-file", default=str(dmg_code.SHIPPED_FILE))
+    parser.add_argument("--timing", action="store_true", help="time one frame of the windowed decoder")
+    parser.add_argument("--selftest", action="store_true", help="check the models, exit 1 on failure")
+    args = parser.parse_args()
+
+    if args.dump or args.llr:
+        if not (args.dump and args.llr):
+            parser.error("--dump needs --llr")
+        try:
+            return check_model_dump(args)
+        except (OSError, ValueError) as error:
+            print(f"ERROR: {error}")
+            return 1
+    if args.selftest:
+        return 1 if selftest() else 0
+    if args.timing:
+        table, period = dmg_code.load_shipped(STUDY_M)
+        code = dmg_code.Code(table, period, STUDY_L, STUDY_M)
+        llr = dmg_channel.frames_llr(STUDY_M, STUDY_L, 1, 2.0, SEED_BER)
+        started = time.time()
+        WindowedDecoder(code).decode(llr)
+        print(f"windowed min-sum, one frame: {time.time() - started:.2f} s")
+        return 0
+    if args.study:
+        return run_study(args)
+    parser.error("give --study, --timing or --dump with --llr")
+
+
+if __name__ == "__main__":
+    sys.exit(main())
