@@ -1,13 +1,8 @@
 # =============================================================================
 # synth.tcl : gatesyn script, one top at one circulant size
 # =============================================================================
-#
-# gatesyn tools/synth.tcl FILE_LIST TOP M OUT_DIR THREADS
-#
-# Runs from the top of the repository, reads the file list with DMG_M set and
-# writes the netlist and reports into OUT_DIR. Exits with 1 after the reports
-# if an array was taken for a memory or a macro is in the netlist.
 
+# Paths in the file list and the constraints count from the repository top
 if {[llength $argv] != 5} {
   puts stderr "usage: gatesyn tools/synth.tcl FILE_LIST TOP M OUT_DIR THREADS"
   exit 2
@@ -78,14 +73,30 @@ synthesize
 # -----------------------------------------------------------------------------
 # Reports
 # -----------------------------------------------------------------------------
-report_results                     > $out_dir/results.rpt
-report_memories                    > $out_dir/memories.rpt
-report_cell_usage -flat            > $out_dir/cells.rpt
-report_estimate -path_count 4      > $out_dir/estimate.rpt
-report_checks -path_count 20       > $out_dir/paths.rpt
+report_results                            > $out_dir/results.rpt
+report_memories                           > $out_dir/memories.rpt
+report_cell_usage -flat                   > $out_dir/cells.rpt
+report_estimate -path_count 4             > $out_dir/estimate.rpt
+report_checks -path_count 20              > $out_dir/paths.rpt
 report_checks -path_count 200 -format end > $out_dir/endpoints.rpt
-report_check_types                 > $out_dir/design_rules.rpt
-report_self_check                  > $out_dir/self_check.rpt
+report_check_types                        > $out_dir/design_rules.rpt
+report_self_check                         > $out_dir/self_check.rpt
+
+# A pattern that names no register leaves its report empty, which fails the run
+set failures {}
+
+proc registers_of {patterns} {
+  global failures
+  set cells {}
+  foreach pattern $patterns {
+    set found [get_cells -quiet $pattern]
+    if {[llength $found] == 0} {
+      lappend failures "no register matches $pattern"
+    }
+    lappend cells {*}$found
+  }
+  return $cells
+}
 
 # Worst path into each stage of the row pipeline, issue read to write-back
 set core u_core.u_row_processor
@@ -97,8 +108,22 @@ set stages [list \
   write_back    [list u_core.u_llr_store.g_bank*.column_q*] \
 ]
 foreach {stage ends} $stages {
-  report_checks -to [get_cells $ends] -path_count 1 > $out_dir/stage_$stage.rpt
+  report_checks -to [registers_of $ends] -path_count 1 > $out_dir/stage_$stage.rpt
 }
+
+# Worst path into the registers of each other unit, and to the outputs
+set units [list \
+  slotter    u_core.u_slotter.* \
+  code_table u_core.u_code_table.* \
+  sequencer  u_core.u_sequencer.* \
+  msg_store  u_core.u_msg_store.* \
+  exit       u_core.u_exit.* \
+  regfile    u_regfile.* \
+]
+foreach {unit ends} $units {
+  report_checks -to [registers_of $ends] -path_count 1 > $out_dir/unit_$unit.rpt
+}
+report_checks -to [all_outputs] -path_count 1 > $out_dir/unit_outputs.rpt
 
 write_netlist $out_dir/$top.v
 
@@ -130,6 +155,15 @@ foreach cell $macros {
 close $summary
 
 if {[llength $memories] != 0 || [llength $macros] != 0} {
-  puts stderr "memory check failed, see $out_dir/memory_check.txt"
+  lappend failures "memory check failed, see $out_dir/memory_check.txt"
+}
+
+# -----------------------------------------------------------------------------
+# Verdict
+# -----------------------------------------------------------------------------
+foreach failure $failures {
+  puts stderr $failure
+}
+if {[llength $failures] != 0} {
   exit 1
 }

@@ -37,3 +37,22 @@ SYN_FINDING = ^(Warning|Error|ERROR)
 # Versions
 # -----------------------------------------------------------------------------
 TOOL_VERSIONS = $(SIM) --version; $(SYN) --version | head -n 1
+
+# -----------------------------------------------------------------------------
+# Synthesis
+# -----------------------------------------------------------------------------
+SYN_SCRIPT := tools/synth.tcl
+
+# $(call syn_run,file list,top,M,output folder)
+syn_run = $(SYN) $(SYN_SCRIPT) $(1) $(2) $(3) $(4) $(SYN_THREADS)
+
+# Timing verdict of a synthesis log, from the note that times the layout
+# estimate. A log without that note fails.
+define syn_timing
+awk '/\[FLOW-040\]/ { seen = 1; note = $$0 } \
+  END { \
+    if (!seen) { print "FAIL no timing note"; exit } \
+    sub(/.*\[FLOW-040\] /, "", note); \
+    if (note ~ / is met /) print "PASS " note; else print "FAIL " note; \
+  }' $(1)
+endef
