@@ -119,13 +119,14 @@ stem_m    = $(word 2,$(subst -m, ,$(1)))
 # -----------------------------------------------------------------------------
 # Targets
 # -----------------------------------------------------------------------------
-.PHONY: help lint elab test ber versions clean
+.PHONY: help lint elab test ber synth versions clean
 
 help:
 	@echo "make lint      Verilator and slang on every shipped build"
 	@echo "make elab      synthesis lint of every shipped build"
 	@echo "make test      unit, model, script and top-level tests"
 	@echo "make ber       BER study of the model"
+	@echo "make synth     synthesis of variant B at M = $(SYNTH_M), slow corner, 96 MHz"
 	@echo "make versions  versions of the simulator and the synthesis tool"
 	@echo "make clean     remove $(BUILD)/"
 
@@ -266,6 +267,27 @@ BER_ARGS ?=
 ber:
 	@mkdir -p $(BUILD)/ber
 	$(PYTHON) dv/scripts/dmg_ber.py --study $(BER_ARGS) 2>&1 | tee $(BUILD)/ber/study.log
+
+# -----------------------------------------------------------------------------
+# Synthesis, outside CI
+# -----------------------------------------------------------------------------
+# 256 is shipped, 32 is laid out
+SYNTH_M      ?= 256
+SYNTH_STAMPS := $(foreach m,$(SYNTH_M),$(BUILD)/synth/rx-m$(m).ok)
+
+synth: $(SYNTH_STAMPS)
+	@echo "synth passed: rx at M = $(SYNTH_M)"
+
+# The script exits with 1 on an inferred memory or a macro, after its reports
+$(BUILD)/synth/rx-m%.ok: FORCE
+	@mkdir -p $(@D)
+	@out=$(@D)/rx-m$*; log=$$out.log; rc=0; rm -f $@; \
+	$(call syn_run,$(LIST_rx),$(TOP_rx),$*,$$out) > $$log 2>&1 || rc=$$?; \
+	verdict=$$($(call syn_timing,$$log)); \
+	echo "synth rx-m$*: timing $$verdict"; \
+	if [ $$rc -ne 0 ]; then grep -v '^Note' $$log | tail -n 5; echo "synth rx-m$*: exit code $$rc"; exit 1; fi; \
+	if grep -E '$(SYN_FINDING)' $$log; then echo "synth rx-m$*: findings in $$log"; exit 1; fi; \
+	case "$$verdict" in PASS*) touch $@ ;; *) exit 1 ;; esac
 
 .PHONY: FORCE
 FORCE:
