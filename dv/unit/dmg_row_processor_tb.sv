@@ -1,0 +1,647 @@
+// =============================================================================
+// dmg_row_processor_tb.sv : row processor against a behavioural check model
+// =============================================================================
+
+// Scratch values in the model and stimulus are wider than the slices taken.
+// verilator lint_off UNUSEDSIGNAL
+
+module dmg_row_processor_tb;
+  import dmg_pkg::*;
+
+  localparam int unsigned LATENCY = 4;
+  localparam int unsigned HALF_PERIOD = 5;
+  localparam int unsigned PRINT_LIMIT = 20;
+  localparam int unsigned RANDOM_ISSUES = 400;
+  localparam int unsigned BURST = 16;
+  localparam int unsigned DRAIN = LATENCY + 4;
+  localparam int NONE = 1000;
+  localparam int SMALL_POST = 6;
+  localparam int unsigned NOISE_W = 128;
+
+  typedef post_t [GROUPS-1:0][COLS-1:0][M-1:0] post_row_t;
+
+  typedef enum int {
+    SHIFT_ZERO,
+    SHIFT_LAST,
+    SHIFT_EQUAL,
+    SHIFT_RANDOM,
+    SHIFT_MODES
+  } shift_mode_e;
+
+  typedef enum int {
+    POST_RANDOM,
+    POST_SMALL,
+    POST_CONSTANT,
+    POST_PLUS,
+    POST_MINUS,
+    POST_SATURATED,
+    POST_ZERO,
+    POST_MODES
+  } post_mode_e;
+
+  typedef enum int {
+    STATE_FIRST,
+    STATE_FIRST_STALE,
+    STATE_RANDOM,
+    STATE_TIE,
+    STATE_ZERO,
+    STATE_MODES
+  } state_mode_e;
+
+  typedef enum int {
+    SHAPE_WINDOW,
+    SHAPE_SCATTER,
+    SHAPE_MODES
+  } shape_e;
+
+  typedef struct {
+    shift_mode_e shift_mode;
+    post_mode_e  post_mode;
+    state_mode_e state_mode;
+    shape_e      shape;
+    int unsigned degree;
+    bit          pin;
+  } scenario_t;
+
+  typedef struct {
+    int unsigned                        due;
+    group_sel_t                         sel;
+    issue_edges_t                       edges;
+    logic [ENTRY_W-1:0]                 entry;
+    delta_row_t                         delta;
+    msg_row_t                           state;
+    logic [M-1:0][EDGES-1:0][MAG_W-1:0] magnitude;
+    logic [M-1:0][MAG_W-1:0]            smallest;
+  } expect_t;
+
+  // ---------------------------------------------------------------------------
+  // Device
+  // ---------------------------------------------------------------------------
+  logic       clk;
+  logic       rst_n;
+  issue_t     issue;
+  post_row_t  issue_post;
+  msg_row_t   issue_state;
+  wb_req_t    wb_req;
+  msg_write_t msg_write;
+
+  dmg_row_processor u_dut (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .issue      (issue),
+      .issue_post (issue_post),
+      .issue_state(issue_state),
+      .wb_req     (wb_req),
+      .msg_write  (msg_write)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #(HALF_PERIOD) clk = ~clk;
+  end
+
+  // Every clock passes through next_cycle, which counts it
+  int unsigned cycle;
+
+  // ---------------------------------------------------------------------------
+  // Tally
+  // ---------------------------------------------------------------------------
+  int unsigned passed = 0;
+  int unsigned failed = 0;
+  int unsigned issued = 0;
+  int unsigned results = 0;
+  int unsigned dropped = 0;
+  int unsigned tie_lanes = 0;
+  int unsigned clipped_lanes = 0;
+  int unsigned degree_seen[EDGES+1];
+
+  expect_t expected[$];
+
+  // Returns 1 when the failure should be printed
+  function automatic bit tally(input bit ok);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+    end
+    return !ok && (failed <= PRINT_LIMIT);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Model
+  // ---------------------------------------------------------------------------
+  // One check at a time, straight from the row update rules.
+  function automatic void model_row(input issue_t in, input post_row_t post, input msg_row_t state,
+                                    output expect_t want);
+    want.due      = 0;
+    want.sel      = in.sel;
+    want.edges    = in.edges;
+    want.entry    = in.entry;
+    want.state    = '0;
+    want.smallest = '0;
+    for (int k = 0; k < GROUPS; k++) begin
+      for (int c = 0; c < COLS; c++) begin
+        want.delta[k][c] = '0;
+      end
+    end
+
+    for (int r = 0; r < M; r++) begin
+      bit live[EDGES];
+      int bit_index[EDGES];
+      int old_value[EDGES];
+      bit sign_q[EDGES];
+      int magnitude[EDGES];
+      int low1;
+      int low2;
+      int low_edge;
+
+      for (int e = 0; e < EDGES; e++) begin
+        edge_t link;
+        int    lambda;
+        int    stored;
+        int    q;
+
+        link         = in.edges[e/COLS][e%COLS];
+        live[e]      = link.present;
+        bit_index[e] = (r + int'(link.shift)) % M;
+        old_value[e] = 0;
+        sign_q[e]    = 1'b0;
+        magnitude[e] = 0;
+        if (live[e]) begin
+          lambda = int'(post[e/COLS][e%COLS][bit_index[e]]);
+          if (!in.first) begin
+            stored       = (int'(state[r].idx) == e) ? int'(state[r].min2) : int'(state[r].min1);
+            old_value[e] = state[r].sign[e] ? -stored : stored;
+          end
+          q            = lambda - old_value[e];
+          sign_q[e]    = (q < 0);
+          magnitude[e] = (q < 0) ? -q : q;
+          if (magnitude[e] > MAG_MAX) begin
+            magnitude[e] = MAG_MAX;
+            clipped_lanes++;
+          end
+        end
+      end
+
+      want.magnitude[r] = '0;
+      low1              = NONE;
+      low2              = NONE;
+      low_edge          = -1;
+      for (int e = 0; e < EDGES; e++) begin
+        if (live[e] && (magnitude[e] < low1)) begin
+          low1     = magnitude[e];
+          low_edge = e;
+        end
+      end
+      for (int e = 0; e < EDGES; e++) begin
+        if (live[e] && (e != low_edge) && (magnitude[e] < low2)) begin
+          low2 = magnitude[e];
+        end
+      end
+      if (low1 == low2) begin
+        tie_lanes++;
+      end
+
+      for (int e = 0; e < EDGES; e++) begin
+        int new_magnitude;
+        int new_value;
+        bit new_sign;
+
+        if (live[e]) begin
+          new_magnitude = ((e == low_edge) ? low2 : low1) - int'(BETA);
+          if (new_magnitude < 0) begin
+            new_magnitude = 0;
+          end
+          new_sign = 1'b0;
+          for (int f = 0; f < EDGES; f++) begin
+            if (live[f] && (f != e)) begin
+              new_sign ^= sign_q[f];
+            end
+          end
+          new_value = new_sign ? -new_magnitude : new_magnitude;
+
+          want.delta[e/COLS][e%COLS][bit_index[e]] = delta_t'(new_value - old_value[e]);
+          want.state[r].sign[e] = new_sign;
+          want.magnitude[r][e] = MAG_W'(magnitude[e]);
+        end
+      end
+
+      want.state[r].min1 = MAG_W'((low1 > int'(BETA)) ? low1 - int'(BETA) : 0);
+      want.state[r].min2 = MAG_W'((low2 > int'(BETA)) ? low2 - int'(BETA) : 0);
+      want.state[r].idx  = EDGE_W'(low_edge);
+      want.smallest[r]   = MAG_W'(low1);
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Stimulus
+  // ---------------------------------------------------------------------------
+  function automatic int random_post(input int low, input int high);
+    return low + int'($urandom_range(high - low));
+  endfunction
+
+  function automatic scenario_t random_scenario();
+    scenario_t scenario;
+    scenario.shift_mode = shift_mode_e'($urandom_range(SHIFT_MODES - 1));
+    scenario.post_mode  = post_mode_e'($urandom_range(POST_MODES - 1));
+    scenario.state_mode = state_mode_e'($urandom_range(STATE_MODES - 1));
+    scenario.shape      = shape_e'($urandom_range(SHAPE_MODES - 1));
+    scenario.degree     = COLS * (1 + $urandom_range(GROUPS - 1));
+    scenario.pin        = ($urandom_range(3) == 0);
+    return scenario;
+  endfunction
+
+  function automatic issue_edges_t make_edges(input scenario_t scenario);
+    issue_edges_t             edges;
+    logic         [EDGES-1:0] present;
+    int                       order   [EDGES];
+    int                       newest;
+    shift_t                   common;
+
+    present = '0;
+    if (scenario.shape == SHAPE_WINDOW) begin
+      // Positions t, t-1, ... fill consecutive bank groups, both columns each
+      newest = int'($urandom_range(GROUPS - 1));
+      for (int j = 0; j < int'(scenario.degree / COLS); j++) begin
+        int group;
+        group = (newest - j + GROUPS) % GROUPS;
+        for (int c = 0; c < COLS; c++) begin
+          present[COLS*group+c] = 1'b1;
+        end
+      end
+    end else begin
+      for (int e = 0; e < EDGES; e++) begin
+        order[e] = e;
+      end
+      for (int e = EDGES - 1; e > 0; e--) begin
+        int pick;
+        int hold;
+        pick        = int'($urandom_range(e));
+        hold        = order[e];
+        order[e]    = order[pick];
+        order[pick] = hold;
+      end
+      for (int n = 0; n < int'(scenario.degree); n++) begin
+        present[order[n]] = 1'b1;
+      end
+    end
+
+    common = shift_t'($urandom);
+    for (int k = 0; k < GROUPS; k++) begin
+      for (int c = 0; c < COLS; c++) begin
+        edges[k][c].present = present[COLS*k+c];
+        edges[k][c].pinned = scenario.pin && present[COLS*k+c] && (c == 0) &&
+            ($urandom_range(1) == 1);
+        case (scenario.shift_mode)
+          SHIFT_ZERO:  edges[k][c].shift = '0;
+          SHIFT_LAST:  edges[k][c].shift = shift_t'(M - 1);
+          SHIFT_EQUAL: edges[k][c].shift = common;
+          default:     edges[k][c].shift = shift_t'($urandom);
+        endcase
+      end
+    end
+    return edges;
+  endfunction
+
+  function automatic post_row_t make_post(input scenario_t scenario, input issue_edges_t edges);
+    post_row_t post;
+    int        constant;
+
+    constant = random_post(-POST_MAX, POST_MAX);
+    for (int k = 0; k < GROUPS; k++) begin
+      for (int c = 0; c < COLS; c++) begin
+        for (int n = 0; n < M; n++) begin
+          int value;
+          if (!edges[k][c].present) begin
+            // Absent columns hold whatever the bank holds
+            value = random_post(-POST_MAX - 1, POST_MAX);
+          end else if (edges[k][c].pinned) begin
+            value = POST_MAX;
+          end else begin
+            case (scenario.post_mode)
+              POST_SMALL:     value = random_post(-SMALL_POST, SMALL_POST);
+              POST_CONSTANT:  value = constant;
+              POST_PLUS:      value = POST_MAX;
+              POST_MINUS:     value = -POST_MAX;
+              POST_SATURATED: value = ($urandom_range(1) == 1) ? POST_MAX : -POST_MAX;
+              POST_ZERO:      value = 0;
+              default:        value = random_post(-POST_MAX, POST_MAX);
+            endcase
+          end
+          post[k][c][n] = post_t'(value);
+        end
+      end
+    end
+    return post;
+  endfunction
+
+  function automatic msg_row_t make_state(input scenario_t scenario, input issue_edges_t edges);
+    msg_row_t             state;
+    logic     [EDGES-1:0] present;
+    int                   live    [$];
+
+    for (int e = 0; e < EDGES; e++) begin
+      present[e] = edges[e/COLS][e%COLS].present;
+      if (present[e]) begin
+        live.push_back(e);
+      end
+    end
+
+    for (int r = 0; r < M; r++) begin
+      logic [NOISE_W-1:0] stale;
+      int                 low;
+      int                 high;
+
+      stale = noise();
+      low = int'($urandom_range(MAG_MAX));
+      high = int'($urandom_range(MAG_MAX, low));
+      state[r].min1 = MAG_W'(low);
+      state[r].min2 = MAG_W'((scenario.state_mode == STATE_TIE) ? low : high);
+      state[r].idx = EDGE_W'(live[$urandom_range(live.size()-1)]);
+      state[r].sign = EDGES'($urandom) & present;
+      case (scenario.state_mode)
+        STATE_FIRST, STATE_ZERO: state[r] = '0;
+        STATE_FIRST_STALE:       state[r] = stale[$bits(msg_state_t)-1:0];
+        default:                 ;
+      endcase
+    end
+    return state;
+  endfunction
+
+  function automatic logic [NOISE_W-1:0] noise();
+    logic [NOISE_W-1:0] bits;
+    for (int n = 0; n < NOISE_W; n += 32) begin
+      bits[n+:32] = $urandom;
+    end
+    return bits;
+  endfunction
+
+  task automatic drive_bubble();
+    logic   [NOISE_W-1:0] bits;
+    issue_t               bubble;
+
+    bits         = noise();
+    bubble       = bits[$bits(issue_t)-1:0];
+    bubble.valid = 1'b0;
+    issue        = bubble;
+    for (int k = 0; k < GROUPS; k++) begin
+      for (int c = 0; c < COLS; c++) begin
+        for (int n = 0; n < M; n++) begin
+          issue_post[k][c][n] = post_t'($urandom);
+        end
+      end
+    end
+    for (int r = 0; r < M; r++) begin
+      bits           = noise();
+      issue_state[r] = bits[$bits(msg_state_t)-1:0];
+    end
+  endtask
+
+  // Drives one issue in the current cycle, and records its result unless the
+  // design is in reset and must drop it.
+  task automatic drive_issue(input scenario_t scenario, input bit record);
+    issue_t  request;
+    expect_t want;
+
+    request.valid = 1'b1;
+    request.first = (scenario.state_mode == STATE_FIRST) || (scenario.state_mode == STATE_FIRST_STALE);
+    request.entry = ENTRY_W'($urandom);
+    request.sel = group_sel_t'($urandom);
+    request.edges = make_edges(scenario);
+
+    issue = request;
+    issue_post = make_post(scenario, request.edges);
+    issue_state = make_state(scenario, request.edges);
+
+    if (record) begin
+      model_row(request, issue_post, issue_state, want);
+      want.due = cycle + LATENCY;
+      expected.push_back(want);
+      issued++;
+      degree_seen[scenario.degree]++;
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Checks
+  // ---------------------------------------------------------------------------
+  task automatic compare_result(input expect_t want);
+    logic [EDGES-1:0] present;
+
+    results++;
+    for (int e = 0; e < EDGES; e++) begin
+      present[e] = want.edges[e/COLS][e%COLS].present;
+    end
+
+    if (tally((wb_req.valid === 1'b1) && (msg_write.valid === 1'b1))) begin
+      $display("MISMATCH cycle %0d: result valid missing (wb %b, msg %b)", cycle, wb_req.valid,
+               msg_write.valid);
+    end
+    if (tally(wb_req.sel === want.sel)) begin
+      $display("MISMATCH cycle %0d: sel %h, expected %h", cycle, wb_req.sel, want.sel);
+    end
+    if (tally(wb_req.edges === want.edges)) begin
+      $display("MISMATCH cycle %0d: edges %h, expected %h", cycle, wb_req.edges, want.edges);
+    end
+    if (tally(msg_write.entry === want.entry)) begin
+      $display("MISMATCH cycle %0d: entry %0d, expected %0d", cycle, msg_write.entry, want.entry);
+    end
+
+    for (int k = 0; k < GROUPS; k++) begin
+      for (int c = 0; c < COLS; c++) begin
+        if (tally(wb_req.delta[k][c] === want.delta[k][c])) begin
+          for (int n = 0; n < M; n++) begin
+            if (wb_req.delta[k][c][n] !== want.delta[k][c][n]) begin
+              $display(
+                  "MISMATCH cycle %0d: delta group %0d column %0d bit %0d is %0d, expected %0d",
+                  cycle, k, c, n, wb_req.delta[k][c][n], want.delta[k][c][n]);
+              break;
+            end
+          end
+        end
+      end
+    end
+
+    for (int r = 0; r < M; r++) begin
+      msg_state_t got;
+      msg_state_t model;
+      bit         ok;
+
+      got = msg_write.state[r];
+      model = want.state[r];
+      ok = !$isunknown(got) && (got.min1 == model.min1) && (got.min2 == model.min2) &&
+          (got.sign == model.sign);
+      // Any present edge holding the smallest magnitude is a valid idx
+      if (ok) begin
+        ok = present[got.idx] && (want.magnitude[r][got.idx] == want.smallest[r]);
+      end
+      if (tally(ok)) begin
+        $display("MISMATCH cycle %0d: state lane %0d is %p, expected %p", cycle, r, got, model);
+      end
+    end
+  endtask
+
+  task automatic check_outputs();
+    if ((expected.size() != 0) && (expected[0].due < cycle)) begin
+      if (tally(1'b0)) begin
+        $display("MISMATCH cycle %0d: result due at %0d was skipped", cycle, expected[0].due);
+      end
+      void'(expected.pop_front());
+    end
+
+    if ((expected.size() != 0) && (expected[0].due == cycle)) begin
+      compare_result(expected.pop_front());
+    end else if (tally((wb_req.valid === 1'b0) && (msg_write.valid === 1'b0))) begin
+      $display("MISMATCH cycle %0d: result without an issue (wb %b, msg %b)", cycle, wb_req.valid,
+               msg_write.valid);
+    end
+  endtask
+
+  task automatic next_cycle();
+    @(negedge clk);
+    cycle++;
+    check_outputs();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Phases
+  // ---------------------------------------------------------------------------
+  task automatic directed_issues();
+    scenario_t   scenario;
+    int unsigned count;
+
+    count = 0;
+    for (int s = 0; s < SHIFT_MODES; s++) begin
+      for (int p = 0; p < POST_MODES; p++) begin
+        for (int t = 0; t < STATE_MODES; t++) begin
+          scenario.shift_mode = shift_mode_e'(s);
+          scenario.post_mode  = post_mode_e'(p);
+          scenario.state_mode = state_mode_e'(t);
+          scenario.shape      = shape_e'(count % SHAPE_MODES);
+          scenario.degree     = COLS * (1 + (count / SHAPE_MODES) % GROUPS);
+          scenario.pin        = (count % 3 == 0);
+          next_cycle();
+          drive_issue(scenario, 1'b1);
+          count++;
+        end
+      end
+    end
+  endtask
+
+  task automatic random_issues(input int unsigned total);
+    int unsigned gap_mode;
+    int unsigned gap;
+
+    gap_mode = 0;
+    for (int unsigned n = 0; n < total; n++) begin
+      if (n % BURST == 0) begin
+        gap_mode = $urandom_range(3);
+      end
+      case (gap_mode)
+        0:       gap = 0;
+        1:       gap = ($urandom_range(1) == 0) ? 0 : 1;
+        2:       gap = $urandom_range(3);
+        default: gap = $urandom_range(LATENCY + 2);
+      endcase
+      repeat (gap) begin
+        next_cycle();
+        drive_bubble();
+      end
+      next_cycle();
+      drive_issue(random_scenario(), 1'b1);
+    end
+  endtask
+
+  // Reset lands between clock edges with results in flight. Issues offered
+  // during reset must be dropped, and the issue in the first cycle after the
+  // release must come out at the normal latency.
+  task automatic reset_in_traffic(input int unsigned lead, input int unsigned hold);
+    repeat (lead) begin
+      next_cycle();
+      drive_issue(random_scenario(), 1'b1);
+    end
+
+    #(HALF_PERIOD / 2);
+    rst_n = 1'b0;
+    dropped += expected.size();
+    expected.delete();
+    #1;
+    if (tally((wb_req.valid === 1'b0) && (msg_write.valid === 1'b0))) begin
+      $display("MISMATCH: result valid high after reset assertion");
+    end
+
+    repeat (hold) begin
+      next_cycle();
+      drive_issue(random_scenario(), 1'b0);
+    end
+
+    next_cycle();
+    rst_n = 1'b1;
+    drive_issue(random_scenario(), 1'b1);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Sequence
+  // ---------------------------------------------------------------------------
+  initial begin
+    int unsigned random_total;
+
+    if (!$value$plusargs("issues=%d", random_total)) begin
+      random_total = RANDOM_ISSUES;
+    end
+
+    cycle = 0;
+    rst_n = 1'b0;
+    drive_bubble();
+    repeat (3) begin
+      next_cycle();
+      drive_bubble();
+    end
+
+    // Power-on release with an issue in the first cycle
+    next_cycle();
+    rst_n = 1'b1;
+    drive_issue(random_scenario(), 1'b1);
+
+    directed_issues();
+    random_issues(random_total / 2);
+    reset_in_traffic(LATENCY + 1, 2);
+    random_issues(random_total / 4);
+    reset_in_traffic(2, 1);
+    random_issues(random_total - random_total / 2 - random_total / 4);
+
+    repeat (DRAIN) begin
+      next_cycle();
+      drive_bubble();
+    end
+
+    if (tally((expected.size() == 0) && (results != 0) && (results + dropped == issued))) begin
+      $display("MISMATCH: %0d issued, %0d dropped by reset, %0d checked, %0d left", issued,
+               dropped, results, expected.size());
+    end
+
+    // Directed cases that must have been reached
+    if (tally((tie_lanes != 0) && (clipped_lanes != 0))) begin
+      $display("MISMATCH: %0d tie lanes and %0d clipped lanes seen", tie_lanes, clipped_lanes);
+    end
+    for (int degree = COLS; degree <= EDGES; degree += COLS) begin
+      if (tally(degree_seen[degree] != 0)) begin
+        $display("MISMATCH: no issue of degree %0d", degree);
+      end
+    end
+
+    $display("dmg_row_processor_tb M=%0d: %0d issues, %0d dropped by reset", M, issued, dropped);
+    $display("dmg_row_processor_tb M=%0d: degrees 2/4/6/8 %0d/%0d/%0d/%0d", M, degree_seen[2],
+             degree_seen[4], degree_seen[6], degree_seen[8]);
+    $display("dmg_row_processor_tb M=%0d: %0d tie lanes, %0d clipped lanes", M, tie_lanes,
+             clipped_lanes);
+    $display("dmg_row_processor_tb M=%0d: %0d passed, %0d failed", M, passed, failed);
+    if (failed != 0) begin
+      $fatal(1, "dmg_row_processor_tb failed");
+    end
+    $finish;
+  end
+
+endmodule
+
+// verilator lint_on UNUSEDSIGNAL

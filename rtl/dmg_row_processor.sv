@@ -1,0 +1,337 @@
+// =============================================================================
+// dmg_row_processor.sv : pipelined row update of one row block
+// =============================================================================
+
+module dmg_row_processor
+  import dmg_pkg::*;
+#(
+    parameter type issue_t     = dmg_pkg::issue_t,
+    parameter type msg_row_t   = dmg_pkg::msg_row_t,
+    parameter type msg_write_t = dmg_pkg::msg_write_t,
+    parameter type wb_req_t    = dmg_pkg::wb_req_t
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Issue and its store reads
+    input issue_t                                 issue,
+    input post_t    [GROUPS-1:0][COLS-1:0][M-1:0] issue_post,
+    input msg_row_t                               issue_state,
+
+    // Results
+    output wb_req_t    wb_req,
+    output msg_write_t msg_write
+);
+
+  // Issue to result registers, the write-back adds the last cycle of D
+  localparam int unsigned LATENCY = 4;
+
+  typedef post_t [M-1:0] post_col_t;
+  typedef delta_t [M-1:0] delta_lanes_t;
+
+  function automatic logic [EDGES-1:0] present_edges(input issue_edges_t edges);
+    logic [EDGES-1:0] present;
+    for (int k = 0; k < GROUPS; k++) begin
+      for (int c = 0; c < COLS; c++) begin
+        present[COLS*k+c] = edges[k][c].present;
+      end
+    end
+    return present;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Valid pipeline
+  // ---------------------------------------------------------------------------
+  logic load_valid;
+  logic sort_valid;
+  logic update_valid;
+  logic result_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      load_valid   <= 1'b0;
+      sort_valid   <= 1'b0;
+      update_valid <= 1'b0;
+      result_valid <= 1'b0;
+    end else begin
+      load_valid   <= issue.valid;
+      sort_valid   <= load_valid;
+      update_valid <= sort_valid;
+      result_valid <= update_valid;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Input registers
+  // ---------------------------------------------------------------------------
+  // Data registers in this module carry no reset, every one of them is
+  // qualified by the valid bit of its stage.
+  logic                                        load_first;
+  logic         [ENTRY_W-1:0]                  load_entry;
+  group_sel_t                                  load_sel;
+  issue_edges_t                                load_edges;
+  post_t        [ GROUPS-1:0][COLS-1:0][M-1:0] load_post;
+  msg_row_t                                    load_state;
+
+  always_ff @(posedge clk) begin
+    if (issue.valid) begin
+      load_first <= issue.first;
+      load_entry <= issue.entry;
+      load_sel   <= issue.sel;
+      load_edges <= issue.edges;
+      load_post  <= issue_post;
+      load_state <= issue_state;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Forward shift
+  // ---------------------------------------------------------------------------
+  post_col_t [EDGES-1:0] lambda;
+
+  for (genvar k = 0; k < GROUPS; k++) begin : g_forward_group
+    for (genvar c = 0; c < COLS; c++) begin : g_forward_col
+      dmg_cyclic_shifter #(
+          .LANES  (M),
+          .LANE_W (POST_W),
+          .INVERSE(1'b0)
+      ) u_forward (
+          .shift   (load_edges[k][c].shift),
+          .data_in (load_post[k][c]),
+          .data_out(lambda[COLS*k+c])
+      );
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Issue pipeline
+  // ---------------------------------------------------------------------------
+  logic         [ENTRY_W-1:0] sort_entry;
+  group_sel_t                 sort_sel;
+  issue_edges_t               sort_edges;
+  logic         [ENTRY_W-1:0] update_entry;
+  group_sel_t                 update_sel;
+  issue_edges_t               update_edges;
+
+  always_ff @(posedge clk) begin
+    if (load_valid) begin
+      sort_entry <= load_entry;
+      sort_sel   <= load_sel;
+      sort_edges <= load_edges;
+    end
+    if (sort_valid) begin
+      update_entry <= sort_entry;
+      update_sel   <= sort_sel;
+      update_edges <= sort_edges;
+    end
+  end
+
+  logic [EDGES-1:0] sort_present;
+  logic [EDGES-1:0] update_present;
+
+  assign sort_present   = present_edges(sort_edges);
+  assign update_present = present_edges(update_edges);
+
+  // ---------------------------------------------------------------------------
+  // Check units
+  // ---------------------------------------------------------------------------
+  delta_lanes_t [EDGES-1:0] check_delta;
+  msg_row_t                 check_state;
+
+  for (genvar r = 0; r < M; r++) begin : g_check
+    post_t  [EDGES-1:0] lane_lambda;
+    delta_t [EDGES-1:0] lane_delta;
+
+    for (genvar e = 0; e < EDGES; e++) begin : g_edge
+      assign lane_lambda[e]    = lambda[e][r];
+      assign check_delta[e][r] = lane_delta[e];
+    end
+
+    dmg_check_unit u_check (
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .load_enable   (load_valid),
+        .first         (load_first),
+        .state         (load_state[r]),
+        .lambda        (lane_lambda),
+        .sort_enable   (sort_valid),
+        .sort_present  (sort_present),
+        .update_present(update_present),
+        .delta         (lane_delta),
+        .state_new     (check_state[r])
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Inverse shift
+  // ---------------------------------------------------------------------------
+  delta_row_t update_delta;
+
+  for (genvar k = 0; k < GROUPS; k++) begin : g_inverse_group
+    for (genvar c = 0; c < COLS; c++) begin : g_inverse_col
+      dmg_cyclic_shifter #(
+          .LANES  (M),
+          .LANE_W (DELTA_W),
+          .INVERSE(1'b1)
+      ) u_inverse (
+          .shift   (update_edges[k][c].shift),
+          .data_in (check_delta[COLS*k+c]),
+          .data_out(update_delta[k][c])
+      );
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Output registers
+  // ---------------------------------------------------------------------------
+  logic         [ENTRY_W-1:0] result_entry;
+  group_sel_t                 result_sel;
+  issue_edges_t               result_edges;
+  delta_row_t                 result_delta;
+  msg_row_t                   result_state;
+
+  always_ff @(posedge clk) begin
+    if (update_valid) begin
+      result_entry <= update_entry;
+      result_sel   <= update_sel;
+      result_edges <= update_edges;
+      result_delta <= update_delta;
+      result_state <= check_state;
+    end
+  end
+
+  always_comb begin
+    wb_req.valid = result_valid;
+    wb_req.sel   = result_sel;
+    wb_req.edges = result_edges;
+    wb_req.delta = result_delta;
+  end
+
+  // Message write leaves with the write-back
+  always_comb begin
+    msg_write.valid = result_valid;
+    msg_write.entry = result_entry;
+    msg_write.state = result_state;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+  if (LATENCY != D - 1) begin : g_latency_check
+    $error("dmg_row_processor: %0d result registers do not match D = %0d", LATENCY, D);
+  end
+
+`ifndef SYNTHESIS
+  // Lint takes disable iff for a synchronous use of the reset.
+  // verilator lint_off SYNCASYNCNET
+  localparam int DELTA_LIMIT = 2 * MAG_MAX;
+
+  typedef struct packed {
+    logic               valid;
+    logic [ENTRY_W-1:0] entry;
+    group_sel_t         sel;
+    issue_edges_t       edges;
+  } trace_t;
+
+  int unsigned issue_degree;
+  trace_t      issue_history[LATENCY];
+  logic        result_match;
+  logic        delta_ok;
+  logic        state_ok;
+
+  assign issue_degree = $countones(present_edges(issue.edges));
+
+  // Issue delay line, compared with the result that leaves
+  always_ff @(posedge clk) begin
+    issue_history[0].valid <= issue.valid;
+    issue_history[0].entry <= issue.entry;
+    issue_history[0].sel   <= issue.sel;
+    issue_history[0].edges <= issue.edges;
+    for (int n = 1; n < LATENCY; n++) begin
+      issue_history[n] <= issue_history[n-1];
+    end
+  end
+
+  always_comb begin
+    trace_t past;
+
+    past         = issue_history[LATENCY-1];
+    result_match = past.valid && (wb_req.sel == past.sel) && (wb_req.edges == past.edges);
+    if (msg_write.entry != past.entry) begin
+      result_match = 1'b0;
+    end
+  end
+
+  always_comb begin
+    delta_ok = 1'b1;
+    for (int k = 0; k < GROUPS; k++) begin
+      for (int c = 0; c < COLS; c++) begin
+        for (int n = 0; n < M; n++) begin
+          int   value;
+          logic absent;
+
+          value  = int'(result_delta[k][c][n]);
+          absent = !result_edges[k][c].present;
+          if ($isunknown(result_delta[k][c][n])) begin
+            delta_ok = 1'b0;
+          end
+          if ((value > DELTA_LIMIT) || (value < -DELTA_LIMIT)) begin
+            delta_ok = 1'b0;
+          end
+          if (absent && (value != 0)) begin
+            delta_ok = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    logic [EDGES-1:0] present;
+
+    present  = present_edges(result_edges);
+    state_ok = 1'b1;
+    for (int n = 0; n < M; n++) begin
+      msg_state_t value;
+
+      value = result_state[n];
+      if ($isunknown(value) || (value.min1 > value.min2) || !present[value.idx]) begin
+        state_ok = 1'b0;
+      end
+      if ((value.sign & ~present) != '0) begin
+        state_ok = 1'b0;
+      end
+    end
+  end
+
+  a_issue_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(issue.valid))
+  else $error("issue valid unknown");
+
+  a_issue_degree :
+  assert property (@(posedge clk) disable iff (!rst_n) issue.valid |-> issue_degree >= 2)
+  else $error("issue with %0d present edges", issue_degree);
+
+  a_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) issue.valid |-> ##LATENCY wb_req.valid)
+  else $error("row processor result missing %0d cycles after its issue", LATENCY);
+
+  a_result_match :
+  assert property (@(posedge clk) disable iff (!rst_n) wb_req.valid |-> result_match)
+  else $error("row processor result does not match its issue %0d cycles earlier", LATENCY);
+
+  a_result_pair :
+  assert property (@(posedge clk) disable iff (!rst_n) wb_req.valid == msg_write.valid)
+  else $error("write-back and message write out of step");
+
+  a_delta_range :
+  assert property (@(posedge clk) disable iff (!rst_n) wb_req.valid |-> delta_ok)
+  else $error("delta out of range or on an absent edge");
+
+  a_state_consistent :
+  assert property (@(posedge clk) disable iff (!rst_n) msg_write.valid |-> state_ok)
+  else $error("message state inconsistent");
+  // verilator lint_on SYNCASYNCNET
+`endif
+
+endmodule
