@@ -192,10 +192,11 @@ Bit   Name        Set by
 
 The APPLY_DEC check and capture happen in the cycle in which the write to
 COMMAND completes, and the set is pending from the next cycle. A start of
-frame whose beat is on the line in cycle n takes a set whose APPLY_DEC
-completed in cycle n or earlier. When an APPLY_DEC completes in the same
-cycle in which a pending set is taken, the taken set is the one that was
-pending before, and the new set stays pending for a later frame.
+frame whose beat is on the line in cycle n takes the newest accepted set
+whose APPLY_DEC completed in cycle n or earlier, so a set applied in cycle n
+replaces a set that was pending before it. A set whose APPLY_DEC completes
+in cycle n+1 or later is not taken by that start of frame and stays pending
+for a later one.
 
 4.2 APPLY while a set is pending
 --------------------------------

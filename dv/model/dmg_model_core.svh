@@ -418,20 +418,20 @@ class dmg_model;
     last_position   = start + applied.L - 1;
   endfunction
 
-  // The set a start of frame would take: the one pending before this cycle,
-  // else one whose APPLY_DEC completes in this cycle
+  // The set a start of frame would take: the newest accepted set whose
+  // APPLY_DEC completed in this cycle or earlier
   function dmg_cfg candidate(bit new_set);
     if (sync_set && !new_set) return null;
-    if (pending_valid) return pending;
     if (apply_dec_now && apply_dec_code == CODE_OK) return apply_dec_set;
+    if (pending_valid) return pending;
     return null;
   endfunction
 
   function void take(dmg_cfg set, longint now);
     if (set == null) return;
     applied = set.copy();
-    if (pending_valid) pending_taken = 1;
-    else apply_dec_taken = 1;
+    pending_taken = 1;
+    if (apply_dec_now && apply_dec_code == CODE_OK) apply_dec_taken = 1;
     irq_set[IRQ_DEC_TAKE] = 1;
     loosen(now + wide(1 + IRQ_SLACK));
   endfunction
@@ -680,7 +680,7 @@ class dmg_model;
   function void end_of_cycle(longint now);
     register_write();
 
-    // APPLY results; a set taken in this cycle was the one pending before
+    // APPLY results; a set taken in this cycle is the newest accepted one
     if (apply_dec_now) begin
       dec_code = 4'(apply_dec_code);
       if (apply_dec_code != CODE_OK) irq_set[IRQ_REFUSED] = 1;

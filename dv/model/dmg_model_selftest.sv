@@ -801,19 +801,19 @@ module dmg_model_selftest;
     void'(b.access_now(1, ADDR_COMMAND, 1));
     check(b.access_now(0, ADDR_STATUS) == 32'h0F0, "set taken in its APPLY cycle");
 
-    // A set pending before: it is taken, the one applied with the start of frame waits
+    // A set pending before and one applied with the start of frame: the newer is taken
     b.apply(two);
     b.shadow(three);
     b.run_bus();
-    f1 = b.send(two, f0.stop, 2);
+    f1 = b.send(three, f0.stop, 2);
     b.run_until(f1.start);
     void'(b.access_now(1, ADDR_COMMAND, 1));
-    check(b.access_now(0, ADDR_STATUS) == 32'h1F0, "new set pending after the take");
+    check(b.access_now(0, ADDR_STATUS) == 32'h0F0, "nothing pending after the newer set is taken");
     f2 = b.send(three, f1.stop, 1);
     b.run_quiet();
     check_frame(b, f0, "taken with its APPLY", 0);
-    check_frame(b, f1, "pending before", 0);
-    check_frame(b, f2, "applied with a take", 0);
+    check_frame(b, f1, "applied with the start of frame", 0);
+    check_frame(b, f2, "kept after the take", 0);
     check_bench(b, "APPLY race");
   endfunction
 
