@@ -175,5 +175,6 @@ package dmg_tb_pkg;
   `include "dmg_tb_checkers.svh"
   `include "dmg_tb_env.svh"
   `include "dmg_tb_tests.svh"
+  `include "dmg_tb_tests_extra.svh"
 
 endpackage

@@ -949,6 +949,6 @@ function automatic dmg_tb_test make_test(string name, dmg_tb_env env);
     "t_reset":       begin reset       = new(env); return reset;       end
     "t_regs":        begin regs        = new(env); return regs;        end
     "t_random_init": begin random_init = new(env); return random_init; end
-    default:         return null;
+    default:         return make_extra_test(name, env);
   endcase
 endfunction
