@@ -91,7 +91,18 @@ LIST_RUNS     := $(if $(wildcard $(TESTS_LIST)),$(shell awk '{ sub(/\#.*/, "") }
 LIST_RUNS     := $(or $(LIST_RUNS),empty-tests)
 LIST_RUNS     += $(if $(wildcard $(TB_LIST)),,missing-testbench)
 
-RUNS          := $(UNIT_RUNS) $(MODEL_RUNS) $(PY_RUNS) $(LIST_RUNS)
+# The model's encoder and offline decoder against the galois H check and the
+# NumPy port of the decoder, on the sets that dv/xcheck draws
+XCHECK_M      ?= 32 256
+XCHECK_SEED   ?= 1
+XCHECK_SETS   := 0 1 2 3 4
+XCHECK_RUNS   := $(foreach m,$(XCHECK_M),xcheck-m$(m))
+comma         := ,
+empty         :=
+space         := $(empty) $(empty)
+xcheck_cases   = $(subst $(space),$(comma),$(wildcard dv/tests/cases/llr_m$(1)_*.hex))
+
+RUNS          := $(UNIT_RUNS) $(MODEL_RUNS) $(PY_RUNS) $(XCHECK_RUNS) $(LIST_RUNS)
 RESULTS       := $(addprefix $(TEST_DIR)/,$(addsuffix .result,$(RUNS)))
 
 # Verdict of one simulation log: exit code 0, and the last line that ends in
@@ -222,6 +233,16 @@ $(TEST_DIR)/py-%.result:
 	timeout $(TEST_TIMEOUT) $(PYTHON) $$script --selftest > $$log 2>&1 || rc=$$?; \
 	if [ $$rc -eq 0 ]; then verdict=PASS; elif [ $$rc -eq 124 ]; then verdict="FAIL time-out"; \
 	else verdict="FAIL exit code $$rc"; fi; \
+	$(report)
+
+$(TEST_DIR)/xcheck-m%.result:
+	@log=$(TEST_DIR)/xcheck-m$*.log; out=$(TEST_DIR)/xcheck-m$*; rc=0; \
+	rm -rf $$out; mkdir -p $$out; \
+	{ timeout $(TEST_TIMEOUT) $(call sim_run,dv/xcheck/xcheck.f,dmg_xcheck,$(XCHECK_SEED),+define+DMG_M=$* +OUT=$$out +SETS=$(words $(XCHECK_SETS)) +CASES=$(call xcheck_cases,$*)) \
+	  && $(PYTHON) dv/scripts/dmg_code.py $(foreach s,$(XCHECK_SETS),$$out/set$(s)_code.txt) \
+	  && $(foreach s,$(XCHECK_SETS),$(PYTHON) dv/scripts/dmg_ber.py --dump $$out/set$(s)_post.txt --llr $$out/set$(s)_llr.hex &&) true; \
+	} > $$log 2>&1 || rc=$$?; \
+	if [ $$rc -eq 0 ]; then verdict=PASS; else verdict="FAIL exit code $$rc"; fi; \
 	$(report)
 
 $(TEST_DIR)/list-%.result:

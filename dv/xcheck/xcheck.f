@@ -1,0 +1,2 @@
+-f dv/model/model.f
+dv/xcheck/dmg_xcheck.sv
