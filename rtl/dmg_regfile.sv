@@ -86,6 +86,27 @@ module dmg_regfile
   localparam int unsigned CNT_ENC_LAST   = 7;
   localparam int unsigned COUNTERS       = 8;
 
+  // Listed registers, one select bit each, counters last
+  localparam int unsigned SEL_ID           = 0;
+  localparam int unsigned SEL_PARAM        = 1;
+  localparam int unsigned SEL_CTRL         = 2;
+  localparam int unsigned SEL_COMMAND      = 3;
+  localparam int unsigned SEL_STATUS       = 4;
+  localparam int unsigned SEL_IRQ_STATUS   = 5;
+  localparam int unsigned SEL_IRQ_ENABLE   = 6;
+  localparam int unsigned SEL_CFG_W        = 7;
+  localparam int unsigned SEL_CFG_I        = 8;
+  localparam int unsigned SEL_CFG_P        = 9;
+  localparam int unsigned SEL_CFG_L        = 10;
+  localparam int unsigned SEL_CFG_T        = 11;
+  localparam int unsigned SEL_DEC_ACTIVE   = 12;
+  localparam int unsigned SEL_DEC_ACTIVE_L = 13;
+  localparam int unsigned SEL_ENC_ACTIVE   = 14;
+  localparam int unsigned SEL_ENC_ACTIVE_L = 15;
+  localparam int unsigned SEL_TABLE        = 16;
+  localparam int unsigned SEL_COUNTERS     = 17;
+  localparam int unsigned SELECTS          = SEL_COUNTERS + COUNTERS;
+
   // IRQ_STATUS bits
   localparam int unsigned IRQ_REFUSED    = 0;
   localparam int unsigned IRQ_CADENCE    = 1;
@@ -116,6 +137,7 @@ module dmg_regfile
   // verilog_format: on
 
   typedef shift_t [ENTRIES-1:0] entries_t;
+  typedef logic [SELECTS-1:0] select_t;
 
   // ---------------------------------------------------------------------------
   // Helpers
@@ -171,15 +193,21 @@ module dmg_regfile
   // Declarations
   // ---------------------------------------------------------------------------
   addr_t                                     addr;
-  logic                                      access;
-  logic                                      write;
-  word_t                                     wmask;
+  logic                                      setup;
   logic                                      hit_table;
   logic          [  ENTRY_AW-1:0]            table_index;
+  select_t                                   select;
+  logic                                      read_only;
+
+  select_t                                   write_select_q;
+  select_t                                   read_select_q;
+  logic                                      error_q;
+  logic          [     BYTES-1:0]            strobe_q;
+  logic          [  ENTRY_AW-1:0]            table_index_q;
+  word_t                                     write_mask;
   logic          [   PHASE_W-1:0]            table_phase;
   logic          [$clog2(DL)-1:0]            table_offset;
   logic                                      table_column;
-  logic          [  COUNTERS-1:0]            hit_counter;
 
   logic          [    CTRL_W-1:0]            ctrl_q;
   logic          [     IRQ_W-1:0]            irq_status_q;
@@ -209,27 +237,91 @@ module dmg_regfile
   logic          [  COUNTERS-1:0][INC_W-1:0] increment;
   word_t         [  COUNTERS-1:0]            count_clear;
 
+  word_t         [   SELECTS-1:0]            read_value;
   word_t                                     read_data;
-  logic                                      listed;
-  logic                                      read_only;
 
   // ---------------------------------------------------------------------------
-  // Access decode
+  // Address decode
   // ---------------------------------------------------------------------------
   assign addr = {apb_req.paddr[APB_ADDR_W-1:2], 2'b00};
-  assign access = apb_req.psel && apb_req.penable;
-  assign write = access && apb_req.pwrite;
-  assign wmask = byte_mask(apb_req.pstrb);
+  assign setup = apb_req.psel && !apb_req.penable;
 
   assign hit_table = (addr >= ADDR_TABLE) && (addr < ADDR_TABLE + addr_t'(4 * ENTRIES));
   assign table_index = addr[ENTRY_AW+1:2];
 
-  // Entry n = 8e + 2j + c
-  assign {table_phase, table_offset, table_column} = table_index;
+  always_comb begin
+    select    = '0;
+    read_only = 1'b0;
 
-  for (genvar k = 0; k < COUNTERS; k++) begin : g_hit_counter
-    assign hit_counter[k] = (addr == ADDR_COUNTERS + addr_t'(4 * k));
+    case (addr)
+      ADDR_ID: begin
+        select[SEL_ID] = 1'b1;
+        read_only      = 1'b1;
+      end
+      ADDR_PARAM: begin
+        select[SEL_PARAM] = 1'b1;
+        read_only         = 1'b1;
+      end
+      ADDR_CTRL:       select[SEL_CTRL] = 1'b1;
+      ADDR_COMMAND:    select[SEL_COMMAND] = 1'b1;
+      ADDR_STATUS: begin
+        select[SEL_STATUS] = 1'b1;
+        read_only          = 1'b1;
+      end
+      ADDR_IRQ_STATUS: select[SEL_IRQ_STATUS] = 1'b1;
+      ADDR_IRQ_ENABLE: select[SEL_IRQ_ENABLE] = 1'b1;
+      ADDR_CFG_W:      select[SEL_CFG_W] = 1'b1;
+      ADDR_CFG_I:      select[SEL_CFG_I] = 1'b1;
+      ADDR_CFG_P:      select[SEL_CFG_P] = 1'b1;
+      ADDR_CFG_L:      select[SEL_CFG_L] = 1'b1;
+      ADDR_CFG_T:      select[SEL_CFG_T] = 1'b1;
+      ADDR_DEC_ACTIVE: begin
+        select[SEL_DEC_ACTIVE] = 1'b1;
+        read_only              = 1'b1;
+      end
+      ADDR_DEC_ACTIVE_L: begin
+        select[SEL_DEC_ACTIVE_L] = 1'b1;
+        read_only                = 1'b1;
+      end
+      ADDR_ENC_ACTIVE: begin
+        select[SEL_ENC_ACTIVE] = 1'b1;
+        read_only              = 1'b1;
+      end
+      ADDR_ENC_ACTIVE_L: begin
+        select[SEL_ENC_ACTIVE_L] = 1'b1;
+        read_only                = 1'b1;
+      end
+      default: begin
+        select[SEL_TABLE] = hit_table;
+        for (int k = 0; k < COUNTERS; k++) begin
+          select[SEL_COUNTERS+k] = (addr == ADDR_COUNTERS + addr_t'(4 * k));
+        end
+      end
+    endcase
   end
+
+  // ---------------------------------------------------------------------------
+  // Setup phase registers
+  // ---------------------------------------------------------------------------
+  // The access phase acts on the decode registered here, so that no APB input
+  // reaches the counters or the read data. PREADY is always high, so the
+  // access is the cycle after the setup.
+  //
+  // No reset here: a setup phase in the last cycle of reset must still serve
+  // its access in the first cycle after it. Every register loads in every
+  // cycle, so nothing outlives one clock, and the response is gated by rst_n.
+  always_ff @(posedge clk) begin
+    write_select_q <= (setup && apb_req.pwrite) ? select : '0;
+    read_select_q  <= (setup && !apb_req.pwrite) ? select : '0;
+    error_q        <= setup && ((select == '0) || (apb_req.pwrite && read_only));
+    strobe_q       <= apb_req.pstrb;
+    table_index_q  <= table_index;
+  end
+
+  assign write_mask = byte_mask(strobe_q);
+
+  // Entry n = 8e + 2j + c
+  assign {table_phase, table_offset, table_column} = table_index_q;
 
   // ---------------------------------------------------------------------------
   // Control and shadow set
@@ -237,8 +329,8 @@ module dmg_regfile
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ctrl_q <= CTRL_RESET;
-    end else if (write && (addr == ADDR_CTRL)) begin
-      ctrl_q <= CTRL_W'(merge(word_t'(ctrl_q), apb_req.pwdata, wmask)) & CTRL_WRITABLE;
+    end else if (write_select_q[SEL_CTRL]) begin
+      ctrl_q <= CTRL_W'(merge(word_t'(ctrl_q), apb_req.pwdata, write_mask)) & CTRL_WRITABLE;
     end
   end
 
@@ -247,20 +339,26 @@ module dmg_regfile
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       shadow_q <= CFG_RESET;
-    end else if (write) begin
-      case (addr)
-        ADDR_CFG_W: shadow_q.w <= W_W'(merge(word_t'(shadow_q.w), apb_req.pwdata, wmask));
-        ADDR_CFG_I: shadow_q.i <= I_W'(merge(word_t'(shadow_q.i), apb_req.pwdata, wmask));
-        ADDR_CFG_P: shadow_q.p <= P_W'(merge(word_t'(shadow_q.p), apb_req.pwdata, wmask));
-        ADDR_CFG_L: shadow_q.l <= L_W'(merge(word_t'(shadow_q.l), apb_req.pwdata, wmask));
-        ADDR_CFG_T: shadow_q.t <= T_W'(merge(word_t'(shadow_q.t), apb_req.pwdata, wmask));
-        default: begin
-          if (hit_table) begin
-            shadow_q.shifts[table_phase][table_offset][table_column] <=
-              SHIFT_W'(merge(word_t'(shadow_entries[table_index]), apb_req.pwdata, wmask));
-          end
-        end
-      endcase
+    end else begin
+      if (write_select_q[SEL_CFG_W]) begin
+        shadow_q.w <= W_W'(merge(word_t'(shadow_q.w), apb_req.pwdata, write_mask));
+      end
+      if (write_select_q[SEL_CFG_I]) begin
+        shadow_q.i <= I_W'(merge(word_t'(shadow_q.i), apb_req.pwdata, write_mask));
+      end
+      if (write_select_q[SEL_CFG_P]) begin
+        shadow_q.p <= P_W'(merge(word_t'(shadow_q.p), apb_req.pwdata, write_mask));
+      end
+      if (write_select_q[SEL_CFG_L]) begin
+        shadow_q.l <= L_W'(merge(word_t'(shadow_q.l), apb_req.pwdata, write_mask));
+      end
+      if (write_select_q[SEL_CFG_T]) begin
+        shadow_q.t <= T_W'(merge(word_t'(shadow_q.t), apb_req.pwdata, write_mask));
+      end
+      if (write_select_q[SEL_TABLE]) begin
+        shadow_q.shifts[table_phase][table_offset][table_column] <=
+          SHIFT_W'(merge(word_t'(shadow_entries[table_index_q]), apb_req.pwdata, write_mask));
+      end
     end
   end
 
@@ -271,9 +369,8 @@ module dmg_regfile
   assign accepted = (shadow_code == ST_OK);
   assign enc_take = VARIANT_A && enc_status.take;
 
-  assign apply_dec = write && (addr == ADDR_COMMAND) && apb_req.pstrb[0] &&
-                     apb_req.pwdata[CMD_APPLY_DEC];
-  assign apply_enc = VARIANT_A && write && (addr == ADDR_COMMAND) && apb_req.pstrb[0] &&
+  assign apply_dec = write_select_q[SEL_COMMAND] && strobe_q[0] && apb_req.pwdata[CMD_APPLY_DEC];
+  assign apply_enc = VARIANT_A && write_select_q[SEL_COMMAND] && strobe_q[0] &&
                      apb_req.pwdata[CMD_APPLY_ENC];
 
   // An APPLY in the clock of a take wins, and its set stays pending
@@ -342,11 +439,11 @@ module dmg_regfile
   always_comb begin
     irq_clear    = '0;
     irq_enable_d = irq_enable_q;
-    if (write && (addr == ADDR_IRQ_STATUS)) begin
-      irq_clear = apb_req.pwdata[IRQ_W-1:0] & wmask[IRQ_W-1:0];
+    if (write_select_q[SEL_IRQ_STATUS]) begin
+      irq_clear = apb_req.pwdata[IRQ_W-1:0] & write_mask[IRQ_W-1:0];
     end
-    if (write && (addr == ADDR_IRQ_ENABLE)) begin
-      irq_enable_d = IRQ_W'(merge(word_t'(irq_enable_q), apb_req.pwdata, wmask));
+    if (write_select_q[SEL_IRQ_ENABLE]) begin
+      irq_enable_d = IRQ_W'(merge(word_t'(irq_enable_q), apb_req.pwdata, write_mask));
     end
     irq_status_d = (irq_status_q & ~irq_clear) | irq_event;
   end
@@ -388,7 +485,7 @@ module dmg_regfile
   for (genvar k = 0; k < COUNTERS; k++) begin : g_counter
     logic [APB_DATA_W:0] sum;
 
-    assign count_clear[k] = (write && hit_counter[k]) ? wmask : '0;
+    assign count_clear[k] = write_select_q[SEL_COUNTERS+k] ? write_mask : '0;
     assign sum            = {1'b0, count_q[k] & ~count_clear[k]} + (APB_DATA_W + 1)'(increment[k]);
 
     always_ff @(posedge clk or negedge rst_n) begin
@@ -406,89 +503,60 @@ module dmg_regfile
   // Read and response
   // ---------------------------------------------------------------------------
   always_comb begin
-    read_data = '0;
-    listed    = 1'b1;
-    read_only = 1'b0;
+    read_value                            = '0;
+    read_value[SEL_ID]                    = ID_VALUE;
+    read_value[SEL_PARAM][15:0]           = 16'(M);
+    read_value[SEL_PARAM][19:16]          = 4'(D);
+    read_value[SEL_PARAM][23:20]          = 4'(W_MAX);
+    read_value[SEL_PARAM][24]             = VARIANT_A;
+    read_value[SEL_CTRL][CTRL_W-1:0]      = ctrl_q;
+    read_value[SEL_STATUS][3:0]           = dec_code_q;
+    read_value[SEL_STATUS][7:4]           = enc_code_q;
+    read_value[SEL_STATUS][8]             = dec_pending_valid_q;
+    read_value[SEL_STATUS][9]             = enc_pending_valid_q;
+    read_value[SEL_STATUS][10]            = dec_status.idle;
+    read_value[SEL_STATUS][11]            = dec_status.wait_idle;
+    read_value[SEL_IRQ_STATUS][IRQ_W-1:0] = irq_status_q;
+    read_value[SEL_IRQ_ENABLE][IRQ_W-1:0] = irq_enable_q;
+    read_value[SEL_CFG_W][W_W-1:0]        = shadow_q.w;
+    read_value[SEL_CFG_I][I_W-1:0]        = shadow_q.i;
+    read_value[SEL_CFG_P][P_W-1:0]        = shadow_q.p;
+    read_value[SEL_CFG_L][L_W-1:0]        = shadow_q.l;
+    read_value[SEL_CFG_T][T_W-1:0]        = shadow_q.t;
+    read_value[SEL_DEC_ACTIVE][3:0]       = dec_status.applied.w;
+    read_value[SEL_DEC_ACTIVE][7:4]       = dec_status.applied.i;
+    read_value[SEL_DEC_ACTIVE][10:8]      = dec_status.applied.t;
+    read_value[SEL_DEC_ACTIVE][23:16]     = dec_status.applied.p;
+    read_value[SEL_DEC_ACTIVE_L][L_W-1:0] = dec_status.applied.l;
+    if (VARIANT_A) begin
+      read_value[SEL_ENC_ACTIVE][3:0]       = enc_status.applied.w;
+      read_value[SEL_ENC_ACTIVE][7:4]       = enc_status.applied.i;
+      read_value[SEL_ENC_ACTIVE][10:8]      = enc_status.applied.t;
+      read_value[SEL_ENC_ACTIVE][23:16]     = enc_status.applied.p;
+      read_value[SEL_ENC_ACTIVE_L][L_W-1:0] = enc_status.applied.l;
+    end
 
-    case (addr)
-      ADDR_ID: begin
-        read_data = ID_VALUE;
-        read_only = 1'b1;
-      end
-      ADDR_PARAM: begin
-        read_data[15:0]  = 16'(M);
-        read_data[19:16] = 4'(D);
-        read_data[23:20] = 4'(W_MAX);
-        read_data[24]    = VARIANT_A;
-        read_only        = 1'b1;
-      end
-      ADDR_CTRL:       read_data[CTRL_W-1:0] = ctrl_q;
-      ADDR_COMMAND:    read_data = '0;
-      ADDR_STATUS: begin
-        read_data[3:0] = dec_code_q;
-        read_data[7:4] = enc_code_q;
-        read_data[8]   = dec_pending_valid_q;
-        read_data[9]   = enc_pending_valid_q;
-        read_data[10]  = dec_status.idle;
-        read_data[11]  = dec_status.wait_idle;
-        read_only      = 1'b1;
-      end
-      ADDR_IRQ_STATUS: read_data[IRQ_W-1:0] = irq_status_q;
-      ADDR_IRQ_ENABLE: read_data[IRQ_W-1:0] = irq_enable_q;
-      ADDR_CFG_W:      read_data[W_W-1:0] = shadow_q.w;
-      ADDR_CFG_I:      read_data[I_W-1:0] = shadow_q.i;
-      ADDR_CFG_P:      read_data[P_W-1:0] = shadow_q.p;
-      ADDR_CFG_L:      read_data[L_W-1:0] = shadow_q.l;
-      ADDR_CFG_T:      read_data[T_W-1:0] = shadow_q.t;
-      ADDR_DEC_ACTIVE: begin
-        read_data[3:0]   = dec_status.applied.w;
-        read_data[7:4]   = dec_status.applied.i;
-        read_data[10:8]  = dec_status.applied.t;
-        read_data[23:16] = dec_status.applied.p;
-        read_only        = 1'b1;
-      end
-      ADDR_DEC_ACTIVE_L: begin
-        read_data[L_W-1:0] = dec_status.applied.l;
-        read_only          = 1'b1;
-      end
-      ADDR_ENC_ACTIVE: begin
-        if (VARIANT_A) begin
-          read_data[3:0]   = enc_status.applied.w;
-          read_data[7:4]   = enc_status.applied.i;
-          read_data[10:8]  = enc_status.applied.t;
-          read_data[23:16] = enc_status.applied.p;
-        end
-        read_only = 1'b1;
-      end
-      ADDR_ENC_ACTIVE_L: begin
-        if (VARIANT_A) begin
-          read_data[L_W-1:0] = enc_status.applied.l;
-        end
-        read_only = 1'b1;
-      end
-      default: begin
-        if (hit_table) begin
-          read_data[SHIFT_W-1:0] = shadow_entries[table_index];
-        end else if (|hit_counter) begin
-          for (int k = 0; k < COUNTERS; k++) begin
-            if (hit_counter[k]) begin
-              read_data = count_q[k];
-            end
-          end
-        end else begin
-          listed = 1'b0;
-        end
-      end
-    endcase
+    read_value[SEL_TABLE][SHIFT_W-1:0] = shadow_entries[table_index_q];
+    for (int k = 0; k < COUNTERS; k++) begin
+      read_value[SEL_COUNTERS+k] = count_q[k];
+    end
   end
 
-  // The slave must answer zero while rst_n is low, when the read multiplexer
-  // still sees the reset values, so the response is gated with rst_n itself.
+  // The select is one-hot or zero, so the read is an AND-OR of the registers
+  always_comb begin
+    read_data = '0;
+    for (int s = 0; s < SELECTS; s++) begin
+      read_data = read_data | (read_select_q[s] ? read_value[s] : '0);
+    end
+  end
+
+  // The setup registers may hold a setup phase seen in reset, so the response
+  // is gated with rst_n itself.
   always_comb begin
     apb_rsp         = '0;
     apb_rsp.pready  = 1'b1;
-    apb_rsp.prdata  = (rst_n && access && !apb_req.pwrite && listed) ? read_data : '0;
-    apb_rsp.pslverr = rst_n && access && (!listed || (apb_req.pwrite && read_only));
+    apb_rsp.prdata  = rst_n ? read_data : '0;
+    apb_rsp.pslverr = rst_n && error_q;
   end
 
   // ---------------------------------------------------------------------------
@@ -523,6 +591,16 @@ module dmg_regfile
     {apb_req.penable, apb_req.pwrite, apb_req.paddr, apb_req.pstrb}
   ))
   else $error("unknown APB control while selected");
+
+  a_select_in_access :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (write_select_q != '0) || (read_select_q != '0) || error_q |->
+      apb_req.psel && apb_req.penable)
+  else $error("registered APB select outside an access cycle");
+
+  a_select_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(write_select_q | read_select_q))
+  else $error("APB select not one-hot");
 
   a_apb_response :
   assert property (@(posedge clk) disable iff (!rst_n) apb_rsp.pready && !$isunknown(
