@@ -342,12 +342,21 @@ module dmg_slotter
   // ---------------------------------------------------------------------------
   // Staging buffers
   // ---------------------------------------------------------------------------
-  logic [LINE_W-1:0]            stage_data_q[STAGES][BEATS];
-  logic [STAGES-1:0][BEATS-1:0] received_q;
+  logic [ BEATS-1:0][LINE_W-1:0] stage_data [STAGES];
+  logic [STAGES-1:0][ BEATS-1:0] received_q;
 
-  always_ff @(posedge clk) begin
-    if (staged) begin
-      stage_data_q[stage_q][beat] <= in_data_q;
+  for (genvar s = 0; s < STAGES; s++) begin : g_stage
+    for (genvar k = 0; k < BEATS; k++) begin : g_beat
+      logic [LINE_W-1:0] data_q;
+
+      // No reset on the data, a beat is read only behind its received flag
+      always_ff @(posedge clk) begin
+        if (staged && (stage_q == 1'(s)) && (beat == BEAT_W'(k))) begin
+          data_q <= in_data_q;
+        end
+      end
+
+      assign stage_data[s][k] = data_q;
     end
   end
 
@@ -381,6 +390,21 @@ module dmg_slotter
     end
   end
 
+  // Buffer read
+  logic [BEATS-1:0][LINE_W-1:0] commit_beats;
+  logic [BEATS-1:0]             commit_received;
+
+  always_comb begin
+    commit_beats    = stage_data[0];
+    commit_received = received_q[0];
+    foreach (stage_data[s]) begin
+      if (commit_step_q[COMMIT_C-1].stage == 1'(s)) begin
+        commit_beats    = stage_data[s];
+        commit_received = received_q[s];
+      end
+    end
+  end
+
   always_comb begin
     commit.valid = commit_step_q[COMMIT_C-1].valid;
     commit.bank  = commit_step_q[COMMIT_C-1].bank;
@@ -392,11 +416,11 @@ module dmg_slotter
 
         k    = BEAT_W'(c * COL_BEATS + n / LANES);
         lane = n % LANES;
-        llr  = stage_data_q[commit_step_q[COMMIT_C-1].stage][k][lane*LLR_W+:LLR_W];
+        llr  = commit_beats[k][lane*LLR_W+:LLR_W];
 
         if ((c == 0) && commit_step_q[COMMIT_C-1].tail) begin
           commit.post[c][n] = post_t'(POST_MAX);
-        end else if (!received_q[commit_step_q[COMMIT_C-1].stage][k]) begin
+        end else if (!commit_received[k]) begin
           commit.post[c][n] = '0;
         end else if (llr == llr_t'(-LLR_MAX - 1)) begin
           commit.post[c][n] = post_t'(-LLR_MAX);
