@@ -6,6 +6,7 @@
 operator, applied to a copy of the repository and run against one test."""
 
 import argparse
+import concurrent.futures
 import csv
 import os
 import re
@@ -15,6 +16,7 @@ import sys
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
+WAIVERS = os.path.join(ROOT, "dv", "mutants", "waivers.tsv")
 FIELDS = ["id", "class", "file", "line", "old", "new", "test"]
 
 # Fixed operator list, tried in this order on a drawn line
@@ -146,33 +148,54 @@ def apply(row, tree):
     return True
 
 
+def read_waivers():
+    """Survivors proved equivalent or waived, at most two, each with a reason."""
+    waivers = {}
+    if os.path.exists(WAIVERS):
+        with open(WAIVERS) as handle:
+            for line in handle:
+                if line.strip() and not line.startswith("#"):
+                    number, reason = line.rstrip("\n").split("\t", 1)
+                    waivers[number] = reason
+    return waivers
+
+
+def run_one(row, work):
+    tree = os.path.join(work, f"mutant_{row['id']}")
+    shutil.rmtree(tree, ignore_errors=True)
+    shutil.copytree(ROOT, tree, ignore=shutil.ignore_patterns("build", ".git"))
+    if not apply(row, tree):
+        return row, "line gone", ""
+    result = subprocess.run(["make", "-s", "--no-print-directory", "-C", tree, "mutant-test",
+                             f"MUTANT_TEST={row['test']}"], capture_output=True, text=True)
+    shutil.rmtree(tree, ignore_errors=True)
+    verdicts = {0: "SURVIVED", 1: "killed", 3: "time-out, no kill"}
+    return row, verdicts.get(result.returncode, "no build"), result.stdout + result.stderr
+
+
 def run(args):
     rows = [row for row in read_table() if not args.only or row["id"] in args.only]
+    waivers = read_waivers()
+    if len(waivers) > 2:
+        print(f"{len(waivers)} waivers, at most two are allowed")
+        return 1
     killed = survived = broken = 0
-    for row in rows:
-        tree = os.path.join(args.work, f"mutant_{row['id']}")
-        shutil.rmtree(tree, ignore_errors=True)
-        shutil.copytree(ROOT, tree, ignore=shutil.ignore_patterns("build", ".git"))
-        if not apply(row, tree):
-            print(f"mutant {row['id']}: line gone")
-            broken += 1
-            continue
-        result = subprocess.run(["make", "-s", "-C", tree, "mutant-test", f"MUTANT_TEST={row['test']}"],
-                                capture_output=True, text=True)
-        log = result.stdout + result.stderr
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        outcomes = list(pool.map(lambda row: run_one(row, args.work), rows))
+    for row, verdict, log in outcomes:
         with open(os.path.join(args.work, f"mutant_{row['id']}.log"), "w") as handle:
             handle.write(log)
-        if "MUTANT-BUILD-ERROR" in log:
-            verdict = "build error"
+        if verdict == "killed":
+            killed += 1
+        elif verdict in ("line gone", "no build"):
             broken += 1
-        elif result.returncode != 0:
-            verdict = "killed"
+        elif row["id"] in waivers:
+            verdict += f", waived: {waivers[row['id']]}"
             killed += 1
         else:
-            verdict = "SURVIVED"
             survived += 1
         print(f"mutant {row['id']:>3} {row['class']:<8} {row['file']}:{row['line']} {verdict}")
-    print(f"{killed} passed, {survived} failed")
+    print(f"{killed} passed, {survived + broken} failed")
     return 1 if survived or broken else 0
 
 
@@ -186,6 +209,7 @@ def main():
     parser_run = sub.add_parser("run")
     parser_run.add_argument("--work", default=os.path.join(ROOT, "build", "mutants"))
     parser_run.add_argument("--only", nargs="*")
+    parser_run.add_argument("--jobs", type=int, default=4)
     args = parser.parse_args()
     if args.command == "draw":
         draw(args)
