@@ -136,6 +136,8 @@ help:
 	@echo "make lint      Verilator and slang on every shipped build"
 	@echo "make elab      synthesis lint of every shipped build"
 	@echo "make test      unit, model, script and top-level tests"
+	@echo "make coverage  Verilator line and branch coverage of rtl/ at M = 32"
+	@echo "make mutants   deliberate one-line RTL faults against their tests"
 	@echo "make ber       BER study of the model"
 	@echo "make synth     synthesis of variant B at M = $(SYNTH_M), slow corner, 96 MHz"
 	@echo "make versions  versions of the simulator and the synthesis tool"
@@ -278,6 +280,11 @@ $(TEST_DIR)/badline-%.result:
 $(TEST_DIR)/empty-tests.result:
 	@verdict="FAIL $(TESTS_LIST) holds no run"; \
 	$(report)
+
+# -----------------------------------------------------------------------------
+# Coverage
+# -----------------------------------------------------------------------------
+include dv/coverage/coverage.mk
 
 # -----------------------------------------------------------------------------
 # Mutants
