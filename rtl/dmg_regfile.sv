@@ -158,34 +158,32 @@ module dmg_regfile
   // not checked, so its bits are unused here.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic apply_status_e check_set(input cfg_t set);
-    logic [SPAN_W-1:0] span;
-    logic [SPAN_W-1:0] period;
+    logic          [SPAN_W-1:0] span;
+    logic          [SPAN_W-1:0] period;
+    apply_status_e              status;
 
     span   = SPAN_W'(set.i - I_W'(1)) * SPAN_W'(spacing(set.w));
     period = SPAN_W'(set.p);
 
+    // First failed rule
     if ((set.w < W_W'(W_MIN)) || (set.w > W_W'(W_MAX))) begin
-      return ST_W_RANGE;
+      status = ST_W_RANGE;
+    end else if ((set.i < I_W'(1)) || (set.i > I_W'(I_MAX))) begin
+      status = ST_I_RANGE;
+    end else if (set.p < P_W'(P_MIN)) begin
+      status = ST_P_RANGE;
+    end else if ((set.l < L_W'(L_MIN)) || (set.l > L_W'(L_MAX))) begin
+      status = ST_L_RANGE;
+    end else if ((set.t < T_W'(1)) || (set.t > T_W'(T_MAX))) begin
+      status = ST_T_RANGE;
+    end else if (span + SPAN_W'(set.w) > period) begin
+      status = ST_FIT_SLOT;
+    end else if (span + SPAN_W'(D) + SPAN_W'(1) > period) begin
+      status = ST_FIT_WB;
+    end else begin
+      status = ST_OK;
     end
-    if ((set.i < I_W'(1)) || (set.i > I_W'(I_MAX))) begin
-      return ST_I_RANGE;
-    end
-    if (set.p < P_W'(P_MIN)) begin
-      return ST_P_RANGE;
-    end
-    if ((set.l < L_W'(L_MIN)) || (set.l > L_W'(L_MAX))) begin
-      return ST_L_RANGE;
-    end
-    if ((set.t < T_W'(1)) || (set.t > T_W'(T_MAX))) begin
-      return ST_T_RANGE;
-    end
-    if (span + SPAN_W'(set.w) > period) begin
-      return ST_FIT_SLOT;
-    end
-    if (span + SPAN_W'(D) + SPAN_W'(1) > period) begin
-      return ST_FIT_WB;
-    end
-    return ST_OK;
+    return status;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
