@@ -1,0 +1,123 @@
+==========================================
+Deming-LDPC Design Review
+==========================================
+
+.. Ruled banner: design_review.rst : review findings, fixes and covering tests
+
+1 Findings
+==========
+
+The architecture was reviewed before design work by reading concrete cases
+through it: operations meeting on one state, full queues, errors, resets
+and mode changes in mid-operation, and its budgets. Each finding below held
+for the plan as reviewed. The table gives the failing case, its severity,
+the fix now in the Deming-LDPC Codec Specification, and the test or run
+that covers it. A covering entry marked "planned" names a test or run that
+is not yet in the suite, and the known-issues list carries it.
+
+.. list-table:: Review findings
+   :header-rows: 1
+   :widths: 5 35 8 32 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - A tail position sends beats 8 to 15 only. With its output at cycle 0
+       of the output slot, W = 6, P = 16 and L = 64, position 61 left after
+       120 cycles instead of 128.
+     - high
+     - Tail outputs start at cycle 8, and latency counts from the cycle at
+       which the first beat is due (Specification 5.3).
+     - the latency check on every position of every top-level test;
+       formal exit-order proof
+   * - R2
+     - With one capture buffer, A = 0, D = 5 and X = 2, the capture of t+1
+       overwrote t while t was being sent.
+     - high
+     - The exit unit double-buffers its capture in both variants, and D is
+       at least 3 (Specification 5.3).
+     - t_corners (W = 4, I = 1, tails, back-to-back frames)
+   * - R3
+     - One lane rule for all streams put information bit 32 on two lanes
+       of the 64-bit streams and bits 160 to 255 on none.
+     - high
+     - The information and hard-decision streams carry bit k·(M/4)+i on
+       lane i of beat k (Specification 4).
+     - planned: encoder to decoder round trip with walking ones
+   * - R4
+     - On a gap-free link a W, I or P change waiting for idle never landed,
+       while the encoder switched tables, so every later frame was decoded
+       with the old table.
+     - high
+     - I joins the frame context. A W or P change drops the frames that
+       arrive before the decoder is idle and counts them. The encoder leaves
+       W_MAX+3 empty slots before such a set (Specification 8.3, 11).
+     - t_reconfig (decoder side); planned: variant A loopback
+   * - R5
+     - An encoder that starts a frame when data arrives put the start of
+       frame off the grid of a draining far decoder, which dropped it.
+     - medium
+     - The encoder grid runs free from reset and frames start only at cycle
+       0 of a grid slot (Specification 11).
+     - planned: loopback with random information pauses
+   * - R6
+     - With one staging buffer at P = 16 and the commit at cycle 17, beat 0
+       of the next position overwrote the staged position.
+     - high
+     - The slotter stages into two buffers used in turn.
+     - t_corners (P = 16 and P = 17 back to back), t_target
+   * - R7
+     - After a reset under traffic at W = 8, P = 24, the decoder took the
+       next start of frame with the reset values.
+     - medium
+     - After reset both sides run the reset-value set, and software restores
+       another set before the next start of frame (Specification 8.4).
+     - t_reset
+   * - R8
+     - At D = 7 with W = 6 and I = 2, each pass behaves like a flooding
+       sweep, which puts the BER target at risk.
+     - high
+     - D = 5, and the BER study runs at the RTL's D before the pipeline is
+       frozen.
+     - make ber (BER Study)
+   * - R9
+     - Layout at M = 32 is estimated at 130,000 cells, past the 40,000-cell
+       line.
+     - medium
+     - M = 32 is the reduced size for layout, run whole, or unit by unit
+       from the same configuration if the router does not take it.
+     - planned: make pnr
+   * - R10
+     - Banks of 4,096 bits and message entries of 5,376 bits written as
+       arrays would be inferred as SRAM, which cannot serve four reads and
+       four read-modify-writes per cycle.
+     - medium
+     - Both stores are registers with a write enable per bank or entry and
+       explicit read multiplexers (Specification 6.5).
+     - make synth (no memory inferred at M = 256)
+   * - S1
+     - Variant A with a line delay of 200 cycles. One APPLY switched the
+       encoder at its frame start and the far decoder at a later, unrelated
+       one, so a frame coded with the old table was decoded with the new.
+     - high
+     - Separate APPLY_DEC and APPLY_ENC. The encoder marks the first frame
+       of a new set with TUSER bit 1, and with SYNC_SET the decoder takes a
+       pending set only at such a frame (Specification 8.3).
+     - t_sync_set (decoder side); planned: encoder marking
+   * - S2
+     - After an encoder reset its new grid was out of phase with a far
+       decoder still in its old frame, so two frames were lost.
+     - medium
+     - After reset the encoder leaves L+W_MAX+3 empty slots before its
+       first frame (Specification 11).
+     - planned: encoder reset under traffic in loopback
+   * - S3
+     - A late information beat could be used as the next position's first
+       beat, shifting all later data while every frame stays a codeword.
+     - medium
+     - A missing beat keeps its place, is encoded as zero, and is discarded
+       when it arrives late (Specification 11).
+     - planned: late information beat in loopback

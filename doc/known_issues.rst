@@ -1,0 +1,57 @@
+==========================================
+Deming-LDPC Known Issues
+==========================================
+
+.. Ruled banner: known_issues.rst : open features, missed targets and weaknesses
+
+1 List
+======
+
+Each line below is a feature not yet built, a target that is missed, a
+failing test or a weakness found by a probe, with its reason. A release has
+every feature and no known data corruption or hang.
+
+.. list-table:: Known issues
+   :header-rows: 1
+   :widths: 4 30 46 20
+
+   * - Id
+     - Issue
+     - Reason and figure
+     - Measured by
+   * - K1
+     - Variant A (``dmg_codec_top``, the streaming encoder and the
+       hard-decision top) is not built.
+     - The rules are fixed in the Codec Specification, section 11, and its
+       cases are planned in the test plan, section 4. The exit unit already
+       builds the hard-decision format, and the reference model does not
+       yet model the encoder.
+     - none
+   * - K2
+     - The BER target is missed at the reset set.
+     - At W = 6, I = 2, P = 16 and the RTL's D = 5, the windowed decoder
+       reaches a BER of 1e-4 0.74 dB after the flooding sum-product decoder,
+       against the required 0.5 dB. D = 4 gives 0.59 dB, and W = 8 at the
+       same P meets the target with 0.22 dB.
+     - ``make ber``
+   * - K3
+     - ``make synth`` at M = 256 misses 96 MHz.
+     - See the synthesis results page for the worst path and the figure of
+       the last run.
+     - ``make synth``
+   * - K4
+     - Layout (``make pnr``), the equivalence check of the routed netlist and
+       the gate-level test are not built.
+     - Release steps, not yet reached.
+     - none
+   * - K5
+     - The cycle in which an event reaches a counter or IRQ_STATUS is fixed
+       by the RTL but not stated, so the tests compare counters only once
+       the decoder has been idle for a slot.
+     - Interface 4.6 leaves the fixed delay open.
+     - ``make test``
+   * - K6
+     - The shipped T = 3 table has girth 8 at M = 256 and 32, and girth 6 at
+       M = 8. No girth-10 table was found by the search.
+     - The requirement is girth 8 or more at M = 256.
+     - ``dv/scripts/dmg_girth.py --shipped``
