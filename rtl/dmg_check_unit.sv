@@ -30,69 +30,70 @@ module dmg_check_unit
   typedef logic [MAG_W-1:0] mag_t;
   typedef logic [EDGE_W-1:0] edge_index_t;
 
-  // Sort key: the clipped magnitude with an absent flag above it
-  typedef logic [MAG_W:0] key_t;
-
   typedef struct packed {
-    key_t        min1;
-    key_t        min2;
-    edge_index_t idx;
-  } sorted_t;
+    logic negative;
+    mag_t magnitude;
+  } sign_magnitude_t;
 
-  localparam key_t KEY_NONE = '1;
-  localparam mag_t MAG_CLIP = mag_t'(MAG_MAX);
   localparam mag_t OFFSET = mag_t'(BETA);
 
   // ---------------------------------------------------------------------------
   // Helpers
   // ---------------------------------------------------------------------------
-  function automatic q_t message_value(input logic sign, input mag_t magnitude);
-    q_t value;
-    value = q_t'(magnitude);
-    return sign ? -value : value;
-  endfunction
-
-  function automatic q_t old_message(input state_t stored, input edge_index_t e);
-    mag_t magnitude;
-    magnitude = (stored.idx == e) ? stored.min2 : stored.min1;
-    return message_value(stored.sign[e], magnitude);
+  function automatic sign_magnitude_t old_message(input state_t stored, input edge_index_t e);
+    sign_magnitude_t old;
+    old.negative  = stored.sign[e];
+    old.magnitude = (stored.idx == e) ? stored.min2 : stored.min1;
+    return old;
   endfunction
 
   function automatic mag_t offset_magnitude(input mag_t magnitude);
     return (magnitude > OFFSET) ? magnitude - OFFSET : '0;
   endfunction
 
-  function automatic sorted_t merge(input sorted_t low, input sorted_t high);
-    sorted_t result;
-    if (high.min1 < low.min1) begin
-      result.min1 = high.min1;
-      result.idx  = high.idx;
-      result.min2 = (low.min1 < high.min2) ? low.min1 : high.min2;
-    end else begin
-      result.min1 = low.min1;
-      result.idx  = low.idx;
-      result.min2 = (high.min1 < low.min2) ? high.min1 : low.min2;
-    end
-    return result;
-  endfunction
-
   // ---------------------------------------------------------------------------
   // Load step
   // ---------------------------------------------------------------------------
-  state_t             load_state;
-  q_t     [EDGES-1:0] load_q;
+  state_t                      load_state;
+  sign_magnitude_t [EDGES-1:0] load_q;
 
   assign load_state = first ? '0 : state;
 
+  // q = lambda - r_old is one sum with a carry in: lambda + m for a stored
+  // negative sign, else lambda + ~m + 1. The first flag clears m and its sign
+  // after the select rather than the state before it, which takes its fan-out
+  // tree off the path. Both clips are built from the low bits of q, so the
+  // sign of q, the last bit of the sum, only picks one of them.
   always_comb begin
     for (int e = 0; e < EDGES; e++) begin
-      load_q[e] = q_t'(lambda[e]) - old_message(load_state, edge_index_t'(e));
+      sign_magnitude_t old;
+      logic            old_negative;
+      mag_t            old_magnitude;
+      q_t              addend;
+      q_t              q;
+      logic            above;
+      logic            below;
+      mag_t            positive_clip;
+      mag_t            negative_clip;
+
+      old                 = old_message(state, edge_index_t'(e));
+      old_negative        = old.negative && !first;
+      old_magnitude       = old.magnitude & {MAG_W{!first}};
+      addend              = q_t'(old_magnitude) ^ {Q_W{!old_negative}};
+      q                   = q_t'(lambda[e]) + addend + q_t'(!old_negative);
+      above               = q[Q_W-2:MAG_W] != '0;
+      below               = (q[Q_W-2:MAG_W] != '1) || (q[MAG_W-1:0] == '0);
+      positive_clip       = q[MAG_W-1:0] | {MAG_W{above}};
+      negative_clip       = (~q[MAG_W-1:0] + mag_t'(1)) | {MAG_W{below}};
+      load_q[e].negative  = q[Q_W-1];
+      load_q[e].magnitude = q[Q_W-1] ? negative_clip : positive_clip;
     end
   end
 
-  // Data registers carry no reset, the row processor qualifies them
-  q_t     [EDGES-1:0] sort_q;
-  state_t             sort_state;
+  // Data registers carry no reset, the row processor qualifies them. q leaves
+  // the load step as its sign and its magnitude clipped to MAG_MAX.
+  sign_magnitude_t [EDGES-1:0] sort_q;
+  state_t                      sort_state;
 
   always_ff @(posedge clk) begin
     if (load_enable) begin
@@ -105,19 +106,14 @@ module dmg_check_unit
   // Sort step
   // ---------------------------------------------------------------------------
   logic [EDGES-1:0] negative;
-  key_t [EDGES-1:0] key;
+  mag_t [EDGES-1:0] clipped;
   logic             parity;
   logic [EDGES-1:0] sort_sign;
 
   always_comb begin
     for (int e = 0; e < EDGES; e++) begin
-      q_t   magnitude;
-      mag_t clipped;
-
-      negative[e] = sort_q[e][Q_W-1];
-      magnitude   = negative[e] ? -sort_q[e] : sort_q[e];
-      clipped     = (magnitude > q_t'(MAG_MAX)) ? MAG_CLIP : magnitude[MAG_W-1:0];
-      key[e]      = sort_present[e] ? {1'b0, clipped} : KEY_NONE;
+      negative[e] = sort_q[e].negative;
+      clipped[e]  = sort_q[e].magnitude;
     end
   end
 
@@ -125,17 +121,56 @@ module dmg_check_unit
   assign parity    = ^(negative & sort_present);
   assign sort_sign = ({EDGES{parity}} ^ negative) & sort_present;
 
-  // Two smallest keys, heap order with the root at node 1
-  sorted_t node[1:2*EDGES-1];
+  // Rank order: present edges before absent ones, then the smaller magnitude,
+  // then the lower edge, so exactly one edge ranks first and one second. The
+  // present flags come in at the last gate of each compare.
+  logic [EDGES-1:0][EDGES-1:0] ahead;
+  logic [EDGES-1:0]            rank_first;
+  logic [EDGES-1:0]            rank_second;
 
   always_comb begin
     for (int e = 0; e < EDGES; e++) begin
-      node[EDGES+e].min1 = key[e];
-      node[EDGES+e].min2 = KEY_NONE;
-      node[EDGES+e].idx  = edge_index_t'(e);
+      ahead[e][e] = 1'b1;
+      for (int f = e + 1; f < EDGES; f++) begin
+        ahead[e][f] = !sort_present[f] || (sort_present[e] && (clipped[e] <= clipped[f]));
+        ahead[f][e] = !ahead[e][f];
+      end
     end
-    for (int n = EDGES - 1; n >= 1; n--) begin
-      node[n] = merge(node[2*n], node[2*n+1]);
+  end
+
+  // The second edge is ahead of all but the first
+  always_comb begin
+    for (int e = 0; e < EDGES; e++) begin
+      rank_first[e] = &ahead[e];
+    end
+    for (int e = 0; e < EDGES; e++) begin
+      rank_second[e] = !rank_first[e] && &(ahead[e] | rank_first);
+    end
+  end
+
+  // The offset is taken off every magnitude beside the compares, so the
+  // selects deliver min1 and min2 already offset.
+  mag_t [EDGES-1:0] offset;
+
+  always_comb begin
+    for (int e = 0; e < EDGES; e++) begin
+      offset[e] = offset_magnitude(clipped[e]);
+    end
+  end
+
+  // One-hot selects of the two smallest
+  mag_t        sort_min1;
+  mag_t        sort_min2;
+  edge_index_t sort_idx;
+
+  always_comb begin
+    sort_min1 = '0;
+    sort_min2 = '0;
+    sort_idx  = '0;
+    for (int e = 0; e < EDGES; e++) begin
+      sort_min1 |= offset[e] & {MAG_W{rank_first[e]}};
+      sort_min2 |= offset[e] & {MAG_W{rank_second[e]}};
+      sort_idx |= edge_index_t'(e) & {EDGE_W{rank_first[e]}};
     end
   end
 
@@ -147,9 +182,9 @@ module dmg_check_unit
 
   always_ff @(posedge clk) begin
     if (sort_enable) begin
-      update_min1  <= node[1].min1[MAG_W-1:0];
-      update_min2  <= node[1].min2[MAG_W-1:0];
-      update_idx   <= node[1].idx;
+      update_min1  <= sort_min1;
+      update_min2  <= sort_min2;
+      update_idx   <= sort_idx;
       update_sign  <= sort_sign;
       update_state <= sort_state;
     end
@@ -158,31 +193,29 @@ module dmg_check_unit
   // ---------------------------------------------------------------------------
   // Update step
   // ---------------------------------------------------------------------------
-  mag_t min1_offset;
-  mag_t min2_offset;
-
-  assign min1_offset = offset_magnitude(update_min1);
-  assign min2_offset = offset_magnitude(update_min2);
-
+  // r_new - r_old is one sum: a negative term enters as its ones' complement
+  // with a carry of one, and both carries go into the lowest bit.
   always_comb begin
     for (int e = 0; e < EDGES; e++) begin
-      mag_t   magnitude;
-      q_t     new_value;
-      q_t     old_value;
-      delta_t difference;
+      mag_t            magnitude;
+      sign_magnitude_t old;
+      delta_t          new_term;
+      delta_t          old_term;
+      delta_t          difference;
 
-      magnitude  = (update_idx == edge_index_t'(e)) ? min2_offset : min1_offset;
-      new_value  = message_value(update_sign[e], magnitude);
-      old_value  = old_message(update_state, edge_index_t'(e));
-      difference = delta_t'(new_value - old_value);
+      magnitude  = (update_idx == edge_index_t'(e)) ? update_min2 : update_min1;
+      old        = old_message(update_state, edge_index_t'(e));
+      new_term   = delta_t'(magnitude) ^ {DELTA_W{update_sign[e]}};
+      old_term   = delta_t'(old.magnitude) ^ {DELTA_W{!old.negative}};
+      difference = new_term + old_term + delta_t'(update_sign[e]) + delta_t'(!old.negative);
       delta[e]   = update_present[e] ? difference : '0;
     end
   end
 
   always_comb begin
     state_new      = '0;
-    state_new.min1 = min1_offset;
-    state_new.min2 = min2_offset;
+    state_new.min1 = update_min1;
+    state_new.min2 = update_min2;
     state_new.idx  = update_idx;
     state_new.sign = update_sign;
   end
@@ -190,26 +223,46 @@ module dmg_check_unit
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
+  // The clip sets every magnitude bit
+  if (MAG_MAX != 2 ** MAG_W - 1) begin : g_clip_check
+    $error("dmg_check_unit: MAG_MAX = %0d is not all ones in %0d bits", MAG_MAX, MAG_W);
+  end
+
   // rst_n only qualifies the assertions, the unit holds no control state.
 `ifndef SYNTHESIS
+  logic rank_ok;
+
+  assign rank_ok = $onehot(rank_first) && $onehot(rank_second) && (rank_first != rank_second);
+
+  a_sort_rank :
+  assert property (@(posedge clk) disable iff (!rst_n) sort_enable |-> rank_ok)
+  else $error("check unit ranked %b first and %b second", rank_first, rank_second);
+
   a_sort_degree :
   assert property (@(posedge clk) disable iff (!rst_n)
-    sort_enable |-> !node[1].min2[MAG_W] && sort_present[node[1].idx])
+    sort_enable |-> (rank_second & sort_present) != '0)
   else $error("check unit sorted fewer than two present edges");
 
   a_sort_order :
-  assert property (@(posedge clk) disable iff (!rst_n) sort_enable |-> node[1].min1 <= node[1].min2)
-  else $error("check unit min1 %0d above min2 %0d", node[1].min1, node[1].min2);
+  assert property (@(posedge clk) disable iff (!rst_n) sort_enable |-> sort_min1 <= sort_min2)
+  else $error("check unit min1 %0d above min2 %0d", sort_min1, sort_min2);
 
-  // Absent edges may read banks that were never written, so only the keys of
-  // present edges are checked for unknown values.
+  // Absent edges may read banks that were never written, so only the
+  // magnitudes of present edges are checked for unknown values.
+  logic present_known;
+
+  always_comb begin
+    present_known = !$isunknown(sort_sign);
+    for (int e = 0; e < EDGES; e++) begin
+      if (sort_present[e] && $isunknown(clipped[e])) begin
+        present_known = 1'b0;
+      end
+    end
+  end
+
   a_sort_known :
-  assert property (@(posedge clk) disable iff (!rst_n) sort_enable |-> !$isunknown(
-      key
-  ) && !$isunknown(
-      sort_sign
-  ))
-  else $error("check unit key of a present edge unknown");
+  assert property (@(posedge clk) disable iff (!rst_n) sort_enable |-> present_known)
+  else $error("check unit magnitude of a present edge unknown");
 `endif
 
 endmodule

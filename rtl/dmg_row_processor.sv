@@ -26,8 +26,15 @@ module dmg_row_processor
   // Issue to result registers, the write-back adds the last cycle of D
   localparam int unsigned LATENCY = 4;
 
-  typedef post_t [M-1:0] post_col_t;
+  // The first flag, the present flags and the inverse shift amounts steer
+  // every lane, so each run of COPY_LANES lanes reads its own register copy to
+  // keep the select trees short.
+  localparam int unsigned COPY_LANES = (M < 16) ? M : 16;
+  localparam int unsigned COPIES = M / COPY_LANES;
+
   typedef delta_t [M-1:0] delta_lanes_t;
+  typedef shift_t [GROUPS-1:0][COLS-1:0][COPIES-1:0] inverse_shift_t;
+  typedef logic [COPIES-1:0][EDGES-1:0] present_copies_t;
 
   function automatic logic [EDGES-1:0] present_edges(input issue_edges_t edges);
     logic [EDGES-1:0] present;
@@ -62,32 +69,11 @@ module dmg_row_processor
   end
 
   // ---------------------------------------------------------------------------
-  // Input registers
-  // ---------------------------------------------------------------------------
-  // Data registers in this module carry no reset, every one of them is
-  // qualified by the valid bit of its stage.
-  logic                                        load_first;
-  logic         [ENTRY_W-1:0]                  load_entry;
-  group_sel_t                                  load_sel;
-  issue_edges_t                                load_edges;
-  post_t        [ GROUPS-1:0][COLS-1:0][M-1:0] load_post;
-  msg_row_t                                    load_state;
-
-  always_ff @(posedge clk) begin
-    if (issue.valid) begin
-      load_first <= issue.first;
-      load_entry <= issue.entry;
-      load_sel   <= issue.sel;
-      load_edges <= issue.edges;
-      load_post  <= issue_post;
-      load_state <= issue_state;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
   // Forward shift
   // ---------------------------------------------------------------------------
-  post_col_t [EDGES-1:0] lambda;
+  // The rotation runs in the issue cycle behind the store read, which has the
+  // time to spare, and leaves the load step the subtraction and the clip.
+  post_t [GROUPS-1:0][COLS-1:0][M-1:0] issue_lambda;
 
   for (genvar k = 0; k < GROUPS; k++) begin : g_forward_group
     for (genvar c = 0; c < COLS; c++) begin : g_forward_col
@@ -96,10 +82,32 @@ module dmg_row_processor
           .LANE_W (POST_W),
           .INVERSE(1'b0)
       ) u_forward (
-          .shift   (load_edges[k][c].shift),
-          .data_in (load_post[k][c]),
-          .data_out(lambda[COLS*k+c])
+          .shift   (issue.edges[k][c].shift),
+          .data_in (issue_post[k][c]),
+          .data_out(issue_lambda[k][c])
       );
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Input registers
+  // ---------------------------------------------------------------------------
+  // Data registers in this module carry no reset, every one of them is
+  // qualified by the valid bit of its stage. load_post holds the posteriors
+  // already in check-lane order.
+  logic         [ENTRY_W-1:0]                  load_entry;
+  group_sel_t                                  load_sel;
+  issue_edges_t                                load_edges;
+  post_t        [ GROUPS-1:0][COLS-1:0][M-1:0] load_post;
+  msg_row_t                                    load_state;
+
+  always_ff @(posedge clk) begin
+    if (issue.valid) begin
+      load_entry <= issue.entry;
+      load_sel   <= issue.sel;
+      load_edges <= issue.edges;
+      load_post  <= issue_lambda;
+      load_state <= issue_state;
     end
   end
 
@@ -126,11 +134,41 @@ module dmg_row_processor
     end
   end
 
-  logic [EDGES-1:0] sort_present;
-  logic [EDGES-1:0] update_present;
+  // ---------------------------------------------------------------------------
+  // Lane copies
+  // ---------------------------------------------------------------------------
+  inverse_shift_t sort_shift;
 
-  assign sort_present   = present_edges(sort_edges);
-  assign update_present = present_edges(update_edges);
+  always_comb begin
+    for (int k = 0; k < GROUPS; k++) begin
+      for (int c = 0; c < COLS; c++) begin
+        sort_shift[k][c] = {COPIES{sort_edges[k][c].shift}};
+      end
+    end
+  end
+
+  // Synthesis would join the equal copies, keep holds them apart
+  (* keep *)
+  logic            [COPIES-1:0] load_first;
+  (* keep *)
+  present_copies_t              sort_present;
+  (* keep *)
+  inverse_shift_t               update_shift;
+  (* keep *)
+  present_copies_t              update_present;
+
+  always_ff @(posedge clk) begin
+    if (issue.valid) begin
+      load_first <= {COPIES{issue.first}};
+    end
+    if (load_valid) begin
+      sort_present <= {COPIES{present_edges(load_edges)}};
+    end
+    if (sort_valid) begin
+      update_shift   <= sort_shift;
+      update_present <= {COPIES{present_edges(sort_edges)}};
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Check units
@@ -143,7 +181,7 @@ module dmg_row_processor
     delta_t [EDGES-1:0] lane_delta;
 
     for (genvar e = 0; e < EDGES; e++) begin : g_edge
-      assign lane_lambda[e]    = lambda[e][r];
+      assign lane_lambda[e]    = load_post[e/COLS][e%COLS][r];
       assign check_delta[e][r] = lane_delta[e];
     end
 
@@ -151,12 +189,12 @@ module dmg_row_processor
         .clk           (clk),
         .rst_n         (rst_n),
         .load_enable   (load_valid),
-        .first         (load_first),
+        .first         (load_first[r/COPY_LANES]),
         .state         (load_state[r]),
         .lambda        (lane_lambda),
         .sort_enable   (sort_valid),
-        .sort_present  (sort_present),
-        .update_present(update_present),
+        .sort_present  (sort_present[r/COPY_LANES]),
+        .update_present(update_present[r/COPY_LANES]),
         .delta         (lane_delta),
         .state_new     (check_state[r])
     );
@@ -172,9 +210,10 @@ module dmg_row_processor
       dmg_cyclic_shifter #(
           .LANES  (M),
           .LANE_W (DELTA_W),
-          .INVERSE(1'b1)
+          .INVERSE(1'b1),
+          .COPIES (COPIES)
       ) u_inverse (
-          .shift   (update_edges[k][c].shift),
+          .shift   (update_shift[k][c]),
           .data_in (check_delta[COLS*k+c]),
           .data_out(update_delta[k][c])
       );
@@ -234,10 +273,13 @@ module dmg_row_processor
   } trace_t;
 
   int unsigned issue_degree;
-  trace_t      issue_history[LATENCY];
+  trace_t      issue_history    [LATENCY];
   logic        result_match;
   logic        delta_ok;
   logic        state_ok;
+  logic        load_copies_ok;
+  logic        sort_copies_ok;
+  logic        update_copies_ok;
 
   assign issue_degree = $countones(present_edges(issue.edges));
 
@@ -304,6 +346,29 @@ module dmg_row_processor
     end
   end
 
+  always_comb begin
+    load_copies_ok   = load_first == {COPIES{load_first[0]}};
+    sort_copies_ok   = 1'b1;
+    update_copies_ok = 1'b1;
+    for (int k = 0; k < GROUPS; k++) begin
+      for (int c = 0; c < COLS; c++) begin
+        for (int n = 0; n < COPIES; n++) begin
+          if (update_shift[k][c][n] !== update_edges[k][c].shift) begin
+            update_copies_ok = 1'b0;
+          end
+        end
+      end
+    end
+    for (int n = 0; n < COPIES; n++) begin
+      if (sort_present[n] !== present_edges(sort_edges)) begin
+        sort_copies_ok = 1'b0;
+      end
+      if (update_present[n] !== present_edges(update_edges)) begin
+        update_copies_ok = 1'b0;
+      end
+    end
+  end
+
   a_issue_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(issue.valid))
   else $error("issue valid unknown");
@@ -327,6 +392,12 @@ module dmg_row_processor
   a_delta_range :
   assert property (@(posedge clk) disable iff (!rst_n) wb_req.valid |-> delta_ok)
   else $error("delta out of range or on an absent edge");
+
+  a_copies :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (load_valid |-> load_copies_ok) and (sort_valid |-> sort_copies_ok) and
+    (update_valid |-> update_copies_ok))
+  else $error("lane copies of a control field differ in a valid stage");
 
   a_state_consistent :
   assert property (@(posedge clk) disable iff (!rst_n) msg_write.valid |-> state_ok)
