@@ -5,46 +5,46 @@
 module dmg_regfile
   import dmg_pkg::*;
 #(
-  parameter type apb_req_t    = dmg_pkg::apb_req_t,
-  parameter type apb_rsp_t    = dmg_pkg::apb_rsp_t,
-  parameter type cfg_t        = dmg_pkg::cfg_t,
-  parameter type dec_ctrl_t   = dmg_pkg::dec_ctrl_t,
-  parameter type dec_status_t = dmg_pkg::dec_status_t,
-  parameter type enc_ctrl_t   = dmg_pkg::enc_ctrl_t,
-  parameter type enc_status_t = dmg_pkg::enc_status_t,
-  parameter type exit_stats_t = dmg_pkg::exit_stats_t,
-  parameter bit  VARIANT_A    = 1'b1
+    parameter type apb_req_t    = dmg_pkg::apb_req_t,
+    parameter type apb_rsp_t    = dmg_pkg::apb_rsp_t,
+    parameter type cfg_t        = dmg_pkg::cfg_t,
+    parameter type dec_ctrl_t   = dmg_pkg::dec_ctrl_t,
+    parameter type dec_status_t = dmg_pkg::dec_status_t,
+    parameter type enc_ctrl_t   = dmg_pkg::enc_ctrl_t,
+    parameter type enc_status_t = dmg_pkg::enc_status_t,
+    parameter type exit_stats_t = dmg_pkg::exit_stats_t,
+    parameter bit  VARIANT_A    = 1'b1
 ) (
-  input logic clk,
-  // The assertions sample rst_n through disable iff, which lint takes for a
-  // synchronous use of the asynchronous reset.
-  /* verilator lint_off SYNCASYNCNET */
-  input logic rst_n,
-  /* verilator lint_on SYNCASYNCNET */
+    input logic clk,
+    // The assertions sample rst_n through disable iff, which lint takes for a
+    // synchronous use of the asynchronous reset.
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_n,
+    /* verilator lint_on SYNCASYNCNET */
 
-  // APB4 slave, PPROT and PADDR[1:0] are ignored
-  /* verilator lint_off UNUSEDSIGNAL */
-  input  apb_req_t apb_req,
-  /* verilator lint_on UNUSEDSIGNAL */
-  output apb_rsp_t apb_rsp,
+    // APB4 slave, PPROT and PADDR[1:0] are ignored
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  apb_req_t apb_req,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output apb_rsp_t apb_rsp,
 
-  // Decoder control, frame_start is only checked by the assertions
-  output dec_ctrl_t   dec_ctrl,
-  /* verilator lint_off UNUSEDSIGNAL */
-  input  dec_status_t dec_status,
-  /* verilator lint_on UNUSEDSIGNAL */
+    // Decoder control, frame_start is only checked by the assertions
+    output dec_ctrl_t   dec_ctrl,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  dec_status_t dec_status,
+    /* verilator lint_on UNUSEDSIGNAL */
 
-  // Encoder control, tied off in variant B
-  output enc_ctrl_t   enc_ctrl,
-  /* verilator lint_off UNUSEDSIGNAL */
-  input  enc_status_t enc_status,
-  /* verilator lint_on UNUSEDSIGNAL */
+    // Encoder control, tied off in variant B
+    output enc_ctrl_t   enc_ctrl,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  enc_status_t enc_status,
+    /* verilator lint_on UNUSEDSIGNAL */
 
-  // Exit counts
-  input exit_stats_t exit_stats,
+    // Exit counts
+    input exit_stats_t exit_stats,
 
-  // Interrupt
-  output logic irq
+    // Interrupt
+    output logic irq
 );
 
   // ---------------------------------------------------------------------------
@@ -233,6 +233,7 @@ module dmg_regfile
 
   word_t         [  COUNTERS-1:0]            count_q;
   logic          [  COUNTERS-1:0][INC_W-1:0] increment;
+  logic          [  COUNTERS-1:0][INC_W-1:0] increment_q;
   word_t         [  COUNTERS-1:0]            count_clear;
 
   word_t         [   SELECTS-1:0]            read_value;
@@ -355,7 +356,7 @@ module dmg_regfile
       end
       if (write_select_q[SEL_TABLE]) begin
         shadow_q.shifts[table_phase][table_offset][table_column] <=
-          SHIFT_W'(merge(word_t'(shadow_entries[table_index_q]), apb_req.pwdata, write_mask));
+            SHIFT_W'(merge(word_t'(shadow_entries[table_index_q]), apb_req.pwdata, write_mask));
       end
     end
   end
@@ -480,11 +481,21 @@ module dmg_regfile
   end
 
   // A clearing write honours PSTRB, and an increment in the same clock is kept
+  // Events are registered first, so the counter adders start from flops and
+  // every counter counts its event one clock later than it occurs.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      increment_q <= '0;
+    end else begin
+      increment_q <= increment;
+    end
+  end
+
   for (genvar k = 0; k < COUNTERS; k++) begin : g_counter
     logic [APB_DATA_W:0] sum;
 
     assign count_clear[k] = write_select_q[SEL_COUNTERS+k] ? write_mask : '0;
-    assign sum            = {1'b0, count_q[k] & ~count_clear[k]} + (APB_DATA_W + 1)'(increment[k]);
+    assign sum = {1'b0, count_q[k] & ~count_clear[k]} + (APB_DATA_W + 1)'(increment_q[k]);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -563,7 +574,7 @@ module dmg_regfile
 `ifndef SYNTHESIS
   a_apb_enable_after_setup :
   assert property (@(posedge clk) disable iff (!rst_n) apb_req.penable |-> apb_req.psel && $past(
-    apb_req.psel && !apb_req.penable
+      apb_req.psel && !apb_req.penable
   ))
   else $error("PENABLE without a setup cycle");
 
@@ -574,19 +585,19 @@ module dmg_regfile
 
   a_apb_stable :
   assert property (@(posedge clk) disable iff (!rst_n) apb_req.psel && !apb_req.penable |=> $stable(
-    apb_req.paddr
+      apb_req.paddr
   ) && $stable(
-    apb_req.pwrite
+      apb_req.pwrite
   ) && $stable(
-    apb_req.pwdata
+      apb_req.pwdata
   ) && $stable(
-    apb_req.pstrb
+      apb_req.pstrb
   ))
   else $error("APB request changed between setup and access");
 
   a_apb_known :
   assert property (@(posedge clk) disable iff (!rst_n) apb_req.psel |-> !$isunknown(
-    {apb_req.penable, apb_req.pwrite, apb_req.paddr, apb_req.pstrb}
+      {apb_req.penable, apb_req.pwrite, apb_req.paddr, apb_req.pstrb}
   ))
   else $error("unknown APB control while selected");
 
@@ -602,19 +613,19 @@ module dmg_regfile
 
   a_apb_response :
   assert property (@(posedge clk) disable iff (!rst_n) apb_rsp.pready && !$isunknown(
-    apb_rsp.pslverr
+      apb_rsp.pslverr
   ))
   else $error("PREADY low or PSLVERR unknown");
 
   a_dec_pending_fits :
   assert property (@(posedge clk) disable iff (!rst_n) dec_ctrl.pending_valid |-> check_set(
-    dec_ctrl.pending
+      dec_ctrl.pending
   ) == ST_OK)
   else $error("pending decoder set does not fit, code %0d", check_set(dec_ctrl.pending));
 
   a_enc_pending_fits :
   assert property (@(posedge clk) disable iff (!rst_n) enc_ctrl.pending_valid |-> check_set(
-    enc_ctrl.pending
+      enc_ctrl.pending
   ) == ST_OK)
   else $error("pending encoder set does not fit, code %0d", check_set(enc_ctrl.pending));
 
@@ -643,7 +654,7 @@ module dmg_regfile
     a_counter_no_wrap :
     assert property (@(posedge clk) disable iff (!rst_n)
       (count_clear[k] == '0) |=> count_q[k] >= $past(
-      count_q[k]
+        count_q[k]
     ))
     else $error("counter %0d wrapped from %0h to %0h", k, $past(count_q[k]), count_q[k]);
   end
