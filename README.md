@@ -78,14 +78,18 @@ tool runs are described in `tools/README.rst`, and their commands are in
 
 ## Measured results
 
-The results below were measured on the present sources. Top-level results
-(latency, dropped slots and BER) will be added once `dv/tests.list` and the
-BER study have been run.
+Each figure below names the make target that measured it. Targets that are
+missed are listed in `doc/known_issues.rst` with their best figure.
 
-| Check                                  | Setting                 | Result           |
-|----------------------------------------|-------------------------|------------------|
-| lint of `dmg_rx_top`                   | M = 256, 32 and 8       | no finding       |
-| synthesis lint of `dmg_rx_top`         | M = 256, 32 and 8       | no finding       |
-| unit testbenches (7)                   | M = 32 and 8, seed 1    | 14 of 14 passed  |
-| model self-test                        | M = 32                  | passed           |
-| script self-tests (girth, code, BER)   |                         | 3 of 3 passed    |
+| Figure                                   | Setting                         | Result                                   | Target          |
+|------------------------------------------|---------------------------------|------------------------------------------|-----------------|
+| latency of every position, every test    | all runs of `dv/tests.list`     | exactly (W+2)·P, variation 0 cycles      | `make test`     |
+| target run                               | W = 6, I = 2, P = 16, L = 64, M = 256 | 64 frames, 4096 positions in order, no slot dropped, latency 128 cycles min and max | `make test` (t_target) |
+| bit-exact against the model              | 20 top-level runs, M = 8, 32, 256 | every beat, cycle, TUSER and TLAST      | `make test`     |
+| model against NumPy port and galois H    | 5 sets each at M = 32 and 256   | bit-exact, every codeword H·c = 0        | `make test` (xcheck) |
+| BER gap to flooding sum-product at 1e-4  | W = 6, I = 2, P = 16, D = 5, L = 64 | 0.74 dB (required 0.5 dB, missed)     | `make ber`      |
+| shipped T = 3 table girth                | M = 256                         | 8                                        | `dmg_girth.py --shipped` |
+
+Synthesis, coverage and formal figures are on their own pages in `doc/`:
+`synthesis.rst` (`make synth`), `coverage.rst` (`make coverage`) and
+`formal/README.rst` (`make formal`).
