@@ -102,7 +102,10 @@ empty         :=
 space         := $(empty) $(empty)
 xcheck_cases   = $(subst $(space),$(comma),$(wildcard dv/tests/cases/llr_m$(1)_*.hex))
 
-RUNS          := $(UNIT_RUNS) $(MODEL_RUNS) $(PY_RUNS) $(XCHECK_RUNS) $(LIST_RUNS)
+# The checks of the formal proofs, also run as concurrent assertions
+FORMAL_RUNS   := formal-sim-m8
+
+RUNS          := $(UNIT_RUNS) $(MODEL_RUNS) $(PY_RUNS) $(XCHECK_RUNS) $(FORMAL_RUNS) $(LIST_RUNS)
 RESULTS       := $(addprefix $(TEST_DIR)/,$(addsuffix .result,$(RUNS)))
 
 # Verdict of one simulation log: exit code 0, and the last line that ends in
@@ -137,6 +140,7 @@ help:
 	@echo "make elab      synthesis lint of every shipped build"
 	@echo "make test      unit, model, script and top-level tests"
 	@echo "make coverage  Verilator line and branch coverage of rtl/ at M = 32"
+	@echo "make formal    SymbiYosys proofs at M = 8"
 	@echo "make mutants   deliberate one-line RTL faults against their tests"
 	@echo "make ber       BER study of the model"
 	@echo "make synth     synthesis of variant B at M = $(SYNTH_M), slow corner, 96 MHz"
@@ -247,6 +251,13 @@ $(TEST_DIR)/xcheck-m%.result:
 	if [ $$rc -eq 0 ]; then verdict=PASS; else verdict="FAIL exit code $$rc"; fi; \
 	$(report)
 
+$(TEST_DIR)/formal-sim-m8.result:
+	@log=$(TEST_DIR)/formal-sim-m8.log; rc=0; \
+	timeout $(TEST_TIMEOUT) $(call sim_run,formal/dmg_formal.f formal/dmg_formal_tb.sv,dmg_formal_tb,$(UNIT_SEED),+define+DMG_M=8) \
+	  > $$log 2>&1 || rc=$$?; \
+	verdict=$$($(call sim_verdict,$$rc,$$log)); \
+	$(report)
+
 $(TEST_DIR)/list-%.result:
 	@line=$(word 1,$(subst -, ,$*)); log=$(TEST_DIR)/list-$*.log; rc=0; \
 	set -- $$(sed -n "$${line}p" $(TESTS_LIST) | sed 's/#.*//'); \
@@ -285,6 +296,22 @@ $(TEST_DIR)/empty-tests.result:
 # Coverage
 # -----------------------------------------------------------------------------
 include dv/coverage/coverage.mk
+
+# -----------------------------------------------------------------------------
+# Formal
+# -----------------------------------------------------------------------------
+SBY           ?= sby
+FORMAL_PROOFS := exit_order writeback
+
+.PHONY: formal
+formal: $(foreach p,$(FORMAL_PROOFS),$(BUILD)/formal/$(p).ok)
+	@echo "formal passed: $(FORMAL_PROOFS)"
+
+$(BUILD)/formal/%.ok: FORCE
+	@mkdir -p $(@D); rm -f $@; log=$(@D)/$*.log; \
+	$(SBY) -f -j 2 --prefix $(@D)/$* formal/dmg_$*.sby > $$log 2>&1 \
+	  || { grep -E 'DONE|failed assertion' $$log; echo "formal $*: failed"; exit 1; }; \
+	touch $@; echo "formal $* proved"
 
 # -----------------------------------------------------------------------------
 # Mutants

@@ -1,0 +1,294 @@
+// =============================================================================
+// dmg_exit_order_props.sv : in-order exit of positions at fixed latency
+// =============================================================================
+
+module dmg_exit_order_props
+  import dmg_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Applied set and decoder enable
+    input logic [W_W-1:0] set_w,
+    input logic [P_W-1:0] set_p,
+    input logic [L_W-1:0] set_l,
+    input logic           enable,
+
+    // Line input
+    input logic                   line_valid,
+    input logic [LINE_USER_W-1:0] line_user,
+
+    // Decoder output
+    input logic                  m_tvalid,
+    input logic [OUT_USER_W-1:0] m_tuser,
+    input logic                  m_tlast
+);
+
+  // Slot records reach back to slot g - W_MAX - 2, the position leaving in slot g
+  localparam int unsigned HISTORY = W_MAX + 2;
+  localparam int unsigned NUMBER_W = 4;
+  localparam int unsigned BEAT_W = $clog2(BEATS);
+  localparam int unsigned LEFT_W = W_W;
+  localparam int unsigned FLIGHT_MAX = W_MAX + 2;
+
+  localparam logic [BEAT_W-1:0] FIRST_BEAT = '0;
+  localparam logic [BEAT_W-1:0] FIRST_TAIL = BEAT_W'(TAIL_BEAT);
+  localparam logic [BEAT_W-1:0] LAST_BEAT = BEAT_W'(BEATS - 1);
+  localparam logic [BEAT_W-1:0] LAST_TAIL = BEAT_W'(BEATS - TAIL_BEAT - 1);
+
+  if ((1 << NUMBER_W) <= FLIGHT_MAX) begin : g_number_check
+    $error("sequence numbers must outnumber the positions in flight");
+  end
+
+  typedef struct packed {
+    logic                valid;
+    logic                first;
+    logic                last;
+    logic                tail;
+    logic [NUMBER_W-1:0] number;
+  } slot_t;
+
+  // ---------------------------------------------------------------------------
+  // Line and output registers
+  // ---------------------------------------------------------------------------
+  // Both sides are seen one clock late, so every slot cycle below is that of
+  // the line port in the previous clock. DEC_EN resets to 1.
+  logic                  line_sof_q;
+  logic                  line_enable_q;
+  logic                  out_valid_q;
+  logic [OUT_USER_W-1:0] out_user_q;
+  logic                  out_last_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      line_sof_q    <= 1'b0;
+      line_enable_q <= 1'b1;
+      out_valid_q   <= 1'b0;
+      out_user_q    <= '0;
+      out_last_q    <= 1'b0;
+    end else begin
+      line_sof_q    <= line_valid && line_user[USER_SOF];
+      line_enable_q <= enable;
+      out_valid_q   <= m_tvalid;
+      out_user_q    <= m_tuser;
+      out_last_q    <= m_tlast;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Slot grid
+  // ---------------------------------------------------------------------------
+  // The grid also runs while idle, where it carries no position.
+  logic                 idle_q;
+  logic  [ CYCLE_W-1:0] cycle_q;
+  logic                 busy_q;
+  logic  [   POS_W-1:0] position_q;
+  logic  [  LEFT_W-1:0] left_q;
+  logic  [NUMBER_W-1:0] accepted_q;
+  slot_t [ HISTORY-1:0] history_q;
+
+  logic                 realign;
+  logic  [ CYCLE_W-1:0] cycle;
+  logic                 grid_start;
+  logic                 accept;
+  logic                 busy;
+  logic  [   POS_W-1:0] position;
+  logic                 slot_end;
+  logic                 position_last;
+  slot_t                current;
+
+  always_comb begin
+    realign        = idle_q && line_enable_q && line_sof_q;
+    cycle          = realign ? '0 : cycle_q;
+    grid_start     = !idle_q && line_enable_q && line_sof_q && (cycle_q == '0) && !busy_q;
+    accept         = realign || grid_start;
+    busy           = accept || busy_q;
+    position       = accept ? '0 : position_q;
+    slot_end       = cycle == set_p - P_W'(1);
+    position_last  = busy && (position == set_l - L_W'(1));
+
+    current.valid  = busy;
+    current.first  = busy && (position == '0);
+    current.last   = position_last;
+    current.tail   = busy && ((L_W + 1)'(position) + (L_W + 1)'(TAILS) >= (L_W + 1)'(set_l));
+    current.number = accepted_q;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      idle_q     <= 1'b1;
+      cycle_q    <= '0;
+      busy_q     <= 1'b0;
+      position_q <= '0;
+      left_q     <= '0;
+      accepted_q <= '0;
+      for (int d = 0; d < HISTORY; d++) begin
+        history_q[d] <= '0;
+      end
+    end else begin
+      cycle_q <= slot_end ? '0 : cycle + CYCLE_W'(1);
+
+      if (realign) begin
+        idle_q <= 1'b0;
+      end
+
+      if (accept) begin
+        busy_q     <= 1'b1;
+        position_q <= '0;
+        left_q     <= '0;
+      end
+
+      if (slot_end) begin
+        busy_q       <= busy && !position_last;
+        position_q   <= position + POS_W'(1);
+        history_q[0] <= current;
+        for (int d = 1; d < HISTORY; d++) begin
+          history_q[d] <= history_q[d-1];
+        end
+        if (busy) begin
+          accepted_q <= accepted_q + NUMBER_W'(1);
+        end
+
+        // Idle at cycle 0 of slot g_last + W + 3 unless a frame has started
+        if (position_last) begin
+          left_q <= set_w + LEFT_W'(2);
+        end else if (left_q == LEFT_W'(1)) begin
+          left_q <= '0;
+          idle_q <= 1'b1;
+          for (int d = 0; d < HISTORY; d++) begin
+            history_q[d] <= '0;
+          end
+        end else if (left_q != '0) begin
+          left_q <= left_q - LEFT_W'(1);
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Beats due in this cycle
+  // ---------------------------------------------------------------------------
+  // Position g - W - 2 leaves in slot g, (W + 2) * P cycles after its slot
+  slot_t              due;
+  logic  [BEAT_W-1:0] beat;
+  logic               beat_due;
+  logic               first_due;
+  logic               sof_due;
+  logic               last_due;
+
+  always_comb begin
+    due = '0;
+    for (int d = 0; d < HISTORY; d++) begin
+      if (set_w + W_W'(1) == W_W'(d)) begin
+        due = history_q[d];
+      end
+    end
+
+    beat      = cycle[BEAT_W-1:0];
+    beat_due  = due.valid && (cycle < CYCLE_W'(BEATS)) && (!due.tail || (beat >= FIRST_TAIL));
+    first_due = beat_due && (beat == (due.tail ? FIRST_TAIL : FIRST_BEAT));
+    sof_due   = first_due && due.first;
+    last_due  = beat_due && due.last && (beat == LAST_BEAT);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Positions seen at the output
+  // ---------------------------------------------------------------------------
+  // A position is 16 beats, or 8 with TAIL set
+  logic [  BEAT_W-1:0] out_beat_q;
+  logic [NUMBER_W-1:0] emitted_q;
+  logic                out_first;
+  logic                out_end;
+
+  always_comb begin
+    out_first = out_valid_q && (out_beat_q == '0);
+    out_end   = out_valid_q && (out_beat_q == (out_user_q[OUT_TAIL] ? LAST_TAIL : LAST_BEAT));
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_beat_q <= '0;
+      emitted_q  <= '0;
+    end else begin
+      if (out_valid_q) begin
+        out_beat_q <= out_end ? '0 : out_beat_q + BEAT_W'(1);
+      end
+      if (out_first) begin
+        emitted_q <= emitted_q + NUMBER_W'(1);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Checks
+  // ---------------------------------------------------------------------------
+  logic [NUMBER_W-1:0] in_flight;
+  logic                order_ok;
+  logic                user_ok;
+  logic                drained_ok;
+
+  always_comb begin
+    in_flight  = accepted_q - emitted_q;
+    order_ok   = emitted_q == due.number;
+    user_ok    = (out_user_q[OUT_SOF] == sof_due) && (out_user_q[OUT_TAIL] == due.tail);
+    drained_ok = in_flight == '0;
+  end
+
+`ifdef FORMAL
+  always_comb begin
+    if (!rst_n) begin
+      a_quiet_in_reset : assert (!m_tvalid && !m_tlast);
+    end else begin
+      a_beat_due : assert (out_valid_q == beat_due);
+      a_last_due : assert (out_last_q == last_due);
+      a_first_beat_due : assert (out_first == first_due);
+      if (out_valid_q) begin
+        a_user_due : assert (user_ok);
+      end
+      if (out_first) begin
+        a_exit_order : assert (order_ok);
+      end
+      if (idle_q) begin
+        a_drained : assert (drained_ok);
+      end
+      a_in_flight : assert (in_flight <= NUMBER_W'(FLIGHT_MAX));
+    end
+  end
+`else
+  // Lint takes disable iff for a synchronous use of the reset.
+  // verilator lint_off SYNCASYNCNET
+  a_quiet_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !m_tvalid && !m_tlast)
+  else $error("output valid or TLAST in reset");
+
+  a_beat_due :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid_q == beat_due)
+  else $error("output valid %0b, %0b due at slot cycle %0d", out_valid_q, beat_due, cycle);
+
+  a_last_due :
+  assert property (@(posedge clk) disable iff (!rst_n) out_last_q == last_due)
+  else $error("output TLAST %0b, %0b due", out_last_q, last_due);
+
+  a_first_beat_due :
+  assert property (@(posedge clk) disable iff (!rst_n) out_first == first_due)
+  else $error("first beat of a position at slot cycle %0d, due %0b", cycle, first_due);
+
+  a_user_due :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid_q |-> user_ok)
+  else $error("output TUSER %b, SOF %0b TAIL %0b due", out_user_q, sof_due, due.tail);
+
+  a_exit_order :
+  assert property (@(posedge clk) disable iff (!rst_n) out_first |-> order_ok)
+  else $error("position %0d emitted where position %0d is due", emitted_q, due.number);
+
+  a_drained :
+  assert property (@(posedge clk) disable iff (!rst_n) idle_q |-> drained_ok)
+  else $error("idle with %0d positions not emitted", in_flight);
+
+  a_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n) in_flight <= NUMBER_W'(FLIGHT_MAX))
+  else $error("%0d positions in flight", in_flight);
+  // verilator lint_on SYNCASYNCNET
+`endif
+
+endmodule

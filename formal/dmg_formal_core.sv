@@ -1,0 +1,185 @@
+// =============================================================================
+// dmg_formal_core.sv : decoder core at one fixed set, with its checks
+// =============================================================================
+
+module dmg_formal_core
+  import dmg_pkg::*;
+#(
+    parameter bit          EXIT_ORDER = 1'b1,
+    parameter bit          WRITEBACK  = 1'b1,
+    parameter int unsigned SET_W      = 4,
+    parameter int unsigned SET_I      = 2,
+    parameter int unsigned SET_P      = 16,
+    parameter int unsigned SET_L      = 16,
+    parameter int unsigned SET_T      = 1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // CTRL.DEC_EN as left by a write completing in this cycle
+    input logic enable,
+
+    // Line input
+    input logic                   line_valid,
+    input logic [     LINE_W-1:0] line_data,
+    input logic [LINE_USER_W-1:0] line_user,
+    input logic                   line_last,
+
+    // Decoder output, without its data
+    output logic                  m_tvalid,
+    output logic [OUT_USER_W-1:0] m_tuser,
+    output logic                  m_tlast
+);
+
+  localparam int unsigned SET_SPACING = (SET_W > D) ? SET_W : D;
+
+  localparam cfg_t SET = '{
+      shifts: CFG_RESET.shifts,
+      t     : T_W'(SET_T),
+      l     : L_W'(SET_L),
+      p     : P_W'(SET_P),
+      i     : I_W'(SET_I),
+      w     : W_W'(SET_W)
+  };
+
+  if ((SET_W < W_MIN) || (SET_W > W_MAX) || (SET_I < 1) || (SET_I > I_MAX) ||
+      (SET_P < P_MIN) || (SET_P > P_MAX) || (SET_L < L_MIN) || (SET_L > L_MAX) ||
+      (SET_T < 1) || (SET_T > T_MAX)) begin : g_range_check
+    $error("set out of range");
+  end
+
+  if (((SET_I - 1) * SET_SPACING + SET_W > SET_P) || ((SET_I - 1) * SET_SPACING + D > SET_P - 1))
+  begin : g_fit_check
+    $error("set does not fit the slot");
+  end
+
+  // ---------------------------------------------------------------------------
+  // Register file side
+  // ---------------------------------------------------------------------------
+  // The set stays pending, so the first start of frame takes it and every
+  // later one takes it again, which leaves the applied set unchanged.
+  dec_ctrl_t                ctrl;
+  logic                     enable_q;
+
+  // Status, counts and output data are not checked here
+  /* verilator lint_off UNUSEDSIGNAL */
+  dec_status_t              status;
+  exit_stats_t              stats;
+  logic        [SOFT_W-1:0] m_tdata;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // A start of frame on the line in cycle n sees DEC_EN as written in cycle n
+  // or earlier, like a set applied in cycle n.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      enable_q <= 1'b1;
+    end else begin
+      enable_q <= enable;
+    end
+  end
+
+  always_comb begin
+    ctrl.pending_valid = 1'b1;
+    ctrl.pending       = SET;
+    ctrl.enable        = enable_q;
+    ctrl.sync_set      = 1'b0;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Decoder
+  // ---------------------------------------------------------------------------
+  dmg_decoder_core #(
+      .cfg_t       (cfg_t),
+      .dec_ctrl_t  (dec_ctrl_t),
+      .dec_status_t(dec_status_t),
+      .exit_stats_t(exit_stats_t),
+      .VARIANT_A   (1'b0)
+  ) u_core (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .line_valid(line_valid),
+      .line_data (line_data),
+      .line_user (line_user),
+      .line_last (line_last),
+      .ctrl      (ctrl),
+      .status    (status),
+      .stats     (stats),
+      .m_tvalid  (m_tvalid),
+      .m_tdata   (m_tdata),
+      .m_tuser   (m_tuser),
+      .m_tlast   (m_tlast)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Checks
+  // ---------------------------------------------------------------------------
+  if (EXIT_ORDER) begin : g_exit_order
+    dmg_exit_order_props u_exit_order_props (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .set_w     (SET.w),
+        .set_p     (SET.p),
+        .set_l     (SET.l),
+        .enable    (enable),
+        .line_valid(line_valid),
+        .line_user (line_user),
+        .m_tvalid  (m_tvalid),
+        .m_tuser   (m_tuser),
+        .m_tlast   (m_tlast)
+    );
+
+    dmg_exit_order_invariants #(
+        .SET_W(SET_W),
+        .SET_P(SET_P),
+        .SET_L(SET_L)
+    ) u_exit_order_invariants (
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .enable_q(enable_q)
+    );
+  end
+
+  if (WRITEBACK) begin : g_writeback
+    dmg_writeback_props u_writeback_props (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .issue_req(u_core.issue_req),
+        .issue    (u_core.issue),
+        .wb_req   (u_core.wb_req),
+        .msg_write(u_core.msg_write),
+        .commit   (u_core.commit),
+        .wb_sel   (u_core.wb_sel),
+        .wb_we    (u_core.wb_we)
+    );
+
+    dmg_writeback_invariants #(
+        .SET_W(SET_W),
+        .SET_I(SET_I),
+        .SET_P(SET_P),
+        .SET_L(SET_L)
+    ) u_writeback_invariants (
+        .clk  (clk),
+        .rst_n(rst_n)
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Proof start
+  // ---------------------------------------------------------------------------
+`ifdef FORMAL
+  // Registers start from any value, so the proof starts in reset. The reset
+  // may fall again at any later cycle.
+  logic started_q = 1'b0;
+
+  always_ff @(posedge clk) begin
+    started_q <= 1'b1;
+  end
+
+  always_comb begin
+    if (!started_q) begin
+      assume (!rst_n);
+    end
+  end
+`endif
+
+endmodule

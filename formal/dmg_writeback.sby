@@ -1,0 +1,30 @@
+# =============================================================================
+# dmg_writeback.sby : exactly-once delta write-back at M = 8
+# =============================================================================
+
+[tasks]
+w4_i3
+w5_i3
+w8_i2
+
+[options]
+mode prove
+depth 8
+
+[engines]
+smtbmc yices
+
+[script]
+w4_i3: read_slang -DDMG_M=8 -DFORMAL -f formal/dmg_formal.f --top dmg_formal_core -G EXIT_ORDER=0 -G SET_W=4 -G SET_I=3 -G SET_T=3
+w5_i3: read_slang -DDMG_M=8 -DFORMAL -f formal/dmg_formal.f --top dmg_formal_core -G EXIT_ORDER=0 -G SET_W=5 -G SET_I=3 -G SET_T=3
+w8_i2: read_slang -DDMG_M=8 -DFORMAL -f formal/dmg_formal.f --top dmg_formal_core -G EXIT_ORDER=0 -G SET_W=8 -G SET_I=2 -G SET_T=3
+prep -top dmg_formal_core
+flatten
+delete -output
+opt -full
+memory_map
+opt_clean
+
+[files]
+rtl
+formal
