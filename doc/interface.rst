@@ -145,9 +145,9 @@ ENC_CODE reads 15 (NONE). IRQ_ENABLE is fully writable in both variants.
 A CTRL write takes effect in the cycle after the access completes.
 
 Counters (RC) are 32 bits and saturate at 2^32−1. A write of any value to a
-counter clears the bytes selected by PSTRB. When an increment falls in the
-cycle of the clearing write, the increment is added to the cleared value.
-COMMAND acts only when PSTRB bit 0 is set.
+counter clears it, whatever PSTRB holds. When an increment falls in the
+cycle of the clearing write, the counter holds that increment after the
+cycle. COMMAND acts only when PSTRB bit 0 is set.
 
 3.3 STATUS
 ----------

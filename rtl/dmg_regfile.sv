@@ -129,6 +129,8 @@ module dmg_regfile
   localparam int unsigned ENTRIES  = T_MAX * DL * COLS;
   localparam int unsigned ENTRY_AW = $clog2(ENTRIES);
   localparam int unsigned INC_W    = CORR_W;
+  localparam int unsigned COUNT_LOW_W  = 12;
+  localparam int unsigned COUNT_HIGH_W = APB_DATA_W - COUNT_LOW_W;
   localparam int unsigned SPAN_W   = 2 * W_W + 2;
   localparam int unsigned BYTES    = APB_DATA_W / 8;
 
@@ -234,7 +236,6 @@ module dmg_regfile
   word_t         [  COUNTERS-1:0]            count_q;
   logic          [  COUNTERS-1:0][INC_W-1:0] increment;
   logic          [  COUNTERS-1:0][INC_W-1:0] increment_q;
-  word_t         [  COUNTERS-1:0]            count_clear;
 
   word_t         [   SELECTS-1:0]            read_value;
   word_t                                     read_data;
@@ -480,7 +481,6 @@ module dmg_regfile
     end
   end
 
-  // A clearing write honours PSTRB, and an increment in the same clock is kept
   // Events are registered first, so the counter adders start from flops and
   // every counter counts its event one clock later than it occurs.
   always_ff @(posedge clk or negedge rst_n) begin
@@ -491,19 +491,31 @@ module dmg_regfile
     end
   end
 
+  // The low part adds the increment. The high part is incremented ahead from
+  // its own flops and taken on a carry, so no carry ripples through all 32
+  // bits. A clearing write leaves the increment of its clock.
   for (genvar k = 0; k < COUNTERS; k++) begin : g_counter
-    logic [APB_DATA_W:0] sum;
+    logic [   COUNT_LOW_W:0] low_sum;
+    logic [COUNT_HIGH_W-1:0] high_next;
+    logic                    high_full;
+    logic                    clear;
 
-    assign count_clear[k] = write_select_q[SEL_COUNTERS+k] ? write_mask : '0;
-    assign sum = {1'b0, count_q[k] & ~count_clear[k]} + (APB_DATA_W + 1)'(increment_q[k]);
+    assign clear     = write_select_q[SEL_COUNTERS+k];
+    assign low_sum   = {1'b0, count_q[k][COUNT_LOW_W-1:0]} + (COUNT_LOW_W + 1)'(increment_q[k]);
+    assign high_next = count_q[k][APB_DATA_W-1:COUNT_LOW_W] + COUNT_HIGH_W'(1);
+    assign high_full = &count_q[k][APB_DATA_W-1:COUNT_LOW_W];
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         count_q[k] <= '0;
-      end else if (sum[APB_DATA_W]) begin
+      end else if (clear) begin
+        count_q[k] <= APB_DATA_W'(increment_q[k]);
+      end else if (low_sum[COUNT_LOW_W] && high_full) begin
         count_q[k] <= '1;
+      end else if (low_sum[COUNT_LOW_W]) begin
+        count_q[k] <= {high_next, low_sum[COUNT_LOW_W-1:0]};
       end else begin
-        count_q[k] <= sum[APB_DATA_W-1:0];
+        count_q[k][COUNT_LOW_W-1:0] <= low_sum[COUNT_LOW_W-1:0];
       end
     end
   end
@@ -653,7 +665,7 @@ module dmg_regfile
   for (genvar k = 0; k < COUNTERS; k++) begin : g_check_counter
     a_counter_no_wrap :
     assert property (@(posedge clk) disable iff (!rst_n)
-      (count_clear[k] == '0) |=> count_q[k] >= $past(
+      !write_select_q[SEL_COUNTERS+k] |=> count_q[k] >= $past(
         count_q[k]
     ))
     else $error("counter %0d wrapped from %0h to %0h", k, $past(count_q[k]), count_q[k]);

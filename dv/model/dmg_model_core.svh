@@ -363,12 +363,10 @@ class dmg_model;
       return;
     end
 
-    // A write clears the bytes of a counter that PSTRB selects
+    // A write clears a counter, whatever the strobes
     if (write_addr >= ADDR_COUNTERS && write_addr < ADDR_COUNTERS + 4 * COUNTERS) begin
       int k = (write_addr - ADDR_COUNTERS) / 4;
-      if (variant_a || (k != CNT_ENC_LATE && k != CNT_ENC_LAST)) begin
-        for (int b = 0; b < 4; b++) if (write_strb[b]) clear_mask[k][8*b+:8] = 8'hFF;
-      end
+      if (variant_a || (k != CNT_ENC_LATE && k != CNT_ENC_LAST)) clear_mask[k] = '1;
       return;
     end
 

@@ -528,12 +528,13 @@ module dmg_regfile_tb;
     write_reg(CNT_UNSAT, 32'h0);
     check_reg(CNT_UNSAT, 32'd0);
 
-    // Clear honours PSTRB
+    // Clear whatever PSTRB holds
     preset_counter(0, 32'h1234_5678);
     write_reg(CNT_POSITIONS, 32'h0, 4'b0101);
-    check_reg(CNT_POSITIONS, 32'h1200_5600);
+    check_reg(CNT_POSITIONS, 32'h0000_0000);
+    preset_counter(0, 32'h1234_5678);
     write_reg(CNT_POSITIONS, 32'h0, 4'b0000);
-    check_reg(CNT_POSITIONS, 32'h1200_5600);
+    check_reg(CNT_POSITIONS, 32'h0000_0000);
 
     // Saturation, started close to the top
     preset_counter(1, 32'hFFFF_FFF0);
