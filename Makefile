@@ -319,8 +319,8 @@ $(BUILD)/formal/%.ok: FORCE
 # Deliberate test bugs from dv/mutants/mutants.tsv, each applied to a copy of
 # the repository by dv/mutants/dmg_mutants.py, which runs mutant-test there.
 # MUTANT_TEST is unit:NAME (dv/unit/NAME.f at M = 32) or top:TEST (the first
-# line of dv/tests.list that runs TEST at M = 32). The exit code tells the
-# verdict: 0 the test passed, 1 it failed, 2 no build, 3 wall-clock time-out.
+# line of dv/tests.list that runs TEST at M = 32). Its last line is the
+# verdict: MUTANT-SURVIVED, MUTANT-KILLED, MUTANT-NO-BUILD or MUTANT-TIME-OUT.
 MUTANT_TEST ?=
 MUTANT_LOG  := $(BUILD)/mutant.log
 
@@ -334,16 +334,16 @@ mutant-test:
 	  command="$(call sim_run,dv/unit/$$name.f,$$(echo $(call unit_top,@@) | sed "s/@@/$$name/"),1,+define+DMG_M=32)"; \
 	else \
 	  set -- $$(sed 's/#.*//' $(TESTS_LIST) | awk -v t=$$name '$$1 == t && $$3 == 32 { print; exit }'); \
-	  [ -n "$$1" ] || { echo "no line of $(TESTS_LIST) runs $$name at M = 32"; exit 2; }; \
+	  [ -n "$$1" ] || { echo "no line of $(TESTS_LIST) runs $$name at M = 32"; echo MUTANT-NO-BUILD; exit 0; }; \
 	  seed=$$2; shift 3; \
 	  command="$(call sim_run,$(TB_LIST),$(TB_TOP),$$seed,+define+DMG_M=32 +TEST=$$name $$*)"; \
 	fi; \
 	rc=0; timeout $(TEST_TIMEOUT) $$command > $(MUTANT_LOG) 2>&1 || rc=$$?; \
-	if [ $$rc -eq 124 ]; then echo "MUTANT-TIMEOUT"; exit 3; fi; \
+	if [ $$rc -eq 124 ]; then echo MUTANT-TIME-OUT; exit 0; fi; \
 	if ! grep -qE '[0-9]+ passed, [0-9]+ failed' $(MUTANT_LOG) && grep -qE ': error:' $(MUTANT_LOG); then \
-	  grep -E ': error:' $(MUTANT_LOG) | head -n 3; echo "MUTANT-BUILD-ERROR"; exit 2; fi; \
+	  grep -E ': error:' $(MUTANT_LOG) | head -n 3; echo MUTANT-NO-BUILD; exit 0; fi; \
 	verdict=$$($(call sim_verdict,$$rc,$(MUTANT_LOG))); echo "$$verdict"; \
-	case "$$verdict" in PASS*) exit 0 ;; *) exit 1 ;; esac
+	case "$$verdict" in PASS*) echo MUTANT-SURVIVED ;; *) echo MUTANT-KILLED ;; esac
 
 # -----------------------------------------------------------------------------
 # BER study, outside CI

@@ -134,12 +134,22 @@ def draw(args):
     print(f"{len(rows)} rows in {os.path.relpath(TABLE, ROOT)}")
 
 
+def locate(lines, row):
+    """Index of the drawn line: at its number, else the nearest line with its
+    text, since edits above it move it. None when the line is gone."""
+    index = int(row["line"]) - 1
+    matches = [n for n, text in enumerate(lines) if text.strip() == row["old"]]
+    if not matches:
+        return None
+    return min(matches, key=lambda n: abs(n - index))
+
+
 def apply(row, tree):
     path = os.path.join(tree, row["file"])
     with open(path) as handle:
         lines = handle.read().splitlines(keepends=True)
-    index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
+    index = locate(lines, row)
+    if index is None:
         return False
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
@@ -169,8 +179,12 @@ def run_one(row, work):
     result = subprocess.run(["make", "-s", "--no-print-directory", "-C", tree, "mutant-test",
                              f"MUTANT_TEST={row['test']}"], capture_output=True, text=True)
     shutil.rmtree(tree, ignore_errors=True)
-    verdicts = {0: "SURVIVED", 1: "killed", 3: "time-out, no kill"}
-    return row, verdicts.get(result.returncode, "no build"), result.stdout + result.stderr
+    log = result.stdout + result.stderr
+    markers = re.findall(r"^MUTANT-([A-Z-]+)$", result.stdout, re.MULTILINE)
+    verdicts = {"KILLED": "killed", "SURVIVED": "SURVIVED", "TIME-OUT": "time-out, no kill"}
+    if result.returncode != 0 or not markers:
+        return row, "no build", log
+    return row, verdicts.get(markers[-1], "no build"), log
 
 
 def run(args):
