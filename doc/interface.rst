@@ -224,6 +224,9 @@ position at once.
 4.5 Decoder enable
 ------------------
 
+A start of frame whose beat is on the line in cycle n sees DEC_EN as
+written by an access that completed in cycle n or earlier.
+
 With CTRL.DEC_EN = 0 no start of frame is accepted, beats outside an
 accepted frame are ignored and not counted, and no reconfiguration drop is
 counted. Frames already accepted are decoded and emitted in full, with their

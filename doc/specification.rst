@@ -258,7 +258,8 @@ index is e = 2·(position mod 4) + c.
 6. The message state receives max(min1 − β, 0), max(min2 − β, 0), idx and
    the signs of r_new.
 7. δ = r_new − r_old is inverse-shifted back to bit order, so it applies to
-   bit (r + pe) mod M.
+   bit (r + pe) mod M. The new message state is written no later than the
+   write-back, so it is visible to every issue at cycle c + D or later.
 8. The write-back adds δ to the posterior with saturation to ±127, on the
    value stored when it lands, and the result is visible at cycle c + D.
    Pinned columns keep +127 and absent edges write nothing.
@@ -281,7 +282,8 @@ state before its previous update is written.
 The window LLR store holds NB banks of 2M posteriors, with position g in
 bank g mod NB. NB is a multiple of 4, so the four positions of a row block
 fall in four different bank groups (bank mod 4). The check-message store
-holds W_MAX entries, with row block g in entry g mod W_MAX. Both stores are
+holds W_MAX entries used in turn, one for each row block in the window, so a
+row block keeps its entry while it is in the window. Both stores are
 built from flops, with a register and write enable for every bank or entry
 and explicit read multiplexers, because every issue reads four whole banks
 while the write-back rewrites four others in the same cycle. No SRAM macro

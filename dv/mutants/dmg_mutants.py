@@ -17,6 +17,7 @@ import sys
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
 WAIVERS = os.path.join(ROOT, "dv", "mutants", "waivers.tsv")
+EQUIVALENT = os.path.join(ROOT, "dv", "mutants", "equivalent.tsv")
 FIELDS = ["id", "class", "file", "line", "old", "new", "test"]
 
 # Fixed operator list, tried in this order on a drawn line
@@ -170,6 +171,26 @@ def read_waivers():
     return waivers
 
 
+def read_equivalent():
+    """Survivors with a complete equivalence proof, each rerun here."""
+    proofs = {}
+    if os.path.exists(EQUIVALENT):
+        with open(EQUIVALENT) as handle:
+            for line in handle:
+                if line.strip() and not line.startswith("#"):
+                    number, proof = line.rstrip("\n").split("\t")[:2]
+                    proofs[number] = proof
+    return proofs
+
+
+def prove(proof, work):
+    """Run one SymbiYosys proof; only a pass counts."""
+    folder = os.path.join(work, "proof_" + os.path.basename(proof).replace(".sby", ""))
+    result = subprocess.run(["sby", "-f", "-d", folder, os.path.join(ROOT, proof)],
+                            cwd=ROOT, capture_output=True, text=True)
+    return result.returncode == 0
+
+
 def run_one(row, work):
     tree = os.path.join(work, f"mutant_{row['id']}")
     shutil.rmtree(tree, ignore_errors=True)
@@ -190,6 +211,7 @@ def run_one(row, work):
 def run(args):
     rows = [row for row in read_table() if not args.only or row["id"] in args.only]
     waivers = read_waivers()
+    proofs = read_equivalent()
     if len(waivers) > 2:
         print(f"{len(waivers)} waivers, at most two are allowed")
         return 1
@@ -203,6 +225,9 @@ def run(args):
             killed += 1
         elif verdict in ("line gone", "no build"):
             broken += 1
+        elif row["id"] in proofs and prove(proofs[row["id"]], args.work):
+            verdict += f", proved equivalent by {proofs[row['id']]}"
+            killed += 1
         elif row["id"] in waivers:
             verdict += f", waived: {waivers[row['id']]}"
             killed += 1

@@ -65,12 +65,20 @@ The checks run from the repository root and write only into `build/`.
 | `make lint` | Verilator and slang on every shipped build at M = 256, 32 and 8           |
 | `make elab` | synthesis lint: no latch, combinational loop, undriven or multiply driven net, and the ports of the interface |
 | `make test` | unit testbenches, model self-test, script self-tests and `dv/tests.list`  |
-| `make ber`  | BER study of the model against a floating-point sum-product decoder      |
+| `make coverage` | Verilator line and branch coverage of `rtl/` at M = 32, at least 90 % |
+| `make formal` | SymbiYosys proofs of exit order and exactly-once write-back at M = 8   |
+| `make mutants` | the 30 deliberate one-line RTL faults of `dv/mutants`, each against its test |
+| `make synth` | synthesis of variant B at M = 256, slow corner, 96 MHz, outside CI     |
+| `make ber`  | BER study of the model against a floating-point sum-product decoder, outside CI |
 
 CI runs `.ci/run`, which installs the Python packages and then runs
-`make --keep-going lint elab test`. Every test run leaves its log under `build/test/`,
-and `make test` ends with one line that counts the runs that passed and
-failed.
+`make --keep-going lint elab test coverage formal mutants`. Every test run
+leaves its log under `build/test/`, and `make test` ends with one line that
+counts the runs that passed and failed.
+
+The window LLR store and the check-message store are built from flops, not
+from IHP SRAM macros, because every issue reads four whole banks while the
+write-back rewrites four others in the same cycle.
 
 The simulator and synthesis tool, their versions and the step that each
 tool runs are described in `tools/README.rst`, and their commands are in
