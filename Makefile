@@ -303,9 +303,21 @@ include dv/coverage/coverage.mk
 SBY           ?= sby
 FORMAL_PROOFS := exit_order writeback
 
+# Proofs behind the mutant table: 20 is equivalent, and 4 and 6 differ only
+# in tag bits that no unit reads (their full task fails by design)
+MUTANT_PROOFS := mutant_20: mutant_4:valid_tag mutant_6:valid_tag
+
 .PHONY: formal
-formal: $(foreach p,$(FORMAL_PROOFS),$(BUILD)/formal/$(p).ok)
-	@echo "formal passed: $(FORMAL_PROOFS)"
+formal: $(foreach p,$(FORMAL_PROOFS),$(BUILD)/formal/$(p).ok) \
+        $(foreach p,$(MUTANT_PROOFS),$(BUILD)/formal/$(word 1,$(subst :, ,$(p))).proof)
+	@echo "formal passed: $(FORMAL_PROOFS) $(MUTANT_PROOFS)"
+
+$(BUILD)/formal/mutant_%.proof: FORCE
+	@mkdir -p $(@D); rm -f $@; log=$(@D)/mutant_$*.log; \
+	task=$(word 2,$(subst :, ,$(filter mutant_$*:%,$(MUTANT_PROOFS)))); \
+	$(SBY) -f -j 2 --prefix $(@D)/mutant_$* formal/mutants/mutant_$*.sby $$task > $$log 2>&1 \
+	  || { grep -E 'DONE|failed assertion' $$log; echo "formal mutant_$* $$task: failed"; exit 1; }; \
+	touch $@; echo "formal mutant_$* $$task proved"
 
 $(BUILD)/formal/%.ok: FORCE
 	@mkdir -p $(@D); rm -f $@; log=$(@D)/$*.log; \
