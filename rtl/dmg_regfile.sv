@@ -365,7 +365,18 @@ module dmg_regfile
   // ---------------------------------------------------------------------------
   // APPLY
   // ---------------------------------------------------------------------------
-  assign shadow_code = check_set(shadow_q);
+  // The check of the shadow set is registered, which takes its multiply and
+  // compares off the capture of the pending set. A shadow write completes at
+  // least two clocks before the next access phase, so the code is current in
+  // the clock of every APPLY.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_code <= ST_OK;
+    end else begin
+      shadow_code <= check_set(shadow_q);
+    end
+  end
+
   assign accepted = (shadow_code == ST_OK);
   assign enc_take = VARIANT_A && enc_status.take;
 
@@ -661,6 +672,13 @@ module dmg_regfile
   a_irq_level :
   assert property (@(posedge clk) disable iff (!rst_n) irq == |(irq_status_q & irq_enable_q))
   else $error("irq does not follow IRQ_STATUS and IRQ_ENABLE");
+
+  a_shadow_code_current :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (apply_dec || apply_enc) |-> (shadow_code == check_set(
+      shadow_q
+  )))
+  else $error("APPLY met a shadow check that is one write behind");
 
   for (genvar k = 0; k < COUNTERS; k++) begin : g_check_counter
     a_counter_no_wrap :
