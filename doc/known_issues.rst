@@ -36,8 +36,11 @@ every feature and no known data corruption or hang.
      - ``make ber``
    * - K3
      - ``make synth`` at M = 256 misses 96 MHz.
-     - See the synthesis results page for the worst path and the figure of
-       the last run.
+     - After two attempts the layout estimate misses 10.42 ns by 0.87 ns
+       (static −1.03 ns) on one control path: a start of frame that
+       realigns an idle grid reaches the sequencer's first issue in the
+       same clock. Every row-pipeline stage meets. The fix is to take the
+       realign decision from the line port one clock earlier.
      - ``make synth``
    * - K4
      - Layout (``make pnr``), the equivalence check of the routed netlist and
@@ -50,6 +53,12 @@ every feature and no known data corruption or hang.
        the decoder has been idle for a slot.
      - Interface 4.6 leaves the fixed delay open.
      - ``make test``
+   * - K7
+     - The write-back bank select has 0.02 ns of static slack at M = 256.
+     - Its buffer tree drives 4,096 multiplexers per column. A registered
+       one-hot select with copies per column is the planned fix if layout
+       misses there. The exit capture select is a similar watch item.
+     - ``make synth``
    * - K6
      - The shipped T = 3 table has girth 8 at M = 256 and 32, and girth 6 at
        M = 8. No girth-10 table was found by the search.

@@ -57,83 +57,78 @@ hold is timed.
 3.1 Summary
 -----------
 
-The figures below were measured by ``make synth``. Two timing figures are
-given. The layout estimate adds the wires of a rough placement, the clock
-tree, the buffers at the ports and the repair of large fan-out nets, and
-the run is judged by it. The static figure times the netlist with ideal
-clocks and wire loads by fan-out alone, before any repair, so it is
-pessimistic where a net drives many pins.
+The figures below were measured by ``make synth`` on the sources of this
+release. Two timing figures are given. The layout estimate adds the wires
+of a rough placement, the clock tree, the buffers at the ports and the
+repair of large fan-out nets, and the run is judged by it. The static
+figure times the netlist with ideal clocks and wire loads by fan-out alone,
+before any repair, so it is pessimistic where a net drives many pins.
 
 =============================== ===================================================
 Figure                          Value
 =============================== ===================================================
-cells                           1,913,807
-flops                           193,413, all ``sg13g2_dfrbpq``
-area                            25.26 mm² (flops 9.47 mm²)
-worst setup slack, estimate     −2.76 ns, clock missed
-worst setup slack, static       −4.16 ns (total −9,754 ns)
-worst path                      ``apb_paddr`` to the event counters
-                                (``u_regfile.count_q[180]``)
-inferred memories               1 (section 4)
+cells                           1,814,374
+flops                           188,587
+area                            24.61 mm²
+worst setup slack, estimate     −0.87 ns, clock missed
+worst setup slack, static       −1.03 ns (total −14.6 ns)
+worst path                      slotter ``in_valid_q`` to sequencer ``issue_q``
+inferred memories               0
 memory or macro cells           0
-run time                        5 min 43 s wall, 482 s CPU, 3 threads
-peak memory                     4.05 GB
+run time                        481 s CPU, 3 threads
+peak memory                     3.5 GB
 =============================== ===================================================
 
-The clock is missed at M = 256. Because the counter path misses by far, the
-whole build is aimed at a longer period and every path is given the time
-of that period. The stage figures below are therefore measured on a
-netlist that is not yet built for 96 MHz.
+The clock is missed at M = 256 by 0.87 ns, on one control path and no
+datapath. The miss is listed in the known-issues list.
 
 3.2 Row pipeline
 ----------------
 
 The row pipeline takes D = 5 cycles from the issue read to the write-back
-that the next read sees. The worst static path into each stage is listed
-below. The layout estimate puts every stage within the period, and the
-minimum search has 0.01 ns to spare there.
+that the next read sees. The forward rotation runs in the issue cycle, the
+load step subtracts the old message and clips the magnitude, the sort step
+ranks the eight magnitudes with all-pairs compares, and the update step
+forms the messages, the deltas and the inverse rotation. The worst static
+slack into each stage is listed below.
 
-====================== ================================ ============================== ========= =========
-Stage                  Start                            End                            Arrival   Slack
-====================== ================================ ============================== ========= =========
-issue read             issue select (code table)        row-processor input register   4.39 ns   +5.56 ns
-forward shift          shift amount (``load_edges``)    check-unit ``sort_q``          9.02 ns   +0.89 ns
-minimum search         check-unit ``sort_q``            check-unit ``update_min1``     13.80 ns  −3.85 ns
-update, inverse shift  check-unit ``update_state``      ``result_delta``               9.22 ns   +0.69 ns
-write-back             bank select (``result_sel``)     LLR bank flops                 9.32 ns   +0.61 ns
-====================== ================================ ============================== ========= =========
+====================== ================================== ==================================== =========
+Stage                  Start                              End                                  Slack
+====================== ================================== ==================================== =========
+issue read, rotation   code table ``issue_q``             row-processor ``load_post``          +2.90 ns
+load step              ``load_post``                      check-unit ``sort_q``                +2.75 ns
+sort step              check-unit ``sort_q``              check-unit ``update_min2``           +2.97 ns
+update, inverse shift  check-unit ``update_*``            row-processor ``result_delta``       +1.13 ns
+write-back             row-processor ``result_sel``       LLR bank flops (``column_q``)        +0.02 ns
+====================== ================================== ==================================== =========
 
-Each arrival holds all the time that the build gave away for area, so the
-sum of the five (45.7 ns) does not measure the shortest pipeline.
-
-The minimum search fails. Its path runs through the magnitude and clip of
-q and then the three levels of the two-smallest tree, each level a ripple
-compare and a buffered select of about 3.5 ns. The forward shift and the
-write-back each spend 3 to 4 ns in the buffer tree of a select that drives
-2,048 to 4,096 multiplexers.
+The write-back spends about 3.5 ns in the buffer tree of the bank select,
+which drives 4,096 multiplexers per column. It is the next path to watch.
 
 3.3 Other units
 ---------------
 
-The worst static path into the registers of each other unit, and to the
+The worst static slack into the registers of each other unit, and to the
 outputs, is listed below.
 
 =============== =================================== ================================== ===========
 Unit            Start                               End                                Slack
 =============== =================================== ================================== ===========
-register file   ``apb_paddr``                       event counters (``count_q``)       −4.16 ns
-outputs         ``apb_paddr``                       ``apb_prdata``                     −1.18 ns
-sequencer       slotter ``in_valid_q``              sequencer ``issue_q``              −0.70 ns
-exit            sequencer ``exit_q``                exit capture (``post_q``)          +0.35 ns
-slotter         code table ``applied_q``            slotter ``slot_tail_q``            +1.60 ns
-code table      sequencer ``issue_q``               code table ``issue_q``             +2.27 ns
-message store   row processor ``result_valid``      entry flops (``state_q``)          +6.36 ns
+sequencer       slotter ``in_valid_q``              sequencer ``issue_q``              −1.03 ns
+exit            exit ``newest_q``                   exit ``edges_q``                   +1.05 ns
+register file   event counters (``count_q``)        event counters (``count_q``)       +1.74 ns
+slotter         code table ``applied_q``            staging flops (``data_q``)         +1.77 ns
+outputs         APB read select (``table_index_q``) ``apb_prdata``                     +3.40 ns
+code table      sequencer ``issue_q``               code table ``issue_q``             +4.12 ns
+message store   row processor ``result_valid``      entry flops (``state_q``)          +6.56 ns
 =============== =================================== ================================== ===========
 
-The counter path decodes the APB address and byte strobes and runs the
-33-bit saturating add of the counter in the same cycle, after an input
-delay of 30 % of the period. The APB read path meets the layout estimate
-with 0.06 ns and the exit capture with 0.003 ns.
+The sequencer path starts at a start of frame that realigns an idle grid.
+The grid cycle is forced to 0 in the clock in which the start-of-frame beat
+sits in the input register, and the sequencer computes its first issue from
+that cycle and the newest slot tag in the same clock. The fix is to take
+the realign decision from the line port one clock earlier, so that the
+grid cycle and the slot strobe come from flops.
 
 4 Memory Check
 ==============
@@ -143,25 +138,13 @@ read multiplexers (Deming-LDPC Codec Specification, section 6.5). Every
 array that synthesis takes for a memory is listed in ``memories.rpt``, and
 every cell of the netlist is checked for the memory and macro flags of its
 library. The run fails on any entry of either list and writes both to
-``memory_check.txt``.
+``memory_check.txt``. At M = 256 no memory is inferred and the netlist
+holds no memory or macro cell.
 
-At M = 256 the window LLR store and the check-message store infer no
-memory, and the netlist holds no memory or macro cell. The slotter's
-staging buffers (``u_core.u_slotter.stage_data_q``, 2 × 3,072 bits) are
-inferred as a memory, so ``make synth`` fails on them.
-
-5 Results at M = 32
-===================
-
-``make synth SYNTH_M=32`` gives 221,691 cells, 25,788 flops and 3.07 mm²
-in 41 s (0.62 GB). The layout estimate misses the clock by 1.28 ns on the
-same counter path, and the minimum search misses by 2.25 ns in the static
-timing. The staging buffers (2 × 384 bits) are inferred as a memory here
-too.
-
-6 Not Run
+5 Not Run
 =========
 
-Hold, the fast corner, layout and the equivalence check of the netlist
-against the RTL were not run. The static slacks are taken before the reset
-and clock trees are built and before any repair.
+M = 32 was not synthesized on the sources of this release. Hold, the fast
+corner, layout and the equivalence check of the netlist against the RTL
+were not run. The static slacks are taken before the reset and clock trees
+are built and before any repair.
