@@ -53,14 +53,14 @@ every feature and no known data corruption or hang.
        the decoder has been idle for a slot.
      - Interface 4.6 leaves the fixed delay open.
      - ``make test``
+   * - K6
+     - The shipped T = 3 table has girth 8 at M = 256 and 32, and girth 6 at
+       M = 8. No girth-10 table was found by the search.
+     - The requirement is girth 8 or more at M = 256.
+     - ``dv/scripts/dmg_girth.py --shipped``
    * - K7
      - The write-back bank select has 0.02 ns of static slack at M = 256.
      - Its buffer tree drives 4,096 multiplexers per column. A registered
        one-hot select with copies per column is the planned fix if layout
        misses there. The exit capture select is a similar watch item.
      - ``make synth``
-   * - K6
-     - The shipped T = 3 table has girth 8 at M = 256 and 32, and girth 6 at
-       M = 8. No girth-10 table was found by the search.
-     - The requirement is girth 8 or more at M = 256.
-     - ``dv/scripts/dmg_girth.py --shipped``
