@@ -97,7 +97,12 @@ missed are listed in `doc/known_issues.rst` with their best figure.
 | model against NumPy port and galois H    | 5 sets each at M = 32 and 256   | bit-exact, every codeword H·c = 0        | `make test` (xcheck) |
 | BER gap to flooding sum-product at 1e-4  | W = 6, I = 2, P = 16, D = 5, L = 64 | 0.74 dB (required 0.5 dB, missed)     | `make ber`      |
 | shipped T = 3 table girth                | M = 256                         | 8                                        | `dmg_girth.py --shipped` |
+| line and branch coverage of `rtl/`       | M = 32, 20 top-level and 7 unit runs | 100 % and 100 % after exclusions (97.9 % of branches without) | `make coverage` |
+| exit order and exactly-once write-back   | M = 8, three sets each          | proved (complete k-induction)            | `make formal`   |
+| mutants                                  | 30 one-line faults              | 27 killed, 1 proved equivalent, 2 waived | `make mutants`  |
+| synthesis at 96 MHz, slow corner         | M = 256                         | 1.81 M cells, 24.6 mm², missed by 0.87 ns | `make synth`   |
 
-Synthesis, coverage and formal figures are on their own pages in `doc/`:
-`synthesis.rst` (`make synth`), `coverage.rst` (`make coverage`) and
-`formal/README.rst` (`make formal`).
+Synthesis, coverage and formal details are on their own pages:
+`doc/synthesis.rst`, `doc/coverage.rst` and `formal/README.rst`. The design
+review and its covering tests are in `doc/design_review.rst`, and the test
+plan in `doc/test_plan.rst`.
