@@ -1,8 +1,8 @@
 // =============================================================================
-// dmg_mutant_miter_6.sv : slotter against its mutant 6, outputs equal
+// dmg_mutant_miter_slotter.sv : slotter against a mutant, outputs equal
 // =============================================================================
 
-module dmg_mutant_miter_6
+module dmg_mutant_miter_slotter
   import dmg_pkg::*;
 (
     input logic clk,
