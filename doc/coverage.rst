@@ -61,45 +61,41 @@ every ```ifndef SYNTHESIS`` region of ``rtl/``  146    assertions and the checke
 3 Results at M = 32
 ===================
 
-The figures below were measured by ``make coverage``. A dash stands for a
-file without points of that type.
+The figures below were measured by ``make coverage`` in a clean clone of
+this release, as CI runs it. A dash stands for a file without points of
+that type.
 
 ============================= ================= ================= ========
 File                          Line              Branch            Excluded
 ============================= ================= ================= ========
-``dmg_check_unit.sv``         41/41, 100.0 %    32/32, 100.0 %    4
+``dmg_check_unit.sv``         21/21, 100.0 %    16/16, 100.0 %    4
 ``dmg_code_table.sv``         15/15, 100.0 %    12/12, 100.0 %    1
-``dmg_cyclic_shifter.sv``     0/0, −            2/2, 100.0 %      2
+``dmg_cyclic_shifter.sv``     0/0, −            2/2, 100.0 %      6
 ``dmg_decoder_core.sv``       0/0, −            0/0, −            5
 ``dmg_delta_writeback.sv``    10/10, 100.0 %    0/0, −            12
 ``dmg_exit.sv``               48/48, 100.0 %    47/47, 100.0 %    18
 ``dmg_llr_store.sv``          8/8, 100.0 %      8/8, 100.0 %      13
 ``dmg_msg_store.sv``          3/3, 100.0 %      6/6, 100.0 %      4
 ``dmg_pkg.sv``                0/0, −            0/0, −            0
-``dmg_regfile.sv``            45/45, 100.0 %    55/62, 88.7 %     0
-``dmg_row_processor.sv``      17/17, 100.0 %    18/18, 100.0 %    68
+``dmg_regfile.sv``            57/57, 100.0 %    50/50, 100.0 %    0
+``dmg_row_processor.sv``      13/13, 100.0 %    16/16, 100.0 %    32
 ``dmg_rx_top.sv``             0/0, −            0/0, −            0
 ``dmg_sequencer.sv``          22/22, 100.0 %    22/22, 100.0 %    20
 ``dmg_shipped_table.svh``     0/0, −            0/0, −            0
 ``dmg_slotter.sv``            43/43, 100.0 %    44/44, 100.0 %    0
-**total**                     252/252, 100.0 %  246/253, 97.2 %   147
-total without exclusions      310/310, 100.0 %  311/342, 90.9 %
+**total**                     240/240, 100.0 %  223/223, 100.0 %  115
+total without exclusions      286/286, 100.0 %  286/292, 97.9 %
 ============================= ================= ================= ========
 
-Both totals meet the target of 90 %. The top-level runs alone reach
-99.1 % of the lines and 95.2 % of the branches. The unit testbench of the
-register file adds the encoder side, which only variant A builds, and the
-saturation of the event counters.
-
-The run took 7 min 8 s of wall time on two threads: 358 s for the eight
-builds (top level 82 s, the slowest unit testbench 82 s) and 68 s for the
-21 runs, two at a time. The longest run is ``t_target`` at 48 s.
+Both totals meet the target of 90 %, with and without the exclusions. The
+run took 432 s: 364 s for the eight builds (the slowest 87 s) and 66 s for
+the 21 runs, two at a time.
 
 4 Runs
 ======
 
-The runs below fed the figures. Twenty passed. A failed run adds no data,
-and it fails the target even when the figures are met.
+The runs below fed the figures, and all 21 passed. A failed run adds no
+data, and it fails the target even when the figures are met.
 
 ===================== ==== ================================================
 Run                   Seed Result
@@ -114,7 +110,7 @@ Run                   Seed Result
 ``t_reconfig``        8    passed
 ``t_reset``           9    passed
 ``t_regs``            10   passed
-``t_random_init``     12   failed, see section 5
+``t_random_init``     12   passed
 ``t_sync_set``        21   passed
 ``t_dec_enable``      22   passed
 ``t_apply_race``      23   passed
@@ -123,20 +119,5 @@ seven unit benches    1    passed: control, cyclic shifter, delta
                            row processor
 ===================== ==== ================================================
 
-5 Open Points
-=============
-
-The seven missed branch points are the ``if`` outcomes of the refused-set
-rules in ``dmg_regfile`` (``check_set``). They are reached: ``t_regs``
-reads back each refusal code and compares it with the model. Verilator
-5.052 loses the count of an ``if`` whose body ends in ``return``, which a
-small function shows as well. With one ``return`` at the end of the
-function and an ``if``/``else if`` chain that sets the code, the rules would
-be counted.
-
-``t_random_init`` stops in its first cycle on the lane-zero assertion of the
-cyclic shifter (``a_lane_zero``), which fails from a random start state in
-Verilator and keeps failing after reset. Under an error limit the run
-completes and passes its 2529 checks while the assertion fails 1117 times.
-The run writes no coverage data, so ``make coverage`` fails until the
-assertion holds from a random start.
+The M = 256 and M = 8 lines of ``dv/tests.list`` run in ``make test`` but
+are not measured here.
