@@ -52,7 +52,7 @@ the report. The entries below were in force.
 =============================================== ====== ===========================================
 Entry                                           Points Reason
 =============================================== ====== ===========================================
-every ```ifndef SYNTHESIS`` region of ``rtl/``  146    assertions and the checker logic that feeds
+every ```ifndef SYNTHESIS`` region of ``rtl/``  114    assertions and the checker logic that feeds
                                                        only them, outside the netlist
 ``else`` of the corrected-count group guard in  1      at M = 32 the groups fill every partial
 ``dmg_exit``                                           sum, so the constant guard never fails
