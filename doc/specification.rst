@@ -43,6 +43,11 @@ X        exit capture cycle                             5
 β        min-sum offset                                 1
 ======== ============================================== =========
 
+D and β were fixed with the Deming-LDPC Error-Rate Study, which measured
+the windowed decoder at D = 4, 5 and 7 and β = 0, 1 and 2. The channel
+frames of the testbench use the scale of that study, 2 LSBs per unit of
+channel LLR.
+
 The run-time fields form one configuration set. The reset values give a
 working decoder without software.
 
