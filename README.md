@@ -8,9 +8,11 @@ The decoder is a windowed layered offset min-sum decoder whose schedule is
 the same in every slot, so every position leaves exactly (W+2)·P cycles
 after its first beat was due. It runs on one 96 MHz clock in IHP SG13G2.
 
-Two tops share the decoder core. Variant B (`dmg_rx_top`) sends 8-bit
-posteriors for an outer soft decoder. Variant A (`dmg_codec_top`) adds the
-streaming encoder and sends hard decisions.
+Variant B (`dmg_rx_top`) is built: a receive-only decoder that sends 8-bit
+posteriors for an outer soft decoder. Variant A (`dmg_codec_top`), which
+adds the streaming encoder and sends hard decisions, is specified in the
+interface document but not built yet (known issue K1). The decoder core
+already carries the hard-decision output format.
 
 ## Block diagram
 
