@@ -6,7 +6,8 @@ Deming-LDPC is a streaming codec for a terminated, periodic time-variant
 quasi-cyclic spatially coupled LDPC code on the (4,8)-regular protograph.
 The decoder is a windowed layered offset min-sum decoder whose schedule is
 the same in every slot, so every position leaves exactly (W+2)·P cycles
-after its first beat was due. It runs on one 96 MHz clock in IHP SG13G2.
+after its first beat was due. It is built for one 96 MHz clock in IHP SG13G2,
+which synthesis at M = 256 still misses by 0.87 ns (known issue K3).
 
 Variant B (`dmg_rx_top`) is built: a receive-only decoder that sends 8-bit
 posteriors for an outer soft decoder. Variant A (`dmg_codec_top`), which
