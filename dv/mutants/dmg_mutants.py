@@ -113,15 +113,19 @@ def shuf_pick(items, count, seed):
 
 def draw(args):
     rows = read_table()
-    taken = {(row["file"], row["line"]) for row in rows}
+
+    # Rows are matched by their text, because edits above a line move it
+    taken = {(row["file"], row["old"]) for row in rows}
     next_id = max([int(row["id"]) for row in rows] + [0]) + 1
     for unit_class in ("control", "data"):
         pool = []
         for path, (kind, _) in UNITS.items():
             if kind != unit_class or path not in args.units:
                 continue
+            with open(os.path.join(ROOT, path)) as handle:
+                text = handle.read().splitlines()
             for number, _ in candidates(path):
-                if (path, str(number)) not in taken:
+                if (path, text[number - 1].strip()) not in taken:
                     pool.append(f"{path}:{number}")
         for item in shuf_pick(pool, args.count // 2, args.seed):
             path, number = item.rsplit(":", 1)
