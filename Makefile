@@ -58,6 +58,8 @@ TESTS_LIST    := dv/tests.list
 TB_LIST       := dv/top.f
 TB_TOP        := dmg_tb_top
 TB_DUT        := dmg_rx_top
+TB_LIST_codec := dv/top_codec.f
+TB_DUT_codec  := dmg_codec_top
 MODEL_LIST    := dv/model/model.f
 MODEL_TOP     := dmg_model_selftest
 MODEL_M       ?= 32
@@ -82,8 +84,8 @@ MODEL_TEST    := dv/model/$(MODEL_TOP).sv
 MODEL_SOURCES := $(MODEL_LIST) $(if $(shell grep -s $(notdir $(MODEL_TEST)) $(MODEL_LIST)),,$(MODEL_TEST))
 
 # A line of dv/tests.list reads NAME SEED M [ARG ...], where an ARG is a
-# plusarg or the word random-init (a random start state of every flop of the
-# design). Blank lines and text from # on are skipped, and any other line fails
+# plusarg, the word random-init (a random start state of every flop of the
+# design) or the word codec (the variant A testbench around dmg_codec_top). Blank lines and text from # on are skipped, and any other line fails
 # as a run. A run is named list-LINE-NAME-sSEED-mM after its line number.
 LIST_RUNS     := $(if $(wildcard $(TESTS_LIST)),$(shell awk '{ sub(/\#.*/, "") } \
                    NF >= 3 && $$2 ~ /^[0-9]+$$/ && $$3 ~ /^[0-9]+$$/ { printf "list-%d-%s-s%s-m%s\n", NR, $$1, $$2, $$3; next } \
@@ -262,15 +264,17 @@ $(TEST_DIR)/list-%.result:
 	@line=$(word 1,$(subst -, ,$*)); log=$(TEST_DIR)/list-$*.log; rc=0; \
 	set -- $$(sed -n "$${line}p" $(TESTS_LIST) | sed 's/#.*//'); \
 	name=$$1; seed=$$2; m=$$3; shift 3; \
-	args=""; init=""; \
+	args=""; init=""; list=$(TB_LIST); dut=$(TB_DUT); \
+	case " $$* " in *" codec "*) list=$(TB_LIST_codec); dut=$(TB_DUT_codec) ;; esac; \
 	for arg in "$$@"; do \
 	  case $$arg in \
-	    random-init) init="$(call sim_random_init,$(TB_DUT),$$seed)" ;; \
+	    random-init) init="$(call sim_random_init,$$dut,$$seed)" ;; \
+	    codec)       ;; \
 	    +*)          args="$$args $$arg" ;; \
 	    *)           verdict="FAIL bad word $$arg"; $(report); exit 0 ;; \
 	  esac; \
 	done; \
-	timeout $(TEST_TIMEOUT) $(call sim_run,$(TB_LIST),$(TB_TOP),$$seed,+define+DMG_M=$$m +TEST=$$name $$args $$init) \
+	timeout $(TEST_TIMEOUT) $(call sim_run,$$list,$(TB_TOP),$$seed,+define+DMG_M=$$m +TEST=$$name $$args $$init) \
 	  > $$log 2>&1 || rc=$$?; \
 	verdict=$$($(call sim_verdict,$$rc,$$log)); \
 	$(report)
@@ -347,8 +351,9 @@ mutant-test:
 	else \
 	  set -- $$(sed 's/#.*//' $(TESTS_LIST) | awk -v t=$$name '$$1 == t && $$3 == 32 { print; exit }'); \
 	  [ -n "$$1" ] || { echo "no line of $(TESTS_LIST) runs $$name at M = 32"; echo MUTANT-NO-BUILD; exit 0; }; \
-	  seed=$$2; shift 3; \
-	  command="$(call sim_run,$(TB_LIST),$(TB_TOP),$$seed,+define+DMG_M=32 +TEST=$$name $$*)"; \
+	  seed=$$2; shift 3; list=$(TB_LIST); args=""; \
+	  for arg in "$$@"; do case $$arg in codec) list=$(TB_LIST_codec) ;; +*) args="$$args $$arg" ;; esac; done; \
+	  command="$(call sim_run,$$list,$(TB_TOP),$$seed,+define+DMG_M=32 +TEST=$$name $$args)"; \
 	fi; \
 	rc=0; timeout $(TEST_TIMEOUT) $$command > $(MUTANT_LOG) 2>&1 || rc=$$?; \
 	if [ $$rc -eq 124 ]; then echo MUTANT-TIME-OUT; exit 0; fi; \

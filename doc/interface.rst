@@ -122,8 +122,8 @@ Offset  Name            Access Fields
 0x030   CFG_T           RW     bits 2:0, reset 3
 0x040   DEC_ACTIVE      RO     applied decoder set: 3:0 W, 7:4 I, 10:8 T, 23:16 P
 0x044   DEC_ACTIVE_L    RO     applied decoder set: 9:0 L
-0x048   ENC_ACTIVE      RO     applied encoder set, as DEC_ACTIVE (variant A)
-0x04C   ENC_ACTIVE_L    RO     applied encoder set, as DEC_ACTIVE_L (variant A)
+0x048   ENC_ACTIVE      RO     set of the newest encoder frame, as DEC_ACTIVE (variant A)
+0x04C   ENC_ACTIVE_L    RO     set of the newest encoder frame, as DEC_ACTIVE_L (variant A)
 0x080   CNT_POSITIONS   RC     positions emitted by the decoder
 0x084   CNT_CORRECTED   RC     corrected bits, summed over positions
 0x088   CNT_UNSAT       RC     unsatisfied checks, summed over exiting row blocks
@@ -242,6 +242,17 @@ CNT_UNSAT_POS) and IRQ_STATUS.UNSAT count in the cycle of its first output
 beat, or a fixed number of cycles later. Software reads counters exactly
 once the decoder has been idle for a slot.
 CTRL.ENC_EN = 0 stops the encoder at its next frame start, with TREADY low.
+
+4.7 Encoder
+-----------
+
+A frame takes the encoder's pending set in the cycle in which its first
+information beat is accepted (Codec Specification, section 11.4). An
+APPLY_ENC that completes in the cycle before it or earlier is taken, and one
+that completes in the same cycle stays pending for the next frame. ENC_ACTIVE
+and ENC_ACTIVE_L show the set of the newest frame whose first information
+beat was accepted. A late beat and a TLAST error in one cycle each count in
+their own counter.
 
 5 Reset
 =======

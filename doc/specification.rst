@@ -444,26 +444,147 @@ same latency.
 11 Encoder
 ==========
 
-The encoder takes information beats (M/4 bits each, four per position, for
-positions 0 to L−4) with backpressure and drives the coded output at the
-line cadence. Its rules are fixed here.
+11.1 Overview
+-------------
 
-- Its slot grid runs free from reset at its own P. A frame starts at cycle 0
-  of a grid slot once the information of its position 0 is buffered, and
-  slots before that stay empty.
-- It takes its captured set at its next frame start and marks that frame's
-  start of frame with TUSER bit 1. Before the first frame of a set that
-  changes W or P, it leaves W_MAX + 3 empty slots at the old P.
-- After reset it leaves L + W_MAX + 3 empty slots before its first frame,
-  with L of the reset set, holding TREADY low once its buffer is full, so a
-  far decoder that was in the middle of a frame is idle when that frame
-  arrives.
-- Each information beat keeps its place in the frame. A beat missing at the
-  slot start of its position is encoded as zero and counted in
-  CNT_ENC_LATE. When it arrives later it is accepted and discarded, and the
-  following beats keep their own places. TLAST is still honoured on a
-  discarded beat.
-- TLAST on information beat 3 of position L−4 ends the frame. An early TLAST
-  zero-fills the rest of the frame, and beats after a missing TLAST are
-  dropped up to the next TLAST. Both are counted in CNT_ENC_LAST.
-- Every encoded frame satisfies H·c = 0.
+The encoder of variant A takes information beats (M/4 bits each, four per
+position, for positions 0 to L−4) with backpressure and drives the coded
+output at exactly the line cadence of section 4. It runs on its own slot
+grid, holds the information of up to two positions ahead of the position
+being sent, and computes each parity column inside the slot that sends it.
+Every cycle number in this section is counted at the coded output port.
+
+11.2 Slot grid
+--------------
+
+The encoder grid counts slots of P_E cycles, where P_E is the P of the set
+of the frame last started (the reset set after reset). The first cycle after
+reset is cycle 0 of encoder slot 0. The grid runs free whether or not a
+frame is being sent, and P_E changes only at cycle 0 of the first slot of a
+frame whose set has another P.
+
+The cutoff of slot s is cycle P_E−2 of slot s−1. Every decision that
+concerns slot s (whether a frame starts there, and which information beats
+of its position are present) is taken from the state at the end of that
+cycle, so a beat accepted in the cutoff cycle counts as present and a beat
+accepted one cycle later does not.
+
+11.3 Information input
+----------------------
+
+An information beat is accepted in every cycle in which ``s_info_tvalid``
+and ``s_info_tready`` are both high. The encoder numbers the accepted beats
+of a frame in order as beat b (0 to 3) of position p (0 to L−4), so each
+beat keeps its place in the frame, and information bit k·(M/4) + i of the
+position is lane i of beat k.
+
+Accepted beats are either stored or discarded. Stored beats wait in a
+buffer of 8 beats until the cutoff of their position's slot takes them. A
+beat is discarded when the cutoff of its position's slot has already passed
+(a late beat, section 11.6) or while excess beats are dropped after a
+missing TLAST (section 11.7).
+
+``s_info_tready`` in cycle n depends only on the state left by cycle n−1.
+It is high when ``rst_n`` is high and either excess beats are being dropped,
+or the buffer holds fewer than 8 beats and the input is not held at a frame
+boundary. The input is held while it waits for the first beat of a frame and
+CTRL.ENC_EN is 0 or the previous frame has not started yet, so at most one
+frame waits for its start while another is sent. TREADY is therefore high in
+the first cycle after reset, and it drops to low in the cycle after the
+eighth stored beat. A beat taken by a cutoff in cycle c frees its place from
+cycle c+1, and a frame started by a cutoff in cycle c releases the input for
+the next frame from cycle c+1.
+
+11.4 Frames and sets
+--------------------
+
+A frame takes its configuration set when its first information beat (beat
+0 of position 0) is accepted, in cycle n. When a set is pending in cycle n
+(an APPLY_ENC accepted in cycle n−1 or earlier and not yet taken), the frame
+takes it, STATUS.ENC_PENDING clears and ENC_ACTIVE shows the new set;
+otherwise the frame keeps the set of the previous frame, which after reset
+is the reset set. An APPLY_ENC that completes in cycle n itself stays
+pending for the next frame. The frame's L fixes where its TLAST is due,
+and its table and T fix its parity.
+
+Slot s starts a frame when all of the following hold at its cutoff:
+
+- no frame has a position in slot s, because the previous frame's last
+  position L−1 was sent in slot s−1 or earlier;
+- every beat of position 0 of the next frame is present (stored, or zero
+  filled by an early TLAST);
+- s ≥ L_R + W_MAX + 3, where L_R = 64 is the L of the reset set, so after
+  reset the encoder leaves at least that many empty slots, and a far decoder
+  that was in the middle of a frame is idle when the first frame arrives;
+- when the frame's set differs in W or P from the set of the previous frame
+  (the reset set after reset), s ≥ g + W_MAX + 4, where g is the slot of the
+  previous frame's last position (−1 after reset), so W_MAX + 3 empty slots
+  at the old P come first and a far decoder that takes the same set is idle
+  when the frame arrives.
+
+Position p of a frame started in slot s is sent in slot s+p, and the frame
+ends with position L−1 in slot s+L−1. Frames may run back to back.
+
+11.5 Parity and coded output
+----------------------------
+
+At the cutoff of its slot, position p (p ≤ L−4) takes its present beats, and
+every beat that is neither stored nor zero filled enters as zero. The
+information column of a tail position (p ≥ L−3) is zero. The parity column
+of position p follows section 3, with σ the XOR of the seven other present
+contributions of row block p and the history of positions p−1 to p−3 of the
+same frame, so positions before the frame start are absent.
+
+The coded beats of a slot that holds position p are the following.
+
+========================== =========== =================================================
+Beat                       Cycle       Content
+========================== =========== =================================================
+k = 0 to 7, p ≤ L−4        k           information bits k·LANES to k·LANES+LANES−1
+k = 8 to 15                k           parity bits (k−8)·LANES to (k−8)·LANES+LANES−1
+========================== =========== =================================================
+
+A tail position sends beats 8 to 15 only. TUSER bit 0 is set on beat 0 of
+position 0, and bit 1 on the same beat when the frame took a pending set.
+TLAST is set on beat 15 of position L−1. ``m_coded_tvalid`` is low in every
+other cycle, and TDATA, TUSER and TLAST are zero while it is low.
+
+11.6 Late beats
+---------------
+
+When the cutoff of a started frame's position p (p ≤ L−4) finds some of its
+beats missing, each missing beat is encoded as zero and counted in
+CNT_ENC_LATE, all in the cutoff cycle, and IRQ_STATUS.ENC_ERR is set. When
+such a beat arrives later it is accepted and discarded, and the beats after
+it keep their own places. TLAST is honoured on a discarded beat. Position 0
+is never late, because a frame starts only once its position 0 is present.
+
+11.7 TLAST
+----------
+
+TLAST is due on beat 3 of position L−4 and ends the frame's input there.
+
+- TLAST on an earlier beat ends the frame's input early. The beat itself is
+  used as usual, every later beat of the frame is zero filled (present as
+  zero, not late), and the next accepted beat is beat 0 of the next frame.
+- Beat 3 of position L−4 without TLAST is used as usual, and every beat
+  after it is accepted and dropped up to and including the next beat with
+  TLAST. The beat after that is beat 0 of the next frame.
+
+Each case counts once in CNT_ENC_LAST, in the cycle in which the beat
+carrying the early TLAST, or beat 3 of position L−4 without it, is
+accepted, and sets IRQ_STATUS.ENC_ERR. The frame is coded with all its L
+positions in both cases, so it stays a codeword.
+
+11.8 Enable and reset
+---------------------
+
+With CTRL.ENC_EN = 0 the encoder accepts no first beat of a frame, so
+``s_info_tready`` is low while the input waits for one. A frame whose first
+beat was accepted is received and sent in full. CTRL.ENC_EN reaches the
+encoder in the cycle after the write completes (Deming-LDPC Interface,
+section 3.2).
+
+Reset empties the buffer, ends every frame in progress without output,
+restarts the grid at slot 0 with P_E = 16 and leaves the input waiting for
+the first beat of a frame. Every encoded frame satisfies H·c = 0.

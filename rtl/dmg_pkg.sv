@@ -324,12 +324,14 @@ package dmg_pkg;
     logic enable;
   } enc_ctrl_t;
 
+  localparam int unsigned LATE_W = $clog2(HD_BEATS + 1);
+
   typedef struct packed {
-    logic take;
-    logic frame_start;
-    logic info_late;
-    logic last_err;
-    cfg_t applied;
+    logic              take;          // a frame took the pending set
+    logic              frame_start;
+    logic [LATE_W-1:0] late_beats;    // beats encoded as zero at a cutoff
+    logic              last_err;
+    cfg_t              applied;       // set of the newest frame
   } enc_status_t;
 
   // ---------------------------------------------------------------------------

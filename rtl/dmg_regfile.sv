@@ -443,7 +443,7 @@ module dmg_regfile
     irq_event[IRQ_CADENCE]    = dec_status.cadence_err;
     irq_event[IRQ_RECON_DROP] = dec_status.recon_drop;
     irq_event[IRQ_UNSAT]      = exit_stats.valid && exit_stats.unsat_flag;
-    irq_event[IRQ_ENC_ERR]    = VARIANT_A && (enc_status.info_late || enc_status.last_err);
+    irq_event[IRQ_ENC_ERR]    = VARIANT_A && ((enc_status.late_beats != '0) || enc_status.last_err);
     irq_event[IRQ_DEC_TAKE]   = dec_status.take;
   end
 
@@ -487,7 +487,7 @@ module dmg_regfile
     increment[CNT_CADENCE]    = INC_W'(dec_status.cadence_err);
     increment[CNT_RECON_DROP] = INC_W'(dec_status.recon_drop);
     if (VARIANT_A) begin
-      increment[CNT_ENC_LATE] = INC_W'(enc_status.info_late);
+      increment[CNT_ENC_LATE] = INC_W'(enc_status.late_beats);
       increment[CNT_ENC_LAST] = INC_W'(enc_status.last_err);
     end
   end
