@@ -60,6 +60,8 @@ TB_TOP        := dmg_tb_top
 TB_DUT        := dmg_rx_top
 TB_LIST_codec := dv/top_codec.f
 TB_DUT_codec  := dmg_codec_top
+TB_LIST_loopback := dv/loopback/loopback.f
+TB_TOP_loopback  := dmg_lb_top
 MODEL_LIST    := dv/model/model.f
 MODEL_TOP     := dmg_model_selftest
 MODEL_M       ?= 32
@@ -85,7 +87,11 @@ MODEL_SOURCES := $(MODEL_LIST) $(if $(shell grep -s $(notdir $(MODEL_TEST)) $(MO
 
 # A line of dv/tests.list reads NAME SEED M [ARG ...], where an ARG is a
 # plusarg, the word random-init (a random start state of every flop of the
-# design) or the word codec (the variant A testbench around dmg_codec_top). Blank lines and text from # on are skipped, and any other line fails
+# design), the word codec (the variant A testbench around dmg_codec_top) or
+# the word loopback (a variant A transmitter feeding a far decoder). Every
+# run gets its own folder as +OUT, and a codec or loopback run passes only
+# when its testbench dumped coded frames there (coded_*.txt) and every one of
+# them passes the H check of dv/scripts/dmg_code.py. Blank lines and text from # on are skipped, and any other line fails
 # as a run. A run is named list-LINE-NAME-sSEED-mM after its line number.
 LIST_RUNS     := $(if $(wildcard $(TESTS_LIST)),$(shell awk '{ sub(/\#.*/, "") } \
                    NF >= 3 && $$2 ~ /^[0-9]+$$/ && $$3 ~ /^[0-9]+$$/ { printf "list-%d-%s-s%s-m%s\n", NR, $$1, $$2, $$3; next } \
@@ -261,22 +267,32 @@ $(TEST_DIR)/formal-sim-m8.result:
 	$(report)
 
 $(TEST_DIR)/list-%.result:
-	@line=$(word 1,$(subst -, ,$*)); log=$(TEST_DIR)/list-$*.log; rc=0; \
+	@line=$(word 1,$(subst -, ,$*)); log=$(TEST_DIR)/list-$*.log; out=$(TEST_DIR)/list-$*; rc=0; \
 	set -- $$(sed -n "$${line}p" $(TESTS_LIST) | sed 's/#.*//'); \
 	name=$$1; seed=$$2; m=$$3; shift 3; \
-	args=""; init=""; list=$(TB_LIST); dut=$(TB_DUT); \
-	case " $$* " in *" codec "*) list=$(TB_LIST_codec); dut=$(TB_DUT_codec) ;; esac; \
+	args=""; init=""; list=$(TB_LIST); top=$(TB_TOP); dut=$(TB_DUT); coded=0; \
+	case " $$* " in \
+	  *" codec "*)    list=$(TB_LIST_codec); dut=$(TB_DUT_codec); coded=1 ;; \
+	  *" loopback "*) list=$(TB_LIST_loopback); top=$(TB_TOP_loopback); coded=1 ;; \
+	esac; \
 	for arg in "$$@"; do \
 	  case $$arg in \
-	    random-init) init="$(call sim_random_init,$$dut,$$seed)" ;; \
-	    codec)       ;; \
-	    +*)          args="$$args $$arg" ;; \
-	    *)           verdict="FAIL bad word $$arg"; $(report); exit 0 ;; \
+	    random-init)    init="$(call sim_random_init,$$dut,$$seed)" ;; \
+	    codec|loopback) ;; \
+	    +*)             args="$$args $$arg" ;; \
+	    *)              verdict="FAIL bad word $$arg"; $(report); exit 0 ;; \
 	  esac; \
 	done; \
-	timeout $(TEST_TIMEOUT) $(call sim_run,$$list,$(TB_TOP),$$seed,+define+DMG_M=$$m +TEST=$$name $$args $$init) \
+	rm -rf $$out; mkdir -p $$out; \
+	timeout $(TEST_TIMEOUT) $(call sim_run,$$list,$$top,$$seed,+define+DMG_M=$$m +TEST=$$name +OUT=$$out $$args $$init) \
 	  > $$log 2>&1 || rc=$$?; \
 	verdict=$$($(call sim_verdict,$$rc,$$log)); \
+	if [ $$coded -eq 1 ] && [ "$${verdict%% *}" = PASS ]; then \
+	  dumps=$$(ls $$out/coded_*.txt 2>/dev/null || true); \
+	  if [ -z "$$dumps" ]; then verdict="FAIL no coded frame dumped for the H check"; \
+	  elif ! $(PYTHON) dv/scripts/dmg_code.py $$dumps >> $$log 2>&1; then verdict="FAIL H check of the coded frames"; \
+	  else verdict="$$verdict, $$(echo $$dumps | wc -w) coded dumps H-checked"; fi; \
+	fi; \
 	$(report)
 
 # A file that the regression needs and that is missing fails as a run.
@@ -351,9 +367,13 @@ mutant-test:
 	else \
 	  set -- $$(sed 's/#.*//' $(TESTS_LIST) | awk -v t=$$name '$$1 == t && $$3 == 32 { print; exit }'); \
 	  [ -n "$$1" ] || { echo "no line of $(TESTS_LIST) runs $$name at M = 32"; echo MUTANT-NO-BUILD; exit 0; }; \
-	  seed=$$2; shift 3; list=$(TB_LIST); args=""; \
-	  for arg in "$$@"; do case $$arg in codec) list=$(TB_LIST_codec) ;; +*) args="$$args $$arg" ;; esac; done; \
-	  command="$(call sim_run,$$list,$(TB_TOP),$$seed,+define+DMG_M=32 +TEST=$$name $$args)"; \
+	  seed=$$2; shift 3; list=$(TB_LIST); top=$(TB_TOP); args="+OUT=$(BUILD)/mutant-out"; mkdir -p $(BUILD)/mutant-out; \
+	  for arg in "$$@"; do case $$arg in \
+	    codec)    list=$(TB_LIST_codec) ;; \
+	    loopback) list=$(TB_LIST_loopback); top=$(TB_TOP_loopback) ;; \
+	    +*)       args="$$args $$arg" ;; \
+	  esac; done; \
+	  command="$(call sim_run,$$list,$$top,$$seed,+define+DMG_M=32 +TEST=$$name $$args)"; \
 	fi; \
 	rc=0; timeout $(TEST_TIMEOUT) $$command > $(MUTANT_LOG) 2>&1 || rc=$$?; \
 	if [ $$rc -eq 124 ]; then echo MUTANT-TIME-OUT; exit 0; fi; \
