@@ -104,6 +104,8 @@ module dmg_formal_core
       .ctrl      (ctrl),
       .status    (status),
       .stats     (stats),
+      .enc_req   ('0),
+      .enc_rsp   (),
       .m_tvalid  (m_tvalid),
       .m_tdata   (m_tdata),
       .m_tuser   (m_tuser),

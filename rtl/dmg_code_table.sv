@@ -11,7 +11,10 @@ module dmg_code_table
     parameter  type         issue_req_t   = dmg_pkg::issue_req_t,
     parameter  type         issue_t       = dmg_pkg::issue_t,
     parameter  type         exit_req_t    = dmg_pkg::exit_req_t,
-    parameter  type         query_edges_t = dmg_pkg::query_edges_t
+    parameter  type         query_edges_t = dmg_pkg::query_edges_t,
+    parameter  type         enc_req_t     = dmg_pkg::enc_table_req_t,
+    parameter  type         enc_rsp_t     = dmg_pkg::enc_table_rsp_t,
+    parameter  bit          ENCODER       = 1'b0
 ) (
     input logic clk,
     input logic rst_n,
@@ -32,7 +35,13 @@ module dmg_code_table
     /* verilator lint_off UNUSEDSIGNAL */
     input  exit_req_t    query_req,
     /* verilator lint_on UNUSEDSIGNAL */
-    output query_edges_t query_edges
+    output query_edges_t query_edges,
+
+    // Encoder context and shift lookup, tied off without the encoder
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  enc_req_t enc_req,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output enc_rsp_t enc_rsp
 );
 
   localparam int unsigned OFFSET_W = $clog2(DL);
@@ -177,6 +186,61 @@ module dmg_code_table
         query_edges[j][c] = edge_of(query_ctx, query_req.pos, query_req.phase, OFFSET_W'(j), c);
       end
     end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Encoder context
+  // ---------------------------------------------------------------------------
+  // A frame takes its set when its first beat is accepted, and it may start
+  // in that same clock, so the send context loads through the take.
+  if (ENCODER) begin : g_encoder
+    cfg_t           newest_q;
+    cfg_t           newest_next;
+    table_t         send_shifts_q;
+    logic [T_W-1:0] send_t_q;
+    enc_row_t       row_q;
+
+    assign newest_next = enc_req.take ? enc_req.pending : newest_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        newest_q      <= CFG_RESET;
+        send_shifts_q <= CFG_RESET.shifts;
+        send_t_q      <= CFG_RESET.t;
+        row_q         <= '0;
+      end else begin
+        newest_q <= newest_next;
+        if (enc_req.start) begin
+          send_shifts_q <= newest_next.shifts;
+          send_t_q      <= newest_next.t;
+        end
+        row_q <= send_shifts_q[enc_req.phase];
+      end
+    end
+
+    always_comb begin
+      enc_rsp        = '0;
+      enc_rsp.newest = newest_q;
+      enc_rsp.send_t = send_t_q;
+      enc_rsp.row    = row_q;
+    end
+
+`ifndef SYNTHESIS
+    // verilator lint_off SYNCASYNCNET
+    a_enc_phase_range :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !enc_req.start |-> (T_W'(enc_req.phase) < send_t_q))
+    else $error("encoder phase %0d not below T %0d", enc_req.phase, send_t_q);
+
+    a_enc_take_in_range :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      enc_req.take |-> (enc_req.pending.t >= T_W'(1)) && (enc_req.pending.t <= T_W'(T_MAX)) &&
+        (enc_req.pending.l >= L_W'(L_MIN)) && (enc_req.pending.l <= L_W'(L_MAX)))
+    else $error("encoder took a set out of range");
+    // verilator lint_on SYNCASYNCNET
+`endif
+  end else begin : g_no_encoder
+    assign enc_rsp = '0;
   end
 
   // ---------------------------------------------------------------------------

@@ -9,6 +9,8 @@ module dmg_decoder_core
     parameter  type         dec_ctrl_t   = dmg_pkg::dec_ctrl_t,
     parameter  type         dec_status_t = dmg_pkg::dec_status_t,
     parameter  type         exit_stats_t = dmg_pkg::exit_stats_t,
+    parameter  type         enc_req_t    = dmg_pkg::enc_table_req_t,
+    parameter  type         enc_rsp_t    = dmg_pkg::enc_table_rsp_t,
     parameter  bit          VARIANT_A    = 1'b0,
     localparam int unsigned DATA_W       = VARIANT_A ? HD_W : SOFT_W
 ) (
@@ -25,6 +27,10 @@ module dmg_decoder_core
     input  dec_ctrl_t   ctrl,
     output dec_status_t status,
     output exit_stats_t stats,
+
+    // Encoder context in the code table, variant A only
+    input  enc_req_t enc_req,
+    output enc_rsp_t enc_rsp,
 
     // Decoder output, posteriors or hard decisions
     output logic                  m_tvalid,
@@ -79,7 +85,10 @@ module dmg_decoder_core
       .issue_req_t  (issue_req_t),
       .issue_t      (issue_t),
       .exit_req_t   (exit_req_t),
-      .query_edges_t(query_edges_t)
+      .query_edges_t(query_edges_t),
+      .enc_req_t    (enc_req_t),
+      .enc_rsp_t    (enc_rsp_t),
+      .ENCODER      (VARIANT_A)
   ) u_code_table (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -90,7 +99,9 @@ module dmg_decoder_core
       .issue_req  (issue_req),
       .issue      (issue),
       .query_req  (query),
-      .query_edges(query_edges)
+      .query_edges(query_edges),
+      .enc_req    (enc_req),
+      .enc_rsp    (enc_rsp)
   );
 
   dmg_sequencer #(

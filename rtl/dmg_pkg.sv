@@ -326,6 +326,29 @@ package dmg_pkg;
 
   localparam int unsigned LATE_W = $clog2(HD_BEATS + 1);
 
+  // Encoder empty-slot rules, in encoder slots
+  localparam int unsigned L_RESET     = 64;           // L of the reset set
+  localparam int unsigned RESET_GAP   = L_RESET + W_MAX + 3;
+  localparam int unsigned CHANGE_GAP  = W_MAX + 4;
+  localparam int unsigned INFO_BUFFER = 8;            // information beats held
+
+  // Shifts of the row blocks that one position joins, S[phase][j][c]
+  typedef shift_t [DL-1:0][COLS-1:0] enc_row_t;
+
+  // Encoder to code table
+  typedef struct packed {
+    logic               take;         // a frame took the pending set
+    logic               start;        // a frame starts at this cutoff
+    logic [PHASE_W-1:0] phase;        // phase of the position being coded
+    cfg_t               pending;
+  } enc_table_req_t;
+
+  typedef struct packed {
+    cfg_t             newest;         // set of the newest frame
+    logic [T_W-1:0]   send_t;         // T of the frame being sent
+    enc_row_t         row;            // shifts at the requested phase, one clock later
+  } enc_table_rsp_t;
+
   typedef struct packed {
     logic              take;          // a frame took the pending set
     logic              frame_start;

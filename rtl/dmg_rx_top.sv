@@ -64,9 +64,11 @@ module dmg_rx_top
   dec_status_t dec_status;
   exit_stats_t exit_stats;
 
-  // The encoder side of the register file is unused in variant B
+  // The encoder side of the register file and the code table is unused in
+  // variant B
   /* verilator lint_off UNUSEDSIGNAL */
-  enc_ctrl_t   enc_ctrl;
+  enc_ctrl_t      enc_ctrl;
+  enc_table_rsp_t enc_table_rsp;
   /* verilator lint_on UNUSEDSIGNAL */
 
   dmg_regfile #(
@@ -111,6 +113,8 @@ module dmg_rx_top
       .ctrl      (dec_ctrl),
       .status    (dec_status),
       .stats     (exit_stats),
+      .enc_req   ('0),
+      .enc_rsp   (enc_table_rsp),
       .m_tvalid  (m_soft_tvalid),
       .m_tdata   (m_soft_tdata),
       .m_tuser   (m_soft_tuser),

@@ -56,6 +56,7 @@
 #define DMG_PARAM_W_MAX_MASK    0x00F00000u
 #define DMG_PARAM_VARIANT_SHIFT 24u
 #define DMG_PARAM_VARIANT_MASK  0x01000000u
+#define DMG_PARAM_VARIANT_A     1u
 
 /* -----------------------------------------------------------------------------
  * CTRL and COMMAND
@@ -153,5 +154,18 @@
 #define DMG_ACTIVE_P_MASK       0x00FF0000u
 #define DMG_ACTIVE_L_SHIFT      0u
 #define DMG_ACTIVE_L_MASK       0x000003FFu
+
+/* -----------------------------------------------------------------------------
+ * Encoder, variant A
+ * -----------------------------------------------------------------------------
+ */
+/* ENC_ACTIVE and ENC_ACTIVE_L use the DMG_ACTIVE fields */
+#define DMG_ENC_BEATS_PER_POSITION 4u
+#define DMG_ENC_LATE_PER_CUTOFF    4u
+
+/* Empty encoder slots before the first frame after reset, and after a frame
+ * whose set changes W or P */
+#define DMG_ENC_RESET_GAP_SLOTS    75u
+#define DMG_ENC_CHANGE_GAP_SLOTS   11u
 
 #endif /* DMG_REGS_H */

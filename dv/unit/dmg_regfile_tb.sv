@@ -264,7 +264,7 @@ module dmg_regfile_tb;
     dec_status.recon_drop  = 1'b0;
     enc_status.take        = 1'b0;
     enc_status.frame_start = 1'b0;
-    enc_status.info_late   = 1'b0;
+    enc_status.late_beats  = '0;
     enc_status.last_err    = 1'b0;
     exit_stats             = '0;
   endfunction
@@ -500,7 +500,7 @@ module dmg_regfile_tb;
     set_stats(3, 9);
     dec_status.cadence_err = 1'b1;
     dec_status.recon_drop  = 1'b1;
-    enc_status.info_late   = 1'b1;
+    enc_status.late_beats  = LATE_W'(HD_BEATS);
     enc_status.last_err    = 1'b1;
     pulse_cycle();
     @(negedge clk);
@@ -512,7 +512,7 @@ module dmg_regfile_tb;
     check_reg(CNT_CADENCE, 32'd1);
     check_reg(CNT_RECON_DROP, 32'd1);
     check_reg(CNT_UNSAT_POS, 32'd1);
-    check_reg(CNT_ENC_LATE, variant ? 32'd1 : 32'd0);
+    check_reg(CNT_ENC_LATE, variant ? 32'(HD_BEATS) : 32'd0);
     check_reg(CNT_ENC_LAST, variant ? 32'd1 : 32'd0);
     check_reg(IRQ_STATUS,
               (32'h1 << IRQ_CADENCE) | (32'h1 << IRQ_RECON) | (32'h1 << IRQ_UNSAT) |
