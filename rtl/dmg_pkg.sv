@@ -349,6 +349,29 @@ package dmg_pkg;
     enc_row_t         row;            // shifts at the requested phase, one clock later
   } enc_table_rsp_t;
 
+  // Grid to information input, at the cutoff of the next slot
+  typedef struct packed {
+    logic             valid;          // the next slot holds a position
+    logic             start;          // position 0 of the waiting frame
+    logic             info;           // p <= L - 4
+    logic [POS_W-1:0] pos;
+  } enc_cut_t;
+
+  typedef struct packed {
+    logic [M-1:0]      info;          // missing beats enter as zero
+    logic [LATE_W-1:0] late;          // beats missing at the cutoff
+  } enc_take_t;
+
+  // Information input state at the end of the clock
+  typedef struct packed {
+    logic first;                      // first beat of a frame accepted
+    logic take;                       // ... with a set pending
+    logic last_err;
+    logic waiting;                    // a frame waits for its start
+    logic ready;                      // its position 0 is present
+    logic took;                       // it took a pending set
+  } enc_input_t;
+
   typedef struct packed {
     logic              take;          // a frame took the pending set
     logic              frame_start;

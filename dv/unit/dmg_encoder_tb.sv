@@ -1,0 +1,737 @@
+// =============================================================================
+// dmg_encoder_tb.sv : encoder testbench with a reference model and H check
+// =============================================================================
+
+module dmg_encoder_tb
+  import dmg_pkg::*;
+#(
+    parameter int SEED   = 1,
+    parameter int FRAMES = 40
+);
+
+  // ---------------------------------------------------------------------------
+  // Sizes
+  // ---------------------------------------------------------------------------
+  localparam int RING      = 4;  // frames kept by the model
+  localparam int GRID_WAIT = RESET_GAP;
+
+  typedef logic [M-1:0] column_t;
+
+  // Source beat kinds of a frame
+  typedef enum int {
+    KIND_NORMAL  = 0,
+    KIND_EARLY   = 1,  // TLAST before its due beat
+    KIND_MISSING = 2   // no TLAST on the due beat, then excess beats
+  } kind_e;
+
+  typedef enum int {
+    IN_FIRST = 0,
+    IN_FRAME = 1,
+    IN_DROP  = 2
+  } in_state_e;
+
+  typedef struct {
+    int                frame;
+    int                pos;
+    int                beat;
+    logic [INFO_W-1:0] data;
+  } stored_t;
+
+  typedef struct {
+    bit active;
+    int frame;
+    int pos;
+    bit first;
+    bit tail;
+    bit last;
+    bit new_set;
+  } slot_t;
+
+  // ---------------------------------------------------------------------------
+  // Design under test
+  // ---------------------------------------------------------------------------
+  logic                   clk;
+  logic                   rst_n;
+  logic                   s_info_tvalid;
+  logic                   s_info_tready;
+  logic [     INFO_W-1:0] s_info_tdata;
+  logic                   s_info_tlast;
+  enc_ctrl_t              ctrl;
+  enc_status_t            status;
+  enc_table_req_t         table_req;
+  enc_table_rsp_t         table_rsp;
+  logic                   m_coded_tvalid;
+  logic [    CODED_W-1:0] m_coded_tdata;
+  logic [LINE_USER_W-1:0] m_coded_tuser;
+  logic                   m_coded_tlast;
+
+  // Decoder side of the code table, unused here
+  cfg_t                         applied;
+  logic [CONTEXTS-1:0][I_W-1:0] ctx_iter;
+  issue_t                       issue;
+  query_edges_t                 query_edges;
+
+  dmg_encoder dut (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .s_info_tvalid (s_info_tvalid),
+      .s_info_tready (s_info_tready),
+      .s_info_tdata  (s_info_tdata),
+      .s_info_tlast  (s_info_tlast),
+      .ctrl          (ctrl),
+      .status        (status),
+      .table_req     (table_req),
+      .table_rsp     (table_rsp),
+      .m_coded_tvalid(m_coded_tvalid),
+      .m_coded_tdata (m_coded_tdata),
+      .m_coded_tuser (m_coded_tuser),
+      .m_coded_tlast (m_coded_tlast)
+  );
+
+  dmg_code_table #(
+      .ENCODER(1'b1)
+  ) u_code_table (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .frame_start('0),
+      .pending    (CFG_RESET),
+      .applied    (applied),
+      .ctx_iter   (ctx_iter),
+      .issue_req  ('0),
+      .issue      (issue),
+      .query_req  ('0),
+      .query_edges(query_edges),
+      .enc_req    (table_req),
+      .enc_rsp    (table_rsp)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = !clk;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Results
+  // ---------------------------------------------------------------------------
+  int passed;
+  int failed;
+  int frames_checked;
+  int late_seen;
+  int last_err_seen;
+  int new_set_seen;
+  int held_seen;
+  int resets_done;
+  int first_after_reset;
+  int change_gaps;
+  int same_clock_takes;
+  int late_tlasts;
+  int long_periods;
+
+  function automatic void check(input bit ok, input string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      if (failed <= 20) begin
+        $display("%0t: FAIL %s", $time, what);
+      end
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Code, from the Codec Specification sections 3 and 11.5
+  // ---------------------------------------------------------------------------
+  // Bit r of the result is bit (r + shift) mod M of the value
+  function automatic column_t rotate(input column_t value, input int shift);
+    column_t result;
+    for (int r = 0; r < M; r++) begin
+      result[r] = value[(r+shift)%M];
+    end
+    return result;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Reference model state
+  // ---------------------------------------------------------------------------
+  // Grid
+  int        cyc;
+  int        period;
+  int        period_next;
+  int        slot;
+  int        last_slot;  // slot of the newest frame's last position
+  slot_t     cur;
+  slot_t     nxt;
+
+  // Sets
+  cfg_t      newest;
+  cfg_t      send_set;
+  cfg_t      frame_set   [RING];
+  bit        frame_took  [RING];
+  bit        frame_started[RING];
+  int        frame_cut   [RING];
+
+  // Input
+  in_state_e in_state;
+  int        in_frame;  // 0 before the first frame
+  int        in_pos;
+  int        in_beat;
+  stored_t   buffer      [$];
+
+  // Coded columns of the model and as seen at the port
+  column_t   model_col   [RING][L_MAX][COLS];
+  column_t   port_col    [RING][L_MAX][COLS];
+  int        port_beats  [RING];
+
+  // Register file stand-in
+  bit        apply_now;
+  cfg_t      apply_set;
+
+  function automatic int ring(input int frame);
+    return frame % RING;
+  endfunction
+
+  function automatic void model_reset();
+    cyc         = 0;
+    period      = int'(CFG_RESET.p);
+    period_next = period;
+    slot        = 0;
+    last_slot   = -1;
+    cur         = '{default: 0};
+    nxt         = '{default: 0};
+    newest      = CFG_RESET;
+    send_set    = CFG_RESET;
+    in_state    = IN_FIRST;
+    in_pos      = 0;
+    in_beat     = 0;
+    buffer.delete();
+    for (int f = 0; f < RING; f++) begin
+      frame_started[f] = 1'b1;
+      port_beats[f]    = 0;
+    end
+    // The input's previous frame counts as started after reset
+    if (in_frame != 0) begin
+      frame_started[ring(in_frame)] = 1'b1;
+    end
+  endfunction
+
+  // Parity of position pos of a frame, from its info column and the model's
+  // columns of the three positions before it in the same frame
+  function automatic column_t parity_of(input int frame, input int pos, input column_t info);
+    cfg_t    set;
+    column_t sigma;
+    column_t result;
+    int      e;
+
+    set   = frame_set[ring(frame)];
+    e     = pos % int'(set.t);
+    sigma = rotate(info, int'(set.shifts[e][0][0]));
+    for (int j = 1; j < DL; j++) begin
+      if (pos - j >= 0) begin
+        for (int c = 0; c < COLS; c++) begin
+          sigma ^= rotate(model_col[ring(frame)][pos-j][c],
+                          int'(set.shifts[(pos-j)%int'(set.t)][j][c]));
+        end
+      end
+    end
+    for (int k = 0; k < M; k++) begin
+      result[k] = sigma[(k-int'(set.shifts[e][0][1])+M)%M];
+    end
+    return result;
+  endfunction
+
+  // H·c of a frame as sent at the port, every check of every row block
+  function automatic int unsat_checks(input int frame);
+    cfg_t set;
+    int   l;
+    int   count;
+    bit   bit_sum;
+
+    set   = frame_set[ring(frame)];
+    l     = int'(set.l);
+    count = 0;
+    for (int t = 0; t < l; t++) begin
+      for (int r = 0; r < M; r++) begin
+        bit_sum = 1'b0;
+        for (int j = 0; j < DL; j++) begin
+          if (t - j >= 0) begin
+            for (int c = 0; c < COLS; c++) begin
+              bit_sum ^= port_col[ring(frame)][t-j][c][(r+int'(set.shifts[(t-j)%int'(set.t)][j][c]))%M];
+            end
+          end
+        end
+        count += int'(bit_sum);
+      end
+    end
+    return count;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Reference model, one step per clock
+  // ---------------------------------------------------------------------------
+  bit accepted_q;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      check(!s_info_tready && !m_coded_tvalid, "TREADY and coded TVALID low in reset");
+      model_reset();
+      accepted_q <= 1'b0;
+    end else begin
+      model_step();
+      accepted_q <= s_info_tvalid && s_info_tready;
+    end
+  end
+
+  task automatic model_step();
+    bit                exp_valid;
+    logic [CODED_W-1:0] exp_data;
+    logic [LINE_USER_W-1:0] exp_user;
+    bit                exp_last;
+    bit                ready;
+    bit                accept;
+    bit                exp_first;
+    bit                exp_take;
+    bit                exp_last_err;
+    int                exp_late;
+    int                f;
+
+    // The set of the newest frame shows one clock after its take
+    check(status.applied === newest, "applied set of the newest frame");
+
+    // Coded beat of this cycle
+    exp_valid = cur.active && (cyc < BEATS) && (!cur.tail || (cyc >= TAIL_BEAT));
+    exp_data  = '0;
+    exp_user  = '0;
+    exp_last  = 1'b0;
+    if (exp_valid) begin
+      f        = ring(cur.frame);
+      exp_data = (cyc < TAIL_BEAT) ? model_col[f][cur.pos][0][cyc*CODED_W+:CODED_W]
+                                   : model_col[f][cur.pos][1][(cyc-TAIL_BEAT)*CODED_W+:CODED_W];
+      exp_user[USER_SOF]    = cur.first && (cyc == 0);
+      exp_user[USER_NEWSET] = cur.first && cur.new_set && (cyc == 0);
+      exp_last              = cur.last && (cyc == BEATS - 1);
+    end
+    check(m_coded_tvalid === exp_valid,
+          $sformatf("coded TVALID %b, expected %b at slot %0d cycle %0d", m_coded_tvalid,
+                    exp_valid, slot, cyc));
+    check({m_coded_tdata, m_coded_tuser, m_coded_tlast} === {exp_data, exp_user, exp_last},
+          $sformatf("coded beat %h/%b/%b, expected %h/%b/%b at slot %0d cycle %0d",
+                    m_coded_tdata, m_coded_tuser, m_coded_tlast, exp_data, exp_user, exp_last,
+                    slot, cyc));
+    if (m_coded_tvalid && cur.active) begin
+      f = ring(cur.frame);
+      if (cyc < TAIL_BEAT) begin
+        port_col[f][cur.pos][0][cyc*CODED_W+:CODED_W] = m_coded_tdata;
+      end else begin
+        port_col[f][cur.pos][1][(cyc-TAIL_BEAT)*CODED_W+:CODED_W] = m_coded_tdata;
+      end
+      port_beats[f]++;
+      if (exp_last) begin
+        for (int p = int'(frame_set[f].l) - TAILS; p < int'(frame_set[f].l); p++) begin
+          port_col[f][p][0] = '0;
+        end
+        check(port_beats[f] == BEATS * int'(frame_set[f].l) - TAIL_BEAT * TAILS,
+              $sformatf("frame %0d sent %0d beats", cur.frame, port_beats[f]));
+        check(unsat_checks(cur.frame) == 0,
+              $sformatf("frame %0d fails H·c = 0 in %0d checks", cur.frame,
+                        unsat_checks(cur.frame)));
+        frames_checked++;
+      end
+    end
+
+    // Information input
+    ready = (in_state == IN_DROP) ||
+            ((buffer.size() < INFO_BUFFER) &&
+             !((in_state == IN_FIRST) && (!ctrl.enable || !frame_started[ring(in_frame)])));
+    check(s_info_tready === ready,
+          $sformatf("TREADY %b, expected %b at slot %0d cycle %0d", s_info_tready, ready, slot, cyc));
+    if (!ready && s_info_tvalid) begin
+      held_seen++;
+    end
+
+    accept       = s_info_tvalid && ready;
+    if (accept && (slot == 0) && (cyc == 0)) begin
+      first_after_reset++;
+    end
+    exp_first    = 1'b0;
+    exp_take     = 1'b0;
+    exp_last_err = 1'b0;
+    if (accept) begin
+      if (in_state == IN_DROP) begin
+        if (s_info_tlast) begin
+          in_state = IN_FIRST;
+        end
+      end else begin
+        bit due;
+        bit late;
+
+        if (in_state == IN_FIRST) begin
+          exp_first = 1'b1;
+          exp_take  = ctrl.pending_valid;
+          in_frame++;
+          f                = ring(in_frame);
+          frame_set[f]     = ctrl.pending_valid ? ctrl.pending : newest;
+          frame_took[f]    = ctrl.pending_valid;
+          frame_started[f] = 1'b0;
+          frame_cut[f]     = -1;
+          port_beats[f]    = 0;
+          newest           = frame_set[f];
+          in_pos           = 0;
+          in_beat          = 0;
+          in_state         = IN_FRAME;
+        end
+        f    = ring(in_frame);
+        due  = (in_pos == int'(frame_set[f].l) - TAILS - 1) && (in_beat == HD_BEATS - 1);
+        late = frame_started[f] && (in_pos <= frame_cut[f]);
+        if (late && s_info_tlast) begin
+          late_tlasts++;
+        end
+        if (!late) begin
+          buffer.push_back('{frame: in_frame, pos: in_pos, beat: in_beat, data: s_info_tdata});
+        end
+        exp_last_err = (s_info_tlast != due);
+        if (s_info_tlast) begin
+          in_state = IN_FIRST;
+        end else if (due) begin
+          in_state = IN_DROP;
+        end else begin
+          in_beat++;
+          if (in_beat == HD_BEATS) begin
+            in_beat = 0;
+            in_pos++;
+          end
+        end
+      end
+    end
+
+    // Cutoff of the next slot
+    exp_late = 0;
+    if (cyc == period - 2) begin
+      bit cont;
+      bit waiting;
+      bit present;
+      bit changes;
+      bit start;
+
+      f       = ring(in_frame);
+      cont    = cur.active && !cur.last;
+      waiting = (in_frame != 0) && !frame_started[f];
+      present = waiting && ((in_state != IN_FRAME) || (in_pos > 0));
+      changes = (frame_set[f].w != send_set.w) || (frame_set[f].p != send_set.p);
+      start   = !cont && present && (slot + 1 >= GRID_WAIT) &&
+                (!changes || (slot + 1 >= last_slot + CHANGE_GAP));
+      if (start && changes) begin
+        change_gaps++;
+      end
+
+      nxt = '{default: 0};
+      if (cont) begin
+        nxt.active = 1'b1;
+        nxt.frame  = cur.frame;
+        nxt.pos    = cur.pos + 1;
+      end else if (start) begin
+        nxt.active       = 1'b1;
+        nxt.frame        = in_frame;
+        nxt.pos          = 0;
+        frame_started[f] = 1'b1;
+        send_set         = frame_set[f];
+        period_next      = int'(send_set.p);
+        if (period_next > 24) begin
+          long_periods++;
+        end
+      end
+
+      if (nxt.active) begin
+        int      g;
+        int      l;
+        column_t info;
+        stored_t kept[$];
+
+        g           = ring(nxt.frame);
+        l           = int'(frame_set[g].l);
+        nxt.first   = (nxt.pos == 0);
+        nxt.tail    = (nxt.pos >= l - TAILS);
+        nxt.last    = (nxt.pos == l - 1);
+        nxt.new_set = frame_took[g];
+        info        = '0;
+        if (!nxt.tail) begin
+          foreach (buffer[n]) begin
+            if ((buffer[n].frame == nxt.frame) && (buffer[n].pos == nxt.pos)) begin
+              info[buffer[n].beat*INFO_W+:INFO_W] = buffer[n].data;
+              if (accept && (n == buffer.size() - 1)) begin
+                same_clock_takes++;
+              end
+            end else begin
+              kept.push_back(buffer[n]);
+            end
+          end
+          buffer = kept;
+          if ((in_frame == nxt.frame) && (in_state == IN_FRAME)) begin
+            for (int b = 0; b < HD_BEATS; b++) begin
+              if ((nxt.pos > in_pos) || ((nxt.pos == in_pos) && (b >= in_beat))) begin
+                exp_late++;
+              end
+            end
+          end
+        end
+        frame_cut[g]               = nxt.pos;
+        model_col[g][nxt.pos][0] = info;
+        model_col[g][nxt.pos][1] = parity_of(nxt.frame, nxt.pos, info);
+      end
+    end
+
+    check((status.frame_start === exp_first) && (status.take === exp_take) &&
+          (status.last_err === exp_last_err) && (int'(status.late_beats) == exp_late),
+          $sformatf("status first %b take %b last_err %b late %0d, expected %b %b %b %0d at slot %0d cycle %0d",
+                    status.frame_start, status.take, status.last_err, status.late_beats,
+                    exp_first, exp_take, exp_last_err, exp_late, slot, cyc));
+    late_seen += exp_late;
+    last_err_seen += int'(exp_last_err);
+
+    // Grid
+    if (cyc == period - 1) begin
+      cyc    = 0;
+      slot++;
+      period = period_next;
+      cur    = nxt;
+      if (cur.active && cur.last) begin
+        last_slot = slot;
+      end
+      if (cur.active && cur.first && cur.new_set) begin
+        new_set_seen++;
+      end
+    end else begin
+      cyc++;
+    end
+
+    // The register file stand-in clears its pending set on a take
+    if (exp_take) begin
+      ctrl.pending_valid <= 1'b0;
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Information source
+  // ---------------------------------------------------------------------------
+  kind_e kind;
+  int    beats_sent;
+  int    early_at;
+  int    pause_percent;
+  int    pause_left;
+  bit    source_on;
+
+  function automatic void new_frame_kind();
+    int draw;
+    draw       = $urandom_range(99);
+    kind       = (draw < 70) ? KIND_NORMAL : (draw < 85) ? KIND_EARLY : KIND_MISSING;
+    early_at   = $urandom_range(4 * (L_MIN - TAILS) - 2);
+    beats_sent = 0;
+  endfunction
+
+  // TLAST of the beat about to be shown, from the model's count of the frame
+  function automatic bit tlast_of_next();
+    bit due;
+    if (in_state == IN_DROP) begin
+      return ($urandom_range(2) == 0);
+    end
+    if (in_state == IN_FIRST) begin
+      return (kind == KIND_EARLY) && (early_at == 0);
+    end
+    due = (in_pos == int'(frame_set[ring(in_frame)].l) - TAILS - 1) && (in_beat == HD_BEATS - 1);
+    case (kind)
+      KIND_EARLY:   return beats_sent == early_at;
+      KIND_MISSING: return 1'b0;
+      default:      return due;
+    endcase
+  endfunction
+
+  task automatic show_beat();
+    s_info_tvalid <= 1'b1;
+    s_info_tdata  <= INFO_W'({$urandom, $urandom, $urandom, $urandom, $urandom, $urandom,
+                              $urandom, $urandom});
+    s_info_tlast  <= tlast_of_next();
+  endtask
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      // A beat shown through reset is taken in the first cycle after it
+      new_frame_kind();
+      pause_left <= 0;
+      if (source_on && ($urandom_range(1) == 1)) begin
+        show_beat();
+      end else begin
+        s_info_tvalid <= 1'b0;
+      end
+    end else begin
+      if (accepted_q) begin
+        if (s_info_tlast) begin
+          new_frame_kind();
+        end else begin
+          beats_sent++;
+        end
+      end
+      if (!s_info_tvalid || accepted_q) begin
+        if (!source_on) begin
+          s_info_tvalid <= 1'b0;
+        end else if (pause_left > 0) begin
+          pause_left    <= pause_left - 1;
+          s_info_tvalid <= 1'b0;
+        end else if ($urandom_range(99) < pause_percent) begin
+          s_info_tvalid <= 1'b0;
+          if ($urandom_range(199) == 0) begin
+            pause_left <= $urandom_range(4 * P_MIN, P_MIN);
+          end
+        end else begin
+          show_beat();
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Control
+  // ---------------------------------------------------------------------------
+  function automatic cfg_t random_set(input bit keep_grid);
+    cfg_t set;
+    set.i = I_W'($urandom_range(I_MAX, 1));
+    set.t = T_W'($urandom_range(T_MAX, 1));
+    set.w = keep_grid ? newest.w : W_W'($urandom_range(W_MAX, W_MIN));
+    set.p = keep_grid ? newest.p : P_W'(($urandom_range(4) == 0) ? $urandom_range(P_MAX, 25)
+                                                                  : $urandom_range(24, P_MIN));
+    // Long frames only at short slots, to bound the run
+    if ((set.p <= P_W'(24)) && ($urandom_range(4) == 0)) begin
+      set.l = L_W'($urandom_range(L_MAX, 41));
+    end else begin
+      set.l = L_W'($urandom_range(40, L_MIN));
+    end
+    for (int e = 0; e < T_MAX; e++) begin
+      for (int j = 0; j < DL; j++) begin
+        for (int c = 0; c < COLS; c++) begin
+          set.shifts[e][j][c] = shift_t'($urandom_range(M - 1));
+        end
+      end
+    end
+    return set;
+  endfunction
+
+  task automatic apply(input cfg_t set);
+    @(negedge clk);
+    ctrl.pending       <= set;
+    ctrl.pending_valid <= 1'b1;
+  endtask
+
+  task automatic run_cycles(input int cycles);
+    repeat (cycles) @(posedge clk);
+  endtask
+
+  task automatic wait_frames(input int count);
+    int target;
+    target = frames_checked + count;
+    while (frames_checked < target) begin
+      @(posedge clk);
+    end
+  endtask
+
+  task automatic pulse_reset();
+    // Asserted between clock edges, released after a falling edge
+    @(posedge clk);
+    #2;
+    rst_n = 1'b0;
+    repeat (2) @(negedge clk);
+    rst_n = 1'b1;
+    resets_done++;
+  endtask
+
+  initial begin
+    int seed;
+    seed = SEED;
+    void'($value$plusargs("SEED=%d", seed));
+    void'($urandom(seed));
+    rst_n              = 1'b0;
+    s_info_tvalid      = 1'b0;
+    s_info_tdata       = '0;
+    s_info_tlast       = 1'b0;
+    ctrl               = '0;
+    ctrl.enable        = 1'b1;
+    ctrl.pending       = CFG_RESET;
+    in_frame           = 0;
+    source_on          = 1'b1;
+    pause_percent      = 0;
+    new_frame_kind();
+    kind = KIND_NORMAL;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+
+    // Reset set, a source that never pauses
+    wait_frames(3);
+
+    // New tables at the same W and P, frames back to back, short pauses
+    pause_percent = 20;
+    for (int n = 0; n < 4; n++) begin
+      apply(random_set(1'b1));
+      wait_frames(1);
+    end
+
+    // W or P changes, with the empty slots before the frame that changes
+    for (int n = 0; n < 3; n++) begin
+      apply(random_set(1'b0));
+      wait_frames(2);
+    end
+
+    // A slow source: late beats, TLAST on late beats
+    pause_percent = 85;
+    wait_frames(4);
+
+    // Encoder disabled between frames and enabled again
+    pause_percent = 30;
+    for (int n = 0; n < 3; n++) begin
+      @(negedge clk);
+      ctrl.enable <= 1'b0;
+      run_cycles($urandom_range(40 * P_MIN, 2 * P_MIN));
+      @(negedge clk);
+      ctrl.enable <= 1'b1;
+      wait_frames(1);
+    end
+
+    // Reset in mid-traffic, a beat in the first cycle after it
+    for (int n = 0; n < 3; n++) begin
+      run_cycles($urandom_range(30 * P_MIN, P_MIN));
+      pulse_reset();
+      apply(random_set(1'b0));
+      wait_frames(1);
+    end
+
+    // Random mix up to the frame count
+    while (frames_checked < FRAMES) begin
+      pause_percent = $urandom_range(3) * 25;
+      if ($urandom_range(2) == 0) begin
+        apply(random_set($urandom_range(1)));
+      end
+      wait_frames(1);
+    end
+    run_cycles(4 * P_MIN);
+
+    check(frames_checked >= FRAMES, "frames H-checked");
+    check(late_seen > 0, "late beats were encoded as zero");
+    check(last_err_seen > 0, "TLAST errors were seen");
+    check(new_set_seen > 0, "frames marked as a new set");
+    check(held_seen > 0, "TREADY held a beat back");
+    check(change_gaps > 0, "frames changing W or P waited for their empty slots");
+    check(first_after_reset > 0, "a beat was accepted in the first cycle after reset");
+    check(long_periods > 0, "frames at P above 24");
+    $display("dmg_encoder_tb M=%0d: %0d frames H-checked, %0d late beats, %0d TLAST errors, %0d resets",
+             M, frames_checked, late_seen, last_err_seen, resets_done);
+    $display("dmg_encoder_tb M=%0d: %0d beats taken in their own cutoff clock, %0d TLAST on late beats, %0d frames at P above 24",
+             M, same_clock_takes, late_tlasts, long_periods);
+    $display("dmg_encoder_tb M=%0d: %0d passed, %0d failed", M, passed, failed);
+    $finish;
+  end
+
+  // Watchdog
+  initial begin
+    #(200_000_000);
+    $display("dmg_encoder_tb: watchdog expired after %0d frames", frames_checked);
+    $display("dmg_encoder_tb M=%0d: %0d passed, %0d failed", M, passed, failed + 1);
+    $finish;
+  end
+
+endmodule
