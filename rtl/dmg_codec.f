@@ -1,0 +1,17 @@
++incdir+rtl
+rtl/dmg_pkg.sv
+rtl/dmg_cyclic_shifter.sv
+rtl/dmg_check_unit.sv
+rtl/dmg_row_processor.sv
+rtl/dmg_llr_store.sv
+rtl/dmg_msg_store.sv
+rtl/dmg_delta_writeback.sv
+rtl/dmg_code_table.sv
+rtl/dmg_slotter.sv
+rtl/dmg_sequencer.sv
+rtl/dmg_exit.sv
+rtl/dmg_decoder_core.sv
+rtl/dmg_regfile.sv
+rtl/dmg_enc_input.sv
+rtl/dmg_encoder.sv
+rtl/dmg_codec_top.sv
