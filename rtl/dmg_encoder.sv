@@ -51,9 +51,11 @@ module dmg_encoder
   // verilog_format: off
   localparam int unsigned GAP_W      = $clog2(RESET_GAP);
   localparam int unsigned SINCE_W    = $clog2(CHANGE_GAP);
-  localparam int unsigned OP_W       = $clog2(TAIL_BEAT);
   localparam int unsigned OPS        = TAIL_BEAT;         // rotations per slot
+  localparam int unsigned OP_W       = $clog2(OPS);
+  localparam int unsigned OFFSET_W   = $clog2(DL);
   localparam int unsigned INFO_BEATS = BEATS - TAIL_BEAT;
+  localparam int unsigned BEAT_SEL_W = $clog2(INFO_BEATS);
   localparam int unsigned SPAN_W     = L_W + 1;
 
   localparam logic [GAP_W-1:0]   GAP_DONE    = GAP_W'(RESET_GAP - 1);
@@ -80,7 +82,7 @@ module dmg_encoder
   typedef struct packed {
     src_e                 src;
     dst_e                 dst;
-    logic [$clog2(DL)-1:0] offset;
+    logic [OFFSET_W-1:0]  offset;
     logic                 column;
     logic                 inverse;
   } op_t;
@@ -90,6 +92,22 @@ module dmg_encoder
     dst_e   dst;
     shift_t shift;
   } exec_t;
+
+  // The eight rotations of a slot, in the order of slot cycles 0 to 7. The
+  // inverse shift waits one clock for the sum, and the parity terms wait
+  // for the parity.
+  // verilog_format: off
+  localparam op_t OP_TABLE[OPS] = '{
+    '{src: SRC_INFO,   dst: DST_SIGMA,  offset: OFFSET_W'(0), column: 1'b0, inverse: 1'b0},
+    '{src: SRC_INFO,   dst: DST_NEXT1,  offset: OFFSET_W'(1), column: 1'b0, inverse: 1'b0},
+    '{src: SRC_SIGMA,  dst: DST_PARITY, offset: OFFSET_W'(0), column: 1'b1, inverse: 1'b1},
+    '{src: SRC_INFO,   dst: DST_NEXT2,  offset: OFFSET_W'(2), column: 1'b0, inverse: 1'b0},
+    '{src: SRC_PARITY, dst: DST_NEXT1,  offset: OFFSET_W'(1), column: 1'b1, inverse: 1'b0},
+    '{src: SRC_PARITY, dst: DST_NEXT2,  offset: OFFSET_W'(2), column: 1'b1, inverse: 1'b0},
+    '{src: SRC_INFO,   dst: DST_NEXT3,  offset: OFFSET_W'(3), column: 1'b0, inverse: 1'b0},
+    '{src: SRC_PARITY, dst: DST_NEXT3,  offset: OFFSET_W'(3), column: 1'b1, inverse: 1'b0}
+  };
+  // verilog_format: on
 
   // ---------------------------------------------------------------------------
   // Helpers
@@ -106,24 +124,6 @@ module dmg_encoder
     return result;
   endfunction
 
-  // The eight rotations of a slot, in the order of slot cycles 0 to 7. The
-  // inverse shift waits one clock for the sum, and the parity terms wait
-  // for the parity.
-  function automatic op_t op_of(input logic [OP_W-1:0] index);
-    op_t result;
-    result = '{src: SRC_INFO, dst: DST_SIGMA, offset: '0, column: 1'b0, inverse: 1'b0};
-    case (index)
-      3'd0: result = '{src: SRC_INFO, dst: DST_SIGMA, offset: 2'd0, column: 1'b0, inverse: 1'b0};
-      3'd1: result = '{src: SRC_INFO, dst: DST_NEXT1, offset: 2'd1, column: 1'b0, inverse: 1'b0};
-      3'd2: result = '{src: SRC_SIGMA, dst: DST_PARITY, offset: 2'd0, column: 1'b1, inverse: 1'b1};
-      3'd3: result = '{src: SRC_INFO, dst: DST_NEXT2, offset: 2'd2, column: 1'b0, inverse: 1'b0};
-      3'd4: result = '{src: SRC_PARITY, dst: DST_NEXT1, offset: 2'd1, column: 1'b1, inverse: 1'b0};
-      3'd5: result = '{src: SRC_PARITY, dst: DST_NEXT2, offset: 2'd2, column: 1'b1, inverse: 1'b0};
-      3'd6: result = '{src: SRC_INFO, dst: DST_NEXT3, offset: 2'd3, column: 1'b0, inverse: 1'b0};
-      default: result = '{src: SRC_PARITY, dst: DST_NEXT3, offset: 2'd3, column: 1'b1, inverse: 1'b0};
-    endcase
-    return result;
-  endfunction
 
   // ---------------------------------------------------------------------------
   // Declarations
@@ -314,7 +314,7 @@ module dmg_encoder
     end
   end
 
-  assign op       = op_of(cycle_q[OP_W-1:0]);
+  assign op       = OP_TABLE[cycle_q[OP_W-1:0]];
   assign op_issue = active_q && (cycle_q < CYCLE_W'(OPS));
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -368,9 +368,9 @@ module dmg_encoder
     emit = active_q && (next_cycle < CYCLE_W'(BEATS)) &&
            (!tail_q || (next_cycle >= CYCLE_W'(TAIL_BEAT)));
     if (next_cycle < CYCLE_W'(INFO_BEATS)) begin
-      beat_data = info_q[next_cycle[OP_W-1:0]*CODED_W+:CODED_W];
+      beat_data = info_q[next_cycle[BEAT_SEL_W-1:0]*CODED_W+:CODED_W];
     end else begin
-      beat_data = parity_q[next_cycle[OP_W-1:0]*CODED_W+:CODED_W];
+      beat_data = parity_q[next_cycle[BEAT_SEL_W-1:0]*CODED_W+:CODED_W];
     end
   end
 

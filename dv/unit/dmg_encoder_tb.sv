@@ -126,6 +126,7 @@ module dmg_encoder_tb
   int same_clock_takes;
   int late_tlasts;
   int long_periods;
+  int start_with_first;
 
   function automatic void check(input bit ok, input string what);
     if (ok) begin
@@ -182,9 +183,15 @@ module dmg_encoder_tb
   column_t   port_col    [RING][L_MAX][COLS];
   int        port_beats  [RING];
 
-  // Register file stand-in
-  bit        apply_now;
+  // Register file stand-in, the pending set is written by the model only
+  logic      enable;
+  logic      pending_valid;
+  cfg_t      pending;
+  int        apply_count;
+  int        apply_seen;
   cfg_t      apply_set;
+
+  assign ctrl = '{pending_valid: pending_valid, pending: pending, enable: enable};
 
   function automatic int ring(input int frame);
     return frame % RING;
@@ -274,6 +281,8 @@ module dmg_encoder_tb
     if (!rst_n) begin
       check(!s_info_tready && !m_coded_tvalid, "TREADY and coded TVALID low in reset");
       model_reset();
+      apply_seen    = apply_count;
+      pending_valid <= 1'b0;
       accepted_q <= 1'b0;
     end else begin
       model_step();
@@ -422,6 +431,9 @@ module dmg_encoder_tb
       if (start && changes) begin
         change_gaps++;
       end
+      if (start && exp_first) begin
+        start_with_first++;
+      end
 
       nxt = '{default: 0};
       if (cont) begin
@@ -503,9 +515,14 @@ module dmg_encoder_tb
       cyc++;
     end
 
-    // The register file stand-in clears its pending set on a take
-    if (exp_take) begin
-      ctrl.pending_valid <= 1'b0;
+    // The register file stand-in clears its pending set on a take, and an
+    // APPLY of this clock stays pending
+    if (apply_count != apply_seen) begin
+      apply_seen    = apply_count;
+      pending       <= apply_set;
+      pending_valid <= 1'b1;
+    end else if (exp_take) begin
+      pending_valid <= 1'b0;
     end
   endtask
 
@@ -518,6 +535,8 @@ module dmg_encoder_tb
   int    pause_percent;
   int    pause_left;
   bit    source_on;
+  int    directed_count;
+  int    directed_done;
 
   function automatic void new_frame_kind();
     int draw;
@@ -569,7 +588,19 @@ module dmg_encoder_tb
           beats_sent++;
         end
       end
-      if (!s_info_tvalid || accepted_q) begin
+      if ((directed_count != directed_done) && (in_state == IN_FIRST) &&
+          (!s_info_tvalid || accepted_q)) begin
+        // A one-beat frame in the cutoff clock of a free slot, so that it
+        // takes its set and starts in the same clock
+        if ((cyc == period - 2) && (slot + 1 >= GRID_WAIT) && (!cur.active || cur.last)) begin
+          s_info_tvalid <= 1'b1;
+          s_info_tdata  <= INFO_W'($urandom);
+          s_info_tlast  <= 1'b1;
+          directed_done <= directed_done + 1;
+        end else begin
+          s_info_tvalid <= 1'b0;
+        end
+      end else if (!s_info_tvalid || accepted_q) begin
         if (!source_on) begin
           s_info_tvalid <= 1'b0;
         end else if (pause_left > 0) begin
@@ -590,13 +621,13 @@ module dmg_encoder_tb
   // ---------------------------------------------------------------------------
   // Control
   // ---------------------------------------------------------------------------
-  function automatic cfg_t random_set(input bit keep_grid);
+  function automatic cfg_t random_set(input bit keep_grid, input bit long_period = 1'b0);
     cfg_t set;
     set.i = I_W'($urandom_range(I_MAX, 1));
     set.t = T_W'($urandom_range(T_MAX, 1));
     set.w = keep_grid ? newest.w : W_W'($urandom_range(W_MAX, W_MIN));
-    set.p = keep_grid ? newest.p : P_W'(($urandom_range(4) == 0) ? $urandom_range(P_MAX, 25)
-                                                                  : $urandom_range(24, P_MIN));
+    set.p = keep_grid ? newest.p : P_W'((long_period || ($urandom_range(4) == 0)) ?
+                                        $urandom_range(P_MAX, 25) : $urandom_range(24, P_MIN));
     // Long frames only at short slots, to bound the run
     if ((set.p <= P_W'(24)) && ($urandom_range(4) == 0)) begin
       set.l = L_W'($urandom_range(L_MAX, 41));
@@ -615,8 +646,8 @@ module dmg_encoder_tb
 
   task automatic apply(input cfg_t set);
     @(negedge clk);
-    ctrl.pending       <= set;
-    ctrl.pending_valid <= 1'b1;
+    apply_set = set;
+    apply_count++;
   endtask
 
   task automatic run_cycles(input int cycles);
@@ -650,9 +681,12 @@ module dmg_encoder_tb
     s_info_tvalid      = 1'b0;
     s_info_tdata       = '0;
     s_info_tlast       = 1'b0;
-    ctrl               = '0;
-    ctrl.enable        = 1'b1;
-    ctrl.pending       = CFG_RESET;
+    enable             = 1'b1;
+    pending            = CFG_RESET;
+    pending_valid      = 1'b0;
+    apply_count        = 0;
+    directed_count     = 0;
+    directed_done      = 0;
     in_frame           = 0;
     source_on          = 1'b1;
     pause_percent      = 0;
@@ -673,7 +707,7 @@ module dmg_encoder_tb
 
     // W or P changes, with the empty slots before the frame that changes
     for (int n = 0; n < 3; n++) begin
-      apply(random_set(1'b0));
+      apply(random_set(1'b0, n == 0));
       wait_frames(2);
     end
 
@@ -685,10 +719,10 @@ module dmg_encoder_tb
     pause_percent = 30;
     for (int n = 0; n < 3; n++) begin
       @(negedge clk);
-      ctrl.enable <= 1'b0;
+      enable <= 1'b0;
       run_cycles($urandom_range(40 * P_MIN, 2 * P_MIN));
       @(negedge clk);
-      ctrl.enable <= 1'b1;
+      enable <= 1'b1;
       wait_frames(1);
     end
 
@@ -697,6 +731,17 @@ module dmg_encoder_tb
       run_cycles($urandom_range(30 * P_MIN, P_MIN));
       pulse_reset();
       apply(random_set(1'b0));
+      wait_frames(1);
+    end
+
+    // A frame that starts in the clock of its first beat, with and without
+    // a set pending
+    for (int n = 0; n < 2; n++) begin
+      if (n == 1) begin
+        apply(random_set(1'b1));
+      end
+      directed_count++;
+      wait (directed_done == directed_count);
       wait_frames(1);
     end
 
@@ -718,10 +763,11 @@ module dmg_encoder_tb
     check(change_gaps > 0, "frames changing W or P waited for their empty slots");
     check(first_after_reset > 0, "a beat was accepted in the first cycle after reset");
     check(long_periods > 0, "frames at P above 24");
+    check(start_with_first > 0, "a frame started in the clock of its first beat");
     $display("dmg_encoder_tb M=%0d: %0d frames H-checked, %0d late beats, %0d TLAST errors, %0d resets",
              M, frames_checked, late_seen, last_err_seen, resets_done);
-    $display("dmg_encoder_tb M=%0d: %0d beats taken in their own cutoff clock, %0d TLAST on late beats, %0d frames at P above 24",
-             M, same_clock_takes, late_tlasts, long_periods);
+    $display("dmg_encoder_tb M=%0d: %0d beats taken in their own cutoff clock, %0d TLAST on late beats, %0d frames at P above 24, %0d starts with the first beat",
+             M, same_clock_takes, late_tlasts, long_periods, start_with_first);
     $display("dmg_encoder_tb M=%0d: %0d passed, %0d failed", M, passed, failed);
     $finish;
   end
