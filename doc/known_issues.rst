@@ -20,12 +20,14 @@ every feature and no known data corruption or hang.
      - Reason and figure
      - Measured by
    * - K1
-     - Variant A (``dmg_codec_top``, the streaming encoder and the
-       hard-decision top) is not built.
-     - The rules are fixed in the Codec Specification, section 11, and its
-       cases are planned in the test plan, section 4. The exit unit already
-       builds the hard-decision format, and the reference model does not
-       yet model the encoder.
+     - Variant A (``dmg_codec_top``) is not synthesized, so its timing at
+       96 MHz is not measured.
+     - ``make synth`` builds variant B only. The encoder takes an
+       information beat accepted in the cutoff clock into that cutoff
+       (Codec Specification, section 11.2), so a path runs from
+       ``s_info_tvalid`` through the buffer take and the frame start to the
+       buffer count and the late-beat counter. It is the watch item once
+       variant A is synthesized.
      - none
    * - K2
      - The BER target is missed at the reset set.

@@ -9,11 +9,10 @@ the same in every slot, so every position leaves exactly (W+2)·P cycles
 after its first beat was due. It is built for one 96 MHz clock in IHP SG13G2,
 which synthesis at M = 256 still misses by 0.87 ns (known issue K3).
 
-Variant B (`dmg_rx_top`) is built: a receive-only decoder that sends 8-bit
-posteriors for an outer soft decoder. Variant A (`dmg_codec_top`), which
-adds the streaming encoder and sends hard decisions, is specified in the
-interface document but not built yet (known issue K1). The decoder core
-already carries the hard-decision output format.
+Two tops are built on one decoder core. Variant B (`dmg_rx_top`) is a
+receive-only decoder that sends 8-bit posteriors for an outer soft decoder.
+Variant A (`dmg_codec_top`) adds the streaming encoder and sends hard
+decisions. Synthesis still covers variant B only (known issue K1).
 
 ## Block diagram
 
