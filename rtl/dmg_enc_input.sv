@@ -62,47 +62,47 @@ module dmg_enc_input
   // ---------------------------------------------------------------------------
   // Declarations
   // ---------------------------------------------------------------------------
-  in_state_e                            state_q;
-  in_state_e                            state_d;
-  logic      [   POS_W-1:0]             pos_q;
-  logic      [   POS_W-1:0]             pos_d;
-  logic      [  BEAT_W-1:0]             beat_q;
-  logic      [  BEAT_W-1:0]             beat_d;
-  logic                                 frame_q;
-  logic                                 frame_d;
-  logic                                 started_q;
-  logic                                 took_q;
-  logic                                 send_frame_q;
-  logic      [   POS_W-1:0]             last_cut_q;
+  in_state_e                          state_q;
+  in_state_e                          state_d;
+  logic      [ POS_W-1:0]             pos_q;
+  logic      [ POS_W-1:0]             pos_d;
+  logic      [BEAT_W-1:0]             beat_q;
+  logic      [BEAT_W-1:0]             beat_d;
+  logic                               frame_q;
+  logic                               frame_d;
+  logic                               started_q;
+  logic                               took_q;
+  logic                               send_frame_q;
+  logic      [ POS_W-1:0]             last_cut_q;
 
-  logic      [  INFO_W-1:0]             slot_data_q [SLOTS];
-  place_t                               slot_place_q[SLOTS];
-  logic      [  SLOT_W-1:0]             head_q;
-  logic      [ FILL_W-1:0]             count_q;
+  logic      [INFO_W-1:0]             slot_data_q  [SLOTS];
+  place_t                             slot_place_q [SLOTS];
+  logic      [SLOT_W-1:0]             head_q;
+  logic      [FILL_W-1:0]             count_q;
 
-  logic                                 ready;
-  logic                                 held;
-  logic                                 accept;
-  logic                                 first;
-  logic                                 due;
-  logic                                 late;
-  logic                                 store;
-  logic      [   L_W-1:0]               due_pos;
-  place_t                               place;
+  logic                               ready;
+  logic                               held;
+  logic                               accept;
+  logic                               first;
+  logic                               due;
+  logic                               late;
+  logic                               store;
+  logic      [   L_W-1:0]             due_pos;
+  place_t                             place;
 
-  logic      [  WINDOW-1:0]             window_valid;
-  place_t    [  WINDOW-1:0]             window_place;
-  logic      [  WINDOW-1:0][INFO_W-1:0] window_data;
-  logic      [  WINDOW-1:0]             match;
-  logic                                 match_frame;
-  logic      [ FILL_W-1:0]             take_count;
-  logic                                 same_frame;
+  logic      [WINDOW-1:0]             window_valid;
+  place_t    [WINDOW-1:0]             window_place;
+  logic      [WINDOW-1:0][INFO_W-1:0] window_data;
+  logic      [WINDOW-1:0]             match;
+  logic                               match_frame;
+  logic      [FILL_W-1:0]             take_count;
+  logic                               same_frame;
 
   // ---------------------------------------------------------------------------
   // Handshake
   // ---------------------------------------------------------------------------
-  assign held   = (state_q == IN_FIRST) && (!enable || !started_q);
-  assign ready  = (state_q == IN_DROP) || ((count_q < FILL_W'(SLOTS)) && !held);
+  assign held = (state_q == IN_FIRST) && (!enable || !started_q);
+  assign ready = (state_q == IN_DROP) || ((count_q < FILL_W'(SLOTS)) && !held);
   assign accept = s_info_tvalid && s_info_tready;
 
   // TREADY comes from flops, and is forced low while the block is in reset
@@ -283,8 +283,11 @@ module dmg_enc_input
   else $error("s_info_tvalid dropped before its beat was accepted");
 
   a_info_beat_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    s_info_tvalid && !s_info_tready |=> $stable(s_info_tdata) && $stable(s_info_tlast))
+  assert property (@(posedge clk) disable iff (!rst_n) s_info_tvalid && !s_info_tready |=> $stable(
+      s_info_tdata
+  ) && $stable(
+      s_info_tlast
+  ))
   else $error("information beat changed before it was accepted");
 
   a_buffer_bound :

@@ -80,11 +80,11 @@ module dmg_encoder
   } dst_e;
 
   typedef struct packed {
-    src_e                 src;
-    dst_e                 dst;
-    logic [OFFSET_W-1:0]  offset;
-    logic                 column;
-    logic                 inverse;
+    src_e                src;
+    dst_e                dst;
+    logic [OFFSET_W-1:0] offset;
+    logic                column;
+    logic                inverse;
   } op_t;
 
   typedef struct packed {
@@ -128,58 +128,58 @@ module dmg_encoder
   // ---------------------------------------------------------------------------
   // Declarations
   // ---------------------------------------------------------------------------
-  enc_cut_t                   cut;
-  enc_take_t                  taken;
-  enc_input_t                 input_status;
+  enc_cut_t                 cut;
+  enc_take_t                taken;
+  enc_input_t               input_status;
 
-  logic       [  CYCLE_W-1:0] cycle_q;
-  logic       [  CYCLE_W-1:0] next_cycle;
-  logic       [      P_W-1:0] period_q;
-  logic       [      P_W-1:0] period_next_q;
-  logic       [    GAP_W-1:0] gap_q;
-  logic       [  SINCE_W-1:0] since_end_q;
-  logic                       cutoff;
-  logic                       wrap;
+  logic       [CYCLE_W-1:0] cycle_q;
+  logic       [CYCLE_W-1:0] next_cycle;
+  logic       [    P_W-1:0] period_q;
+  logic       [    P_W-1:0] period_next_q;
+  logic       [  GAP_W-1:0] gap_q;
+  logic       [SINCE_W-1:0] since_end_q;
+  logic                     cutoff;
+  logic                     wrap;
 
   // Position of the slot, updated at the cutoff for the next slot
-  logic                       active_q;
-  logic       [    POS_W-1:0] pos_q;
-  logic       [  PHASE_W-1:0] phase_q;
-  logic                       first_q;
-  logic                       tail_q;
-  logic                       last_q;
-  logic                       new_set_q;
+  logic                     active_q;
+  logic       [  POS_W-1:0] pos_q;
+  logic       [PHASE_W-1:0] phase_q;
+  logic                     first_q;
+  logic                     tail_q;
+  logic                     last_q;
+  logic                     new_set_q;
 
   // Frame being sent
-  logic       [      L_W-1:0] send_l_q;
-  logic       [      W_W-1:0] send_w_q;
-  logic       [      P_W-1:0] send_p_q;
+  logic       [    L_W-1:0] send_l_q;
+  logic       [    W_W-1:0] send_w_q;
+  logic       [    P_W-1:0] send_p_q;
 
-  logic       [      W_W-1:0] set_w;
-  logic       [      P_W-1:0] set_p;
-  logic       [      L_W-1:0] set_l;
-  logic                       cont;
-  logic                       start;
-  logic                       changes;
-  logic       [    POS_W-1:0] pos_next;
-  logic       [      L_W-1:0] l_next;
-  logic       [  PHASE_W-1:0] phase_step;
-  logic                       tail_next;
-  logic                       last_next;
+  logic       [    W_W-1:0] set_w;
+  logic       [    P_W-1:0] set_p;
+  logic       [    L_W-1:0] set_l;
+  logic                     cont;
+  logic                     start;
+  logic                     changes;
+  logic       [  POS_W-1:0] pos_next;
+  logic       [    L_W-1:0] l_next;
+  logic       [PHASE_W-1:0] phase_step;
+  logic                     tail_next;
+  logic                     last_next;
 
   // Parity datapath
-  column_t                    info_q;
-  column_t                    sigma_q;
-  column_t                    parity_q;
-  column_t    [       DL-2:0] ahead_q;
-  op_t                        op;
-  logic                       op_issue;
-  exec_t                      exec_q;
-  column_t                    operand_q;
-  column_t                    rotated;
+  column_t                  info_q;
+  column_t                  sigma_q;
+  column_t                  parity_q;
+  column_t    [     DL-2:0] ahead_q;
+  op_t                      op;
+  logic                     op_issue;
+  exec_t                    exec_q;
+  column_t                  operand_q;
+  column_t                  rotated;
 
-  logic                       emit;
-  logic       [   CODED_W-1:0] beat_data;
+  logic                     emit;
+  logic       [CODED_W-1:0] beat_data;
 
   // ---------------------------------------------------------------------------
   // Information input
@@ -244,21 +244,21 @@ module dmg_encoder
   assign changes = (set_w != send_w_q) || (set_p != send_p_q);
 
   always_comb begin
-    cont  = active_q && !last_q;
+    cont = active_q && !last_q;
     start = cutoff && !cont && input_status.waiting && input_status.ready &&
             (gap_q == GAP_DONE) && (!changes || (since_end_q == CHANGE_DONE));
 
     phase_step = (T_W'(phase_q) + T_W'(1) == table_rsp.send_t) ? '0 : phase_q + PHASE_W'(1);
-    pos_next   = start ? '0 : pos_q + POS_W'(1);
-    l_next     = start ? set_l : send_l_q;
-    tail_next  = (SPAN_W'(pos_next) + SPAN_W'(TAILS) >= SPAN_W'(l_next));
-    last_next  = (SPAN_W'(pos_next) + SPAN_W'(1) == SPAN_W'(l_next));
+    pos_next = start ? '0 : pos_q + POS_W'(1);
+    l_next = start ? set_l : send_l_q;
+    tail_next = (SPAN_W'(pos_next) + SPAN_W'(TAILS) >= SPAN_W'(l_next));
+    last_next = (SPAN_W'(pos_next) + SPAN_W'(1) == SPAN_W'(l_next));
 
-    cut        = '0;
-    cut.valid  = cutoff && (cont || start);
-    cut.start  = start;
-    cut.info   = !tail_next;
-    cut.pos    = pos_next;
+    cut = '0;
+    cut.valid = cutoff && (cont || start);
+    cut.start = start;
+    cut.info = !tail_next;
+    cut.pos = pos_next;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -322,7 +322,7 @@ module dmg_encoder
       exec_q <= '0;
     end else begin
       exec_q.valid <= op_issue;
-      exec_q.dst   <= op.dst;
+      exec_q.dst <= op.dst;
       exec_q.shift <= op.inverse ? shift_t'(-table_rsp.row[op.offset][op.column])
                                  : table_rsp.row[op.offset][op.column];
     end
@@ -381,11 +381,11 @@ module dmg_encoder
       m_coded_tuser  <= '0;
       m_coded_tlast  <= 1'b0;
     end else begin
-      m_coded_tvalid                <= emit;
-      m_coded_tdata                 <= emit ? beat_data : '0;
-      m_coded_tuser[USER_SOF]       <= emit && first_q && (next_cycle == '0);
-      m_coded_tuser[USER_NEWSET]    <= emit && first_q && new_set_q && (next_cycle == '0);
-      m_coded_tlast                 <= emit && last_q && (next_cycle == CYCLE_W'(BEATS - 1));
+      m_coded_tvalid             <= emit;
+      m_coded_tdata              <= emit ? beat_data : '0;
+      m_coded_tuser[USER_SOF]    <= emit && first_q && (next_cycle == '0);
+      m_coded_tuser[USER_NEWSET] <= emit && first_q && new_set_q && (next_cycle == '0);
+      m_coded_tlast              <= emit && last_q && (next_cycle == CYCLE_W'(BEATS - 1));
     end
   end
 
@@ -443,13 +443,11 @@ module dmg_encoder
   else $error("late beats counted outside the cutoff of an information position");
 
   a_late_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    taken.late <= LATE_W'(HD_BEATS))
+  assert property (@(posedge clk) disable iff (!rst_n) taken.late <= LATE_W'(HD_BEATS))
   else $error("more than four late beats at one cutoff");
 
   a_tail_after_info :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    active_q && first_q |-> !tail_q && !last_q)
+  assert property (@(posedge clk) disable iff (!rst_n) active_q && first_q |-> !tail_q && !last_q)
   else $error("first position of a frame flagged as tail or last");
 `endif
 

@@ -60,9 +60,9 @@ module dmg_rx_top
   // ---------------------------------------------------------------------------
   // Register file
   // ---------------------------------------------------------------------------
-  dec_ctrl_t   dec_ctrl;
-  dec_status_t dec_status;
-  exit_stats_t exit_stats;
+  dec_ctrl_t      dec_ctrl;
+  dec_status_t    dec_status;
+  exit_stats_t    exit_stats;
 
   // The encoder side of the register file and the code table is unused in
   // variant B
