@@ -191,16 +191,14 @@ module dmg_code_table
   // ---------------------------------------------------------------------------
   // Encoder context
   // ---------------------------------------------------------------------------
-  // A frame takes its set when its first beat is accepted, and it may start
-  // in that same clock, so the send context loads through the take.
+  // A frame starts no earlier than the clock after its take, and a take in
+  // the clock of a start belongs to the next frame, so a start loads the
+  // newest set as it was before that clock.
   if (ENCODER) begin : g_encoder
     cfg_t           newest_q;
-    cfg_t           newest_next;
     table_t         send_shifts_q;
     logic [T_W-1:0] send_t_q;
     enc_row_t       row_q;
-
-    assign newest_next = enc_req.take ? enc_req.pending : newest_q;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -209,10 +207,12 @@ module dmg_code_table
         send_t_q      <= CFG_RESET.t;
         row_q         <= '0;
       end else begin
-        newest_q <= newest_next;
+        if (enc_req.take) begin
+          newest_q <= enc_req.pending;
+        end
         if (enc_req.start) begin
-          send_shifts_q <= newest_next.shifts;
-          send_t_q      <= newest_next.t;
+          send_shifts_q <= newest_q.shifts;
+          send_t_q      <= newest_q.t;
         end
         row_q <= send_shifts_q[enc_req.phase];
       end

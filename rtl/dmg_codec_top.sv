@@ -111,6 +111,7 @@ module dmg_codec_top
       .enc_status_t(enc_status_t),
       .enc_req_t   (enc_table_req_t),
       .enc_rsp_t   (enc_table_rsp_t),
+      .enc_check_t (enc_check_t),
       .enc_cut_t   (enc_cut_t),
       .enc_take_t  (enc_take_t),
       .enc_input_t (enc_input_t)

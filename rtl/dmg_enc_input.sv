@@ -5,6 +5,7 @@
 module dmg_enc_input
   import dmg_pkg::*;
 #(
+    parameter type enc_check_t = dmg_pkg::enc_check_t,
     parameter type enc_cut_t   = dmg_pkg::enc_cut_t,
     parameter type enc_take_t  = dmg_pkg::enc_take_t,
     parameter type enc_input_t = dmg_pkg::enc_input_t
@@ -27,7 +28,8 @@ module dmg_enc_input
     input logic           pending_valid,
     input logic [L_W-1:0] frame_l,
 
-    // Cutoff of the next slot
+    // Late check in the cutoff cycle, take in the clock after it
+    input  enc_check_t check,
     input  enc_cut_t   cut,
     output enc_take_t  taken,
     output enc_input_t status
@@ -90,19 +92,32 @@ module dmg_enc_input
   logic      [   L_W-1:0]             due_pos;
   place_t                             place;
 
+  logic                               start;
+  logic                               started;
+  logic      [ POS_W-1:0]             last_cut;
+  logic      [ POS_W-1:0]             next_pos;
+  logic      [BEAT_W-1:0]             next_beat;
+  logic      [LATE_W-1:0]             missing_now;
+  logic      [LATE_W-1:0]             missing_next;
+
   logic      [WINDOW-1:0]             window_valid;
   place_t    [WINDOW-1:0]             window_place;
   logic      [WINDOW-1:0][INFO_W-1:0] window_data;
   logic      [WINDOW-1:0]             match;
   logic                               match_frame;
   logic      [FILL_W-1:0]             take_count;
-  logic                               same_frame;
 
   // ---------------------------------------------------------------------------
   // Handshake
   // ---------------------------------------------------------------------------
-  assign held = (state_q == IN_FIRST) && (!enable || !started_q);
-  assign ready = (state_q == IN_DROP) || ((count_q < FILL_W'(SLOTS)) && !held);
+  // The take of this clock acts on the state that the cutoff cycle left, so
+  // its freed places and its frame start count for TREADY already.
+  assign start = cut.valid && cut.start;
+  assign started = started_q || start;
+  assign last_cut = !cut.valid ? last_cut_q : cut.start ? '0 : cut.pos;
+
+  assign held = (state_q == IN_FIRST) && (!enable || !started);
+  assign ready = (state_q == IN_DROP) || (((count_q < FILL_W'(SLOTS)) || match[0]) && !held);
   assign accept = s_info_tvalid && s_info_tready;
 
   // TREADY comes from flops, and is forced low while the block is in reset
@@ -116,7 +131,7 @@ module dmg_enc_input
   always_comb begin
     first       = accept && (state_q == IN_FIRST);
     due         = (state_q == IN_FRAME) && (pos_q == POS_W'(due_pos)) && (beat_q == LAST_BEAT);
-    late        = (state_q == IN_FRAME) && started_q && (pos_q <= last_cut_q);
+    late        = (state_q == IN_FRAME) && started && (pos_q <= last_cut);
     store       = accept && (state_q != IN_DROP) && !late;
 
     frame_d     = first ? !frame_q : frame_q;
@@ -151,8 +166,8 @@ module dmg_enc_input
   // ---------------------------------------------------------------------------
   // Frame state
   // ---------------------------------------------------------------------------
-  // A start by the cutoff of this clock wins over the first beat, which can
-  // only be the first beat of the frame that starts.
+  // A first beat in the clock of a start belongs to the frame after the one
+  // that starts, so it clears the started flag again.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q      <= IN_FIRST;
@@ -169,17 +184,15 @@ module dmg_enc_input
       beat_q  <= beat_d;
       frame_q <= frame_d;
 
+      if (start) begin
+        started_q    <= 1'b1;
+        send_frame_q <= frame_q;
+      end
       if (first) begin
         started_q <= 1'b0;
         took_q    <= pending_valid;
       end
-      if (cut.valid && cut.start) begin
-        started_q    <= 1'b1;
-        send_frame_q <= frame_d;
-      end
-      if (cut.valid) begin
-        last_cut_q <= cut.start ? '0 : cut.pos;
-      end
+      last_cut_q <= last_cut;
     end
   end
 
@@ -188,9 +201,9 @@ module dmg_enc_input
     status.first    = first;
     status.take     = first && pending_valid;
     status.last_err = accept && (state_q != IN_DROP) && (s_info_tlast != due);
-    status.waiting  = !started_q || first;
-    status.ready    = status.waiting && ((state_d != IN_FRAME) || (pos_d != '0));
-    status.took     = first ? pending_valid : took_q;
+    status.waiting  = !started_q;
+    status.ready    = !started_q && ((state_q != IN_FRAME) || (pos_q != '0));
+    status.took     = took_q;
   end
 
   // ---------------------------------------------------------------------------
@@ -219,25 +232,42 @@ module dmg_enc_input
   end
 
   // ---------------------------------------------------------------------------
-  // Cutoff
+  // Late beats
+  // ---------------------------------------------------------------------------
+  // Beats of the checked position that the input has not reached by the end
+  // of the cutoff cycle. Both counts come from flops, and the beat of this
+  // clock only selects between them.
+  function automatic logic [LATE_W-1:0] missing(
+      input logic [POS_W-1:0] pos, input logic [BEAT_W-1:0] beat, input logic [POS_W-1:0] checked);
+    logic [LATE_W-1:0] result;
+    if (pos == checked) begin
+      result = LATE_W'(HD_BEATS) - LATE_W'(beat);
+    end else if (pos < checked) begin
+      result = LATE_W'(HD_BEATS);
+    end else begin
+      result = '0;
+    end
+    return result;
+  endfunction
+
+  assign next_beat    = beat_q + BEAT_W'(1);
+  assign next_pos     = (beat_q == LAST_BEAT) ? pos_q + POS_W'(1) : pos_q;
+  assign missing_now  = missing(pos_q, beat_q, check.pos);
+  assign missing_next = missing(next_pos, next_beat, check.pos);
+
+  // ---------------------------------------------------------------------------
+  // Take
   // ---------------------------------------------------------------------------
   // Stored beats of a position are its beats 0 to k-1 and wait at the head of
-  // the buffer when its cutoff comes, so window slot b holds beat b when it
-  // matches. A beat accepted in the cutoff clock is seen in the window too.
-  assign match_frame = cut.start ? frame_d : send_frame_q;
+  // the buffer when it is taken, so window slot b holds beat b when it
+  // matches.
+  assign match_frame  = cut.start ? frame_q : send_frame_q;
 
   always_comb begin
     for (int b = 0; b < WINDOW; b++) begin
-      if (FILL_W'(b) < count_q) begin
-        window_valid[b] = 1'b1;
-        window_place[b] = slot_place_q[SLOT_W'(head_q+SLOT_W'(b))];
-        window_data[b]  = slot_data_q[SLOT_W'(head_q+SLOT_W'(b))];
-      end else begin
-        window_valid[b] = store && (FILL_W'(b) == count_q);
-        window_place[b] = place;
-        window_data[b]  = s_info_tdata;
-      end
-
+      window_valid[b] = (FILL_W'(b) < count_q);
+      window_place[b] = slot_place_q[SLOT_W'(head_q+SLOT_W'(b))];
+      window_data[b] = slot_data_q[SLOT_W'(head_q+SLOT_W'(b))];
       match[b] = cut.valid && cut.info && window_valid[b] &&
                  (window_place[b].frame == match_frame) && (window_place[b].pos == cut.pos);
     end
@@ -250,21 +280,19 @@ module dmg_enc_input
     end
   end
 
-  // The input is still on the frame being sent when it started and no first
-  // beat came since.
-  assign same_frame = started_q && !first && (state_d == IN_FRAME);
-
   always_comb begin
     taken = '0;
     for (int b = 0; b < WINDOW; b++) begin
       taken.info[b*INFO_W+:INFO_W] = match[b] ? window_data[b] : '0;
     end
 
-    if (cut.valid && cut.info && !cut.start && same_frame) begin
-      if (pos_d == cut.pos) begin
-        taken.late = LATE_W'(HD_BEATS) - LATE_W'(beat_d);
-      end else if (pos_d < cut.pos) begin
-        taken.late = LATE_W'(HD_BEATS);
+    // Only the frame being sent can be late, and a TLAST or the due beat in
+    // this clock ends its input.
+    if (check.valid && started_q && (state_q == IN_FRAME)) begin
+      if (!accept) begin
+        taken.late = missing_now;
+      end else if (!s_info_tlast && !due) begin
+        taken.late = missing_next;
       end
     end
   end
@@ -295,7 +323,8 @@ module dmg_enc_input
   else $error("beat buffer holds %0d beats", count_q);
 
   a_store_has_room :
-  assert property (@(posedge clk) disable iff (!rst_n) store |-> (count_q < FILL_W'(SLOTS)))
+  assert property (@(posedge clk) disable iff (!rst_n)
+    store |-> (count_q < FILL_W'(SLOTS)) || (take_count != '0))
   else $error("beat stored into a full buffer");
 
   a_state_legal :
@@ -316,9 +345,14 @@ module dmg_enc_input
     end
   end
 
-  a_late_only_on_cut :
+  // The beats of a checked position that are not late are taken in the
+  // next clock.
+  a_late_and_taken :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (taken.late != '0) |-> (take_count + FILL_W'(taken.late) == FILL_W'(HD_BEATS)))
+    check.valid && (taken.late != '0) |=>
+      cut.valid && (take_count + FILL_W'($past(
+      taken.late
+  )) == FILL_W'(HD_BEATS)))
   else $error("late and taken beats of a position do not add up to four");
 
   a_start_has_frame :
@@ -327,7 +361,7 @@ module dmg_enc_input
   else $error("frame started without position 0 present");
 
   a_first_not_waiting :
-  assert property (@(posedge clk) disable iff (!rst_n) first |-> started_q)
+  assert property (@(posedge clk) disable iff (!rst_n) first |-> started)
   else $error("first beat of a frame accepted while another waits for its start");
 `endif
 

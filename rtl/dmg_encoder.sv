@@ -9,6 +9,7 @@ module dmg_encoder
     parameter type enc_status_t = dmg_pkg::enc_status_t,
     parameter type enc_req_t    = dmg_pkg::enc_table_req_t,
     parameter type enc_rsp_t    = dmg_pkg::enc_table_rsp_t,
+    parameter type enc_check_t  = dmg_pkg::enc_check_t,
     parameter type enc_cut_t    = dmg_pkg::enc_cut_t,
     parameter type enc_take_t   = dmg_pkg::enc_take_t,
     parameter type enc_input_t  = dmg_pkg::enc_input_t
@@ -128,6 +129,7 @@ module dmg_encoder
   // ---------------------------------------------------------------------------
   // Declarations
   // ---------------------------------------------------------------------------
+  enc_check_t               check;
   enc_cut_t                 cut;
   enc_take_t                taken;
   enc_input_t               input_status;
@@ -135,20 +137,18 @@ module dmg_encoder
   logic       [CYCLE_W-1:0] cycle_q;
   logic       [CYCLE_W-1:0] next_cycle;
   logic       [    P_W-1:0] period_q;
-  logic       [    P_W-1:0] period_next_q;
   logic       [  GAP_W-1:0] gap_q;
   logic       [SINCE_W-1:0] since_end_q;
   logic                     cutoff;
   logic                     wrap;
 
-  // Position of the slot, updated at the cutoff for the next slot
+  // Position of the slot
   logic                     active_q;
   logic       [  POS_W-1:0] pos_q;
   logic       [PHASE_W-1:0] phase_q;
   logic                     first_q;
   logic                     tail_q;
   logic                     last_q;
-  logic                     new_set_q;
 
   // Frame being sent
   logic       [    L_W-1:0] send_l_q;
@@ -166,6 +166,7 @@ module dmg_encoder
   logic       [PHASE_W-1:0] phase_step;
   logic                     tail_next;
   logic                     last_next;
+  logic                     next_active;
 
   // Parity datapath
   column_t                  info_q;
@@ -180,11 +181,15 @@ module dmg_encoder
 
   logic                     emit;
   logic       [CODED_W-1:0] beat_data;
+  logic       [CODED_W-1:0] out_data;
+  logic                     out_sof;
+  logic                     out_new_set;
 
   // ---------------------------------------------------------------------------
   // Information input
   // ---------------------------------------------------------------------------
   dmg_enc_input #(
+      .enc_check_t(enc_check_t),
       .enc_cut_t  (enc_cut_t),
       .enc_take_t (enc_take_t),
       .enc_input_t(enc_input_t)
@@ -198,6 +203,7 @@ module dmg_encoder
       .enable       (ctrl.enable),
       .pending_valid(ctrl.pending_valid),
       .frame_l      (table_rsp.newest.l),
+      .check        (check),
       .cut          (cut),
       .taken        (taken),
       .status       (input_status)
@@ -219,12 +225,14 @@ module dmg_encoder
       gap_q       <= '0;
       since_end_q <= SINCE_W'(1);
     end else if (wrap) begin
-      cycle_q  <= '0;
-      period_q <= period_next_q;
+      cycle_q <= '0;
+      if (start) begin
+        period_q <= set_p;
+      end
       if (gap_q != GAP_DONE) begin
         gap_q <= gap_q + GAP_W'(1);
       end
-      if (active_q && last_q) begin
+      if (next_active && last_next) begin
         since_end_q <= '0;
       end else if (since_end_q != CHANGE_DONE) begin
         since_end_q <= since_end_q + SINCE_W'(1);
@@ -237,16 +245,20 @@ module dmg_encoder
   // ---------------------------------------------------------------------------
   // Frame starts
   // ---------------------------------------------------------------------------
-  // A frame may take its set in the clock of the cutoff that starts it.
-  assign set_w   = input_status.take ? ctrl.pending.w : table_rsp.newest.w;
-  assign set_p   = input_status.take ? ctrl.pending.p : table_rsp.newest.p;
-  assign set_l   = input_status.take ? ctrl.pending.l : table_rsp.newest.l;
+  // The cutoff cycle P-2 only counts the late beats. Everything else that it
+  // decides is worked out in cycle P-1 from the state that the cutoff cycle
+  // left, which keeps the information handshake off these paths, and takes
+  // effect at the slot boundary.
+  assign set_w   = table_rsp.newest.w;
+  assign set_p   = table_rsp.newest.p;
+  assign set_l   = table_rsp.newest.l;
   assign changes = (set_w != send_w_q) || (set_p != send_p_q);
 
   always_comb begin
     cont = active_q && !last_q;
-    start = cutoff && !cont && input_status.waiting && input_status.ready &&
+    start = wrap && !cont && input_status.waiting && input_status.ready &&
             (gap_q == GAP_DONE) && (!changes || (since_end_q == CHANGE_DONE));
+    next_active = cont || start;
 
     phase_step = (T_W'(phase_q) + T_W'(1) == table_rsp.send_t) ? '0 : phase_q + PHASE_W'(1);
     pos_next = start ? '0 : pos_q + POS_W'(1);
@@ -254,8 +266,12 @@ module dmg_encoder
     tail_next = (SPAN_W'(pos_next) + SPAN_W'(TAILS) >= SPAN_W'(l_next));
     last_next = (SPAN_W'(pos_next) + SPAN_W'(1) == SPAN_W'(l_next));
 
+    check = '0;
+    check.valid = cutoff && cont && !tail_next;
+    check.pos = pos_next;
+
     cut = '0;
-    cut.valid = cutoff && (cont || start);
+    cut.valid = wrap && next_active;
     cut.start = start;
     cut.info = !tail_next;
     cut.pos = pos_next;
@@ -263,32 +279,28 @@ module dmg_encoder
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      active_q      <= 1'b0;
-      pos_q         <= '0;
-      phase_q       <= '0;
-      first_q       <= 1'b0;
-      tail_q        <= 1'b0;
-      last_q        <= 1'b0;
-      new_set_q     <= 1'b0;
-      send_l_q      <= CFG_RESET.l;
-      send_w_q      <= CFG_RESET.w;
-      send_p_q      <= CFG_RESET.p;
-      period_next_q <= CFG_RESET.p;
-    end else if (cutoff) begin
-      active_q <= cont || start;
-      if (cont || start) begin
-        pos_q     <= pos_next;
-        phase_q   <= start ? '0 : phase_step;
-        first_q   <= start;
-        tail_q    <= tail_next;
-        last_q    <= last_next;
-        new_set_q <= start && input_status.took;
+      active_q <= 1'b0;
+      pos_q    <= '0;
+      phase_q  <= '0;
+      first_q  <= 1'b0;
+      tail_q   <= 1'b0;
+      last_q   <= 1'b0;
+      send_l_q <= CFG_RESET.l;
+      send_w_q <= CFG_RESET.w;
+      send_p_q <= CFG_RESET.p;
+    end else if (wrap) begin
+      active_q <= next_active;
+      if (next_active) begin
+        pos_q   <= pos_next;
+        phase_q <= start ? '0 : phase_step;
+        first_q <= start;
+        tail_q  <= tail_next;
+        last_q  <= last_next;
       end
       if (start) begin
-        send_l_q      <= set_l;
-        send_w_q      <= set_w;
-        send_p_q      <= set_p;
-        period_next_q <= set_p;
+        send_l_q <= set_l;
+        send_w_q <= set_w;
+        send_p_q <= set_p;
       end
     end
   end
@@ -304,18 +316,19 @@ module dmg_encoder
   // ---------------------------------------------------------------------------
   // Parity
   // ---------------------------------------------------------------------------
-  // One rotator serves the slot. Cycles 0 to 7 pick an operand and a shift,
-  // the next clock rotates it and adds it to its row-block sum, so the parity
-  // is ready after cycle 3 and the sums of the next three row blocks after
-  // cycle 8, well before the next cutoff at cycle P-2.
+  // One rotator serves the slot. Cycles 1 to 8 pick an operand and a shift,
+  // since the shifts of the slot's phase arrive in cycle 1. The next clock
+  // rotates it and adds it to its row-block sum, so the parity is ready
+  // after cycle 4 and the sums of the next three row blocks after cycle 9,
+  // well before the next take at cycle P-1.
   always_ff @(posedge clk) begin
-    if (cutoff && cut.valid) begin
+    if (cut.valid) begin
       info_q <= cut.info ? taken.info : '0;
     end
   end
 
-  assign op       = OP_TABLE[cycle_q[OP_W-1:0]];
-  assign op_issue = active_q && (cycle_q < CYCLE_W'(OPS));
+  assign op       = OP_TABLE[OP_W'(cycle_q-CYCLE_W'(1))];
+  assign op_issue = active_q && (cycle_q >= CYCLE_W'(1)) && (cycle_q <= CYCLE_W'(OPS));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -362,15 +375,26 @@ module dmg_encoder
   // ---------------------------------------------------------------------------
   // Coded output
   // ---------------------------------------------------------------------------
-  // The registers load the beat of the next cycle, whose slot the cutoff has
-  // already decided.
+  // The registers load the beat of the next cycle. Beat 0 is loaded in the
+  // clock that takes its position, so it comes from the take itself.
   always_comb begin
-    emit = active_q && (next_cycle < CYCLE_W'(BEATS)) &&
-           (!tail_q || (next_cycle >= CYCLE_W'(TAIL_BEAT)));
     if (next_cycle < CYCLE_W'(INFO_BEATS)) begin
       beat_data = info_q[next_cycle[BEAT_SEL_W-1:0]*CODED_W+:CODED_W];
     end else begin
       beat_data = parity_q[next_cycle[BEAT_SEL_W-1:0]*CODED_W+:CODED_W];
+    end
+
+    if (wrap) begin
+      emit        = next_active && !tail_next;
+      out_data    = taken.info[CODED_W-1:0];
+      out_sof     = start;
+      out_new_set = start && input_status.took;
+    end else begin
+      emit = active_q && (next_cycle < CYCLE_W'(BEATS)) &&
+             (!tail_q || (next_cycle >= CYCLE_W'(TAIL_BEAT)));
+      out_data = beat_data;
+      out_sof = 1'b0;
+      out_new_set = 1'b0;
     end
   end
 
@@ -382,10 +406,10 @@ module dmg_encoder
       m_coded_tlast  <= 1'b0;
     end else begin
       m_coded_tvalid             <= emit;
-      m_coded_tdata              <= emit ? beat_data : '0;
-      m_coded_tuser[USER_SOF]    <= emit && first_q && (next_cycle == '0);
-      m_coded_tuser[USER_NEWSET] <= emit && first_q && new_set_q && (next_cycle == '0);
-      m_coded_tlast              <= emit && last_q && (next_cycle == CYCLE_W'(BEATS - 1));
+      m_coded_tdata              <= emit ? out_data : '0;
+      m_coded_tuser[USER_SOF]    <= emit && out_sof;
+      m_coded_tuser[USER_NEWSET] <= emit && out_new_set;
+      m_coded_tlast              <= emit && !wrap && last_q && (next_cycle == CYCLE_W'(BEATS - 1));
     end
   end
 
@@ -424,22 +448,20 @@ module dmg_encoder
   else $error("coded beat at slot cycle %0d", cycle_q);
 
   a_period_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (period_q >= P_W'(P_MIN)) && (period_next_q >= P_W'(P_MIN)))
+  assert property (@(posedge clk) disable iff (!rst_n) period_q >= P_W'(P_MIN))
   else $error("encoder period %0d below the minimum", period_q);
 
-  a_rotations_before_cutoff :
+  a_rotations_in_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
-    exec_q.valid |-> !cutoff && !wrap && (cycle_q <= CYCLE_W'(OPS)))
-  else $error("parity rotation outside cycles 1 to 8 of its slot");
+    exec_q.valid |-> !cutoff && !wrap && (cycle_q >= CYCLE_W'(2)) && (cycle_q <= CYCLE_W'(OPS + 1)))
+  else $error("parity rotation outside cycles 2 to 9 of its slot");
 
   a_start_in_free_slot :
   assert property (@(posedge clk) disable iff (!rst_n) start |-> !cont)
   else $error("frame start into a slot that holds a position");
 
   a_late_on_position :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (taken.late != '0) |-> cut.valid && !cut.start && cut.info)
+  assert property (@(posedge clk) disable iff (!rst_n) (taken.late != '0) |-> check.valid)
   else $error("late beats counted outside the cutoff of an information position");
 
   a_late_range :

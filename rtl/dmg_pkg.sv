@@ -349,7 +349,14 @@ package dmg_pkg;
     enc_row_t         row;            // shifts at the requested phase, one clock later
   } enc_table_rsp_t;
 
-  // Grid to information input, at the cutoff of the next slot
+  // Grid to information input. The late beats of a position are counted in
+  // its cutoff cycle, and its stored beats are taken one clock later, from
+  // the state that the cutoff cycle left.
+  typedef struct packed {
+    logic             valid;          // a started frame's position p <= L - 4
+    logic [POS_W-1:0] pos;
+  } enc_check_t;
+
   typedef struct packed {
     logic             valid;          // the next slot holds a position
     logic             start;          // position 0 of the waiting frame
@@ -362,7 +369,7 @@ package dmg_pkg;
     logic [LATE_W-1:0] late;          // beats missing at the cutoff
   } enc_take_t;
 
-  // Information input state at the end of the clock
+  // Information input state, from flops except the beat of this clock
   typedef struct packed {
     logic first;                      // first beat of a frame accepted
     logic take;                       // ... with a set pending
