@@ -141,6 +141,8 @@ module dmg_encoder
   logic       [SINCE_W-1:0] since_end_q;
   logic                     cutoff;
   logic                     wrap;
+  logic                     gap_done;
+  logic                     change_done;
 
   // Position of the slot
   logic                     active_q;
@@ -212,12 +214,26 @@ module dmg_encoder
   // ---------------------------------------------------------------------------
   // Slot grid
   // ---------------------------------------------------------------------------
-  assign cutoff     = (cycle_q == CYCLE_W'(period_q - P_W'(2)));
-  assign wrap       = (cycle_q == CYCLE_W'(period_q - P_W'(1)));
+  // The cutoff and the last cycle are flags decoded a clock ahead, because
+  // the frame start and TREADY hang off them. P is at least 16, so neither
+  // falls on cycle 0 and a new P never changes them.
   assign next_cycle = wrap ? '0 : cycle_q + CYCLE_W'(1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cutoff <= 1'b0;
+      wrap   <= 1'b0;
+    end else begin
+      cutoff <= !wrap && (cycle_q == CYCLE_W'(period_q - P_W'(3)));
+      wrap   <= cutoff;
+    end
+  end
 
   // The empty-slot counts belong to the slot that the cutoff decides, one
   // ahead of the slot that holds them.
+  assign gap_done    = (gap_q == GAP_DONE);
+  assign change_done = (since_end_q == CHANGE_DONE);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cycle_q     <= '0;
@@ -256,8 +272,8 @@ module dmg_encoder
 
   always_comb begin
     cont = active_q && !last_q;
-    start = wrap && !cont && input_status.waiting && input_status.ready &&
-            (gap_q == GAP_DONE) && (!changes || (since_end_q == CHANGE_DONE));
+    start = wrap && !cont && input_status.waiting && input_status.ready && gap_done &&
+            (!changes || change_done);
     next_active = cont || start;
 
     phase_step = (T_W'(phase_q) + T_W'(1) == table_rsp.send_t) ? '0 : phase_q + PHASE_W'(1);
@@ -446,6 +462,12 @@ module dmg_encoder
   assert property (@(posedge clk) disable iff (!rst_n)
     m_coded_tvalid |-> (cycle_q < CYCLE_W'(BEATS)))
   else $error("coded beat at slot cycle %0d", cycle_q);
+
+  a_grid_flags :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (cutoff == (cycle_q == CYCLE_W'(period_q - P_W'(2)))) &&
+      (wrap == (cycle_q == CYCLE_W'(period_q - P_W'(1)))))
+  else $error("cutoff or last-cycle flag off the grid at cycle %0d", cycle_q);
 
   a_period_range :
   assert property (@(posedge clk) disable iff (!rst_n) period_q >= P_W'(P_MIN))
