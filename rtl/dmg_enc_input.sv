@@ -104,7 +104,8 @@ module dmg_enc_input
   place_t    [WINDOW-1:0]             window_place;
   logic      [WINDOW-1:0][INFO_W-1:0] window_data;
   logic      [WINDOW-1:0]             match;
-  logic                               match_frame;
+  logic      [WINDOW-1:0]             match_start;
+  logic      [WINDOW-1:0]             match_cont;
   logic      [FILL_W-1:0]             take_count;
 
   // ---------------------------------------------------------------------------
@@ -260,16 +261,16 @@ module dmg_enc_input
   // ---------------------------------------------------------------------------
   // Stored beats of a position are its beats 0 to k-1 and wait at the head of
   // the buffer when it is taken, so window slot b holds beat b when it
-  // matches.
-  assign match_frame  = cut.start ? frame_q : send_frame_q;
-
+  // matches. Both candidates are compared, and the start only selects.
   always_comb begin
     for (int b = 0; b < WINDOW; b++) begin
       window_valid[b] = (FILL_W'(b) < count_q);
       window_place[b] = slot_place_q[SLOT_W'(head_q+SLOT_W'(b))];
       window_data[b] = slot_data_q[SLOT_W'(head_q+SLOT_W'(b))];
-      match[b] = cut.valid && cut.info && window_valid[b] &&
-                 (window_place[b].frame == match_frame) && (window_place[b].pos == cut.pos);
+      match_start[b] = (window_place[b].frame == frame_q) && (window_place[b].pos == '0);
+      match_cont[b]   = cut.info && (window_place[b].frame == send_frame_q) &&
+                        (window_place[b].pos == cut.pos);
+      match[b] = cut.valid && window_valid[b] && (cut.start ? match_start[b] : match_cont[b]);
     end
   end
 

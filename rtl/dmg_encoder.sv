@@ -162,12 +162,13 @@ module dmg_encoder
   logic       [    L_W-1:0] set_l;
   logic                     cont;
   logic                     start;
-  logic                     changes;
-  logic       [  POS_W-1:0] pos_next;
-  logic       [    L_W-1:0] l_next;
+  logic                     changes_q;
+  logic       [    W_W-1:0] next_w;
+  logic       [    P_W-1:0] next_p;
+  logic       [  POS_W-1:0] cont_pos;
   logic       [PHASE_W-1:0] phase_step;
-  logic                     tail_next;
-  logic                     last_next;
+  logic                     cont_tail;
+  logic                     cont_last;
   logic                     next_active;
 
   // Parity datapath
@@ -248,7 +249,7 @@ module dmg_encoder
       if (gap_q != GAP_DONE) begin
         gap_q <= gap_q + GAP_W'(1);
       end
-      if (next_active && last_next) begin
+      if (cont && cont_last) begin
         since_end_q <= '0;
       end else if (since_end_q != CHANGE_DONE) begin
         since_end_q <= since_end_q + SINCE_W'(1);
@@ -265,32 +266,45 @@ module dmg_encoder
   // decides is worked out in cycle P-1 from the state that the cutoff cycle
   // left, which keeps the information handshake off these paths, and takes
   // effect at the slot boundary.
-  assign set_w   = table_rsp.newest.w;
-  assign set_p   = table_rsp.newest.p;
-  assign set_l   = table_rsp.newest.l;
-  assign changes = (set_w != send_w_q) || (set_p != send_p_q);
+  assign set_w  = table_rsp.newest.w;
+  assign set_p  = table_rsp.newest.p;
+  assign set_l  = table_rsp.newest.l;
 
+  // Whether the waiting frame changes W or P, kept in a flop from the take
+  // and the start that change its terms
+  assign next_w = input_status.take ? ctrl.pending.w : set_w;
+  assign next_p = input_status.take ? ctrl.pending.p : set_p;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      changes_q <= 1'b0;
+    end else begin
+      changes_q <= (next_w != (start ? set_w : send_w_q)) || (next_p != (start ? set_p : send_p_q));
+    end
+  end
+
+  // The position that continues the frame being sent comes from flops, and
+  // a start only selects position 0, which is never a tail position.
   always_comb begin
     cont = active_q && !last_q;
     start = wrap && !cont && input_status.waiting && input_status.ready && gap_done &&
-            (!changes || change_done);
+            (!changes_q || change_done);
     next_active = cont || start;
 
     phase_step = (T_W'(phase_q) + T_W'(1) == table_rsp.send_t) ? '0 : phase_q + PHASE_W'(1);
-    pos_next = start ? '0 : pos_q + POS_W'(1);
-    l_next = start ? set_l : send_l_q;
-    tail_next = (SPAN_W'(pos_next) + SPAN_W'(TAILS) >= SPAN_W'(l_next));
-    last_next = (SPAN_W'(pos_next) + SPAN_W'(1) == SPAN_W'(l_next));
+    cont_pos = pos_q + POS_W'(1);
+    cont_tail = (SPAN_W'(cont_pos) + SPAN_W'(TAILS) >= SPAN_W'(send_l_q));
+    cont_last = (SPAN_W'(cont_pos) + SPAN_W'(1) == SPAN_W'(send_l_q));
 
     check = '0;
-    check.valid = cutoff && cont && !tail_next;
-    check.pos = pos_next;
+    check.valid = cutoff && cont && !cont_tail;
+    check.pos = cont_pos;
 
     cut = '0;
     cut.valid = wrap && next_active;
     cut.start = start;
-    cut.info = !tail_next;
-    cut.pos = pos_next;
+    cut.info = !cont_tail;
+    cut.pos = cont_pos;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -306,17 +320,21 @@ module dmg_encoder
       send_p_q <= CFG_RESET.p;
     end else if (wrap) begin
       active_q <= next_active;
-      if (next_active) begin
-        pos_q   <= pos_next;
-        phase_q <= start ? '0 : phase_step;
-        first_q <= start;
-        tail_q  <= tail_next;
-        last_q  <= last_next;
-      end
       if (start) begin
+        pos_q    <= '0;
+        phase_q  <= '0;
+        first_q  <= 1'b1;
+        tail_q   <= 1'b0;
+        last_q   <= 1'b0;
         send_l_q <= set_l;
         send_w_q <= set_w;
         send_p_q <= set_p;
+      end else if (cont) begin
+        pos_q   <= cont_pos;
+        phase_q <= phase_step;
+        first_q <= 1'b0;
+        tail_q  <= cont_tail;
+        last_q  <= cont_last;
       end
     end
   end
@@ -339,7 +357,7 @@ module dmg_encoder
   // well before the next take at cycle P-1.
   always_ff @(posedge clk) begin
     if (cut.valid) begin
-      info_q <= cut.info ? taken.info : '0;
+      info_q <= taken.info;
     end
   end
 
@@ -401,7 +419,7 @@ module dmg_encoder
     end
 
     if (wrap) begin
-      emit        = next_active && !tail_next;
+      emit        = start || (cont && !cont_tail);
       out_data    = taken.info[CODED_W-1:0];
       out_sof     = start;
       out_new_set = start && input_status.took;
@@ -468,6 +486,11 @@ module dmg_encoder
     (cutoff == (cycle_q == CYCLE_W'(period_q - P_W'(2)))) &&
       (wrap == (cycle_q == CYCLE_W'(period_q - P_W'(1)))))
   else $error("cutoff or last-cycle flag off the grid at cycle %0d", cycle_q);
+
+  a_changes_current :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    changes_q == ((set_w != send_w_q) || (set_p != send_p_q)))
+  else $error("W or P change flag behind the sets it compares");
 
   a_period_range :
   assert property (@(posedge clk) disable iff (!rst_n) period_q >= P_W'(P_MIN))

@@ -357,9 +357,11 @@ package dmg_pkg;
     logic [POS_W-1:0] pos;
   } enc_check_t;
 
+  // info and pos belong to the position that continues the frame being
+  // sent, and a start takes position 0 of the waiting frame instead.
   typedef struct packed {
     logic             valid;          // the next slot holds a position
-    logic             start;          // position 0 of the waiting frame
+    logic             start;
     logic             info;           // p <= L - 4
     logic [POS_W-1:0] pos;
   } enc_cut_t;
