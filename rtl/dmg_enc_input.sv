@@ -106,6 +106,10 @@ module dmg_enc_input
   logic      [WINDOW-1:0]             match;
   logic      [WINDOW-1:0]             match_start;
   logic      [WINDOW-1:0]             match_cont;
+  logic                               full;
+  logic                               frees;
+  logic                               head_start_q;
+  logic                               head_cont_q;
   logic      [FILL_W-1:0]             take_count;
 
   // ---------------------------------------------------------------------------
@@ -117,8 +121,12 @@ module dmg_enc_input
   assign started = started_q || start;
   assign last_cut = !cut.valid ? last_cut_q : cut.start ? '0 : cut.pos;
 
+  // A full buffer has not moved its head since the cutoff cycle, so whether
+  // the take frees it was decided there, from the head as it stood then.
+  assign full = (count_q == FILL_W'(SLOTS));
+  assign frees = cut.valid && (cut.start ? head_start_q : head_cont_q);
   assign held = (state_q == IN_FIRST) && (!enable || !started);
-  assign ready = (state_q == IN_DROP) || (((count_q < FILL_W'(SLOTS)) || match[0]) && !held);
+  assign ready = (state_q == IN_DROP) || ((!full || frees) && !held);
   assign accept = s_info_tvalid && s_info_tready;
 
   // TREADY comes from flops, and is forced low while the block is in reset
@@ -274,6 +282,16 @@ module dmg_enc_input
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_start_q <= 1'b0;
+      head_cont_q  <= 1'b0;
+    end else begin
+      head_start_q <= (window_place[0].frame == frame_d) && (window_place[0].pos == '0);
+      head_cont_q  <= match_cont[0];
+    end
+  end
+
   always_comb begin
     take_count = '0;
     for (int b = 0; b < WINDOW; b++) begin
@@ -327,6 +345,10 @@ module dmg_enc_input
   assert property (@(posedge clk) disable iff (!rst_n)
     store |-> (count_q < FILL_W'(SLOTS)) || (take_count != '0))
   else $error("beat stored into a full buffer");
+
+  a_full_head_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) full && cut.valid |-> (frees == match[0]))
+  else $error("full buffer freed unlike its take");
 
   a_state_legal :
   assert property (@(posedge clk) disable iff (!rst_n)
