@@ -77,8 +77,8 @@ module dmg_enc_input
   logic                               send_frame_q;
   logic      [ POS_W-1:0]             last_cut_q;
 
-  logic      [INFO_W-1:0]             slot_data_q  [SLOTS];
-  place_t                             slot_place_q [SLOTS];
+  logic      [INFO_W-1:0]             slot_data_q   [SLOTS];
+  place_t                             slot_place_q  [SLOTS];
   logic      [SLOT_W-1:0]             head_q;
   logic      [FILL_W-1:0]             count_q;
 
@@ -104,12 +104,13 @@ module dmg_enc_input
   place_t    [WINDOW-1:0]             window_place;
   logic      [WINDOW-1:0][INFO_W-1:0] window_data;
   logic      [WINDOW-1:0]             match;
-  logic      [WINDOW-1:0]             match_start;
-  logic      [WINDOW-1:0]             match_cont;
+  logic      [WINDOW-1:0]             next_valid;
+  place_t    [WINDOW-1:0]             next_place;
+  logic      [WINDOW-1:0]             start_next;
+  logic      [WINDOW-1:0]             cont_next;
+  logic      [WINDOW-1:0]             match_start_q;
+  logic      [WINDOW-1:0]             match_cont_q;
   logic                               full;
-  logic                               frees;
-  logic                               head_start_q;
-  logic                               head_cont_q;
   logic      [FILL_W-1:0]             take_count;
 
   // ---------------------------------------------------------------------------
@@ -121,12 +122,9 @@ module dmg_enc_input
   assign started = started_q || start;
   assign last_cut = !cut.valid ? last_cut_q : cut.start ? '0 : cut.pos;
 
-  // A full buffer has not moved its head since the cutoff cycle, so whether
-  // the take frees it was decided there, from the head as it stood then.
   assign full = (count_q == FILL_W'(SLOTS));
-  assign frees = cut.valid && (cut.start ? head_start_q : head_cont_q);
   assign held = (state_q == IN_FIRST) && (!enable || !started);
-  assign ready = (state_q == IN_DROP) || ((!full || frees) && !held);
+  assign ready = (state_q == IN_DROP) || ((!full || match[0]) && !held);
   assign accept = s_info_tvalid && s_info_tready;
 
   // TREADY comes from flops, and is forced low while the block is in reset
@@ -269,26 +267,37 @@ module dmg_enc_input
   // ---------------------------------------------------------------------------
   // Stored beats of a position are its beats 0 to k-1 and wait at the head of
   // the buffer when it is taken, so window slot b holds beat b when it
-  // matches. Both candidates are compared, and the start only selects.
+  // matches. Both candidates of a take are compared in the cutoff cycle, on
+  // the window as the store of that clock leaves it, and the take only
+  // selects. The head cannot move in between, since takes come only in the
+  // last cycle of a slot.
   always_comb begin
     for (int b = 0; b < WINDOW; b++) begin
       window_valid[b] = (FILL_W'(b) < count_q);
       window_place[b] = slot_place_q[SLOT_W'(head_q+SLOT_W'(b))];
-      window_data[b] = slot_data_q[SLOT_W'(head_q+SLOT_W'(b))];
-      match_start[b] = (window_place[b].frame == frame_q) && (window_place[b].pos == '0);
-      match_cont[b]   = cut.info && (window_place[b].frame == send_frame_q) &&
-                        (window_place[b].pos == cut.pos);
-      match[b] = cut.valid && window_valid[b] && (cut.start ? match_start[b] : match_cont[b]);
+      window_data[b]  = slot_data_q[SLOT_W'(head_q+SLOT_W'(b))];
+      if (window_valid[b]) begin
+        next_valid[b] = 1'b1;
+        next_place[b] = window_place[b];
+      end else begin
+        next_valid[b] = store && (FILL_W'(b) == count_q);
+        next_place[b] = place;
+      end
+      start_next[b] = next_valid[b] && (next_place[b].frame == frame_d) &&
+                      (next_place[b].pos == '0);
+      cont_next[b]  = next_valid[b] && cut.info && (next_place[b].frame == send_frame_q) &&
+                      (next_place[b].pos == cut.pos);
+      match[b] = cut.valid && (cut.start ? match_start_q[b] : match_cont_q[b]);
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      head_start_q <= 1'b0;
-      head_cont_q  <= 1'b0;
+      match_start_q <= '0;
+      match_cont_q  <= '0;
     end else begin
-      head_start_q <= (window_place[0].frame == frame_d) && (window_place[0].pos == '0);
-      head_cont_q  <= match_cont[0];
+      match_start_q <= start_next;
+      match_cont_q  <= cont_next;
     end
   end
 
@@ -346,9 +355,16 @@ module dmg_enc_input
     store |-> (count_q < FILL_W'(SLOTS)) || (take_count != '0))
   else $error("beat stored into a full buffer");
 
-  a_full_head_kept :
-  assert property (@(posedge clk) disable iff (!rst_n) full && cut.valid |-> (frees == match[0]))
-  else $error("full buffer freed unlike its take");
+  // The take matches exactly the stored beats of its position
+  for (genvar b = 0; b < WINDOW; b++) begin : g_check_take
+    a_take_matches_window :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      cut.valid |-> match[b] == (window_valid[b] &&
+        (cut.start ? (window_place[b].frame == frame_q) && (window_place[b].pos == '0)
+                   : cut.info && (window_place[b].frame == send_frame_q) &&
+                     (window_place[b].pos == cut.pos))))
+    else $error("take of window slot %0d differs from the buffer", b);
+  end
 
   a_state_legal :
   assert property (@(posedge clk) disable iff (!rst_n)
