@@ -22,12 +22,11 @@ every feature and no known data corruption or hang.
    * - K1
      - Variant A (``dmg_codec_top``) is not synthesized, so its timing at
        96 MHz is not measured.
-     - ``make synth`` builds variant B only. The encoder takes an
-       information beat accepted in the cutoff clock into that cutoff
-       (Codec Specification, section 11.2), so a path runs from
-       ``s_info_tvalid`` through the buffer take and the frame start to the
-       buffer count and the late-beat counter. It is the watch item once
-       variant A is synthesized.
+     - ``make synth`` builds variant B only. The paths to watch in the
+       encoder are the late-beat count, which takes the information beat
+       of the cutoff cycle (Codec Specification, section 11.2), and
+       TREADY in the clock after the cutoff, which follows that clock's
+       frame start and buffer take.
      - none
    * - K2
      - The BER target is missed at the reset set.
