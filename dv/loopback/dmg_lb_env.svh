@@ -1,0 +1,251 @@
+// =============================================================================
+// dmg_lb_env.svh : loopback environment, resets, registers and closing checks
+// =============================================================================
+
+class dmg_lb_env;
+  virtual dmg_ctl_if                tx_ctl;
+  virtual dmg_ctl_if                far_ctl;
+  virtual dmg_apb_if                tx_apb_if;
+  virtual dmg_apb_if                far_apb_if;
+
+  dmg_tb_apb_driver                 tx_apb;
+  dmg_tb_apb_driver                 far_apb;
+  dmg_lb_sets                       tx_sets;
+  dmg_lb_source                     source;
+  dmg_lb_monitor                    monitor;
+  dmg_lb_line                       line;
+  dmg_lb_far_check                  far;
+  dmg_tb_scoreboard                 scoreboard;
+  dmg_lb_tx_check                   tx_check;
+  dmg_tb_stimulus                   stimulus;
+
+  longint                           budget = 200_000;
+  longint                           tx_release = -1;
+  longint                           far_release = -1;
+  int                               delay;
+
+  function new(virtual dmg_ctl_if tx_ctl, virtual dmg_ctl_if far_ctl,
+               virtual dmg_apb_if tx_apb_if, virtual dmg_apb_if far_apb_if,
+               virtual dmg_info_if #(INFO_LANES) info_if, virtual dmg_coded_if #(LANES) coded_if,
+               virtual dmg_line_if #(LANES) line_if, virtual dmg_out_if #(OUT_WIDTH) out_if);
+    this.tx_ctl     = tx_ctl;
+    this.far_ctl    = far_ctl;
+    this.tx_apb_if  = tx_apb_if;
+    this.far_apb_if = far_apb_if;
+    tx_apb          = new(tx_apb_if);
+    far_apb         = new(far_apb_if);
+    tx_sets         = new();
+    stimulus        = new();
+    source          = new(info_if, tx_ctl, tx_sets);
+    monitor         = new(coded_if, tx_ctl, source);
+    line            = new(coded_if, line_if, tx_ctl, monitor);
+    scoreboard      = new(far_ctl, line_if, far_apb_if, out_if);
+    far             = new(out_if, far_ctl, scoreboard.model);
+    tx_check        = new(tx_ctl, tx_apb_if, info_if, coded_if);
+    monitor.far     = far;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Start
+  // ---------------------------------------------------------------------------
+  // Delay from +DELAY, drawn from 20 to 300 cycles without it
+  function void configure_line();
+    string out;
+    delay = dmg_tb_test::plusarg("DELAY", pick(20, 300));
+    if (delay < 1) begin
+      dmg_tb_log::fail($sformatf("line delay %0d is below one cycle", delay));
+      delay = 1;
+    end
+    line.delay    = delay;
+    monitor.delay = delay;
+    if ($value$plusargs("OUT=%s", out)) monitor.out_dir = out;
+    else dmg_tb_log::fail("no +OUT folder for the coded frames");
+    if (stimulus.cases.size() > 0) begin
+      line.noise       = stimulus.cases[0];
+      source.magnitude = 0;
+    end
+    dmg_tb_log::note($sformatf("line delay %0d cycles, %s", delay,
+                               line.noise == null ? "constant magnitude per frame" : line.noise.describe()));
+  endfunction
+
+  task start();
+    fork
+      source.run();
+      line.run();
+      far.run();
+      scoreboard.run();
+      tx_check.run();
+      watchdog();
+    join_none
+  endtask
+
+  task watchdog();
+    forever begin
+      @(negedge tx_ctl.clk);
+      if (now() > budget) begin
+        dmg_tb_log::fail($sformatf("watchdog: cycle budget of %0d spent", budget));
+        dmg_tb_log::abort = 1;
+        break;
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Time
+  // ---------------------------------------------------------------------------
+  task cycles(int count);
+    repeat (count) @(tx_ctl.drv_cb);
+  endtask
+
+  task wait_cycle(longint cycle);
+    while (now() < cycle) @(tx_ctl.drv_cb);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Resets
+  // ---------------------------------------------------------------------------
+  // rst_n is low from the edge that starts cycle r to the edge that starts
+  // the release cycle, the first cycle after reset. With release_at the
+  // release cycle is that cycle.
+  task reset_tx(int count = 3, longint release_at = -1);
+    if (release_at >= 0) wait_cycle(release_at - count);
+    else @(tx_ctl.drv_cb);
+    tx_ctl.rst_n <= 1'b0;
+    repeat (count) @(tx_ctl.drv_cb);
+    tx_ctl.rst_n <= 1'b1;
+    tx_release = now();
+    dmg_tb_log::note($sformatf("transmitter reset released, cycle %0d is the first after it", tx_release));
+  endtask
+
+  task reset_far(int count = 3, longint release_at = -1);
+    if (release_at >= 0) wait_cycle(release_at - count);
+    else @(far_ctl.drv_cb);
+    far_ctl.rst_n <= 1'b0;
+    repeat (count) @(far_ctl.drv_cb);
+    far_ctl.rst_n <= 1'b1;
+    far_release = now();
+    dmg_tb_log::note($sformatf("far decoder reset released, cycle %0d is the first after it", far_release));
+  endtask
+
+  task reset_both(int count = 3);
+    @(tx_ctl.drv_cb);
+    tx_ctl.rst_n  <= 1'b0;
+    far_ctl.rst_n <= 1'b0;
+    repeat (count) @(tx_ctl.drv_cb);
+    tx_ctl.rst_n  <= 1'b1;
+    far_ctl.rst_n <= 1'b1;
+    tx_release  = now();
+    far_release = now();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Registers
+  // ---------------------------------------------------------------------------
+  task tx_write(bit [11:0] addr, bit [31:0] data, longint access_at = -1);
+    bit error;
+    tx_apb.write(addr, data, 4'hF, error, access_at);
+    dmg_tb_log::check(!error, $sformatf("transmitter write 0x%03h: PSLVERR", addr));
+  endtask
+
+  task far_write(bit [11:0] addr, bit [31:0] data, longint access_at = -1);
+    bit error;
+    far_apb.write(addr, data, 4'hF, error, access_at);
+    dmg_tb_log::check(!error, $sformatf("far write 0x%03h: PSLVERR", addr));
+  endtask
+
+  task tx_expect(bit [11:0] addr, bit [31:0] expected, bit [31:0] mask, string what, longint access_at = -1);
+    bit [31:0] data;
+    bit        error;
+    tx_apb.read(addr, data, error, access_at);
+    dmg_tb_log::check(!error && (data & mask) == (expected & mask),
+                      $sformatf("%s: transmitter read 0x%03h gives 0x%08h PSLVERR %0b, expected 0x%08h under 0x%08h",
+                                what, addr, data, error, expected, mask));
+  endtask
+
+  task far_expect(bit [11:0] addr, bit [31:0] expected, bit [31:0] mask, string what, longint access_at = -1);
+    bit [31:0] data;
+    bit        error;
+    far_apb.read(addr, data, error, access_at);
+    dmg_tb_log::check(!error && (data & mask) == (expected & mask),
+                      $sformatf("%s: far read 0x%03h gives 0x%08h PSLVERR %0b, expected 0x%08h under 0x%08h",
+                                what, addr, data, error, expected, mask));
+  endtask
+
+  task shadow(bit tx, dmg_cfg set);
+    bit [11:0] addr[5] = '{REG_CFG_W, REG_CFG_I, REG_CFG_P, REG_CFG_L, REG_CFG_T};
+    int        value[5] = '{set.W, set.I, set.P, set.L, set.T};
+    for (int k = 0; k < 5; k++)
+      if (tx) tx_write(addr[k], 32'(value[k]));
+      else far_write(addr[k], 32'(value[k]));
+    for (int n = 0; n < TABLE_ENTRIES; n++)
+      if (tx) tx_write(REG_TABLE + 12'(4 * n), 32'(set.entry(n)));
+      else far_write(REG_TABLE + 12'(4 * n), 32'(set.entry(n)));
+  endtask
+
+  // Shadow set and APPLY_ENC, recorded with the cycle of its access
+  task apply_enc(dmg_cfg set);
+    shadow(1, set);
+    tx_write(REG_COMMAND, 32'h2);
+    tx_sets.record(set, tx_apb.last_access);
+    dmg_tb_log::note($sformatf("APPLY_ENC %s in cycle %0d", set.describe(), tx_apb.last_access));
+  endtask
+
+  task apply_dec(dmg_cfg set);
+    shadow(0, set);
+    far_write(REG_COMMAND, 32'h1);
+    dmg_tb_log::note($sformatf("APPLY_DEC %s in cycle %0d", set.describe(), far_apb.last_access));
+  endtask
+
+  task far_sync_set(bit on);
+    far_write(REG_CTRL, on ? 32'h7 : 32'h3);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Traffic
+  // ---------------------------------------------------------------------------
+  task send(int frames, int gap_max);
+    source.gap_max = gap_max;
+    source.to_send += frames;
+  endtask
+
+  // Frames sent and coded, and every due beat of the far output checked
+  task wait_quiet();
+    while (!(source.done() && monitor.quiet() && line.quiet() && far.quiet())) @(tx_ctl.drv_cb);
+    while (scoreboard.idle_run <= scoreboard.model.applied.P + 2 * dmg_model::IRQ_SLACK + 1) @(tx_ctl.drv_cb);
+  endtask
+
+  // A cycle budget for frames of a set, with the empty slots after reset
+  static function longint cost(dmg_cfg set, int frames, int delay);
+    return longint'(frames) * (set.L * set.P + (W_MAX + 4) * set.P + 3 * set.L * set.P) +
+           longint'(RESET_SLOTS) * RESET_PERIOD + delay + longint'(set.W + 4) * set.P + 5000;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Closing checks
+  // ---------------------------------------------------------------------------
+  task finish(bit cadence_free = 1);
+    bit [31:0] data;
+    bit        error;
+    int        incomplete = 0;
+
+    foreach (monitor.coded[k]) if (!monitor.coded[k].complete && !monitor.coded[k].truncated) incomplete++;
+    dmg_tb_log::check(incomplete == 0, $sformatf("%0d coded frames never ended", incomplete));
+    dmg_tb_log::check(monitor.dumped > 0, "no coded frame was dumped for the H check");
+
+    // Every frame reached the far decoder in its own slot, so nothing was dropped
+    far_apb.read(REG_CNT_RECON_DROP, data, error);
+    dmg_tb_log::check(data == 0, $sformatf("far CNT_RECON_DROP is %0d, no frame may be dropped", data));
+    if (cadence_free) begin
+      far_apb.read(REG_CNT_CADENCE, data, error);
+      dmg_tb_log::check(data == 0, $sformatf("far CNT_CADENCE is %0d on a whole line", data));
+    end
+
+    dmg_tb_log::note($sformatf("coded: %0d frames, %0d beats, %0d dumped, %0d cut off by a reset",
+                               monitor.coded.size(), monitor.beats, monitor.dumped, monitor.truncated));
+    dmg_tb_log::note(far.figures());
+    dmg_tb_log::note($sformatf("far scoreboard: %0d cycles, %0d output beats, %0d APB accesses compared with the model",
+                               scoreboard.cycles, scoreboard.beats, scoreboard.accesses));
+    if (tx_check.active())
+      dmg_tb_log::note($sformatf("transmitter: %0d cycles compared with the model", tx_check.cycles));
+  endtask
+endclass

@@ -1,0 +1,208 @@
+// =============================================================================
+// dmg_lb_far_check.svh : far decoder output against the information sent
+// =============================================================================
+
+// Every coded frame is due at the far output, position by position, (W+2)·P
+// cycles after its beats reach the far line (Codec Specification 5.3). A due
+// beat that does not come is a lost frame, and a beat that no frame explains
+// fails. Hard decisions of positions 0 to L-4 are compared bit for bit with
+// the information that was sent while the frame is whole and its channel
+// values so far have no wrong sign, and then UNSAT must be clear as well.
+class dmg_lb_far_check;
+  typedef struct {
+    dmg_lb_frame frame;
+    int          t;
+    int          beat;
+  } due_t;
+
+  virtual dmg_out_if #(OUT_WIDTH) vif;
+  virtual dmg_ctl_if              ctl;
+  dmg_model                       model;
+
+  due_t                           due[longint];
+  dmg_lb_frame                    by_far_sof[longint];
+  int                             accepted_seen;
+  bit                             in_reset;
+
+  longint                         beats;
+  longint                         bits;
+  longint                         positions;
+  int                             frames_lost;
+  int                             positions_reset;
+  int                             frames_taken;
+
+  function new(virtual dmg_out_if #(OUT_WIDTH) vif, virtual dmg_ctl_if ctl, dmg_model model);
+    this.vif   = vif;
+    this.ctl   = ctl;
+    this.model = model;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Expectations
+  // ---------------------------------------------------------------------------
+  function void expect_frame(dmg_lb_frame frame);
+    int W = frame.set.W;
+    int P = frame.set.P;
+    int L = frame.L();
+    by_far_sof[frame.far_sof] = frame;
+    for (int t = 0; t < L; t++) begin
+      bit     tail  = t >= L - TAILS;
+      longint first = frame.far_sof + longint'(t + W + 2) * P + (tail ? BEATS / 2 : 0);
+      int     count = tail ? (FAR_VARIANT_A ? INFO_BEATS : BEATS / 2) : (FAR_VARIANT_A ? INFO_BEATS : BEATS);
+      for (int b = 0; b < count; b++) begin
+        due_t entry;
+        entry.frame = frame;
+        entry.t     = t;
+        entry.beat  = b;
+        if (due.exists(first + b))
+          dmg_tb_log::fail($sformatf("%s and %s are due at the far output in the same cycle %0d",
+                                     frame.describe(), due[first + b].frame.describe(), first + b));
+        due[first + b] = entry;
+      end
+    end
+  endfunction
+
+  function void truncate(dmg_lb_frame frame);
+    frame.truncated = 1;
+  endfunction
+
+  // Positions of frames that reached the far decoder before or during its
+  // reset are lost without output
+  function void far_reset(longint cycle);
+    longint keys[$];
+    foreach (due[c]) if (due[c].frame.far_sof <= cycle) keys.push_back(c);
+    foreach (keys[k]) begin
+      if (due[keys[k]].beat == 0) positions_reset++;
+      due.delete(keys[k]);
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Cycle
+  // ---------------------------------------------------------------------------
+  task run();
+    forever begin
+      @(negedge ctl.clk);
+      step(now());
+      @(posedge ctl.clk);
+      check_take(now() - 1);
+    end
+  endtask
+
+  function void step(longint cycle);
+    bit                 valid = vif.tvalid === 1'b1;
+    due_t               entry;
+
+    if (ctl.rst_n !== 1'b1) begin
+      in_reset = 1;
+      far_reset(cycle);
+      return;
+    end
+    in_reset = 0;
+
+    if (!due.exists(cycle)) begin
+      if (valid) dmg_tb_log::fail($sformatf("far output beat in cycle %0d that no coded frame explains", cycle));
+      return;
+    end
+    entry = due[cycle];
+    due.delete(cycle);
+    if (!valid) begin
+      if (!entry.frame.far_lost) begin
+        frames_lost++;
+        dmg_tb_log::fail($sformatf("%s lost: position %0d beat %0d was due at the far output in cycle %0d",
+                                   entry.frame.describe(), entry.t, entry.beat, cycle));
+      end
+      entry.frame.far_lost = 1;
+      return;
+    end
+    compare(entry, vif.tdata, vif.tuser, vif.tlast === 1'b1);
+  endfunction
+
+  function void compare(due_t entry, logic [OUT_WIDTH-1:0] data, logic [3:0] user, bit last);
+    dmg_lb_frame frame    = entry.frame;
+    int          L        = frame.L();
+    bit          tail     = entry.t >= L - TAILS;
+    int          count    = tail ? (FAR_VARIANT_A ? INFO_BEATS : BEATS / 2) : (FAR_VARIANT_A ? INFO_BEATS : BEATS);
+    bit          whole    = !frame.truncated;
+    bit          exact    = whole && frame.clean;
+    int          wrong    = 0;
+    int          first    = -1;
+    string       what     = $sformatf("%s position %0d beat %0d", frame.describe(), entry.t, entry.beat);
+
+    beats++;
+    if (entry.beat == 0) positions++;
+
+    // Flags
+    dmg_tb_log::check(user[0] == (entry.t == 0 && entry.beat == 0) && user[1] == tail,
+                      $sformatf("%s: far TUSER %b, expected SOF %0b TAIL %0b", what, user,
+                                entry.t == 0 && entry.beat == 0, tail));
+    dmg_tb_log::check(last == (entry.t == L - 1 && entry.beat == count - 1),
+                      $sformatf("%s: far TLAST %0b", what, last));
+    if (whole) dmg_tb_log::check(user[3] == 1'b0, $sformatf("%s: CADENCE set on a whole frame", what));
+    if (exact) dmg_tb_log::check(user[2] == 1'b0, $sformatf("%s: UNSAT set on a clean frame", what));
+
+    // Information bits
+    if (!exact || tail) return;
+    if (FAR_VARIANT_A) begin
+      for (int i = 0; i < INFO_LANES; i++) begin
+        bit sent = frame.info[entry.t][entry.beat * INFO_LANES + i];
+        if (data[i] !== sent) begin
+          wrong++;
+          if (first < 0) first = entry.beat * INFO_LANES + i;
+        end
+        bits++;
+      end
+    end else begin
+      if (entry.beat >= BEATS / 2) return;
+      for (int i = 0; i < LANES; i++) begin
+        bit sent = frame.info[entry.t][entry.beat * LANES + i];
+        bit hard = data[8 * i + 7];
+        if (hard !== sent) begin
+          wrong++;
+          if (first < 0) first = entry.beat * LANES + i;
+        end
+        bits++;
+      end
+    end
+    if (wrong == 0) begin
+      dmg_tb_log::passed++;
+      if ((FAR_VARIANT_A && entry.beat == INFO_BEATS - 1) || (!FAR_VARIANT_A && entry.beat == BEATS / 2 - 1))
+        frame.positions_compared++;
+    end else begin
+      dmg_tb_log::fail($sformatf("%s: %0d hard decisions differ from the information sent, first bit %0d",
+                                 what, wrong, first));
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Set of every frame the far decoder accepts
+  // ---------------------------------------------------------------------------
+  // The far model opens a frame with a copy of its applied set in the cycle
+  // of the start of frame, and every output beat of the far decoder is
+  // compared with that model, so the model's set is the decoder's.
+  function void check_take(longint cycle);
+    dmg_lb_frame frame;
+    if (model.frames_accepted == accepted_seen) return;
+    accepted_seen = model.frames_accepted;
+    if (!by_far_sof.exists(cycle)) begin
+      dmg_tb_log::fail($sformatf("far decoder accepted a start of frame in cycle %0d that no coded frame sent",
+                                 cycle));
+      return;
+    end
+    frame = by_far_sof[cycle];
+    dmg_tb_log::check(model.applied.equals(frame.set),
+                      $sformatf("%s is decoded with %s, not with the set it was coded with",
+                                frame.describe(), model.applied.describe()));
+    frames_taken++;
+  endfunction
+
+  function bit quiet();
+    return due.size() == 0;
+  endfunction
+
+  function string figures();
+    return $sformatf({"far output: %0d positions, %0d beats, %0d information bits compared, ",
+                      "%0d frames taken with their own set, %0d lost, %0d positions lost in a far reset"},
+                     positions, beats, bits, frames_taken, frames_lost, positions_reset);
+  endfunction
+endclass

@@ -1,0 +1,223 @@
+// =============================================================================
+// dmg_lb_monitor.svh : coded output against the grid, the set and the encoder
+// =============================================================================
+
+typedef class dmg_lb_far_check;
+
+// Follows the encoder grid from the transmitter reset, checks that every
+// frame starts in exactly the first slot that the rules of the Codec
+// Specification, section 11.4 allow, checks the cadence, TUSER and TLAST of
+// every coded beat, compares each frame with the model's offline encoder run
+// on the information that was sent, and dumps it for the H check.
+class dmg_lb_monitor;
+  virtual dmg_coded_if #(LANES) vif;
+  virtual dmg_ctl_if            ctl;
+  dmg_lb_source                 source;
+  dmg_lb_far_check              far;
+  int                           delay;
+  string                        out_dir = "";
+
+  // Encoder grid
+  bit                           in_reset = 1;
+  longint                       release_cycle = -1;
+  longint                       origin_cycle;
+  int                           origin_slot;
+  int                           period;
+  int                           previous_last;
+  dmg_cfg                       previous_set;
+
+  dmg_lb_frame                  current;
+  dmg_lb_frame                  coded[$];
+  int                           dumped;
+  int                           truncated;
+  longint                       beats;
+
+  function new(virtual dmg_coded_if #(LANES) vif, virtual dmg_ctl_if ctl, dmg_lb_source source);
+    this.vif     = vif;
+    this.ctl     = ctl;
+    this.source  = source;
+    previous_set = new();
+  endfunction
+
+  function longint slot_start(int x);
+    return origin_cycle + longint'(x - origin_slot) * period;
+  endfunction
+
+  function longint last_beat(dmg_lb_frame frame);
+    return frame.sof_cycle + longint'(frame.L() - 1) * frame.set.P + BEATS - 1;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Cycle
+  // ---------------------------------------------------------------------------
+  function void step(longint cycle);
+    bit             valid = vif.tvalid === 1'b1;
+    bit [LANES-1:0] data  = vif.tdata;
+    bit [1:0]       user  = vif.tuser;
+    bit             last  = vif.tlast === 1'b1;
+
+    if (ctl.rst_n !== 1'b1) begin
+      if (!in_reset) on_reset();
+      in_reset = 1;
+      dmg_tb_log::check(vif.tvalid === 1'b0, "m_coded_tvalid is high in reset");
+      return;
+    end
+    if (in_reset) begin
+      in_reset      = 0;
+      release_cycle = cycle;
+      origin_cycle  = cycle;
+      origin_slot   = 0;
+      period        = RESET_PERIOD;
+      previous_last = -1;
+      previous_set.set_reset();
+      dmg_tb_log::check(!valid, "m_coded_tvalid is high in the first cycle after reset");
+    end
+
+    if (current != null && cycle > last_beat(current)) finish(current);
+
+    if (!valid) begin
+      if (vif.tdata !== '0 || vif.tuser !== '0 || vif.tlast !== 1'b0)
+        dmg_tb_log::fail($sformatf("coded TDATA %h TUSER %b TLAST %b while TVALID is low",
+                                   vif.tdata, vif.tuser, vif.tlast));
+    end
+    if (current == null && valid && user[0]) start(cycle, user);
+
+    if (current != null) check_beat(cycle, valid, data, user, last);
+    else if (valid) dmg_tb_log::fail("coded beat outside every frame");
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Frame start
+  // ---------------------------------------------------------------------------
+  function void start(longint cycle, bit [1:0] user);
+    dmg_lb_frame frame;
+    longint      offset = cycle - origin_cycle;
+    int          slot;
+    int          earliest;
+    longint      need;
+
+    if (source.accepted.size() == 0) begin
+      dmg_tb_log::fail("coded start of frame without a frame of information");
+      return;
+    end
+    frame = source.accepted.pop_front();
+
+    // Slot of the start and the first slot the rules allow
+    dmg_tb_log::check(offset % period == 0,
+                      $sformatf("%s starts at cycle %0d, off the encoder grid (origin %0d, P_E %0d)",
+                                frame.describe(), cycle, origin_cycle, period));
+    slot     = origin_slot + int'(offset / period);
+    earliest = max_int(previous_last + 1, RESET_SLOTS);
+    if (!frame.set.same_grid(previous_set)) earliest = max_int(earliest, previous_last + W_MAX + 4);
+    need     = frame.position0_done + 2 - origin_cycle;
+    if (need > 0) earliest = max_int(earliest, origin_slot + int'((need + period - 1) / period));
+    dmg_tb_log::check(slot == earliest,
+                      $sformatf({"%s starts in encoder slot %0d, the first slot allowed is %0d ",
+                                 "(previous last slot %0d, position 0 present in cycle %0d)"},
+                                frame.describe(), slot, earliest, previous_last, frame.position0_done));
+    dmg_tb_log::check(user[1] == frame.new_set,
+                      $sformatf("%s: start of frame TUSER bit 1 is %0b, expected %0b", frame.describe(),
+                                user[1], frame.new_set));
+
+    if (frame.set.P != period) begin
+      origin_cycle = cycle;
+      origin_slot  = slot;
+      period       = frame.set.P;
+    end
+    previous_last    = slot + frame.L() - 1;
+    previous_set     = frame.set;
+    frame.started    = 1;
+    frame.sof_cycle  = cycle;
+    frame.start_slot = slot;
+    frame.far_sof    = cycle + delay;
+    frame.word       = new[frame.L()];
+    foreach (frame.word[t]) frame.word[t] = '0;
+    current = frame;
+    coded.push_back(frame);
+    far.expect_frame(frame);
+    dmg_tb_log::note($sformatf("coded: %s starts in slot %0d at cycle %0d, at the far line in cycle %0d",
+                               frame.describe(), slot, cycle, frame.far_sof));
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Beats
+  // ---------------------------------------------------------------------------
+  function void check_beat(longint cycle, bit valid, bit [LANES-1:0] data, bit [1:0] user, bit last);
+    dmg_lb_frame frame  = current;
+    longint      offset = cycle - frame.sof_cycle;
+    int          p      = int'(offset / frame.set.P);
+    int          k      = int'(offset % frame.set.P);
+    int          L      = frame.L();
+    bit          due    = p < L && k < BEATS && (p < L - TAILS || k >= BEATS / 2);
+    bit          first  = p == 0 && k == 0;
+
+    if (valid != due) begin
+      dmg_tb_log::fail($sformatf("%s: coded TVALID %0b at position %0d cycle %0d of its slot, expected %0b",
+                                 frame.describe(), valid, p, k, due));
+      return;
+    end
+    if (!valid) return;
+    beats++;
+    frame.word[p][k * LANES +: LANES] = data;
+    if (user != {frame.new_set && first, first} || last != (p == L - 1 && k == BEATS - 1))
+      dmg_tb_log::fail($sformatf("%s: position %0d beat %0d has TUSER %b TLAST %0b", frame.describe(),
+                                 p, k, user, last));
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Frame end
+  // ---------------------------------------------------------------------------
+  function void finish(dmg_lb_frame frame);
+    column_t   info[];
+    position_t expected[];
+    string     path;
+    int        wrong = 0;
+    int        first_position = -1;
+
+    current        = null;
+    frame.complete = 1;
+    frame.sent_info(info);
+    dmg_code::encode(frame.set, info, expected);
+    foreach (expected[t]) begin
+      if (expected[t] != frame.word[t]) begin
+        wrong++;
+        if (first_position < 0) first_position = t;
+      end
+    end
+    if (wrong != 0) begin
+      position_t seen = frame.word[first_position];
+      position_t want = expected[first_position];
+      int        bit_index = 0;
+      while (seen[bit_index] == want[bit_index]) bit_index++;
+      dmg_tb_log::fail($sformatf({"%s: %0d coded positions differ from the model encoder on the sent ",
+                                  "information, first position %0d bit %0d (seen %0d)"},
+                                 frame.describe(), wrong, first_position, bit_index, seen[bit_index]));
+    end else begin
+      dmg_tb_log::passed++;
+    end
+    dmg_tb_log::check(dmg_code::is_codeword(frame.set, frame.word),
+                      $sformatf("%s: the coded frame is not a codeword", frame.describe()));
+
+    if (out_dir.len() == 0) return;
+    path = $sformatf("%s/coded_%03d.txt", out_dir, dumped);
+    if (dmg_code::dump_word(path, frame.set, frame.word) != 0)
+      dmg_tb_log::fail($sformatf("cannot write %s", path));
+    else dumped++;
+  endfunction
+
+  // Reset ends the frame on the output and every frame not yet started
+  function void on_reset();
+    if (current != null) begin
+      current.truncated = 1;
+      far.truncate(current);
+      truncated++;
+      dmg_tb_log::note($sformatf("coded: %s cut off by the transmitter reset", current.describe()));
+    end
+    current = null;
+    source.accepted.delete();
+  endfunction
+
+  function bit quiet();
+    return current == null && source.accepted.size() == 0;
+  endfunction
+endclass

@@ -1,0 +1,303 @@
+// =============================================================================
+// dmg_lb_tests.svh : loopback tests selected by +TEST
+// =============================================================================
+
+// -----------------------------------------------------------------------------
+// Base test
+// -----------------------------------------------------------------------------
+virtual class dmg_lb_test;
+  string     name;
+  dmg_lb_env env;
+
+  function new(string name, dmg_lb_env env);
+    this.name = name;
+    this.env  = env;
+  endfunction
+
+  pure virtual task body();
+
+  task run();
+    fork
+      begin
+        fork
+          body();
+          wait (dmg_tb_log::abort == 1'b1);
+        join_any
+        disable fork;
+      end
+    join
+  endtask
+
+  // A fitting set with a random table, P and L kept small for run time
+  function dmg_cfg draw(int p_most = 40, int l_most = 40);
+    dmg_cfg set = new();
+    set.draw(p_most, 16, l_most);
+    return set;
+  endfunction
+
+  // The same W and P with another table, I, T and L
+  function dmg_cfg same_grid(dmg_cfg base, int l_most = 40);
+    dmg_cfg set;
+    do set = draw(base.P, l_most);
+    while (!(set.P == base.P && set.W == base.W));
+    return set;
+  endfunction
+
+  // Another W or P, or both
+  function dmg_cfg other_grid(dmg_cfg base, int p_most = 40, int l_most = 40);
+    dmg_cfg set;
+    do set = draw(p_most, l_most);
+    while (set.same_grid(base));
+    return set;
+  endfunction
+
+  function dmg_lb_frame coded(int k);
+    if (k >= env.monitor.coded.size()) return null;
+    return env.monitor.coded[k];
+  endfunction
+
+  task wait_coded(int k);
+    while (env.monitor.coded.size() <= k) @(env.tx_ctl.drv_cb);
+  endtask
+
+  // The first frame that takes the newest applied encoder set, and the frame before it
+  task wait_new_set_frame(int from, output dmg_lb_frame first_new, output dmg_lb_frame last_old);
+    first_new = null;
+    last_old  = null;
+    while (first_new == null) begin
+      @(env.tx_ctl.drv_cb);
+      for (int k = from; k < env.source.all.size(); k++) begin
+        dmg_lb_frame frame = env.source.all[k];
+        if (frame.first_accept >= 0 && frame.new_set) begin
+          first_new = frame;
+          if (k > 0) last_old = env.source.all[k - 1];
+          break;
+        end
+      end
+    end
+  endtask
+
+  // Both sides on one set before traffic: the first frame takes it at both ends
+  task both(dmg_cfg set);
+    env.apply_dec(set);
+    env.apply_enc(set);
+  endtask
+endclass
+
+// -----------------------------------------------------------------------------
+// W or P change on a gap-free link
+// -----------------------------------------------------------------------------
+// APPLY_ENC in the middle of the traffic, APPLY_DEC of the same set once the
+// last frame of the old set has reached the far line. The encoder leaves
+// W_MAX + 3 empty slots, so the far decoder is idle and takes the set.
+class dmg_lb_wp_change extends dmg_lb_test;
+  function new(dmg_lb_env env);
+    super.new("lb_wp_change", env);
+  endfunction
+
+  task body();
+    dmg_cfg      sets[$];
+    dmg_cfg      start = new();
+    dmg_lb_frame first_new;
+    dmg_lb_frame last_old;
+    int          per_set = 2;
+
+    sets.push_back(start);
+    sets.push_back(other_grid(start));
+    sets.push_back(other_grid(sets[1]));
+    foreach (sets[k]) env.budget += dmg_lb_env::cost(sets[k], per_set, env.delay);
+
+    env.reset_both();
+    env.send(per_set * sets.size(), 0);
+    for (int k = 1; k < sets.size(); k++) begin
+      while (env.source.all.size() < per_set * k ||
+             env.source.all[per_set * k - 1].first_accept < 0) @(env.tx_ctl.drv_cb);
+      env.apply_enc(sets[k]);
+      wait_new_set_frame(per_set * k, first_new, last_old);
+      while (last_old.far_sof < 0 || now() <= last_old.far_sof) @(env.tx_ctl.drv_cb);
+      env.apply_dec(sets[k]);
+    end
+    env.wait_quiet();
+    env.finish();
+  endtask
+endclass
+
+// -----------------------------------------------------------------------------
+// Random information pauses
+// -----------------------------------------------------------------------------
+// Gaps between frames from none to longer than the far decoder's drain, so
+// that frames meet it idle, draining and busy. Frames may start only on the
+// encoder grid, and the far decoder must take every one.
+class dmg_lb_pauses extends dmg_lb_test;
+  function new(dmg_lb_env env);
+    super.new("lb_pauses", env);
+  endfunction
+
+  task body();
+    dmg_cfg set    = draw();
+    int     frames = dmg_tb_test::plusarg("FRAMES", 8);
+
+    env.budget += dmg_lb_env::cost(set, frames, env.delay);
+    env.reset_both();
+    both(set);
+    env.source.pause_percent    = 40;
+    env.source.gap_zero_percent = 25;
+    env.send(frames, (set.L + set.W + 4) * set.P);
+    env.wait_quiet();
+    env.finish();
+  endtask
+endclass
+
+// -----------------------------------------------------------------------------
+// SYNC_SET at the far decoder
+// -----------------------------------------------------------------------------
+// APPLY_DEC first, while frames of the old set are still on the line, then
+// APPLY_ENC in the middle of a coded frame. One change keeps W and P, the
+// other changes them. Every frame must be decoded with its own set.
+class dmg_lb_sync_set extends dmg_lb_test;
+  function new(dmg_lb_env env);
+    super.new("lb_sync_set", env);
+  endfunction
+
+  task body();
+    dmg_cfg      sets[$];
+    dmg_lb_frame first_new;
+    dmg_lb_frame last_old;
+    int          per_set = 2;
+    int          l_most  = 40;
+    int          from;
+
+    sets.push_back(draw(32, l_most));
+    sets.push_back(same_grid(sets[0], l_most));
+    sets.push_back(other_grid(sets[1], 32, l_most));
+    foreach (sets[k]) env.budget += dmg_lb_env::cost(sets[k], per_set + 1, env.delay) + env.delay;
+
+    env.reset_both();
+    env.far_sync_set(1);
+    both(sets[0]);
+    env.send(per_set, 2 * sets[0].P);
+    wait_new_set_frame(0, first_new, last_old);
+    for (int k = 1; k < sets.size(); k++) begin
+      from = env.source.all.size();
+      env.send(per_set, 2 * sets[k - 1].P);
+
+      // The far decoder holds one pending set, so the previous one must be taken first
+      while (first_new.far_sof < 0 || now() <= first_new.far_sof) @(env.tx_ctl.drv_cb);
+
+      // A quarter into a coded frame
+      while (env.monitor.current == null ||
+             now() < env.monitor.current.sof_cycle + longint'(env.monitor.current.L() * env.monitor.current.set.P) / 4)
+        @(env.tx_ctl.drv_cb);
+      env.apply_dec(sets[k]);
+      env.apply_enc(sets[k]);
+      env.send(per_set, 2 * sets[k].P);
+      wait_new_set_frame(from, first_new, last_old);
+    end
+    env.wait_quiet();
+    env.finish();
+  endtask
+endclass
+
+// -----------------------------------------------------------------------------
+// Transmitter reset under traffic
+// -----------------------------------------------------------------------------
+// The far decoder is in the middle of a frame when the transmitter is reset.
+// The frame on the line is cut off, and no frame is lost from the first one
+// the encoder starts after reset.
+class dmg_lb_tx_reset extends dmg_lb_test;
+  function new(dmg_lb_env env);
+    super.new("lb_tx_reset", env);
+  endfunction
+
+  task body();
+    dmg_cfg      set = new();
+    dmg_lb_frame frame;
+
+    env.budget += dmg_lb_env::cost(set, 6, env.delay);
+    env.reset_both();
+    env.send(3, set.P);
+    wait_coded(1);
+    frame = coded(1);
+    env.wait_cycle(max_long(frame.far_sof, now()) + pick(1, set.L * set.P / 3));
+    env.reset_tx(pick(1, 6));
+    env.send(3, set.P);
+    env.wait_quiet();
+    env.finish(0);
+  endtask
+endclass
+
+// -----------------------------------------------------------------------------
+// Each side's reset alone, with an access in the first cycle after it
+// -----------------------------------------------------------------------------
+// The far decoder is reset so that its first cycle after reset carries a
+// line start of frame and an APB read; that frame must be decoded. The
+// transmitter is reset with an APB read and an information beat in its
+// first cycle after reset.
+class dmg_lb_resets extends dmg_lb_test;
+  function new(dmg_lb_env env);
+    super.new("lb_resets", env);
+  endfunction
+
+  task body();
+    dmg_cfg      set = new();
+    dmg_lb_frame frame;
+    longint      release_at;
+    int          length;
+
+    env.budget += dmg_lb_env::cost(set, 8, env.delay);
+    env.reset_both();
+    env.send(4, 0);
+
+    // Far decoder alone
+    wait_coded(2);
+    frame      = coded(2);
+    length     = pick(1, 4);
+    release_at = frame.far_sof;
+    if (release_at - length - 2 <= now())
+      dmg_tb_log::fail($sformatf("line delay %0d leaves no room for the far reset", env.delay));
+    fork
+      env.reset_far(length, release_at);
+      env.far_expect(REG_ID, ID_EXPECTED, '1, "first cycle after the far reset", release_at);
+    join
+    dmg_tb_log::check(env.far_release == release_at,
+                      $sformatf("far reset released in cycle %0d, planned %0d", env.far_release, release_at));
+
+    // Transmitter alone, mid-frame, with frames still to send
+    env.send(3, 0);
+    wait_coded(3);
+    frame = coded(3);
+    env.wait_cycle(frame.sof_cycle + pick(1, set.L * set.P / 2));
+    length     = pick(1, 4);
+    release_at = now() + length + 2;
+    fork
+      env.reset_tx(length, release_at);
+      env.tx_expect(REG_ID, ID_EXPECTED, '1, "first cycle after the transmitter reset", release_at);
+    join
+    @(env.tx_ctl.drv_cb);
+    @(env.tx_ctl.drv_cb);
+    frame = env.source.accepted.size() > 0 ? env.source.accepted[0] : null;
+    dmg_tb_log::check(env.source.release_cycle == release_at && frame != null && frame.first_accept == release_at,
+                      "the information beat of the first cycle after the transmitter reset was not accepted");
+    env.wait_quiet();
+    env.finish(0);
+  endtask
+endclass
+
+// -----------------------------------------------------------------------------
+// Registry
+// -----------------------------------------------------------------------------
+function automatic dmg_lb_test make_lb_test(string name, dmg_lb_env env);
+  dmg_lb_wp_change wp_change;
+  dmg_lb_pauses    pauses;
+  dmg_lb_sync_set  sync_set;
+  dmg_lb_tx_reset  tx_reset;
+  dmg_lb_resets    resets;
+  case (name)
+    "lb_wp_change": begin wp_change = new(env); return wp_change; end
+    "lb_pauses":    begin pauses    = new(env); return pauses;    end
+    "lb_sync_set":  begin sync_set  = new(env); return sync_set;  end
+    "lb_tx_reset":  begin tx_reset  = new(env); return tx_reset;  end
+    "lb_resets":    begin resets    = new(env); return resets;    end
+    default:        return null;
+  endcase
+endfunction

@@ -1,0 +1,10 @@
+-f rtl/dmg_rx.f
+-f dv/model/model.f
++incdir+dv/tb
++incdir+dv/loopback
+dv/tb/dmg_tb_if.sv
+dv/tb/dmg_tb_pkg.sv
+dv/tb/dmg_tb_stream_check.sv
+dv/loopback/dmg_lb_pkg.sv
+dv/loopback/dmg_lb_standin_tx.sv
+dv/loopback/dmg_lb_top.sv
