@@ -55,14 +55,16 @@ is not yet in the suite, and the known-issues list carries it.
      - I joins the frame context. A W or P change drops the frames that
        arrive before the decoder is idle and counts them. The encoder leaves
        W_MAX+3 empty slots before such a set (Specification 8.3, 11).
-     - t_reconfig (decoder side); planned: variant A loopback
+     - t_reconfig (decoder side); lb_wp_change, with a stand-in
+       transmitter until the encoder RTL is built
    * - R5
      - An encoder that starts a frame when data arrives put the start of
        frame off the grid of a draining far decoder, which dropped it.
      - medium
      - The encoder grid runs free from reset and frames start only at cycle
        0 of a grid slot (Specification 11).
-     - planned: loopback with random information pauses
+     - lb_pauses, with a stand-in transmitter until the encoder RTL is
+       built
    * - R6
      - With one staging buffer at P = 16 and the commit at cycle 17, beat 0
        of the next position overwrote the staged position.
@@ -106,14 +108,17 @@ is not yet in the suite, and the known-issues list carries it.
      - Separate APPLY_DEC and APPLY_ENC. The encoder marks the first frame
        of a new set with TUSER bit 1, and with SYNC_SET the decoder takes a
        pending set only at such a frame (Specification 8.3).
-     - t_sync_set (decoder side); planned: encoder marking
+     - t_sync_set (decoder side); lb_sync_set at line delays of 200 and
+       1,500 cycles, with a stand-in transmitter until the encoder RTL is
+       built
    * - S2
      - After an encoder reset its new grid was out of phase with a far
        decoder still in its old frame, so two frames were lost.
      - medium
      - After reset the encoder leaves L+W_MAX+3 empty slots before its
        first frame (Specification 11).
-     - planned: encoder reset under traffic in loopback
+     - lb_tx_reset, lb_resets, with a stand-in transmitter until the
+       encoder RTL is built
    * - S3
      - A late information beat could be used as the next position's first
        beat, shifting all later data while every frame stays a codeword.

@@ -64,3 +64,37 @@ every feature and no known data corruption or hang.
        one-hot select with copies per column is the planned fix if layout
        misses there. The exit capture select is a similar watch item.
      - ``make synth``
+   * - K8
+     - The loopback tests run with a behavioural stand-in transmitter, so
+       none of them checks the encoder RTL, and the transmitter's
+       ``s_info_tready`` and coded output are not compared with a model.
+     - The RTL of variant A (K1) and the model's encoder are not built. The
+       stand-in follows the Codec Specification, section 11, and every run
+       log states that the comparison with the model did not run.
+     - ``make test`` (lb\_ lines)
+   * - K9
+     - The loopback run on the 5.0 dB case compares no hard decision with
+       the information sent.
+     - At M = 32 every frame of that run holds channel values of the wrong
+       sign, and the bench compares bit for bit only where the channel
+       holds none. The run is still compared beat for beat with the far
+       model, and its coded frames pass the H check.
+     - ``make test`` (lb_pauses, seed 36)
+   * - K10
+     - A far decoder with SYNC_SET cannot follow two encoder set changes
+       that are closer together than the line delay.
+     - The decoder holds one pending set, so a second APPLY_DEC replaces the
+       first before the frame marked for it arrives, and that frame is
+       decoded with the second set. Software must wait for
+       IRQ_STATUS.DEC_TAKE before the next APPLY_DEC. Found with lb_sync_set
+       at a line delay of 1,500 cycles, which now waits for the take.
+     - ``make test`` (lb_sync_set)
+   * - K11
+     - With SYNC_SET = 1 and a pending set that changes W or P, the
+       Codec Specification, section 8.3, does not say whether a start of
+       frame without TUSER bit 1 is dropped.
+     - The model and lb_sync_set accept such a frame and drop only a start
+       of frame that would take the set, because the fix of review finding
+       S1 requires the far decoder to switch on the first marked frame
+       without losing the frames before it.
+     - ``make test`` (lb_sync_set)

@@ -83,7 +83,9 @@ codes       every APPLY status code
 
 The cases below belong to the encoder of variant A, which is not built
 yet. Their rules are fixed in the Codec Specification, section 11, and
-they are listed in the known-issues list until they run.
+they are listed in the known-issues list until they run. Cases R4, R5, S1
+and S2 run in the loopback bench of section 5, against a stand-in
+transmitter until the encoder RTL is built.
 
 ======= ==================================================================
 Case    Test
@@ -101,3 +103,120 @@ S2      encoder reset under traffic with L+W_MAX+3 empty slots before its
 S3      a late information beat discarded, later beats in their own
         places, TLAST honoured on a discarded beat
 ======= ==================================================================
+
+5 Loopback Bench
+================
+
+5.1 Structure
+-------------
+
+The loopback bench (``dv/loopback/loopback.f``, top ``dmg_lb_top``) sends
+information into a variant A transmitter, carries its coded output over a
+line model and decodes it in a far decoder. The far decoder is
+``dmg_rx_top``, or ``dmg_codec_top`` when the run defines
+``DMG_VARIANT_A``. Both sides run on one clock, and each has its own reset
+and its own APB driver. A line of ``dv/tests.list`` with the word
+``loopback`` runs this bench.
+
+Until the RTL of variant A is built (known issue K1), the transmitter is the
+behavioural stand-in ``dmg_lb_standin_tx``, which has the ports of
+``dmg_codec_top``, follows the encoder rules of the Codec Specification,
+section 11, and takes its parity from the reference model's offline
+encoder. The define ``DMG_LB_TX_RTL`` puts ``dmg_codec_top`` in its place.
+
+The line model maps each coded bit to a 6-bit channel value whose sign is
+flipped where the bit is 1. The magnitude is a constant drawn per frame
+from 4 to 31, or with ``+CASES`` the next value of a channel case file.
+TVALID, TUSER and TLAST travel with their beats, and the line delays every
+beat by the same number of cycles (``+DELAY``, drawn from 20 to 300 without
+it).
+
+The information source pauses before any beat. The pauses inside one
+position of a frame add up to at most P−5 cycles, so that by the rules of
+the Codec Specification, section 11.3, no beat can reach the encoder late.
+Gaps between frames are set by each test. Backpressure comes from
+``s_info_tready`` alone.
+
+5.2 Checks
+----------
+
+The checks below run on every loopback test.
+
+=============================================== ===========================================================
+Check                                           Expected from
+=============================================== ===========================================================
+slot in which every coded frame starts          the first slot that section 11.4 allows, from the cycle in
+                                                which position 0 was complete, the previous frame's last
+                                                slot, the empty slots after reset and the W or P rule
+cadence, TUSER and TLAST of every coded beat,   section 11.5, with the set each frame takes from the
+and zero TDATA, TUSER and TLAST while TVALID    APPLY_ENC cycles of section 11.4
+is low
+every coded frame                               the model's offline encoder run on the information sent,
+                                                then H·c = 0 in the bench and in ``dmg_code.py``
+``s_info_tready`` and every coded beat          a variant A model fed the transmitter's inputs, once the
+                                                model carries the encoder
+every far output beat, its cycle, TUSER,        a far model fed the same line beats
+TLAST, ``irq`` and every far APB read
+set of every frame the far decoder accepts      the set the frame was coded with
+every position of every coded frame at the far  due (W+2)·P cycles after its first beat reached the far
+output                                          line, and a missing beat is a lost frame
+hard decisions of positions 0 to L−4            the information sent, on frames not cut off by a reset
+                                                whose channel values so far have no wrong sign, which
+                                                must also show UNSAT and CADENCE clear
+far CNT_RECON_DROP, and CNT_CADENCE where no    zero at the end of the test
+reset cut a frame
+``s_info_tready`` in the first cycle after a    high, and the beat waiting there accepted
+transmitter reset
+=============================================== ===========================================================
+
+Positions of frames that reached the far decoder before or during its own
+reset are lost without output (Codec Specification, section 10) and are not
+expected. A frame cut off by a transmitter reset is expected at the far
+output, but its data and flags are not compared. A cycle watchdog ends a
+test that runs past its budget.
+
+Three faults planted in a copy of the stand-in were each caught: a start
+W_MAX+2 slots early after a W or P change (lb_wp_change, by the start-slot
+check, two lost frames and CNT_RECON_DROP), a first frame of a new set
+without TUSER bit 1 (lb_sync_set, by the TUSER and decoding-set checks) and
+one flipped parity bit (lb_pauses, by the encoder comparison, the bench's H
+check and ``dmg_code.py``).
+
+5.3 Tests
+---------
+
+Each test below has its own lines in ``dv/tests.list``, at M = 32.
+
+=============== ================================================================ ==========================
+Test            Stimulus                                                         Covers
+=============== ================================================================ ==========================
+lb_wp_change    reset set, then two changes of W or P on a gap-free link:        R4, Specification 8.3,
+                APPLY_ENC in mid-traffic, and APPLY_DEC of the same set once     11.4
+                the last frame of the old set has reached the far line
+lb_pauses       one random set at both ends, gaps between frames from none to    R5, Specification 11.2
+                (L+W+4)·P cycles, pauses inside frames, constant magnitudes      to 11.4
+                and the 5.0 dB case
+lb_sync_set     SYNC_SET = 1 at the far decoder, APPLY_DEC and then APPLY_ENC    S1, Specification 8.2,
+                a quarter into a coded frame, once keeping W and P and once      8.3
+                changing them, line delays of 200 and 1,500 cycles (every frame
+                of the test is shorter than 1,500 cycles)
+lb_tx_reset     reset set, a transmitter reset of 1 to 6 cycles while the far    S2, Specification 10,
+                decoder is in the middle of a frame, traffic after it            11.8
+lb_resets       far decoder reset alone with a line start of frame and an APB    Specification 10,
+                read in its first cycle after reset, then a transmitter reset    Interface 5
+                alone in mid-frame with an APB read and an information beat in
+                its first cycle after reset
+=============== ================================================================ ==========================
+
+5.4 Limits
+----------
+
+The transmitter is the stand-in, so no loopback test checks the encoder
+RTL yet, and the comparison of the transmitter with its model is not run
+while the model does not carry the encoder (known issue K8). The run log
+states both. A far decoder of variant A needs the model's encoder as well,
+because its scoreboard compares the far side's information and coded ports.
+With the 5.0 dB case at M = 32 every frame has channel values of the wrong
+sign, so that run compares hard decisions with the far model only and none
+with the information sent (known issue K9). Late information beats, TLAST
+errors and CTRL.ENC_EN are not driven, so cases R3 and S3 stay planned.
