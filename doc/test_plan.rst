@@ -167,6 +167,7 @@ far CNT_RECON_DROP, and CNT_CADENCE where no    zero at the end of the test
 reset cut a frame
 ``s_info_tready`` in the first cycle after a    high, and the beat waiting there accepted
 transmitter reset
+``s_info_tready`` and coded TVALID in reset     low
 =============================================== ===========================================================
 
 Positions of frames that reached the far decoder before or during its own
@@ -186,6 +187,8 @@ check and ``dmg_code.py``).
 ---------
 
 Each test below has its own lines in ``dv/tests.list``, at M = 32.
+lb_pauses, lb_sync_set and lb_wp_change run at M = 256 as well, and
+lb_sync_set at M = 8.
 
 =============== ================================================================ ==========================
 Test            Stimulus                                                         Covers

@@ -66,6 +66,7 @@ class dmg_lb_source;
     bit valid = vif.tvalid === 1'b1;
 
     if (ctl.rst_n !== 1'b1) begin
+      if (vif.tready !== 1'b0) dmg_tb_log::fail("s_info_tready is high in reset");
       if (!in_reset) on_reset();
       in_reset = 1;
       plan();
