@@ -145,9 +145,9 @@ ENC_CODE reads 15 (NONE). IRQ_ENABLE is fully writable in both variants.
 A CTRL write takes effect in the cycle after the access completes.
 
 Counters (RC) are 32 bits and saturate at 2^32−1. A write of any value to a
-counter clears it, whatever PSTRB holds. When an increment falls in the
-cycle of the clearing write, the counter holds that increment after the
-cycle. COMMAND acts only when PSTRB bit 0 is set.
+counter clears it, whatever PSTRB holds. When an increment lands in the
+same cycle as the clearing write (section 4.6), the counter then holds just
+that increment. COMMAND acts only when PSTRB bit 0 is set.
 
 3.3 STATUS
 ----------
@@ -171,7 +171,8 @@ Bits   Name             Meaning
 
 ``irq`` is high while any bit of IRQ_STATUS & IRQ_ENABLE is set. Each
 IRQ_STATUS bit is set by its event and cleared by writing 1 to it. When an
-event falls in the cycle of a write that clears its bit, the bit stays set.
+event lands in the same cycle as a write that clears its bit (section 4.6),
+the bit stays set.
 
 ===== =========== ===================================================
 Bit   Name        Set by
@@ -215,8 +216,9 @@ to both sides in that cycle, each with its own check and status code.
 4.4 Counters and interrupt bits
 -------------------------------
 
-A clearing write and an increment in one cycle leave the increment (3.2).
-A W1C write and a setting event in one cycle leave the bit set (3.4).
+A clearing write and an increment that land in one cycle leave the
+increment (3.2). A W1C write and a setting event that land in one cycle
+leave the bit set (3.4).
 Several events in one cycle each increment their own counter, and the
 corrected-bit and unsatisfied-check counters add the whole count of the
 position at once.
@@ -235,12 +237,73 @@ cadence checks.
 4.6 Event cycles
 ----------------
 
-A cadence error, a reconfiguration drop and a take of a pending set count in
-the cycle of the line beat that causes them, or a fixed number of cycles
-later. The counters of a position (CNT_POSITIONS, CNT_CORRECTED, CNT_UNSAT,
-CNT_UNSAT_POS) and IRQ_STATUS.UNSAT count in the cycle of its first output
-beat, or a fixed number of cycles later. Software reads counters exactly
-once the decoder has been idle for a slot.
+Every change of a register comes from an event with a reference cycle at
+the ports, and lands a fixed number of cycles (the delay) after it. A change
+that lands in cycle n is held by the register from cycle n on. A read whose
+access completes in cycle n returns the register as held in cycle n, so it
+includes every change that landed in cycle n or earlier and none that lands
+later. ``irq`` in cycle n is high when IRQ_STATUS & IRQ_ENABLE as held in
+cycle n is not zero, so it changes in the cycle in which a bit of either
+lands.
+
+The reference cycles are these:
+
+- line: the cycle in which the causing beat is on the line input or, for a
+  missing beat, the cycle in which that beat was due. Slot cycles are counted
+  at the line input (Codec Specification, section 5.1).
+- output: the cycle in which the first beat of the position is on the
+  decoder output (cycle 0 of its slot, or 8 for a tail position).
+- access: the cycle in which the APB access completes (3.1).
+- encoder: the cycle of the cause as given in the Codec Specification,
+  section 11.
+
+The events, the changes they make and the delays are listed below. A start
+of frame whose beat is on the line in cycle n, for example, clears
+DEC_PENDING for a read that completes in cycle n+2 or later.
+
+============================== ========== ================================================= =====
+Event                          Reference  Change                                            Delay
+============================== ========== ================================================= =====
+cadence error                  line       IRQ_STATUS.CADENCE set                            2
+cadence error                  line       CNT_CADENCE incremented                           3
+start of frame accepted        line       DEC_IDLE cleared                                  2
+pending set taken              line       DEC_PENDING cleared, IRQ_STATUS.DEC_TAKE set,     2
+                                          DEC_ACTIVE and DEC_ACTIVE_L show the new set
+reconfiguration drop           line       IRQ_STATUS.RECON_DROP set, DEC_WAIT set           2
+reconfiguration drop           line       CNT_RECON_DROP incremented                        3
+decoder becomes idle           line       DEC_IDLE set, DEC_WAIT cleared                    1
+position emitted               output     IRQ_STATUS.UNSAT set if the position is flagged   1
+position emitted               output     CNT_POSITIONS, CNT_CORRECTED, CNT_UNSAT and       2
+                                          CNT_UNSAT_POS add the position's counts
+APPLY_DEC or APPLY_ENC         access     DEC_CODE or ENC_CODE written, DEC_PENDING or      1
+                                          ENC_PENDING set if accepted, IRQ_STATUS.REFUSED
+                                          set if refused
+write to a RW register         access     field written                                     1
+write to a counter             access     counter cleared                                   1
+W1C write to IRQ_STATUS        access     bits cleared                                      1
+information beat late          encoder    IRQ_STATUS.ENC_ERR set                            1
+information beat late          encoder    CNT_ENC_LATE incremented                          2
+information TLAST error        encoder    IRQ_STATUS.ENC_ERR set                            1
+information TLAST error        encoder    CNT_ENC_LAST incremented                          2
+encoder takes a pending set    encoder    ENC_PENDING cleared, ENC_ACTIVE and               1
+                                          ENC_ACTIVE_L show the new set
+============================== ========== ================================================= =====
+
+The decoder becomes idle at cycle 0 of slot g_last+W+3 (Codec
+Specification, section 5.4), which is its reference cycle. Every start of
+frame counted in CNT_RECON_DROP is a reconfiguration drop. DEC_WAIT is set
+by the drop of a start of frame that finds a W or P change pending (Codec
+Specification, section 8.3), and the further drops while the decoder waits
+leave it set.
+
+Changes that land in one cycle combine as follows:
+
+- An increment and a clearing write leave the counter at that increment.
+  Increments that landed earlier are cleared.
+- A setting event and a W1C write of its bit leave the bit set.
+- A take and an accepted APPLY of the same side leave the applied set
+  pending. A take and a refused APPLY leave no set pending.
+
 CTRL.ENC_EN = 0 stops the encoder at its next frame start, with TREADY low.
 
 5 Reset
