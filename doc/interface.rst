@@ -304,8 +304,6 @@ Changes that land in one cycle combine as follows:
 - A take and an accepted APPLY of the same side leave the applied set
   pending. A take and a refused APPLY leave no set pending.
 
-CTRL.ENC_EN = 0 stops the encoder at its next frame start, with TREADY low.
-
 4.7 Encoder
 -----------
 
@@ -315,7 +313,8 @@ APPLY_ENC that completes in the cycle before it or earlier is taken, and one
 that completes in the same cycle stays pending for the next frame. ENC_ACTIVE
 and ENC_ACTIVE_L show the set of the newest frame whose first information
 beat was accepted. A late beat and a TLAST error in one cycle each count in
-their own counter.
+their own counter. CTRL.ENC_EN = 0 stops the encoder at its next frame
+start, with TREADY low (Codec Specification, section 11.8).
 
 5 Reset
 =======
