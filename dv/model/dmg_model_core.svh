@@ -12,15 +12,15 @@ class dmg_position_record;
   int       corrected;
 endclass
 
-// Event cycles chosen where the specification leaves them open:
-//   cadence error, reconfiguration drop and set take count in the line cycle
-//   of the beat; a position counts in the cycle of its first output beat.
-// A register updated by an event in cycle n reads the new value from n + 1.
-// Counter reads are exact whatever the RTL pipeline only once the decoder has
-// been idle for a slot; exp_irq_exact is low in cycles whose irq depends on
-// such a chosen event cycle.
+// Register changes land at the delays of the Deming-LDPC Interface, section
+// 4.6, counted from the line, output or access cycle of their event. Two
+// changes that the interface does not order are settled here: a drop in the
+// last cycle before idle lands with the idle event, and DEC_WAIT then reads 0
+// because the decoder is idle; a start of frame accepted in the idle cycle
+// clears DEC_IDLE one cycle after the idle event set it.
 class dmg_model;
-  localparam int IRQ_SLACK        = 4;
+  localparam int LONGEST_DELAY    = 3;
+  localparam int DELAY_RING       = LONGEST_DELAY + 1;
 
   // The variant A encoder is not modelled: exp_info_ready and the coded output
   // stay low, ENC_ACTIVE keeps the reset set and CNT_ENC_* stay 0. A testbench
@@ -46,7 +46,6 @@ class dmg_model;
   bit [1:0]            exp_coded_user;
   bit                  exp_coded_last;
   bit                  exp_irq;
-  bit                  exp_irq_exact;
 
   // ---------------------------------------------------------------------------
   // Bookkeeping
@@ -76,10 +75,23 @@ class dmg_model;
   dmg_cfg              enc_pending;
   bit                  enc_pending_valid;
 
-  // Effects of this cycle, applied at its end
-  longint              increment[COUNTERS];
+  // Decoder state as the registers show it
+  bit                  shown_idle;
+  bit                  shown_wait;
+  bit                  shown_pending;
+  dmg_cfg              shown_active;
+
+  // Changes due to land, indexed by landing cycle modulo DELAY_RING
+  longint              due_increment[DELAY_RING][COUNTERS];
+  bit [IRQ_BITS-1:0]   due_irq[DELAY_RING];
+  bit                  due_busy[DELAY_RING];
+  bit                  due_idle[DELAY_RING];
+  bit                  due_wait[DELAY_RING];
+  bit                  due_take[DELAY_RING];
+  dmg_cfg              due_active[DELAY_RING];
+
+  // Accesses of this cycle, landing in the next
   bit [31:0]           clear_mask[COUNTERS];
-  bit [IRQ_BITS-1:0]   irq_set;
   bit [IRQ_BITS-1:0]   irq_clear;
   bit                  write_now;
   int                  write_addr;
@@ -92,7 +104,6 @@ class dmg_model;
   bit                  apply_enc_now;
   int                  apply_enc_code;
   bit                  pending_taken;
-  longint              irq_loose_until;
 
   // ---------------------------------------------------------------------------
   // Grid and frames
@@ -130,8 +141,6 @@ class dmg_model;
   int                  exit_unsat[2];
   int                  exit_corrected[2];
   longint              exit_reference[2];
-  bit                  emit_now;
-  int                  emit_buffer;
 
   function new(bit variant_a);
     if ((M & (M - 1)) != 0 || M < 8) $fatal(1, "dmg_model: M = %0d is not a power of two", M);
@@ -141,6 +150,7 @@ class dmg_model;
     pending        = new();
     enc_applied    = new();
     enc_pending    = new();
+    shown_active   = new();
     foreach (frame_cfg[f]) frame_cfg[f] = new();
     engine         = new();
     cycle          = 0;
@@ -175,14 +185,17 @@ class dmg_model;
     enc_applied.set_reset();
     pending_valid     = 0;
     enc_pending_valid = 0;
-    irq_loose_until   = -1;
+    shown_idle        = 1;
+    shown_wait        = 0;
+    shown_pending     = 0;
+    shown_active.set_reset();
+    foreach (due_irq[r]) forget(r);
     idle              = 1;
     dropping          = 0;
     slot              = 0;
     phase             = 0;
     origin            = 0;
     last_position     = 0;
-    emit_now          = 0;
     invalidate_frames();
     engine.drop_pending();
   endfunction
@@ -208,7 +221,27 @@ class dmg_model;
     exp_coded_user  = '0;
     exp_coded_last  = 0;
     exp_irq         = 0;
-    exp_irq_exact   = 1;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Landing of register changes
+  // ---------------------------------------------------------------------------
+  function void forget(int r);
+    foreach (due_increment[r][k]) due_increment[r][k] = 0;
+    due_irq[r]    = '0;
+    due_busy[r]   = 0;
+    due_idle[r]   = 0;
+    due_wait[r]   = 0;
+    due_take[r]   = 0;
+    due_active[r] = null;
+  endfunction
+
+  // Ring index of a change that lands delay cycles after the reference cycle
+  function int land(longint reference, int delay);
+    longint at = reference + longint'(delay);
+    if (at <= longint'(cycle) || at > longint'(cycle) + LONGEST_DELAY)
+      $fatal(1, "dmg_model: change for cycle %0d scheduled in cycle %0d", at, cycle);
+    return int'(at % DELAY_RING);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -232,9 +265,7 @@ class dmg_model;
       return;
     end
 
-    foreach (increment[k]) increment[k] = 0;
     foreach (clear_mask[k]) clear_mask[k] = '0;
-    irq_set         = '0;
     irq_clear       = '0;
     write_now       = 0;
     apply_dec_now   = 0;
@@ -245,7 +276,6 @@ class dmg_model;
     bus_access(psel && penable, pwrite, paddr, pwdata, pstrb);
     line_step(now, line_valid, line_data, line_user, line_last);
     if (!idle) datapath_step(now);
-    if (emit_now) emit_events();
     end_of_cycle(now);
     advance();
     predict(now + 1);
@@ -277,8 +307,8 @@ class dmg_model;
       ADDR_CFG_P:        return 32'(shadow.P);
       ADDR_CFG_L:        return 32'(shadow.L);
       ADDR_CFG_T:        return 32'(shadow.T);
-      ADDR_DEC_ACTIVE:   return active_value(applied);
-      ADDR_DEC_ACTIVE_L: return 32'(applied.L);
+      ADDR_DEC_ACTIVE:   return active_value(shown_active);
+      ADDR_DEC_ACTIVE_L: return 32'(shown_active.L);
       ADDR_ENC_ACTIVE:   return variant_a ? active_value(enc_applied) : '0;
       ADDR_ENC_ACTIVE_L: return variant_a ? 32'(enc_applied.L) : '0;
       default: begin
@@ -294,9 +324,8 @@ class dmg_model;
 
   // An idle variant B keeps ENC_CODE at NONE, as after reset
   function bit [31:0] status_value();
-    bit wait_idle = dropping && !idle;
-    return 32'(dec_code) | (32'(enc_code) << 4) | (32'(pending_valid) << 8) |
-           (32'(enc_pending_valid && variant_a) << 9) | (32'(idle) << 10) | (32'(wait_idle) << 11);
+    return 32'(dec_code) | (32'(enc_code) << 4) | (32'(shown_pending) << 8) |
+           (32'(enc_pending_valid && variant_a) << 9) | (32'(shown_idle) << 10) | (32'(shown_wait) << 11);
   endfunction
 
   function bit read_only(int word);
@@ -430,26 +459,22 @@ class dmg_model;
     applied = set.copy();
     pending_taken = 1;
     if (apply_dec_now && apply_dec_code == CODE_OK) apply_dec_taken = 1;
-    irq_set[IRQ_DEC_TAKE] = 1;
-    loosen(now + wide(1 + IRQ_SLACK));
+    due_take[land(now, 2)]   = 1;
+    due_active[land(now, 2)] = set.copy();
+    due_irq[land(now, 2)][IRQ_DEC_TAKE] = 1;
   endfunction
 
   function void cadence(int f, longint now);
-    increment[CNT_CADENCE] = 1;
-    irq_set[IRQ_CADENCE]   = 1;
+    due_irq[land(now, 2)][IRQ_CADENCE] = 1;
+    due_increment[land(now, 3)][CNT_CADENCE] = 1;
     if (f >= 0) position_cadence[slot % NB] = 1;
-    loosen(now + wide(1 + IRQ_SLACK));
   endfunction
 
   function void drop(longint now);
-    increment[CNT_RECON_DROP] = 1;
-    irq_set[IRQ_RECON_DROP]   = 1;
-    dropping                  = 1;
-    loosen(now + wide(1 + IRQ_SLACK));
-  endfunction
-
-  function void loosen(longint limit);
-    if (limit > irq_loose_until) irq_loose_until = limit;
+    due_irq[land(now, 2)][IRQ_RECON_DROP] = 1;
+    due_wait[land(now, 2)] = 1;
+    due_increment[land(now, 3)][CNT_RECON_DROP] = 1;
+    dropping = 1;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -490,6 +515,7 @@ class dmg_model;
     if (idle) begin
       if (!sof || !dec_en) return;
       take(candidate(user[1]), now);
+      due_busy[land(now, 2)] = 1;
       invalidate_frames();
       engine.drop_pending();
       idle     = 0;
@@ -656,32 +682,32 @@ class dmg_model;
     exit_unsat[buffer]     = unsat;
     exit_corrected[buffer] = corrected;
     exit_reference[buffer] = origin + wide(position * applied.P + (tail ? BEATS / 2 : 0));
-
-    if (unsat != 0)
-      loosen(origin + wide((position + applied.W + 2) * applied.P + BEATS + IRQ_SLACK));
   endfunction
 
   // ---------------------------------------------------------------------------
   // End of cycle
   // ---------------------------------------------------------------------------
-  function void emit_events();
-    increment[CNT_POSITIONS] += 1;
-    increment[CNT_CORRECTED] += longint'(exit_corrected[emit_buffer]);
-    increment[CNT_UNSAT]     += longint'(exit_unsat[emit_buffer]);
-    if (exit_unsat[emit_buffer] != 0) begin
-      increment[CNT_UNSAT_POS] += 1;
-      irq_set[IRQ_UNSAT] = 1;
+  // A position counts from the cycle of its first output beat
+  function void emit(longint first_beat, int buffer);
+    int counts = land(first_beat, 2);
+    due_increment[counts][CNT_POSITIONS] += 1;
+    due_increment[counts][CNT_CORRECTED] += longint'(exit_corrected[buffer]);
+    due_increment[counts][CNT_UNSAT]     += longint'(exit_unsat[buffer]);
+    if (exit_unsat[buffer] != 0) begin
+      due_increment[counts][CNT_UNSAT_POS] += 1;
+      due_irq[land(first_beat, 1)][IRQ_UNSAT] = 1;
     end
-    emit_now = 0;
   endfunction
 
+  // Lands every change due in cycle now + 1
   function void end_of_cycle(longint now);
+    int r = land(now, 1);
     register_write();
 
     // APPLY results; a set taken in this cycle is the newest accepted one
     if (apply_dec_now) begin
       dec_code = 4'(apply_dec_code);
-      if (apply_dec_code != CODE_OK) irq_set[IRQ_REFUSED] = 1;
+      if (apply_dec_code != CODE_OK) due_irq[r][IRQ_REFUSED] = 1;
     end
     if (pending_taken) pending_valid = 0;
     if (apply_dec_now && apply_dec_code == CODE_OK && !apply_dec_taken) begin
@@ -690,24 +716,40 @@ class dmg_model;
     end
     if (apply_enc_now) begin
       enc_code = 4'(apply_enc_code);
-      if (apply_enc_code != CODE_OK) irq_set[IRQ_REFUSED] = 1;
+      if (apply_enc_code != CODE_OK) due_irq[r][IRQ_REFUSED] = 1;
       else begin
         enc_pending       = shadow.copy();
         enc_pending_valid = 1;
       end
     end
 
+    // Counters: an increment landing with a clearing write survives it
     foreach (counters[k]) begin
       longint value = longint'(32'(counters[k]) & ~clear_mask[k]);
-      value = value + increment[k];
+      value = value + due_increment[r][k];
       if (value > 64'hFFFF_FFFF) value = 64'hFFFF_FFFF;
       counters[k] = value;
     end
 
-    irq_status = (irq_status & ~irq_clear) | irq_set;
+    // A setting event landing with a W1C write of its bit leaves it set
+    irq_status = (irq_status & ~irq_clear) | due_irq[r];
+
+    // Decoder state; an accepted APPLY landing with a take stays pending
+    if (due_take[r]) begin
+      shown_pending = 0;
+      shown_active  = due_active[r];
+    end
+    if (apply_dec_now && apply_dec_code == CODE_OK) shown_pending = 1;
+    if (due_wait[r]) shown_wait = 1;
+    if (due_idle[r]) begin
+      shown_idle = 1;
+      shown_wait = 0;
+    end
+    if (due_busy[r]) shown_idle = 0;
+    forget(r);
   endfunction
 
-  // The decoder turns idle at cycle 0 of slot g_last + W + 3
+  // The decoder turns idle at cycle 0 of slot g_last + W + 3, the next cycle
   function void advance();
     if (idle) return;
     phase++;
@@ -715,6 +757,7 @@ class dmg_model;
       phase = 0;
       slot++;
       if (slot == last_position + applied.W + 3) begin
+        due_idle[land(longint'(cycle) + 1, 1)] = 1;
         idle     = 1;
         dropping = 0;
         invalidate_frames();
@@ -734,8 +777,7 @@ class dmg_model;
     int first;
 
     clear_outputs();
-    exp_irq       = |(irq_status & irq_enable);
-    exp_irq_exact = next > irq_loose_until;
+    exp_irq = |(irq_status & irq_enable);
     if (idle) return;
 
     position = slot - applied.W - 2;
@@ -774,8 +816,7 @@ class dmg_model;
       record.corrected       = exit_corrected[buffer];
       records.push_back(record);
       positions_out++;
-      emit_now    = 1;
-      emit_buffer = buffer;
+      emit(next, buffer);
     end
   endfunction
 

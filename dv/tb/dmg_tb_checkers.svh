@@ -243,14 +243,9 @@ endclass
 // Model scoreboard
 // -----------------------------------------------------------------------------
 // Feeds the reference model every port value of every cycle and compares
-// every output. Output expectations of cycle n come from the model step that
-// ends cycle n-1; read data of an access comes from the step of its own cycle.
-//
-// The model counts line and output events in the cycle of the port beat,
-// where the design may count them a few cycles later. Reads of counters and of the event
-// bits of STATUS and IRQ_STATUS are therefore compared only once the model
-// has been idle for a slot, and irq only where the model marks it exact.
-// While loose is set (clears swept across events) they are not compared.
+// every output, irq and the read data of every access exactly. Output
+// expectations of cycle n come from the model step that ends cycle n-1, read
+// data of an access from the step of its own cycle.
 class dmg_tb_scoreboard;
   dmg_model                         model;
   virtual dmg_ctl_if                ctl;
@@ -263,11 +258,9 @@ class dmg_tb_scoreboard;
 `endif
 
   bit                               primed;
-  bit                               loose;
   longint                           idle_run;
   longint                           cycles;
   longint                           accesses;
-  longint                           masked;
   longint                           beats;
 
   // Expectation for the running cycle
@@ -276,7 +269,6 @@ class dmg_tb_scoreboard;
   bit [3:0]                         exp_user;
   bit                               exp_last;
   bit                               exp_irq;
-  bit                               exp_irq_exact;
   bit                               exp_info_ready;
   bit                               exp_coded_valid;
   bit [LANES-1:0]                   exp_coded_data;
@@ -298,24 +290,6 @@ class dmg_tb_scoreboard;
       step();
     end
   endtask
-
-  function bit settled();
-    return !loose && idle_run > model.applied.P + 2 * dmg_model::IRQ_SLACK;
-  endfunction
-
-  // Bits of a read that the model predicts exactly at this point
-  function bit [31:0] exact_mask(bit [11:0] addr);
-    int word = int'({addr[11:2], 2'b00});
-    if (word >= int'(REG_CNT_POSITIONS) && word <= int'(REG_CNT_ENC_LAST))
-      return settled() ? '1 : '0;
-    if (word == int'(REG_IRQ_STATUS))
-      return settled() ? '1 : 32'(1) << EVENT_REFUSED;
-    if (word == int'(REG_STATUS))
-      return settled() ? '1 : 32'h0000_00FF;
-    if (word == int'(REG_DEC_ACTIVE) || word == int'(REG_DEC_ACTIVE_L))
-      return (settled() || exp_irq_exact) ? '1 : '0;
-    return '1;
-  endfunction
 
   function string lanes(logic [OUT_WIDTH-1:0] seen, bit [OUT_WIDTH-1:0] expected);
     string text  = "";
@@ -375,9 +349,9 @@ class dmg_tb_scoreboard;
                                    exp_valid, exp_user, exp_last, exp_data, valid, user, last, data,
                                    lanes(data, exp_data)));
       end
-      if (irq !== exp_irq && exp_irq_exact && !loose) begin
+      if (irq !== exp_irq) begin
         ok = 0;
-        dmg_tb_log::fail($sformatf("irq %b, expected %0b", irq, exp_irq));
+        dmg_tb_log::fail($sformatf("irq %b at cycle %0d, expected %0b", irq, now(), exp_irq));
       end
 `ifdef DMG_VARIANT_A
       if (info.tready !== exp_info_ready) begin
@@ -414,14 +388,12 @@ class dmg_tb_scoreboard;
       dmg_tb_log::fail($sformatf("PREADY %b, it is always high", apb.pready));
     end
     if (access) begin
-      bit [31:0] mask = apb.pwrite ? '1 : exact_mask(apb.paddr);
       accesses++;
-      if (mask != '1) masked++;
-      if ((apb.prdata & mask) !== (model.exp_prdata & mask) || apb.pslverr !== model.exp_pslverr) begin
+      if (apb.prdata !== model.exp_prdata || apb.pslverr !== model.exp_pslverr) begin
         ok = 0;
-        dmg_tb_log::fail($sformatf("APB %s 0x%03h: PRDATA 0x%h PSLVERR %b, expected 0x%08h PSLVERR %0b under mask 0x%08h",
-                                   apb.pwrite ? "write" : "read", apb.paddr, apb.prdata, apb.pslverr,
-                                   model.exp_prdata, model.exp_pslverr, mask));
+        dmg_tb_log::fail($sformatf("APB %s 0x%03h at cycle %0d: PRDATA 0x%h PSLVERR %b, expected 0x%08h PSLVERR %0b",
+                                   apb.pwrite ? "write" : "read", apb.paddr, now(), apb.prdata, apb.pslverr,
+                                   model.exp_prdata, model.exp_pslverr));
       end
     end
     if (ok) dmg_tb_log::passed++;
@@ -445,7 +417,6 @@ class dmg_tb_scoreboard;
     exp_last        = model.exp_soft_last;
 `endif
     exp_irq         = model.exp_irq;
-    exp_irq_exact   = model.exp_irq_exact;
     primed          = 1;
   endfunction
 endclass

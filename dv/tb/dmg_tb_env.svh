@@ -196,11 +196,12 @@ class dmg_tb_env;
     while (!(frame.scheduled && now() > frame.sof_cycle) && !frame.done) @(ctl.drv_cb);
   endtask
 
-  // Every frame sent, every accepted position out and the decoder idle
+  // Every frame sent, every accepted position out, the decoder idle and
+  // every counter increment landed
   task wait_quiet();
     wait_sent();
     while (!(line.idle_at(now()) && latency.quiet())) @(ctl.drv_cb);
-    while (scoreboard.idle_run <= scoreboard.model.applied.P + 2 * dmg_model::IRQ_SLACK + 1) @(ctl.drv_cb);
+    while (scoreboard.idle_run <= dmg_model::LONGEST_DELAY) @(ctl.drv_cb);
     expect_reg(REG_STATUS, 32'(1) << STATUS_DEC_IDLE, 32'(1) << STATUS_DEC_IDLE, "quiet decoder");
   endtask
 

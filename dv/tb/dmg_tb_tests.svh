@@ -795,40 +795,29 @@ class dmg_t_regs extends dmg_tb_test;
     env.check_counters("refusals");
   endtask
 
-  // A register that an event sets becomes readable some cycles after the
-  // event's port cycle, a delay left to the design. The
-  // first cycle in which a read sees the event is found from two events, read
-  // every other cycle with opposite parity, and the clearing write is then
-  // placed one cycle before, in and one cycle after the event's own cycle.
-  task calibrate(bit [11:0] addr, bit [31:0] mask, bit [31:0] clear, const ref longint events[$],
-                 inout int index, output int visible);
-    int first[2];
-    visible = -2;
-    for (int parity = 0; parity < 2; parity++) begin
-      longint cycle = events[index++];
-      first[parity] = -2;
-      env.write(addr, clear, 4'hF, cycle - 8);
-      for (int d = parity; d <= 13; d += 2) begin
-        bit [31:0] data;
-        env.read(addr, data, 0, cycle + d);
-        if ((data & mask) != 0 && first[parity] == -2) first[parity] = d;
-      end
+  // An event lands delay cycles after its reference cycle (Interface 4.6):
+  // a read one cycle before misses it and a read in that cycle sees it
+  task first_seen(bit [11:0] addr, bit [31:0] mask, bit [31:0] clear, const ref longint events[$],
+                  inout int index, input int delay);
+    for (int seen = 0; seen < 2; seen++) begin
+      longint    lands = events[index++] + delay;
+      bit [31:0] data;
+      env.write(addr, clear, 4'hF, lands - 8);
+      env.read(addr, data, 0, lands - 1 + seen);
+      dmg_tb_log::check(((data & mask) != 0) == seen,
+                        $sformatf("register 0x%03h read %0d cycles after the event: 0x%08h",
+                                  addr, delay - 1 + seen, data));
     end
-    for (int v = -1; v <= 13; v++)
-      if ((first[0] == v || first[0] == v + 1) && (first[1] == v || first[1] == v + 1)) visible = v;
-    dmg_tb_log::check(visible >= 0,
-                      $sformatf("register 0x%03h: events first seen %0d and %0d cycles after the port cycle",
-                                addr, first[0], first[1]));
-    dmg_tb_log::note($sformatf("register 0x%03h sees an event %0d cycles after its port cycle", addr, visible));
   endtask
 
+  // A clearing write landing one cycle before, with and one cycle after the event
   task collide(bit [11:0] addr, bit [31:0] mask, bit [31:0] clear, const ref longint events[$],
-               inout int index, input int visible);
+               inout int index, input int delay);
     for (int offset = -1; offset <= 1; offset++) begin
-      longint    event_cycle = events[index++] + visible - 1;
+      longint    lands = events[index++] + delay;
       bit [31:0] data;
-      env.write(addr, clear, 4'hF, event_cycle + offset);
-      env.read(addr, data, 0, event_cycle + (offset > 0 ? offset : 0) + 2);
+      env.write(addr, clear, 4'hF, lands - 1 + offset);
+      env.read(addr, data, 0, lands + (offset > 0 ? offset : 0) + 1);
       dmg_tb_log::check(((data & mask) != 0) == (offset <= 0),
                         $sformatf("register 0x%03h: clearing write %0d cycles from an event leaves 0x%08h",
                                   addr, offset, data));
@@ -841,7 +830,6 @@ class dmg_t_regs extends dmg_tb_test;
     dmg_tb_frame two;
     longint      events[$];
     int          index;
-    int          visible;
     env.configure(set);
     env.took(set);
     one = frame(set, DATA_CODEWORD, 0, 1);
@@ -849,29 +837,27 @@ class dmg_t_regs extends dmg_tb_test;
     env.send(one);
     two = frame(set, DATA_CODEWORD);
     env.send(two);
-    env.scoreboard.loose = 1;
     env.wait_started(one);
 
     // Cadence errors: CNT_CADENCE and IRQ_STATUS.CADENCE
     for (int t = 2; t < 24; t += 2) events.push_back(one.sof_cycle + longint'(t) * set.P + 16);
     index = 0;
-    calibrate(REG_CNT_CADENCE, '1, 0, events, index, visible);
-    if (visible >= 0) collide(REG_CNT_CADENCE, '1, 0, events, index, visible);
-    calibrate(REG_IRQ_STATUS, 1 << EVENT_CADENCE, 1 << EVENT_CADENCE, events, index, visible);
-    if (visible >= 0) collide(REG_IRQ_STATUS, 1 << EVENT_CADENCE, 1 << EVENT_CADENCE, events, index, visible);
+    first_seen(REG_CNT_CADENCE, '1, 0, events, index, 3);
+    collide(REG_CNT_CADENCE, '1, 0, events, index, 3);
+    first_seen(REG_IRQ_STATUS, 1 << EVENT_CADENCE, 1 << EVENT_CADENCE, events, index, 2);
+    collide(REG_IRQ_STATUS, 1 << EVENT_CADENCE, 1 << EVENT_CADENCE, events, index, 2);
 
     // Emitted positions: CNT_POSITIONS
     while (!two.scheduled) env.cycles(1);
     events.delete();
     for (int t = 1; t < 20; t += 2) events.push_back(two.records[t].due());
     index = 0;
-    calibrate(REG_CNT_POSITIONS, '1, 0, events, index, visible);
-    if (visible >= 0) collide(REG_CNT_POSITIONS, '1, 0, events, index, visible);
+    first_seen(REG_CNT_POSITIONS, '1, 0, events, index, 2);
+    collide(REG_CNT_POSITIONS, '1, 0, events, index, 2);
 
     env.wait_quiet();
     env.write(REG_IRQ_STATUS, '1);
     for (int k = 0; k < 8; k++) env.write(REG_CNT_POSITIONS + 12'(4 * k), 0);
-    env.scoreboard.loose            = 0;
     env.latency.emitted_since_clear = 0;
     env.line.cadence_expected       = 0;
     env.line.recon_expected         = 0;

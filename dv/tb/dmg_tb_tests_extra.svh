@@ -146,7 +146,8 @@ class dmg_t_sync_set extends dmg_tb_extra_test;
     env.expect_reg(REG_IRQ_STATUS, 32'(1) << EVENT_RECON_DROP, 32'(1) << EVENT_RECON_DROP,
                    "RECON_DROP after the drop", lost.sof_cycle + base.P + 8);
     expect_state(1, 1, 0, "waiting for idle one slot before it", idle_at - base.P);
-    expect_state(1, 0, 1, "idle after the drop", idle_at + base.P + 2 * dmg_model::IRQ_SLACK);
+    expect_state(1, 1, 0, "waiting in the idle cycle", idle_at);
+    expect_state(1, 0, 1, "idle one cycle after the idle cycle", idle_at + 2);
 
     // With the bit after idle: taken
     env.wait_started(taken);
