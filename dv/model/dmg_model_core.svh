@@ -227,7 +227,7 @@ class dmg_model;
   // Landing of register changes
   // ---------------------------------------------------------------------------
   function void forget(int r);
-    foreach (due_increment[r][k]) due_increment[r][k] = 0;
+    for (int k = 0; k < COUNTERS; k++) due_increment[r][k] = 0;
     due_irq[r]    = '0;
     due_busy[r]   = 0;
     due_idle[r]   = 0;

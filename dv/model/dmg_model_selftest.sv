@@ -729,7 +729,8 @@ module dmg_model_selftest;
   // ---------------------------------------------------------------------------
   // Idle, reset and same-cycle rules
   // ---------------------------------------------------------------------------
-  // Idle from cycle 0 of slot g_last + W + 3; a start of frame then opens a new grid
+  // Idle from cycle 0 of slot g_last + W + 3, and DEC_IDLE one cycle later; a
+  // start of frame then opens a new grid
   function automatic void test_idle();
     bench      b   = new();
     dmg_cfg    set = small_set(4, 1, 20, 16);
@@ -744,7 +745,8 @@ module dmg_model_selftest;
     idle_at = f0.start + wide((set.L - 1 + set.W + 3) * set.P);
     b.run_until(idle_at - 1);
     check(b.access_now(0, ADDR_STATUS) == 32'h0F0, "busy in the last cycle of slot g_last + W + 2");
-    check(b.access_now(0, ADDR_STATUS) == 32'h4F0, "idle at cycle 0 of slot g_last + W + 3");
+    check(b.access_now(0, ADDR_STATUS) == 32'h0F0, "DEC_IDLE not yet set at cycle 0 of slot g_last + W + 3");
+    check(b.access_now(0, ADDR_STATUS) == 32'h4F0, "DEC_IDLE set one cycle after it");
     f1 = b.send(set, b.cycle + 7, 2);
     b.run_quiet();
     check_frame(b, f0, "idle: first frame", 0);
@@ -799,7 +801,8 @@ module dmg_model_selftest;
     b.run_bus();
     f0 = b.send(one, b.cycle, 1);
     void'(b.access_now(1, ADDR_COMMAND, 1));
-    check(b.access_now(0, ADDR_STATUS) == 32'h0F0, "set taken in its APPLY cycle");
+    check(b.access_now(0, ADDR_STATUS) == 32'h5F0, "set pending and the decoder idle one cycle after the APPLY");
+    check(b.access_now(0, ADDR_STATUS) == 32'h0F0, "set taken in its APPLY cycle, two cycles later");
 
     // A set pending before and one applied with the start of frame: the newer is taken
     b.apply(two);
@@ -808,6 +811,7 @@ module dmg_model_selftest;
     f1 = b.send(three, f0.stop, 2);
     b.run_until(f1.start);
     void'(b.access_now(1, ADDR_COMMAND, 1));
+    check(b.access_now(0, ADDR_STATUS) == 32'h1F0, "a set pending one cycle after the start of frame");
     check(b.access_now(0, ADDR_STATUS) == 32'h0F0, "nothing pending after the newer set is taken");
     f2 = b.send(three, f1.stop, 1);
     b.run_quiet();
@@ -817,7 +821,7 @@ module dmg_model_selftest;
     check_bench(b, "APPLY race");
   endfunction
 
-  // A clearing write in the cycle of an event keeps the event
+  // A clearing write that lands with an event keeps the event
   function automatic void test_clear_race();
     bench      b   = new();
     dmg_cfg    set = small_set(4, 1, 16, 16);
@@ -832,14 +836,14 @@ module dmg_model_selftest;
     f0.faults.push_back('{set.L - 2, 3, FAULT_EXTRA});
     f0.faults.push_back('{set.L - 1, 0, FAULT_STRAY});
 
-    b.run_until(f0.start + wide(2 * set.P + 4));
+    b.run_until(f0.start + wide(2 * set.P + 4 + 1));
     void'(b.access_now(1, ADDR_IRQ_STATUS, 32'h3F));
-    check(b.access_now(0, ADDR_IRQ_STATUS) == 32'h2, "CADENCE stays set through a W1C in its event cycle");
+    check(b.access_now(0, ADDR_IRQ_STATUS) == 32'h2, "CADENCE stays set through a W1C landing with it");
     void'(b.access_now(1, ADDR_IRQ_STATUS, 32'h2));
     check(b.access_now(0, ADDR_IRQ_STATUS) == 32'h0, "W1C clears CADENCE in a quiet cycle");
-    b.run_until(f0.start + wide(5 * set.P + 9));
+    b.run_until(f0.start + wide(5 * set.P + 9 + 2));
     void'(b.access_now(1, ADDR_COUNTERS + 4 * CNT_CADENCE, 0));
-    check(b.access_now(0, ADDR_COUNTERS + 4 * CNT_CADENCE) == 1, "counter holds the increment of its clearing cycle");
+    check(b.access_now(0, ADDR_COUNTERS + 4 * CNT_CADENCE) == 1, "counter holds the increment landing with its clear");
     b.run_quiet();
     check(b.access_now(0, ADDR_COUNTERS + 4 * CNT_CADENCE) == 4, "three more cadence errors");
     check_frame(b, f0, "clear race", 0);
