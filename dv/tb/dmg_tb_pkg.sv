@@ -176,5 +176,6 @@ package dmg_tb_pkg;
   `include "dmg_tb_env.svh"
   `include "dmg_tb_tests.svh"
   `include "dmg_tb_tests_extra.svh"
+  `include "dmg_tb_tests_counters.svh"
 
 endpackage
