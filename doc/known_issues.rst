@@ -47,12 +47,6 @@ every feature and no known data corruption or hang.
        the gate-level test are not built.
      - Release steps, not yet reached.
      - none
-   * - K5
-     - The cycle in which an event reaches a counter or IRQ_STATUS is fixed
-       by the RTL but not stated, so the tests compare counters only once
-       the decoder has been idle for a slot.
-     - Interface 4.6 leaves the fixed delay open.
-     - ``make test``
    * - K6
      - The shipped T = 3 table has girth 8 at M = 256 and 32, and girth 6 at
        M = 8. No girth-10 table was found by the search.

@@ -14,8 +14,9 @@ Deming-LDPC Codec Specification and the Deming-LDPC Interface without the
 RTL. A latency checker that does not use the model expects the first beat
 of every accepted position exactly (W+2)·P cycles after its reference cycle,
 once and in order. A cycle watchdog ends a test that runs past its budget.
-Counters are compared once the decoder has been idle for a slot (Interface
-4.6).
+The model lands every register change in the cycle given by the
+Deming-LDPC Interface, section 4.6, so reads taken while frames are in flight
+are compared as exactly as reads of an idle decoder.
 
 The model itself is checked against two independent implementations: its
 encoder against the galois H check of ``dv/scripts/dmg_code.py``, and its
@@ -43,20 +44,24 @@ t_corners       first row blocks and tails, shifts 0 and M−1, equal tables,   
                 saturated and zero LLRs, P = 16 and 17, W = 4 with I = 1,
                 L = 16 with W = 8, W = 8 with I = 8, a start of frame while the
                 previous frame is in the window
-t_target        W = 6, I = 2, P = 16, 64 back-to-back frames of L = 64               5.3
-t_cadence       every cadence error of 9.1, also next to a frame boundary            9.1
-t_reconfig      APPLY in mid-frame changing the table, I, W or P, gap-free and       8
+t_target        W = 6, I = 2, P = 16, 64 back-to-back frames of L = 64                5.3
+t_cadence       every cadence error of 9.1, also next to a frame boundary             9.1
+t_reconfig      APPLY in mid-frame changing the table, I, W or P, gap-free and        8
                 with a gap, APPLY in the cycle of a start of frame
-t_reset         reset in mid-traffic at the reset set and at a restored set, an      8.4, 10
+t_reset         reset in mid-traffic at the reset set and at a restored set, an       8.4, 10
                 access and a start of frame in the first cycle after reset
-t_regs          every register, PSTRB, PSLVERR, W1C, counter clears against          Interface 3, 4
+t_regs          every register, PSTRB, PSLVERR, W1C, counter clears against           Interface 3, 4
                 increments, every refusal code, APPLY while pending
-t_random_init   the design starts from random flop values                            10
-t_sync_set      SYNC_SET with and without the new-set bit, W or P changes            8.2, 8.3
-t_dec_enable    DEC_EN cleared with a frame in flight and set again                  Interface 4.5
-t_apply_race    APPLY_DEC one cycle before, in and after the start-of-frame cycle,   Interface 4.1, 4.2
+t_counters      counters, STATUS and IRQ_STATUS read back to back through cadence     Interface 3, 4.6
+                errors, UNSAT positions and reconfiguration drops, clearing and
+                W1C writes one cycle before, with and after an event, a start of
+                frame in the idle cycle, a drop in the last cycle before idle
+t_random_init   the design starts from random flop values                             10
+t_sync_set      SYNC_SET with and without the new-set bit, W or P changes             8.2, 8.3
+t_dec_enable    DEC_EN cleared with a frame in flight and set again                   Interface 4.5
+t_apply_race    APPLY_DEC one cycle before, in and after the start-of-frame cycle,    Interface 4.1, 4.2
                 with and without a pending set
-t_m8            random fitting sets at M = 8                                         5, 6
+t_m8            random fitting sets at M = 8                                          5, 6
 =============== ===================================================================== ==================
 
 3 Cover Points
