@@ -18,6 +18,8 @@ class dmg_tb_env;
   longint                          budget = 100_000;
   longint                          release_cycle;
   dmg_tb_set                       applied;
+  dmg_tb_set                       shadow;
+  int                              dec_code = STATUS_NONE;
 
   function new(virtual dmg_ctl_if ctl, virtual dmg_line_if #(LANES) line_if,
                virtual dmg_apb_if apb_if, virtual dmg_out_if #(OUT_WIDTH) out_if);
@@ -35,6 +37,7 @@ class dmg_tb_env;
     line.coverage    = coverage;
     latency.coverage = coverage;
     applied          = new();
+    shadow           = new();
   endfunction
 
   task start();
@@ -81,6 +84,8 @@ class dmg_tb_env;
     ctl.rst_n <= 1'b0;
     line.on_reset(keep_line);
     applied            = new();
+    shadow             = new();
+    dec_code           = STATUS_NONE;
     dmg_tb_log::setting = applied.describe();
     repeat (count) @(ctl.drv_cb);
     ctl.rst_n <= 1'b1;
@@ -127,6 +132,7 @@ class dmg_tb_env;
 
   // Shadow set and, with apply, APPLY_DEC
   task configure(dmg_tb_set set, bit apply = 1);
+    shadow = set;
     write(REG_CFG_W, 32'(set.W));
     write(REG_CFG_I, 32'(set.I));
     write(REG_CFG_P, 32'(set.P));
@@ -142,7 +148,14 @@ class dmg_tb_env;
 
   task apply_dec(longint access_at = -1);
     write(REG_COMMAND, 32'h1, 4'hF, access_at);
+    dec_code = shadow.code();
   endtask
+
+  // STATUS with DEC_CODE of the last APPLY_DEC and no encoder APPLY
+  function bit [31:0] status_word(bit pending, bit wait_idle, bit idle);
+    return 32'(dec_code) | (32'(STATUS_NONE) << 4) | (32'(pending) << STATUS_DEC_PENDING) |
+           (32'(idle) << STATUS_DEC_IDLE) | (32'(wait_idle) << STATUS_DEC_WAIT);
+  endfunction
 
   function void took(dmg_tb_set set);
     applied             = set;

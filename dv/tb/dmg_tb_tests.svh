@@ -655,8 +655,7 @@ class dmg_t_regs extends dmg_tb_test;
     env.expect_reg(REG_PARAM, param, '1, "PARAM");
     env.expect_reg(REG_CTRL, VARIANT_A ? 32'h3 : 32'h1, '1, "CTRL");
     env.expect_reg(REG_COMMAND, 0, '1, "COMMAND");
-    env.expect_reg(REG_STATUS, (32'(STATUS_NONE)) | (32'(1) << STATUS_DEC_IDLE),
-                   32'h0000_0D0F, "STATUS");
+    env.expect_reg(REG_STATUS, env.status_word(0, 0, 1), '1, "STATUS");
     env.expect_reg(REG_IRQ_STATUS, 0, '1, "IRQ_STATUS");
     env.expect_reg(REG_IRQ_ENABLE, 0, '1, "IRQ_ENABLE");
     env.expect_reg(REG_CFG_W, 6, '1, "CFG_W");
@@ -763,11 +762,11 @@ class dmg_t_regs extends dmg_tb_test;
       dmg_tb_log::check(bad.code() == values[k][5],
                         $sformatf("plan: %s refuses with %0d, not %0d", bad.describe(), bad.code(), values[k][5]));
       env.configure(bad);
-      env.expect_reg(REG_IRQ_STATUS, 1 << EVENT_REFUSED, 1 << EVENT_REFUSED, "REFUSED after a refused set");
+      env.expect_reg(REG_IRQ_STATUS, 1 << EVENT_REFUSED, '1, "REFUSED after a refused set");
       env.write(REG_IRQ_STATUS, 0);
-      env.expect_reg(REG_IRQ_STATUS, 1 << EVENT_REFUSED, 1 << EVENT_REFUSED, "REFUSED after writing 0");
+      env.expect_reg(REG_IRQ_STATUS, 1 << EVENT_REFUSED, '1, "REFUSED after writing 0");
       env.write(REG_IRQ_STATUS, 1 << EVENT_REFUSED);
-      env.expect_reg(REG_IRQ_STATUS, 0, 1 << EVENT_REFUSED, "REFUSED after writing 1");
+      env.expect_reg(REG_IRQ_STATUS, 0, '1, "REFUSED after writing 1");
       env.expect_reg(REG_DEC_ACTIVE, env.applied.active_word(), '1, "DEC_ACTIVE after a refused set");
     end
 
@@ -790,7 +789,7 @@ class dmg_t_regs extends dmg_tb_test;
     env.expect_reg(REG_DEC_ACTIVE, good.active_word(), '1, "pending set taken");
     env.expect_reg(REG_DEC_ACTIVE_L, good.active_length(), '1, "pending length taken");
     env.expect_status(STATUS_W_RANGE, 0, "after the take");
-    env.expect_reg(REG_IRQ_STATUS, 1 << EVENT_DEC_TAKE, 1 << EVENT_DEC_TAKE, "DEC_TAKE");
+    env.expect_reg(REG_IRQ_STATUS, 1 << EVENT_DEC_TAKE, '1, "DEC_TAKE");
     env.write(REG_IRQ_STATUS, '1);
     env.check_counters("refusals");
   endtask

@@ -12,7 +12,6 @@
 class dmg_t_counters extends dmg_tb_extra_test;
   localparam int P_SLOT   = 25;
   localparam int L_FRAME  = 24;
-  localparam int CODE_ENC = 15;
 
   bit [31:0] last_read[bit [11:0]];
   int        unsat_seen;
@@ -24,11 +23,6 @@ class dmg_t_counters extends dmg_tb_extra_test;
   // ---------------------------------------------------------------------------
   // Expected values
   // ---------------------------------------------------------------------------
-  static function bit [31:0] status_word(bit pending, bit wait_idle, bit idle);
-    return 32'(STATUS_OK) | (32'(CODE_ENC) << 4) | (32'(pending) << STATUS_DEC_PENDING) |
-           (32'(idle) << STATUS_DEC_IDLE) | (32'(wait_idle) << STATUS_DEC_WAIT);
-  endfunction
-
   // The model's record of the position whose first beat left in a cycle
   function dmg_position_record emitted(longint cycle);
     dmg_model model = env.scoreboard.model;
@@ -167,9 +161,10 @@ class dmg_t_counters extends dmg_tb_extra_test;
     longint    start = two.sof_cycle;
     bit [31:0] data;
     env.write(REG_CFG_W, 32'(wider.W), 4'hF, start + 10);
-    env.expect_reg(REG_STATUS, status_word(0, 0, 0), '1, "before the APPLY", start + 36);
+    env.shadow = wider;
+    env.expect_reg(REG_STATUS, env.status_word(0, 0, 0), '1, "before the APPLY", start + 36);
     env.apply_dec(start + 38);
-    env.expect_reg(REG_STATUS, status_word(1, 0, 0), '1, "after the APPLY", start + 40);
+    env.expect_reg(REG_STATUS, env.status_word(1, 0, 0), '1, "after the APPLY", start + 40);
     read_run(start + longint'(L_FRAME) * P_SLOT - 20);
   endtask
 
@@ -177,10 +172,10 @@ class dmg_t_counters extends dmg_tb_extra_test;
   task dropped_frame(dmg_tb_frame three, longint idle_at);
     longint    start = three.sof_cycle;
     bit [31:0] data;
-    env.expect_reg(REG_STATUS, status_word(1, 0, 0), '1, "before the drop", start - 3);
+    env.expect_reg(REG_STATUS, env.status_word(1, 0, 0), '1, "before the drop", start - 3);
     w1c_at(32'(1) << EVENT_RECON_DROP, start + 2, 0, data);
     check_bit(data, EVENT_RECON_DROP, 1, "RECON_DROP cleared as a drop landed");
-    env.expect_reg(REG_STATUS, status_word(1, 1, 0), '1, "after the drop", start + 5);
+    env.expect_reg(REG_STATUS, env.status_word(1, 1, 0), '1, "after the drop", start + 5);
     env.expect_reg(REG_CNT_RECON_DROP, 1, '1, "first drop", start + 7);
 
     clear_at(REG_CNT_RECON_DROP, line_event(three, 2, 0) + 3, 0, data);
@@ -189,8 +184,8 @@ class dmg_t_counters extends dmg_tb_extra_test;
     check_count(data, 0, "CNT_RECON_DROP cleared one cycle after a drop landed");
 
     // The wait ends one cycle after the idle cycle
-    env.expect_reg(REG_STATUS, status_word(1, 1, 0), '1, "in the idle cycle", idle_at);
-    env.expect_reg(REG_STATUS, status_word(1, 0, 1), '1, "after the idle cycle", idle_at + 2);
+    env.expect_reg(REG_STATUS, env.status_word(1, 1, 0), '1, "in the idle cycle", idle_at);
+    env.expect_reg(REG_STATUS, env.status_word(1, 0, 1), '1, "after the idle cycle", idle_at + 2);
   endtask
 
   // A drop in the last cycle before idle lands with the idle event
@@ -214,14 +209,15 @@ class dmg_t_counters extends dmg_tb_extra_test;
     env.took(tight);
     wait_scheduled(two);
     env.write(REG_CFG_W, 32'(narrow.W), 4'hF, two.sof_cycle + 20);
+    env.shadow = narrow;
     env.apply_dec(two.sof_cycle + 24);
     wait_scheduled(lost);
     idle_at = lost.sof_cycle + longint'(tight.W + 2) * tight.P;
     dmg_tb_log::check(lost.fate == FATE_DROPPED_RECON && idle_at == env.line.idle_cycle(),
                       $sformatf("plan: frame %s, idle at %0d", lost.fate.name(), env.line.idle_cycle()));
     env.line.recon_expected += 1;
-    env.expect_reg(REG_STATUS, status_word(1, 1, 0), '1, "waiting before the last drop", idle_at - 3);
-    env.expect_reg(REG_STATUS, status_word(1, 0, 1), '1, "idle with the last drop", idle_at + 1);
+    env.expect_reg(REG_STATUS, env.status_word(1, 1, 0), '1, "waiting before the last drop", idle_at - 3);
+    env.expect_reg(REG_STATUS, env.status_word(1, 0, 1), '1, "idle with the last drop", idle_at + 1);
     env.expect_reg(REG_CNT_RECON_DROP, 2, '1, "both drops counted", idle_at + 3);
 
     env.send(frame(narrow, DATA_CODEWORD, 0, 1));
@@ -305,20 +301,21 @@ class dmg_t_counters extends dmg_tb_extra_test;
     env.took(wider);
     wait_scheduled(four);
     start = four.sof_cycle;
-    env.expect_reg(REG_STATUS, status_word(1, 0, 1), '1, "before the take", start - 1);
-    env.expect_reg(REG_STATUS, status_word(1, 0, 1), '1, "one cycle after the take", start + 1);
-    env.expect_reg(REG_STATUS, status_word(0, 0, 0), '1, "two cycles after the take", start + 3);
+    env.expect_reg(REG_STATUS, env.status_word(1, 0, 1), '1, "before the take", start - 1);
+    env.expect_reg(REG_STATUS, env.status_word(1, 0, 1), '1, "one cycle after the take", start + 1);
+    env.expect_reg(REG_STATUS, env.status_word(0, 0, 0), '1, "two cycles after the take", start + 3);
     expect_active(wider, "W change taken", start + 5);
     read_run(start + longint'(L_FRAME) * P_SLOT - 40);
     env.write(REG_CFG_I, 32'(fewer.I));
+    env.shadow = fewer;
 
     wait_scheduled(five);
     idle_at = four.sof_cycle + longint'(L_FRAME - 1 + wider.W + 3) * P_SLOT;
     dmg_tb_log::check(five.sof_cycle == idle_at,
                       $sformatf("plan: fifth frame at %0d, the fourth idle at %0d", five.sof_cycle, idle_at));
-    env.expect_reg(REG_STATUS, status_word(0, 0, 0), '1, "before the idle cycle", idle_at - 1);
-    env.expect_reg(REG_STATUS, status_word(0, 0, 1), '1, "idle for one cycle", idle_at + 1);
-    env.expect_reg(REG_STATUS, status_word(0, 0, 0), '1, "busy again", idle_at + 3);
+    env.expect_reg(REG_STATUS, env.status_word(0, 0, 0), '1, "before the idle cycle", idle_at - 1);
+    env.expect_reg(REG_STATUS, env.status_word(0, 0, 1), '1, "idle for one cycle", idle_at + 1);
+    env.expect_reg(REG_STATUS, env.status_word(0, 0, 0), '1, "busy again", idle_at + 3);
 
     // Sixth frame starts in the idle cycle of the fifth and takes a set
     // applied before it, against a W1C write of DEC_TAKE
@@ -331,7 +328,7 @@ class dmg_t_counters extends dmg_tb_extra_test;
     env.apply_dec(start - 3);
     w1c_at(32'(1) << EVENT_DEC_TAKE, start + 2, 0, data);
     check_bit(data, EVENT_DEC_TAKE, 1, "DEC_TAKE cleared as a take landed");
-    env.expect_reg(REG_STATUS, status_word(0, 0, 0), '1, "after the take", start + 5);
+    env.expect_reg(REG_STATUS, env.status_word(0, 0, 0), '1, "after the take", start + 5);
     expect_active(fewer, "set taken in the idle cycle", start + 7);
     env.wait_quiet();
 
@@ -348,7 +345,7 @@ class dmg_t_counters extends dmg_tb_extra_test;
     env.send(last);
     env.wait_quiet();
     env.expect_reg(REG_IRQ_STATUS, 32'(1) << EVENT_CADENCE, '1, "IRQ_STATUS after the last frame");
-    env.expect_reg(REG_STATUS, status_word(0, 0, 1), '1, "STATUS after the last frame");
+    env.expect_reg(REG_STATUS, env.status_word(0, 0, 1), '1, "STATUS after the last frame");
     env.check_counters("counters");
   endtask
 endclass

@@ -6,18 +6,13 @@
 // Shared helpers
 // -----------------------------------------------------------------------------
 virtual class dmg_tb_extra_test extends dmg_tb_test;
-  localparam bit [31:0] STATE_MASK = (32'(1) << STATUS_DEC_PENDING) | (32'(1) << STATUS_DEC_IDLE) |
-                                     (32'(1) << STATUS_DEC_WAIT);
-
   function new(string name, dmg_tb_env env);
     super.new(name, env);
   endfunction
 
-  // DEC_PENDING, DEC_WAIT and DEC_IDLE, read in a given cycle
+  // The whole STATUS word, read in a given cycle
   task expect_state(bit pending, bit wait_idle, bit idle, string what, longint at = -1);
-    bit [31:0] want = (32'(pending) << STATUS_DEC_PENDING) | (32'(wait_idle) << STATUS_DEC_WAIT) |
-                      (32'(idle) << STATUS_DEC_IDLE);
-    env.expect_reg(REG_STATUS, want, STATE_MASK, what, at);
+    env.expect_reg(REG_STATUS, env.status_word(pending, wait_idle, idle), '1, what, at);
   endtask
 
   task expect_active(dmg_tb_set set, string what, longint at = -1);
