@@ -109,7 +109,8 @@ class dmg_t_counters extends dmg_tb_extra_test;
     check_count(data, 1, "CNT_CADENCE cleared as an error landed");
     w1c_at(32'(1) << EVENT_CADENCE, line_event(one, 5, 18) + 2, 0, data);
     check_bit(data, EVENT_CADENCE, 1, "CADENCE cleared as an error landed");
-    // Output positions against clearing and W1C writes
+
+    // Output positions, with one more cadence error between them
     out = one.records[0].due();
     dmg_tb_log::check(out == start + longint'(one.set.W + 2) * P_SLOT,
                       $sformatf("position 0 due at %0d", out));
@@ -117,7 +118,6 @@ class dmg_t_counters extends dmg_tb_extra_test;
     check_count(data, 1, "CNT_POSITIONS cleared as a position landed");
     w1c_at(32'(1) << EVENT_CADENCE, line_event(one, 7, 16) + 2, 1, data);
     check_bit(data, EVENT_CADENCE, 0, "CADENCE cleared one cycle after an error landed");
-
 
     out = one.records[1].due();
     w1c_at('1, out + 1, 0, data);
