@@ -734,6 +734,126 @@ module dmg_regfile_tb;
     check_reset_values();
   endtask
 
+  // Delays from the register file inputs (Deming-LDPC Interface, section
+  // 4.6). The encoder presents its events in their own cycle, the line events
+  // reach these inputs one cycle after their line cycle and the position
+  // counts come with the first output beat, so the expected delays are the
+  // encoder rows of the table and the line rows less one.
+  localparam int EV_CADENCE  = 0;
+  localparam int EV_RECON    = 1;
+  localparam int EV_STATS    = 2;
+  localparam int EV_DEC_TAKE = 3;
+  localparam int EV_ENC_LATE = 4;
+  localparam int EV_ENC_LAST = 5;
+  localparam int EV_ENC_TAKE = 6;
+
+  function automatic void drive_event(input int kind);
+    case (kind)
+      EV_CADENCE: dec_status.cadence_err = 1'b1;
+      EV_RECON:   dec_status.recon_drop = 1'b1;
+      EV_STATS:   set_stats(3, 5);
+      EV_DEC_TAKE: begin
+        dec_status.take        = 1'b1;
+        dec_status.frame_start = 1'b1;
+      end
+      EV_ENC_LATE: enc_status.info_late = 1'b1;
+      EV_ENC_LAST: enc_status.last_err = 1'b1;
+      EV_ENC_TAKE: begin
+        enc_status.take        = 1'b1;
+        enc_status.frame_start = 1'b1;
+      end
+      default: ;
+    endcase
+  endfunction
+
+  // One event in cycle e and one read whose access completes in cycle
+  // e + offset, with irq sampled in every cycle from e on
+  task automatic event_trial(input int kind, input int offset, input addr_t addr,
+                             output word_t data, output logic [3:0] irq_from_event);
+    for (int c = 0; c <= offset + 2; c++) begin
+      @(negedge clk);
+      clear_events();
+      if (c == 2) begin
+        drive_event(kind);
+      end
+      apb_req.psel    = (c == offset + 1) || (c == offset + 2);
+      apb_req.penable = (c == offset + 2);
+      apb_req.pwrite  = 1'b0;
+      apb_req.paddr   = addr;
+      apb_req.pstrb   = 4'h0;
+      #(PERIOD / 2 - 1);
+      if (c >= 2) begin
+        irq_from_event[c-2] = irq;
+      end
+      if (c == offset + 2) begin
+        data = apb_rsp.prdata;
+      end
+    end
+    @(negedge clk);
+    clear_events();
+    apb_req.psel    = 1'b0;
+    apb_req.penable = 1'b0;
+  endtask
+
+  task automatic check_event_delay(input int kind, input string name, input addr_t addr,
+                                   input word_t mask, input word_t old_value, input word_t new_value,
+                                   input int delay, input bit irq_event);
+    word_t      data;
+    logic [3:0] irq_from_event;
+
+    for (int offset = 0; offset <= 3; offset++) begin
+      // Clean start: bits and counters clear, sets pending on both sides
+      write_reg(IRQ_STATUS, 32'h3F);
+      for (int k = 0; k < 8; k++) begin
+        write_reg(CNT_POSITIONS + addr_t'(4 * k), 32'h0);
+      end
+      write_reg(COMMAND, 32'h3);
+      write_reg(IRQ_STATUS, 32'h3F);
+      irq_from_event = 'x;
+
+      event_trial(kind, offset, addr, data, irq_from_event);
+      expect_equal($sformatf("%s read %0d cycles after the event", name, offset), data & mask,
+                   (offset >= delay) ? new_value : old_value);
+      if (irq_event) begin
+        for (int c = 0; c <= offset; c++) begin
+          check(irq_from_event[c] === (c >= delay),
+                $sformatf("%s: irq %b %0d cycles after the event", name, irq_from_event[c], c));
+        end
+      end
+    end
+  endtask
+
+  task automatic test_event_cycles();
+    write_set(6, 2, 16, 64, 3);
+    write_reg(IRQ_ENABLE, 32'h3F);
+
+    check_event_delay(EV_CADENCE, "CADENCE bit", IRQ_STATUS, 32'h2, 32'h0, 32'h2, 1, 1'b1);
+    check_event_delay(EV_CADENCE, "CNT_CADENCE", CNT_CADENCE, '1, 32'd0, 32'd1, 2, 1'b0);
+    check_event_delay(EV_RECON, "RECON_DROP bit", IRQ_STATUS, 32'h4, 32'h0, 32'h4, 1, 1'b1);
+    check_event_delay(EV_RECON, "CNT_RECON_DROP", CNT_RECON_DROP, '1, 32'd0, 32'd1, 2, 1'b0);
+    check_event_delay(EV_STATS, "UNSAT bit", IRQ_STATUS, 32'h8, 32'h0, 32'h8, 1, 1'b1);
+    check_event_delay(EV_STATS, "CNT_POSITIONS", CNT_POSITIONS, '1, 32'd0, 32'd1, 2, 1'b0);
+    check_event_delay(EV_STATS, "CNT_CORRECTED", CNT_CORRECTED, '1, 32'd0, 32'd5, 2, 1'b0);
+    check_event_delay(EV_STATS, "CNT_UNSAT", CNT_UNSAT, '1, 32'd0, 32'd3, 2, 1'b0);
+    check_event_delay(EV_STATS, "CNT_UNSAT_POS", CNT_UNSAT_POS, '1, 32'd0, 32'd1, 2, 1'b0);
+    check_event_delay(EV_DEC_TAKE, "DEC_TAKE bit", IRQ_STATUS, 32'h20, 32'h0, 32'h20, 1, 1'b1);
+    check_event_delay(EV_DEC_TAKE, "DEC_PENDING", STATUS, 32'h100, 32'h100, 32'h0, 1, 1'b0);
+
+    // The encoder rows, variant A only
+    if (variant) begin
+      check_event_delay(EV_ENC_LATE, "ENC_ERR bit, late beat", IRQ_STATUS, 32'h10, 32'h0,
+                        32'h10, 1, 1'b1);
+      check_event_delay(EV_ENC_LATE, "CNT_ENC_LATE", CNT_ENC_LATE, '1, 32'd0, 32'd1, 2, 1'b0);
+      check_event_delay(EV_ENC_LAST, "ENC_ERR bit, TLAST error", IRQ_STATUS, 32'h10, 32'h0,
+                        32'h10, 1, 1'b1);
+      check_event_delay(EV_ENC_LAST, "CNT_ENC_LAST", CNT_ENC_LAST, '1, 32'd0, 32'd1, 2, 1'b0);
+      check_event_delay(EV_ENC_TAKE, "ENC_PENDING", STATUS, 32'h200, 32'h200, 32'h0, 1, 1'b0);
+    end
+
+    write_reg(IRQ_ENABLE, 32'h0);
+    write_reg(IRQ_STATUS, 32'h3F);
+  endtask
+
   // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
@@ -769,6 +889,7 @@ module dmg_regfile_tb;
       test_interrupts();
       test_strobes_and_errors();
       test_applied_sets();
+      test_event_cycles();
       test_reset_mid_traffic();
       test_access_in_reset();
       check_reset_values();
