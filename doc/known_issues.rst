@@ -48,11 +48,18 @@ every feature and no known data corruption or hang.
      - Release steps, not yet reached.
      - none
    * - K5
-     - The cycle in which an event reaches a counter or IRQ_STATUS is fixed
-       by the RTL but not stated, so the tests compare counters only once
-       the decoder has been idle for a slot.
-     - Interface 4.6 leaves the fixed delay open.
-     - ``make test``
+     - The top-level tests compare counters only once the decoder has been
+       idle for a slot, not at every read.
+     - The cycle of every register event is now stated in the Interface,
+       section 4.6, and the reference model and scoreboard follow it in the
+       same release. The issue is resolved once they compare every read
+       exactly. The stated delays are checked at the ports of variant B by
+       the events testbench and at the register file inputs by its unit
+       testbench. The encoder rows are checked only at the register file
+       inputs, because the encoder is not built (K1), and the Codec
+       Specification, section 11, does not yet tie the encoder's frame
+       start to a port cycle.
+     - ``make test`` (unit-events, unit-regfile)
    * - K6
      - The shipped T = 3 table has girth 8 at M = 256 and 32, and girth 6 at
        M = 8. No girth-10 table was found by the search.
