@@ -264,7 +264,7 @@ module dmg_regfile_tb;
     dec_status.recon_drop  = 1'b0;
     enc_status.take        = 1'b0;
     enc_status.frame_start = 1'b0;
-    enc_status.info_late   = 1'b0;
+    enc_status.late_beats  = '0;
     enc_status.last_err    = 1'b0;
     exit_stats             = '0;
   endfunction
@@ -500,7 +500,7 @@ module dmg_regfile_tb;
     set_stats(3, 9);
     dec_status.cadence_err = 1'b1;
     dec_status.recon_drop  = 1'b1;
-    enc_status.info_late   = 1'b1;
+    enc_status.late_beats  = LATE_W'(1);
     enc_status.last_err    = 1'b1;
     pulse_cycle();
     @(negedge clk);
@@ -756,7 +756,7 @@ module dmg_regfile_tb;
         dec_status.take        = 1'b1;
         dec_status.frame_start = 1'b1;
       end
-      EV_ENC_LATE: enc_status.info_late = 1'b1;
+      EV_ENC_LATE: enc_status.late_beats = LATE_W'(3);
       EV_ENC_LAST: enc_status.last_err = 1'b1;
       EV_ENC_TAKE: begin
         enc_status.take        = 1'b1;
@@ -824,6 +824,9 @@ module dmg_regfile_tb;
   endtask
 
   task automatic test_event_cycles();
+    word_t data;
+    logic  error;
+
     write_set(6, 2, 16, 64, 3);
     write_reg(IRQ_ENABLE, 32'h3F);
 
@@ -841,13 +844,22 @@ module dmg_regfile_tb;
 
     // The encoder rows, variant A only
     if (variant) begin
-      check_event_delay(EV_ENC_LATE, "ENC_ERR bit, late beat", IRQ_STATUS, 32'h10, 32'h0,
+      check_event_delay(EV_ENC_LATE, "ENC_ERR bit, late beats", IRQ_STATUS, 32'h10, 32'h0,
                         32'h10, 1, 1'b1);
-      check_event_delay(EV_ENC_LATE, "CNT_ENC_LATE", CNT_ENC_LATE, '1, 32'd0, 32'd1, 2, 1'b0);
+      check_event_delay(EV_ENC_LATE, "CNT_ENC_LATE", CNT_ENC_LATE, '1, 32'd0, 32'd3, 2, 1'b0);
       check_event_delay(EV_ENC_LAST, "ENC_ERR bit, TLAST error", IRQ_STATUS, 32'h10, 32'h0,
                         32'h10, 1, 1'b1);
       check_event_delay(EV_ENC_LAST, "CNT_ENC_LAST", CNT_ENC_LAST, '1, 32'd0, 32'd1, 2, 1'b0);
       check_event_delay(EV_ENC_TAKE, "ENC_PENDING", STATUS, 32'h200, 32'h200, 32'h0, 1, 1'b0);
+
+      // ENC_ACTIVE adds no stage, so the encoder changes its set in the cycle
+      // after its take
+      apb_setup(1'b0, ENC_ACTIVE, '0, 4'h0);
+      apb_enable();
+      enc_status.applied.w = W_W'(7);
+      apb_complete(data, error);
+      expect_equal("ENC_ACTIVE in the cycle of its input", data & 32'hF, 32'd7);
+      enc_status.applied = CFG_RESET;
     end
 
     write_reg(IRQ_ENABLE, 32'h0);
