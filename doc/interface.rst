@@ -254,8 +254,10 @@ The reference cycles are these:
 - output: the cycle in which the first beat of the position is on the
   decoder output (cycle 0 of its slot, or 8 for a tail position).
 - access: the cycle in which the APB access completes (3.1).
-- encoder: the cycle of the cause as given in the Codec Specification,
-  section 11.
+- encoder: the cycle of the cause given in the Codec Specification, section
+  11. This is the cutoff cycle for late beats (11.6), the cycle in which the
+  beat is accepted for a TLAST error (11.7), and the cycle in which the first
+  information beat of the frame is accepted for a take (11.4).
 
 The events, the changes they make and the delays are listed below. A start
 of frame whose beat is on the line in cycle n, for example, clears
@@ -281,8 +283,8 @@ APPLY_DEC or APPLY_ENC         access     DEC_CODE or ENC_CODE written, DEC_PEND
 write to a RW register         access     field written                                     1
 write to a counter             access     counter cleared                                   1
 W1C write to IRQ_STATUS        access     bits cleared                                      1
-information beat late          encoder    IRQ_STATUS.ENC_ERR set                            1
-information beat late          encoder    CNT_ENC_LATE incremented                          2
+late information beats         encoder    IRQ_STATUS.ENC_ERR set                            1
+late information beats         encoder    CNT_ENC_LATE adds the late beats                  2
 information TLAST error        encoder    IRQ_STATUS.ENC_ERR set                            1
 information TLAST error        encoder    CNT_ENC_LAST incremented                          2
 encoder takes a pending set    encoder    ENC_PENDING cleared, ENC_ACTIVE and               1

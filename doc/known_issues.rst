@@ -56,9 +56,7 @@ every feature and no known data corruption or hang.
        exactly. The stated delays are checked at the ports of variant B by
        the events testbench and at the register file inputs by its unit
        testbench. The encoder rows are checked only at the register file
-       inputs, because the encoder is not built (K1), and the Codec
-       Specification, section 11, does not yet tie the encoder's frame
-       start to a port cycle.
+       inputs, because the encoder is not built (K1).
      - ``make test`` (unit-events, unit-regfile)
    * - K6
      - The shipped T = 3 table has girth 8 at M = 256 and 32, and girth 6 at
