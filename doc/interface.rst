@@ -254,8 +254,8 @@ The reference cycles are these:
 - output: the cycle in which the first beat of the position is on the
   decoder output (cycle 0 of its slot, or 8 for a tail position).
 - access: the cycle in which the APB access completes (3.1).
-- encoder: the cycle of the cause given in the Codec Specification, section
-  11. This is the cutoff cycle for late beats (11.6), the cycle in which the
+- encoder: the cycle of the cause as the Codec Specification gives it, that
+  is the cutoff cycle for late beats (section 11.6), the cycle in which the
   beat is accepted for a TLAST error (11.7), and the cycle in which the first
   information beat of the frame is accepted for a take (11.4).
 
@@ -303,7 +303,7 @@ Changes that land in one cycle combine as follows:
 - An increment and a clearing write leave the counter at that increment.
   Increments that landed earlier are cleared.
 - A setting event and a W1C write of its bit leave the bit set.
-- A take and an accepted APPLY of the same side leave the applied set
+- A take and an accepted APPLY of the same side leave the set of that APPLY
   pending. A take and a refused APPLY leave no set pending.
 
 4.7 Encoder
