@@ -13,7 +13,9 @@ and mode changes in mid-operation, and its budgets. Each finding below held
 for the plan as reviewed. The table gives the failing case, its severity,
 the fix now in the Deming-LDPC Codec Specification, and the test or run
 that covers it. A covering entry marked "planned" names a test or run that
-is not yet in the suite, and the known-issues list carries it.
+is not yet in the suite, and the known-issues list carries it. Rows E1 to E5
+come from the same kind of review of the encoder's rules (Specification 11)
+and the register event cycles (Interface 4.6 and 4.7).
 
 .. list-table:: Review findings
    :header-rows: 1
@@ -121,3 +123,46 @@ is not yet in the suite, and the known-issues list carries it.
      - A missing beat keeps its place, is encoded as zero, and is discarded
        when it arrives late (Specification 11).
      - planned: late information beat in loopback
+   * - E1
+     - Far decoder with SYNC_SET = 1 and a P change pending, frames still
+       arriving unmarked at the old set. Read literally, the first unmarked
+       start of frame was dropped and the next one, finding the decoder
+       idle, took P = 20 for a frame sent at P = 16.
+     - high
+     - Only a start of frame that would take the set (Specification 8.2) is
+       dropped for a W or P change or takes the set when idle
+       (Specification 8.3).
+     - t_sync_set, loopback SYNC_SET tests
+   * - E2
+     - Encoder reset while a far decoder at P = 24 (or L = 512) is inside a
+       frame. The L_R + W_MAX + 3 empty slots at P = 16 end before that
+       decoder is idle, so its first frames are dropped.
+     - medium
+     - None in the design. The empty-slot rule covers a far decoder on the
+       reset set, and the specification states the loss for longer frames
+       or slots (Specification 11.4).
+     - stated limit
+   * - E3
+     - Encoder reset with the information source ready. The first beat is
+       accepted before software can restore its set, so the first frame is
+       coded with the reset set.
+     - medium
+     - None in the design. The set is bound by the first information beat,
+       so software restores the encoder set before the source sends
+       (Specification 8.4).
+     - stated limit
+   * - E4
+     - A start of frame at cycle 0 of slot g_last+W+3 could be read as
+       finding the decoder idle or busy, with different drops and takes.
+     - medium
+     - That start of frame finds the decoder idle (Specification 5.4).
+     - t_counters (frame in the idle cycle)
+   * - E5
+     - ENC_EN = 0 with the next frame already buffered, the cycle in which a
+       CTRL write lowers TREADY, and whether CNT_ENC_LATE adds one or every
+       late beat of a cutoff, each had two readings.
+     - low
+     - ENC_EN stops the next first beat only, acts from the cycle after the
+       write, and a cutoff adds all its late beats (Specification 11.8,
+       Interface 4.4 and 4.7).
+     - t_codec_regs, variant A error tests

@@ -219,9 +219,10 @@ to both sides in that cycle, each with its own check and status code.
 A clearing write and an increment that land in one cycle leave the
 increment (3.2). A W1C write and a setting event that land in one cycle
 leave the bit set (3.4).
-Several events in one cycle each increment their own counter, and the
+Several events in one cycle each increment their own counter. The
 corrected-bit and unsatisfied-check counters add the whole count of the
-position at once.
+position at once, and CNT_ENC_LATE adds every beat that one cutoff encodes
+as zero at once.
 
 4.5 Decoder enable
 ------------------
@@ -315,8 +316,9 @@ APPLY_ENC that completes in the cycle before it or earlier is taken, and one
 that completes in the same cycle stays pending for the next frame. ENC_ACTIVE
 and ENC_ACTIVE_L show the set of the newest frame whose first information
 beat was accepted. A late beat and a TLAST error in one cycle each count in
-their own counter. CTRL.ENC_EN = 0 stops the encoder at its next frame
-start, with TREADY low (Codec Specification, section 11.8).
+their own counter. CTRL.ENC_EN = 0 stops the acceptance of the next frame's
+first information beat, with TREADY low, and frames already accepted are
+sent in full (Codec Specification, section 11.8).
 
 5 Reset
 =======

@@ -209,7 +209,7 @@ capture of t+1 comes while t is still being sent.
 The decoder is idle when no position is in flight, output beats included.
 It leaves reset idle. After the last position g_last of a frame has arrived,
 and unless another frame has started, the decoder becomes idle at cycle 0 of
-slot g_last+W+3.
+slot g_last+W+3. A start of frame in that cycle finds the decoder idle.
 
 While idle the decoder ignores every beat until a start of frame (a valid
 beat with TUSER bit 0). That beat becomes cycle 0 of slot 0 of a new grid,
@@ -357,12 +357,14 @@ requested in the middle of a frame takes effect at the next frame boundary.
 ---------------------
 
 When the pending set changes W or P and the decoder is not idle, a start of
-frame that would otherwise be accepted is dropped with its whole frame and
-counted as a reconfiguration drop. From then on every beat is ignored, every
+frame that would otherwise be accepted and would take the set (section 8.2)
+is dropped with its whole frame and counted as a reconfiguration drop. With
+SYNC_SET = 1 an unmarked start of frame does not take the set, so it is
+accepted with the applied set and decoded as usual. From then on every beat is ignored, every
 further start of frame is counted as a reconfiguration drop, and the first
 start of frame that finds the decoder idle takes the set and realigns the
 grid. On a gap-free link exactly one frame is lost. With the decoder idle, a
-start of frame takes any pending set at once.
+start of frame that would take the set takes it at once.
 
 The encoder marks the first frame of each new encoder set with TUSER bit 1
 on its start of frame. With CTRL.SYNC_SET = 1 the decoder takes a pending set
@@ -376,7 +378,10 @@ it takes the set at the next accepted start of frame.
 After reset both the encoder and the decoder run the reset-value set, and no
 set is pending. An APPLY accepted while the decoder is idle takes effect at
 the next start of frame, so software that restores another set after a reset
-must do so before the line's next start of frame.
+must do so before the line's next start of frame. The encoder binds a set to
+a frame with its first information beat (section 11.4), so software that
+restores another encoder set after a reset must do so before the information
+source sends its first beat.
 
 9 Errors
 ========
@@ -514,8 +519,11 @@ Slot s starts a frame when all of the following hold at its cutoff:
 - every beat of position 0 of the next frame is present (stored, or zero
   filled by an early TLAST);
 - s ≥ L_R + W_MAX + 3, where L_R = 64 is the L of the reset set, so after
-  reset the encoder leaves at least that many empty slots, and a far decoder
-  that was in the middle of a frame is idle when the first frame arrives;
+  reset the encoder leaves at least that many empty slots. A far decoder
+  that was in the middle of a frame of at most L_R positions at P = 16 is
+  idle when the first frame arrives. A far decoder that runs longer frames or
+  a longer P can still be inside its old frame, and then drops the first
+  frames as cadence errors until it is idle;
 - when the frame's set differs in W or P from the set of the previous frame
   (the reset set after reset), s ≥ g + W_MAX + 4, where g is the slot of the
   previous frame's last position (−1 after reset), so W_MAX + 3 empty slots
@@ -581,8 +589,8 @@ positions in both cases, so it stays a codeword.
 
 With CTRL.ENC_EN = 0 the encoder accepts no first beat of a frame, so
 ``s_info_tready`` is low while the input waits for one. A frame whose first
-beat was accepted is received and sent in full. CTRL.ENC_EN reaches the
-encoder in the cycle after the write completes (Deming-LDPC Interface,
+beat was accepted is received and sent in full. A CTRL write that completes
+in cycle m acts on ``s_info_tready`` from cycle m+1 (Deming-LDPC Interface,
 section 3.2).
 
 Reset empties the buffer, ends every frame in progress without output,
