@@ -58,3 +58,16 @@ every feature and no known data corruption or hang.
        one-hot select with copies per column is the planned fix if layout
        misses there. The exit capture select is a similar watch item.
      - ``make synth``
+   * - K8
+     - After an encoder reset, a far decoder that runs frames longer than 64
+       positions or slots longer than 16 cycles can still be inside its old
+       frame when the encoder's first frame arrives, and drops it.
+     - The empty-slot rule after reset counts L + W_MAX + 3 slots of the
+       reset set (Codec Specification 11.4, design review E2).
+     - by reasoning
+   * - K9
+     - The first encoder frame after a reset is coded with the reset set
+       when the information source sends before software restores its set.
+     - The set is bound by a frame's first information beat (Codec
+       Specification 8.4, design review E3).
+     - by reasoning
