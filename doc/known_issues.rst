@@ -47,12 +47,6 @@ every feature and no known data corruption or hang.
        the gate-level test are not built.
      - Release steps, not yet reached.
      - none
-   * - K5
-     - The cycle in which an event reaches a counter or IRQ_STATUS is fixed
-       by the RTL but not stated, so the tests compare counters only once
-       the decoder has been idle for a slot.
-     - Interface 4.6 leaves the fixed delay open.
-     - ``make test``
    * - K6
      - The shipped T = 3 table has girth 8 at M = 256 and 32, and girth 6 at
        M = 8. No girth-10 table was found by the search.
@@ -65,6 +59,19 @@ every feature and no known data corruption or hang.
        misses there. The exit capture select is a similar watch item.
      - ``make synth``
    * - K8
+     - After an encoder reset, a far decoder that runs frames longer than 64
+       positions or slots longer than 16 cycles can still be inside its old
+       frame when the encoder's first frame arrives, and drops it.
+     - The empty-slot rule after reset counts L + W_MAX + 3 slots of the
+       reset set (Codec Specification 11.4, design review E2).
+     - by reasoning
+   * - K9
+     - The first encoder frame after a reset is coded with the reset set
+       when the information source sends before software restores its set.
+     - The set is bound by a frame's first information beat (Codec
+       Specification 8.4, design review E3).
+     - by reasoning
+   * - K10
      - The loopback tests run with a behavioural stand-in transmitter, so
        none of them checks the encoder RTL, and the transmitter's
        ``s_info_tready`` and coded output are not compared with a model.
@@ -72,7 +79,7 @@ every feature and no known data corruption or hang.
        stand-in follows the Codec Specification, section 11, and every run
        log states that the comparison with the model did not run.
      - ``make test`` (lb\_ lines)
-   * - K9
+   * - K11
      - The loopback run on the 5.0 dB case compares no hard decision with
        the information sent.
      - At M = 32 every frame of that run holds channel values of the wrong
@@ -80,7 +87,7 @@ every feature and no known data corruption or hang.
        holds none. The run is still compared beat for beat with the far
        model, and its coded frames pass the H check.
      - ``make test`` (lb_pauses, seed 36)
-   * - K10
+   * - K12
      - A far decoder with SYNC_SET cannot follow two encoder set changes
        that are closer together than the line delay.
      - The decoder holds one pending set, so a second APPLY_DEC replaces the
@@ -88,13 +95,4 @@ every feature and no known data corruption or hang.
        decoded with the second set. Software must wait for
        IRQ_STATUS.DEC_TAKE before the next APPLY_DEC. Found with lb_sync_set
        at a line delay of 1,500 cycles, which now waits for the take.
-     - ``make test`` (lb_sync_set)
-   * - K11
-     - With SYNC_SET = 1 and a pending set that changes W or P, the
-       Codec Specification, section 8.3, does not say whether a start of
-       frame without TUSER bit 1 is dropped.
-     - The model and lb_sync_set accept such a frame and drop only a start
-       of frame that would take the set, because the fix of review finding
-       S1 requires the far decoder to switch on the first marked frame
-       without losing the frames before it.
      - ``make test`` (lb_sync_set)

@@ -211,7 +211,7 @@ class dmg_lb_env;
   // Frames sent and coded, and every due beat of the far output checked
   task wait_quiet();
     while (!(source.done() && monitor.quiet() && line.quiet() && far.quiet())) @(tx_ctl.drv_cb);
-    while (scoreboard.idle_run <= scoreboard.model.applied.P + 2 * dmg_model::IRQ_SLACK + 1) @(tx_ctl.drv_cb);
+    while (scoreboard.idle_run <= dmg_model::LONGEST_DELAY) @(tx_ctl.drv_cb);
   endtask
 
   // A cycle budget for frames of a set, with the empty slots after reset

@@ -6,18 +6,13 @@
 // Shared helpers
 // -----------------------------------------------------------------------------
 virtual class dmg_tb_extra_test extends dmg_tb_test;
-  localparam bit [31:0] STATE_MASK = (32'(1) << STATUS_DEC_PENDING) | (32'(1) << STATUS_DEC_IDLE) |
-                                     (32'(1) << STATUS_DEC_WAIT);
-
   function new(string name, dmg_tb_env env);
     super.new(name, env);
   endfunction
 
-  // DEC_PENDING, DEC_WAIT and DEC_IDLE, read in a given cycle
+  // The whole STATUS word, read in a given cycle
   task expect_state(bit pending, bit wait_idle, bit idle, string what, longint at = -1);
-    bit [31:0] want = (32'(pending) << STATUS_DEC_PENDING) | (32'(wait_idle) << STATUS_DEC_WAIT) |
-                      (32'(idle) << STATUS_DEC_IDLE);
-    env.expect_reg(REG_STATUS, want, STATE_MASK, what, at);
+    env.expect_reg(REG_STATUS, env.status_word(pending, wait_idle, idle), '1, what, at);
   endtask
 
   task expect_active(dmg_tb_set set, string what, longint at = -1);
@@ -146,7 +141,8 @@ class dmg_t_sync_set extends dmg_tb_extra_test;
     env.expect_reg(REG_IRQ_STATUS, 32'(1) << EVENT_RECON_DROP, 32'(1) << EVENT_RECON_DROP,
                    "RECON_DROP after the drop", lost.sof_cycle + base.P + 8);
     expect_state(1, 1, 0, "waiting for idle one slot before it", idle_at - base.P);
-    expect_state(1, 0, 1, "idle after the drop", idle_at + base.P + 2 * dmg_model::IRQ_SLACK);
+    expect_state(1, 1, 0, "waiting in the idle cycle", idle_at);
+    expect_state(1, 0, 1, "idle one cycle after the idle cycle", idle_at + 2);
 
     // With the bit after idle: taken
     env.wait_started(taken);
@@ -447,6 +443,6 @@ function automatic dmg_tb_test make_extra_test(string name, dmg_tb_env env);
     "t_dec_enable": begin dec_enable = new(env); return dec_enable; end
     "t_apply_race": begin apply_race = new(env); return apply_race; end
     "t_m8":         begin m8         = new(env); return m8;         end
-    default:        return null;
+    default:        return make_counters_test(name, env);
   endcase
 endfunction
