@@ -2,12 +2,10 @@
 // dmg_lb_far_check.svh : far decoder output against the information sent
 // =============================================================================
 
-// Every coded frame is due at the far output, position by position, (W+2)·P
-// cycles after its beats reach the far line (Codec Specification 5.3). A due
-// beat that does not come is a lost frame, and a beat that no frame explains
-// fails. Hard decisions of positions 0 to L-4 are compared bit for bit with
-// the information that was sent while the frame is whole and its channel
-// values so far have no wrong sign, and then UNSAT must be clear as well.
+// Hard decisions are compared with the information only while the frame's
+// channel values so far have no wrong sign. A position's decision depends on
+// no position after the window, and those have reached the line by the time
+// it is emitted.
 class dmg_lb_far_check;
   typedef struct {
     dmg_lb_frame frame;

@@ -2,10 +2,8 @@
 // dmg_lb_line.svh : line model from the coded output to the far line input
 // =============================================================================
 
-// Each coded bit becomes a channel value whose sign is flipped where the
-// bit is 1, as dmg_code::map_word does. The magnitude is the frame's
-// constant, or the next value of a channel case of all-zero codewords.
-// TVALID, TUSER and TLAST travel with their beats, delay cycles later.
+// The channel cases hold all-zero codewords, so a value that is zero or
+// negative marks the frame as one with a wrong sign.
 class dmg_lb_line;
   typedef struct {
     bit [LINE_WIDTH-1:0] data;

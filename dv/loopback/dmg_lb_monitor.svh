@@ -4,11 +4,10 @@
 
 typedef class dmg_lb_far_check;
 
-// Follows the encoder grid from the transmitter reset, checks that every
-// frame starts in exactly the first slot that the rules of the Codec
-// Specification, section 11.4 allow, checks the cadence, TUSER and TLAST of
-// every coded beat, compares each frame with the model's offline encoder run
-// on the information that was sent, and dumps it for the H check.
+// A frame must start in exactly the first slot that the Codec
+// Specification, section 11.4, allows. That slot follows from the cycle in
+// which position 0 of the frame was complete, because the source never
+// sends a beat late.
 class dmg_lb_monitor;
   virtual dmg_coded_if #(LANES) vif;
   virtual dmg_ctl_if            ctl;
