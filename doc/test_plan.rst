@@ -181,12 +181,13 @@ expected. A frame cut off by a transmitter reset is expected at the far
 output, but its data and flags are not compared. A cycle watchdog ends a
 test that runs past its budget.
 
-Three faults planted in a copy of the stand-in were each caught: a start
+Four faults planted in a copy of the stand-in were each caught: a start
 W_MAX+2 slots early after a W or P change (lb_wp_change, by the start-slot
 check, two lost frames and CNT_RECON_DROP), a first frame of a new set
-without TUSER bit 1 (lb_sync_set, by the TUSER and decoding-set checks) and
-one flipped parity bit (lb_pauses, by the encoder comparison, the bench's H
-check and ``dmg_code.py``).
+without TUSER bit 1 (lb_sync_set, by the TUSER and decoding-set checks), one
+flipped parity bit (lb_pauses, by the encoder comparison, the bench's H
+check and ``dmg_code.py``) and a register write taken during reset
+(lb_resets).
 
 5.3 Tests
 ---------
@@ -213,7 +214,8 @@ lb_tx_reset     reset set, a transmitter reset of 1 to 6 cycles while the far   
 lb_resets       far decoder reset alone with a line start of frame and an APB    Specification 10,
                 read in its first cycle after reset, then a transmitter reset    Interface 5
                 alone in mid-frame with an APB read and an information beat in
-                its first cycle after reset
+                its first cycle after reset, and on each side a shadow write
+                two cycles before the release that must have no effect
 =============== ================================================================ ==========================
 
 5.4 Limits

@@ -229,10 +229,9 @@ endclass
 // -----------------------------------------------------------------------------
 // Each side's reset alone, with an access in the first cycle after it
 // -----------------------------------------------------------------------------
-// The far decoder is reset so that its first cycle after reset carries a
-// line start of frame and an APB read; that frame must be decoded. The
-// transmitter is reset with an APB read and an information beat in its
-// first cycle after reset.
+// The far reset ends so that its first cycle carries a line start of frame,
+// and that frame must be decoded. A write in the last cycles of each reset
+// must have no effect.
 class dmg_lb_resets extends dmg_lb_test;
   function new(dmg_lb_env env);
     super.new("lb_resets", env);
@@ -251,33 +250,41 @@ class dmg_lb_resets extends dmg_lb_test;
     // Far decoder alone
     wait_coded(2);
     frame      = coded(2);
-    length     = pick(1, 4);
+    length     = pick(3, 5);
     release_at = frame.far_sof;
     if (release_at - length - 2 <= now())
       dmg_tb_log::fail($sformatf("line delay %0d leaves no room for the far reset", env.delay));
     fork
       env.reset_far(length, release_at);
-      env.far_expect(REG_ID, ID_EXPECTED, '1, "first cycle after the far reset", release_at);
+      begin
+        env.far_write(REG_CFG_P, 32'd40, release_at - 2);
+        env.far_expect(REG_ID, ID_EXPECTED, '1, "first cycle after the far reset", release_at);
+      end
     join
     dmg_tb_log::check(env.far_release == release_at,
                       $sformatf("far reset released in cycle %0d, planned %0d", env.far_release, release_at));
+    env.far_expect(REG_CFG_P, 32'd16, '1, "write in the far reset");
 
     // Transmitter alone, mid-frame, with frames still to send
     env.send(3, 0);
     wait_coded(3);
     frame = coded(3);
     env.wait_cycle(frame.sof_cycle + pick(1, set.L * set.P / 2));
-    length     = pick(1, 4);
+    length     = pick(3, 5);
     release_at = now() + length + 2;
     fork
       env.reset_tx(length, release_at);
-      env.tx_expect(REG_ID, ID_EXPECTED, '1, "first cycle after the transmitter reset", release_at);
+      begin
+        env.tx_write(REG_CFG_W, 32'd5, release_at - 2);
+        env.tx_expect(REG_ID, ID_EXPECTED, '1, "first cycle after the transmitter reset", release_at);
+      end
     join
     @(env.tx_ctl.drv_cb);
     @(env.tx_ctl.drv_cb);
     frame = env.source.accepted.size() > 0 ? env.source.accepted[0] : null;
     dmg_tb_log::check(env.source.release_cycle == release_at && frame != null && frame.first_accept == release_at,
                       "the information beat of the first cycle after the transmitter reset was not accepted");
+    env.tx_expect(REG_CFG_W, 32'd6, '1, "write in the transmitter reset");
     env.wait_quiet();
     env.finish(0);
   endtask
