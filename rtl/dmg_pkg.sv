@@ -326,6 +326,52 @@ package dmg_pkg;
 
   localparam int unsigned LATE_W = $clog2(HD_BEATS + 1);
 
+  // Encoder empty-slot rules, in encoder slots
+  localparam int unsigned L_RESET     = 64;           // L of the reset set
+  localparam int unsigned RESET_GAP   = L_RESET + W_MAX + 3;
+  localparam int unsigned CHANGE_GAP  = W_MAX + 4;
+  localparam int unsigned INFO_BUFFER = 8;            // information beats held
+
+  // Shifts of the row blocks that one position joins, S[phase][j][c]
+  typedef shift_t [DL-1:0][COLS-1:0] enc_row_t;
+
+  // Encoder to code table
+  typedef struct packed {
+    logic               take;         // a frame took the pending set
+    logic               start;        // a frame starts at this cutoff
+    logic [PHASE_W-1:0] phase;        // phase of the position being coded
+    cfg_t               pending;
+  } enc_table_req_t;
+
+  typedef struct packed {
+    cfg_t             newest;         // set of the newest frame
+    logic [T_W-1:0]   send_t;         // T of the frame being sent
+    enc_row_t         row;            // shifts at the requested phase, one clock later
+  } enc_table_rsp_t;
+
+  // Grid to information input, at the cutoff of the next slot
+  typedef struct packed {
+    logic             valid;          // the next slot holds a position
+    logic             start;          // position 0 of the waiting frame
+    logic             info;           // p <= L - 4
+    logic [POS_W-1:0] pos;
+  } enc_cut_t;
+
+  typedef struct packed {
+    logic [M-1:0]      info;          // missing beats enter as zero
+    logic [LATE_W-1:0] late;          // beats missing at the cutoff
+  } enc_take_t;
+
+  // Information input state at the end of the clock
+  typedef struct packed {
+    logic first;                      // first beat of a frame accepted
+    logic take;                       // ... with a set pending
+    logic last_err;
+    logic waiting;                    // a frame waits for its start
+    logic ready;                      // its position 0 is present
+    logic took;                       // it took a pending set
+  } enc_input_t;
+
   typedef struct packed {
     logic              take;          // a frame took the pending set
     logic              frame_start;
