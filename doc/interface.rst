@@ -115,7 +115,7 @@ Offset  Name            Access Fields
 0x010   STATUS          RO     see 3.3
 0x014   IRQ_STATUS      W1C    see 3.4
 0x018   IRQ_ENABLE      RW     same bits as IRQ_STATUS, reset 0
-0x020   CFG_W           RW     bits 3:0, reset 6
+0x020   CFG_W           RW     bits 3:0, reset 8
 0x024   CFG_I           RW     bits 3:0, reset 2
 0x028   CFG_P           RW     bits 7:0, reset 16
 0x02C   CFG_L           RW     bits 9:0, reset 64

@@ -54,7 +54,7 @@ working decoder without software.
 ============ ============ ==================================
 Field        Range        Reset value
 ============ ============ ==================================
-W            4 to 8       6
+W            4 to 8       8
 I            1 to 8       2
 P            16 to 255    16
 L            16 to 512    64

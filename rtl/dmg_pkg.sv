@@ -122,7 +122,7 @@ package dmg_pkg;
     l     : L_W'(64),
     p     : P_W'(16),
     i     : I_W'(2),
-    w     : W_W'(6)
+    w     : W_W'(8)
   };
 
   // APPLY status codes, first failed rule

@@ -133,7 +133,7 @@
 #define DMG_CFG_T_SHIFT         0u
 #define DMG_CFG_T_MASK          0x00000007u
 
-#define DMG_CFG_W_RESET         6u
+#define DMG_CFG_W_RESET         8u
 #define DMG_CFG_I_RESET         2u
 #define DMG_CFG_P_RESET         16u
 #define DMG_CFG_L_RESET         64u

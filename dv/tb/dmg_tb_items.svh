@@ -57,7 +57,7 @@ class dmg_tb_set;
   }
 
   function new();
-    W = 6;
+    W = 8;
     I = 2;
     P = 16;
     L = 64;

@@ -626,7 +626,7 @@ class dmg_t_reset extends dmg_tb_test;
         env.write(REG_CFG_I, 32'h5, 4'hF, now() + 2);
       end
     join
-    env.expect_reg(REG_CFG_W, 6, '1, "CFG_W after reset");
+    env.expect_reg(REG_CFG_W, 8, '1, "CFG_W after reset");
     env.expect_reg(REG_CFG_I, 2, '1, "CFG_I after reset");
     env.expect_reg(REG_CTRL, 32'h1, 32'h5, "CTRL after reset");
     env.expect_reg(REG_IRQ_ENABLE, 0, '1, "IRQ_ENABLE after reset");
@@ -659,12 +659,12 @@ class dmg_t_regs extends dmg_tb_test;
                    32'h0000_0D0F, "STATUS");
     env.expect_reg(REG_IRQ_STATUS, 0, '1, "IRQ_STATUS");
     env.expect_reg(REG_IRQ_ENABLE, 0, '1, "IRQ_ENABLE");
-    env.expect_reg(REG_CFG_W, 6, '1, "CFG_W");
+    env.expect_reg(REG_CFG_W, 8, '1, "CFG_W");
     env.expect_reg(REG_CFG_I, 2, '1, "CFG_I");
     env.expect_reg(REG_CFG_P, 16, '1, "CFG_P");
     env.expect_reg(REG_CFG_L, 64, '1, "CFG_L");
     env.expect_reg(REG_CFG_T, 3, '1, "CFG_T");
-    env.expect_reg(REG_DEC_ACTIVE, 32'h0010_0326, '1, "DEC_ACTIVE");
+    env.expect_reg(REG_DEC_ACTIVE, 32'h0010_0328, '1, "DEC_ACTIVE");
     env.expect_reg(REG_DEC_ACTIVE_L, 64, '1, "DEC_ACTIVE_L");
     for (int k = 0; k < 8; k++) env.expect_reg(REG_CNT_POSITIONS + 12'(4 * k), 0, '1, "counter");
     for (int n = 0; n < TABLE_ENTRIES; n++)
@@ -727,7 +727,7 @@ class dmg_t_regs extends dmg_tb_test;
     foreach (readonly[k]) env.write(readonly[k], $urandom(), 4'hF, -1, 1);
     env.expect_reg(REG_ID, ID_EXPECTED, '1, "ID after a write");
     env.expect_reg(REG_DEC_ACTIVE, env.applied.active_word(), '1, "DEC_ACTIVE after a write");
-    env.expect_reg(REG_CFG_W, 6, '1, "CFG_W after writes elsewhere");
+    env.expect_reg(REG_CFG_W, 8, '1, "CFG_W after writes elsewhere");
   endtask
 
   task refusals();

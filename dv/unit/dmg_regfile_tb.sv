@@ -301,7 +301,7 @@ module dmg_regfile_tb;
     check_reg(STATUS, CODES_NONE | (word_t'(dec_status.idle) << 10));
     check_reg(IRQ_STATUS, 32'h0);
     check_reg(IRQ_ENABLE, 32'h0);
-    check_reg(CFG_W, 32'd6);
+    check_reg(CFG_W, 32'd8);
     check_reg(CFG_I, 32'd2);
     check_reg(CFG_P, 32'd16);
     check_reg(CFG_L, 32'd64);
@@ -344,7 +344,7 @@ module dmg_regfile_tb;
     apb_complete(data, error);
     check(error === 1'b0, "first write after reset refused");
     check_reg(CFG_W, 32'd5);
-    write_reg(CFG_W, 32'd6);
+    write_reg(CFG_W, 32'd8);
 
     // Read as the first access after reset
     @(negedge clk);
@@ -427,7 +427,7 @@ module dmg_regfile_tb;
     check_reg(STATUS,
               32'h1 | (variant ? 32'h00 : 32'hF0) | (32'h1 << 8) |
               (word_t'(variant) << 9) | (word_t'(dec_status.idle) << 10));
-    write_reg(CFG_W, 32'd6);
+    write_reg(CFG_W, 32'd8);
 
     // A table write reaches the pending set only through APPLY
     write_reg(TABLE + 12'h2C, 32'h3);
@@ -626,7 +626,7 @@ module dmg_regfile_tb;
     // Bits above a field are dropped
     write_reg(CFG_W, 32'hFFFF_FFF7);
     check_reg(CFG_W, 32'd7);
-    write_reg(CFG_W, 32'd6);
+    write_reg(CFG_W, 32'd8);
     write_reg(TABLE + 12'h04, 32'hFFFF_FFFF);
     check_reg(TABLE + 12'h04, word_t'(M - 1));
     write_reg(TABLE + 12'h04, 32'h0, 4'b1110);
@@ -649,7 +649,7 @@ module dmg_regfile_tb;
     write_reg(CFG_W, 32'd2);
     write_reg(COMMAND, 32'h3, 4'b1110);
     check_reg(IRQ_STATUS, 32'h0);
-    write_reg(CFG_W, 32'd6);
+    write_reg(CFG_W, 32'd8);
 
     // Unlisted addresses
     check_reg(12'h01C, 32'h0, 1'b1);
