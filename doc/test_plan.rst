@@ -43,20 +43,21 @@ t_corners       first row blocks and tails, shifts 0 and M−1, equal tables,   
                 saturated and zero LLRs, P = 16 and 17, W = 4 with I = 1,
                 L = 16 with W = 8, W = 8 with I = 8, a start of frame while the
                 previous frame is in the window
-t_target        W = 6, I = 2, P = 16, 64 back-to-back frames of L = 64               5.3
-t_cadence       every cadence error of 9.1, also next to a frame boundary            9.1
-t_reconfig      APPLY in mid-frame changing the table, I, W or P, gap-free and       8
+t_target        64 back-to-back frames of L = 64 at W = 6, I = 2, P = 16 and again    5.3
+                at the reset set, no slot dropped, latency min and max reported
+t_cadence       every cadence error of 9.1, also next to a frame boundary             9.1
+t_reconfig      APPLY in mid-frame changing the table, I, W or P, gap-free and        8
                 with a gap, APPLY in the cycle of a start of frame
-t_reset         reset in mid-traffic at the reset set and at a restored set, an      8.4, 10
+t_reset         reset in mid-traffic at the reset set and at a restored set, an       8.4, 10
                 access and a start of frame in the first cycle after reset
-t_regs          every register, PSTRB, PSLVERR, W1C, counter clears against          Interface 3, 4
+t_regs          every register, PSTRB, PSLVERR, W1C, counter clears against           Interface 3, 4
                 increments, every refusal code, APPLY while pending
-t_random_init   the design starts from random flop values                            10
-t_sync_set      SYNC_SET with and without the new-set bit, W or P changes            8.2, 8.3
-t_dec_enable    DEC_EN cleared with a frame in flight and set again                  Interface 4.5
-t_apply_race    APPLY_DEC one cycle before, in and after the start-of-frame cycle,   Interface 4.1, 4.2
+t_random_init   the design starts from random flop values                             10
+t_sync_set      SYNC_SET with and without the new-set bit, W or P changes             8.2, 8.3
+t_dec_enable    DEC_EN cleared with a frame in flight and set again                   Interface 4.5
+t_apply_race    APPLY_DEC one cycle before, in and after the start-of-frame cycle,    Interface 4.1, 4.2
                 with and without a pending set
-t_m8            random fitting sets at M = 8                                         5, 6
+t_m8            random fitting sets at M = 8                                          5, 6
 =============== ===================================================================== ==================
 
 3 Cover Points

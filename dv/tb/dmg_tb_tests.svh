@@ -195,7 +195,7 @@ class dmg_t_random extends dmg_tb_test;
 endclass
 
 // -----------------------------------------------------------------------------
-// t_target: W = 6, I = 2, P = 16, L = 64, frames back to back
+// t_target: frames back to back at L = 64, the reset set unless +W, +I or +P
 // -----------------------------------------------------------------------------
 class dmg_t_target extends dmg_tb_test;
   function new(dmg_tb_env env);
@@ -207,6 +207,12 @@ class dmg_t_target extends dmg_tb_test;
     dmg_tb_set set    = new();
     longint    first;
     longint    expected;
+    longint    slots;
+    set.W = plusarg("W", set.W);
+    set.I = plusarg("I", set.I);
+    set.P = plusarg("P", set.P);
+    if (set.code() != STATUS_OK)
+      dmg_tb_log::fail($sformatf("target set %s does not fit", set.describe()));
     env.budget = dmg_tb_env::cost(set, frames) + 1500;
     env.reset();
     env.configure(set);
@@ -223,8 +229,14 @@ class dmg_t_target extends dmg_tb_test;
                       $sformatf("latency from %0d to %0d cycles, expected %0d throughout",
                                 env.latency.latency_min, env.latency.latency_max, expected));
     first = env.line.send_next - longint'(frames) * set.L * set.P;
-    $display("target: %0d frames, %0d positions, %0d slots from the first start of frame to the last output position, latency min %0d max %0d cycles",
-             frames, env.latency.emitted, (env.latency.last_first_beat - first) / set.P + 1,
+    // The last position is a tail, and its first beat is due at cycle 8 of its
+    // slot, which the division drops
+    slots = (env.latency.last_first_beat - first) / set.P + 1;
+    dmg_tb_log::check(slots == longint'(frames) * set.L + set.W + 2,
+                      $sformatf("%0d slots from the first start of frame to the last output position, %0d without a dropped slot",
+                                slots, longint'(frames) * set.L + set.W + 2));
+    $display("target: W %0d I %0d P %0d L %0d, %0d frames, %0d positions, %0d slots from the first start of frame to the last output position, latency min %0d max %0d cycles",
+             set.W, set.I, set.P, set.L, frames, env.latency.emitted, slots,
              env.latency.latency_min, env.latency.latency_max);
     env.check_counters("target");
   endtask

@@ -96,6 +96,7 @@ missed are listed in `doc/known_issues.rst` with their best figure.
 |------------------------------------------|---------------------------------|------------------------------------------|-----------------|
 | latency of every position, every test    | all runs of `dv/tests.list`     | exactly (W+2)·P, variation 0 cycles      | `make test`     |
 | target run                               | W = 6, I = 2, P = 16, L = 64, M = 256 | 64 frames, 4096 positions in order, no slot dropped, latency 128 cycles min and max | `make test` (t_target) |
+| target run at the reset set              | W = 8, I = 2, P = 16, L = 64, M = 256 | 64 frames, 4096 positions in order, no slot dropped, latency 160 cycles min and max | `make test` (t_target) |
 | bit-exact against the model              | 20 top-level runs, M = 8, 32, 256 | every beat, cycle, TUSER and TLAST      | `make test`     |
 | model against NumPy port and galois H    | 5 sets each at M = 32 and 256   | bit-exact, every codeword H·c = 0        | `make test` (xcheck) |
 | BER gap to flooding sum-product at 1e-4  | W = 6, I = 2, P = 16, D = 5, L = 64 | 0.74 dB (required 0.5 dB, missed)     | `make ber`      |
