@@ -21,7 +21,7 @@ from dmg_code import COLS, DL, EDGES, TAILS
 # -----------------------------------------------------------------------------
 # Decoder defaults and study settings
 # -----------------------------------------------------------------------------
-WINDOW = 6
+WINDOW = 8
 ITERATIONS = 2
 SLOT = 16
 DELAY = 5
@@ -46,6 +46,10 @@ BATCH = 32
 MIN_FRAMES = 32
 MAX_FRAMES = 256
 WANTED_ERRORS = 100
+WANTED_FRAME_ERRORS = 10
+CHUNK_BATCHES = 4
+MAX_CHUNKS_PER_ROUND = 6
+MAX_EXTENDED_FRAMES = 4096
 BISECTIONS = 2
 EXTRA_BISECTIONS = 3
 LOWEST_DB = 0.0
@@ -53,7 +57,7 @@ HIGHEST_DB = 6.0
 STUDY_DELAYS = (4, 7)
 STUDY_BETAS = (0, 2)
 STUDY_SCALES = (1.5, 3.0, 4.0)
-STUDY_SHAPES = ((7, 2), (8, 2), (5, 3))   # (W, I) that fit a slot of 16 cycles
+STUDY_SHAPES = ((6, 2), (7, 2), (5, 3))   # (W, I) that fit a slot of 16 cycles
 
 REPO = pathlib.Path(__file__).resolve().parents[2]
 REPORT = REPO / "doc" / "ber_study.rst"
@@ -345,6 +349,16 @@ class Point:
     def ber(self):
         return self.errors / self.bits if self.bits else float("nan")
 
+    @property
+    def settled(self):
+        return self.frame_errors >= WANTED_FRAME_ERRORS or self.frames >= MAX_EXTENDED_FRAMES
+
+    def add(self, other):
+        self.frames += other.frames
+        self.bits += other.bits
+        self.errors += other.errors
+        self.frame_errors += other.frame_errors
+
 
 class Config:
     def __init__(self, kind, window=WINDOW, iterations=ITERATIONS, delay=DELAY, beta=BETA, scale=dmg_channel.SCALE):
@@ -375,12 +389,21 @@ def study_code():
     return dmg_code.Code(table, period, STUDY_L, STUDY_M)
 
 
-def measure(code, decode, ebn0_db):
-    """Batches of the same seeded noise for every decoder, until enough errors or frames."""
+def measure(code, decode, ebn0_db, first_batch=0, batches=None):
+    """Batches of the same seeded noise for every decoder, until enough errors or frames.
+
+    With batches given, exactly that many batches are run from first_batch on.
+    """
     mask = code.info.reshape(code.length, COLS * code.m)
     point = Point()
-    batch = 0
-    while point.frames < MIN_FRAMES or (point.errors < WANTED_ERRORS and point.frames < MAX_FRAMES):
+    batch = first_batch
+
+    def more():
+        if batches is not None:
+            return batch < first_batch + batches
+        return point.frames < MIN_FRAMES or (point.errors < WANTED_ERRORS and point.frames < MAX_FRAMES)
+
+    while more():
         rng = np.random.default_rng([SEED_BER, int(round(ebn0_db * 1000)), batch])
         batch += 1
         llr = dmg_channel.channel_llr(rng, (BATCH, code.length, COLS * code.m), ebn0_db, code.rate)
@@ -443,6 +466,62 @@ def study_curve(job):
     return config, curve
 
 
+# -----------------------------------------------------------------------------
+# Frame-error rule at the points around a crossing
+# -----------------------------------------------------------------------------
+# Each point around a crossing is extended by chunks of CHUNK_BATCHES batches
+# until it counts WANTED_FRAME_ERRORS failed frames or MAX_EXTENDED_FRAMES
+# frames. Chunks are run in parallel and speculatively, so a point keeps only
+# the chunks up to the first one that settles it, and the result does not
+# depend on the number of processes.
+_decoders = {}
+
+
+def chunk_worker(job):
+    """Run one chunk (config, Eb/N0, first batch, batches) and return its point."""
+    config, ebn0_db, first_batch, batches = job
+    if config.name not in _decoders:
+        code = study_code()
+        _decoders[config.name] = (code, config.decoder(code))
+    code, decode = _decoders[config.name]
+    return measure(code, decode, ebn0_db, first_batch, batches)
+
+
+def chunks_wanted(point):
+    """Chunks to schedule for an unsettled point, from its failed-frame rate so far."""
+    missing = WANTED_FRAME_ERRORS - point.frame_errors
+    rate = max(point.frame_errors, 1) / max(point.frames, 1)
+    frames = min(missing / rate, MAX_EXTENDED_FRAMES - point.frames)
+    return int(min(max(np.ceil(frames / (CHUNK_BATCHES * BATCH)), 1), MAX_CHUNKS_PER_ROUND))
+
+
+def settle_crossings(results, run_chunks, per_round=MAX_CHUNKS_PER_ROUND):
+    """Extend the points around every crossing until each is settled.
+
+    results is a list of (config, curve); run_chunks maps a list of chunk jobs
+    to their points, in order. The bracket is found again after every round,
+    because an extended point can move it.
+    """
+    while True:
+        jobs = []
+        owners = []
+        for index, (config, curve) in enumerate(results):
+            _, x0, x1 = crossing(curve)
+            for x in (x0, x1):
+                if x is None or curve[x].settled:
+                    continue
+                first = curve[x].frames // BATCH
+                for k in range(min(chunks_wanted(curve[x]), per_round)):
+                    jobs.append((config, x, first + k * CHUNK_BATCHES, CHUNK_BATCHES))
+                    owners.append((index, x))
+        if not jobs:
+            return
+        for (index, x), point in zip(owners, run_chunks(jobs)):
+            target = results[index][1][x]
+            if not target.settled:
+                target.add(point)
+
+
 def study_configs():
     base = dict(window=WINDOW, iterations=ITERATIONS, delay=DELAY, beta=BETA, scale=dmg_channel.SCALE)
     configs = [Config("spa"), Config("fixed", **base)]
@@ -465,6 +544,14 @@ def run_study(args):
     jobs = [(c, args.start_spa if c.kind == "spa" else args.start, args.step) for c in configs]
     with multiprocessing.Pool(args.jobs) as pool:
         results = pool.map(study_curve, jobs, chunksize=1)
+
+        def run_chunks(chunks):
+            points = pool.map(chunk_worker, chunks, chunksize=1)
+            for (config, x, first, _), p in zip(chunks, points):
+                print(f"  {config.name:44s} {x:5.2f} dB  batches from {first:4d}  {p.errors:6d} errors  {p.frame_errors:3d} failed frames", flush=True)
+            return points
+
+        settle_crossings(results, run_chunks)
     elapsed = time.time() - started
 
     entries = []
@@ -475,23 +562,24 @@ def run_study(args):
         gap = None
         if config.kind != "spa" and at is not None and reference is not None:
             gap = (at[0] - reference[1], at[1] - reference[0])
-        counts = [sum(getattr(p, name) for p in bracket) for name in ("frames", "errors", "frame_errors")]
-        entries.append((config, at, gap, *counts))
+        counts = [sum(getattr(p, name) for p in bracket) for name in ("frames", "errors")]
+        around = [(x, curve[x]) for x in (x0, x1) if x is not None]
+        entries.append((config, at, gap, *counts, around))
 
     table = rst_table([table_row(entry) for entry in entries])
     print()
     print(table)
     print(f"elapsed {elapsed:.0f} s")
     if args.report:
-        REPORT.write_text(report_text(entries, table, elapsed))
+        REPORT.write_text(report_text(entries, table, elapsed, args.jobs))
         print(f"wrote {REPORT}")
     return 0
 
 
 def table_row(entry):
-    config, at, gap, frames, errors, frame_errors = entry
+    config, at, gap, frames, errors, around = entry
     at_text = "not reached" if at is None else interval_text(*at)
-    counts = (str(frames), str(errors), str(frame_errors))
+    counts = (str(frames), str(errors), " + ".join(str(p.frame_errors) for _, p in around) or "-")
     if config.kind == "spa":
         return ("sum-product", "-", "-", "-", "-", "-", at_text, "-", *counts)
     gap_text = "-" if gap is None else interval_text(*gap)
@@ -508,7 +596,7 @@ def rst_table(rows):
     return "\n".join(lines)
 
 
-def report_text(entries, table, elapsed):
+def report_text(entries, table, elapsed, jobs):
     import textwrap
 
     base = entries[1]
@@ -523,7 +611,8 @@ def report_text(entries, table, elapsed):
         else:
             outcome = "may miss"
         verdict = (
-            f"With the reset set the windowed decoder reaches a BER of 1e-4 {interval_text(low, high)} dB after the "
+            f"With the reset set (W = {base[0].window}, I = {base[0].iterations}) the windowed decoder reaches a BER "
+            f"of 1e-4 {interval_text(low, high)} dB after the "
             f"sum-product decoder, so it {outcome} the required {TARGET_GAP_DB} dB."
         )
     measured = [e for e in entries[1:] if e[2] is not None]
@@ -555,13 +644,37 @@ def report_text(entries, table, elapsed):
         listed = names[0] if len(names) == 1 else ", ".join(names[:-1]) + " and " + names[-1]
         verdict += (
             f" Of the {len(scales)} scales tried, the lowest crossing is at scale {best[0].scale:g}, and "
-            f"{'scale' if len(names) == 1 else 'scales'} {listed} lie within {SCALE_TIE_DB} dB of it."
+            f"{'scale' if len(names) == 1 else 'scales'} {listed} {'lies' if len(names) == 1 else 'lie'} within {SCALE_TIE_DB} dB of it."
         )
-    spa_frames = entries[0][5]
-    if entries[0][1] is not None and spa_frames < 10:
+    base_config = entries[1][0]
+    for config, _, gap, *_ in entries[2:]:
+        if (config.window, config.iterations) == (base_config.window, base_config.iterations) or gap is None:
+            continue
+        if any(getattr(config, k) != getattr(base_config, k) for k in ("delay", "beta", "scale")):
+            continue
+        low, high = gap
+        outcome = "meets" if high <= TARGET_GAP_DB else "misses" if low > TARGET_GAP_DB else "may miss"
         verdict += (
-            f" The sum-product crossing rests on {spa_frames} failed frame{'s' if spa_frames != 1 else ''}, "
-            "because that decoder fails whole frames near 1e-4, so it is known less precisely than the windowed rows."
+            f" With W = {config.window} and I = {config.iterations} the gap is {interval_text(low, high)} dB, "
+            f"so that setting {outcome} the required {TARGET_GAP_DB} dB."
+        )
+
+    short = []
+    for config, at, _, _, _, around in entries:
+        for x, point in around:
+            if point.frame_errors < WANTED_FRAME_ERRORS:
+                short.append((config, x, point))
+    if not short:
+        verdict += (
+            f" Every crossing in the table rests on at least {WANTED_FRAME_ERRORS} failed frames at each of "
+            "the two points around it."
+        )
+    for config, x, point in short:
+        row = "sum-product" if config.kind == "spa" else f"W = {config.window}, I = {config.iterations} windowed"
+        verdict += (
+            f" The point at {x:.2f} dB of the {row} row counts {point.frame_errors} failed "
+            f"frame{'s' if point.frame_errors != 1 else ''} in {point.frames} frames, below the "
+            f"{WANTED_FRAME_ERRORS} of the rule, because the run stops at {MAX_EXTENDED_FRAMES} frames a point."
         )
     if entries[0][1] is not None and entries[0][1][0] != entries[0][1][1]:
         verdict += (
@@ -584,9 +697,13 @@ def report_text(entries, table, elapsed):
             f"information bits are known. Each Eb/N0 point runs batches of {BATCH} frames until {WANTED_ERRORS} "
             f"bit errors or {MAX_FRAMES} frames. A curve is stepped by 0.25 dB until it crosses 1e-4 and is then "
             "bisected twice, and again while the point above the crossing has no error. The crossing is "
-            "interpolated linearly in log BER between the two closest points around it, and the frame, "
-            "bit-error and frame-error counts in the table are those of these two points. Errors of a failed "
-            "frame come in bursts, so the frame-error count tells how many independent events a crossing rests on."
+            "interpolated linearly in log BER between the two closest points around it, and the frame and "
+            "bit-error counts in the table are the sums over these two points. Errors of a failed frame come "
+            "in bursts, so each of the two points is then extended by chunks of "
+            f"{CHUNK_BATCHES} batches until it counts at least {WANTED_FRAME_ERRORS} failed frames or has run "
+            f"{MAX_EXTENDED_FRAMES} frames, and the points around the crossing are found again after every "
+            "round, because an extended point can move them. The frame-error column gives the failed frames of "
+            "the lower and the upper point."
         ),
     ]
     results_intro = (
@@ -595,7 +712,8 @@ def report_text(entries, table, elapsed):
         f"row changes one setting. Every setting of W and I in the table fits a slot of P = {SLOT} cycles."
     )
     closing = (
-        f"The page is written by ``make ber BER_ARGS=--report``, which ran for {elapsed:.0f} s on two processes."
+        f"The page is written by ``make ber BER_ARGS=--report``, which ran for {elapsed:.0f} s on "
+        f"{jobs} process{'es' if jobs != 1 else ''}."
     )
 
     def fill(text):
@@ -761,7 +879,7 @@ def selftest():
         llr_path = pathlib.Path(folder) / "llr.hex"
         dump_path = pathlib.Path(folder) / "post.txt"
         dmg_channel.write_frames(llr_path, llr, 32, 16, 2.0, SEED_SELFTEST, dmg_channel.SCALE)
-        header = "// M 32\n// L 16\n// frames 2\n// W 6\n// I 2\n// P 16\n"
+        header = f"// M 32\n// L 16\n// frames 2\n// W {WINDOW}\n// I {ITERATIONS}\n// P {SLOT}\n"
         arguments = argparse.Namespace(dump=str(dump_path), llr=str(llr_path), table_file=str(dmg_code.SHIPPED_FILE))
         for change, good in ((None, True), ("value", False), ("line", False)):
             values = [str(v) for v in posteriors]
@@ -775,6 +893,35 @@ def selftest():
             except ValueError:
                 result = False
             expect(result == good, f"dump check with {change or 'no'} change")
+
+    # Frame-error rule on hard decisions of the channel alone, which cross 1e-4
+    # near 12 dB at this rate
+    code = dmg_code.Code(table, period, 16, 8)
+
+    def uncoded(llr):
+        return (llr < 0).astype(np.uint8)
+
+    def run_chunks(chunks):
+        return [measure(code, uncoded, x, first, batches) for _, x, first, batches in chunks]
+
+    for per_round in (1, MAX_CHUNKS_PER_ROUND):
+        curve = {x: measure(code, uncoded, x, 0, 1) for x in (10.0, 11.0, 12.0, 13.0, 14.0)}
+        results = [(None, curve)]
+        settle_crossings(results, run_chunks, per_round)
+        _, x0, x1 = crossing(curve)
+        expect(x0 is not None, f"uncoded curve crosses 1e-4, {per_round} chunks a round")
+        for x in (x0, x1):
+            if x is None:
+                continue
+            point = curve[x]
+            batches = point.frames // BATCH
+            again = measure(code, uncoded, x, 0, batches)
+            expect(point.settled and point.frames % BATCH == 0, f"point {x} dB settled, {per_round} chunks a round")
+            expect((again.frames, again.errors, again.frame_errors) == (point.frames, point.errors, point.frame_errors),
+                   f"point {x} dB holds its batches from 0 in order, {per_round} chunks a round")
+            if batches > CHUNK_BATCHES + 1:
+                shorter = measure(code, uncoded, x, 0, batches - CHUNK_BATCHES)
+                expect(not shorter.settled, f"point {x} dB keeps no chunk after it settled, {per_round} chunks a round")
 
     print(f"selftest: {passes} passed, {failures} failed")
     return failures
