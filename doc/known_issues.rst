@@ -28,11 +28,14 @@ every feature and no known data corruption or hang.
        yet model the encoder.
      - none
    * - K2
-     - The BER target is missed at the reset set.
-     - At W = 6, I = 2, P = 16 and the RTL's D = 5, the windowed decoder
-       reaches a BER of 1e-4 0.74 dB after the flooding sum-product decoder,
-       against the required 0.5 dB. D = 4 gives 0.59 dB, and W = 8 at the
-       same P meets the target with 0.22 dB.
+     - The BER target is missed at W = 6, I = 2, P = 16, the setting of the
+       slot-drop target. It is met at the reset set.
+     - At the reset set (W = 8, I = 2, P = 16) and the RTL's D = 5, the
+       windowed decoder reaches a BER of 1e-4 0.22 dB after the flooding
+       sum-product decoder, against the required 0.5 dB. At W = 6 and I = 2
+       the gap is 0.75 dB, a measured miss of that setting, and W = 7 gives
+       0.33 dB. Every crossing rests on at least 10 failed frames at each of
+       the two points around it.
      - ``make ber``
    * - K3
      - ``make synth`` at M = 256 misses 96 MHz.

@@ -97,9 +97,10 @@ missed are listed in `doc/known_issues.rst` with their best figure.
 | latency of every position, every test    | all runs of `dv/tests.list`     | exactly (W+2)·P, variation 0 cycles      | `make test`     |
 | target run                               | W = 6, I = 2, P = 16, L = 64, M = 256 | 64 frames, 4096 positions in order, no slot dropped, latency 128 cycles min and max | `make test` (t_target) |
 | target run at the reset set              | W = 8, I = 2, P = 16, L = 64, M = 256 | 64 frames, 4096 positions in order, no slot dropped, latency 160 cycles min and max | `make test` (t_target) |
-| bit-exact against the model              | 20 top-level runs, M = 8, 32, 256 | every beat, cycle, TUSER and TLAST      | `make test`     |
+| bit-exact against the model              | 21 top-level runs, M = 8, 32, 256 | every beat, cycle, TUSER and TLAST      | `make test`     |
 | model against NumPy port and galois H    | 5 sets each at M = 32 and 256   | bit-exact, every codeword H·c = 0        | `make test` (xcheck) |
-| BER gap to flooding sum-product at 1e-4  | W = 6, I = 2, P = 16, D = 5, L = 64 | 0.74 dB (required 0.5 dB, missed)     | `make ber`      |
+| BER gap to flooding sum-product at 1e-4  | reset set, W = 8, I = 2, P = 16, D = 5, L = 64 | 0.22 dB (required 0.5 dB, met) | `make ber`      |
+| BER gap to flooding sum-product at 1e-4  | W = 6, I = 2, P = 16, D = 5, L = 64 | 0.75 dB, a miss of that setting (required 0.5 dB) | `make ber` |
 | shipped T = 3 table girth                | M = 256                         | 8                                        | `dmg_girth.py --shipped` |
 | line and branch coverage of `rtl/`       | M = 32, 20 top-level and 7 unit runs | 100 % and 100 % after exclusions (97.9 % of branches without) | `make coverage` |
 | exit order and exactly-once write-back   | M = 8, three sets each          | proved (complete k-induction)            | `make formal`   |
