@@ -54,7 +54,7 @@ working decoder without software.
 ============ ============ ==================================
 Field        Range        Reset value
 ============ ============ ==================================
-W            4 to 8       6
+W            4 to 8       8
 I            1 to 8       2
 P            16 to 255    16
 L            16 to 512    64
@@ -255,7 +255,7 @@ index is e = 2·(position mod 4) + c.
 2. r_old is rebuilt from the message state: magnitude min2 when e = idx and
    min1 otherwise, and the stored sign of e. On a first visit r_old is 0.
 3. q = λe − r_old, without saturation. The sign is s = (q < 0) and the
-   magnitude is m = min(|q|, 31).
+   magnitude is m = min(\|q\|, 31).
 4. Over the present edges, min1 is the smallest m, idx is an edge that holds
    it, and min2 is the smallest m of the other present edges.
 5. r_new has magnitude max((e = idx ? min2 : min1) − β, 0) and a sign equal

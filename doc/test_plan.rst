@@ -44,7 +44,8 @@ t_corners       first row blocks and tails, shifts 0 and M−1, equal tables,   
                 saturated and zero LLRs, P = 16 and 17, W = 4 with I = 1,
                 L = 16 with W = 8, W = 8 with I = 8, a start of frame while the
                 previous frame is in the window
-t_target        W = 6, I = 2, P = 16, 64 back-to-back frames of L = 64                5.3
+t_target        64 back-to-back frames of L = 64 at W = 6, I = 2, P = 16 and again    5.3
+                at the reset set, no slot dropped, latency min and max reported
 t_cadence       every cadence error of 9.1, also next to a frame boundary             9.1
 t_reconfig      APPLY in mid-frame changing the table, I, W or P, gap-free and        8
                 with a gap, APPLY in the cycle of a start of frame

@@ -195,7 +195,7 @@ class dmg_t_random extends dmg_tb_test;
 endclass
 
 // -----------------------------------------------------------------------------
-// t_target: W = 6, I = 2, P = 16, L = 64, frames back to back
+// t_target: frames back to back at L = 64, the reset set unless +W, +I or +P
 // -----------------------------------------------------------------------------
 class dmg_t_target extends dmg_tb_test;
   function new(dmg_tb_env env);
@@ -207,6 +207,12 @@ class dmg_t_target extends dmg_tb_test;
     dmg_tb_set set    = new();
     longint    first;
     longint    expected;
+    longint    slots;
+    set.W = plusarg("W", set.W);
+    set.I = plusarg("I", set.I);
+    set.P = plusarg("P", set.P);
+    if (set.code() != STATUS_OK)
+      dmg_tb_log::fail($sformatf("target set %s does not fit", set.describe()));
     env.budget = dmg_tb_env::cost(set, frames) + 1500;
     env.reset();
     env.configure(set);
@@ -223,8 +229,14 @@ class dmg_t_target extends dmg_tb_test;
                       $sformatf("latency from %0d to %0d cycles, expected %0d throughout",
                                 env.latency.latency_min, env.latency.latency_max, expected));
     first = env.line.send_next - longint'(frames) * set.L * set.P;
-    $display("target: %0d frames, %0d positions, %0d slots from the first start of frame to the last output position, latency min %0d max %0d cycles",
-             frames, env.latency.emitted, (env.latency.last_first_beat - first) / set.P + 1,
+    // The last position is a tail, and its first beat is due at cycle 8 of its
+    // slot, which the division drops
+    slots = (env.latency.last_first_beat - first) / set.P + 1;
+    dmg_tb_log::check(slots == longint'(frames) * set.L + set.W + 2,
+                      $sformatf("%0d slots from the first start of frame to the last output position, %0d without a dropped slot",
+                                slots, longint'(frames) * set.L + set.W + 2));
+    $display("target: W %0d I %0d P %0d L %0d, %0d frames, %0d positions, %0d slots from the first start of frame to the last output position, latency min %0d max %0d cycles",
+             set.W, set.I, set.P, set.L, frames, env.latency.emitted, slots,
              env.latency.latency_min, env.latency.latency_max);
     env.check_counters("target");
   endtask
@@ -626,7 +638,7 @@ class dmg_t_reset extends dmg_tb_test;
         env.write(REG_CFG_I, 32'h5, 4'hF, now() + 2);
       end
     join
-    env.expect_reg(REG_CFG_W, 6, '1, "CFG_W after reset");
+    env.expect_reg(REG_CFG_W, 8, '1, "CFG_W after reset");
     env.expect_reg(REG_CFG_I, 2, '1, "CFG_I after reset");
     env.expect_reg(REG_CTRL, 32'h1, 32'h5, "CTRL after reset");
     env.expect_reg(REG_IRQ_ENABLE, 0, '1, "IRQ_ENABLE after reset");
@@ -658,12 +670,12 @@ class dmg_t_regs extends dmg_tb_test;
     env.expect_reg(REG_STATUS, env.status_word(0, 0, 1), '1, "STATUS");
     env.expect_reg(REG_IRQ_STATUS, 0, '1, "IRQ_STATUS");
     env.expect_reg(REG_IRQ_ENABLE, 0, '1, "IRQ_ENABLE");
-    env.expect_reg(REG_CFG_W, 6, '1, "CFG_W");
+    env.expect_reg(REG_CFG_W, 8, '1, "CFG_W");
     env.expect_reg(REG_CFG_I, 2, '1, "CFG_I");
     env.expect_reg(REG_CFG_P, 16, '1, "CFG_P");
     env.expect_reg(REG_CFG_L, 64, '1, "CFG_L");
     env.expect_reg(REG_CFG_T, 3, '1, "CFG_T");
-    env.expect_reg(REG_DEC_ACTIVE, 32'h0010_0326, '1, "DEC_ACTIVE");
+    env.expect_reg(REG_DEC_ACTIVE, 32'h0010_0328, '1, "DEC_ACTIVE");
     env.expect_reg(REG_DEC_ACTIVE_L, 64, '1, "DEC_ACTIVE_L");
     for (int k = 0; k < 8; k++) env.expect_reg(REG_CNT_POSITIONS + 12'(4 * k), 0, '1, "counter");
     for (int n = 0; n < TABLE_ENTRIES; n++)
@@ -726,7 +738,7 @@ class dmg_t_regs extends dmg_tb_test;
     foreach (readonly[k]) env.write(readonly[k], $urandom(), 4'hF, -1, 1);
     env.expect_reg(REG_ID, ID_EXPECTED, '1, "ID after a write");
     env.expect_reg(REG_DEC_ACTIVE, env.applied.active_word(), '1, "DEC_ACTIVE after a write");
-    env.expect_reg(REG_CFG_W, 6, '1, "CFG_W after writes elsewhere");
+    env.expect_reg(REG_CFG_W, 8, '1, "CFG_W after writes elsewhere");
   endtask
 
   task refusals();
