@@ -1,34 +1,191 @@
 # =============================================================================
-# coverage.mk : Verilator line and branch coverage of the RTL
+# coverage.mk : line, branch and cover point coverage of the RTL
 # =============================================================================
 
-BUILD      ?= build
-PYTHON     ?= python3
-VERILATOR  ?= verilator
-TESTS_LIST ?= dv/tests.list
-TB_LIST    ?= dv/top.f
-TB_TOP     ?= dmg_tb_top
+BUILD              ?= build
+PYTHON             ?= python3
+VERILATOR          ?= verilator
 VERILATOR_COVERAGE ?= verilator_coverage
+TESTS_LIST         ?= dv/tests.list
+TB_LIST            ?= dv/top.f
+TB_TOP             ?= dmg_tb_top
+TB_LIST_codec      ?= dv/top_codec.f
+TB_LIST_loopback   ?= dv/loopback/loopback.f
+TB_TOP_loopback    ?= dmg_lb_top
+TEST_TIMEOUT       ?= 600
 
-COV_DIR    ?= $(BUILD)/coverage
-COV_M      ?= 32
-COV_JOBS   ?= 2
-COV_MIN    ?= 90
-COV_SEED   ?= 1
-COV_ARGS   ?=
+COV_DIR       ?= $(BUILD)/coverage
+COV_M         ?= 32
+COV_JOBS      ?= 2
+COV_MIN       ?= 90
+COV_SEED      ?= 1
+COV_BUILD_DIR := $(COV_DIR)/build
+COV_RUN_DIR   := $(COV_DIR)/runs
 
-COV_SCRIPT  = $(PYTHON) dv/coverage/dmg_coverage.py --build $(COV_DIR) --m $(COV_M) \
-              --jobs $(COV_JOBS) --min $(COV_MIN) --unit-seed $(COV_SEED) \
-              --verilator $(VERILATOR) --verilator-coverage $(VERILATOR_COVERAGE) \
-              --tests-list $(TESTS_LIST) --tb-list $(TB_LIST) --tb-top $(TB_TOP) \
-              --exclusions dv/coverage/exclusions $(COV_ARGS)
+# Covergroups of the test plan, section 3, each of which must be in the data
+COV_GROUPS    := cg_set cg_frame cg_error cg_output cg_reset cg_code
 
-.PHONY: coverage coverage-report
+# Unoptimized C++ builds several times faster, and the runs are short.
+COV_FLAGS     := --binary --timing --assert --coverage-line --coverage-user \
+                 --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
+                 -MAKEFLAGS OPT_FAST=-O0
 
-# Builds, runs, merges and reports, and fails below COV_MIN percent
+# A random start state of every variable, drawn from +verilator+seed
+COV_RANDOM_INIT := +verilator+rand+reset+2
+
+# -----------------------------------------------------------------------------
+# Builds
+# -----------------------------------------------------------------------------
+# Lines of dv/tests.list with the word codec or loopback run on the variant A
+# testbenches, which are built once rtl/dmg_codec.f exists. Their file lists
+# define DMG_VARIANT_A.
+COV_VARIANT_A     := $(wildcard rtl/dmg_codec.f)
+
+COV_LIST_top      := $(TB_LIST)
+COV_TOP_top       := $(TB_TOP)
+COV_LIST_codec    := $(TB_LIST_codec)
+COV_TOP_codec     := $(TB_TOP)
+COV_LIST_loopback := $(TB_LIST_loopback)
+COV_TOP_loopback  := $(TB_TOP_loopback)
+
+cov_unit = $(patsubst unit-%,%,$(1))
+cov_list = $(if $(filter unit-%,$(1)),dv/unit/$(call cov_unit,$(1)).f,$(COV_LIST_$(1)))
+cov_top  = $(if $(filter unit-%,$(1)),$(call unit_top,$(call cov_unit,$(1))),$(COV_TOP_$(1)))
+
+# -----------------------------------------------------------------------------
+# Runs
+# -----------------------------------------------------------------------------
+# Every line of dv/tests.list at COV_M, named as in the regression, and every
+# unit testbench with COV_SEED. A line that is not NAME SEED M [ARG ...] fails.
+COV_LINES     := $(if $(wildcard $(TESTS_LIST)),$(shell awk -v m=$(COV_M) '{ sub(/\#.*/, "") } \
+                   NF >= 3 && $$2 ~ /^[0-9]+$$/ && $$3 ~ /^[0-9]+$$/ { \
+                     if ($$3 != m) next; variant = "list"; \
+                     for (k = 4; k <= NF; k++) if ($$k == "codec" || $$k == "loopback") variant = $$k; \
+                     printf "%s-%d-%s-s%s-m%s\n", variant, NR, $$1, $$2, $$3; next } \
+                   NF > 0 { printf "badline-%d\n", NR }' $(TESTS_LIST)))
+COV_A_LINES   := $(filter codec-% loopback-%,$(COV_LINES))
+COV_A_RUNS    := $(patsubst loopback-%,list-%,$(patsubst codec-%,list-%,$(COV_A_LINES)))
+COV_LEFT_OUT  := $(if $(COV_VARIANT_A),,$(COV_A_RUNS))
+COV_LIST_RUNS := $(filter-out $(COV_A_LINES),$(COV_LINES)) $(if $(COV_VARIANT_A),$(COV_A_RUNS))
+COV_RUNS      := $(or $(strip $(COV_LIST_RUNS)),no-tests) $(addprefix unit-,$(UNIT_NAMES))
+
+COV_TOP_BUILDS := top $(if $(COV_VARIANT_A),$(sort $(foreach run,$(COV_A_LINES),$(firstword $(subst -, ,$(run))))))
+COV_BUILDS     := $(COV_TOP_BUILDS) $(addprefix unit-,$(UNIT_NAMES))
+
+# Build results are kept for the report, though make reaches some of them
+# only through a pattern rule.
+.SECONDARY: $(addprefix $(COV_BUILD_DIR)/,$(addsuffix .result,$(COV_BUILDS)))
+
+# Runs the binary of build $(1) with seed $(2) and plusargs $(3), given the
+# shell variables log, data and out, and sets verdict. As in the regression, a
+# variant A run passes only when the coded frames it dumped pass the H check.
+define cov_simulate
+if ! grep -qs '^PASS' $(COV_BUILD_DIR)/$(1).result; then \
+  verdict="FAIL testbench $(1) did not build"; \
+else \
+  rm -rf $$data $$out; mkdir -p $$out; \
+  timeout $(TEST_TIMEOUT) $(COV_BUILD_DIR)/$(1)/tb +verilator+seed+$(2) +OUT=$$out $(3) \
+    +verilator+coverage+file+$$data > $$log 2>&1 || rc=$$?; \
+  verdict=$$($(call sim_verdict,$$rc,$$log)); \
+  errors=$$(grep -c '%Error' $$log || true); \
+  dumps=$$(ls $$out/coded_*.txt 2>/dev/null || true); \
+  case $$verdict in \
+    PASS*) if [ $$errors -ne 0 ]; then verdict="FAIL $$errors errors in the log"; \
+           elif [ ! -s $$data ]; then verdict="FAIL no coverage data"; \
+           elif [ -z "$$dumps" ] && { [ $(1) = codec ] || [ $(1) = loopback ]; }; then \
+             verdict="FAIL no coded frame dumped for the H check"; \
+           elif [ -n "$$dumps" ] && ! $(PYTHON) dv/scripts/dmg_code.py $$dumps >> $$log 2>&1; then \
+             verdict="FAIL H check of the coded frames"; fi ;; \
+  esac; \
+fi
+endef
+
+# -----------------------------------------------------------------------------
+# Targets
+# -----------------------------------------------------------------------------
+COV_SCRIPT = $(PYTHON) dv/coverage/dmg_coverage.py $(COV_DIR)/merged.dat \
+             --exclusions dv/coverage/exclusions --min $(COV_MIN) \
+             --groups $(subst $(space),$(comma),$(strip $(COV_GROUPS)))
+
+.PHONY: coverage coverage-runs coverage-report
+
+# Builds, runs, merges and reports
 coverage:
-	@$(COV_SCRIPT)
+	@rm -rf $(COV_RUN_DIR) $(COV_BUILD_DIR)/*.result $(COV_DIR)/merged.dat $(COV_DIR)/report.txt
+	@mkdir -p $(COV_RUN_DIR) $(COV_BUILD_DIR)
+	@start=$$(date +%s); \
+	$(MAKE) --no-print-directory -k -j$(COV_JOBS) coverage-runs || true; \
+	echo "builds and runs took $$(($$(date +%s) - start)) s"
+	@$(MAKE) --no-print-directory coverage-report
 
-# Report of the last merged data, with the current exclusions
+coverage-runs: $(addprefix $(COV_RUN_DIR)/,$(addsuffix .result,$(COV_RUNS)))
+
+# Merges the data of the passed runs and reports with the current exclusions.
+# A failed or missing run, build or report fails the target.
 coverage-report:
-	@$(COV_SCRIPT) --report-only
+	@report=$(COV_DIR)/report.txt; failed=0; inputs=""; rc=0; \
+	mkdir -p $(COV_DIR); : > $$report; \
+	for build in $(COV_BUILDS); do \
+	  echo "build $$build: $$(cat $(COV_BUILD_DIR)/$$build.result 2>/dev/null || echo FAIL no result)" >> $$report; \
+	done; \
+	for run in $(COV_RUNS); do \
+	  result=$$(cat $(COV_RUN_DIR)/$$run.result 2>/dev/null || echo FAIL no result); \
+	  echo "run $$run: $$result" >> $$report; \
+	  case $$result in PASS*) inputs="$$inputs $(COV_RUN_DIR)/$$run.dat" ;; *) failed=$$((failed + 1)) ;; esac; \
+	done; \
+	for run in $(COV_LEFT_OUT); do \
+	  echo "left out $$run: variant A is not built, rtl/dmg_codec.f is missing" >> $$report; \
+	done; \
+	echo >> $$report; \
+	if [ -z "$$inputs" ]; then \
+	  echo "problem: no run passed, so there is no data" >> $$report; rc=1; \
+	elif ! $(VERILATOR_COVERAGE) --write $(COV_DIR)/merged.dat $$inputs > $(COV_DIR)/merge.log 2>&1; then \
+	  echo "problem: the merge failed, see $(COV_DIR)/merge.log" >> $$report; rc=1; \
+	else \
+	  $(COV_SCRIPT) >> $$report 2>&1 || rc=1; \
+	fi; \
+	if [ $$failed -ne 0 ]; then echo "problem: $$failed of $(words $(COV_RUNS)) runs failed" >> $$report; rc=1; fi; \
+	if [ $$rc -eq 0 ]; then echo "coverage PASS" >> $$report; else echo "coverage FAIL" >> $$report; fi; \
+	cat $$report; exit $$rc
+
+# A build that fails leaves a FAIL result, which fails every run that needs it.
+$(COV_BUILD_DIR)/%.result:
+	@mkdir -p $(COV_BUILD_DIR)/$*; log=$(COV_BUILD_DIR)/$*.log; rc=0; start=$$(date +%s); \
+	list=$(call cov_list,$*); \
+	if [ ! -f "$$list" ]; then \
+	  verdict="FAIL file list $$list is missing"; \
+	else \
+	  $(VERILATOR) $(COV_FLAGS) -j 1 +define+DMG_M=$(COV_M) -f $$list \
+	    --top-module $(call cov_top,$*) --Mdir $(COV_BUILD_DIR)/$* -o tb > $$log 2>&1 || rc=$$?; \
+	  if [ $$rc -eq 0 ] && [ -x $(COV_BUILD_DIR)/$*/tb ]; then verdict="PASS built in $$(($$(date +%s) - start)) s"; \
+	  else verdict="FAIL exit code $$rc, see $$log"; fi; \
+	fi; \
+	echo "$$verdict" > $@; echo "$${verdict%% *} build $*"
+
+$(COV_RUN_DIR)/list-%.result: $(addprefix $(COV_BUILD_DIR)/,$(addsuffix .result,$(COV_TOP_BUILDS)))
+	@line=$(word 1,$(subst -, ,$*)); log=$(@D)/list-$*.log; data=$(@D)/list-$*.dat; out=$(@D)/list-$*; rc=0; \
+	set -- $$(sed -n "$${line}p" $(TESTS_LIST) | sed 's/#.*//'); \
+	name=$$1; seed=$$2; shift 3; build=top; args=""; \
+	for arg in "$$@"; do \
+	  case $$arg in \
+	    random-init)    args="$$args $(COV_RANDOM_INIT)" ;; \
+	    codec|loopback) build=$$arg ;; \
+	    +*)             args="$$args $$arg" ;; \
+	    *)              verdict="FAIL bad word $$arg"; $(report); exit 0 ;; \
+	  esac; \
+	done; \
+	$(call cov_simulate,$$build,$$seed,+TEST=$$name $$args); \
+	$(report)
+
+$(COV_RUN_DIR)/unit-%.result: $(COV_BUILD_DIR)/unit-%.result
+	@log=$(@D)/unit-$*.log; data=$(@D)/unit-$*.dat; out=$(@D)/unit-$*; rc=0; \
+	$(call cov_simulate,unit-$*,$(COV_SEED),); \
+	$(report)
+
+$(COV_RUN_DIR)/badline-%.result:
+	@verdict="FAIL line $* of $(TESTS_LIST) is not NAME SEED M [ARG ...]"; \
+	$(report)
+
+$(COV_RUN_DIR)/no-tests.result:
+	@verdict="FAIL $(TESTS_LIST) holds no run at M = $(COV_M)"; \
+	$(report)
