@@ -163,7 +163,7 @@ $(COV_BUILD_DIR)/%.result:
 	echo "$$verdict" > $@; echo "$${verdict%% *} build $*"
 
 $(COV_RUN_DIR)/list-%.result: $(addprefix $(COV_BUILD_DIR)/,$(addsuffix .result,$(COV_TOP_BUILDS)))
-	@line=$(word 1,$(subst -, ,$*)); log=$(@D)/list-$*.log; data=$(@D)/list-$*.dat; out=$(@D)/list-$*; rc=0; \
+	@mkdir -p $(@D); line=$(word 1,$(subst -, ,$*)); log=$(@D)/list-$*.log; data=$(@D)/list-$*.dat; out=$(@D)/list-$*; rc=0; \
 	set -- $$(sed -n "$${line}p" $(TESTS_LIST) | sed 's/#.*//'); \
 	name=$$1; seed=$$2; shift 3; build=top; args=""; \
 	for arg in "$$@"; do \
@@ -178,14 +178,14 @@ $(COV_RUN_DIR)/list-%.result: $(addprefix $(COV_BUILD_DIR)/,$(addsuffix .result,
 	$(report)
 
 $(COV_RUN_DIR)/unit-%.result: $(COV_BUILD_DIR)/unit-%.result
-	@log=$(@D)/unit-$*.log; data=$(@D)/unit-$*.dat; out=$(@D)/unit-$*; rc=0; \
+	@mkdir -p $(@D); log=$(@D)/unit-$*.log; data=$(@D)/unit-$*.dat; out=$(@D)/unit-$*; rc=0; \
 	$(call cov_simulate,unit-$*,$(COV_SEED),); \
 	$(report)
 
 $(COV_RUN_DIR)/badline-%.result:
-	@verdict="FAIL line $* of $(TESTS_LIST) is not NAME SEED M [ARG ...]"; \
+	@mkdir -p $(@D); verdict="FAIL line $* of $(TESTS_LIST) is not NAME SEED M [ARG ...]"; \
 	$(report)
 
 $(COV_RUN_DIR)/no-tests.result:
-	@verdict="FAIL $(TESTS_LIST) holds no run at M = $(COV_M)"; \
+	@mkdir -p $(@D); verdict="FAIL $(TESTS_LIST) holds no run at M = $(COV_M)"; \
 	$(report)
