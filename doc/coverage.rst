@@ -2,29 +2,51 @@
 Deming-LDPC Coverage Results
 ==========================================
 
-.. Ruled banner: coverage.rst : line and branch coverage of the RTL
+.. Ruled banner: coverage.rst : line, branch and cover point coverage
 
 1 Measurement
 =============
 
-``make coverage`` measures the line and branch coverage of the RTL in
-``rtl/`` with Verilator 5.052 at M = 32. It builds the top-level testbench
-(``dmg_tb_top`` from ``dv/top.f``) and every unit testbench under
-``dv/unit/`` with ``--coverage-line --coverage-user --assert``. It then runs
-each line of ``dv/tests.list`` at M = 32 with its seed
-(``+verilator+seed+N``), ``+TEST=NAME`` and its plusargs, and each unit
-testbench with seed 1. The data of all runs is merged with
-``verilator_coverage``, and the report is written to
-``build/coverage/report.txt``. The target fails when a run fails, when a
-build of the top-level testbench fails, or when the total line or the total
-branch figure is below 90 %. A unit testbench that does not build in
-Verilator is left out and named in the report. ``make coverage-report``
-reports the last merged data again, for instance after a change to the
-exclusions.
+``make coverage`` measures three figures with Verilator 5.052 at M = 32:
+the line and the branch coverage of the RTL in ``rtl/``, and the bins of
+the covergroups listed in the Deming-LDPC Test Plan, section 3. It builds
+the top-level testbench (``dmg_tb_top`` from ``dv/top.f``) and every unit
+testbench under ``dv/unit/`` with ``--coverage-line --coverage-user
+--assert``. It then runs each line of ``dv/tests.list`` at M = 32 with its
+seed (``+verilator+seed+N``), ``+TEST=NAME`` and its plusargs, and each unit
+testbench with seed 1, two runs at a time. ``verilator_coverage --write``
+merges the data of the runs that passed into ``build/coverage/merged.dat``,
+and ``dv/coverage/dmg_coverage.py`` applies the exclusions to the merged
+data and sums the figures. The report is written to
+``build/coverage/report.txt``.
 
-A line of ``dv/tests.list`` with the word ``random-init`` runs with
+The target is met when all of the following hold:
+
+- every build that a run needs succeeds, and every run passes,
+- the total line and the total branch figure of ``rtl/`` are at least
+  90 % after the exclusions,
+- every bin of the listed covergroups is hit, or is left out by an
+  exclusion,
+- every listed covergroup is present in the data, and every exclusion
+  matches at least one point.
+
+A run passes when it exits with 0, its last closing count holds at least
+one pass and no failure, its log holds no ``%Error`` line and it wrote its
+coverage data. ``make coverage-report`` reports the last runs again, for
+instance after a change to the exclusions.
+
+Lines of ``dv/tests.list`` with the word ``codec`` run on the variant A
+testbench (``dv/top_codec.f``) and lines with the word ``loopback`` on the
+loopback testbench (``dv/loopback/loopback.f``). Both are built only once
+``rtl/dmg_codec.f`` exists, and their lines count toward the figures from
+then on, so the encoder's lines and branches join the 90 % target. As in
+the regression, such a run passes only when the coded frames that it dumps
+pass the H check of ``dv/scripts/dmg_code.py``. While ``rtl/dmg_codec.f``
+is missing these lines are left out, and the report names each of them.
+
+A line with the word ``random-init`` runs with
 ``+verilator+rand+reset+2``, which draws the start value of every variable
-from the seed. Verilator cannot confine this to ``dmg_rx_top``, so the
+from the seed. Verilator cannot confine this to the design, so the
 testbench starts from random values too.
 
 The figures count Verilator's points as Verilator types them. A line point
@@ -34,20 +56,29 @@ has type ``line``: a block of statements (``block``) or the body of an
 conditional operator (``cond_then``, ``cond_else``). Each point is counted
 once at its source position, and its hits are summed over instances,
 parameter sets and testbenches. Continuous assignments carry no line points,
-so a file of wiring and constants has none. Covergroups and cover
-properties are compiled but not counted.
+so a file of wiring and constants has none.
+
+Under ``--coverage-user`` Verilator records every bin of a covergroup as a
+point of type ``covergroup``, and the bins of a plain cross as well. Each
+bin is counted once by its name (``cg_set.t_by_table.two_x_zero``), with its
+hits summed over the runs. Verilator returns 0 from ``get_coverage()`` and
+ignores ``binsof``, so the figures that the testbench prints at the end of
+a run read 0.0 % and are not used. Cover properties are compiled but not
+counted.
 
 The C++ of every build is compiled without optimization
-(``OPT_FAST=-O0``). This shortens the builds from about 15 to 6 minutes and
-makes the runs about five times slower, which costs about one minute.
+(``OPT_FAST=-O0``), which shortens the builds more than it slows the runs.
+From a clean build folder the eight builds and the runs took about 6.5
+minutes.
 
 2 Exclusions
 ============
 
-A point is left out only by an entry of ``dv/coverage/exclusions``, and
-every entry states its reason. An entry is anchored on the text of the
-source line, not on its number, and an entry that matches no point fails
-the report. The entries below were in force.
+A point or a bin is left out only by an entry of
+``dv/coverage/exclusions``, and every entry states its reason. An entry for
+the RTL is anchored on the text of the source line, not on its number. An
+entry for a covergroup names the bin, and wildcards are allowed. The entries
+below were in force, and no bin was excluded.
 
 =============================================== ====== ===========================================
 Entry                                           Points Reason
@@ -61,9 +92,11 @@ every ```ifndef SYNTHESIS`` region of ``rtl/``  114    assertions and the checke
 3 Results at M = 32
 ===================
 
-The figures below were measured by ``make coverage`` in a clean clone of
-this release, as CI runs it. A dash stands for a file without points of
-that type.
+The figures below were measured by ``make coverage`` on this release. The
+target is not met (known issues K8 and K9): one run failed because the
+register file unit testbench no longer builds, and 9 of the 96 bins were
+never hit. The line and branch figures meet 90 % even without that
+testbench. A dash stands for a file without points of that type.
 
 ============================= ================= ================= ========
 File                          Line              Branch            Excluded
@@ -77,25 +110,47 @@ File                          Line              Branch            Excluded
 ``dmg_llr_store.sv``          8/8, 100.0 %      8/8, 100.0 %      13
 ``dmg_msg_store.sv``          3/3, 100.0 %      6/6, 100.0 %      4
 ``dmg_pkg.sv``                0/0, −            0/0, −            0
-``dmg_regfile.sv``            57/57, 100.0 %    50/50, 100.0 %    0
+``dmg_regfile.sv``            55/57, 96.5 %     46/50, 92.0 %     0
 ``dmg_row_processor.sv``      13/13, 100.0 %    16/16, 100.0 %    32
 ``dmg_rx_top.sv``             0/0, −            0/0, −            0
 ``dmg_sequencer.sv``          22/22, 100.0 %    22/22, 100.0 %    20
 ``dmg_shipped_table.svh``     0/0, −            0/0, −            0
 ``dmg_slotter.sv``            43/43, 100.0 %    44/44, 100.0 %    0
-**total**                     240/240, 100.0 %  223/223, 100.0 %  115
-total without exclusions      286/286, 100.0 %  286/292, 97.9 %
+**total**                     238/240, 99.2 %   219/223, 98.2 %   115
+total without exclusions      284/286, 99.3 %   282/292, 96.6 %
 ============================= ================= ================= ========
 
-Both totals meet the target of 90 %, with and without the exclusions. The
-run took 432 s: 364 s for the eight builds (the slowest 87 s) and 66 s for
-the 21 runs, two at a time.
+The two lines and four branches missed in ``dmg_regfile.sv`` are reached
+only by the register file unit testbench.
+
+The bins of the covergroups are counted in the table below.
+
+=========== =========== ========
+Group       Bins hit    Excluded
+=========== =========== ========
+cg_set      43/52       0
+cg_frame    11/11       0
+cg_error    10/10       0
+cg_output   12/12       0
+cg_reset    2/2         0
+cg_code     9/9         0
+**total**   87/96       0
+=========== =========== ========
+
+The nine bins never hit all belong to ``cg_set``. No test at M = 32 applies
+a frame length of 128 to 511 (``cp_l.long_``), because the random draws
+keep L at 48 or less and the fixed sets use other lengths. Eight crosses of T with a corner table are left to
+chance, since the corner tables are applied with a random T:
+``one_x_equal``, ``one_x_top``, ``two_x_equal``, ``two_x_shipped``,
+``two_x_zero``, ``four_x_equal``, ``four_x_shipped`` and ``four_x_zero``.
+These are gaps in the stimulus, not bins that cannot be reached, so they
+are not excluded.
 
 4 Runs
 ======
 
-The runs below fed the figures, and all 21 passed. A failed run adds no
-data, and it fails the target even when the figures are met.
+The runs below fed the figures. A failed run adds no data, and it fails the
+target even when the figures are met.
 
 ===================== ==== ================================================
 Run                   Seed Result
@@ -110,14 +165,16 @@ Run                   Seed Result
 ``t_reconfig``        8    passed
 ``t_reset``           9    passed
 ``t_regs``            10   passed
+``t_counters``        28   passed
 ``t_random_init``     12   passed
 ``t_sync_set``        21   passed
 ``t_dec_enable``      22   passed
 ``t_apply_race``      23   passed
-seven unit benches    1    passed: control, cyclic shifter, delta
-                           write-back, exit, message store, register file,
-                           row processor
+six unit benches      1    passed: control, cyclic shifter, delta
+                           write-back, exit, message store, row processor
+register file bench   1    failed: the testbench does not build
 ===================== ==== ================================================
 
 The M = 256 and M = 8 lines of ``dv/tests.list`` run in ``make test`` but
-are not measured here.
+are not measured here. No line of ``dv/tests.list`` carries ``codec`` or
+``loopback`` yet.

@@ -58,3 +58,21 @@ every feature and no known data corruption or hang.
        one-hot select with copies per column is the planned fix if layout
        misses there. The exit capture select is a similar watch item.
      - ``make synth``
+   * - K8
+     - 9 of the 96 cover point bins are never hit, so ``make coverage``
+       fails.
+     - All nine are in ``cg_set``: no run at M = 32 applies L = 128 to 511,
+       and eight crosses of T with the zero, M−1, all-equal or shipped table
+       are left to random draws. A directed sweep of T against every table
+       kind, with one long frame, would close them. The other five groups
+       are complete.
+     - ``make coverage``
+   * - K9
+     - The register file unit testbench does not build, so ``make test``
+       and ``make coverage`` fail on it.
+     - It still drives the encoder status member ``info_late``, which the
+       count of late beats per cutoff replaced with ``late_beats``. The two
+       lines and four branches of ``dmg_regfile.sv`` that only this
+       testbench reaches go unhit, and the line and branch totals still
+       meet 90 % (99.2 % and 98.2 %).
+     - ``make test``, ``make coverage``

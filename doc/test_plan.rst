@@ -67,21 +67,26 @@ t_m8            random fitting sets at M = 8                                    
 3 Cover Points
 ==============
 
-The testbench samples the covergroups listed below. Their figures are
-printed at the end of every run.
+The top-level testbench samples the six covergroups listed below, and
+``make coverage`` requires every one of their 96 bins to be hit in the
+merged data of its runs, unless an exclusion with its reason leaves the bin
+out. Verilator returns 0 from ``get_coverage()``, so the figures that a run
+prints at its end are not used, and the bins are read from the merged
+coverage data instead (Deming-LDPC Coverage Results, section 1).
 
-=========== ==============================================================
-Group       Points
-=========== ==============================================================
-sets        T, W, I, P and L classes, table kind (shipped, random, zero
-            and M−1 shifts, all equal), T by table kind
-frames      data kind (codeword, noisy, zero, saturated, random), fate
-            (accepted, dropped for reconfiguration, ignored), new-set bit
-errors      every cadence error kind
-outputs     tail, UNSAT and CADENCE flags, first position, tail by UNSAT
-resets      reset while idle and under traffic
-codes       every APPLY status code
-=========== ==============================================================
+=========== ==================================================================== ====
+Group       Points                                                               Bins
+=========== ==================================================================== ====
+cg_set      T, W and I values, P and L classes, table kind (shipped, random,     52
+            zero and M−1 shifts, all equal), T by table kind
+cg_frame    data kind (codeword, noisy, zero, saturated, random), fate           11
+            (accepted, dropped for a cadence error or for reconfiguration,
+            ignored), new-set bit
+cg_error    every cadence error kind                                             10
+cg_output   tail, UNSAT and CADENCE flags, first position, tail by UNSAT         12
+cg_reset    reset while idle and under traffic                                   2
+cg_code     every APPLY status code and the code before the first APPLY          9
+=========== ==================================================================== ====
 
 4 Planned Cases
 ===============

@@ -68,7 +68,7 @@ The checks run from the repository root and write only into `build/`.
 | `make lint` | Verilator and slang on every shipped build at M = 256, 32 and 8           |
 | `make elab` | synthesis lint: no latch, combinational loop, undriven or multiply driven net, and the ports of the interface |
 | `make test` | unit testbenches, model self-test, script self-tests and `dv/tests.list`  |
-| `make coverage` | Verilator line and branch coverage of `rtl/` at M = 32, at least 90 % |
+| `make coverage` | Verilator coverage at M = 32: at least 90 % of the lines and branches of `rtl/`, and every cover point bin of the test plan |
 | `make formal` | SymbiYosys proofs of exit order and exactly-once write-back at M = 8   |
 | `make mutants` | the 30 deliberate one-line RTL faults of `dv/mutants`, each against its test |
 | `make synth` | synthesis of variant B at M = 256, slow corner, 96 MHz, outside CI     |
@@ -100,7 +100,8 @@ missed are listed in `doc/known_issues.rst` with their best figure.
 | model against NumPy port and galois H    | 5 sets each at M = 32 and 256   | bit-exact, every codeword H·c = 0        | `make test` (xcheck) |
 | BER gap to flooding sum-product at 1e-4  | W = 6, I = 2, P = 16, D = 5, L = 64 | 0.74 dB (required 0.5 dB, missed)     | `make ber`      |
 | shipped T = 3 table girth                | M = 256                         | 8                                        | `dmg_girth.py --shipped` |
-| line and branch coverage of `rtl/`       | M = 32, 20 top-level and 7 unit runs | 100 % and 100 % after exclusions (97.9 % of branches without) | `make coverage` |
+| line and branch coverage of `rtl/`       | M = 32, 15 top-level and 6 unit runs | 99.2 % and 98.2 % after exclusions (99.3 % and 96.6 % without), register file unit run failed | `make coverage` |
+| cover point bins of the test plan        | M = 32, same runs               | 87 of 96 hit (required every bin, missed) | `make coverage` |
 | exit order and exactly-once write-back   | M = 8, three sets each          | proved (complete k-induction)            | `make formal`   |
 | mutants                                  | 30 one-line faults              | 27 killed, 1 proved equivalent, 2 waived | `make mutants`  |
 | synthesis at 96 MHz, slow corner         | M = 256                         | 1.81 M cells, 24.6 mm², missed by 0.87 ns | `make synth`   |
