@@ -147,7 +147,7 @@ help:
 	@echo "make lint      Verilator and slang on every shipped build"
 	@echo "make elab      synthesis lint of every shipped build"
 	@echo "make test      unit, model, script and top-level tests"
-	@echo "make coverage  Verilator line and branch coverage of rtl/ at M = 32"
+	@echo "make coverage  line, branch and cover point coverage at M = 32"
 	@echo "make formal    SymbiYosys proofs at M = 8"
 	@echo "make mutants   deliberate one-line RTL faults against their tests"
 	@echo "make ber       BER study of the model"
