@@ -25,10 +25,10 @@ The target is met when all of the following hold:
 - every build that a run needs succeeds, and every run passes,
 - the total line and the total branch figure of ``rtl/`` are at least
   90 % after the exclusions,
-- every bin of the listed covergroups is hit, or is left out by an
+- every bin of every covergroup in the data is hit, or is left out by an
   exclusion,
-- every listed covergroup is present in the data, and every exclusion
-  matches at least one point.
+- every covergroup of the test plan is present in the data, and every
+  exclusion matches at least one point.
 
 A run passes when it exits with 0, its last closing count holds at least
 one pass and no failure, its log holds no ``%Error`` line and it wrote its
