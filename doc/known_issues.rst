@@ -59,6 +59,19 @@ every feature and no known data corruption or hang.
        misses there. The exit capture select is a similar watch item.
      - ``make synth``
    * - K8
+     - After an encoder reset, a far decoder that runs frames longer than 64
+       positions or slots longer than 16 cycles can still be inside its old
+       frame when the encoder's first frame arrives, and drops it.
+     - The empty-slot rule after reset counts L + W_MAX + 3 slots of the
+       reset set (Codec Specification 11.4, design review E2).
+     - by reasoning
+   * - K9
+     - The first encoder frame after a reset is coded with the reset set
+       when the information source sends before software restores its set.
+     - The set is bound by a frame's first information beat (Codec
+       Specification 8.4, design review E3).
+     - by reasoning
+   * - K10
      - 9 of the 96 cover point bins are never hit, so ``make coverage``
        fails.
      - All nine are in ``cg_set``: no run at M = 32 applies L = 128 to 511,
@@ -67,12 +80,3 @@ every feature and no known data corruption or hang.
        kind, with one long frame, would close them. The other five groups
        are complete.
      - ``make coverage``
-   * - K9
-     - The register file unit testbench does not build, so ``make test``
-       and ``make coverage`` fail on it.
-     - It still drives the encoder status member ``info_late``, which the
-       count of late beats per cutoff replaced with ``late_beats``. The two
-       lines and four branches of ``dmg_regfile.sv`` that only this
-       testbench reaches go unhit, and the line and branch totals still
-       meet 90 % (99.2 % and 98.2 %).
-     - ``make test``, ``make coverage``
