@@ -93,7 +93,7 @@ every ```ifndef SYNTHESIS`` region of ``rtl/``  114    assertions and the checke
 
 The figures below were measured by ``make coverage`` on this release. The
 line and branch figures meet the target, but 9 of the 96 bins were never
-hit, so the target is not met (known issue K10). A dash stands for a file
+hit, so the target is not met (known issue K13). A dash stands for a file
 without points of that type.
 
 ============================= ================= ================= ========

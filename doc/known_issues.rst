@@ -72,6 +72,31 @@ every feature and no known data corruption or hang.
        Specification 8.4, design review E3).
      - by reasoning
    * - K10
+     - The loopback tests run with a behavioural stand-in transmitter, so
+       none of them checks the encoder RTL, and the transmitter's
+       ``s_info_tready`` and coded output are not compared with a model.
+     - The RTL of variant A (K1) and the model's encoder are not built. The
+       stand-in follows the Codec Specification, section 11, and every run
+       log states that the comparison with the model did not run.
+     - ``make test`` (lb\_ lines)
+   * - K11
+     - The loopback run on the 5.0 dB case compares no hard decision with
+       the information sent.
+     - At M = 32 every frame of that run holds channel values of the wrong
+       sign, and the bench compares bit for bit only where the channel
+       holds none. The run is still compared beat for beat with the far
+       model, and its coded frames pass the H check.
+     - ``make test`` (lb_pauses, seed 36)
+   * - K12
+     - A far decoder with SYNC_SET cannot follow two encoder set changes
+       that are closer together than the line delay.
+     - The decoder holds one pending set, so a second APPLY_DEC replaces the
+       first before the frame marked for it arrives, and that frame is
+       decoded with the second set. Software must wait for
+       IRQ_STATUS.DEC_TAKE before the next APPLY_DEC. Found with lb_sync_set
+       at a line delay of 1,500 cycles, which now waits for the take.
+     - ``make test`` (lb_sync_set)
+   * - K13
      - 9 of the 96 cover point bins are never hit, so ``make coverage``
        fails.
      - All nine are in ``cg_set``: no run at M = 32 applies L = 128 to 511,
