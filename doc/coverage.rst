@@ -35,14 +35,15 @@ one pass and no failure, its log holds no ``%Error`` line and it wrote its
 coverage data. ``make coverage-report`` reports the last runs again, for
 instance after a change to the exclusions.
 
-Lines of ``dv/tests.list`` with the word ``codec`` run on the variant A
-testbench (``dv/top_codec.f``) and lines with the word ``loopback`` on the
-loopback testbench (``dv/loopback/loopback.f``). Both are built only once
-``rtl/dmg_codec.f`` exists, and their lines count toward the figures from
-then on, so the encoder's lines and branches join the 90 % target. As in
-the regression, such a run passes only when the coded frames that it dumps
-pass the H check of ``dv/scripts/dmg_code.py``. While ``rtl/dmg_codec.f``
-is missing these lines are left out, and the report names each of them.
+Lines of ``dv/tests.list`` with the word ``loopback`` run on the loopback
+testbench (``dmg_lb_top`` from ``dv/loopback/loopback.f``), whose far
+decoder is ``dmg_rx_top``. Lines with the word ``codec`` run on the variant A
+testbench (``dv/top_codec.f``), which is built only once ``rtl/dmg_codec.f``
+exists, and they count toward the figures from then on, so the encoder's
+lines and branches join the 90 % target. While ``rtl/dmg_codec.f`` is
+missing these lines are left out, and the report names each of them. As in
+the regression, a loopback or variant A run passes only when the coded
+frames that it dumps pass the H check of ``dv/scripts/dmg_code.py``.
 
 A line with the word ``random-init`` runs with
 ``+verilator+rand+reset+2``, which draws the start value of every variable
@@ -144,7 +145,7 @@ are not excluded.
 4 Runs
 ======
 
-The runs below fed the figures, and all 23 passed. A failed run adds no
+The runs below fed the figures, and all 30 passed. A failed run adds no
 data, and it fails the target even when the figures are met.
 
 ===================== ==== ================================================
@@ -165,11 +166,19 @@ Run                   Seed Result
 ``t_sync_set``        21   passed
 ``t_dec_enable``      22   passed
 ``t_apply_race``      23   passed
+``lb_wp_change``      31   passed
+``lb_pauses``         32   passed
+``lb_pauses``         36   passed
+``lb_sync_set``       33   passed
+``lb_sync_set``       34   passed
+``lb_tx_reset``       35   passed
+``lb_resets``         37   passed
 eight unit benches    1    passed: control, cyclic shifter, delta
                            write-back, events, exit, message store,
                            register file, row processor
 ===================== ==== ================================================
 
 The M = 256 and M = 8 lines of ``dv/tests.list`` run in ``make test`` but
-are not measured here. No line of ``dv/tests.list`` carries ``codec`` or
-``loopback`` yet.
+are not measured here. No line of ``dv/tests.list`` carries ``codec`` yet.
+The loopback runs sample no covergroup, so the bins come from the other 15
+top-level runs.

@@ -36,9 +36,9 @@ COV_RANDOM_INIT := +verilator+rand+reset+2
 # -----------------------------------------------------------------------------
 # Builds
 # -----------------------------------------------------------------------------
-# Lines of dv/tests.list with the word codec or loopback run on the variant A
-# testbenches, which are built once rtl/dmg_codec.f exists. Their file lists
-# define DMG_VARIANT_A.
+# Lines of dv/tests.list with the word loopback run on the loopback testbench,
+# and lines with the word codec on the variant A testbench, which is built
+# once rtl/dmg_codec.f exists. Its file list defines DMG_VARIANT_A.
 COV_VARIANT_A     := $(wildcard rtl/dmg_codec.f)
 
 COV_LIST_top      := $(TB_LIST)
@@ -63,13 +63,15 @@ COV_LINES     := $(if $(wildcard $(TESTS_LIST)),$(shell awk -v m=$(COV_M) '{ sub
                      for (k = 4; k <= NF; k++) if ($$k == "codec" || $$k == "loopback") variant = $$k; \
                      printf "%s-%d-%s-s%s-m%s\n", variant, NR, $$1, $$2, $$3; next } \
                    NF > 0 { printf "badline-%d\n", NR }' $(TESTS_LIST)))
-COV_A_LINES   := $(filter codec-% loopback-%,$(COV_LINES))
-COV_A_RUNS    := $(patsubst loopback-%,list-%,$(patsubst codec-%,list-%,$(COV_A_LINES)))
+COV_A_LINES   := $(filter codec-%,$(COV_LINES))
+COV_LB_LINES  := $(filter loopback-%,$(COV_LINES))
+COV_A_RUNS    := $(patsubst codec-%,list-%,$(COV_A_LINES))
 COV_LEFT_OUT  := $(if $(COV_VARIANT_A),,$(COV_A_RUNS))
-COV_LIST_RUNS := $(filter-out $(COV_A_LINES),$(COV_LINES)) $(if $(COV_VARIANT_A),$(COV_A_RUNS))
+COV_LIST_RUNS := $(filter list-% badline-%,$(COV_LINES)) $(patsubst loopback-%,list-%,$(COV_LB_LINES)) \
+                 $(if $(COV_VARIANT_A),$(COV_A_RUNS))
 COV_RUNS      := $(or $(strip $(COV_LIST_RUNS)),no-tests) $(addprefix unit-,$(UNIT_NAMES))
 
-COV_TOP_BUILDS := top $(if $(COV_VARIANT_A),$(sort $(foreach run,$(COV_A_LINES),$(firstword $(subst -, ,$(run))))))
+COV_TOP_BUILDS := top $(if $(COV_LB_LINES),loopback) $(if $(and $(COV_VARIANT_A),$(COV_A_LINES)),codec)
 COV_BUILDS     := $(COV_TOP_BUILDS) $(addprefix unit-,$(UNIT_NAMES))
 
 # Build results are kept for the report, though make reaches some of them

@@ -100,7 +100,7 @@ missed are listed in `doc/known_issues.rst` with their best figure.
 | model against NumPy port and galois H    | 5 sets each at M = 32 and 256   | bit-exact, every codeword H·c = 0        | `make test` (xcheck) |
 | BER gap to flooding sum-product at 1e-4  | W = 6, I = 2, P = 16, D = 5, L = 64 | 0.74 dB (required 0.5 dB, missed)     | `make ber`      |
 | shipped T = 3 table girth                | M = 256                         | 8                                        | `dmg_girth.py --shipped` |
-| line and branch coverage of `rtl/`       | M = 32, 15 top-level and 8 unit runs | 100 % and 100 % after exclusions (97.9 % of branches without) | `make coverage` |
+| line and branch coverage of `rtl/`       | M = 32, 22 top-level and 8 unit runs | 100 % and 100 % after exclusions (97.9 % of branches without) | `make coverage` |
 | cover point bins of the test plan        | M = 32, same runs               | 87 of 96 hit (required every bin, missed) | `make coverage` |
 | exit order and exactly-once write-back   | M = 8, three sets each          | proved (complete k-induction)            | `make formal`   |
 | mutants                                  | 30 one-line faults              | 27 killed, 1 proved equivalent, 2 waived | `make mutants`  |
