@@ -284,7 +284,7 @@ class dmg_lb_resets extends dmg_lb_test;
     frame = env.source.accepted.size() > 0 ? env.source.accepted[0] : null;
     dmg_tb_log::check(env.source.release_cycle == release_at && frame != null && frame.first_accept == release_at,
                       "the information beat of the first cycle after the transmitter reset was not accepted");
-    env.tx_expect(REG_CFG_W, 32'd6, '1, "write in the transmitter reset");
+    env.tx_expect(REG_CFG_W, 32'd8, '1, "write in the transmitter reset");
     env.wait_quiet();
     env.finish(0);
   endtask

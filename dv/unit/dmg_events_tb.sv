@@ -770,7 +770,7 @@ module dmg_events_tb;
     pending     = 1'b0;
     idle        = 1'b1;
     waiting     = 1'b0;
-    shadow      = '{w: 6, i: 2, p: 16, l: 64, t: 3};
+    shadow      = '{w: 8, i: 2, p: 16, l: 64, t: 3};
     pending_set = shadow;
     active      = shadow;
     irq_status  = '0;
