@@ -177,5 +177,6 @@ package dmg_tb_pkg;
   `include "dmg_tb_tests.svh"
   `include "dmg_tb_tests_extra.svh"
   `include "dmg_tb_tests_counters.svh"
+  `include "dmg_tb_tests_tables.svh"
 
 endpackage

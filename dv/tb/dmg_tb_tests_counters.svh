@@ -357,6 +357,6 @@ function automatic dmg_tb_test make_counters_test(string name, dmg_tb_env env);
   dmg_t_counters counters;
   case (name)
     "t_counters": begin counters = new(env); return counters; end
-    default:      return null;
+    default:      return make_tables_test(name, env);
   endcase
 endfunction
