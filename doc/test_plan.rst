@@ -39,6 +39,9 @@ Test            Stimulus                                                        
 =============== ===================================================================== ==================
 t1_smoke        reset set with T = 1, two codeword frames                             5, 6, 7
 t_all_t         T = 1 to 4 with random tables and fitting W, I, P, L                  3, 5
+t_tables        T = 1 to 4, each on its own grid against the shipped, random, zero,   3, 8.1, 8.2
+                M−1 and all-equal table, switched back to back at frame
+                boundaries, then one frame of L = 128 to 511
 t_random        random fitting sets, noisy frames at several Eb/N0, gaps              5, 6, 8
 t_corners       first row blocks and tails, shifts 0 and M−1, equal tables,           5, 6, 7
                 saturated and zero LLRs, P = 16 and 17, W = 4 with I = 1,
