@@ -22,10 +22,8 @@ endclass
 class dmg_model;
   localparam int IRQ_SLACK        = 4;
 
-  // The variant A encoder is not modelled: exp_info_ready and the coded output
-  // stay low, ENC_ACTIVE keeps the reset set and CNT_ENC_* stay 0. A testbench
-  // must not count those ports or registers as checked.
-  localparam bit ENCODER_MODELLED = 0;
+  // The variant A encoder, its ports and its registers are in dmg_encoder
+  localparam bit ENCODER_MODELLED = 1;
 
   // ---------------------------------------------------------------------------
   // Expected port values
@@ -115,6 +113,7 @@ class dmg_model;
   // Datapath state
   // ---------------------------------------------------------------------------
   dmg_engine           engine;
+  dmg_encoder          encoder;
   byte                 line_llr[2 * BITS];
   byte                 channel[NB * BITS];
   bit                  position_cadence[NB];
@@ -143,6 +142,7 @@ class dmg_model;
     enc_pending    = new();
     foreach (frame_cfg[f]) frame_cfg[f] = new();
     engine         = new();
+    encoder        = new();
     cycle          = 0;
     positions_out  = 0;
     frames_accepted = 0;
@@ -185,6 +185,7 @@ class dmg_model;
     emit_now          = 0;
     invalidate_frames();
     engine.drop_pending();
+    encoder.reset();
   endfunction
 
   function void invalidate_frames();
@@ -226,6 +227,7 @@ class dmg_model;
     if (!rst_n) begin
       reset_state();
       clear_outputs();
+      if (variant_a) encoder.predict(this);
       exp_prdata  = '0;
       exp_pslverr = 0;
       cycle++;
@@ -246,9 +248,11 @@ class dmg_model;
     line_step(now, line_valid, line_data, line_user, line_last);
     if (!idle) datapath_step(now);
     if (emit_now) emit_events();
+    if (variant_a) encoder.step(this, info_valid, info_data, info_last);
     end_of_cycle(now);
     advance();
     predict(now + 1);
+    if (variant_a) encoder.predict(this);
     cycle++;
   endfunction
 

@@ -123,6 +123,7 @@ package dmg_model_pkg;
   `include "dmg_model_cfg.svh"
   `include "dmg_model_code.svh"
   `include "dmg_model_engine.svh"
+  `include "dmg_model_encoder.svh"
   `include "dmg_model_core.svh"
 
 endpackage

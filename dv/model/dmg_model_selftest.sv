@@ -951,6 +951,8 @@ module dmg_model_selftest;
     check(dmg_code::dump_word({stem, ".word"}, set, frame.word) == 0, "codeword dump written");
   endfunction
 
+  `include "dmg_model_selftest_encoder.svh"
+
   initial begin
     int    seed;
     int    speed_frames;
@@ -976,6 +978,10 @@ module dmg_model_selftest;
       test_clear_race();
       test_enable_sync();
       test_variant_a();
+      test_encoder_sets();
+      test_encoder_start();
+      test_encoder_errors();
+      test_encoder_enable_reset();
       if ($value$plusargs("dump=%s", stem)) write_dumps(stem);
     end
 

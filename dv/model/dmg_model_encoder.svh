@@ -1,0 +1,329 @@
+// =============================================================================
+// dmg_model_encoder.svh : cycle model of the variant A streaming encoder
+// =============================================================================
+
+typedef class dmg_model;
+
+// -----------------------------------------------------------------------------
+// One encoder frame, from its first information beat to its last coded beat
+// -----------------------------------------------------------------------------
+class dmg_enc_frame;
+  int        number;
+  dmg_cfg    cfg;
+  bit        new_set;
+  longint    start;
+  column_t   info[];
+  bit        present[][INFO_BEATS];
+  bit        stored[][INFO_BEATS];
+  bit        taken[];
+  position_t word[];
+
+  function new(int number, dmg_cfg cfg, bit new_set);
+    this.number  = number;
+    this.cfg     = cfg.copy();
+    this.new_set = new_set;
+    start        = -1;
+    info         = new[cfg.L - TAILS];
+    present      = new[cfg.L - TAILS];
+    stored       = new[cfg.L - TAILS];
+    taken        = new[cfg.L];
+    word         = new[cfg.L];
+    foreach (info[p]) info[p] = '0;
+    foreach (word[p]) word[p] = '0;
+  endfunction
+
+  function int info_positions();
+    return cfg.L - TAILS;
+  endfunction
+
+  function bit position_ready(int p);
+    for (int b = 0; b < INFO_BEATS; b++)
+      if (!present[p][b]) return 0;
+    return 1;
+  endfunction
+
+  function int last_slot();
+    return int'(start) + cfg.L - 1;
+  endfunction
+endclass
+
+// -----------------------------------------------------------------------------
+// Encoder of dmg_codec_top
+// -----------------------------------------------------------------------------
+// Cycle numbers are those of the coded output port. step() takes the inputs
+// of one cycle, predict() sets the expected TREADY and coded beat of the
+// next one after the register file has ended the cycle.
+class dmg_encoder;
+  localparam int BUFFER = 8;
+
+  // Grid
+  longint        first_slot;
+  longint        slot;
+  int            phase;
+  int            period;
+  int            next_period;
+
+  // Input side
+  bit            ready;
+  dmg_enc_frame  input_frame;
+  int            input_position;
+  int            input_beat;
+  bit            dropping;
+  int            buffered;
+  int            frames_taken;
+
+  // Frames in flight and the previous one
+  dmg_enc_frame  running;
+  dmg_enc_frame  waiting;
+  dmg_cfg        previous_cfg;
+  longint        previous_last;
+
+  // Coded content of the running slot and of the next one
+  bit            slot_valid[2];
+  position_t     slot_word[2];
+  bit            slot_tail[2];
+  bit            slot_first[2];
+  bit            slot_last[2];
+  bit            slot_new_set[2];
+
+  // Counter increments land one cycle after IRQ_STATUS.ENC_ERR
+  int            late_pipe;
+  int            last_pipe;
+
+  // Frames started, for a testbench that reads them back
+  dmg_enc_frame  started[$];
+  int            late_total;
+  int            last_total;
+
+  function new();
+    previous_cfg = new();
+    reset();
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Reset
+  // ---------------------------------------------------------------------------
+  function void reset();
+    previous_cfg.set_reset();
+    first_slot     = longint'(previous_cfg.L + W_MAX + 3);
+    slot           = 0;
+    phase          = 0;
+    period         = previous_cfg.P;
+    next_period    = period;
+    ready          = 0;
+    input_frame    = null;
+    input_position = 0;
+    input_beat     = 0;
+    dropping       = 0;
+    buffered       = 0;
+    running        = null;
+    waiting        = null;
+    previous_last  = -1;
+    late_pipe      = 0;
+    last_pipe      = 0;
+    foreach (slot_valid[k]) slot_valid[k] = 0;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // One cycle
+  // ---------------------------------------------------------------------------
+  function void step(dmg_model model, bit info_valid, bit [INFO_LANES-1:0] info_data, bit info_last);
+    int late = 0;
+    int last_error = 0;
+
+    model.increment[CNT_ENC_LATE] += longint'(late_pipe);
+    model.increment[CNT_ENC_LAST] += longint'(last_pipe);
+
+    if (info_valid && ready) accept(model, info_data, info_last, last_error);
+    if (phase == period - 2) cutoff(model, late);
+
+    if (late != 0 || last_error != 0) model.irq_set[IRQ_ENC_ERR] = 1;
+    late_pipe   = late;
+    last_pipe   = last_error;
+    late_total += late;
+    last_total += last_error;
+
+    advance();
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Information input
+  // ---------------------------------------------------------------------------
+  function void accept(dmg_model model, bit [INFO_LANES-1:0] data, bit last, inout int last_error);
+    dmg_enc_frame frame;
+    bit           due_last;
+
+    if (dropping) begin
+      if (last) dropping = 0;
+      return;
+    end
+
+    // First beat of a frame: the set pending before this cycle, or the last one
+    if (input_frame == null) begin
+      if (model.enc_pending_valid) begin
+        input_frame = new(frames_taken, model.enc_pending, 1);
+        model.enc_pending_valid = 0;
+      end else begin
+        input_frame = new(frames_taken, model.enc_applied, 0);
+      end
+      frames_taken++;
+      model.enc_applied = input_frame.cfg.copy();
+      waiting           = input_frame;
+      input_position    = 0;
+      input_beat        = 0;
+    end
+
+    frame = input_frame;
+
+    // A beat whose cutoff has passed is late and dropped
+    if (!frame.taken[input_position]) begin
+      frame.info[input_position][input_beat * INFO_LANES +: INFO_LANES] = data;
+      frame.present[input_position][input_beat] = 1;
+      frame.stored[input_position][input_beat]  = 1;
+      buffered++;
+    end
+
+    due_last = input_position == frame.info_positions() - 1 && input_beat == INFO_BEATS - 1;
+    if (last && !due_last) begin
+      last_error++;
+      zero_fill(frame);
+      input_frame = null;
+    end else if (due_last) begin
+      if (!last) begin
+        last_error++;
+        dropping = 1;
+      end
+      input_frame = null;
+    end else begin
+      input_beat++;
+      if (input_beat == INFO_BEATS) begin
+        input_beat = 0;
+        input_position++;
+      end
+    end
+  endfunction
+
+  // Beats after an early TLAST are present as zero, except where a cutoff passed
+  function void zero_fill(dmg_enc_frame frame);
+    for (int p = input_position; p < frame.info_positions(); p++) begin
+      if (frame.taken[p]) continue;
+      for (int b = (p == input_position) ? input_beat + 1 : 0; b < INFO_BEATS; b++)
+        frame.present[p][b] = 1;
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Cutoff of the next slot
+  // ---------------------------------------------------------------------------
+  function void cutoff(dmg_model model, inout int late);
+    longint next = slot + 1;
+
+    slot_valid[1] = 0;
+    if (running != null && next > longint'(running.last_slot())) running = null;
+
+    if (running != null) begin
+      take(running, int'(next - running.start), late);
+      return;
+    end
+
+    if (waiting == null || !waiting.position_ready(0)) return;
+    if (next < first_slot) return;
+    if (!waiting.cfg.same_grid(previous_cfg) && next < previous_last + longint'(W_MAX + 4)) return;
+
+    // Frame start
+    running       = waiting;
+    waiting       = null;
+    running.start = next;
+    next_period   = running.cfg.P;
+    previous_cfg  = running.cfg.copy();
+    previous_last = longint'(running.last_slot());
+    started.push_back(running);
+    take(running, 0, late);
+  endfunction
+
+  // Position p takes its beats, and its parity is formed for the next slot
+  function void take(dmg_enc_frame frame, int p, inout int late);
+    bit tail = p >= frame.info_positions();
+
+    if (!tail) begin
+      for (int b = 0; b < INFO_BEATS; b++) begin
+        if (frame.stored[p][b]) buffered--;
+        if (!frame.present[p][b]) late++;
+      end
+      frame.word[p][M-1:0] = frame.info[p];
+    end
+    frame.taken[p] = 1;
+    frame.word[p][BITS-1:M] = parity(frame, p);
+
+    slot_valid[1]   = 1;
+    slot_word[1]    = frame.word[p];
+    slot_tail[1]    = tail;
+    slot_first[1]   = p == 0;
+    slot_last[1]    = p == frame.cfg.L - 1;
+    slot_new_set[1] = frame.new_set;
+  endfunction
+
+  // Row block p solved for the parity column of position p
+  static function column_t parity(dmg_enc_frame frame, int p);
+    column_t sigma = '0;
+    int      phase_p = p % frame.cfg.T;
+    for (int j = 0; j < DL; j++) begin
+      if (p - j < 0) break;
+      for (int c = 0; c < COLS; c++) begin
+        column_t column;
+        if (j == 0 && c == 1) continue;
+        column = frame.word[p - j][c * M +: M];
+        sigma ^= rotate_down(column, frame.cfg.shift[(p - j) % frame.cfg.T][j][c]);
+      end
+    end
+    return rotate_up(sigma, frame.cfg.shift[phase_p][0][1]);
+  endfunction
+
+  // Lane r of the result is lane (r + s) mod M of the column
+  static function column_t rotate_down(column_t column, int s);
+    return (column >> s) | (column << (M - s));
+  endfunction
+
+  // Lane k of the result is lane (k - s) mod M of the column
+  static function column_t rotate_up(column_t column, int s);
+    return (column << s) | (column >> (M - s));
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Grid
+  // ---------------------------------------------------------------------------
+  function void advance();
+    phase++;
+    if (phase < period) return;
+    phase         = 0;
+    slot++;
+    period        = next_period;
+    slot_valid[0] = slot_valid[1];
+    slot_word[0]  = slot_word[1];
+    slot_tail[0]  = slot_tail[1];
+    slot_first[0] = slot_first[1];
+    slot_last[0]  = slot_last[1];
+    slot_new_set[0] = slot_new_set[1];
+    slot_valid[1] = 0;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Ports of the next cycle
+  // ---------------------------------------------------------------------------
+  function void predict(dmg_model model);
+    bit held = input_frame == null && !dropping && (!model.enc_en || waiting != null);
+
+    ready                 = dropping || (buffered < BUFFER && !held);
+    model.exp_info_ready  = ready;
+    model.exp_coded_valid = 0;
+    model.exp_coded_data  = '0;
+    model.exp_coded_user  = '0;
+    model.exp_coded_last  = 0;
+
+    if (!slot_valid[0] || phase >= BEATS || (slot_tail[0] && phase < BEATS / 2)) return;
+    model.exp_coded_valid = 1;
+    model.exp_coded_data  = slot_word[0][phase * LANES +: LANES];
+    model.exp_coded_user  = {slot_first[0] && slot_new_set[0] && phase == 0, slot_first[0] && phase == 0};
+    model.exp_coded_last  = slot_last[0] && phase == BEATS - 1;
+  endfunction
+endclass

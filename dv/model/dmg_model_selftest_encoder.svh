@@ -1,0 +1,496 @@
+// =============================================================================
+// dmg_model_selftest_encoder.svh : encoder cases of the model self-test
+// =============================================================================
+
+// -----------------------------------------------------------------------------
+// One frame of information and what came out of it
+// -----------------------------------------------------------------------------
+class enc_plan;
+  dmg_cfg    cfg;
+  bit        new_set;
+  column_t   info[];
+  int        early_position = -1;
+  int        early_beat;
+  int        extra_beats = -1;
+  int        late_position = -1;
+  int        late_beat;
+
+  longint    accepted[][INFO_BEATS];
+  longint    sof = -1;
+  position_t seen[];
+  int        beats_seen;
+  int        faults;
+
+  function new(dmg_cfg cfg, bit new_set);
+    this.cfg     = cfg.copy();
+    this.new_set = new_set;
+    info         = new[cfg.L - TAILS];
+    accepted     = new[cfg.L - TAILS];
+    seen         = new[cfg.L];
+    foreach (seen[t]) seen[t] = '0;
+    foreach (accepted[p, b]) accepted[p][b] = -1;
+  endfunction
+
+  function void random_info();
+    foreach (info[p])
+      for (int b = 0; b < M; b += 32) info[p][b +: 32] = $urandom;
+  endfunction
+
+  // One bit walks across the information of the frame
+  function void walking_one(int offset);
+    foreach (info[p]) begin
+      info[p] = '0;
+      info[p][(p + offset) % M] = 1;
+    end
+  endfunction
+
+  function bit ends_early(int p, int b);
+    return early_position >= 0 && (p > early_position || (p == early_position && b > early_beat));
+  endfunction
+
+  function longint cutoff(int p);
+    return sof + longint'(p) * cfg.P - 2;
+  endfunction
+
+  // Information the encoder must use: beats accepted by their cutoff, the
+  // rest zero
+  function void used_info(output column_t used[]);
+    used = new[info.size()];
+    foreach (used[p]) begin
+      used[p] = '0;
+      for (int b = 0; b < INFO_BEATS; b++)
+        if (accepted[p][b] >= 0 && accepted[p][b] <= cutoff(p))
+          used[p][b * INFO_LANES +: INFO_LANES] = info[p][b * INFO_LANES +: INFO_LANES];
+    end
+  endfunction
+
+  function int late_beats();
+    int count = 0;
+    foreach (accepted[p, b])
+      if (!ends_early(p, b) && (accepted[p][b] < 0 || accepted[p][b] > cutoff(p))) count++;
+    return count;
+  endfunction
+
+  function int last_errors();
+    return (early_position >= 0) + (extra_beats >= 0);
+  endfunction
+
+  function int beats_due();
+    return (cfg.L - TAILS) * BEATS + TAILS * BEATS / 2;
+  endfunction
+endclass
+
+// -----------------------------------------------------------------------------
+// Information source, APB and coded output around one variant A model
+// -----------------------------------------------------------------------------
+class enc_bench;
+  dmg_model  model;
+  enc_plan   plans[$];
+  int        source;
+  int        position;
+  int        beat;
+  int        extra;
+  bit        valid;
+  int        pause_percent;
+  int        collect;
+  bus_op_t   ops[$];
+  bit        bus_access;
+  bit [31:0] reads[$];
+  longint    cycle;
+  longint    release_cycle;
+  int        faults;
+  string     first_fault;
+  bit        ready_seen[$];
+
+  function new(int pause_percent = 30);
+    model              = new(1);
+    this.pause_percent = pause_percent;
+    cycle              = 0;
+    faults             = 0;
+    first_fault        = "";
+  endfunction
+
+  function void fault(string what);
+    if (faults == 0) first_fault = what;
+    faults++;
+  endfunction
+
+  function void reset(int cycles = 2);
+    repeat (cycles) begin
+      model.tick(0, 0, '0, '0, 0, 0, 0, 0, '0, '0, '0, 1, '1, 1);
+      if (model.exp_coded_valid) fault($sformatf("cycle %0d: coded beat in reset", cycle));
+      cycle++;
+    end
+    release_cycle = cycle;
+    source        = plans.size();
+    collect       = plans.size();
+    position      = 0;
+    beat          = 0;
+    extra         = 0;
+    valid         = 0;
+    if (!model.exp_info_ready) fault("TREADY low in the first cycle after reset");
+  endfunction
+
+  function enc_plan add(dmg_cfg cfg, bit new_set);
+    enc_plan plan = new(cfg, new_set);
+    plan.random_info();
+    plans.push_back(plan);
+    return plan;
+  endfunction
+
+  function void write(int addr, bit [31:0] data);
+    ops.push_back('{1, 12'(addr), data});
+  endfunction
+
+  function void read(int addr);
+    ops.push_back('{0, 12'(addr), 0});
+  endfunction
+
+  function void apply_enc(dmg_cfg cfg);
+    write(ADDR_CFG_W, cfg.W);
+    write(ADDR_CFG_I, cfg.I);
+    write(ADDR_CFG_P, cfg.P);
+    write(ADDR_CFG_L, cfg.L);
+    write(ADDR_CFG_T, cfg.T);
+    for (int n = 0; n < 32; n++) write(ADDR_TABLE + 4 * n, cfg.entry(n));
+    write(ADDR_COMMAND, 2);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Source: TVALID held until TREADY, random pauses between beats
+  // ---------------------------------------------------------------------------
+  function bit held_back(enc_plan plan);
+    if (extra > 0 || plan.late_position != position || plan.late_beat != beat) return 0;
+    return plan.sof < 0 || cycle <= plan.cutoff(position);
+  endfunction
+
+  function void source_beat(output bit drive, output bit [INFO_LANES-1:0] data, output bit last);
+    enc_plan plan;
+    drive = 0;
+    data  = '0;
+    last  = 0;
+    if (source >= plans.size()) return;
+    plan = plans[source];
+    if (!valid) begin
+      if (held_back(plan) || $urandom_range(99) < pause_percent) return;
+      valid = 1;
+    end
+    drive = 1;
+    if (extra > 0) begin
+      data = INFO_LANES'({$urandom, $urandom});
+      last = extra == 1;
+      return;
+    end
+    data = plan.info[position][beat * INFO_LANES +: INFO_LANES];
+    last = (plan.early_position == position && plan.early_beat == beat) ||
+           (plan.extra_beats < 0 && position == plan.cfg.L - TAILS - 1 && beat == INFO_BEATS - 1);
+  endfunction
+
+  function void source_accepted();
+    enc_plan plan = plans[source];
+    valid = 0;
+    if (extra > 0) begin
+      extra--;
+      if (extra == 0) next_frame();
+      return;
+    end
+    plan.accepted[position][beat] = cycle;
+    if (plan.early_position == position && plan.early_beat == beat) begin
+      next_frame();
+      return;
+    end
+    if (position == plan.cfg.L - TAILS - 1 && beat == INFO_BEATS - 1) begin
+      if (plan.extra_beats > 0) extra = plan.extra_beats;
+      else next_frame();
+      return;
+    end
+    beat++;
+    if (beat == INFO_BEATS) begin
+      beat = 0;
+      position++;
+    end
+  endfunction
+
+  function void next_frame();
+    source++;
+    position = 0;
+    beat     = 0;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // One cycle
+  // ---------------------------------------------------------------------------
+  function void step();
+    bit                  ready = model.exp_info_ready;
+    bit                  drive;
+    bit [INFO_LANES-1:0] data;
+    bit                  last;
+    bit                  psel    = 0;
+    bit                  penable = 0;
+    bit                  pwrite  = 0;
+    bit [11:0]           paddr   = '0;
+    bit [31:0]           pwdata  = '0;
+
+    source_beat(drive, data, last);
+    if (ops.size() > 0) begin
+      psel    = 1;
+      penable = bus_access;
+      pwrite  = ops[0].write;
+      paddr   = ops[0].addr;
+      pwdata  = ops[0].data;
+    end
+    ready_seen.push_back(ready);
+
+    model.tick(1, 0, '0, '0, 0, psel, penable, pwrite, paddr, pwdata, 4'hF, drive, data, last);
+    if (drive && ready) source_accepted();
+
+    if (psel && penable) begin
+      if (!ops[0].write) reads.push_back(model.exp_prdata);
+      void'(ops.pop_front());
+      bus_access = 0;
+    end else if (psel) bus_access = 1;
+
+    cycle++;
+    observe();
+  endfunction
+
+  // Coded beat of the cycle that starts now, placed from the frame's own start
+  function void observe();
+    enc_plan plan;
+    longint  relative;
+    int      t;
+    int      k;
+    if (!model.exp_coded_valid) return;
+    if (model.exp_coded_user[0]) begin
+      if (collect >= plans.size()) begin
+        fault($sformatf("cycle %0d: start of a frame nobody sent", cycle));
+        return;
+      end
+      plan     = plans[collect++];
+      plan.sof = cycle;
+      if (model.exp_coded_user[1] != plan.new_set)
+        fault($sformatf("cycle %0d: new-set bit %0d", cycle, model.exp_coded_user[1]));
+    end
+    if (collect == 0) begin
+      fault($sformatf("cycle %0d: coded beat before any start of frame", cycle));
+      return;
+    end
+    plan     = plans[collect - 1];
+    relative = cycle - plan.sof;
+    t        = int'(relative / plan.cfg.P);
+    k        = int'(relative % plan.cfg.P);
+    if (t >= plan.cfg.L || k >= BEATS || (t >= plan.cfg.L - TAILS && k < BEATS / 2)) begin
+      fault($sformatf("cycle %0d: coded beat off the cadence, position %0d beat %0d", cycle, t, k));
+      return;
+    end
+    if (model.exp_coded_user[1] && !model.exp_coded_user[0]) fault($sformatf("cycle %0d: new-set bit alone", cycle));
+    if (model.exp_coded_last != (t == plan.cfg.L - 1 && k == BEATS - 1))
+      fault($sformatf("cycle %0d: TLAST %0d on position %0d beat %0d", cycle, model.exp_coded_last, t, k));
+    plan.seen[t][k * LANES +: LANES] = model.exp_coded_data;
+    plan.beats_seen++;
+  endfunction
+
+  function void run_until(longint limit);
+    while (cycle < limit) step();
+  endfunction
+
+  function void run_bus();
+    while (ops.size() > 0) step();
+  endfunction
+
+  // Every planned frame out, then the last slot of the grid
+  function void run_out(longint limit = 200_000);
+    while (cycle < limit && (collect < plans.size() || plans[plans.size() - 1].beats_seen <
+                             plans[plans.size() - 1].beats_due()))
+      step();
+    run_until(cycle + 300);
+    run_bus();
+    if (cycle >= limit) fault("frames still due at the cycle limit");
+  endfunction
+endclass
+
+// -----------------------------------------------------------------------------
+// Checks of one coded frame
+// -----------------------------------------------------------------------------
+function automatic void check_coded(enc_plan plan, string name);
+  column_t   used[];
+  position_t offline[];
+  string     what = $sformatf("%s, %s", name, plan.cfg.describe());
+  plan.used_info(used);
+  dmg_code::encode(plan.cfg, used, offline);
+  check(plan.beats_seen == plan.beats_due(), $sformatf("%s: %0d of %0d coded beats", what, plan.beats_seen,
+                                                        plan.beats_due()));
+  check(dmg_code::is_codeword(plan.cfg, plan.seen), $sformatf("%s: coded frame fails H c = 0", what));
+  check(plan.seen == offline, $sformatf("%s: coded frame differs from the offline encoder", what));
+endfunction
+
+function automatic void check_enc_bench(enc_bench b, string name);
+  check(b.faults == 0, $sformatf("%s: %0d coded faults, first: %s", name, b.faults, b.first_fault));
+endfunction
+
+function automatic dmg_cfg enc_set(int period, int p_most = 40, int l_most = 40);
+  dmg_cfg set = new();
+  set.draw(p_most, 16, l_most);
+  set.T = period;
+  return set;
+endfunction
+
+// -----------------------------------------------------------------------------
+// Cases
+// -----------------------------------------------------------------------------
+// T = 1 to 4 through APPLY_ENC, random and walking-one information with pauses
+function automatic void test_encoder_sets();
+  enc_bench b = new(35);
+  dmg_cfg   sets[4];
+  enc_plan  plan;
+  int       first_read;
+  b.reset();
+  b.read(ADDR_ENC_ACTIVE);
+  b.read(ADDR_STATUS);
+  b.run_bus();
+  check(b.reads[0] == b.model.active_value(b.model.enc_applied) && b.reads[0][10:8] == 3'(SHIPPED_T),
+        $sformatf("ENC_ACTIVE after reset %h", b.reads[0]));
+  check(b.reads[1][7:4] == 4'(CODE_NONE) && !b.reads[1][9], $sformatf("STATUS after reset %h", b.reads[1]));
+
+  foreach (sets[k]) begin
+    sets[k] = enc_set(k + 1);
+    b.apply_enc(sets[k]);
+    b.read(ADDR_STATUS);
+    b.run_bus();
+    check(b.reads[b.reads.size() - 1][7:4] == 0 && b.reads[b.reads.size() - 1][9],
+          $sformatf("ENC_CODE 0 and ENC_PENDING after APPLY_ENC, STATUS %h", b.reads[b.reads.size() - 1]));
+    plan = b.add(sets[k], 1);
+    plan = b.add(sets[k], 0);
+    plan.walking_one(k);
+    b.run_out();
+    first_read = b.reads.size();
+    b.read(ADDR_ENC_ACTIVE);
+    b.read(ADDR_ENC_ACTIVE_L);
+    b.read(ADDR_STATUS);
+    b.run_bus();
+    check(b.reads[first_read] == b.model.active_value(sets[k]) && b.reads[first_read + 1] == sets[k].L,
+          $sformatf("ENC_ACTIVE %h and ENC_ACTIVE_L %0d for %s", b.reads[first_read], b.reads[first_read + 1],
+                    sets[k].describe()));
+    check(!b.reads[first_read + 2][9], "ENC_PENDING cleared by the take");
+  end
+  foreach (b.plans[n]) check_coded(b.plans[n], $sformatf("set frame %0d", n));
+  check_enc_bench(b, "encoder sets");
+endfunction
+
+// First frame after reset in slot L_R + W_MAX + 3; TREADY low after eight
+// stored beats and while a frame waits for its start
+function automatic void test_encoder_start();
+  enc_bench b = new(0);
+  dmg_cfg   set = new();
+  dmg_cfg   other;
+  enc_plan  first;
+  enc_plan  second;
+  enc_plan  third;
+  int       low_at = -1;
+  b.reset();
+  first  = b.add(set, 0);
+  second = b.add(set, 0);
+  b.run_until(b.release_cycle + 40);
+  for (int n = 0; n < 40 && low_at < 0; n++)
+    if (!b.ready_seen[b.ready_seen.size() - 40 + n]) low_at = n;
+  check(low_at == 8, $sformatf("TREADY low from cycle %0d after reset, the ninth cycle expected", low_at));
+  b.run_out();
+  check(first.sof == b.release_cycle + longint'((64 + W_MAX + 3) * 16),
+        $sformatf("first frame starts %0d cycles after reset", first.sof - b.release_cycle));
+  check(second.sof == first.sof + longint'(64 * 16), "second frame back to back");
+
+  // A P change waits W_MAX + 3 empty slots at the old P
+  other = set.copy();
+  other.P = 20;
+  other.I = 1;
+  b.apply_enc(other);
+  b.run_bus();
+  third = b.add(other, 1);
+  b.run_out();
+  check(third.sof >= second.sof + longint'((64 + W_MAX + 3) * 16),
+        $sformatf("frame with a new P starts %0d cycles after the previous frame", third.sof - second.sof));
+  check((third.sof - b.release_cycle) % 16 == 0, "new P starts on the old grid");
+  foreach (b.plans[n]) check_coded(b.plans[n], $sformatf("start frame %0d", n));
+  check_enc_bench(b, "encoder start");
+endfunction
+
+// Late beat, early TLAST and missing TLAST, counted and zero filled
+function automatic void test_encoder_errors();
+  enc_bench b   = new(20);
+  dmg_cfg   set = enc_set(pick_period(), 32, 32);
+  enc_plan  late;
+  enc_plan  early;
+  enc_plan  missing;
+  enc_plan  clean;
+  int       late_due;
+  int       last_due;
+  b.reset();
+  b.apply_enc(set);
+  b.run_bus();
+  late  = b.add(set, 1);
+  late.late_position = 2 + $urandom_range(set.L - TAILS - 3);
+  late.late_beat     = $urandom_range(INFO_BEATS - 1);
+  early = b.add(set, 0);
+  early.early_position = 1 + $urandom_range(set.L - TAILS - 3);
+  early.early_beat     = $urandom_range(INFO_BEATS - 1);
+  missing = b.add(set, 0);
+  missing.extra_beats = 1 + $urandom_range(9);
+  clean = b.add(set, 0);
+  b.write(ADDR_IRQ_STATUS, 32'h3F);
+  b.run_out();
+
+  late_due = 0;
+  last_due = 0;
+  foreach (b.plans[n]) begin
+    late_due += b.plans[n].late_beats();
+    last_due += b.plans[n].last_errors();
+  end
+  b.read(ADDR_COUNTERS + 4 * CNT_ENC_LATE);
+  b.read(ADDR_COUNTERS + 4 * CNT_ENC_LAST);
+  b.read(ADDR_IRQ_STATUS);
+  b.run_bus();
+  check(late_due > 0, "the held beat came after its cutoff");
+  check(b.reads[0] == late_due, $sformatf("CNT_ENC_LATE %0d, %0d late beats", b.reads[0], late_due));
+  check(b.reads[1] == last_due && last_due == 2, $sformatf("CNT_ENC_LAST %0d, %0d errors", b.reads[1], last_due));
+  check(b.reads[2][IRQ_ENC_ERR], $sformatf("IRQ_STATUS %h without ENC_ERR", b.reads[2]));
+  foreach (b.plans[n]) check_coded(b.plans[n], $sformatf("error frame %0d", n));
+  check_enc_bench(b, "encoder errors");
+endfunction
+
+function automatic int pick_period();
+  return 1 + $urandom_range(T_MAX - 1);
+endfunction
+
+// ENC_EN = 0 holds the input at the frame boundary and a frame in progress
+// is sent in full; a reset empties the buffer and ends the frame in progress
+function automatic void test_encoder_enable_reset();
+  enc_bench b   = new(10);
+  dmg_cfg   set = new();
+  enc_plan  held;
+  enc_plan  after;
+  int       low = 0;
+  b.reset();
+  b.write(ADDR_CTRL, 32'h1);
+  b.run_bus();
+  held = b.add(set, 0);
+  b.run_until(b.cycle + 200);
+  for (int n = b.ready_seen.size() - 190; n < b.ready_seen.size(); n++) low += !b.ready_seen[n];
+  check(low == 190 && held.accepted[0][0] < 0, $sformatf("ENC_EN = 0: TREADY low in %0d of 190 cycles", low));
+  b.write(ADDR_CTRL, 32'h3);
+  b.run_out();
+  check(held.accepted[0][0] >= 0, "ENC_EN = 1 releases the input");
+  check_coded(held, "after ENC_EN");
+
+  // Reset with a frame in progress: nothing of it comes out
+  b.pause_percent = 0;
+  after = b.add(set, 0);
+  while (after.accepted[0][1] < 0) b.step();
+  b.plans.pop_back();
+  b.reset(3);
+  after = b.add(set, 0);
+  b.run_out();
+  check(after.sof == b.release_cycle + longint'((64 + W_MAX + 3) * 16),
+        $sformatf("first frame after reset starts %0d cycles after it", after.sof - b.release_cycle));
+  check_coded(after, "after reset");
+  check_enc_bench(b, "encoder enable and reset");
+endfunction
