@@ -64,10 +64,15 @@ class enc_plan;
     end
   endfunction
 
+  // Missing at the cutoff: neither taken nor zero filled by an earlier TLAST
   function int late_beats();
     int count = 0;
-    foreach (accepted[p, b])
-      if (!ends_early(p, b) && (accepted[p][b] < 0 || accepted[p][b] > cutoff(p))) count++;
+    foreach (accepted[p, b]) begin
+      bit taken  = accepted[p][b] >= 0 && accepted[p][b] <= cutoff(p);
+      bit filled = ends_early(p, b) && accepted[early_position][early_beat] >= 0 &&
+                   accepted[early_position][early_beat] <= cutoff(p);
+      if (!taken && !filled) count++;
+    end
     return count;
   endfunction
 

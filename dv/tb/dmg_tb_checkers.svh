@@ -97,7 +97,32 @@ class dmg_tb_coverage;
     }
   endgroup
 
+  // Variant A information input and coded output
+  covergroup cg_pause with function sample(bit within_frame, bit paused);
+    cp_place: coverpoint within_frame {
+      bins between = {0};
+      bins inner   = {1};
+    }
+    cp_paused:      coverpoint paused;
+    place_by_pause: cross cp_place, cp_paused;
+  endgroup
+
+  covergroup cg_info with function sample(int tlast_case, bit late, bit late_last, bit new_set);
+    cp_tlast: coverpoint tlast_case {
+      bins due     = {0};
+      bins early   = {1};
+      bins missing = {2};
+    }
+    cp_late:      coverpoint late;
+    cp_late_last: coverpoint late_last {
+      bins honoured = {1};
+    }
+    cp_new_set:   coverpoint new_set;
+  endgroup
+
   function new();
+    cg_pause  = new();
+    cg_info   = new();
     cg_set    = new();
     cg_frame  = new();
     cg_error  = new();
@@ -118,10 +143,22 @@ class dmg_tb_coverage;
     cg_error.sample(int'(kind));
   endfunction
 
+  // A late beat that carries the frame's TLAST is honoured though discarded
+  function void sample_info(dmg_tb_info_frame frame);
+    int  tlast_case = frame.early_position >= 0 ? 1 : (frame.extra_beats >= 0 ? 2 : 0);
+    bit  late_last  = 0;
+    if (frame.early_position >= 0)
+      late_last = frame.accepted[frame.early_position][frame.early_beat] > frame.cutoff(frame.early_position);
+    cg_info.sample(tlast_case, frame.late_beats() > 0, late_last, frame.new_set);
+  endfunction
+
   function void report();
     $display("coverage: sets %0.1f%%, frames %0.1f%%, errors %0.1f%%, outputs %0.1f%%, resets %0.1f%%, codes %0.1f%%",
              cg_set.get_coverage(), cg_frame.get_coverage(), cg_error.get_coverage(),
              cg_output.get_coverage(), cg_reset.get_coverage(), cg_code.get_coverage());
+    if (VARIANT_A)
+      $display("coverage: information pauses %0.1f%%, information frames %0.1f%%", cg_pause.get_coverage(),
+               cg_info.get_coverage());
   endfunction
 endclass
 

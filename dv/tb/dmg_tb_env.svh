@@ -14,6 +14,7 @@ class dmg_tb_env;
   dmg_tb_latency                   latency;
   dmg_tb_coverage                  coverage;
   dmg_tb_stimulus                  stimulus;
+  dmg_tb_codec                     codec;
 
   longint                          budget = 100_000;
   longint                          release_cycle;
@@ -44,6 +45,7 @@ class dmg_tb_env;
       scoreboard.run();
       watchdog();
     join_none
+    if (codec != null) codec.start();
   endtask
 
   // The cycle budget, not wall time, detects a hang
@@ -80,6 +82,7 @@ class dmg_tb_env;
     coverage.cg_reset.sample(!line.empty() || !latency.quiet());
     ctl.rst_n <= 1'b0;
     line.on_reset(keep_line);
+    if (codec != null) codec.on_reset();
     applied            = new();
     dmg_tb_log::setting = applied.describe();
     repeat (count) @(ctl.drv_cb);
@@ -228,5 +231,6 @@ class dmg_tb_env;
     dmg_tb_log::note(latency.figures());
     dmg_tb_log::note($sformatf("scoreboard: %0d cycles, %0d output beats, %0d APB accesses compared with the model",
                                scoreboard.cycles, scoreboard.beats, scoreboard.accesses));
+    if (codec != null) codec.report();
   endtask
 endclass

@@ -172,9 +172,11 @@ package dmg_tb_pkg;
   // ---------------------------------------------------------------------------
   `include "dmg_tb_items.svh"
   `include "dmg_tb_agents.svh"
+  `include "dmg_tb_codec.svh"
   `include "dmg_tb_checkers.svh"
   `include "dmg_tb_env.svh"
   `include "dmg_tb_tests.svh"
   `include "dmg_tb_tests_extra.svh"
+  `include "dmg_tb_tests_codec.svh"
 
 endpackage

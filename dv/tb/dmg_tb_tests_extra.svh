@@ -447,6 +447,6 @@ function automatic dmg_tb_test make_extra_test(string name, dmg_tb_env env);
     "t_dec_enable": begin dec_enable = new(env); return dec_enable; end
     "t_apply_race": begin apply_race = new(env); return apply_race; end
     "t_m8":         begin m8         = new(env); return m8;         end
-    default:        return null;
+    default:        return make_codec_test(name, env);
   endcase
 endfunction

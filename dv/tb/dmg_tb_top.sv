@@ -109,6 +109,7 @@ module dmg_tb_top;
     dmg_tb_env  env;
     dmg_tb_test test;
     string      name;
+    string      out_dir;
     int         failed;
 
     if (!$value$plusargs("TEST=%s", name)) name = "t1_smoke";
@@ -119,6 +120,11 @@ module dmg_tb_top;
 `ifdef DMG_VARIANT_A
     env.scoreboard.info  = info_if;
     env.scoreboard.coded = coded_if;
+    if (!$value$plusargs("OUT=%s", out_dir)) begin
+      dmg_tb_log::fail("variant A runs need +OUT for the coded frame dumps");
+      out_dir = ".";
+    end
+    env.codec = new(ctl_if, info_if, coded_if, out_if, env.line, env.stimulus, env.coverage, out_dir);
 `endif
     test = make_test(name, env);
     $display("test %s, seed %0d, M = %0d, variant %s", name, $get_initial_random_seed(), M,

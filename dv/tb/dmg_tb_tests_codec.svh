@@ -1,0 +1,376 @@
+// =============================================================================
+// dmg_tb_tests_codec.svh : variant A tests of the encoder and its loopback
+// =============================================================================
+
+// -----------------------------------------------------------------------------
+// Shared helpers
+// -----------------------------------------------------------------------------
+virtual class dmg_tb_codec_test extends dmg_tb_test;
+  localparam int STATUS_ENC_CODE = 4;
+
+  dmg_tb_codec codec;
+
+  function new(string name, dmg_tb_env env);
+    super.new(name, env);
+    codec = env.codec;
+  endfunction
+
+  // Fails at once on a variant B build, which has no encoder
+  function bit variant_a_build();
+    if (codec == null) dmg_tb_log::fail($sformatf("%s needs the variant A build", name));
+    return codec != null;
+  endfunction
+
+  // Cycles from reset to the end of the first frame, for budgets
+  static function longint first_frame(dmg_tb_set set);
+    return longint'(64 + W_MAX + 3) * 16 + longint'(set.L) * set.P;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Encoder traffic
+  // ---------------------------------------------------------------------------
+  function dmg_tb_info_frame info_frame(dmg_tb_set set, info_kind_e kind = INFO_RANDOM, int offset = 0,
+                                        int pause_percent = 25);
+    dmg_tb_info_frame one = new(set, kind, offset);
+    one.pause_percent = pause_percent;
+    one.lead_most     = pick(0, 3) == 0 ? 2 * set.P : 3;
+    return one;
+  endfunction
+
+  // Until the driver stands at a frame boundary with nothing queued
+  task wait_boundary();
+    codec.driver.background = 0;
+    while (!codec.driver.empty()) env.cycles(1);
+  endtask
+
+  // Until every frame whose first beat was taken has left the coded output
+  task wait_coded();
+    wait_boundary();
+    while (codec.driver.begun.size() > 0 || codec.coded.running != null) env.cycles(1);
+  endtask
+
+  // Shadow set, then APPLY_ENC alone or with APPLY_DEC in one write
+  task apply_encoder(dmg_tb_set set, bit with_decoder);
+    bit [31:0] data;
+    wait_boundary();
+    env.configure(set, 0);
+    env.write(REG_COMMAND, with_decoder ? 32'h3 : 32'h2);
+    env.read(REG_STATUS, data);
+    dmg_tb_log::check(data[STATUS_ENC_CODE +: 4] == 4'(set.code()) && data[STATUS_ENC_PENDING] == (set.code() == 0),
+                      $sformatf("STATUS 0x%08h after APPLY_ENC of %s, expected ENC_CODE %0d", data,
+                                set.describe(), set.code()));
+    if (set.code() == STATUS_OK) codec.driver.applied(set);
+    if (with_decoder) env.took(set);
+  endtask
+
+  // ENC_ACTIVE, ENC_ACTIVE_L and ENC_PENDING once the newest frame took its set
+  task expect_encoder(dmg_tb_set set, string what);
+    env.expect_reg(REG_ENC_ACTIVE, set.active_word(), '1, {what, ": ENC_ACTIVE"});
+    env.expect_reg(REG_ENC_ACTIVE_L, set.active_length(), '1, {what, ": ENC_ACTIVE_L"});
+    env.expect_reg(REG_STATUS, 0, 32'(1) << STATUS_ENC_PENDING, {what, ": ENC_PENDING"});
+  endtask
+
+  // Encoder counters and ENC_ERR against the coded monitor, then cleared.
+  // The decoder's counter check clears every counter, so this one comes first.
+  task check_encoder(string what);
+    bit [31:0] data;
+    env.read(REG_CNT_ENC_LATE, data);
+    dmg_tb_log::check(data == 32'(codec.coded.late_expected),
+                      $sformatf("%s: CNT_ENC_LATE %0d, expected %0d", what, data, codec.coded.late_expected));
+    env.read(REG_CNT_ENC_LAST, data);
+    dmg_tb_log::check(data == 32'(codec.coded.last_expected),
+                      $sformatf("%s: CNT_ENC_LAST %0d, expected %0d", what, data, codec.coded.last_expected));
+    env.read(REG_IRQ_STATUS, data);
+    dmg_tb_log::check(data[EVENT_ENC_ERR] == (codec.coded.late_expected + codec.coded.last_expected != 0),
+                      $sformatf("%s: IRQ_STATUS 0x%08h with %0d encoder errors", what, data,
+                                codec.coded.late_expected + codec.coded.last_expected));
+    env.write(REG_CNT_ENC_LATE, 0);
+    env.write(REG_CNT_ENC_LAST, 0);
+    env.write(REG_IRQ_STATUS, 32'(1) << EVENT_ENC_ERR);
+    codec.coded.late_expected = 0;
+    codec.coded.last_expected = 0;
+  endtask
+
+  // Every looped frame decoded and every position out
+  task wait_loop(string what);
+    wait_coded();
+    env.wait_quiet();
+    check_encoder(what);
+    env.check_counters(what);
+  endtask
+
+  // A reset that abandons whatever the information driver holds
+  task start_codec();
+    codec.driver.background = 0;
+    env.reset();
+  endtask
+endclass
+
+// -----------------------------------------------------------------------------
+// t_codec_walk: walking ones through the encoder and the decoder
+// -----------------------------------------------------------------------------
+class dmg_t_codec_walk extends dmg_tb_codec_test;
+  function new(dmg_tb_env env);
+    super.new("t_codec_walk", env);
+  endfunction
+
+  task body();
+    dmg_tb_set set   = draw(40, 32);
+    int        count = plusarg("FRAMES", 4);
+    longint    compared;
+    if (!variant_a_build()) return;
+    env.budget = first_frame(set) + longint'(count + set.W + 4) * set.L * set.P + 8000;
+    start_codec();
+    codec.coded.loop = 1;
+    apply_encoder(set, 1);
+    compared = codec.hard.frames_compared;
+
+    // Each frame's one starts at another lane, so every lane of both streams walks
+    for (int n = 0; n < count; n++)
+      codec.driver.send(info_frame(set, n == count - 1 ? INFO_RANDOM : INFO_WALKING, n * set.L, pick(5, 40)));
+    wait_loop("walking ones");
+    expect_encoder(set, "walking ones");
+    dmg_tb_log::check(codec.hard.frames_compared - compared == count,
+                      $sformatf("%0d looped frames compared bit by bit, %0d sent",
+                                codec.hard.frames_compared - compared, count));
+  endtask
+endclass
+
+// -----------------------------------------------------------------------------
+// t_codec_tlast: late beats, early and missing TLAST
+// -----------------------------------------------------------------------------
+class dmg_t_codec_tlast extends dmg_tb_codec_test;
+  function new(dmg_tb_env env);
+    super.new("t_codec_tlast", env);
+  endfunction
+
+  task body();
+    dmg_tb_set        set = draw(32, 32);
+    dmg_tb_info_frame one;
+    int               last_position;
+    if (!variant_a_build()) return;
+    env.budget = first_frame(set) + longint'(12 + set.W) * set.L * set.P + 10_000;
+    start_codec();
+    codec.coded.loop = 1;
+    apply_encoder(set, 1);
+    last_position = set.L - TAILS - 1;
+
+    // A late beat inside the frame, and one in the last position
+    one = info_frame(set);
+    one.late_position = pick(1, last_position - 1);
+    one.late_beat     = pick(0, INFO_BEATS - 1);
+    codec.driver.send(one);
+    one = info_frame(set, INFO_WALKING, 3);
+    one.late_position = last_position;
+    one.late_beat     = pick(0, INFO_BEATS - 1);
+    codec.driver.send(one);
+
+    // Early TLAST, on the first beat of a frame too
+    one = info_frame(set);
+    one.early_position = pick(1, last_position - 1);
+    one.early_beat     = pick(0, INFO_BEATS - 1);
+    codec.driver.send(one);
+    one = info_frame(set, INFO_WALKING, 5);
+    one.early_position = 0;
+    one.early_beat     = 0;
+    codec.driver.send(one);
+
+    // TLAST missing, with excess beats up to the next TLAST
+    one = info_frame(set);
+    one.extra_beats = pick(1, 12);
+    codec.driver.send(one);
+    one = info_frame(set);
+    one.extra_beats = 1;
+    codec.driver.send(one);
+
+    // An early TLAST on a late beat is still honoured
+    one = info_frame(set);
+    one.late_position  = pick(1, last_position - 1);
+    one.late_beat      = pick(0, INFO_BEATS - 2);
+    one.early_position = one.late_position;
+    one.early_beat     = one.late_beat;
+    codec.driver.send(one);
+
+    // The due TLAST on a late beat
+    one = info_frame(set);
+    one.late_position = last_position;
+    one.late_beat     = INFO_BEATS - 1;
+    codec.driver.send(one);
+
+    codec.driver.send(info_frame(set, INFO_WALKING, 7));
+    wait_loop("late beats and TLAST");
+    expect_encoder(set, "late beats and TLAST");
+  endtask
+endclass
+
+// -----------------------------------------------------------------------------
+// t_codec_reset: the reset in mid-traffic, then accesses in the first cycle
+// -----------------------------------------------------------------------------
+class dmg_t_codec_reset extends dmg_tb_codec_test;
+  function new(dmg_tb_env env);
+    super.new("t_codec_reset", env);
+  endfunction
+
+  // Reset held for hold cycles from the next edge; an APB read, an
+  // information beat and a line start of frame in the first cycle after it.
+  // A hold of 2 or more lets both streams queue their frames inside the reset.
+  task reset_and_access(int hold, string what);
+    dmg_tb_set        shipped = new();
+    dmg_tb_info_frame info    = info_frame(shipped, INFO_WALKING, pick(0, M - 1), 0);
+    dmg_tb_frame      line;
+    longint           release_at;
+    env.cycles(1);
+    release_at     = now() + hold;
+    info.lead_most = 0;
+    line           = frame(shipped, DATA_CODEWORD);
+    line.start_at  = release_at;
+    fork
+      env.reset(hold, 0);
+      begin
+        env.cycles(1);
+        codec.driver.send(info);
+        env.send(line);
+      end
+      env.expect_reg(REG_ID, ID_EXPECTED, '1, {what, ": access in the first cycle"}, release_at);
+    join
+    dmg_tb_log::check(env.apb.last_access == release_at,
+                      $sformatf("%s: access at cycle %0d, reset released at %0d", what, env.apb.last_access,
+                                release_at));
+    wait_coded();
+    dmg_tb_log::check(info.accepted[0][0] == release_at,
+                      $sformatf("%s: first information beat taken at cycle %0d, reset released at %0d", what,
+                                info.accepted[0][0], release_at));
+    dmg_tb_log::check(info.sof == release_at + longint'(64 + W_MAX + 3) * 16,
+                      $sformatf("%s: first coded frame %0d cycles after reset, %0d slots of 16 expected", what,
+                                info.sof - release_at, 64 + W_MAX + 3));
+    env.wait_quiet();
+    dmg_tb_log::check(line.fate == FATE_ACCEPTED && line.sof_cycle == release_at,
+                      $sformatf("%s: line start of frame at cycle %0d %s", what, line.sof_cycle, line.fate.name()));
+    check_encoder(what);
+    env.check_counters(what);
+  endtask
+
+  task body();
+    dmg_tb_set        set = draw(24, 24);
+    dmg_tb_info_frame one;
+    bit [31:0]        data;
+    if (!variant_a_build()) return;
+    env.budget = 12 * first_frame(set) + 20 * longint'(set.L) * set.P + 20_000;
+    start_codec();
+
+    // Reset with every part busy: information input, coded output, decoder
+    codec.coded.loop = 1;
+    apply_encoder(set, 1);
+    for (int n = 0; n < 3; n++) codec.driver.send(info_frame(set, INFO_RANDOM, 0, pick(10, 50)));
+    while (codec.coded.frames_checked == 0) env.cycles(1);
+    env.cycles(pick(1, set.L * set.P - 1));
+    codec.coded.loop = 0;
+    reset_and_access(pick(2, 5), "reset with the encoder and decoder busy");
+
+    // Reset while the information input waits at a full buffer
+    for (int n = 0; n < 2; n++) codec.driver.send(info_frame(env.applied, INFO_RANDOM, 0, 0));
+    env.cycles(pick(20, 400));
+    reset_and_access(pick(2, 5), "reset with a full information buffer");
+
+    // Reset in the middle of a late beat's wait and with a missing TLAST dropping
+    one = info_frame(env.applied);
+    one.late_position = pick(2, env.applied.L - TAILS - 1);
+    one.late_beat     = pick(0, INFO_BEATS - 1);
+    codec.driver.send(one);
+    while (one.sof < 0 || now() <= one.cutoff(one.late_position)) env.cycles(1);
+    env.cycles(pick(1, 30));
+    reset_and_access(pick(2, 5), "reset after a late beat");
+    one = info_frame(env.applied);
+    one.extra_beats = 40;
+    codec.driver.send(one);
+    while (!(codec.driver.current == one && codec.driver.extra > 0 && codec.driver.extra < 30)) env.cycles(1);
+    reset_and_access(pick(2, 5), "reset while excess beats are dropped");
+
+    // ENC_EN and CTRL after reset
+    env.expect_reg(REG_CTRL, 32'h3, '1, "CTRL after reset");
+    env.expect_reg(REG_STATUS, 32'(STATUS_NONE) << STATUS_ENC_CODE, 32'hF0 | (32'(1) << STATUS_ENC_PENDING),
+                   "ENC_CODE after reset");
+    env.read(REG_ENC_ACTIVE, data);
+    dmg_tb_log::check(data == env.applied.active_word(), $sformatf("ENC_ACTIVE 0x%08h after reset", data));
+  endtask
+endclass
+
+// -----------------------------------------------------------------------------
+// t_codec_random: random sets for both sides, looped with SYNC_SET
+// -----------------------------------------------------------------------------
+class dmg_t_codec_random extends dmg_tb_codec_test;
+  function new(dmg_tb_env env);
+    super.new("t_codec_random", env);
+  endfunction
+
+  function dmg_tb_info_frame random_frame(dmg_tb_set set);
+    dmg_tb_info_frame one  = info_frame(set, pick(0, 3) == 0 ? INFO_WALKING : INFO_RANDOM, pick(0, M - 1),
+                                        pick(0, 60));
+    int               draw = pick(0, 9);
+    int               last_position = set.L - TAILS - 1;
+    if (draw == 0) begin
+      one.late_position = pick(1, last_position);
+      one.late_beat     = pick(0, INFO_BEATS - 1);
+    end else if (draw == 1) begin
+      one.early_position = pick(0, last_position - 1);
+      one.early_beat     = pick(0, INFO_BEATS - 1);
+    end else if (draw == 2) begin
+      one.extra_beats = pick(1, 8);
+    end
+    return one;
+  endfunction
+
+  task body();
+    int        count = plusarg("SETS", 3);
+    dmg_tb_set sets[$];
+    longint    compared;
+    longint    sent = 0;
+    if (!variant_a_build()) return;
+    for (int s = 0; s < count; s++) sets.push_back(pick(0, 4) == 0 ? draw(128, 24) : draw(48, 40));
+    env.budget = first_frame(env.applied) + 20_000;
+    foreach (sets[s]) env.budget += longint'(4 + W_MAX + 4) * sets[s].L * sets[s].P + longint'(W_MAX + 4) * 255;
+    start_codec();
+    env.write(REG_CTRL, 32'h7);
+    codec.coded.loop       = 1;
+    codec.coded.noise_case = env.stimulus.has_noise() ? pick(0, 15) : -1;
+    compared = codec.hard.frames_compared;
+
+    // With SYNC_SET the decoder takes each set at the first frame coded with it
+    foreach (sets[s]) begin
+      int frames = pick(1, 3);
+      if (pick(0, 1) == 0) begin
+        apply_encoder(sets[s], 1);
+      end else begin
+        env.configure(sets[s], 0);
+        env.apply_dec();
+        apply_encoder(sets[s], 0);
+        env.took(sets[s]);
+      end
+      for (int n = 0; n < frames; n++) codec.driver.send(random_frame(sets[s]));
+      sent += frames;
+      wait_boundary();
+    end
+    wait_loop("random sets");
+    expect_encoder(sets[sets.size() - 1], "random sets");
+    dmg_tb_log::check(codec.hard.frames_compared - compared == sent,
+                      $sformatf("%0d looped frames decoded, %0d sent", codec.hard.frames_compared - compared, sent));
+    dmg_tb_log::check(env.line.recon_expected == 0, "a looped frame was lost to a W or P change");
+  endtask
+endclass
+
+// -----------------------------------------------------------------------------
+// Selection by name
+// -----------------------------------------------------------------------------
+function automatic dmg_tb_test make_codec_test(string name, dmg_tb_env env);
+  dmg_t_codec_walk   walk;
+  dmg_t_codec_tlast  tlast;
+  dmg_t_codec_reset  reset;
+  dmg_t_codec_random random;
+  case (name)
+    "t_codec_walk":   begin walk   = new(env); return walk;   end
+    "t_codec_tlast":  begin tlast  = new(env); return tlast;  end
+    "t_codec_reset":  begin reset  = new(env); return reset;  end
+    "t_codec_random": begin random = new(env); return random; end
+    default:          return null;
+  endcase
+endfunction
