@@ -22,11 +22,12 @@ every feature and no known data corruption or hang.
    * - K1
      - Variant A (``dmg_codec_top``, the streaming encoder and the
        hard-decision top) is not built.
-     - The rules are fixed in the Codec Specification, section 11, and its
-       cases are planned in the test plan, section 4. The exit unit already
-       builds the hard-decision format, and the reference model does not
-       yet model the encoder.
-     - none
+     - The rules are fixed in the Codec Specification, section 11. The
+       reference model predicts the encoder cycle by cycle and the variant A
+       tests of the test plan are written, but the eleven ``codec`` lines of
+       ``dv/tests.list`` fail until ``rtl/dmg_codec.f`` exists. Cases R4, S1
+       and S2 wait for the loopback bench.
+     - ``make test``
    * - K2
      - The BER target is missed at the reset set.
      - At W = 6, I = 2, P = 16 and the RTL's D = 5, the windowed decoder
@@ -64,3 +65,27 @@ every feature and no known data corruption or hang.
        one-hot select with copies per column is the planned fix if layout
        misses there. The exit capture select is a similar watch item.
      - ``make synth``
+   * - K8
+     - The encoder model reads two rules of the Codec Specification where
+       the text is open.
+     - Beats zero filled after an early TLAST take no place in the buffer
+       of 8 beats, because section 11.3 counts stored beats only. The TLAST
+       rules of section 11.7 also apply to a late beat that is discarded,
+       as section 11.6 says TLAST is honoured there. A design that reads
+       either rule otherwise fails on TREADY or on the coded beats.
+     - model self-test
+   * - K9
+     - Looped frames sent through a noise case are not compared bit by bit
+       with the information.
+     - The hard-decision monitor only counts their wrong decisions, because
+       decoding may fail at the Eb/N0 of the case. Their every output beat
+       is still compared with the model, and frames looped at a constant
+       magnitude are compared with the information.
+     - ``make test``
+   * - K10
+     - The coded monitor takes each frame's start from the coded output.
+     - A frame that starts in the wrong slot moves its cutoffs with it, so
+       the monitor alone would not see it. The model comparison of every
+       coded beat catches it, and only the first frame after a reset has its
+       start slot checked without the model.
+     - ``make test``

@@ -7,9 +7,10 @@ Deming-LDPC Test Plan
 1 Approach
 ==========
 
-Every top-level test drives ``dmg_rx_top`` from its ports and compares
-every output beat, its cycle, TUSER and TLAST, ``irq`` and every APB read
-with the reference model (``dv/model``), which was written from the
+Every top-level test drives ``dmg_rx_top``, or ``dmg_codec_top`` on the
+variant A build, from its ports and compares every output beat, its cycle,
+TUSER and TLAST, ``s_info_tready`` in every cycle, ``irq`` and every APB
+read with the reference model (``dv/model``), which was written from the
 Deming-LDPC Codec Specification and the Deming-LDPC Interface without the
 RTL. A latency checker that does not use the model expects the first beat
 of every accepted position exactly (W+2)·P cycles after its reference cycle,
@@ -20,7 +21,25 @@ Counters are compared once the decoder has been idle for a slot (Interface
 The model itself is checked against two independent implementations: its
 encoder against the galois H check of ``dv/scripts/dmg_code.py``, and its
 windowed decoder against the NumPy port in ``dv/scripts/dmg_ber.py``, bit
-for bit on the exited posteriors (``xcheck`` runs of ``make test``).
+for bit on the exited posteriors (``xcheck`` runs of ``make test``). The
+model self-test runs the cycle model of the streaming encoder at T = 1 to
+4 with paused information, late beats and TLAST errors, and checks every
+frame it codes for H·c = 0 and against the offline encoder.
+
+On the variant A build three checkers work without the model. The coded
+monitor places every coded beat from its frame's start and compares the
+information column of every position with the information sent, where a
+beat taken after its cutoff or after an early TLAST is zero. It writes
+every coded frame to ``coded_NNN.txt`` in the run's folder, and the run
+passes only when ``dv/scripts/dmg_code.py`` finds H·c = 0 and the
+reference parity in every one of them. When a test loops the coded output
+back into the line input, one cycle later and with the LLR sign flipped
+where the coded bit is 1, the hard-decision monitor compares every decision
+of every looped frame with the information, lane i of beat k against bit
+k·M/4 + i. Frames looped through a noise case are counted there, not
+failed. Every variant A test also keeps the encoder busy with random frames
+unless it drives the information input itself, so t1_smoke and t_regs
+exercise the encoder too.
 
 Unit testbenches with their own behavioural references cover the hardest
 units: the row processor with its check units, the cyclic shifter, the
@@ -43,20 +62,43 @@ t_corners       first row blocks and tails, shifts 0 and M−1, equal tables,   
                 saturated and zero LLRs, P = 16 and 17, W = 4 with I = 1,
                 L = 16 with W = 8, W = 8 with I = 8, a start of frame while the
                 previous frame is in the window
-t_target        W = 6, I = 2, P = 16, 64 back-to-back frames of L = 64               5.3
-t_cadence       every cadence error of 9.1, also next to a frame boundary            9.1
-t_reconfig      APPLY in mid-frame changing the table, I, W or P, gap-free and       8
+t_target        W = 6, I = 2, P = 16, 64 back-to-back frames of L = 64                5.3
+t_cadence       every cadence error of 9.1, also next to a frame boundary             9.1
+t_reconfig      APPLY in mid-frame changing the table, I, W or P, gap-free and        8
                 with a gap, APPLY in the cycle of a start of frame
-t_reset         reset in mid-traffic at the reset set and at a restored set, an      8.4, 10
+t_reset         reset in mid-traffic at the reset set and at a restored set, an       8.4, 10
                 access and a start of frame in the first cycle after reset
-t_regs          every register, PSTRB, PSLVERR, W1C, counter clears against          Interface 3, 4
+t_regs          every register, PSTRB, PSLVERR, W1C, counter clears against           Interface 3, 4
                 increments, every refusal code, APPLY while pending
-t_random_init   the design starts from random flop values                            10
-t_sync_set      SYNC_SET with and without the new-set bit, W or P changes            8.2, 8.3
-t_dec_enable    DEC_EN cleared with a frame in flight and set again                  Interface 4.5
-t_apply_race    APPLY_DEC one cycle before, in and after the start-of-frame cycle,   Interface 4.1, 4.2
+t_random_init   the design starts from random flop values                             10
+t_sync_set      SYNC_SET with and without the new-set bit, W or P changes             8.2, 8.3
+t_dec_enable    DEC_EN cleared with a frame in flight and set again                   Interface 4.5
+t_apply_race    APPLY_DEC one cycle before, in and after the start-of-frame cycle,    Interface 4.1, 4.2
                 with and without a pending set
-t_m8            random fitting sets at M = 8                                         5, 6
+t_m8            random fitting sets at M = 8                                          5, 6
+=============== ===================================================================== ==================
+
+The variant A tests below run on the variant A build (the word ``codec`` in
+``dv/tests.list``), mostly at M = 32, with one run at M = 256 and one at
+M = 8. t1_smoke and t_regs also run on that build. Every information beat
+is held until TREADY takes it, with random pauses between and inside
+frames.
+
+=============== ===================================================================== ==================
+Test            Stimulus                                                              Specification
+=============== ===================================================================== ==================
+t_codec_walk    a random set on both sides, walking-one frames and one random         3, 4, 7.4, 11
+                frame looped into the decoder, every decision compared
+t_codec_tlast   late beats inside a frame and in its last information position,       11.6, 11.7
+                early TLAST also on the first beat, missing TLAST with 1 to 12
+                excess beats, an early and a due TLAST on a late beat
+t_codec_reset   reset with the encoder, the buffer and the decoder busy, with a       10, 11.8,
+                full buffer, after a late beat and while excess beats are dropped,    Interface 5
+                then an APB read, an information beat and a line start of frame
+                in the first cycle after it
+t_codec_random  random sets drawn for APPLY_ENC and APPLY_DEC (together or apart),    8.3, 11.4
+                random, walking and faulty frames looped with SYNC_SET, through
+                a constant magnitude or a noise case
 =============== ===================================================================== ==================
 
 3 Cover Points
@@ -76,28 +118,33 @@ errors      every cadence error kind
 outputs     tail, UNSAT and CADENCE flags, first position, tail by UNSAT
 resets      reset while idle and under traffic
 codes       every APPLY status code
+pauses      information beat after a pause or at once, at a frame start
+            and inside a frame
+information TLAST due, early or missing, late beats, a TLAST honoured on a
+            late beat, new-set mark of the coded frame
 =========== ==============================================================
 
-4 Planned Cases
+4 Encoder Cases
 ===============
 
-The cases below belong to the encoder of variant A, which is not built
-yet. Their rules are fixed in the Codec Specification, section 11, and
-they are listed in the known-issues list until they run.
+The cases below belong to the encoder of variant A. Their rules are fixed
+in the Codec Specification, section 11. R3, R5 and S3 are run by the
+variant A tests named in the table below. R4, S1 and S2 need a far decoder
+and are planned for the loopback bench.
 
-======= ==================================================================
-Case    Test
-======= ==================================================================
-R3      encoder to decoder round trip with walking-one and random
-        information, checked bit by bit against the lane rule
-R4      variant A loopback with APPLY_ENC and APPLY_DEC changing W or P,
+======= ==================================================================== ================
+Case    Test                                                                 Run by
+======= ==================================================================== ================
+R3      encoder to decoder round trip with walking-one and random            t_codec_walk,
+        information, checked bit by bit against the lane rule                t_codec_random
+R4      variant A loopback with APPLY_ENC and APPLY_DEC changing W or P,     planned
         with the W_MAX+3 empty slots and one lost frame at most
-R5      random pauses of the information source between and inside frames,
-        every coded frame checked for H·c = 0 by ``dmg_code.py``
-S1      encoder marks the first frame of a new set, far decoder with
+R5      random pauses of the information source between and inside           every variant A
+        frames, every coded frame checked for H·c = 0 by ``dmg_code.py``     test
+S1      encoder marks the first frame of a new set, far decoder with         planned
         SYNC_SET and a line delay longer than one frame
-S2      encoder reset under traffic with L+W_MAX+3 empty slots before its
+S2      encoder reset under traffic with L+W_MAX+3 empty slots before its    planned
         first frame, far decoder loses no frame after it
-S3      a late information beat discarded, later beats in their own
+S3      a late information beat discarded, later beats in their own          t_codec_tlast
         places, TLAST honoured on a discarded beat
-======= ==================================================================
+======= ==================================================================== ================
