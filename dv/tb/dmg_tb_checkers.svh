@@ -421,9 +421,9 @@ class dmg_tb_scoreboard;
         ok = 0;
         dmg_tb_log::fail($sformatf("s_info_tready %b, expected %0b", info.tready, exp_info_ready));
       end
-      if (coded.tvalid !== exp_coded_valid ||
-          (exp_coded_valid && (coded.tdata !== exp_coded_data || coded.tuser !== exp_coded_user ||
-                               coded.tlast !== exp_coded_last))) begin
+      // TDATA, TUSER and TLAST of the coded output are zero while TVALID is low
+      if (coded.tvalid !== exp_coded_valid || coded.tdata !== exp_coded_data ||
+          coded.tuser !== exp_coded_user || coded.tlast !== exp_coded_last) begin
         ok = 0;
         dmg_tb_log::fail($sformatf("coded output mismatch: expected valid %0b user %b last %0b data %h, seen valid %b user %b last %b data %h",
                                    exp_coded_valid, exp_coded_user, exp_coded_last, exp_coded_data,
