@@ -24,7 +24,7 @@ every feature and no known data corruption or hang.
        hard-decision top) is not built.
      - The rules are fixed in the Codec Specification, section 11. The
        reference model predicts the encoder cycle by cycle and the variant A
-       tests of the test plan are written, but the eleven ``codec`` lines of
+       tests of the test plan are written, but the twelve ``codec`` lines of
        ``dv/tests.list`` fail until ``rtl/dmg_codec.f`` exists. Cases R4, S1
        and S2 wait for the loopback bench.
      - ``make test``

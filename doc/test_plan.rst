@@ -99,6 +99,10 @@ t_codec_reset   reset with the encoder, the buffer and the decoder busy, with a 
 t_codec_random  random sets drawn for APPLY_ENC and APPLY_DEC (together or apart),    8.3, 11.4
                 random, walking and faulty frames looped with SYNC_SET, through
                 a constant magnitude or a noise case
+t_codec_regs    encoder registers after reset, every refusal code of APPLY_ENC and    11.4, 11.8,
+                of both APPLY bits, APPLY_ENC while pending, ENC_EN = 0 holding       Interface 3, 4.7
+                the first beat and releasing it one cycle after the write,
+                APPLY_ENC in and one cycle before the cycle of a first beat
 =============== ===================================================================== ==================
 
 3 Cover Points

@@ -359,6 +359,165 @@ class dmg_t_codec_random extends dmg_tb_codec_test;
 endclass
 
 // -----------------------------------------------------------------------------
+// t_codec_regs: encoder registers, refusals, the set take and ENC_EN
+// -----------------------------------------------------------------------------
+class dmg_t_codec_regs extends dmg_tb_codec_test;
+  function new(dmg_tb_env env);
+    super.new("t_codec_regs", env);
+  endfunction
+
+  task expect_codes(int dec_code, int enc_code, bit enc_pending, string what);
+    bit [31:0] data;
+    env.read(REG_STATUS, data);
+    dmg_tb_log::check(data[3:0] == 4'(dec_code) && data[STATUS_ENC_CODE +: 4] == 4'(enc_code) &&
+                      data[STATUS_ENC_PENDING] == enc_pending,
+                      $sformatf("%s: STATUS 0x%08h, expected DEC_CODE %0d ENC_CODE %0d ENC_PENDING %0b", what,
+                                data, dec_code, enc_code, enc_pending));
+  endtask
+
+  task refused(int code);
+    bit [31:0] data;
+    env.read(REG_IRQ_STATUS, data);
+    dmg_tb_log::check(data[EVENT_REFUSED] == (code != STATUS_OK),
+                      $sformatf("IRQ_STATUS 0x%08h after an APPLY_ENC with code %0d", data, code));
+    env.write(REG_IRQ_STATUS, 32'(1) << EVENT_REFUSED);
+  endtask
+
+  // A frame sent back to back after one whose input ends on its first
+  // position: its first beat waits for that frame's start and is taken in
+  // the cycle after the start's cutoff
+  task take_race(dmg_tb_set running, dmg_tb_set next, int offset, string what);
+    dmg_tb_info_frame first  = info_frame(running, INFO_RANDOM, 0, 0);
+    dmg_tb_info_frame short_ = info_frame(running, INFO_RANDOM, 0, 0);
+    dmg_tb_info_frame racer  = info_frame(running, INFO_WALKING, pick(0, M - 1), 0);
+    dmg_tb_info_frame after  = info_frame(next, INFO_RANDOM, 0, 0);
+    longint           take_at;
+    short_.early_position = 0;
+    short_.early_beat     = INFO_BEATS - 1;
+    first.lead_most  = 0;
+    short_.lead_most = 0;
+    racer.lead_most  = 0;
+    codec.driver.send(first);
+    codec.driver.send(short_);
+    codec.driver.send(racer);
+    env.configure(next, 0);
+    while (first.sof < 0) env.cycles(1);
+    take_at = first.sof + longint'(running.L) * running.P - 1;
+    env.write(REG_COMMAND, 32'h2, 4'hF, take_at + offset);
+    codec.driver.applied(next);
+
+    // Taken when the APPLY completed one cycle before the first beat
+    if (offset < 0) begin
+      racer.set     = next.copy();
+      racer.new_set = 1;
+      codec.driver.encoder_new_set = 0;
+    end
+    codec.driver.send(after);
+    wait_coded();
+    dmg_tb_log::check(racer.accepted[0][0] == take_at,
+                      $sformatf("%s: racing frame taken at cycle %0d, expected %0d", what, racer.accepted[0][0],
+                                take_at));
+    expect_encoder(next, what);
+  endtask
+
+  task body();
+    dmg_tb_set        shipped = new();
+    dmg_tb_set        good    = draw(40, 24);
+    dmg_tb_set        other;
+    dmg_tb_set        bad;
+    dmg_tb_info_frame one;
+    bit [31:0]        data;
+    longint           access;
+    int               codes[$] = '{STATUS_W_RANGE, STATUS_I_RANGE, STATUS_P_RANGE, STATUS_L_RANGE,
+                                   STATUS_T_RANGE, STATUS_FIT_SLOT, STATUS_FIT_WB};
+    if (!variant_a_build()) return;
+    env.budget = 20 * first_frame(good) + 20_000;
+    start_codec();
+
+    // Reset values
+    env.expect_reg(REG_CTRL, 32'h3, '1, "CTRL");
+    env.expect_reg(REG_ENC_ACTIVE, shipped.active_word(), '1, "ENC_ACTIVE");
+    env.expect_reg(REG_ENC_ACTIVE_L, shipped.active_length(), '1, "ENC_ACTIVE_L");
+    env.expect_reg(REG_CNT_ENC_LATE, 0, '1, "CNT_ENC_LATE");
+    env.expect_reg(REG_CNT_ENC_LAST, 0, '1, "CNT_ENC_LAST");
+    expect_codes(STATUS_NONE, STATUS_NONE, 0, "after reset");
+    env.write(REG_ENC_ACTIVE, '1, 4'hF, -1, 1);
+    env.write(REG_ENC_ACTIVE_L, '1, 4'hF, -1, 1);
+
+    // Every refusal code through APPLY_ENC alone, then through both APPLY bits
+    foreach (codes[k]) begin
+      bad = draw(64, 64);
+      case (codes[k])
+        STATUS_W_RANGE:  bad.W = pick(0, 1) ? 3 : 9;
+        STATUS_I_RANGE:  bad.I = pick(0, 1) ? 0 : 9;
+        STATUS_P_RANGE:  bad.P = 15;
+        STATUS_L_RANGE:  bad.L = pick(0, 1) ? 15 : 513;
+        STATUS_T_RANGE:  bad.T = pick(0, 1) ? 0 : 5;
+        STATUS_FIT_SLOT: begin bad.W = 8; bad.I = 3; bad.P = 16; end
+        default:         begin bad.W = 4; bad.I = 4; bad.P = 19; end
+      endcase
+      dmg_tb_log::check(bad.code() == codes[k], $sformatf("plan: %s refuses with %0d", bad.describe(), bad.code()));
+      env.configure(bad, 0);
+      env.write(REG_COMMAND, 32'h2);
+      expect_codes(STATUS_NONE, codes[k], 0, "refused APPLY_ENC");
+      refused(codes[k]);
+    end
+    env.configure(bad, 0);
+    env.write(REG_COMMAND, 32'h3);
+    expect_codes(codes[codes.size() - 1], codes[codes.size() - 1], 0, "refused APPLY of both sides");
+    refused(STATUS_FIT_WB);
+
+    // Pending, replaced, kept by a refusal, taken by the next frame
+    other = draw(40, 24);
+    env.configure(other, 0);
+    env.write(REG_COMMAND, 32'h2);
+    expect_codes(STATUS_FIT_WB, STATUS_OK, 1, "APPLY_ENC accepted");
+    env.configure(good, 0);
+    env.write(REG_COMMAND, 32'h2);
+    bad = good.copy();
+    bad.T = 0;
+    env.configure(bad, 0);
+    env.write(REG_COMMAND, 32'h2);
+    expect_codes(STATUS_FIT_WB, STATUS_T_RANGE, 1, "refused while pending");
+    refused(STATUS_T_RANGE);
+    env.expect_reg(REG_ENC_ACTIVE, shipped.active_word(), '1, "ENC_ACTIVE before the take");
+    codec.driver.applied(good);
+
+    // ENC_EN = 0 holds the first beat, ENC_EN = 1 lets it in one cycle after the write
+    env.write(REG_CTRL, 32'h1);
+    one = info_frame(good, INFO_WALKING, 1, 20);
+    one.lead_most = 0;
+    codec.driver.send(one);
+    env.cycles(pick(50, 300));
+    dmg_tb_log::check(one.accepted[0][0] < 0, "first beat taken with ENC_EN = 0");
+    expect_codes(STATUS_FIT_WB, STATUS_T_RANGE, 1, "ENC_EN = 0 keeps the set pending");
+    access = now() + 4;
+    env.write(REG_CTRL, 32'h3, 4'hF, access);
+    env.cycles(2);
+    dmg_tb_log::check(one.accepted[0][0] == access + 1,
+                      $sformatf("first beat after ENC_EN = 1 taken at cycle %0d, the write completed at %0d",
+                                one.accepted[0][0], access));
+    expect_codes(STATUS_FIT_WB, STATUS_T_RANGE, 0, "after the take");
+    env.expect_reg(REG_ENC_ACTIVE, good.active_word(), '1, "ENC_ACTIVE after the take");
+    wait_coded();
+    expect_encoder(good, "first frame of the applied set");
+
+    // APPLY_ENC in the cycle of a first beat stays pending, one cycle earlier is taken
+    other = good.copy();
+    other.I = good.I == 1 ? 2 : 1;
+    if (other.code() != STATUS_OK) other.I = good.I;
+    other.T = pick(1, T_MAX);
+    other.fill(TABLE_RANDOM);
+    take_race(good, other, 0, "APPLY_ENC in the cycle of the first beat");
+    good = other;
+    other = good.copy();
+    other.fill(TABLE_RANDOM);
+    take_race(good, other, -1, "APPLY_ENC one cycle before the first beat");
+    check_encoder("encoder registers");
+  endtask
+endclass
+
+// -----------------------------------------------------------------------------
 // Selection by name
 // -----------------------------------------------------------------------------
 function automatic dmg_tb_test make_codec_test(string name, dmg_tb_env env);
@@ -366,11 +525,13 @@ function automatic dmg_tb_test make_codec_test(string name, dmg_tb_env env);
   dmg_t_codec_tlast  tlast;
   dmg_t_codec_reset  reset;
   dmg_t_codec_random random;
+  dmg_t_codec_regs   regs;
   case (name)
     "t_codec_walk":   begin walk   = new(env); return walk;   end
     "t_codec_tlast":  begin tlast  = new(env); return tlast;  end
     "t_codec_reset":  begin reset  = new(env); return reset;  end
     "t_codec_random": begin random = new(env); return random; end
+    "t_codec_regs":   begin regs   = new(env); return regs;   end
     default:          return null;
   endcase
 endfunction
