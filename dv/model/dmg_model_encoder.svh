@@ -8,7 +8,6 @@ typedef class dmg_model;
 // One encoder frame, from its first information beat to its last coded beat
 // -----------------------------------------------------------------------------
 class dmg_enc_frame;
-  int        number;
   dmg_cfg    cfg;
   bit        new_set;
   longint    start;
@@ -18,8 +17,7 @@ class dmg_enc_frame;
   bit        taken[];
   position_t word[];
 
-  function new(int number, dmg_cfg cfg, bit new_set);
-    this.number  = number;
+  function new(dmg_cfg cfg, bit new_set);
     this.cfg     = cfg.copy();
     this.new_set = new_set;
     start        = -1;
@@ -70,7 +68,6 @@ class dmg_encoder;
   int            input_beat;
   bit            dropping;
   int            buffered;
-  int            frames_taken;
 
   // Frames in flight and the previous one
   dmg_enc_frame  running;
@@ -89,11 +86,6 @@ class dmg_encoder;
   // Counter increments land one cycle after IRQ_STATUS.ENC_ERR
   int            late_pipe;
   int            last_pipe;
-
-  // Frames started, for a testbench that reads them back
-  dmg_enc_frame  started[$];
-  int            late_total;
-  int            last_total;
 
   function new();
     previous_cfg = new();
@@ -135,13 +127,11 @@ class dmg_encoder;
     model.increment[CNT_ENC_LAST] += longint'(last_pipe);
 
     if (info_valid && ready) accept(model, info_data, info_last, last_error);
-    if (phase == period - 2) cutoff(model, late);
+    if (phase == period - 2) cutoff(late);
 
     if (late != 0 || last_error != 0) model.irq_set[IRQ_ENC_ERR] = 1;
-    late_pipe   = late;
-    last_pipe   = last_error;
-    late_total += late;
-    last_total += last_error;
+    late_pipe = late;
+    last_pipe = last_error;
 
     advance();
   endfunction
@@ -161,12 +151,11 @@ class dmg_encoder;
     // First beat of a frame: the set pending before this cycle, or the last one
     if (input_frame == null) begin
       if (model.enc_pending_valid) begin
-        input_frame = new(frames_taken, model.enc_pending, 1);
+        input_frame = new(model.enc_pending, 1);
         model.enc_pending_valid = 0;
       end else begin
-        input_frame = new(frames_taken, model.enc_applied, 0);
+        input_frame = new(model.enc_applied, 0);
       end
-      frames_taken++;
       model.enc_applied = input_frame.cfg.copy();
       waiting           = input_frame;
       input_position    = 0;
@@ -215,7 +204,7 @@ class dmg_encoder;
   // ---------------------------------------------------------------------------
   // Cutoff of the next slot
   // ---------------------------------------------------------------------------
-  function void cutoff(dmg_model model, inout int late);
+  function void cutoff(inout int late);
     longint next = slot + 1;
 
     slot_valid[1] = 0;
@@ -237,7 +226,6 @@ class dmg_encoder;
     next_period   = running.cfg.P;
     previous_cfg  = running.cfg.copy();
     previous_last = longint'(running.last_slot());
-    started.push_back(running);
     take(running, 0, late);
   endfunction
 
