@@ -83,10 +83,6 @@ class dmg_encoder;
   bit            slot_last[2];
   bit            slot_new_set[2];
 
-  // Counter increments land one cycle after IRQ_STATUS.ENC_ERR
-  int            late_pipe;
-  int            last_pipe;
-
   function new();
     previous_cfg = new();
     reset();
@@ -111,27 +107,24 @@ class dmg_encoder;
     running        = null;
     waiting        = null;
     previous_last  = -1;
-    late_pipe      = 0;
-    last_pipe      = 0;
     foreach (slot_valid[k]) slot_valid[k] = 0;
   endfunction
 
   // ---------------------------------------------------------------------------
   // One cycle
   // ---------------------------------------------------------------------------
-  function void step(dmg_model model, bit info_valid, bit [INFO_LANES-1:0] info_data, bit info_last);
+  // ENC_ERR lands one cycle after the beat or cutoff, the counters two
+  function void step(dmg_model model, longint now, bit info_valid, bit [INFO_LANES-1:0] info_data,
+                     bit info_last);
     int late = 0;
     int last_error = 0;
-
-    model.increment[CNT_ENC_LATE] += longint'(late_pipe);
-    model.increment[CNT_ENC_LAST] += longint'(last_pipe);
 
     if (info_valid && ready) accept(model, info_data, info_last, last_error);
     if (phase == period - 2) cutoff(late);
 
-    if (late != 0 || last_error != 0) model.irq_set[IRQ_ENC_ERR] = 1;
-    late_pipe = late;
-    last_pipe = last_error;
+    if (late != 0 || last_error != 0) model.due_irq[model.land(now, 1)][IRQ_ENC_ERR] = 1;
+    model.due_increment[model.land(now, 2)][CNT_ENC_LATE] += longint'(late);
+    model.due_increment[model.land(now, 2)][CNT_ENC_LAST] += longint'(last_error);
 
     advance();
   endfunction

@@ -177,6 +177,7 @@ package dmg_tb_pkg;
   `include "dmg_tb_env.svh"
   `include "dmg_tb_tests.svh"
   `include "dmg_tb_tests_extra.svh"
+  `include "dmg_tb_tests_counters.svh"
   `include "dmg_tb_tests_codec.svh"
 
 endpackage
