@@ -78,8 +78,8 @@ every feature and no known data corruption or hang.
      - ``make test``
    * - K10
      - The coded monitor takes each frame's start from the coded output.
-     - A frame that starts in the wrong slot moves its cutoffs with it, so
-       the monitor alone would not see it. The model comparison of every
-       coded beat catches it, and only the first frame after a reset has its
-       start slot checked without the model.
+     - A frame that starts late but on the grid moves its cutoffs with it,
+       so the monitor alone checks only that the start is on the grid and
+       after the least gap of the Codec Specification, section 11.4. The
+       model comparison of every coded beat catches a late start.
      - ``make test``

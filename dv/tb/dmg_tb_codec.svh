@@ -319,7 +319,10 @@ class dmg_tb_coded_monitor;
   string                        out_dir;
   int                           dumps;
   dmg_tb_info_frame             running;
+  dmg_tb_info_frame             previous;
   dmg_tb_info_frame             done[$];
+  bit                           in_reset;
+  longint                       release_cycle;
 
   // Loopback: constant magnitude, or a noise case when noise_case >= 0
   bit                           loop;
@@ -352,7 +355,16 @@ class dmg_tb_coded_monitor;
   task run();
     forever begin
       @(negedge ctl.clk);
-      if (ctl.rst_n === 1'b1) step(now());
+      if (ctl.rst_n !== 1'b1) begin
+        in_reset = 1;
+        continue;
+      end
+      if (in_reset) begin
+        in_reset      = 0;
+        release_cycle = now();
+        previous      = null;
+      end
+      step(now());
     end
   endtask
 
@@ -404,10 +416,35 @@ class dmg_tb_coded_monitor;
       return;
     end
     running.sof = cycle;
+    check_start(running);
     dmg_tb_log::check(new_set == running.new_set,
                       $sformatf("%s: coded new-set bit %0b, expected %0b", running.describe(), new_set,
                                 running.new_set));
     if (loop) open_loop(running, cycle);
+  endfunction
+
+  // Frames start on the grid of the previous frame's P, after its last
+  // position and, across a W or P change, after W_MAX + 3 empty slots. The
+  // first frame after reset waits 64 + W_MAX + 3 slots of 16 cycles.
+  function void check_start(dmg_tb_info_frame frame);
+    longint gap;
+    longint least;
+    int     period;
+    if (previous == null) begin
+      gap    = frame.sof - release_cycle;
+      period = 16;
+      least  = longint'(64 + W_MAX + 3) * period;
+    end else begin
+      gap    = frame.sof - previous.sof;
+      period = previous.set.P;
+      least  = longint'(previous.set.L) * period;
+      if (!frame.set.same_grid(previous.set)) least = longint'(previous.set.L - 1 + W_MAX + 4) * period;
+    end
+    dmg_tb_log::check(gap % period == 0 && gap >= least,
+                      $sformatf("%s: coded start %0d cycles after %s, expected a multiple of %0d and at least %0d",
+                                frame.describe(), gap, previous == null ? "reset" : "the previous start",
+                                period, least));
+    previous = frame;
   endfunction
 
   // ---------------------------------------------------------------------------
