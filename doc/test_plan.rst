@@ -28,11 +28,11 @@ model self-test runs the cycle model of the streaming encoder at T = 1 to
 frame it codes for H·c = 0 and against the offline encoder.
 
 On the variant A build three checkers work without the model. The coded
-monitor checks that every frame starts on the grid and no earlier than
-section 11.4 allows, places every coded beat from its frame's start and
-compares the
-information column of every position with the information sent, where a
-beat taken after its cutoff or after an early TLAST is zero. It writes
+monitor checks that every frame starts on the grid and no earlier than the
+Codec Specification, section 11.4, allows. It places every coded beat from
+its frame's start and compares the information column of every position
+with the information sent, where a beat taken after its cutoff or after an
+early TLAST is zero. It writes
 every coded frame to ``coded_NNN.txt`` in the run's folder, and the run
 passes only when ``dv/scripts/dmg_code.py`` finds H·c = 0 and the
 reference parity in every one of them. When a test loops the coded output
