@@ -219,9 +219,10 @@ to both sides in that cycle, each with its own check and status code.
 A clearing write and an increment that land in one cycle leave the
 increment (3.2). A W1C write and a setting event that land in one cycle
 leave the bit set (3.4).
-Several events in one cycle each increment their own counter, and the
+Several events in one cycle each increment their own counter. The
 corrected-bit and unsatisfied-check counters add the whole count of the
-position at once.
+position at once, and CNT_ENC_LATE adds every beat that one cutoff encodes
+as zero at once.
 
 4.5 Decoder enable
 ------------------
@@ -254,8 +255,10 @@ The reference cycles are these:
 - output: the cycle in which the first beat of the position is on the
   decoder output (cycle 0 of its slot, or 8 for a tail position).
 - access: the cycle in which the APB access completes (3.1).
-- encoder: the cycle of the cause as given in the Codec Specification,
-  section 11.
+- encoder: the cycle of the cause as the Codec Specification gives it, that
+  is the cutoff cycle for late beats (section 11.6), the cycle in which the
+  beat is accepted for a TLAST error (11.7), and the cycle in which the first
+  information beat of the frame is accepted for a take (11.4).
 
 The events, the changes they make and the delays are listed below. A start
 of frame whose beat is on the line in cycle n, for example, clears
@@ -281,8 +284,8 @@ APPLY_DEC or APPLY_ENC         access     DEC_CODE or ENC_CODE written, DEC_PEND
 write to a RW register         access     field written                                     1
 write to a counter             access     counter cleared                                   1
 W1C write to IRQ_STATUS        access     bits cleared                                      1
-information beat late          encoder    IRQ_STATUS.ENC_ERR set                            1
-information beat late          encoder    CNT_ENC_LATE incremented                          2
+late information beats         encoder    IRQ_STATUS.ENC_ERR set                            1
+late information beats         encoder    CNT_ENC_LATE adds the late beats                  2
 information TLAST error        encoder    IRQ_STATUS.ENC_ERR set                            1
 information TLAST error        encoder    CNT_ENC_LAST incremented                          2
 encoder takes a pending set    encoder    ENC_PENDING cleared, ENC_ACTIVE and               1
@@ -301,7 +304,7 @@ Changes that land in one cycle combine as follows:
 - An increment and a clearing write leave the counter at that increment.
   Increments that landed earlier are cleared.
 - A setting event and a W1C write of its bit leave the bit set.
-- A take and an accepted APPLY of the same side leave the applied set
+- A take and an accepted APPLY of the same side leave the set of that APPLY
   pending. A take and a refused APPLY leave no set pending.
 
 4.7 Encoder
@@ -313,8 +316,9 @@ APPLY_ENC that completes in the cycle before it or earlier is taken, and one
 that completes in the same cycle stays pending for the next frame. ENC_ACTIVE
 and ENC_ACTIVE_L show the set of the newest frame whose first information
 beat was accepted. A late beat and a TLAST error in one cycle each count in
-their own counter. CTRL.ENC_EN = 0 stops the encoder at its next frame
-start, with TREADY low (Codec Specification, section 11.8).
+their own counter. CTRL.ENC_EN = 0 stops the acceptance of the next frame's
+first information beat, with TREADY low, and frames already accepted are
+sent in full (Codec Specification, section 11.8).
 
 5 Reset
 =======

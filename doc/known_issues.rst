@@ -60,6 +60,19 @@ every feature and no known data corruption or hang.
        misses there. The exit capture select is a similar watch item.
      - ``make synth``
    * - K8
+     - After an encoder reset, a far decoder that runs frames longer than 64
+       positions or slots longer than 16 cycles can still be inside its old
+       frame when the encoder's first frame arrives, and drops it.
+     - The empty-slot rule after reset counts L + W_MAX + 3 slots of the
+       reset set (Codec Specification 11.4, design review E2).
+     - by reasoning
+   * - K9
+     - The first encoder frame after a reset is coded with the reset set
+       when the information source sends before software restores its set.
+     - The set is bound by a frame's first information beat (Codec
+       Specification 8.4, design review E3).
+     - by reasoning
+   * - K10
      - The encoder model reads two rules of the Codec Specification where
        the text is open.
      - Beats zero filled after an early TLAST take no place in the buffer
@@ -68,7 +81,7 @@ every feature and no known data corruption or hang.
        as section 11.6 says TLAST is honoured there. A design that reads
        either rule otherwise fails on TREADY or on the coded beats.
      - model self-test
-   * - K9
+   * - K11
      - Looped frames sent through a noise case are not compared bit by bit
        with the information.
      - The hard-decision monitor only counts their wrong decisions, because
@@ -76,7 +89,7 @@ every feature and no known data corruption or hang.
        is still compared with the model, and frames looped at a constant
        magnitude are compared with the information.
      - ``make test``
-   * - K10
+   * - K12
      - The coded monitor takes each frame's start from the coded output.
      - A frame that starts late but on the grid moves its cutoffs with it,
        so the monitor alone checks only that the start is on the grid and
