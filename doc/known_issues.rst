@@ -20,13 +20,12 @@ every feature and no known data corruption or hang.
      - Reason and figure
      - Measured by
    * - K1
-     - Variant A (``dmg_codec_top``, the streaming encoder and the
-       hard-decision top) is not built.
-     - The rules are fixed in the Codec Specification, section 11. The
-       reference model predicts the encoder cycle by cycle and the variant A
-       tests of the test plan are written, but the twelve ``codec`` lines of
-       ``dv/tests.list`` fail until ``rtl/dmg_codec.f`` exists. Cases R4, S1
-       and S2 wait for the loopback bench.
+     - Variant A (``dmg_codec_top``) is verified at the ports of its own
+       top only.
+     - Its twelve ``codec`` lines of ``dv/tests.list`` pass against the
+       model, the coded-frame H check and the hard decisions of the looped
+       frames. The loopback bench still sends through its stand-in
+       transmitter (K10), and ``make synth`` builds variant B only.
      - ``make test``
    * - K2
      - The BER target is missed at W = 6, I = 2, P = 16, the setting of the
