@@ -104,9 +104,11 @@ t_codec_reset   reset with the encoder, the buffer and the decoder busy, with a 
                 full buffer, after a late beat and while excess beats are dropped,    Interface 5
                 then an APB read, an information beat and a line start of frame
                 in the first cycle after it
-t_codec_random  random sets drawn for APPLY_ENC and APPLY_DEC (together or apart),    8.3, 11.4
-                random, walking and faulty frames looped with SYNC_SET, through
-                a constant magnitude or a noise case
+t_codec_random  random sets drawn for APPLY_ENC and APPLY_DEC (together or apart),    8.3, 11.4,
+                applied at a frame boundary or inside the last frame of the set       11.8
+                before, random, walking and faulty frames looped with SYNC_SET
+                through a constant magnitude or a noise case, ENC_EN low for a
+                while between frames
 t_codec_regs    encoder registers after reset, every refusal code of APPLY_ENC and    11.4, 11.8,
                 of both APPLY bits, APPLY_ENC while pending, ENC_EN = 0 holding       Interface 3, 4.7
                 the first beat and releasing it one cycle after the write,

@@ -49,10 +49,28 @@ virtual class dmg_tb_codec_test extends dmg_tb_test;
     while (codec.driver.begun.size() > 0 || codec.coded.running != null) env.cycles(1);
   endtask
 
+  // Until the driver is at a frame boundary, or inside its last frame with
+  // at least three positions of input left, so that an APPLY_ENC now binds
+  // to the next frame
+  task wait_inside();
+    codec.driver.background = 0;
+    forever begin
+      dmg_tb_info_frame current = codec.driver.current;
+      int               end_at;
+      if (codec.driver.empty()) break;
+      if (current != null && codec.driver.queue.size() == 0 && codec.driver.extra == 0 && current.begun) begin
+        end_at = current.early_position >= 0 ? current.early_position : current.info_positions();
+        if (codec.driver.position + 3 < end_at) break;
+      end
+      env.cycles(1);
+    end
+  endtask
+
   // Shadow set, then APPLY_ENC alone or with APPLY_DEC in one write
-  task apply_encoder(dmg_tb_set set, bit with_decoder);
+  task apply_encoder(dmg_tb_set set, bit with_decoder, bit at_boundary = 1);
     bit [31:0] data;
-    wait_boundary();
+    if (at_boundary) wait_boundary();
+    else wait_inside();
     env.configure(set, 0);
     env.write(REG_COMMAND, with_decoder ? 32'h3 : 32'h2);
     env.read(REG_STATUS, data);
@@ -321,10 +339,11 @@ class dmg_t_codec_random extends dmg_tb_codec_test;
   endfunction
 
   task body();
-    int        count = plusarg("SETS", 3);
-    dmg_tb_set sets[$];
-    longint    compared;
-    longint    sent = 0;
+    int               count = plusarg("SETS", 3);
+    dmg_tb_set        sets[$];
+    dmg_tb_info_frame marked;
+    longint           compared;
+    longint           sent  = 0;
     if (!variant_a_build()) return;
     for (int s = 0; s < count; s++) sets.push_back(pick(0, 4) == 0 ? draw(128, 24) : draw(48, 40));
     env.budget = first_frame(env.applied) + 20_000;
@@ -335,20 +354,42 @@ class dmg_t_codec_random extends dmg_tb_codec_test;
     codec.coded.noise_case = env.stimulus.has_noise() ? pick(0, 15) : -1;
     compared = codec.hard.frames_compared;
 
-    // With SYNC_SET the decoder takes each set at the first frame coded with it
+    // With SYNC_SET the decoder takes each set at the first frame coded with
+    // it. The next set is applied at a frame boundary or while the last frame
+    // of the set before is still coming in, but only once the decoder took
+    // the set before, because an APPLY_DEC replaces a pending set.
     foreach (sets[s]) begin
-      int frames = pick(1, 3);
+      int frames   = pick(1, 3);
+      bit boundary = pick(0, 1);
+      if (marked != null)
+        while (marked.sof < 0 || now() < marked.sof + 4) begin
+          if (marked.lost) break;
+          env.cycles(1);
+        end
       if (pick(0, 1) == 0) begin
-        apply_encoder(sets[s], 1);
+        apply_encoder(sets[s], 1, boundary);
       end else begin
+        if (boundary) wait_boundary();
+        else wait_inside();
         env.configure(sets[s], 0);
         env.apply_dec();
-        apply_encoder(sets[s], 0);
+        apply_encoder(sets[s], 0, boundary);
         env.took(sets[s]);
       end
-      for (int n = 0; n < frames; n++) codec.driver.send(random_frame(sets[s]));
+      for (int n = 0; n < frames; n++) begin
+        dmg_tb_info_frame one = random_frame(sets[s]);
+        if (n == 0) marked = one;
+        codec.driver.send(one);
+      end
       sent += frames;
-      wait_boundary();
+
+      // ENC_EN low for a while holds the next first beat
+      if (pick(0, 2) == 0) begin
+        env.cycles(pick(20, 400));
+        env.write(REG_CTRL, 32'h5);
+        env.cycles(pick(20, 600));
+        env.write(REG_CTRL, 32'h7);
+      end
     end
     wait_loop("random sets");
     expect_encoder(sets[sets.size() - 1], "random sets");
