@@ -428,18 +428,18 @@ class dmg_t_codec_regs extends dmg_tb_codec_test;
   // position: its first beat waits for that frame's start and is taken in
   // the cycle after the start's cutoff
   task take_race(dmg_tb_set running, dmg_tb_set next, int offset, string what);
-    dmg_tb_info_frame first  = info_frame(running, INFO_RANDOM, 0, 0);
-    dmg_tb_info_frame short_ = info_frame(running, INFO_RANDOM, 0, 0);
-    dmg_tb_info_frame racer  = info_frame(running, INFO_WALKING, pick(0, M - 1), 0);
-    dmg_tb_info_frame after  = info_frame(next, INFO_RANDOM, 0, 0);
+    dmg_tb_info_frame first     = info_frame(running, INFO_RANDOM, 0, 0);
+    dmg_tb_info_frame truncated = info_frame(running, INFO_RANDOM, 0, 0);
+    dmg_tb_info_frame racer     = info_frame(running, INFO_WALKING, pick(0, M - 1), 0);
+    dmg_tb_info_frame after     = info_frame(next, INFO_RANDOM, 0, 0);
     longint           take_at;
-    short_.early_position = 0;
-    short_.early_beat     = INFO_BEATS - 1;
-    first.lead_most  = 0;
-    short_.lead_most = 0;
-    racer.lead_most  = 0;
+    truncated.early_position = 0;
+    truncated.early_beat     = INFO_BEATS - 1;
+    first.lead_most          = 0;
+    truncated.lead_most      = 0;
+    racer.lead_most          = 0;
     codec.driver.send(first);
-    codec.driver.send(short_);
+    codec.driver.send(truncated);
     codec.driver.send(racer);
     env.configure(next, 0);
     while (first.sof < 0) env.cycles(1);
