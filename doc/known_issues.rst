@@ -108,15 +108,6 @@ every feature and no known data corruption or hang.
        kind, with one long frame, would close them. The other five groups
        are complete.
      - ``make coverage``
-   * - K12
-     - The encoder model reads two rules of the Codec Specification where
-       the text is open.
-     - Beats zero filled after an early TLAST take no place in the buffer
-       of 8 beats, because section 11.3 counts stored beats only. The TLAST
-       rules of section 11.7 also apply to a late beat that is discarded,
-       as section 11.6 says TLAST is honoured there. A design that reads
-       either rule otherwise fails on TREADY or on the coded beats.
-     - model self-test
    * - K13
      - Looped frames sent through a noise case are not compared bit by bit
        with the information.

@@ -484,7 +484,9 @@ beat keeps its place in the frame, and information bit k·(M/4) + i of the
 position is lane i of beat k.
 
 Accepted beats are either stored or discarded. Stored beats wait in a
-buffer of 8 beats until the cutoff of their position's slot takes them. A
+buffer of 8 beats until the cutoff of their position's slot takes them.
+Beats zero filled after an early TLAST are not stored and take no place in
+the buffer. A
 beat is discarded when the cutoff of its position's slot has already passed
 (a late beat, section 11.6) or while excess beats are dropped after a
 missing TLAST (section 11.7).
@@ -571,6 +573,8 @@ is never late, because a frame starts only once its position 0 is present.
 ----------
 
 TLAST is due on beat 3 of position L−4 and ends the frame's input there.
+The rules below apply to every accepted beat, whether it is stored or
+discarded as late.
 
 - TLAST on an earlier beat ends the frame's input early. The beat itself is
   used as usual, every later beat of the frame is zero filled (present as
