@@ -92,20 +92,24 @@ every ```ifndef SYNTHESIS`` region of ``rtl/``  114    assertions and the checke
 3 Results at M = 32
 ===================
 
-The figures below were measured by ``make coverage`` on this release. The
-line and branch figures meet the target, but 9 of the 96 bins were never
-hit, so the target is not met (known issue K13). A dash stands for a file
-without points of that type.
+The figures below were measured by ``make coverage`` on this release, with
+the ``codec`` lines of ``dv/tests.list`` included. Every target is met: all
+42 runs passed, the line and the branch figures are 100 % after the
+exclusions, and all 112 bins of the eight covergroups were hit. A dash
+stands for a file without points of that type.
 
 ============================= ================= ================= ========
 File                          Line              Branch            Excluded
 ============================= ================= ================= ========
 ``dmg_check_unit.sv``         21/21, 100.0 %    16/16, 100.0 %    4
-``dmg_code_table.sv``         15/15, 100.0 %    12/12, 100.0 %    1
+``dmg_code_table.sv``         17/17, 100.0 %    18/18, 100.0 %    1
+``dmg_codec_top.sv``          0/0, −            0/0, −            0
 ``dmg_cyclic_shifter.sv``     0/0, −            2/2, 100.0 %      6
 ``dmg_decoder_core.sv``       0/0, −            0/0, −            5
 ``dmg_delta_writeback.sv``    10/10, 100.0 %    0/0, −            12
-``dmg_exit.sv``               48/48, 100.0 %    47/47, 100.0 %    18
+``dmg_enc_input.sv``          18/18, 100.0 %    40/40, 100.0 %    0
+``dmg_encoder.sv``            35/35, 100.0 %    50/50, 100.0 %    0
+``dmg_exit.sv``               51/51, 100.0 %    53/53, 100.0 %    18
 ``dmg_llr_store.sv``          8/8, 100.0 %      8/8, 100.0 %      13
 ``dmg_msg_store.sv``          3/3, 100.0 %      6/6, 100.0 %      4
 ``dmg_pkg.sv``                0/0, −            0/0, −            0
@@ -115,37 +119,43 @@ File                          Line              Branch            Excluded
 ``dmg_sequencer.sv``          22/22, 100.0 %    22/22, 100.0 %    20
 ``dmg_shipped_table.svh``     0/0, −            0/0, −            0
 ``dmg_slotter.sv``            43/43, 100.0 %    44/44, 100.0 %    0
-**total**                     240/240, 100.0 %  223/223, 100.0 %  115
-total without exclusions      286/286, 100.0 %  286/292, 97.9 %
+**total**                     298/298, 100.0 %  325/325, 100.0 %  115
+total without exclusions      344/344, 100.0 %  388/394, 98.5 %
 ============================= ================= ================= ========
+
+The encoder's files meet the 90 % target. With the data of the ten
+``codec`` runs merged alone, ``dmg_encoder.sv`` still has every line and
+branch, and ``dmg_enc_input.sv`` every line and 39 of its 40 branches. The
+missing branch (line 266, outcome ``if``) is reached by the encoder unit
+testbench only. ``dmg_codec_top.sv`` holds wiring alone and has no points.
 
 The bins of the covergroups are counted in the table below.
 
 =========== =========== ========
 Group       Bins hit    Excluded
 =========== =========== ========
-cg_set      43/52       0
+cg_set      52/52       0
 cg_frame    11/11       0
 cg_error    10/10       0
 cg_output   12/12       0
 cg_reset    2/2         0
 cg_code     9/9         0
-**total**   87/96       0
+cg_pause    8/8         0
+cg_info     8/8         0
+**total**   112/112     0
 =========== =========== ========
 
-The nine bins never hit all belong to ``cg_set``. No test at M = 32 applies
-a frame length of 128 to 511 (``cp_l.long_``), because the random draws
-keep L at 48 or less and the fixed sets use other lengths. Eight crosses of T with a corner table are left to
-chance, since the corner tables are applied with a random T:
-``one_x_equal``, ``one_x_top``, ``two_x_equal``, ``two_x_shipped``,
-``two_x_zero``, ``four_x_equal``, ``four_x_shipped`` and ``four_x_zero``.
-These are gaps in the stimulus, not bins that cannot be reached, so they
-are not excluded.
+Nine bins of ``cg_set`` were once left to random draws: the frame length
+class of 128 to 511 (``cp_l.long_``) and eight crosses of T with a corner
+table. ``t_tables`` now hits them by construction. Its loops apply every T
+from 1 to 4 with each of the five table kinds, and its last set has a frame
+of L = 128 to 511. The data of its own run holds all 20 bins of
+``t_by_table``, every ``cp_t`` and ``cp_table`` bin and ``cp_l.long_``.
 
 4 Runs
 ======
 
-The runs below fed the figures, and all 30 passed. A failed run adds no
+The runs below fed the figures, and all 42 passed. A failed run adds no
 data, and it fails the target even when the figures are met.
 
 ===================== ==== ================================================
@@ -156,6 +166,7 @@ Run                   Seed Result
 ``t_random``          3    passed
 ``t_random``          13   passed
 ``t_corners``         6    passed
+``t_tables``          44   passed
 ``t_target``          4    passed
 ``t_cadence``         7    passed
 ``t_reconfig``        8    passed
@@ -173,12 +184,21 @@ Run                   Seed Result
 ``lb_sync_set``       34   passed
 ``lb_tx_reset``       35   passed
 ``lb_resets``         37   passed
-eight unit benches    1    passed: control, cyclic shifter, delta
-                           write-back, events, exit, message store,
-                           register file, row processor
+``t1_smoke`` codec    31   passed
+``t_regs`` codec      32   passed
+``t_codec_regs``      42   passed
+``t_codec_walk``      33   passed
+``t_codec_tlast``     35   passed
+``t_codec_tlast``     36   passed
+``t_codec_reset``     37   passed
+``t_codec_random``    38   passed
+``t_codec_random``    39   passed
+``t_codec_random``    40   passed
+nine unit benches     1    passed: control, cyclic shifter, delta
+                           write-back, encoder, events, exit, message
+                           store, register file, row processor
 ===================== ==== ================================================
 
 The M = 256 and M = 8 lines of ``dv/tests.list`` run in ``make test`` but
-are not measured here. No line of ``dv/tests.list`` carries ``codec`` yet.
-The loopback runs sample no covergroup, so the bins come from the other 15
-top-level runs.
+are not measured here. The loopback runs sample no covergroup, so the bins
+come from the other 26 top-level runs.

@@ -100,15 +100,6 @@ every feature and no known data corruption or hang.
        at a line delay of 1,500 cycles, which now waits for the take.
      - ``make test`` (lb_sync_set)
    * - K13
-     - 9 of the 96 cover point bins are never hit, so ``make coverage``
-       fails.
-     - All nine are in ``cg_set``: no run at M = 32 applies L = 128 to 511,
-       and eight crosses of T with the zero, M−1, all-equal or shipped table
-       are left to random draws. A directed sweep of T against every table
-       kind, with one long frame, would close them. The other five groups
-       are complete.
-     - ``make coverage``
-   * - K13
      - Looped frames sent through a noise case are not compared bit by bit
        with the information.
      - The hard-decision monitor only counts their wrong decisions, because
