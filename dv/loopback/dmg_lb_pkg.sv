@@ -24,7 +24,6 @@ package dmg_lb_pkg;
   // ---------------------------------------------------------------------------
   // Classes
   // ---------------------------------------------------------------------------
-  `include "dmg_lb_standin.svh"
   `include "dmg_lb_items.svh"
   `include "dmg_lb_source.svh"
   `include "dmg_lb_monitor.svh"

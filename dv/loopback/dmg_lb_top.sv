@@ -40,12 +40,7 @@ module dmg_lb_top;
   // ---------------------------------------------------------------------------
   // Transmitter
   // ---------------------------------------------------------------------------
-  // The RTL of variant A with DMG_LB_TX_RTL, the behavioural stand-in without
-`ifdef DMG_LB_TX_RTL
   dmg_codec_top u_tx (
-`else
-  dmg_lb_standin_tx u_tx (
-`endif
     .clk           (clk),
     .rst_n         (tx_ctl.rst_n),
     .s_line_tvalid (tx_line_if.tvalid),
@@ -173,13 +168,7 @@ module dmg_lb_top;
     env.scoreboard.coded = far_coded_if;
 `endif
     test = make_lb_test(name, env);
-    $display("test %s, seed %0d, M = %0d, transmitter %s, far decoder variant %s", name,
-             $get_initial_random_seed(), M,
-`ifdef DMG_LB_TX_RTL
-             "dmg_codec_top",
-`else
-             "stand-in",
-`endif
+    $display("test %s, seed %0d, M = %0d, far decoder variant %s", name, $get_initial_random_seed(), M,
              FAR_VARIANT_A ? "A" : "B");
 
     if (test == null) begin
