@@ -28,11 +28,14 @@ every feature and no known data corruption or hang.
        yet model the encoder.
      - none
    * - K2
-     - The BER target is missed at the reset set.
-     - At W = 6, I = 2, P = 16 and the RTL's D = 5, the windowed decoder
-       reaches a BER of 1e-4 0.74 dB after the flooding sum-product decoder,
-       against the required 0.5 dB. D = 4 gives 0.59 dB, and W = 8 at the
-       same P meets the target with 0.22 dB.
+     - The BER target is missed at W = 6, I = 2, P = 16, the setting of the
+       slot-drop target. It is met at the reset set.
+     - At the reset set (W = 8, I = 2, P = 16) and the RTL's D = 5, the
+       windowed decoder reaches a BER of 1e-4 0.22 dB after the flooding
+       sum-product decoder, against the required 0.5 dB. At W = 6 and I = 2
+       the gap is 0.75 dB, a measured miss of that setting, and W = 7 gives
+       0.33 dB. Every crossing rests on at least 10 failed frames at each of
+       the two points around it.
      - ``make ber``
    * - K3
      - ``make synth`` at M = 256 misses 96 MHz.
@@ -96,3 +99,12 @@ every feature and no known data corruption or hang.
        IRQ_STATUS.DEC_TAKE before the next APPLY_DEC. Found with lb_sync_set
        at a line delay of 1,500 cycles, which now waits for the take.
      - ``make test`` (lb_sync_set)
+   * - K13
+     - 9 of the 96 cover point bins are never hit, so ``make coverage``
+       fails.
+     - All nine are in ``cg_set``: no run at M = 32 applies L = 128 to 511,
+       and eight crosses of T with the zero, M−1, all-equal or shipped table
+       are left to random draws. A directed sweep of T against every table
+       kind, with one long frame, would close them. The other five groups
+       are complete.
+     - ``make coverage``
