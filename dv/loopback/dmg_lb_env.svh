@@ -15,8 +15,8 @@ class dmg_lb_env;
   dmg_lb_monitor                    monitor;
   dmg_lb_line                       line;
   dmg_lb_far_check                  far;
-  dmg_tb_scoreboard                 scoreboard;
-  dmg_lb_tx_check                   tx_check;
+  dmg_lb_model_check                far_model;
+  dmg_lb_model_check                tx_model;
   dmg_tb_stimulus                   stimulus;
 
   longint                           budget = 200_000;
@@ -24,10 +24,13 @@ class dmg_lb_env;
   longint                           far_release = -1;
   int                               delay;
 
-  function new(virtual dmg_ctl_if tx_ctl, virtual dmg_ctl_if far_ctl,
+  function new(bit far_a, virtual dmg_ctl_if tx_ctl, virtual dmg_ctl_if far_ctl,
                virtual dmg_apb_if tx_apb_if, virtual dmg_apb_if far_apb_if,
                virtual dmg_info_if #(INFO_LANES) info_if, virtual dmg_coded_if #(LANES) coded_if,
-               virtual dmg_line_if #(LANES) line_if, virtual dmg_out_if #(OUT_WIDTH) out_if);
+               virtual dmg_line_if #(LANES) tx_line_if, virtual dmg_out_if #(SOFT_WIDTH) tx_soft_if,
+               virtual dmg_out_if #(HARD_LANES) tx_hard_if, virtual dmg_line_if #(LANES) line_if,
+               virtual dmg_out_if #(SOFT_WIDTH) soft_if, virtual dmg_out_if #(HARD_LANES) hard_if,
+               virtual dmg_info_if #(INFO_LANES) far_info_if, virtual dmg_coded_if #(LANES) far_coded_if);
     this.tx_ctl     = tx_ctl;
     this.far_ctl    = far_ctl;
     this.tx_apb_if  = tx_apb_if;
@@ -39,9 +42,12 @@ class dmg_lb_env;
     source          = new(info_if, tx_ctl, tx_sets);
     monitor         = new(coded_if, tx_ctl, source);
     line            = new(coded_if, line_if, tx_ctl, monitor);
-    scoreboard      = new(far_ctl, line_if, far_apb_if, out_if);
-    far             = new(out_if, far_ctl, scoreboard.model);
-    tx_check        = new(tx_ctl, tx_apb_if, info_if, coded_if);
+    tx_model        = new("transmitter", 1'b1, tx_ctl, tx_line_if, tx_apb_if, tx_soft_if, tx_hard_if, info_if,
+                          coded_if);
+    far_model       = new(far_a ? "far decoder A" : "far decoder B", far_a, far_ctl, line_if, far_apb_if, soft_if,
+                          hard_if, far_info_if, far_coded_if);
+    far             = new(far_a, soft_if, hard_if, far_ctl, far_model.model);
+    tx_model.encoder_driven = 1;
     monitor.far     = far;
   endfunction
 
@@ -73,8 +79,8 @@ class dmg_lb_env;
       source.run();
       line.run();
       far.run();
-      scoreboard.run();
-      tx_check.run();
+      far_model.run();
+      tx_model.run();
       watchdog();
     join_none
   endtask
@@ -200,6 +206,34 @@ class dmg_lb_env;
     far_write(REG_CTRL, on ? 32'h7 : 32'h3);
   endtask
 
+  // DEC_EN stays set and SYNC_SET clear on the transmitter
+  task tx_enc_enable(bit on, longint access_at = -1);
+    tx_write(REG_CTRL, on ? 32'h3 : 32'h1, access_at);
+    source.ctrl_written(on, tx_apb.last_access);
+    dmg_tb_log::note($sformatf("transmitter ENC_EN %0b in cycle %0d", on, tx_apb.last_access));
+  endtask
+
+  // Encoder counters and IRQ_STATUS.ENC_ERR against the bench's own count,
+  // valid when no transmitter reset came after the first frame
+  task check_encoder_counts();
+    bit [31:0] data;
+    bit        error;
+    tx_apb.read(REG_CNT_ENC_LATE, data, error);
+    dmg_tb_log::check(!error && data == 32'(monitor.late_beats),
+                      $sformatf("transmitter CNT_ENC_LATE is %0d, %0d beats missed their cutoff", data,
+                                monitor.late_beats));
+    tx_apb.read(REG_CNT_ENC_LAST, data, error);
+    dmg_tb_log::check(!error && data == 32'(source.last_errors),
+                      $sformatf("transmitter CNT_ENC_LAST is %0d, %0d TLAST errors were sent", data,
+                                source.last_errors));
+    tx_apb.read(REG_IRQ_STATUS, data, error);
+    dmg_tb_log::check(!error && data[EVENT_ENC_ERR] == (monitor.late_beats + source.last_errors > 0),
+                      $sformatf("transmitter IRQ_STATUS 0x%08h, ENC_ERR expected %0b", data,
+                                monitor.late_beats + source.last_errors > 0));
+    dmg_tb_log::note($sformatf("encoder: %0d late beats, %0d TLAST errors, %0d excess beats dropped",
+                               monitor.late_beats, source.last_errors, source.excess_beats));
+  endtask
+
   // ---------------------------------------------------------------------------
   // Traffic
   // ---------------------------------------------------------------------------
@@ -211,7 +245,7 @@ class dmg_lb_env;
   // Frames sent and coded, and every due beat of the far output checked
   task wait_quiet();
     while (!(source.done() && monitor.quiet() && line.quiet() && far.quiet())) @(tx_ctl.drv_cb);
-    while (scoreboard.idle_run <= dmg_model::LONGEST_DELAY) @(tx_ctl.drv_cb);
+    while (far_model.idle_run <= dmg_model::LONGEST_DELAY) @(tx_ctl.drv_cb);
   endtask
 
   // A cycle budget for frames of a set, with the empty slots after reset
@@ -243,9 +277,7 @@ class dmg_lb_env;
     dmg_tb_log::note($sformatf("coded: %0d frames, %0d beats, %0d dumped, %0d cut off by a reset",
                                monitor.coded.size(), monitor.beats, monitor.dumped, monitor.truncated));
     dmg_tb_log::note(far.figures());
-    dmg_tb_log::note($sformatf("far scoreboard: %0d cycles, %0d output beats, %0d APB accesses compared with the model",
-                               scoreboard.cycles, scoreboard.beats, scoreboard.accesses));
-    if (tx_check.active())
-      dmg_tb_log::note($sformatf("transmitter: %0d cycles compared with the model", tx_check.cycles));
+    dmg_tb_log::note(tx_model.figures());
+    dmg_tb_log::note(far_model.figures());
   endtask
 endclass

@@ -13,9 +13,11 @@ class dmg_lb_far_check;
     int          beat;
   } due_t;
 
-  virtual dmg_out_if #(OUT_WIDTH) vif;
-  virtual dmg_ctl_if              ctl;
-  dmg_model                       model;
+  bit                              variant_a;
+  virtual dmg_out_if #(SOFT_WIDTH) soft_out;
+  virtual dmg_out_if #(HARD_LANES) hard_out;
+  virtual dmg_ctl_if               ctl;
+  dmg_model                        model;
 
   due_t                           due[longint];
   dmg_lb_frame                    by_far_sof[longint];
@@ -29,10 +31,19 @@ class dmg_lb_far_check;
   int                             positions_reset;
   int                             frames_taken;
 
-  function new(virtual dmg_out_if #(OUT_WIDTH) vif, virtual dmg_ctl_if ctl, dmg_model model);
-    this.vif   = vif;
-    this.ctl   = ctl;
-    this.model = model;
+  function new(bit variant_a, virtual dmg_out_if #(SOFT_WIDTH) soft_out, virtual dmg_out_if #(HARD_LANES) hard_out,
+               virtual dmg_ctl_if ctl, dmg_model model);
+    this.variant_a = variant_a;
+    this.soft_out      = soft_out;
+    this.hard_out      = hard_out;
+    this.ctl       = ctl;
+    this.model     = model;
+  endfunction
+
+  // Beats of one position at the far output
+  function int beats_of(bit tail);
+    if (variant_a) return INFO_BEATS;
+    return tail ? BEATS / 2 : BEATS;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -46,7 +57,7 @@ class dmg_lb_far_check;
     for (int t = 0; t < L; t++) begin
       bit     tail  = t >= L - TAILS;
       longint first = frame.far_sof + longint'(t + W + 2) * P + (tail ? BEATS / 2 : 0);
-      int     count = tail ? (FAR_VARIANT_A ? INFO_BEATS : BEATS / 2) : (FAR_VARIANT_A ? INFO_BEATS : BEATS);
+      int     count = beats_of(tail);
       for (int b = 0; b < count; b++) begin
         due_t entry;
         entry.frame = frame;
@@ -88,8 +99,8 @@ class dmg_lb_far_check;
   endtask
 
   function void step(longint cycle);
-    bit                 valid = vif.tvalid === 1'b1;
-    due_t               entry;
+    bit   valid = (variant_a ? hard_out.tvalid : soft_out.tvalid) === 1'b1;
+    due_t entry;
 
     if (ctl.rst_n !== 1'b1) begin
       in_reset = 1;
@@ -113,14 +124,16 @@ class dmg_lb_far_check;
       entry.frame.far_lost = 1;
       return;
     end
-    compare(entry, vif.tdata, vif.tuser, vif.tlast === 1'b1);
+    if (variant_a) compare(entry, SOFT_WIDTH'(hard_out.tdata), hard_out.tuser, hard_out.tlast === 1'b1);
+    else compare(entry, soft_out.tdata, soft_out.tuser, soft_out.tlast === 1'b1);
   endfunction
 
-  function void compare(due_t entry, logic [OUT_WIDTH-1:0] data, logic [3:0] user, bit last);
+  function void compare(due_t entry, logic [SOFT_WIDTH-1:0] data, logic [3:0] user, bit last);
     dmg_lb_frame frame    = entry.frame;
     int          L        = frame.L();
     bit          tail     = entry.t >= L - TAILS;
-    int          count    = tail ? (FAR_VARIANT_A ? INFO_BEATS : BEATS / 2) : (FAR_VARIANT_A ? INFO_BEATS : BEATS);
+    int          count    = beats_of(tail);
+    column_t     coded;
     bit          whole    = !frame.truncated;
     bit          exact    = whole && frame.clean;
     int          wrong    = 0;
@@ -141,9 +154,10 @@ class dmg_lb_far_check;
 
     // Information bits
     if (!exact || tail) return;
-    if (FAR_VARIANT_A) begin
+    coded = frame.coded_column(entry.t);
+    if (variant_a) begin
       for (int i = 0; i < INFO_LANES; i++) begin
-        bit sent = frame.info[entry.t][entry.beat * INFO_LANES + i];
+        bit sent = coded[entry.beat * INFO_LANES + i];
         if (data[i] !== sent) begin
           wrong++;
           if (first < 0) first = entry.beat * INFO_LANES + i;
@@ -153,9 +167,9 @@ class dmg_lb_far_check;
     end else begin
       if (entry.beat >= BEATS / 2) return;
       for (int i = 0; i < LANES; i++) begin
-        bit sent = frame.info[entry.t][entry.beat * LANES + i];
-        bit hard = data[8 * i + 7];
-        if (hard !== sent) begin
+        bit sent = coded[entry.beat * LANES + i];
+        bit decision = data[8 * i + 7];
+        if (decision !== sent) begin
           wrong++;
           if (first < 0) first = entry.beat * LANES + i;
         end
@@ -164,10 +178,10 @@ class dmg_lb_far_check;
     end
     if (wrong == 0) begin
       dmg_tb_log::passed++;
-      if ((FAR_VARIANT_A && entry.beat == INFO_BEATS - 1) || (!FAR_VARIANT_A && entry.beat == BEATS / 2 - 1))
+      if ((variant_a && entry.beat == INFO_BEATS - 1) || (!variant_a && entry.beat == BEATS / 2 - 1))
         frame.positions_compared++;
     end else begin
-      dmg_tb_log::fail($sformatf("%s: %0d hard decisions differ from the information sent, first bit %0d",
+      dmg_tb_log::fail($sformatf("%s: %0d hard decisions differ from the information coded, first bit %0d",
                                  what, wrong, first));
     end
   endfunction

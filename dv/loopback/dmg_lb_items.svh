@@ -15,6 +15,10 @@ class dmg_lb_frame;
   // Information input
   longint    first_accept   = -1;
   longint    position0_done = -1;
+  longint    accept_cycle[];
+  int        last_index     = -1;
+  longint    fill_cycle     = -1;
+  bit        missing_last;
   bit        sent_all;
 
   // Coded output
@@ -36,16 +40,60 @@ class dmg_lb_frame;
     this.id        = id;
     this.magnitude = magnitude;
     info           = new[L_MAX - TAILS];
+    accept_cycle   = new[(L_MAX - TAILS) * INFO_BEATS];
+    foreach (accept_cycle[k]) accept_cycle[k] = -1;
   endfunction
 
   function int L();
     return set.L;
   endfunction
 
-  // Information columns of positions 0 to L-4 as the source sent them
-  function void sent_info(output column_t columns[]);
+  // ---------------------------------------------------------------------------
+  // Information as the encoder must code it
+  // ---------------------------------------------------------------------------
+  // Position p of a frame started at sof_cycle is cut off in cycle P - 2 of
+  // the slot before its own (Codec Specification 11.2).
+  function longint cutoff(int p);
+    return sof_cycle + longint'(p) * set.P - 2;
+  endfunction
+
+  // A beat is used when it was accepted by its cutoff
+  function bit used(int p, int b);
+    longint at = accept_cycle[p * INFO_BEATS + b];
+    return at >= 0 && at <= cutoff(p);
+  endfunction
+
+  // A beat that is neither used nor zero filled by an early TLAST before its cutoff
+  function bit late(int p, int b);
+    if (used(p, b)) return 0;
+    return !(last_index >= 0 && p * INFO_BEATS + b > last_index && fill_cycle <= cutoff(p));
+  endfunction
+
+  function column_t coded_column(int t);
+    column_t column = '0;
+    if (t >= set.L - TAILS) return column;
+    for (int b = 0; b < INFO_BEATS; b++)
+      if (used(t, b)) column[b * INFO_LANES +: INFO_LANES] = info[t][b * INFO_LANES +: INFO_LANES];
+    return column;
+  endfunction
+
+  function void coded_info(output column_t columns[]);
     columns = new[set.L - TAILS];
-    foreach (columns[t]) columns[t] = info[t];
+    foreach (columns[t]) columns[t] = coded_column(t);
+  endfunction
+
+  function int late_beats();
+    int count = 0;
+    for (int p = 0; p < set.L - TAILS; p++)
+      for (int b = 0; b < INFO_BEATS; b++) count += late(p, b);
+    return count;
+  endfunction
+
+  // Beats of positions 0 to L-4 that were sent
+  function int sent_beats();
+    int count = 0;
+    foreach (accept_cycle[k]) count += accept_cycle[k] >= 0;
+    return count;
   endfunction
 
   function string describe();

@@ -6,8 +6,7 @@ typedef class dmg_lb_far_check;
 
 // A frame must start in exactly the first slot that the Codec
 // Specification, section 11.4, allows. That slot follows from the cycle in
-// which position 0 of the frame was complete, because the source never
-// sends a beat late.
+// which position 0 of the frame was complete, which is never late.
 class dmg_lb_monitor;
   virtual dmg_coded_if #(LANES) vif;
   virtual dmg_ctl_if            ctl;
@@ -30,6 +29,7 @@ class dmg_lb_monitor;
   int                           dumped;
   int                           truncated;
   longint                       beats;
+  int                           late_beats;
 
   function new(virtual dmg_coded_if #(LANES) vif, virtual dmg_ctl_if ctl, dmg_lb_source source);
     this.vif     = vif;
@@ -175,7 +175,8 @@ class dmg_lb_monitor;
 
     current        = null;
     frame.complete = 1;
-    frame.sent_info(info);
+    frame.coded_info(info);
+    late_beats += frame.late_beats();
     dmg_code::encode(frame.set, info, expected);
     foreach (expected[t]) begin
       if (expected[t] != frame.word[t]) begin
@@ -188,8 +189,8 @@ class dmg_lb_monitor;
       position_t want = expected[first_position];
       int        bit_index = 0;
       while (seen[bit_index] == want[bit_index]) bit_index++;
-      dmg_tb_log::fail($sformatf({"%s: %0d coded positions differ from the model encoder on the sent ",
-                                  "information, first position %0d bit %0d (seen %0d)"},
+      dmg_tb_log::fail($sformatf({"%s: %0d coded positions differ from the model encoder on the ",
+                                  "information due, first position %0d bit %0d (seen %0d)"},
                                  frame.describe(), wrong, first_position, bit_index, seen[bit_index]));
     end else begin
       dmg_tb_log::passed++;
@@ -212,7 +213,8 @@ class dmg_lb_monitor;
       truncated++;
       dmg_tb_log::note($sformatf("coded: %s cut off by the transmitter reset", current.describe()));
     end
-    current = null;
+    current    = null;
+    late_beats = 0;
     source.accepted.delete();
   endfunction
 

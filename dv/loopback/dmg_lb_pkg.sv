@@ -15,11 +15,13 @@ package dmg_lb_pkg;
   localparam int RESET_SLOTS  = 64 + W_MAX + 3;
   localparam int RESET_PERIOD = 16;
 
-`ifdef DMG_VARIANT_A
-  localparam bit FAR_VARIANT_A = 1'b1;
-`else
-  localparam bit FAR_VARIANT_A = 1'b0;
-`endif
+  // Far decoder variant from +FAR=A or +FAR=B, B without it
+  function automatic bit far_variant_a();
+    string far;
+    if (!$value$plusargs("FAR=%s", far)) return 1'b0;
+    if (far != "A" && far != "B") $fatal(1, "+FAR=%s names no variant, A or B", far);
+    return far == "A";
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Classes
@@ -29,7 +31,7 @@ package dmg_lb_pkg;
   `include "dmg_lb_monitor.svh"
   `include "dmg_lb_line.svh"
   `include "dmg_lb_far_check.svh"
-  `include "dmg_lb_tx_check.svh"
+  `include "dmg_lb_model_check.svh"
   `include "dmg_lb_env.svh"
   `include "dmg_lb_tests.svh"
 

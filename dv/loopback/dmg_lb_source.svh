@@ -2,11 +2,18 @@
 // dmg_lb_source.svh : information source with pauses, under backpressure
 // =============================================================================
 
-// Pauses inside a frame are kept within P - 5 cycles per position, so that
-// the encoder never finds a beat missing at a cutoff and every coded frame
-// carries exactly the information that was sent (Codec Specification 11.3
-// and 11.6). Pauses between frames have no limit.
+// By default the pauses inside a frame add up to at most P - 5 cycles per
+// position, so that no beat reaches the encoder late. With late_percent a
+// pause of P to 3P cycles may come before any beat after position 0, and the
+// TLAST plan of a frame may end it early or leave TLAST off. The coded
+// information then follows from the accept cycle of every beat (dmg_lb_frame).
 class dmg_lb_source;
+  typedef enum int {
+    LAST_ON_TIME,
+    LAST_EARLY,
+    LAST_MISSING
+  } last_plan_e;
+
   virtual dmg_info_if #(INFO_LANES) vif;
   virtual dmg_ctl_if                ctl;
   dmg_lb_sets                       sets;
@@ -16,7 +23,9 @@ class dmg_lb_source;
   int                               gap_max;
   int                               gap_zero_percent = 30;
   int                               pause_percent    = 25;
+  int                               late_percent     = 0;
   int                               magnitude        = -1;
+  last_plan_e                       last_plans[$];
 
   // Frames whose first beat was accepted, in order, for the coded monitor
   dmg_lb_frame                      accepted[$];
@@ -25,6 +34,9 @@ class dmg_lb_source;
 
   // Running frame
   dmg_lb_frame                      current;
+  last_plan_e                       last_plan;
+  int                               early_index;
+  int                               excess_left;
   bit                               open;
   int                               position;
   int                               beat;
@@ -32,6 +44,16 @@ class dmg_lb_source;
   int                               budget;
   bit                               in_reset = 1;
   longint                           release_cycle = -1;
+
+  // CTRL.ENC_EN as written, each value held from the cycle after its access
+  bit                               enc_en = 1;
+  bit                               enc_en_next[$];
+  longint                           enc_en_from[$];
+
+  // TLAST errors since the last transmitter reset
+  int                               last_errors;
+  int                               excess_beats;
+  int                               held_cycles;
 
   // Values for the next cycle
   bit                               next_valid;
@@ -46,6 +68,11 @@ class dmg_lb_source;
 
   function bit done();
     return to_send == 0 && current == null;
+  endfunction
+
+  function void ctrl_written(bit enc_en_value, longint access);
+    enc_en_next.push_back(enc_en_value);
+    enc_en_from.push_back(access + 1);
   endfunction
 
   task run();
@@ -79,6 +106,16 @@ class dmg_lb_source;
         dmg_tb_log::check(vif.tready === 1'b1,
                           "s_info_tready is low in the first cycle after the transmitter reset");
     end
+    while (enc_en_from.size() > 0 && enc_en_from[0] <= cycle) begin
+      enc_en = enc_en_next.pop_front();
+      void'(enc_en_from.pop_front());
+    end
+
+    // With ENC_EN low no first beat of a frame is accepted (Codec Specification 11.8)
+    if (valid && !open && excess_left == 0 && !enc_en) begin
+      held_cycles++;
+      dmg_tb_log::check(vif.tready === 1'b0, "s_info_tready is high for a first beat while ENC_EN is 0");
+    end
 
     if (valid && vif.tready === 1'b1) accept(cycle);
     plan();
@@ -89,31 +126,66 @@ class dmg_lb_source;
   function void on_reset();
     sets.on_reset();
     accepted.delete();
-    current    = null;
-    open       = 0;
-    pause_left = 0;
+    enc_en_next.delete();
+    enc_en_from.delete();
+    enc_en      = 1;
+    current     = null;
+    open        = 0;
+    pause_left  = 0;
+    excess_left = 0;
+    last_errors = 0;
   endfunction
 
   function void accept(longint cycle);
     dmg_lb_frame frame = current;
     int          L;
+    int          index;
+
+    // Beats after a missing TLAST, up to the one that carries it
+    if (excess_left > 0) begin
+      excess_beats++;
+      excess_left--;
+      if (excess_left == 0) close();
+      else pause_left = pause();
+      return;
+    end
 
     if (!open) begin
       frame.set          = sets.take(cycle, frame.new_set);
       frame.first_accept = cycle;
       open               = 1;
       accepted.push_back(frame);
+      if (last_plan == LAST_EARLY && early_index < 0)
+        early_index = pick(1, (frame.L() - TAILS) * INFO_BEATS - 2);
     end
-    L = frame.L();
+    L     = frame.L();
+    index = position * INFO_BEATS + beat;
+    frame.accept_cycle[index] = cycle;
     if (position == 0 && beat == INFO_BEATS - 1) frame.position0_done = cycle;
 
-    if (position == L - 4 && beat == INFO_BEATS - 1) begin
-      frame.sent_all = 1;
-      current        = null;
-      open           = 0;
-      to_send--;
+    // Early TLAST: every later beat of the frame is zero filled
+    if (index == early_index) begin
+      frame.last_index = index;
+      frame.fill_cycle = cycle;
+      if (position == 0) frame.position0_done = cycle;
+      last_errors++;
+      close();
       return;
     end
+
+    // Beat 3 of position L-4, with TLAST or followed by excess beats
+    if (position == L - 4 && beat == INFO_BEATS - 1) begin
+      if (last_plan == LAST_MISSING) begin
+        frame.missing_last = 1;
+        last_errors++;
+        excess_left = pick(1, 6);
+        pause_left  = pause();
+      end else begin
+        close();
+      end
+      return;
+    end
+
     if (beat == INFO_BEATS - 1) begin
       beat = 0;
       position++;
@@ -124,15 +196,24 @@ class dmg_lb_source;
     pause_left = pause();
   endfunction
 
+  function void close();
+    current.sent_all = 1;
+    current          = null;
+    open             = 0;
+    to_send--;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Plan of the next cycle
   // ---------------------------------------------------------------------------
   function void plan();
     if (current == null && to_send > 0) begin
-      current  = new(frames++, magnitude < 0 ? pick(4, 31) : magnitude);
+      current     = new(frames++, magnitude < 0 ? pick(4, 31) : magnitude);
       all.push_back(current);
-      position = 0;
-      beat     = 0;
+      last_plan   = last_plans.size() > 0 ? last_plans.pop_front() : LAST_ON_TIME;
+      early_index = (last_plan == LAST_EARLY && pick(0, 3) == 0) ? 0 : -1;
+      position    = 0;
+      beat        = 0;
       new_column();
       if (in_reset) pause_left = 0;
       else if (pick(0, 99) < gap_zero_percent) pause_left = 0;
@@ -148,8 +229,13 @@ class dmg_lb_source;
       return;
     end
     next_valid = 1;
-    next_data  = current.info[position][beat * INFO_LANES +: INFO_LANES];
-    next_last  = open && position == current.L() - 4 && beat == INFO_BEATS - 1;
+    if (excess_left > 0) begin
+      next_last = excess_left == 1;
+      return;
+    end
+    next_data = current.info[position][beat * INFO_LANES +: INFO_LANES];
+    next_last = position * INFO_BEATS + beat == early_index ||
+                (open && last_plan == LAST_ON_TIME && position == current.L() - 4 && beat == INFO_BEATS - 1);
   endfunction
 
   function void new_column();
@@ -162,6 +248,7 @@ class dmg_lb_source;
 
   function int pause();
     int length;
+    if (late_percent > 0 && position > 0 && pick(0, 99) < late_percent) return pick(current.set.P, 3 * current.set.P);
     if (pick(0, 99) >= pause_percent || budget <= 0) return 0;
     length  = pick(1, budget);
     budget -= length;

@@ -291,6 +291,90 @@ class dmg_lb_resets extends dmg_lb_test;
 endclass
 
 // -----------------------------------------------------------------------------
+// Late information beats and TLAST errors
+// -----------------------------------------------------------------------------
+// Long pauses make beats miss their cutoff, and frames end with TLAST on
+// time, early or missing in turn. Each frame is still a codeword of the
+// information as coded, and the far decoder must decode every one with its
+// own set.
+class dmg_lb_info_errors extends dmg_lb_test;
+  function new(dmg_lb_env env);
+    super.new("lb_info_errors", env);
+  endfunction
+
+  task body();
+    dmg_cfg set    = draw();
+    int     frames = dmg_tb_test::plusarg("FRAMES", 9);
+    int     early  = 0;
+    int     missing = 0;
+
+    env.budget += 2 * dmg_lb_env::cost(set, frames, env.delay);
+    env.reset_both();
+    both(set);
+    env.source.pause_percent = 30;
+    env.source.late_percent  = 5;
+    for (int k = 0; k < frames; k++)
+      env.source.last_plans.push_back(k % 3 == 0 ? dmg_lb_source::LAST_ON_TIME :
+                                      k % 3 == 1 ? dmg_lb_source::LAST_EARLY : dmg_lb_source::LAST_MISSING);
+    env.send(frames, 4 * set.P);
+    env.wait_quiet();
+
+    foreach (env.source.all[k]) begin
+      early   += env.source.all[k].last_index >= 0;
+      missing += env.source.all[k].missing_last;
+    end
+    dmg_tb_log::check(env.monitor.late_beats > 0 && early > 0 && missing > 0,
+                      $sformatf("stimulus: %0d late beats, %0d early and %0d missing TLAST, none may be 0",
+                                env.monitor.late_beats, early, missing));
+    env.check_encoder_counts();
+    env.finish();
+  endtask
+endclass
+
+// -----------------------------------------------------------------------------
+// ENC_EN cleared and set again in mid-traffic
+// -----------------------------------------------------------------------------
+// Once in the middle of a coded frame for one to two frame lengths, and once
+// for a few cycles. No first beat may be accepted while ENC_EN is 0, and
+// frames already accepted are sent in full.
+class dmg_lb_enc_enable extends dmg_lb_test;
+  function new(dmg_lb_env env);
+    super.new("lb_enc_enable", env);
+  endfunction
+
+  task body();
+    dmg_cfg set    = draw();
+    int     frames = dmg_tb_test::plusarg("FRAMES", 8);
+    int     taken;
+
+    env.budget += dmg_lb_env::cost(set, frames + 3, env.delay);
+    env.reset_both();
+    both(set);
+    env.send(frames, set.P);
+
+    wait_coded(1);
+    env.wait_cycle(coded(1).sof_cycle + pick(1, set.L * set.P - 1));
+    env.tx_enc_enable(0);
+    taken = env.source.accepted.size() + env.monitor.coded.size();
+    env.cycles(pick(set.L * set.P, 2 * set.L * set.P));
+    dmg_tb_log::check(env.source.accepted.size() + env.monitor.coded.size() == taken,
+                      "a frame was accepted while ENC_EN was 0");
+    env.tx_enc_enable(1);
+
+    wait_coded(frames / 2 + 1);
+    env.tx_enc_enable(0);
+    env.cycles(pick(0, 4));
+    env.tx_enc_enable(1);
+
+    env.wait_quiet();
+    dmg_tb_log::check(env.source.held_cycles > 0, "no first beat waited while ENC_EN was 0");
+    dmg_tb_log::note($sformatf("a first beat waited %0d cycles on ENC_EN", env.source.held_cycles));
+    env.check_encoder_counts();
+    env.finish();
+  endtask
+endclass
+
+// -----------------------------------------------------------------------------
 // Registry
 // -----------------------------------------------------------------------------
 function automatic dmg_lb_test make_lb_test(string name, dmg_lb_env env);
@@ -299,12 +383,16 @@ function automatic dmg_lb_test make_lb_test(string name, dmg_lb_env env);
   dmg_lb_sync_set  sync_set;
   dmg_lb_tx_reset  tx_reset;
   dmg_lb_resets    resets;
+  dmg_lb_info_errors info_errors;
+  dmg_lb_enc_enable  enc_enable;
   case (name)
     "lb_wp_change": begin wp_change = new(env); return wp_change; end
     "lb_pauses":    begin pauses    = new(env); return pauses;    end
     "lb_sync_set":  begin sync_set  = new(env); return sync_set;  end
     "lb_tx_reset":  begin tx_reset  = new(env); return tx_reset;  end
     "lb_resets":    begin resets    = new(env); return resets;    end
+    "lb_info_errors": begin info_errors = new(env); return info_errors; end
+    "lb_enc_enable":  begin enc_enable  = new(env); return enc_enable;  end
     default:        return null;
   endcase
 endfunction

@@ -10,11 +10,15 @@ module dmg_lb_top;
   import dmg_lb_pkg::*;
 
   // ---------------------------------------------------------------------------
-  // Clock and interfaces
+  // Clock, far variant and interfaces
   // ---------------------------------------------------------------------------
   logic clk = 1'b0;
 
   always #(CLOCK_PERIOD / 2) clk = ~clk;
+
+  // Both far tops are built, and the one not selected by +FAR stays in reset
+  // with an idle line, so that one build serves every loopback line.
+  bit far_a = far_variant_a();
 
   initial begin
     #1;
@@ -22,20 +26,20 @@ module dmg_lb_top;
     far_ctl.rst_n <= 1'b0;
   end
 
-  dmg_ctl_if                     tx_ctl      (clk);
-  dmg_ctl_if                     far_ctl     (clk);
-  dmg_apb_if                     tx_apb_if   (clk);
-  dmg_apb_if                     far_apb_if  (clk);
-  dmg_info_if  #(INFO_LANES)     info_if     (clk);
-  dmg_coded_if #(LANES)          coded_if    (clk);
-  dmg_line_if  #(LANES)          tx_line_if  (clk);
-  dmg_out_if   #(INFO_LANES)     tx_hard_if  (clk);
-  dmg_line_if  #(LANES)          far_line_if (clk);
-  dmg_out_if   #(OUT_WIDTH)      far_out_if  (clk);
-`ifdef DMG_VARIANT_A
-  dmg_info_if  #(INFO_LANES)     far_info_if (clk);
-  dmg_coded_if #(LANES)          far_coded_if(clk);
-`endif
+  dmg_ctl_if                      tx_ctl       (clk);
+  dmg_ctl_if                      far_ctl      (clk);
+  dmg_apb_if                      tx_apb_if    (clk);
+  dmg_apb_if                      far_apb_if   (clk);
+  dmg_info_if  #(INFO_LANES)      info_if      (clk);
+  dmg_coded_if #(LANES)           coded_if     (clk);
+  dmg_line_if  #(LANES)           tx_line_if   (clk);
+  dmg_out_if   #(HARD_LANES)      tx_hard_if   (clk);
+  dmg_out_if   #(SOFT_WIDTH)      tx_soft_if   (clk);
+  dmg_line_if  #(LANES)           far_line_if  (clk);
+  dmg_out_if   #(SOFT_WIDTH)      far_soft_if  (clk);
+  dmg_out_if   #(HARD_LANES)      far_hard_if  (clk);
+  dmg_info_if  #(INFO_LANES)      far_info_if  (clk);
+  dmg_coded_if #(LANES)           far_coded_if (clk);
 
   // ---------------------------------------------------------------------------
   // Transmitter
@@ -73,32 +77,57 @@ module dmg_lb_top;
   );
 
   // ---------------------------------------------------------------------------
-  // Far decoder
+  // Far decoders
   // ---------------------------------------------------------------------------
-  // Variant A with DMG_VARIANT_A, variant B without
-`ifdef DMG_VARIANT_A
-  dmg_codec_top u_far (
+  logic                 far_a_rst_n;
+  logic                 far_b_rst_n;
+  logic                 far_a_line_tvalid;
+  logic                 far_b_line_tvalid;
+  logic                 far_a_psel;
+  logic                 far_b_psel;
+  logic                 far_a_irq;
+  logic                 far_b_irq;
+  logic [31:0]          far_a_prdata;
+  logic [31:0]          far_b_prdata;
+  logic                 far_a_pready;
+  logic                 far_b_pready;
+  logic                 far_a_pslverr;
+  logic                 far_b_pslverr;
+
+  assign far_a_rst_n       = far_a ? far_ctl.rst_n : 1'b0;
+  assign far_b_rst_n       = far_a ? 1'b0 : far_ctl.rst_n;
+  assign far_a_line_tvalid = far_a && far_line_if.tvalid;
+  assign far_b_line_tvalid = !far_a && far_line_if.tvalid;
+  assign far_a_psel        = far_a && far_apb_if.psel;
+  assign far_b_psel        = !far_a && far_apb_if.psel;
+
+  assign far_ctl.irq        = far_a ? far_a_irq : far_b_irq;
+  assign far_apb_if.prdata  = far_a ? far_a_prdata : far_b_prdata;
+  assign far_apb_if.pready  = far_a ? far_a_pready : far_b_pready;
+  assign far_apb_if.pslverr = far_a ? far_a_pslverr : far_b_pslverr;
+
+  dmg_codec_top u_far_a (
     .clk           (clk),
-    .rst_n         (far_ctl.rst_n),
-    .s_line_tvalid (far_line_if.tvalid),
+    .rst_n         (far_a_rst_n),
+    .s_line_tvalid (far_a_line_tvalid),
     .s_line_tdata  (far_line_if.tdata),
     .s_line_tuser  (far_line_if.tuser),
     .s_line_tlast  (far_line_if.tlast),
-    .apb_psel      (far_apb_if.psel),
+    .apb_psel      (far_a_psel),
     .apb_penable   (far_apb_if.penable),
     .apb_pwrite    (far_apb_if.pwrite),
     .apb_paddr     (far_apb_if.paddr),
     .apb_pwdata    (far_apb_if.pwdata),
     .apb_pstrb     (far_apb_if.pstrb),
     .apb_pprot     (far_apb_if.pprot),
-    .apb_prdata    (far_apb_if.prdata),
-    .apb_pready    (far_apb_if.pready),
-    .apb_pslverr   (far_apb_if.pslverr),
-    .irq           (far_ctl.irq),
-    .m_hard_tvalid (far_out_if.tvalid),
-    .m_hard_tdata  (far_out_if.tdata),
-    .m_hard_tuser  (far_out_if.tuser),
-    .m_hard_tlast  (far_out_if.tlast),
+    .apb_prdata    (far_a_prdata),
+    .apb_pready    (far_a_pready),
+    .apb_pslverr   (far_a_pslverr),
+    .irq           (far_a_irq),
+    .m_hard_tvalid (far_hard_if.tvalid),
+    .m_hard_tdata  (far_hard_if.tdata),
+    .m_hard_tuser  (far_hard_if.tuser),
+    .m_hard_tlast  (far_hard_if.tlast),
     .s_info_tvalid (far_info_if.tvalid),
     .s_info_tready (far_info_if.tready),
     .s_info_tdata  (far_info_if.tdata),
@@ -108,45 +137,56 @@ module dmg_lb_top;
     .m_coded_tuser (far_coded_if.tuser),
     .m_coded_tlast (far_coded_if.tlast)
   );
-`else
-  dmg_rx_top u_far (
+
+  dmg_rx_top u_far_b (
     .clk           (clk),
-    .rst_n         (far_ctl.rst_n),
-    .s_line_tvalid (far_line_if.tvalid),
+    .rst_n         (far_b_rst_n),
+    .s_line_tvalid (far_b_line_tvalid),
     .s_line_tdata  (far_line_if.tdata),
     .s_line_tuser  (far_line_if.tuser),
     .s_line_tlast  (far_line_if.tlast),
-    .apb_psel      (far_apb_if.psel),
+    .apb_psel      (far_b_psel),
     .apb_penable   (far_apb_if.penable),
     .apb_pwrite    (far_apb_if.pwrite),
     .apb_paddr     (far_apb_if.paddr),
     .apb_pwdata    (far_apb_if.pwdata),
     .apb_pstrb     (far_apb_if.pstrb),
     .apb_pprot     (far_apb_if.pprot),
-    .apb_prdata    (far_apb_if.prdata),
-    .apb_pready    (far_apb_if.pready),
-    .apb_pslverr   (far_apb_if.pslverr),
-    .irq           (far_ctl.irq),
-    .m_soft_tvalid (far_out_if.tvalid),
-    .m_soft_tdata  (far_out_if.tdata),
-    .m_soft_tuser  (far_out_if.tuser),
-    .m_soft_tlast  (far_out_if.tlast)
+    .apb_prdata    (far_b_prdata),
+    .apb_pready    (far_b_pready),
+    .apb_pslverr   (far_b_pslverr),
+    .irq           (far_b_irq),
+    .m_soft_tvalid (far_soft_if.tvalid),
+    .m_soft_tdata  (far_soft_if.tdata),
+    .m_soft_tuser  (far_soft_if.tuser),
+    .m_soft_tlast  (far_soft_if.tlast)
   );
-`endif
 
   // ---------------------------------------------------------------------------
-  // Output protocol of the far decoder
+  // Output protocol of the far decoders
   // ---------------------------------------------------------------------------
   dmg_tb_stream_check #(
-    .BEATS      (OUT_BEATS),
-    .TAIL_BEATS (OUT_TAIL)
-  ) u_stream_check (
+    .BEATS      (INFO_BEATS),
+    .TAIL_BEATS (INFO_BEATS)
+  ) u_stream_check_a (
     .clk    (clk),
-    .rst_n  (far_ctl.rst_n),
-    .tvalid (far_out_if.tvalid),
-    .tuser  (far_out_if.tuser),
-    .tlast  (far_out_if.tlast),
-    .irq    (far_ctl.irq)
+    .rst_n  (far_a_rst_n),
+    .tvalid (far_hard_if.tvalid),
+    .tuser  (far_hard_if.tuser),
+    .tlast  (far_hard_if.tlast),
+    .irq    (far_a_irq)
+  );
+
+  dmg_tb_stream_check #(
+    .BEATS      (BEATS),
+    .TAIL_BEATS (BEATS / 2)
+  ) u_stream_check_b (
+    .clk    (clk),
+    .rst_n  (far_b_rst_n),
+    .tvalid (far_soft_if.tvalid),
+    .tuser  (far_soft_if.tuser),
+    .tlast  (far_soft_if.tlast),
+    .irq    (far_b_irq)
   );
 
   // ---------------------------------------------------------------------------
@@ -162,14 +202,11 @@ module dmg_lb_top;
     dmg_tb_log::test_name  = name;
     dmg_tb_log::fail_limit = dmg_tb_test::plusarg("MAX_FAILS", 1);
 
-    env = new(tx_ctl, far_ctl, tx_apb_if, far_apb_if, info_if, coded_if, far_line_if, far_out_if);
-`ifdef DMG_VARIANT_A
-    env.scoreboard.info  = far_info_if;
-    env.scoreboard.coded = far_coded_if;
-`endif
+    env  = new(far_a, tx_ctl, far_ctl, tx_apb_if, far_apb_if, info_if, coded_if, tx_line_if, tx_soft_if,
+               tx_hard_if, far_line_if, far_soft_if, far_hard_if, far_info_if, far_coded_if);
     test = make_lb_test(name, env);
     $display("test %s, seed %0d, M = %0d, far decoder variant %s", name, $get_initial_random_seed(), M,
-             FAR_VARIANT_A ? "A" : "B");
+             far_a ? "A" : "B");
 
     if (test == null) begin
       dmg_tb_log::fail($sformatf("no loopback test named %s", name));
@@ -179,17 +216,26 @@ module dmg_lb_top;
       test.run();
     end
 
-    failed = dmg_tb_log::failed + u_stream_check.failures;
+    failed = dmg_tb_log::failed + u_stream_check_a.failures + u_stream_check_b.failures;
     $display("%0d passed, %0d failed", dmg_tb_log::passed, failed);
     $finish;
   end
 
-  // The transmitter's own line input stays idle
+  // The transmitter's own line input and the far information input stay idle
   initial begin
-    tx_line_if.tvalid = 1'b0;
-    tx_line_if.tdata  = '0;
-    tx_line_if.tuser  = '0;
-    tx_line_if.tlast  = 1'b0;
+    tx_line_if.tvalid  = 1'b0;
+    tx_line_if.tdata   = '0;
+    tx_line_if.tuser   = '0;
+    tx_line_if.tlast   = 1'b0;
+    far_info_if.tvalid = 1'b0;
+    far_info_if.tdata  = '0;
+    far_info_if.tlast  = 1'b0;
   end
+
+  // The transmitter is variant A and has no soft output
+  assign tx_soft_if.tvalid = 1'b0;
+  assign tx_soft_if.tdata  = '0;
+  assign tx_soft_if.tuser  = '0;
+  assign tx_soft_if.tlast  = 1'b0;
 
 endmodule
