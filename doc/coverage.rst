@@ -37,7 +37,7 @@ instance after a change to the exclusions.
 
 Lines of ``dv/tests.list`` with the word ``loopback`` run on the loopback
 testbench (``dmg_lb_top`` from ``dv/loopback/loopback.f``), whose far
-decoder is ``dmg_rx_top``. Lines with the word ``codec`` run on the variant A
+decoder is ``dmg_rx_top``, or ``dmg_codec_top`` with ``+FAR=A``. Lines with the word ``codec`` run on the variant A
 testbench (``dv/top_codec.f``), which is built only once ``rtl/dmg_codec.f``
 exists, and they count toward the figures from then on, so the encoder's
 lines and branches join the 90 % target. While ``rtl/dmg_codec.f`` is

@@ -57,16 +57,14 @@ and the register event cycles (Interface 4.6 and 4.7).
      - I joins the frame context. A W or P change drops the frames that
        arrive before the decoder is idle and counts them. The encoder leaves
        W_MAX+3 empty slots before such a set (Specification 8.3, 11).
-     - t_reconfig (decoder side); lb_wp_change, with a stand-in
-       transmitter until the encoder RTL is built
+     - t_reconfig (decoder side); lb_wp_change
    * - R5
      - An encoder that starts a frame when data arrives put the start of
        frame off the grid of a draining far decoder, which dropped it.
      - medium
      - The encoder grid runs free from reset and frames start only at cycle
        0 of a grid slot (Specification 11).
-     - lb_pauses, with a stand-in transmitter until the encoder RTL is
-       built
+     - lb_pauses
    * - R6
      - With one staging buffer at P = 16 and the commit at cycle 17, beat 0
        of the next position overwrote the staged position.
@@ -111,23 +109,21 @@ and the register event cycles (Interface 4.6 and 4.7).
        of a new set with TUSER bit 1, and with SYNC_SET the decoder takes a
        pending set only at such a frame (Specification 8.3).
      - t_sync_set (decoder side); lb_sync_set at line delays of 200 and
-       1,500 cycles, with a stand-in transmitter until the encoder RTL is
-       built
+       1,500 cycles
    * - S2
      - After an encoder reset its new grid was out of phase with a far
        decoder still in its old frame, so two frames were lost.
      - medium
      - After reset the encoder leaves L+W_MAX+3 empty slots before its
        first frame (Specification 11).
-     - lb_tx_reset, lb_resets, with a stand-in transmitter until the
-       encoder RTL is built
+     - lb_tx_reset, lb_resets
    * - S3
      - A late information beat could be used as the next position's first
        beat, shifting all later data while every frame stays a codeword.
      - medium
      - A missing beat keeps its place, is encoded as zero, and is discarded
        when it arrives late (Specification 11).
-     - planned: late information beat in loopback
+     - lb_info_errors
    * - E1
      - Far decoder with SYNC_SET = 1 and a P change pending, frames still
        arriving unmarked at the old set. Read literally, the first unmarked
@@ -170,4 +166,5 @@ and the register event cycles (Interface 4.6 and 4.7).
      - ENC_EN stops the next first beat only, acts from the cycle after the
        write, and a cutoff adds all its late beats (Specification 11.8,
        Interface 4.4 and 4.7).
-     - t_codec_regs, variant A error tests
+     - t_codec_regs, variant A error tests; lb_enc_enable (ENC_EN in
+       mid-traffic), lb_info_errors (CNT_ENC_LATE at the end of a run)

@@ -75,12 +75,16 @@ every feature and no known data corruption or hang.
        Specification 8.4, design review E3).
      - by reasoning
    * - K10
-     - The loopback tests run with a behavioural stand-in transmitter, so
-       none of them checks the encoder RTL, and the transmitter's
-       ``s_info_tready`` and coded output are not compared with a model.
-     - The RTL of variant A (K1) and the model's encoder are not built. The
-       stand-in follows the Codec Specification, section 11, and every run
-       log states that the comparison with the model did not run.
+     - The loopback bench does not compare the transmitter's
+       ``s_info_tready``, its coded beats and its reads of STATUS,
+       IRQ_STATUS, ENC_ACTIVE, ENC_ACTIVE_L, CNT_ENC_LATE and CNT_ENC_LAST
+       with a model, nor the encoder ports of a far decoder of variant A.
+     - The model does not carry the encoder yet. The transmitter is the
+       variant A RTL, and the bench still checks the start slot, cadence and
+       content of every coded frame against the model's offline encoder,
+       the encoder counters in lb_info_errors and lb_enc_enable, and every
+       frame end to end at the far decoder. Every run log states what was
+       not compared.
      - ``make test`` (lb\_ lines)
    * - K11
      - The loopback run on the 5.0 dB case compares no hard decision with

@@ -94,9 +94,8 @@ cg_code     every APPLY status code and the code before the first APPLY         
 
 The cases below belong to the encoder of variant A, which is not built
 yet. Their rules are fixed in the Codec Specification, section 11, and
-they are listed in the known-issues list until they run. Cases R4, R5, S1
-and S2 run in the loopback bench of section 5, against a stand-in
-transmitter until the encoder RTL is built.
+they are listed in the known-issues list until they run. Cases R4, R5, S1,
+S2 and S3 run in the loopback bench of section 5 against the encoder RTL.
 
 ======= ==================================================================
 Case    Test
@@ -122,18 +121,14 @@ S3      a late information beat discarded, later beats in their own
 -------------
 
 The loopback bench (``dv/loopback/loopback.f``, top ``dmg_lb_top``) sends
-information into a variant A transmitter, carries its coded output over a
-line model and decodes it in a far decoder. The far decoder is
-``dmg_rx_top``, or ``dmg_codec_top`` when the run defines
-``DMG_VARIANT_A``. Both sides run on one clock, and each has its own reset
-and its own APB driver. A line of ``dv/tests.list`` with the word
-``loopback`` runs this bench.
-
-Until the RTL of variant A is built (known issue K1), the transmitter is the
-behavioural stand-in ``dmg_lb_standin_tx``, which has the ports of
-``dmg_codec_top``, follows the encoder rules of the Codec Specification,
-section 11, and takes its parity from the reference model's offline
-encoder. The define ``DMG_LB_TX_RTL`` puts ``dmg_codec_top`` in its place.
+information into the variant A RTL (``dmg_codec_top``) as transmitter,
+carries its coded output over a line model and decodes it in a far decoder.
+Both far tops are built. The plusarg ``+FAR=A`` selects a second
+``dmg_codec_top`` and ``+FAR=B`` (the default) selects ``dmg_rx_top``, and
+the other top is held in reset with an idle line, so one build serves every
+loopback line. Both sides run on one clock, and each has its own reset and
+its own APB driver. A line of ``dv/tests.list`` with the word ``loopback``
+runs this bench.
 
 The line model maps each coded bit to a 6-bit channel value whose sign is
 flipped where the bit is 1. The magnitude is a constant drawn per frame
@@ -142,11 +137,19 @@ TVALID, TUSER and TLAST travel with their beats, and the line delays every
 beat by the same number of cycles (``+DELAY``, drawn from 20 to 300 without
 it).
 
-The information source pauses before any beat. The pauses inside one
-position of a frame add up to at most P−5 cycles, so that by the rules of
-the Codec Specification, section 11.3, no beat can reach the encoder late.
-Gaps between frames are set by each test. Backpressure comes from
-``s_info_tready`` alone.
+The information source pauses before any beat, and backpressure comes from
+``s_info_tready`` alone. By default the pauses inside one position add up to
+at most P−5 cycles, so that no beat reaches the encoder late. The source can
+also pause for P to 3P cycles before a beat after position 0, and end a
+frame with TLAST on time, early or missing (followed by one to six excess
+beats, the last with TLAST). Gaps between frames are set by each test.
+
+The information that the encoder must code follows from the accept cycle of
+every beat. Position p of a frame whose start of frame leaves the encoder in
+cycle s is cut off in cycle s + p·P − 2 (Codec Specification, section
+11.2). A beat accepted in that cycle or earlier is coded, and every other
+beat is coded as zero. It counts as late unless an early TLAST was accepted
+by the cutoff of its position (section 11.6 and 11.7).
 
 5.2 Checks
 ----------
@@ -162,24 +165,33 @@ slot in which every coded frame starts          the first slot that section 11.4
 cadence, TUSER and TLAST of every coded beat,   section 11.5, with the set each frame takes from the
 and zero TDATA, TUSER and TLAST while TVALID    APPLY_ENC cycles of section 11.4
 is low
-every coded frame                               the model's offline encoder run on the information sent,
-                                                then H·c = 0 in the bench and in ``dmg_code.py``
-``s_info_tready`` and every coded beat          a variant A model fed the transmitter's inputs, once the
-                                                model carries the encoder
-every far output beat, its cycle, TUSER,        a far model fed the same line beats
-TLAST, ``irq`` and every far APB read
+every coded frame                               the model's offline encoder run on the information that
+                                                the encoder must code, then H·c = 0 in the bench and in
+                                                ``dmg_code.py``
+transmitter ``s_info_tready``, every coded      a variant A reference model fed the transmitter's inputs,
+beat, every decoder output beat, ``irq`` and    once the model carries the encoder (known issue K10)
+every APB read
+every far output beat, its cycle, TUSER,        a far reference model of the same variant fed the same
+TLAST, ``irq`` and every far APB read           line beats, and for ``+FAR=A`` the far encoder ports once
+                                                the model carries the encoder
 set of every frame the far decoder accepts      the set the frame was coded with
 every position of every coded frame at the far  due (W+2)·P cycles after its first beat reached the far
 output                                          line, and a missing beat is a lost frame
-hard decisions of positions 0 to L−4            the information sent, on frames not cut off by a reset
+hard decisions of positions 0 to L−4            the information coded, on frames not cut off by a reset
                                                 whose channel values so far have no wrong sign, which
                                                 must also show UNSAT and CADENCE clear
 far CNT_RECON_DROP, and CNT_CADENCE where no    zero at the end of the test
 reset cut a frame
+``s_info_tready`` for a first beat while        low, from the cycle after the CTRL write (section 11.8)
+ENC_EN is 0
 ``s_info_tready`` in the first cycle after a    high, and the beat waiting there accepted
 transmitter reset
 ``s_info_tready`` and coded TVALID in reset     low
 =============================================== ===========================================================
+
+lb_info_errors and lb_enc_enable also read CNT_ENC_LATE, CNT_ENC_LAST and
+IRQ_STATUS.ENC_ERR of the transmitter at the end and compare them with the
+late beats and TLAST errors that the bench counted.
 
 Positions of frames that reached the far decoder before or during its own
 reset are lost without output (Codec Specification, section 10) and are not
@@ -187,20 +199,12 @@ expected. A frame cut off by a transmitter reset is expected at the far
 output, but its data and flags are not compared. A cycle watchdog ends a
 test that runs past its budget.
 
-Four faults planted in a copy of the stand-in were each caught: a start
-W_MAX+2 slots early after a W or P change (lb_wp_change, by the start-slot
-check, two lost frames and CNT_RECON_DROP), a first frame of a new set
-without TUSER bit 1 (lb_sync_set, by the TUSER and decoding-set checks), one
-flipped parity bit (lb_pauses, by the encoder comparison, the bench's H
-check and ``dmg_code.py``) and a register write taken during reset
-(lb_resets).
-
 5.3 Tests
 ---------
 
-Each test below has its own lines in ``dv/tests.list``, at M = 32.
-lb_pauses, lb_sync_set and lb_wp_change run at M = 256 as well, and
-lb_sync_set at M = 8.
+Each test below has its own lines in ``dv/tests.list``, at M = 32 with both
+far variants. lb_pauses, lb_sync_set, lb_wp_change and lb_info_errors run at
+M = 256 as well, and lb_sync_set and lb_info_errors at M = 8.
 
 =============== ================================================================ ==========================
 Test            Stimulus                                                         Covers
@@ -222,17 +226,26 @@ lb_resets       far decoder reset alone with a line start of frame and an APB   
                 alone in mid-frame with an APB read and an information beat in
                 its first cycle after reset, and on each side a shadow write
                 two cycles before the release that must have no effect
+lb_info_errors  one random set, pauses of P to 3P cycles before 5 % of the       S3, Specification 11.6,
+                beats after position 0, TLAST on time, early (on beat 0 of the   11.7
+                frame in a quarter of those frames) and missing in turn, and
+                at least one late beat, early and missing TLAST in every run
+lb_enc_enable   one random set, ENC_EN cleared in the middle of a coded frame    Specification 11.8,
+                for one to two frame lengths, and later for 1 to 5 cycles,       Interface 4.7
+                with a first beat waiting while it is 0
 =============== ================================================================ ==========================
 
 5.4 Limits
 ----------
 
-The transmitter is the stand-in, so no loopback test checks the encoder
-RTL yet, and the comparison of the transmitter with its model is not run
-while the model does not carry the encoder (known issue K10). The run log
-states both. A far decoder of variant A needs the model's encoder as well,
-because its scoreboard compares the far side's information and coded ports.
-With the 5.0 dB case at M = 32 every frame has channel values of the wrong
-sign, so that run compares hard decisions with the far model only and none
-with the information sent (known issue K11). Late information beats, TLAST
-errors and CTRL.ENC_EN are not driven, so cases R3 and S3 stay planned.
+The model does not carry the encoder yet, so the transmitter's
+``s_info_tready`` and coded beats and the far encoder ports of ``+FAR=A``
+are not compared with a model, nor are the transmitter's reads of STATUS,
+IRQ_STATUS, ENC_ACTIVE, ENC_ACTIVE_L, CNT_ENC_LATE and CNT_ENC_LAST (known
+issue K10). The run log states both. The encoder is still checked by the
+start slot, cadence and content of every coded frame, by its counters in
+lb_info_errors and lb_enc_enable, and end to end by the far decoder. With
+the 5.0 dB case at M = 32 every frame has channel values of the wrong sign,
+so that run compares hard decisions with the far model only and none with
+the information sent (known issue K11). Walking-one information (case R3)
+is not driven, and the transmitter's own line input stays idle.

@@ -263,7 +263,7 @@ class dmg_lb_resets extends dmg_lb_test;
     join
     dmg_tb_log::check(env.far_release == release_at,
                       $sformatf("far reset released in cycle %0d, planned %0d", env.far_release, release_at));
-    env.far_expect(REG_CFG_P, 32'd16, '1, "write in the far reset");
+    env.far_expect(REG_CFG_P, 32'(set.P), '1, "write in the far reset");
 
     // Transmitter alone, mid-frame, with frames still to send
     env.send(3, 0);
@@ -275,7 +275,7 @@ class dmg_lb_resets extends dmg_lb_test;
     fork
       env.reset_tx(length, release_at);
       begin
-        env.tx_write(REG_CFG_W, 32'd5, release_at - 2);
+        env.tx_write(REG_CFG_W, 32'(set.W == 5 ? 4 : 5), release_at - 2);
         env.tx_expect(REG_ID, ID_EXPECTED, '1, "first cycle after the transmitter reset", release_at);
       end
     join
@@ -284,7 +284,7 @@ class dmg_lb_resets extends dmg_lb_test;
     frame = env.source.accepted.size() > 0 ? env.source.accepted[0] : null;
     dmg_tb_log::check(env.source.release_cycle == release_at && frame != null && frame.first_accept == release_at,
                       "the information beat of the first cycle after the transmitter reset was not accepted");
-    env.tx_expect(REG_CFG_W, 32'd6, '1, "write in the transmitter reset");
+    env.tx_expect(REG_CFG_W, 32'(set.W), '1, "write in the transmitter reset");
     env.wait_quiet();
     env.finish(0);
   endtask
