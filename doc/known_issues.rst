@@ -82,7 +82,8 @@ every feature and no known data corruption or hang.
      - The model does not carry the encoder yet. The transmitter is the
        variant A RTL, and the bench still checks the start slot, cadence and
        content of every coded frame against the model's offline encoder,
-       the encoder counters in lb_info_errors and lb_enc_enable, and every
+       the encoder counters in lb_info_errors, lb_enc_enable and
+       lb_tx_reset, and every
        frame end to end at the far decoder. Every run log states what was
        not compared.
      - ``make test`` (lb\_ lines)

@@ -142,7 +142,10 @@ The information source pauses before any beat, and backpressure comes from
 at most P−5 cycles, so that no beat reaches the encoder late. The source can
 also pause for P to 3P cycles before a beat after position 0, and end a
 frame with TLAST on time, early or missing (followed by one to six excess
-beats, the last with TLAST). Gaps between frames are set by each test.
+beats, the last with TLAST). lb_info_errors sets these itself, and
+``+INFO_ERRORS=1`` adds them to any other test, with a long pause before
+3 % of the beats and half of the frames ending early or without TLAST.
+Gaps between frames are set by each test.
 
 The information that the encoder must code follows from the accept cycle of
 every beat. Position p of a frame whose start of frame leaves the encoder in
@@ -189,9 +192,10 @@ transmitter reset
 ``s_info_tready`` and coded TVALID in reset     low
 =============================================== ===========================================================
 
-lb_info_errors and lb_enc_enable also read CNT_ENC_LATE, CNT_ENC_LAST and
-IRQ_STATUS.ENC_ERR of the transmitter at the end and compare them with the
-late beats and TLAST errors that the bench counted.
+lb_info_errors, lb_enc_enable and lb_tx_reset also read CNT_ENC_LATE,
+CNT_ENC_LAST and IRQ_STATUS.ENC_ERR of the transmitter at the end and
+compare them with the late beats and TLAST errors that the bench counted
+since the last transmitter reset.
 
 Positions of frames that reached the far decoder before or during its own
 reset are lost without output (Codec Specification, section 10) and are not
@@ -203,8 +207,9 @@ test that runs past its budget.
 ---------
 
 Each test below has its own lines in ``dv/tests.list``, at M = 32 with both
-far variants. lb_pauses, lb_sync_set, lb_wp_change and lb_info_errors run at
-M = 256 as well, and lb_sync_set and lb_info_errors at M = 8.
+far variants, and lb_wp_change and lb_tx_reset once more with
+``+INFO_ERRORS=1``. lb_pauses, lb_sync_set, lb_wp_change and lb_info_errors
+run at M = 256 as well, and lb_sync_set and lb_info_errors at M = 8.
 
 =============== ================================================================ ==========================
 Test            Stimulus                                                         Covers
@@ -244,7 +249,8 @@ are not compared with a model, nor are the transmitter's reads of STATUS,
 IRQ_STATUS, ENC_ACTIVE, ENC_ACTIVE_L, CNT_ENC_LATE and CNT_ENC_LAST (known
 issue K10). The run log states both. The encoder is still checked by the
 start slot, cadence and content of every coded frame, by its counters in
-lb_info_errors and lb_enc_enable, and end to end by the far decoder. With
+lb_info_errors, lb_enc_enable and lb_tx_reset, and end to end by the far
+decoder. With
 the 5.0 dB case at M = 32 every frame has channel values of the wrong sign,
 so that run compares hard decisions with the far model only and none with
 the information sent (known issue K11). Walking-one information (case R3)

@@ -70,6 +70,11 @@ class dmg_lb_env;
       line.noise       = stimulus.cases[0];
       source.magnitude = 0;
     end
+    if (dmg_tb_test::plusarg("INFO_ERRORS", 0) != 0) begin
+      source.late_percent = 3;
+      source.random_last  = 1;
+      dmg_tb_log::note("information source with late beats and TLAST errors");
+    end
     dmg_tb_log::note($sformatf("line delay %0d cycles, %s", delay,
                                line.noise == null ? "constant magnitude per frame" : line.noise.describe()));
   endfunction

@@ -26,6 +26,7 @@ class dmg_lb_source;
   int                               late_percent     = 0;
   int                               magnitude        = -1;
   last_plan_e                       last_plans[$];
+  bit                               random_last;
 
   // Frames whose first beat was accepted, in order, for the coded monitor
   dmg_lb_frame                      accepted[$];
@@ -210,7 +211,9 @@ class dmg_lb_source;
     if (current == null && to_send > 0) begin
       current     = new(frames++, magnitude < 0 ? pick(4, 31) : magnitude);
       all.push_back(current);
-      last_plan   = last_plans.size() > 0 ? last_plans.pop_front() : LAST_ON_TIME;
+      if (last_plans.size() > 0) last_plan = last_plans.pop_front();
+      else if (random_last) last_plan = last_plan_e'(pick(0, 1) == 0 ? pick(1, 2) : 0);
+      else last_plan = LAST_ON_TIME;
       early_index = (last_plan == LAST_EARLY && pick(0, 3) == 0) ? 0 : -1;
       position    = 0;
       beat        = 0;

@@ -222,6 +222,7 @@ class dmg_lb_tx_reset extends dmg_lb_test;
     env.reset_tx(pick(1, 6));
     env.send(3, set.P);
     env.wait_quiet();
+    env.check_encoder_counts();
     env.finish(0);
   endtask
 endclass
