@@ -20,13 +20,13 @@ every feature and no known data corruption or hang.
      - Reason and figure
      - Measured by
    * - K1
-     - Variant A (``dmg_codec_top``, the streaming encoder and the
-       hard-decision top) is not built.
-     - The rules are fixed in the Codec Specification, section 11, and its
-       cases are planned in the test plan, section 4. The exit unit already
-       builds the hard-decision format, and the reference model does not
-       yet model the encoder.
-     - none
+     - Variant A (``dmg_codec_top``) is verified at the ports of its own
+       top only.
+     - Its twelve ``codec`` lines of ``dv/tests.list`` pass against the
+       model, the coded-frame H check and the hard decisions of the looped
+       frames. The loopback bench still sends through its stand-in
+       transmitter (K10), and ``make synth`` builds variant B only.
+     - ``make test``
    * - K2
      - The BER target is missed at W = 6, I = 2, P = 16, the setting of the
        slot-drop target. It is met at the reset set.
@@ -113,3 +113,18 @@ every feature and no known data corruption or hang.
        kind, with one long frame, would close them. The other five groups
        are complete.
      - ``make coverage``
+   * - K13
+     - Looped frames sent through a noise case are not compared bit by bit
+       with the information.
+     - The hard-decision monitor only counts their wrong decisions, because
+       decoding may fail at the Eb/N0 of the case. Their every output beat
+       is still compared with the model, and frames looped at a constant
+       magnitude are compared with the information.
+     - ``make test``
+   * - K14
+     - The coded monitor takes each frame's start from the coded output.
+     - A frame that starts late but on the grid moves its cutoffs with it,
+       so the monitor alone checks only that the start is on the grid and
+       after the least gap of the Codec Specification, section 11.4. The
+       model comparison of every coded beat catches a late start.
+     - ``make test``

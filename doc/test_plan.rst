@@ -7,9 +7,10 @@ Deming-LDPC Test Plan
 1 Approach
 ==========
 
-Every top-level test drives ``dmg_rx_top`` from its ports and compares
-every output beat, its cycle, TUSER and TLAST, ``irq`` and every APB read
-with the reference model (``dv/model``), which was written from the
+Every top-level test drives ``dmg_rx_top``, or ``dmg_codec_top`` on the
+variant A build, from its ports and compares every output beat, its cycle,
+TUSER and TLAST, ``s_info_tready`` in every cycle, ``irq`` and every APB
+read with the reference model (``dv/model``), which was written from the
 Deming-LDPC Codec Specification and the Deming-LDPC Interface without the
 RTL. A latency checker that does not use the model expects the first beat
 of every accepted position exactly (W+2)·P cycles after its reference cycle,
@@ -21,7 +22,27 @@ are compared as exactly as reads of an idle decoder.
 The model itself is checked against two independent implementations: its
 encoder against the galois H check of ``dv/scripts/dmg_code.py``, and its
 windowed decoder against the NumPy port in ``dv/scripts/dmg_ber.py``, bit
-for bit on the exited posteriors (``xcheck`` runs of ``make test``).
+for bit on the exited posteriors (``xcheck`` runs of ``make test``). The
+model self-test runs the cycle model of the streaming encoder at T = 1 to
+4 with paused information, late beats and TLAST errors, and checks every
+frame it codes for H·c = 0 and against the offline encoder.
+
+On the variant A build three checkers work without the model. The coded
+monitor checks that every frame starts on the grid and no earlier than the
+Codec Specification, section 11.4, allows. It places every coded beat from
+its frame's start and compares the information column of every position
+with the information sent, where a beat taken after its cutoff or after an
+early TLAST is zero. It writes
+every coded frame to ``coded_NNN.txt`` in the run's folder, and the run
+passes only when ``dv/scripts/dmg_code.py`` finds H·c = 0 and the
+reference parity in every one of them. When a test loops the coded output
+back into the line input, one cycle later and with the LLR sign flipped
+where the coded bit is 1, the hard-decision monitor compares every decision
+of every looped frame with the information, lane i of beat k against bit
+k·M/4 + i. Frames looped through a noise case are counted there, not
+failed. Every variant A test also keeps the encoder busy with random frames
+unless it drives the information input itself, so t1_smoke and t_regs
+exercise the encoder too.
 
 Unit testbenches with their own behavioural references cover the hardest
 units: the row processor with its check units, the cyclic shifter, the
@@ -65,11 +86,40 @@ t_apply_race    APPLY_DEC one cycle before, in and after the start-of-frame cycl
 t_m8            random fitting sets at M = 8                                          5, 6
 =============== ===================================================================== ==================
 
+The variant A tests below run on the variant A build (the word ``codec`` in
+``dv/tests.list``), mostly at M = 32, with one run at M = 256 and one at
+M = 8. t1_smoke and t_regs also run on that build. Every information beat
+is held until TREADY takes it, with random pauses between and inside
+frames.
+
+=============== ===================================================================== ==================
+Test            Stimulus                                                              Specification
+=============== ===================================================================== ==================
+t_codec_walk    a random set on both sides, walking-one frames and one random         3, 4, 7.4, 11
+                frame looped into the decoder, every decision compared
+t_codec_tlast   late beats inside a frame and in its last information position,       11.6, 11.7
+                early TLAST also on the first beat, missing TLAST with 1 to 12
+                excess beats, an early and a due TLAST on a late beat
+t_codec_reset   reset with the encoder, the buffer and the decoder busy, with a       10, 11.8,
+                full buffer, after a late beat and while excess beats are dropped,    Interface 5
+                then an APB read, an information beat and a line start of frame
+                in the first cycle after it
+t_codec_random  random sets drawn for APPLY_ENC and APPLY_DEC (together or apart),    8.3, 11.4,
+                applied at a frame boundary or inside the last frame of the set       11.8
+                before, random, walking and faulty frames looped with SYNC_SET
+                through a constant magnitude or a noise case, ENC_EN low for a
+                while between frames
+t_codec_regs    encoder registers after reset, every refusal code of APPLY_ENC and    11.4, 11.8,
+                of both APPLY bits, APPLY_ENC while pending, ENC_EN = 0 holding       Interface 3, 4.7
+                the first beat and releasing it one cycle after the write,
+                APPLY_ENC in and one cycle before the cycle of a first beat
+=============== ===================================================================== ==================
+
 3 Cover Points
 ==============
 
-The top-level testbench samples the six covergroups listed below, and
-``make coverage`` requires every one of their 96 bins to be hit in the
+The top-level testbench samples the eight covergroups listed below, and
+``make coverage`` requires every one of their 112 bins to be hit in the
 merged data of its runs, unless an exclusion with its reason leaves the bin
 out. Verilator returns 0 from ``get_coverage()``, so the figures that a run
 prints at its end are not used, and the bins are read from the merged
@@ -87,32 +137,36 @@ cg_error    every cadence error kind                                            
 cg_output   tail, UNSAT and CADENCE flags, first position, tail by UNSAT         12
 cg_reset    reset while idle and under traffic                                   2
 cg_code     every APPLY status code and the code before the first APPLY          9
+cg_pause    information beat after a pause or at once, at a frame start and      8
+            inside a frame, place by pause
+cg_info     TLAST due, early or missing, late beat or none, a TLAST honoured     8
+            on a late beat, new-set mark of the coded frame
 =========== ==================================================================== ====
 
-4 Planned Cases
+4 Encoder Cases
 ===============
 
-The cases below belong to the encoder of variant A, which is not built
-yet. Their rules are fixed in the Codec Specification, section 11, and
-they are listed in the known-issues list until they run. Cases R4, R5, S1,
-S2 and S3 run in the loopback bench of section 5 against the encoder RTL.
+The cases below belong to the encoder of variant A. Their rules are fixed
+in the Codec Specification, section 11. R3 runs in the variant A tests named
+in the table below, R5 and S3 in those tests and in the loopback bench, and
+R4, S1 and S2 in the loopback bench of section 5.
 
-======= ==================================================================
-Case    Test
-======= ==================================================================
-R3      encoder to decoder round trip with walking-one and random
-        information, checked bit by bit against the lane rule
-R4      variant A loopback with APPLY_ENC and APPLY_DEC changing W or P,
+======= ==================================================================== ================
+Case    Test                                                                 Run by
+======= ==================================================================== ================
+R3      encoder to decoder round trip with walking-one and random            t_codec_walk,
+        information, checked bit by bit against the lane rule                t_codec_random
+R4      variant A loopback with APPLY_ENC and APPLY_DEC changing W or P,     lb_wp_change
         with the W_MAX+3 empty slots and one lost frame at most
-R5      random pauses of the information source between and inside frames,
-        every coded frame checked for H·c = 0 by ``dmg_code.py``
-S1      encoder marks the first frame of a new set, far decoder with
+R5      random pauses of the information source between and inside           every variant A
+        frames, every coded frame checked for H·c = 0 by ``dmg_code.py``     test, lb_pauses
+S1      encoder marks the first frame of a new set, far decoder with         lb_sync_set
         SYNC_SET and a line delay longer than one frame
-S2      encoder reset under traffic with L+W_MAX+3 empty slots before its
+S2      encoder reset under traffic with L+W_MAX+3 empty slots before its    lb_tx_reset
         first frame, far decoder loses no frame after it
-S3      a late information beat discarded, later beats in their own
-        places, TLAST honoured on a discarded beat
-======= ==================================================================
+S3      a late information beat discarded, later beats in their own          t_codec_tlast,
+        places, TLAST honoured on a discarded beat                           lb_info_errors
+======= ==================================================================== ================
 
 5 Loopback Bench
 ================
@@ -171,12 +225,13 @@ is low
 every coded frame                               the model's offline encoder run on the information that
                                                 the encoder must code, then H·c = 0 in the bench and in
                                                 ``dmg_code.py``
-transmitter ``s_info_tready``, every coded      a variant A reference model fed the transmitter's inputs,
-beat, every decoder output beat, ``irq`` and    once the model carries the encoder (known issue K10)
+transmitter ``s_info_tready``, every coded      a variant A reference model fed the transmitter's inputs
+beat, every decoder output beat, ``irq`` and
 every APB read
 every far output beat, its cycle, TUSER,        a far reference model of the same variant fed the same
-TLAST, ``irq`` and every far APB read           line beats, and for ``+FAR=A`` the far encoder ports once
-                                                the model carries the encoder
+TLAST, ``irq`` and every far APB read, and for  line beats
+``+FAR=A`` ``s_info_tready`` and the coded
+output
 set of every frame the far decoder accepts      the set the frame was coded with
 every position of every coded frame at the far  due (W+2)·P cycles after its first beat reached the far
 output                                          line, and a missing beat is a lost frame
@@ -243,15 +298,10 @@ lb_enc_enable   one random set, ENC_EN cleared in the middle of a coded frame   
 5.4 Limits
 ----------
 
-The model does not carry the encoder yet, so the transmitter's
-``s_info_tready`` and coded beats and the far encoder ports of ``+FAR=A``
-are not compared with a model, nor are the transmitter's reads of STATUS,
-IRQ_STATUS, ENC_ACTIVE, ENC_ACTIVE_L, CNT_ENC_LATE and CNT_ENC_LAST (known
-issue K10). The run log states both. The encoder is still checked by the
-start slot, cadence and content of every coded frame, by its counters in
-lb_info_errors, lb_enc_enable and lb_tx_reset, and end to end by the far
-decoder. With
-the 5.0 dB case at M = 32 every frame has channel values of the wrong sign,
-so that run compares hard decisions with the far model only and none with
-the information sent (known issue K11). Walking-one information (case R3)
-is not driven, and the transmitter's own line input stays idle.
+The transmitter and the far decoder are each compared with their own
+reference model in every loopback line. A far decoder of variant A receives
+no information, so its encoder ports are checked only while idle. With the
+5.0 dB case at M = 32 every frame has channel values of the wrong sign, so
+that run compares hard decisions with the far model only and none with the
+information sent (known issue K11). Walking-one information (case R3) is
+not driven here, and the transmitter's own line input stays idle.
