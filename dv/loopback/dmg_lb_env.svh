@@ -47,7 +47,6 @@ class dmg_lb_env;
     far_model       = new(far_a ? "far decoder A" : "far decoder B", far_a, far_ctl, line_if, far_apb_if, soft_if,
                           hard_if, far_info_if, far_coded_if);
     far             = new(far_a, soft_if, hard_if, far_ctl, far_model.model);
-    tx_model.encoder_driven = 1;
     monitor.far     = far;
   endfunction
 

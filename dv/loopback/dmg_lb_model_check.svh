@@ -2,15 +2,10 @@
 // dmg_lb_model_check.svh : one codec top against its own reference model
 // =============================================================================
 
-// The model takes every input of its top and predicts the next cycle. The
-// encoder ports of a variant A top are compared only once the model carries
-// the encoder (dmg_model::ENCODER_MODELLED), and the run log says which.
-// Until then the reads of a transmitter's registers that the encoder changes
-// are left out as well.
+// The model takes every input of its top and predicts the next cycle.
 class dmg_lb_model_check;
   string                            side;
   bit                               variant_a;
-  bit                               encoder_driven;
   virtual dmg_ctl_if                ctl;
   virtual dmg_line_if #(LANES)      line;
   virtual dmg_apb_if                apb;
@@ -39,7 +34,6 @@ class dmg_lb_model_check;
   longint                           accesses;
   longint                           coded_beats;
   longint                           idle_run;
-  longint                           reads_left_out;
 
   function new(string side, bit variant_a, virtual dmg_ctl_if ctl, virtual dmg_line_if #(LANES) line,
                virtual dmg_apb_if apb, virtual dmg_out_if #(SOFT_WIDTH) soft_out,
@@ -57,20 +51,10 @@ class dmg_lb_model_check;
     model          = new(variant_a);
   endfunction
 
-  function bit encoder_compared();
-    return variant_a && dmg_model::ENCODER_MODELLED;
-  endfunction
-
-  function bit read_compared(bit [11:0] addr);
-    if (!variant_a || !encoder_driven || dmg_model::ENCODER_MODELLED) return 1;
-    return !({addr[11:2], 2'b00} inside {REG_STATUS, REG_IRQ_STATUS, REG_ENC_ACTIVE, REG_ENC_ACTIVE_L,
-                                          REG_CNT_ENC_LATE, REG_CNT_ENC_LAST});
-  endfunction
-
+  // A variant A top cannot be checked by a model without the encoder
   task run();
-    if (variant_a && !encoder_compared())
-      dmg_tb_log::note($sformatf({"%s: s_info_tready and the coded output not compared with the model, ",
-                                  "which does not model the encoder yet"}, side));
+    if (variant_a && !dmg_model::ENCODER_MODELLED)
+      dmg_tb_log::fail($sformatf("%s: the model does not carry the encoder, so the top cannot be compared", side));
     forever begin
       @(negedge ctl.clk);
       step();
@@ -112,7 +96,7 @@ class dmg_lb_model_check;
         ok = 0;
         dmg_tb_log::fail($sformatf("%s irq %b, the model expects %0b", side, ctl.irq, exp_irq));
       end
-      if (encoder_compared()) begin
+      if (variant_a) begin
         if (info.tready !== exp_ready) begin
           ok = 0;
           dmg_tb_log::fail($sformatf("%s s_info_tready %b, the model expects %0b", side, info.tready,
@@ -141,9 +125,7 @@ class dmg_lb_model_check;
       ok = 0;
       dmg_tb_log::fail($sformatf("%s PREADY %b, it is always high", side, apb.pready));
     end
-    if (apb.psel === 1'b1 && apb.penable === 1'b1 && !read_compared(apb.paddr)) begin
-      reads_left_out++;
-    end else if (apb.psel === 1'b1 && apb.penable === 1'b1) begin
+    if (apb.psel === 1'b1 && apb.penable === 1'b1) begin
       accesses++;
       if (apb.prdata !== model.exp_prdata || apb.pslverr !== model.exp_pslverr) begin
         ok = 0;
@@ -170,8 +152,7 @@ class dmg_lb_model_check;
   endfunction
 
   function string figures();
-    return $sformatf({"%s: %0d cycles, %0d decoder beats, %0d coded beats, %0d APB accesses compared with ",
-                      "the model, %0d encoder register accesses not compared"}, side, cycles, beats, coded_beats,
-                     accesses, reads_left_out);
+    return $sformatf("%s: %0d cycles, %0d decoder beats, %0d coded beats, %0d APB accesses compared with the model",
+                     side, cycles, beats, coded_beats, accesses);
   endfunction
 endclass
