@@ -24,8 +24,9 @@ every feature and no known data corruption or hang.
        top only.
      - Its twelve ``codec`` lines of ``dv/tests.list`` pass against the
        model, the coded-frame H check and the hard decisions of the looped
-       frames. The loopback bench still sends through its stand-in
-       transmitter (K10), and ``make synth`` builds variant B only.
+       frames. The loopback bench uses it as transmitter and, with
+       ``+FAR=A``, as far decoder, each against its own model, and
+       ``make synth`` builds variant B only.
      - ``make test``
    * - K2
      - The BER target is missed at W = 6, I = 2, P = 16, the setting of the
@@ -74,19 +75,6 @@ every feature and no known data corruption or hang.
      - The set is bound by a frame's first information beat (Codec
        Specification 8.4, design review E3).
      - by reasoning
-   * - K10
-     - The loopback bench does not compare the transmitter's
-       ``s_info_tready``, its coded beats and its reads of STATUS,
-       IRQ_STATUS, ENC_ACTIVE, ENC_ACTIVE_L, CNT_ENC_LATE and CNT_ENC_LAST
-       with a model, nor the encoder ports of a far decoder of variant A.
-     - The model does not carry the encoder yet. The transmitter is the
-       variant A RTL, and the bench still checks the start slot, cadence and
-       content of every coded frame against the model's offline encoder,
-       the encoder counters in lb_info_errors, lb_enc_enable and
-       lb_tx_reset, and every
-       frame end to end at the far decoder. Every run log states what was
-       not compared.
-     - ``make test`` (lb\_ lines)
    * - K11
      - The loopback run on the 5.0 dB case compares no hard decision with
        the information sent.

@@ -216,9 +216,9 @@ The checks below run on every loopback test.
 =============================================== ===========================================================
 Check                                           Expected from
 =============================================== ===========================================================
-slot in which every coded frame starts          the first slot that section 11.4 allows, from the cycle in
-                                                which position 0 was complete, the previous frame's last
-                                                slot, the empty slots after reset and the W or P rule
+slot in which every coded frame starts, and a   the first slot that section 11.4 allows, from the cycle in
+frame that has not started once that slot has   which position 0 was complete, the previous frame's last
+passed                                          slot, the empty slots after reset and the W or P rule
 cadence, TUSER and TLAST of every coded beat,   section 11.5, with the set each frame takes from the
 and zero TDATA, TUSER and TLAST while TVALID    APPLY_ENC cycles of section 11.4
 is low
@@ -251,6 +251,15 @@ lb_info_errors, lb_enc_enable and lb_tx_reset also read CNT_ENC_LATE,
 CNT_ENC_LAST and IRQ_STATUS.ENC_ERR of the transmitter at the end and
 compare them with the late beats and TLAST errors that the bench counted
 since the last transmitter reset.
+
+Three faults planted at the transmitter's ports in a copy of the bench were
+each caught, once with the transmitter's model comparison and once without
+it. One coded bit flipped (lb_pauses) was caught by the model, and without
+it by the offline encoder and the H check. ENC_EN kept set at the APB port
+of the RTL (lb_enc_enable) was caught by the model and by the ENC_EN check
+of the source. TLAST held low at the information port (lb_info_errors) was
+caught by the model, and without it by the start-slot check, which before
+this probe caught a frame that never started only through the watchdog.
 
 Positions of frames that reached the far decoder before or during its own
 reset are lost without output (Codec Specification, section 10) and are not

@@ -23,6 +23,7 @@ class dmg_lb_frame;
 
   // Coded output
   bit        started;
+  bit        start_overdue;
   longint    sof_cycle      = -1;
   int        start_slot;
   position_t word[];

@@ -80,6 +80,7 @@ class dmg_lb_monitor;
                                    vif.tdata, vif.tuser, vif.tlast));
     end
     if (current == null && valid && user[0]) start(cycle, user);
+    if (source.accepted.size() > 0) check_overdue(cycle, source.accepted[0]);
 
     if (current != null) check_beat(cycle, valid, data, user, last);
     else if (valid) dmg_tb_log::fail("coded beat outside every frame");
@@ -88,12 +89,31 @@ class dmg_lb_monitor;
   // ---------------------------------------------------------------------------
   // Frame start
   // ---------------------------------------------------------------------------
+  // Position 0 must be present at the cutoff, two cycles before the slot
+  function int earliest_slot(dmg_lb_frame frame);
+    int     earliest = max_int(previous_last + 1, RESET_SLOTS);
+    longint need     = frame.position0_done + 2 - origin_cycle;
+    if (!frame.set.same_grid(previous_set)) earliest = max_int(earliest, previous_last + W_MAX + 4);
+    if (need > 0) earliest = max_int(earliest, origin_slot + int'((need + period - 1) / period));
+    return earliest;
+  endfunction
+
+  // A frame whose first allowed slot has passed without its start of frame
+  function void check_overdue(longint cycle, dmg_lb_frame frame);
+    int earliest;
+    if (frame.position0_done < 0 || frame.start_overdue) return;
+    earliest = earliest_slot(frame);
+    if (cycle <= slot_start(earliest)) return;
+    frame.start_overdue = 1;
+    dmg_tb_log::fail($sformatf("%s did not start in encoder slot %0d (cycle %0d), the first slot allowed",
+                               frame.describe(), earliest, slot_start(earliest)));
+  endfunction
+
   function void start(longint cycle, bit [1:0] user);
     dmg_lb_frame frame;
     longint      offset = cycle - origin_cycle;
     int          slot;
     int          earliest;
-    longint      need;
 
     if (source.accepted.size() == 0) begin
       dmg_tb_log::fail("coded start of frame without a frame of information");
@@ -106,10 +126,7 @@ class dmg_lb_monitor;
                       $sformatf("%s starts at cycle %0d, off the encoder grid (origin %0d, P_E %0d)",
                                 frame.describe(), cycle, origin_cycle, period));
     slot     = origin_slot + int'(offset / period);
-    earliest = max_int(previous_last + 1, RESET_SLOTS);
-    if (!frame.set.same_grid(previous_set)) earliest = max_int(earliest, previous_last + W_MAX + 4);
-    need     = frame.position0_done + 2 - origin_cycle;
-    if (need > 0) earliest = max_int(earliest, origin_slot + int'((need + period - 1) / period));
+    earliest = earliest_slot(frame);
     dmg_tb_log::check(slot == earliest,
                       $sformatf({"%s starts in encoder slot %0d, the first slot allowed is %0d ",
                                  "(previous last slot %0d, position 0 present in cycle %0d)"},
