@@ -300,8 +300,8 @@ lb_info_errors  one random set, pauses of P to 3P cycles before 5 % of the      
                 frame in a quarter of those frames) and missing in turn, and
                 at least one late beat, early and missing TLAST in every run
 lb_enc_enable   one random set, ENC_EN cleared in the middle of a coded frame    Specification 11.8,
-                for one to two frame lengths, and later for 1 to 5 cycles,       Interface 4.7
-                with a first beat waiting while it is 0
+                for one to two frame lengths, and later by two CTRL writes 0 to  Interface 4.7
+                4 cycles apart, with a first beat waiting while it is 0
 =============== ================================================================ ==========================
 
 5.4 Limits

@@ -1,11 +1,11 @@
 // =============================================================================
-// dmg_lb_far_check.svh : far decoder output against the information sent
+// dmg_lb_far_check.svh : far decoder output against the information coded
 // =============================================================================
 
-// Hard decisions are compared with the information only while the frame's
-// channel values so far have no wrong sign. A position's decision depends on
-// no position after the window, and those have reached the line by the time
-// it is emitted.
+// Hard decisions are compared with the information as the encoder coded it,
+// late beats as zero, and only while the frame's channel values so far have
+// no wrong sign. A position's decision depends on no position after the
+// window, and those have reached the line by the time it is emitted.
 class dmg_lb_far_check;
   typedef struct {
     dmg_lb_frame frame;
