@@ -300,8 +300,10 @@ lb_info_errors  one random set, pauses of P to 3P cycles before 5 % of the      
                 frame in a quarter of those frames) and missing in turn, and
                 at least one late beat, early and missing TLAST in every run
 lb_enc_enable   one random set, ENC_EN cleared in the middle of a coded frame    Specification 11.8,
-                for one to two frame lengths, and later by two CTRL writes 0 to  Interface 4.7
-                4 cycles apart, with a first beat waiting while it is 0
+                for one to two frame lengths, later by two CTRL writes 0 to 4    Interface 4.7
+                cycles apart, and then by a write that completes in the cycle
+                of an idle input's first beat (the beat is accepted) or one
+                cycle before it (the beat waits)
 =============== ================================================================ ==========================
 
 5.4 Limits

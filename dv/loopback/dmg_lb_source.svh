@@ -27,6 +27,7 @@ class dmg_lb_source;
   int                               magnitude        = -1;
   last_plan_e                       last_plans[$];
   bit                               random_last;
+  longint                           first_beat_at = -1;
 
   // Frames whose first beat was accepted, in order, for the coded monitor
   dmg_lb_frame                      accepted[$];
@@ -97,7 +98,7 @@ class dmg_lb_source;
       if (vif.tready !== 1'b0) dmg_tb_log::fail("s_info_tready is high in reset");
       if (!in_reset) on_reset();
       in_reset = 1;
-      plan();
+      plan(cycle);
       return;
     end
     if (in_reset) begin
@@ -119,7 +120,7 @@ class dmg_lb_source;
     end
 
     if (valid && vif.tready === 1'b1) accept(cycle);
-    plan();
+    plan(cycle);
   endfunction
 
   // A frame with its first beat accepted is lost, and the next frame starts
@@ -207,7 +208,8 @@ class dmg_lb_source;
   // ---------------------------------------------------------------------------
   // Plan of the next cycle
   // ---------------------------------------------------------------------------
-  function void plan();
+  // With first_beat_at the next frame's first beat is valid from that cycle
+  function void plan(longint cycle);
     if (current == null && to_send > 0) begin
       current     = new(frames++, magnitude < 0 ? pick(4, 31) : magnitude);
       all.push_back(current);
@@ -221,6 +223,10 @@ class dmg_lb_source;
       if (in_reset) pause_left = 0;
       else if (pick(0, 99) < gap_zero_percent) pause_left = 0;
       else pause_left = pick(0, gap_max);
+      if (first_beat_at >= 0) begin
+        pause_left    = int'(first_beat_at - cycle - 1);
+        first_beat_at = -1;
+      end
     end
 
     next_data  = bit'($urandom_range(1)) ? '0 : INFO_LANES'({$urandom(), $urandom()});

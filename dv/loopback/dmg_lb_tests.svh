@@ -348,7 +348,7 @@ class dmg_lb_enc_enable extends dmg_lb_test;
     int     frames = dmg_tb_test::plusarg("FRAMES", 8);
     int     taken;
 
-    env.budget += dmg_lb_env::cost(set, frames + 3, env.delay);
+    env.budget += dmg_lb_env::cost(set, frames + 5, env.delay);
     env.reset_both();
     both(set);
     env.send(frames, set.P);
@@ -366,6 +366,27 @@ class dmg_lb_enc_enable extends dmg_lb_test;
     env.tx_enc_enable(0);
     env.cycles(pick(0, 4));
     env.tx_enc_enable(1);
+
+    // A CTRL write in the cycle of a first beat, and one cycle before it
+    for (int early = 0; early < 2; early++) begin
+      dmg_lb_frame frame;
+      longint      first;
+      while (!(env.source.done() && env.monitor.quiet())) @(env.tx_ctl.drv_cb);
+      first                     = now() + 8;
+      env.source.first_beat_at  = first;
+      env.send(1, 0);
+      env.tx_enc_enable(0, first - early);
+      frame = env.source.all[env.source.all.size() - 1];
+      env.wait_cycle(first + 2);
+      if (early == 0)
+        dmg_tb_log::check(frame.first_accept == first,
+                          $sformatf("first beat of cycle %0d not accepted with ENC_EN written 0 in that cycle", first));
+      else
+        dmg_tb_log::check(frame.first_accept < 0,
+                          $sformatf("first beat of cycle %0d accepted with ENC_EN written 0 one cycle before", first));
+      env.cycles(pick(1, 20));
+      env.tx_enc_enable(1);
+    end
 
     env.wait_quiet();
     dmg_tb_log::check(env.source.held_cycles > 0, "no first beat waited while ENC_EN was 0");
