@@ -118,13 +118,17 @@ class dmg_encoder;
                      bit info_last);
     int late = 0;
     int last_error = 0;
+    int irq_slot;
+    int count_slot;
 
     if (info_valid && ready) accept(model, info_data, info_last, last_error);
     if (phase == period - 2) cutoff(late);
 
-    if (late != 0 || last_error != 0) model.due_irq[model.land(now, 1)][IRQ_ENC_ERR] = 1;
-    model.due_increment[model.land(now, 2)][CNT_ENC_LATE] += longint'(late);
-    model.due_increment[model.land(now, 2)][CNT_ENC_LAST] += longint'(last_error);
+    irq_slot   = model.land(now, 1);
+    count_slot = model.land(now, 2);
+    if (late != 0 || last_error != 0) model.due_irq[irq_slot][IRQ_ENC_ERR] = 1;
+    model.due_increment[count_slot][CNT_ENC_LATE] += longint'(late);
+    model.due_increment[count_slot][CNT_ENC_LAST] += longint'(last_error);
 
     advance();
   endfunction
