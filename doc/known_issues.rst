@@ -24,8 +24,9 @@ every feature and no known data corruption or hang.
        top only.
      - Its twelve ``codec`` lines of ``dv/tests.list`` pass against the
        model, the coded-frame H check and the hard decisions of the looped
-       frames. The loopback bench still sends through its stand-in
-       transmitter (K10), and ``make synth`` builds variant B only.
+       frames. The loopback bench uses it as transmitter and, with
+       ``+FAR=A``, as far decoder, each against its own model, and
+       ``make synth`` builds variant B only.
      - ``make test``
    * - K2
      - The BER target is missed at W = 6, I = 2, P = 16, the setting of the
@@ -74,14 +75,6 @@ every feature and no known data corruption or hang.
      - The set is bound by a frame's first information beat (Codec
        Specification 8.4, design review E3).
      - by reasoning
-   * - K10
-     - The loopback tests run with a behavioural stand-in transmitter, so
-       none of them checks the encoder RTL, and the transmitter's
-       ``s_info_tready`` and coded output are not compared with a model.
-     - The RTL of variant A (K1) and the model's encoder are not built. The
-       stand-in follows the Codec Specification, section 11, and every run
-       log states that the comparison with the model did not run.
-     - ``make test`` (lb\_ lines)
    * - K11
      - The loopback run on the 5.0 dB case compares no hard decision with
        the information sent.
