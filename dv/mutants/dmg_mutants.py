@@ -55,6 +55,14 @@ UNITS = {
     "rtl/dmg_llr_store.sv":       ("data",    "unit:delta_writeback"),
     "rtl/dmg_msg_store.sv":       ("data",    "unit:msg_store"),
     "rtl/dmg_delta_writeback.sv": ("data",    "unit:delta_writeback"),
+    "rtl/dmg_enc_input.sv":       ("control", "top:t_codec_random"),
+    "rtl/dmg_encoder.sv":         ("data",    "top:t_codec_random"),
+    "rtl/dmg_codec_top.sv":       ("control", "top:t_codec_walk"),
+}
+
+# Tests of the variant A lines of a shared unit, named by --units PATH:REGEX
+VARIANT_A_TESTS = {
+    "rtl/dmg_regfile.sv": "top:t_codec_regs",
 }
 
 SKIP = re.compile(r"^\s*(//|`|import|module|endmodule|parameter|localparam|typedef|input|output|for\b|"
@@ -114,26 +122,36 @@ def shuf_pick(items, count, seed):
 def draw(args):
     rows = read_table()
 
+    # A unit given as PATH:REGEX contributes only its lines that match REGEX
+    chosen = {}
+    for unit in args.units:
+        path, _, pattern = unit.partition(":")
+        chosen[path] = re.compile(pattern) if pattern else None
+
     # Rows are matched by their text, because edits above a line move it
     taken = {(row["file"], row["old"]) for row in rows}
     next_id = max([int(row["id"]) for row in rows] + [0]) + 1
+    shares = {"control": (args.count + 1) // 2, "data": args.count // 2}
     for unit_class in ("control", "data"):
         pool = []
         for path, (kind, _) in UNITS.items():
-            if kind != unit_class or path not in args.units:
+            if kind != unit_class or path not in chosen:
                 continue
             with open(os.path.join(ROOT, path)) as handle:
                 text = handle.read().splitlines()
-            for number, _ in candidates(path):
+            for number, code in candidates(path):
+                if chosen[path] is not None and not chosen[path].search(code):
+                    continue
                 if (path, text[number - 1].strip()) not in taken:
                     pool.append(f"{path}:{number}")
-        for item in shuf_pick(pool, args.count // 2, args.seed):
+        for item in shuf_pick(pool, shares[unit_class], args.seed):
             path, number = item.rsplit(":", 1)
             with open(os.path.join(ROOT, path)) as handle:
                 old = handle.read().splitlines()[int(number) - 1]
             new = mutate(old.split("//")[0].rstrip()) or ""
+            test = VARIANT_A_TESTS[path] if chosen[path] is not None else UNITS[path][1]
             rows.append({"id": str(next_id), "class": unit_class, "file": path, "line": number,
-                         "old": old.strip(), "new": new.strip(), "test": UNITS[path][1]})
+                         "old": old.strip(), "new": new.strip(), "test": test})
             next_id += 1
     write_table(rows)
     print(f"{len(rows)} rows in {os.path.relpath(TABLE, ROOT)}")
