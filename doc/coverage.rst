@@ -69,7 +69,8 @@ counted.
 
 The C++ of every build is compiled without optimization
 (``OPT_FAST=-O0``), which shortens the builds more than it slows the runs.
-From a clean build folder, eight builds and 21 runs took 390 s.
+In the last measurement the twelve builds and 53 runs took 775 s, with
+all unit testbenches but one already built.
 
 2 Exclusions
 ============
@@ -94,7 +95,7 @@ every ```ifndef SYNTHESIS`` region of ``rtl/``  114    assertions and the checke
 
 The figures below were measured by ``make coverage`` on this release, with
 the ``codec`` lines of ``dv/tests.list`` included. Every target is met: all
-42 runs passed, the line and the branch figures are 100 % after the
+53 runs passed, the line and the branch figures are 100 % after the
 exclusions, and all 112 bins of the eight covergroups were hit. A dash
 stands for a file without points of that type.
 
@@ -123,11 +124,12 @@ File                          Line              Branch            Excluded
 total without exclusions      344/344, 100.0 %  388/394, 98.5 %
 ============================= ================= ================= ========
 
-The encoder's files meet the 90 % target. With the data of the ten
-``codec`` runs merged alone, ``dmg_encoder.sv`` still has every line and
-branch, and ``dmg_enc_input.sv`` every line and 39 of its 40 branches. The
-missing branch (line 266, outcome ``if``) is reached by the encoder unit
-testbench only. ``dmg_codec_top.sv`` holds wiring alone and has no points.
+The encoder's files meet the 90 % target, and so do the top-level runs
+alone: merged without the unit testbenches, they reach every line and
+branch of ``dmg_encoder.sv`` and ``dmg_enc_input.sv``. The ten ``codec``
+runs alone miss one branch of ``dmg_enc_input.sv`` (line 266, outcome
+``if``), which the loopback runs reach. ``dmg_codec_top.sv`` holds wiring
+alone and has no points.
 
 The bins of the covergroups are counted in the table below.
 
@@ -155,49 +157,60 @@ of L = 128 to 511. The data of its own run holds all 20 bins of
 4 Runs
 ======
 
-The runs below fed the figures, and all 42 passed. A failed run adds no
-data, and it fails the target even when the figures are met.
+The runs below fed the figures, and all 53 passed. A failed run adds no
+data, and it fails the target even when the figures are met. The unit
+benches are control, cyclic shifter, delta write-back, encoder, events,
+exit, message store, register file and row processor.
 
-===================== ==== ================================================
-Run                   Seed Result
-===================== ==== ================================================
-``t1_smoke``          1    passed
-``t_all_t``           2    passed
-``t_random``          3    passed
-``t_random``          13   passed
-``t_corners``         6    passed
-``t_tables``          44   passed
-``t_target``          4    passed
-``t_cadence``         7    passed
-``t_reconfig``        8    passed
-``t_reset``           9    passed
-``t_regs``            10   passed
-``t_counters``        28   passed
-``t_random_init``     12   passed
-``t_sync_set``        21   passed
-``t_dec_enable``      22   passed
-``t_apply_race``      23   passed
-``lb_wp_change``      31   passed
-``lb_pauses``         32   passed
-``lb_pauses``         36   passed
-``lb_sync_set``       33   passed
-``lb_sync_set``       34   passed
-``lb_tx_reset``       35   passed
-``lb_resets``         37   passed
-``t1_smoke`` codec    31   passed
-``t_regs`` codec      32   passed
-``t_codec_regs``      42   passed
-``t_codec_walk``      33   passed
-``t_codec_tlast``     35   passed
-``t_codec_tlast``     36   passed
-``t_codec_reset``     37   passed
-``t_codec_random``    38   passed
-``t_codec_random``    39   passed
-``t_codec_random``    40   passed
-nine unit benches     1    passed: control, cyclic shifter, delta
-                           write-back, encoder, events, exit, message
-                           store, register file, row processor
-===================== ==== ================================================
+==================== ==== ============================== ========
+Run                  Seed Testbench                      Result
+==================== ==== ============================== ========
+``t1_smoke``         1    variant B                      passed
+``t_all_t``          2    variant B                      passed
+``t_random``         3    variant B                      passed
+``t_random``         13   variant B                      passed
+``t_corners``        6    variant B                      passed
+``t_tables``         44   variant B                      passed
+``t_target``         4    variant B                      passed
+``t_cadence``        7    variant B                      passed
+``t_reconfig``       8    variant B                      passed
+``t_reset``          9    variant B                      passed
+``t_regs``           10   variant B                      passed
+``t_counters``       28   variant B                      passed
+``t_random_init``    12   variant B                      passed
+``t_sync_set``       21   variant B                      passed
+``t_dec_enable``     22   variant B                      passed
+``t_apply_race``     23   variant B                      passed
+``lb_wp_change``     31   loopback                       passed
+``lb_wp_change``     47   loopback, far A                passed
+``lb_wp_change``     56   loopback, far A, info errors   passed
+``lb_pauses``        32   loopback                       passed
+``lb_pauses``        36   loopback                       passed
+``lb_pauses``        44   loopback, far A                passed
+``lb_sync_set``      33   loopback                       passed
+``lb_sync_set``      34   loopback                       passed
+``lb_sync_set``      48   loopback, far A                passed
+``lb_tx_reset``      35   loopback                       passed
+``lb_tx_reset``      49   loopback, far A                passed
+``lb_tx_reset``      55   loopback, info errors          passed
+``lb_resets``        37   loopback                       passed
+``lb_resets``        50   loopback, far A                passed
+``lb_info_errors``   45   loopback                       passed
+``lb_info_errors``   51   loopback, far A                passed
+``lb_enc_enable``    46   loopback, far A                passed
+``lb_enc_enable``    52   loopback                       passed
+``t1_smoke``         31   variant A                      passed
+``t_regs``           32   variant A                      passed
+``t_codec_regs``     42   variant A                      passed
+``t_codec_walk``     33   variant A                      passed
+``t_codec_tlast``    35   variant A                      passed
+``t_codec_tlast``    36   variant A                      passed
+``t_codec_reset``    37   variant A                      passed
+``t_codec_random``   38   variant A                      passed
+``t_codec_random``   39   variant A                      passed
+``t_codec_random``   40   variant A                      passed
+nine unit benches    1    their own                      passed
+==================== ==== ============================== ========
 
 The M = 256 and M = 8 lines of ``dv/tests.list`` run in ``make test`` but
 are not measured here. The loopback runs sample no covergroup, so the bins

@@ -107,3 +107,14 @@ every feature and no known data corruption or hang.
        after the least gap of the Codec Specification, section 11.4. The
        model comparison of every coded beat catches a late start.
      - ``make test``
+   * - K15
+     - ``make coverage`` does not fail when no build compiled a file of
+       ``rtl/``.
+     - The report lists every file, but a file without points in the merged
+       data reads 0/0 like a file of wiring, and the 90 % target applies to
+       the totals. The data of the variant B run ``t_tables`` alone reads
+       0/0 for both encoder files and still passes the line and branch
+       target at 95.0 % and 96.0 %, failing on the bins only. In the full
+       run the files that read 0/0 are the two tops, the decoder core, the
+       package and the shipped table.
+     - ``dv/coverage/dmg_coverage.py`` on one run's data

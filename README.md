@@ -102,7 +102,7 @@ missed are listed in `doc/known_issues.rst` with their best figure.
 | BER gap to flooding sum-product at 1e-4  | reset set, W = 8, I = 2, P = 16, D = 5, L = 64 | 0.22 dB (required 0.5 dB, met) | `make ber`      |
 | BER gap to flooding sum-product at 1e-4  | W = 6, I = 2, P = 16, D = 5, L = 64 | 0.75 dB, a miss of that setting (required 0.5 dB) | `make ber` |
 | shipped T = 3 table girth                | M = 256                         | 8                                        | `dmg_girth.py --shipped` |
-| line and branch coverage of `rtl/`       | M = 32, 33 top-level and 9 unit runs | 100 % and 100 % after exclusions (98.5 % of branches without) | `make coverage` |
+| line and branch coverage of `rtl/`       | M = 32, 44 top-level and 9 unit runs | 100 % and 100 % after exclusions (98.5 % of branches without) | `make coverage` |
 | cover point bins of the test plan        | M = 32, same runs               | 112 of 112 hit                           | `make coverage` |
 | exit order and exactly-once write-back   | M = 8, three sets each          | proved (complete k-induction)            | `make formal`   |
 | mutants                                  | 30 one-line faults              | 27 killed, 1 proved equivalent, 2 waived | `make mutants`  |
