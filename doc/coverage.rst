@@ -2,29 +2,52 @@
 Deming-LDPC Coverage Results
 ==========================================
 
-.. Ruled banner: coverage.rst : line and branch coverage of the RTL
+.. Ruled banner: coverage.rst : line, branch and cover point coverage
 
 1 Measurement
 =============
 
-``make coverage`` measures the line and branch coverage of the RTL in
-``rtl/`` with Verilator 5.052 at M = 32. It builds the top-level testbench
-(``dmg_tb_top`` from ``dv/top.f``) and every unit testbench under
-``dv/unit/`` with ``--coverage-line --coverage-user --assert``. It then runs
-each line of ``dv/tests.list`` at M = 32 with its seed
-(``+verilator+seed+N``), ``+TEST=NAME`` and its plusargs, and each unit
-testbench with seed 1. The data of all runs is merged with
-``verilator_coverage``, and the report is written to
-``build/coverage/report.txt``. The target fails when a run fails, when a
-build of the top-level testbench fails, or when the total line or the total
-branch figure is below 90 %. A unit testbench that does not build in
-Verilator is left out and named in the report. ``make coverage-report``
-reports the last merged data again, for instance after a change to the
-exclusions.
+``make coverage`` measures three figures with Verilator 5.052 at M = 32:
+the line and the branch coverage of the RTL in ``rtl/``, and the bins of
+the covergroups listed in the Deming-LDPC Test Plan, section 3. It builds
+the top-level testbench (``dmg_tb_top`` from ``dv/top.f``) and every unit
+testbench under ``dv/unit/`` with ``--coverage-line --coverage-user
+--assert``. It then runs each line of ``dv/tests.list`` at M = 32 with its
+seed (``+verilator+seed+N``), ``+TEST=NAME`` and its plusargs, and each unit
+testbench with seed 1, two runs at a time. ``verilator_coverage --write``
+merges the data of the runs that passed into ``build/coverage/merged.dat``,
+and ``dv/coverage/dmg_coverage.py`` applies the exclusions to the merged
+data and sums the figures. The report is written to
+``build/coverage/report.txt``.
 
-A line of ``dv/tests.list`` with the word ``random-init`` runs with
+The target is met when all of the following hold:
+
+- every build that a run needs succeeds, and every run passes,
+- the total line and the total branch figure of ``rtl/`` are at least
+  90 % after the exclusions,
+- every bin of every covergroup in the data is hit, or is left out by an
+  exclusion,
+- every covergroup of the test plan is present in the data, and every
+  exclusion matches at least one point.
+
+A run passes when it exits with 0, its last closing count holds at least
+one pass and no failure, its log holds no ``%Error`` line and it wrote its
+coverage data. ``make coverage-report`` reports the last runs again, for
+instance after a change to the exclusions.
+
+Lines of ``dv/tests.list`` with the word ``loopback`` run on the loopback
+testbench (``dmg_lb_top`` from ``dv/loopback/loopback.f``), whose far
+decoder is ``dmg_rx_top``, or ``dmg_codec_top`` with ``+FAR=A``. Lines with the word ``codec`` run on the variant A
+testbench (``dv/top_codec.f``), which is built only once ``rtl/dmg_codec.f``
+exists, and they count toward the figures from then on, so the encoder's
+lines and branches join the 90 % target. While ``rtl/dmg_codec.f`` is
+missing these lines are left out, and the report names each of them. As in
+the regression, a loopback or variant A run passes only when the coded
+frames that it dumps pass the H check of ``dv/scripts/dmg_code.py``.
+
+A line with the word ``random-init`` runs with
 ``+verilator+rand+reset+2``, which draws the start value of every variable
-from the seed. Verilator cannot confine this to ``dmg_rx_top``, so the
+from the seed. Verilator cannot confine this to the design, so the
 testbench starts from random values too.
 
 The figures count Verilator's points as Verilator types them. A line point
@@ -34,20 +57,29 @@ has type ``line``: a block of statements (``block``) or the body of an
 conditional operator (``cond_then``, ``cond_else``). Each point is counted
 once at its source position, and its hits are summed over instances,
 parameter sets and testbenches. Continuous assignments carry no line points,
-so a file of wiring and constants has none. Covergroups and cover
-properties are compiled but not counted.
+so a file of wiring and constants has none.
+
+Under ``--coverage-user`` Verilator records every bin of a covergroup as a
+point of type ``covergroup``, and the bins of a plain cross as well. Each
+bin is counted once by its name (``cg_set.t_by_table.two_x_zero``), with its
+hits summed over the runs. Verilator returns 0 from ``get_coverage()`` and
+ignores ``binsof``, so the figures that the testbench prints at the end of
+a run read 0.0 % and are not used. Cover properties are compiled but not
+counted.
 
 The C++ of every build is compiled without optimization
-(``OPT_FAST=-O0``). This shortens the builds from about 15 to 6 minutes and
-makes the runs about five times slower, which costs about one minute.
+(``OPT_FAST=-O0``), which shortens the builds more than it slows the runs.
+In the last measurement the twelve builds and 53 runs took 775 s, with
+all unit testbenches but one already built.
 
 2 Exclusions
 ============
 
-A point is left out only by an entry of ``dv/coverage/exclusions``, and
-every entry states its reason. An entry is anchored on the text of the
-source line, not on its number, and an entry that matches no point fails
-the report. The entries below were in force.
+A point or a bin is left out only by an entry of
+``dv/coverage/exclusions``, and every entry states its reason. An entry for
+the RTL is anchored on the text of the source line, not on its number. An
+entry for a covergroup names the bin, and wildcards are allowed. The entries
+below were in force, and no bin was excluded.
 
 =============================================== ====== ===========================================
 Entry                                           Points Reason
@@ -61,19 +93,24 @@ every ```ifndef SYNTHESIS`` region of ``rtl/``  114    assertions and the checke
 3 Results at M = 32
 ===================
 
-The figures below were measured by ``make coverage`` in a clean clone of
-this release, as CI runs it. A dash stands for a file without points of
-that type.
+The figures below were measured by ``make coverage`` on this release, with
+the ``codec`` lines of ``dv/tests.list`` included. Every target is met: all
+53 runs passed, the line and the branch figures are 100 % after the
+exclusions, and all 112 bins of the eight covergroups were hit. A dash
+stands for a file without points of that type.
 
 ============================= ================= ================= ========
 File                          Line              Branch            Excluded
 ============================= ================= ================= ========
 ``dmg_check_unit.sv``         21/21, 100.0 %    16/16, 100.0 %    4
-``dmg_code_table.sv``         15/15, 100.0 %    12/12, 100.0 %    1
+``dmg_code_table.sv``         17/17, 100.0 %    18/18, 100.0 %    1
+``dmg_codec_top.sv``          0/0, −            0/0, −            0
 ``dmg_cyclic_shifter.sv``     0/0, −            2/2, 100.0 %      6
 ``dmg_decoder_core.sv``       0/0, −            0/0, −            5
 ``dmg_delta_writeback.sv``    10/10, 100.0 %    0/0, −            12
-``dmg_exit.sv``               48/48, 100.0 %    47/47, 100.0 %    18
+``dmg_enc_input.sv``          18/18, 100.0 %    40/40, 100.0 %    0
+``dmg_encoder.sv``            35/35, 100.0 %    50/50, 100.0 %    0
+``dmg_exit.sv``               51/51, 100.0 %    53/53, 100.0 %    18
 ``dmg_llr_store.sv``          8/8, 100.0 %      8/8, 100.0 %      13
 ``dmg_msg_store.sv``          3/3, 100.0 %      6/6, 100.0 %      4
 ``dmg_pkg.sv``                0/0, −            0/0, −            0
@@ -83,41 +120,98 @@ File                          Line              Branch            Excluded
 ``dmg_sequencer.sv``          22/22, 100.0 %    22/22, 100.0 %    20
 ``dmg_shipped_table.svh``     0/0, −            0/0, −            0
 ``dmg_slotter.sv``            43/43, 100.0 %    44/44, 100.0 %    0
-**total**                     240/240, 100.0 %  223/223, 100.0 %  115
-total without exclusions      286/286, 100.0 %  286/292, 97.9 %
+**total**                     298/298, 100.0 %  325/325, 100.0 %  115
+total without exclusions      344/344, 100.0 %  388/394, 98.5 %
 ============================= ================= ================= ========
 
-Both totals meet the target of 90 %, with and without the exclusions. The
-run took 432 s: 364 s for the eight builds (the slowest 87 s) and 66 s for
-the 21 runs, two at a time.
+The encoder's files meet the 90 % target, and so do the top-level runs
+alone: merged without the unit testbenches, they reach every line and
+branch of ``dmg_encoder.sv`` and ``dmg_enc_input.sv``. The ten ``codec``
+runs alone miss one branch of ``dmg_enc_input.sv`` (line 266, outcome
+``if``), which the loopback runs reach. ``dmg_codec_top.sv`` holds wiring
+alone and has no points.
+
+The bins of the covergroups are counted in the table below.
+
+=========== =========== ========
+Group       Bins hit    Excluded
+=========== =========== ========
+cg_set      52/52       0
+cg_frame    11/11       0
+cg_error    10/10       0
+cg_output   12/12       0
+cg_reset    2/2         0
+cg_code     9/9         0
+cg_pause    8/8         0
+cg_info     8/8         0
+**total**   112/112     0
+=========== =========== ========
+
+Nine bins of ``cg_set`` were once left to random draws: the frame length
+class of 128 to 511 (``cp_l.long_``) and eight crosses of T with a corner
+table. ``t_tables`` now hits them by construction. Its loops apply every T
+from 1 to 4 with each of the five table kinds, and its last set has a frame
+of L = 128 to 511. The data of its own run holds all 20 bins of
+``t_by_table``, every ``cp_t`` and ``cp_table`` bin and ``cp_l.long_``.
 
 4 Runs
 ======
 
-The runs below fed the figures, and all 21 passed. A failed run adds no
-data, and it fails the target even when the figures are met.
+The runs below fed the figures, and all 53 passed. A failed run adds no
+data, and it fails the target even when the figures are met. The unit
+benches are control, cyclic shifter, delta write-back, encoder, events,
+exit, message store, register file and row processor.
 
-===================== ==== ================================================
-Run                   Seed Result
-===================== ==== ================================================
-``t1_smoke``          1    passed
-``t_all_t``           2    passed
-``t_random``          3    passed
-``t_random``          13   passed
-``t_corners``         6    passed
-``t_target``          4    passed
-``t_cadence``         7    passed
-``t_reconfig``        8    passed
-``t_reset``           9    passed
-``t_regs``            10   passed
-``t_random_init``     12   passed
-``t_sync_set``        21   passed
-``t_dec_enable``      22   passed
-``t_apply_race``      23   passed
-seven unit benches    1    passed: control, cyclic shifter, delta
-                           write-back, exit, message store, register file,
-                           row processor
-===================== ==== ================================================
+==================== ==== ============================== ========
+Run                  Seed Testbench                      Result
+==================== ==== ============================== ========
+``t1_smoke``         1    variant B                      passed
+``t_all_t``          2    variant B                      passed
+``t_random``         3    variant B                      passed
+``t_random``         13   variant B                      passed
+``t_corners``        6    variant B                      passed
+``t_tables``         44   variant B                      passed
+``t_target``         4    variant B                      passed
+``t_cadence``        7    variant B                      passed
+``t_reconfig``       8    variant B                      passed
+``t_reset``          9    variant B                      passed
+``t_regs``           10   variant B                      passed
+``t_counters``       28   variant B                      passed
+``t_random_init``    12   variant B                      passed
+``t_sync_set``       21   variant B                      passed
+``t_dec_enable``     22   variant B                      passed
+``t_apply_race``     23   variant B                      passed
+``lb_wp_change``     31   loopback                       passed
+``lb_wp_change``     47   loopback, far A                passed
+``lb_wp_change``     56   loopback, far A, info errors   passed
+``lb_pauses``        32   loopback                       passed
+``lb_pauses``        36   loopback                       passed
+``lb_pauses``        44   loopback, far A                passed
+``lb_sync_set``      33   loopback                       passed
+``lb_sync_set``      34   loopback                       passed
+``lb_sync_set``      48   loopback, far A                passed
+``lb_tx_reset``      35   loopback                       passed
+``lb_tx_reset``      49   loopback, far A                passed
+``lb_tx_reset``      55   loopback, info errors          passed
+``lb_resets``        37   loopback                       passed
+``lb_resets``        50   loopback, far A                passed
+``lb_info_errors``   45   loopback                       passed
+``lb_info_errors``   51   loopback, far A                passed
+``lb_enc_enable``    46   loopback, far A                passed
+``lb_enc_enable``    52   loopback                       passed
+``t1_smoke``         31   variant A                      passed
+``t_regs``           32   variant A                      passed
+``t_codec_regs``     42   variant A                      passed
+``t_codec_walk``     33   variant A                      passed
+``t_codec_tlast``    35   variant A                      passed
+``t_codec_tlast``    36   variant A                      passed
+``t_codec_reset``    37   variant A                      passed
+``t_codec_random``   38   variant A                      passed
+``t_codec_random``   39   variant A                      passed
+``t_codec_random``   40   variant A                      passed
+nine unit benches    1    their own                      passed
+==================== ==== ============================== ========
 
 The M = 256 and M = 8 lines of ``dv/tests.list`` run in ``make test`` but
-are not measured here.
+are not measured here. The loopback runs sample no covergroup, so the bins
+come from the other 26 top-level runs.

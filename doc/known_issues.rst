@@ -20,20 +20,23 @@ every feature and no known data corruption or hang.
      - Reason and figure
      - Measured by
    * - K1
-     - Variant A (``dmg_codec_top``) is not synthesized, so its timing at
-       96 MHz is not measured.
-     - ``make synth`` builds variant B only. The paths to watch in the
-       encoder are the late-beat count, which takes the information beat
-       of the cutoff cycle (Codec Specification, section 11.2), and
-       TREADY in the clock after the cutoff, which follows that clock's
-       frame start and buffer take.
-     - none
+     - Variant A (``dmg_codec_top``) is verified at the ports of its own
+       top only.
+     - Its twelve ``codec`` lines of ``dv/tests.list`` pass against the
+       model, the coded-frame H check and the hard decisions of the looped
+       frames. The loopback bench uses it as transmitter and, with
+       ``+FAR=A``, as far decoder, each against its own model, and
+       ``make synth`` builds variant B only.
+     - ``make test``
    * - K2
-     - The BER target is missed at the reset set.
-     - At W = 6, I = 2, P = 16 and the RTL's D = 5, the windowed decoder
-       reaches a BER of 1e-4 0.74 dB after the flooding sum-product decoder,
-       against the required 0.5 dB. D = 4 gives 0.59 dB, and W = 8 at the
-       same P meets the target with 0.22 dB.
+     - The BER target is missed at W = 6, I = 2, P = 16, the setting of the
+       slot-drop target. It is met at the reset set.
+     - At the reset set (W = 8, I = 2, P = 16) and the RTL's D = 5, the
+       windowed decoder reaches a BER of 1e-4 0.22 dB after the flooding
+       sum-product decoder, against the required 0.5 dB. At W = 6 and I = 2
+       the gap is 0.75 dB, a measured miss of that setting, and W = 7 gives
+       0.33 dB. Every crossing rests on at least 10 failed frames at each of
+       the two points around it.
      - ``make ber``
    * - K3
      - ``make synth`` at M = 256 misses 96 MHz.
@@ -48,12 +51,6 @@ every feature and no known data corruption or hang.
        the gate-level test are not built.
      - Release steps, not yet reached.
      - none
-   * - K5
-     - The cycle in which an event reaches a counter or IRQ_STATUS is fixed
-       by the RTL but not stated, so the tests compare counters only once
-       the decoder has been idle for a slot.
-     - Interface 4.6 leaves the fixed delay open.
-     - ``make test``
    * - K6
      - The shipped T = 3 table has girth 8 at M = 256 and 32, and girth 6 at
        M = 8. No girth-10 table was found by the search.
@@ -65,3 +62,59 @@ every feature and no known data corruption or hang.
        one-hot select with copies per column is the planned fix if layout
        misses there. The exit capture select is a similar watch item.
      - ``make synth``
+   * - K8
+     - After an encoder reset, a far decoder that runs frames longer than 64
+       positions or slots longer than 16 cycles can still be inside its old
+       frame when the encoder's first frame arrives, and drops it.
+     - The empty-slot rule after reset counts L + W_MAX + 3 slots of the
+       reset set (Codec Specification 11.4, design review E2).
+     - by reasoning
+   * - K9
+     - The first encoder frame after a reset is coded with the reset set
+       when the information source sends before software restores its set.
+     - The set is bound by a frame's first information beat (Codec
+       Specification 8.4, design review E3).
+     - by reasoning
+   * - K11
+     - The loopback run on the 5.0 dB case compares no hard decision with
+       the information sent.
+     - At M = 32 every frame of that run holds channel values of the wrong
+       sign, and the bench compares bit for bit only where the channel
+       holds none. The run is still compared beat for beat with the far
+       model, and its coded frames pass the H check.
+     - ``make test`` (lb_pauses, seed 36)
+   * - K12
+     - A far decoder with SYNC_SET cannot follow two encoder set changes
+       that are closer together than the line delay.
+     - The decoder holds one pending set, so a second APPLY_DEC replaces the
+       first before the frame marked for it arrives, and that frame is
+       decoded with the second set. Software must wait for
+       IRQ_STATUS.DEC_TAKE before the next APPLY_DEC. Found with lb_sync_set
+       at a line delay of 1,500 cycles, which now waits for the take.
+     - ``make test`` (lb_sync_set)
+   * - K13
+     - Looped frames sent through a noise case are not compared bit by bit
+       with the information.
+     - The hard-decision monitor only counts their wrong decisions, because
+       decoding may fail at the Eb/N0 of the case. Their every output beat
+       is still compared with the model, and frames looped at a constant
+       magnitude are compared with the information.
+     - ``make test``
+   * - K14
+     - The coded monitor takes each frame's start from the coded output.
+     - A frame that starts late but on the grid moves its cutoffs with it,
+       so the monitor alone checks only that the start is on the grid and
+       after the least gap of the Codec Specification, section 11.4. The
+       model comparison of every coded beat catches a late start.
+     - ``make test``
+   * - K15
+     - ``make coverage`` does not fail when no build compiled a file of
+       ``rtl/``.
+     - The report lists every file, but a file without points in the merged
+       data reads 0/0 like a file of wiring, and the 90 % target applies to
+       the totals. The data of the variant B run ``t_tables`` alone reads
+       0/0 for both encoder files and still passes the line and branch
+       target at 95.0 % and 96.0 %, failing on the bins only. In the full
+       run the files that read 0/0 are the two tops, the decoder core, the
+       package and the shipped table.
+     - ``dv/coverage/dmg_coverage.py`` on one run's data

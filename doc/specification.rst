@@ -54,7 +54,7 @@ working decoder without software.
 ============ ============ ==================================
 Field        Range        Reset value
 ============ ============ ==================================
-W            4 to 8       6
+W            4 to 8       8
 I            1 to 8       2
 P            16 to 255    16
 L            16 to 512    64
@@ -209,7 +209,7 @@ capture of t+1 comes while t is still being sent.
 The decoder is idle when no position is in flight, output beats included.
 It leaves reset idle. After the last position g_last of a frame has arrived,
 and unless another frame has started, the decoder becomes idle at cycle 0 of
-slot g_last+W+3.
+slot g_last+W+3. A start of frame in that cycle finds the decoder idle.
 
 While idle the decoder ignores every beat until a start of frame (a valid
 beat with TUSER bit 0). That beat becomes cycle 0 of slot 0 of a new grid,
@@ -255,7 +255,7 @@ index is e = 2·(position mod 4) + c.
 2. r_old is rebuilt from the message state: magnitude min2 when e = idx and
    min1 otherwise, and the stored sign of e. On a first visit r_old is 0.
 3. q = λe − r_old, without saturation. The sign is s = (q < 0) and the
-   magnitude is m = min(|q|, 31).
+   magnitude is m = min(\|q\|, 31).
 4. Over the present edges, min1 is the smallest m, idx is an edge that holds
    it, and min2 is the smallest m of the other present edges.
 5. r_new has magnitude max((e = idx ? min2 : min1) − β, 0) and a sign equal
@@ -357,12 +357,14 @@ requested in the middle of a frame takes effect at the next frame boundary.
 ---------------------
 
 When the pending set changes W or P and the decoder is not idle, a start of
-frame that would otherwise be accepted is dropped with its whole frame and
-counted as a reconfiguration drop. From then on every beat is ignored, every
+frame that would otherwise be accepted and would take the set (section 8.2)
+is dropped with its whole frame and counted as a reconfiguration drop. With
+SYNC_SET = 1 an unmarked start of frame does not take the set, so it is
+accepted with the applied set and decoded as usual. From then on every beat is ignored, every
 further start of frame is counted as a reconfiguration drop, and the first
 start of frame that finds the decoder idle takes the set and realigns the
 grid. On a gap-free link exactly one frame is lost. With the decoder idle, a
-start of frame takes any pending set at once.
+start of frame that would take the set takes it at once.
 
 The encoder marks the first frame of each new encoder set with TUSER bit 1
 on its start of frame. With CTRL.SYNC_SET = 1 the decoder takes a pending set
@@ -376,7 +378,10 @@ it takes the set at the next accepted start of frame.
 After reset both the encoder and the decoder run the reset-value set, and no
 set is pending. An APPLY accepted while the decoder is idle takes effect at
 the next start of frame, so software that restores another set after a reset
-must do so before the line's next start of frame.
+must do so before the line's next start of frame. The encoder binds a set to
+a frame with its first information beat (section 11.4), so software that
+restores another encoder set after a reset must do so before the information
+source sends its first beat.
 
 9 Errors
 ========
@@ -479,7 +484,9 @@ beat keeps its place in the frame, and information bit k·(M/4) + i of the
 position is lane i of beat k.
 
 Accepted beats are either stored or discarded. Stored beats wait in a
-buffer of 8 beats until the cutoff of their position's slot takes them. A
+buffer of 8 beats until the cutoff of their position's slot takes them.
+Beats zero filled after an early TLAST are not stored and take no place in
+the buffer. A
 beat is discarded when the cutoff of its position's slot has already passed
 (a late beat, section 11.6) or while excess beats are dropped after a
 missing TLAST (section 11.7).
@@ -514,8 +521,11 @@ Slot s starts a frame when all of the following hold at its cutoff:
 - every beat of position 0 of the next frame is present (stored, or zero
   filled by an early TLAST);
 - s ≥ L_R + W_MAX + 3, where L_R = 64 is the L of the reset set, so after
-  reset the encoder leaves at least that many empty slots, and a far decoder
-  that was in the middle of a frame is idle when the first frame arrives;
+  reset the encoder leaves at least that many empty slots. A far decoder
+  that was in the middle of a frame of at most L_R positions at P = 16 is
+  idle when the first frame arrives. A far decoder that runs longer frames or
+  a longer P can still be inside its old frame, and then drops the first
+  frames as cadence errors until it is idle;
 - when the frame's set differs in W or P from the set of the previous frame
   (the reset set after reset), s ≥ g + W_MAX + 4, where g is the slot of the
   previous frame's last position (−1 after reset), so W_MAX + 3 empty slots
@@ -563,6 +573,8 @@ is never late, because a frame starts only once its position 0 is present.
 ----------
 
 TLAST is due on beat 3 of position L−4 and ends the frame's input there.
+The rules below apply to every accepted beat, whether it is stored or
+discarded as late.
 
 - TLAST on an earlier beat ends the frame's input early. The beat itself is
   used as usual, every later beat of the frame is zero filled (present as
@@ -581,8 +593,8 @@ positions in both cases, so it stays a codeword.
 
 With CTRL.ENC_EN = 0 the encoder accepts no first beat of a frame, so
 ``s_info_tready`` is low while the input waits for one. A frame whose first
-beat was accepted is received and sent in full. CTRL.ENC_EN reaches the
-encoder in the cycle after the write completes (Deming-LDPC Interface,
+beat was accepted is received and sent in full. A CTRL write that completes
+in cycle m acts on ``s_info_tready`` from cycle m+1 (Deming-LDPC Interface,
 section 3.2).
 
 Reset empties the buffer, ends every frame in progress without output,

@@ -7,20 +7,42 @@ Deming-LDPC Test Plan
 1 Approach
 ==========
 
-Every top-level test drives ``dmg_rx_top`` from its ports and compares
-every output beat, its cycle, TUSER and TLAST, ``irq`` and every APB read
-with the reference model (``dv/model``), which was written from the
+Every top-level test drives ``dmg_rx_top``, or ``dmg_codec_top`` on the
+variant A build, from its ports and compares every output beat, its cycle,
+TUSER and TLAST, ``s_info_tready`` in every cycle, ``irq`` and every APB
+read with the reference model (``dv/model``), which was written from the
 Deming-LDPC Codec Specification and the Deming-LDPC Interface without the
 RTL. A latency checker that does not use the model expects the first beat
 of every accepted position exactly (W+2)·P cycles after its reference cycle,
 once and in order. A cycle watchdog ends a test that runs past its budget.
-Counters are compared once the decoder has been idle for a slot (Interface
-4.6).
+The model lands every register change in the cycle given by the
+Deming-LDPC Interface, section 4.6, so reads taken while frames are in flight
+are compared as exactly as reads of an idle decoder.
 
 The model itself is checked against two independent implementations: its
 encoder against the galois H check of ``dv/scripts/dmg_code.py``, and its
 windowed decoder against the NumPy port in ``dv/scripts/dmg_ber.py``, bit
-for bit on the exited posteriors (``xcheck`` runs of ``make test``).
+for bit on the exited posteriors (``xcheck`` runs of ``make test``). The
+model self-test runs the cycle model of the streaming encoder at T = 1 to
+4 with paused information, late beats and TLAST errors, and checks every
+frame it codes for H·c = 0 and against the offline encoder.
+
+On the variant A build three checkers work without the model. The coded
+monitor checks that every frame starts on the grid and no earlier than the
+Codec Specification, section 11.4, allows. It places every coded beat from
+its frame's start and compares the information column of every position
+with the information sent, where a beat taken after its cutoff or after an
+early TLAST is zero. It writes
+every coded frame to ``coded_NNN.txt`` in the run's folder, and the run
+passes only when ``dv/scripts/dmg_code.py`` finds H·c = 0 and the
+reference parity in every one of them. When a test loops the coded output
+back into the line input, one cycle later and with the LLR sign flipped
+where the coded bit is 1, the hard-decision monitor compares every decision
+of every looped frame with the information, lane i of beat k against bit
+k·M/4 + i. Frames looped through a noise case are counted there, not
+failed. Every variant A test also keeps the encoder busy with random frames
+unless it drives the information input itself, so t1_smoke and t_regs
+exercise the encoder too.
 
 Unit testbenches with their own behavioural references cover the hardest
 units: the row processor with its check units, the cyclic shifter, the
@@ -38,66 +60,262 @@ Test            Stimulus                                                        
 =============== ===================================================================== ==================
 t1_smoke        reset set with T = 1, two codeword frames                             5, 6, 7
 t_all_t         T = 1 to 4 with random tables and fitting W, I, P, L                  3, 5
+t_tables        T = 1 to 4, each on its own grid against the shipped, random, zero,   3, 8.1, 8.2
+                M−1 and all-equal table, switched back to back at frame
+                boundaries, then one frame of L = 128 to 511
 t_random        random fitting sets, noisy frames at several Eb/N0, gaps              5, 6, 8
 t_corners       first row blocks and tails, shifts 0 and M−1, equal tables,           5, 6, 7
                 saturated and zero LLRs, P = 16 and 17, W = 4 with I = 1,
                 L = 16 with W = 8, W = 8 with I = 8, a start of frame while the
                 previous frame is in the window
-t_target        W = 6, I = 2, P = 16, 64 back-to-back frames of L = 64               5.3
-t_cadence       every cadence error of 9.1, also next to a frame boundary            9.1
-t_reconfig      APPLY in mid-frame changing the table, I, W or P, gap-free and       8
+t_target        64 back-to-back frames of L = 64 at W = 6, I = 2, P = 16 and again    5.3
+                at the reset set, no slot dropped, latency min and max reported
+t_cadence       every cadence error of 9.1, also next to a frame boundary             9.1
+t_reconfig      APPLY in mid-frame changing the table, I, W or P, gap-free and        8
                 with a gap, APPLY in the cycle of a start of frame
-t_reset         reset in mid-traffic at the reset set and at a restored set, an      8.4, 10
+t_reset         reset in mid-traffic at the reset set and at a restored set, an       8.4, 10
                 access and a start of frame in the first cycle after reset
-t_regs          every register, PSTRB, PSLVERR, W1C, counter clears against          Interface 3, 4
+t_regs          every register, PSTRB, PSLVERR, W1C, counter clears against           Interface 3, 4
                 increments, every refusal code, APPLY while pending
-t_random_init   the design starts from random flop values                            10
-t_sync_set      SYNC_SET with and without the new-set bit, W or P changes            8.2, 8.3
-t_dec_enable    DEC_EN cleared with a frame in flight and set again                  Interface 4.5
-t_apply_race    APPLY_DEC one cycle before, in and after the start-of-frame cycle,   Interface 4.1, 4.2
+t_counters      counters, STATUS and IRQ_STATUS read back to back through cadence     Interface 3, 4.6
+                errors, UNSAT positions and reconfiguration drops, clearing and
+                W1C writes one cycle before, with and after an event, a start of
+                frame in the idle cycle, a drop in the last cycle before idle
+t_random_init   the design starts from random flop values                             10
+t_sync_set      SYNC_SET with and without the new-set bit, W or P changes             8.2, 8.3
+t_dec_enable    DEC_EN cleared with a frame in flight and set again                   Interface 4.5
+t_apply_race    APPLY_DEC one cycle before, in and after the start-of-frame cycle,    Interface 4.1, 4.2
                 with and without a pending set
-t_m8            random fitting sets at M = 8                                         5, 6
+t_m8            random fitting sets at M = 8                                          5, 6
+=============== ===================================================================== ==================
+
+The variant A tests below run on the variant A build (the word ``codec`` in
+``dv/tests.list``), mostly at M = 32, with one run at M = 256 and one at
+M = 8. t1_smoke and t_regs also run on that build. Every information beat
+is held until TREADY takes it, with random pauses between and inside
+frames.
+
+=============== ===================================================================== ==================
+Test            Stimulus                                                              Specification
+=============== ===================================================================== ==================
+t_codec_walk    a random set on both sides, walking-one frames and one random         3, 4, 7.4, 11
+                frame looped into the decoder, every decision compared
+t_codec_tlast   late beats inside a frame and in its last information position,       11.6, 11.7
+                early TLAST also on the first beat, missing TLAST with 1 to 12
+                excess beats, an early and a due TLAST on a late beat
+t_codec_reset   reset with the encoder, the buffer and the decoder busy, with a       10, 11.8,
+                full buffer, after a late beat and while excess beats are dropped,    Interface 5
+                then an APB read, an information beat and a line start of frame
+                in the first cycle after it
+t_codec_random  random sets drawn for APPLY_ENC and APPLY_DEC (together or apart),    8.3, 11.4,
+                applied at a frame boundary or inside the last frame of the set       11.8
+                before, random, walking and faulty frames looped with SYNC_SET
+                through a constant magnitude or a noise case, ENC_EN low for a
+                while between frames
+t_codec_regs    encoder registers after reset, every refusal code of APPLY_ENC and    11.4, 11.8,
+                of both APPLY bits, APPLY_ENC while pending, ENC_EN = 0 holding       Interface 3, 4.7
+                the first beat and releasing it one cycle after the write,
+                APPLY_ENC in and one cycle before the cycle of a first beat
 =============== ===================================================================== ==================
 
 3 Cover Points
 ==============
 
-The testbench samples the covergroups listed below. Their figures are
-printed at the end of every run.
+The top-level testbench samples the eight covergroups listed below, and
+``make coverage`` requires every one of their 112 bins to be hit in the
+merged data of its runs, unless an exclusion with its reason leaves the bin
+out. Verilator returns 0 from ``get_coverage()``, so the figures that a run
+prints at its end are not used, and the bins are read from the merged
+coverage data instead (Deming-LDPC Coverage Results, section 1).
 
-=========== ==============================================================
-Group       Points
-=========== ==============================================================
-sets        T, W, I, P and L classes, table kind (shipped, random, zero
-            and M−1 shifts, all equal), T by table kind
-frames      data kind (codeword, noisy, zero, saturated, random), fate
-            (accepted, dropped for reconfiguration, ignored), new-set bit
-errors      every cadence error kind
-outputs     tail, UNSAT and CADENCE flags, first position, tail by UNSAT
-resets      reset while idle and under traffic
-codes       every APPLY status code
-=========== ==============================================================
+=========== ==================================================================== ====
+Group       Points                                                               Bins
+=========== ==================================================================== ====
+cg_set      T, W and I values, P and L classes, table kind (shipped, random,     52
+            zero and M−1 shifts, all equal), T by table kind
+cg_frame    data kind (codeword, noisy, zero, saturated, random), fate           11
+            (accepted, dropped for a cadence error or for reconfiguration,
+            ignored), new-set bit
+cg_error    every cadence error kind                                             10
+cg_output   tail, UNSAT and CADENCE flags, first position, tail by UNSAT         12
+cg_reset    reset while idle and under traffic                                   2
+cg_code     every APPLY status code and the code before the first APPLY          9
+cg_pause    information beat after a pause or at once, at a frame start and      8
+            inside a frame, place by pause
+cg_info     TLAST due, early or missing, late beat or none, a TLAST honoured     8
+            on a late beat, new-set mark of the coded frame
+=========== ==================================================================== ====
 
-4 Planned Cases
+4 Encoder Cases
 ===============
 
-The cases below belong to the encoder of variant A, which is not built
-yet. Their rules are fixed in the Codec Specification, section 11, and
-they are listed in the known-issues list until they run.
+The cases below belong to the encoder of variant A. Their rules are fixed
+in the Codec Specification, section 11. R3 runs in the variant A tests named
+in the table below, R5 and S3 in those tests and in the loopback bench, and
+R4, S1 and S2 in the loopback bench of section 5.
 
-======= ==================================================================
-Case    Test
-======= ==================================================================
-R3      encoder to decoder round trip with walking-one and random
-        information, checked bit by bit against the lane rule
-R4      variant A loopback with APPLY_ENC and APPLY_DEC changing W or P,
+======= ==================================================================== ================
+Case    Test                                                                 Run by
+======= ==================================================================== ================
+R3      encoder to decoder round trip with walking-one and random            t_codec_walk,
+        information, checked bit by bit against the lane rule                t_codec_random
+R4      variant A loopback with APPLY_ENC and APPLY_DEC changing W or P,     lb_wp_change
         with the W_MAX+3 empty slots and one lost frame at most
-R5      random pauses of the information source between and inside frames,
-        every coded frame checked for H·c = 0 by ``dmg_code.py``
-S1      encoder marks the first frame of a new set, far decoder with
+R5      random pauses of the information source between and inside           every variant A
+        frames, every coded frame checked for H·c = 0 by ``dmg_code.py``     test, lb_pauses
+S1      encoder marks the first frame of a new set, far decoder with         lb_sync_set
         SYNC_SET and a line delay longer than one frame
-S2      encoder reset under traffic with L+W_MAX+3 empty slots before its
+S2      encoder reset under traffic with L+W_MAX+3 empty slots before its    lb_tx_reset
         first frame, far decoder loses no frame after it
-S3      a late information beat discarded, later beats in their own
-        places, TLAST honoured on a discarded beat
-======= ==================================================================
+S3      a late information beat discarded, later beats in their own          t_codec_tlast,
+        places, TLAST honoured on a discarded beat                           lb_info_errors
+======= ==================================================================== ================
+
+5 Loopback Bench
+================
+
+5.1 Structure
+-------------
+
+The loopback bench (``dv/loopback/loopback.f``, top ``dmg_lb_top``) sends
+information into the variant A RTL (``dmg_codec_top``) as transmitter,
+carries its coded output over a line model and decodes it in a far decoder.
+Both far tops are built. The plusarg ``+FAR=A`` selects a second
+``dmg_codec_top`` and ``+FAR=B`` (the default) selects ``dmg_rx_top``, and
+the other top is held in reset with an idle line, so one build serves every
+loopback line. Both sides run on one clock, and each has its own reset and
+its own APB driver. A line of ``dv/tests.list`` with the word ``loopback``
+runs this bench.
+
+The line model maps each coded bit to a 6-bit channel value whose sign is
+flipped where the bit is 1. The magnitude is a constant drawn per frame
+from 4 to 31, or with ``+CASES`` the next value of a channel case file.
+TVALID, TUSER and TLAST travel with their beats, and the line delays every
+beat by the same number of cycles (``+DELAY``, drawn from 20 to 300 without
+it).
+
+The information source pauses before any beat, and backpressure comes from
+``s_info_tready`` alone. By default the pauses inside one position add up to
+at most P−5 cycles, so that no beat reaches the encoder late. The source can
+also pause for P to 3P cycles before a beat after position 0, and end a
+frame with TLAST on time, early or missing (followed by one to six excess
+beats, the last with TLAST). lb_info_errors sets these itself, and
+``+INFO_ERRORS=1`` adds them to any other test, with a long pause before
+3 % of the beats and half of the frames ending early or without TLAST.
+Gaps between frames are set by each test.
+
+The information that the encoder must code follows from the accept cycle of
+every beat. Position p of a frame whose start of frame leaves the encoder in
+cycle s is cut off in cycle s + p·P − 2 (Codec Specification, section
+11.2). A beat accepted in that cycle or earlier is coded, and every other
+beat is coded as zero. It counts as late unless an early TLAST was accepted
+by the cutoff of its position (section 11.6 and 11.7).
+
+5.2 Checks
+----------
+
+The checks below run on every loopback test.
+
+=============================================== ===========================================================
+Check                                           Expected from
+=============================================== ===========================================================
+slot in which every coded frame starts, and a   the first slot that section 11.4 allows, from the cycle in
+frame that has not started once that slot has   which position 0 was complete, the previous frame's last
+passed                                          slot, the empty slots after reset and the W or P rule
+cadence, TUSER and TLAST of every coded beat,   section 11.5, with the set each frame takes from the
+and zero TDATA, TUSER and TLAST while TVALID    APPLY_ENC cycles of section 11.4
+is low
+every coded frame                               the model's offline encoder run on the information that
+                                                the encoder must code, then H·c = 0 in the bench and in
+                                                ``dmg_code.py``
+transmitter ``s_info_tready``, every coded      a variant A reference model fed the transmitter's inputs
+beat, every decoder output beat, ``irq`` and
+every APB read
+every far output beat, its cycle, TUSER,        a far reference model of the same variant fed the same
+TLAST, ``irq`` and every far APB read, and for  line beats
+``+FAR=A`` ``s_info_tready`` and the coded
+output
+set of every frame the far decoder accepts      the set the frame was coded with
+every position of every coded frame at the far  due (W+2)·P cycles after its first beat reached the far
+output                                          line, and a missing beat is a lost frame
+hard decisions of positions 0 to L−4            the information coded, on frames not cut off by a reset
+                                                whose channel values so far have no wrong sign, which
+                                                must also show UNSAT and CADENCE clear
+far CNT_RECON_DROP, and CNT_CADENCE where no    zero at the end of the test
+reset cut a frame
+``s_info_tready`` for a first beat while        low, from the cycle after the CTRL write (section 11.8)
+ENC_EN is 0
+``s_info_tready`` in the first cycle after a    high, and the beat waiting there accepted
+transmitter reset
+``s_info_tready`` and coded TVALID in reset     low
+=============================================== ===========================================================
+
+lb_info_errors, lb_enc_enable and lb_tx_reset also read CNT_ENC_LATE,
+CNT_ENC_LAST and IRQ_STATUS.ENC_ERR of the transmitter at the end and
+compare them with the late beats and TLAST errors that the bench counted
+since the last transmitter reset.
+
+Three faults planted at the transmitter's ports in a copy of the bench were
+each caught, once with the transmitter's model comparison and once without
+it. One coded bit flipped (lb_pauses) was caught by the model, and without
+it by the offline encoder and the H check. ENC_EN kept set at the APB port
+of the RTL (lb_enc_enable) was caught by the model and by the ENC_EN check
+of the source. TLAST held low at the information port (lb_info_errors) was
+caught by the model, and without it by the start-slot check, which before
+this probe caught a frame that never started only through the watchdog.
+
+Positions of frames that reached the far decoder before or during its own
+reset are lost without output (Codec Specification, section 10) and are not
+expected. A frame cut off by a transmitter reset is expected at the far
+output, but its data and flags are not compared. A cycle watchdog ends a
+test that runs past its budget.
+
+5.3 Tests
+---------
+
+Each test below has its own lines in ``dv/tests.list``, at M = 32 with both
+far variants, and lb_wp_change and lb_tx_reset once more with
+``+INFO_ERRORS=1``. lb_pauses, lb_sync_set, lb_wp_change and lb_info_errors
+run at M = 256 as well, and lb_sync_set and lb_info_errors at M = 8.
+
+=============== ================================================================ ==========================
+Test            Stimulus                                                         Covers
+=============== ================================================================ ==========================
+lb_wp_change    reset set, then two changes of W or P on a gap-free link:        R4, Specification 8.3,
+                APPLY_ENC in mid-traffic, and APPLY_DEC of the same set once     11.4
+                the last frame of the old set has reached the far line
+lb_pauses       one random set at both ends, gaps between frames from none to    R5, Specification 11.2
+                (L+W+4)·P cycles, pauses inside frames, constant magnitudes      to 11.4
+                and the 5.0 dB case
+lb_sync_set     SYNC_SET = 1 at the far decoder, APPLY_DEC and then APPLY_ENC    S1, Specification 8.2,
+                a quarter into a coded frame, once keeping W and P and once      8.3
+                changing them, line delays of 200 and 1,500 cycles (every frame
+                of the test is shorter than 1,500 cycles)
+lb_tx_reset     reset set, a transmitter reset of 1 to 6 cycles while the far    S2, Specification 10,
+                decoder is in the middle of a frame, traffic after it            11.8
+lb_resets       far decoder reset alone with a line start of frame and an APB    Specification 10,
+                read in its first cycle after reset, then a transmitter reset    Interface 5
+                alone in mid-frame with an APB read and an information beat in
+                its first cycle after reset, and on each side a shadow write
+                two cycles before the release that must have no effect
+lb_info_errors  one random set, pauses of P to 3P cycles before 5 % of the       S3, Specification 11.6,
+                beats after position 0, TLAST on time, early (on beat 0 of the   11.7
+                frame in a quarter of those frames) and missing in turn, and
+                at least one late beat, early and missing TLAST in every run
+lb_enc_enable   one random set, ENC_EN cleared in the middle of a coded frame    Specification 11.8,
+                for one to two frame lengths, later by two CTRL writes 0 to 4    Interface 4.7
+                cycles apart, and then by a write that completes in the cycle
+                of an idle input's first beat (the beat is accepted) or one
+                cycle before it (the beat waits)
+=============== ================================================================ ==========================
+
+5.4 Limits
+----------
+
+The transmitter and the far decoder are each compared with their own
+reference model in every loopback line. A far decoder of variant A receives
+no information, so its encoder ports are checked only while idle. With the
+5.0 dB case at M = 32 every frame has channel values of the wrong sign, so
+that run compares hard decisions with the far model only and none with the
+information sent (known issue K11). Walking-one information (case R3) is
+not driven here, and the transmitter's own line input stays idle.

@@ -97,7 +97,32 @@ class dmg_tb_coverage;
     }
   endgroup
 
+  // Variant A information input and coded output
+  covergroup cg_pause with function sample(bit within_frame, bit paused);
+    cp_place: coverpoint within_frame {
+      bins between = {0};
+      bins inner   = {1};
+    }
+    cp_paused:      coverpoint paused;
+    place_by_pause: cross cp_place, cp_paused;
+  endgroup
+
+  covergroup cg_info with function sample(int tlast_case, bit late, bit late_last, bit new_set);
+    cp_tlast: coverpoint tlast_case {
+      bins due     = {0};
+      bins early   = {1};
+      bins missing = {2};
+    }
+    cp_late:      coverpoint late;
+    cp_late_last: coverpoint late_last {
+      bins honoured = {1};
+    }
+    cp_new_set:   coverpoint new_set;
+  endgroup
+
   function new();
+    cg_pause  = new();
+    cg_info   = new();
     cg_set    = new();
     cg_frame  = new();
     cg_error  = new();
@@ -118,10 +143,22 @@ class dmg_tb_coverage;
     cg_error.sample(int'(kind));
   endfunction
 
+  // A late beat that carries the frame's TLAST is honoured though discarded
+  function void sample_info(dmg_tb_info_frame frame);
+    int  tlast_case = frame.early_position >= 0 ? 1 : (frame.extra_beats >= 0 ? 2 : 0);
+    bit  late_last  = 0;
+    if (frame.early_position >= 0)
+      late_last = frame.accepted[frame.early_position][frame.early_beat] > frame.cutoff(frame.early_position);
+    cg_info.sample(tlast_case, frame.late_beats() > 0, late_last, frame.new_set);
+  endfunction
+
   function void report();
     $display("coverage: sets %0.1f%%, frames %0.1f%%, errors %0.1f%%, outputs %0.1f%%, resets %0.1f%%, codes %0.1f%%",
              cg_set.get_coverage(), cg_frame.get_coverage(), cg_error.get_coverage(),
              cg_output.get_coverage(), cg_reset.get_coverage(), cg_code.get_coverage());
+    if (VARIANT_A)
+      $display("coverage: information pauses %0.1f%%, information frames %0.1f%%", cg_pause.get_coverage(),
+               cg_info.get_coverage());
   endfunction
 endclass
 
@@ -243,14 +280,9 @@ endclass
 // Model scoreboard
 // -----------------------------------------------------------------------------
 // Feeds the reference model every port value of every cycle and compares
-// every output. Output expectations of cycle n come from the model step that
-// ends cycle n-1; read data of an access comes from the step of its own cycle.
-//
-// The model counts line and output events in the cycle of the port beat,
-// where the design may count them a few cycles later. Reads of counters and of the event
-// bits of STATUS and IRQ_STATUS are therefore compared only once the model
-// has been idle for a slot, and irq only where the model marks it exact.
-// While loose is set (clears swept across events) they are not compared.
+// every output, irq and the read data of every access exactly. Output
+// expectations of cycle n come from the model step that ends cycle n-1, read
+// data of an access from the step of its own cycle.
 class dmg_tb_scoreboard;
   dmg_model                         model;
   virtual dmg_ctl_if                ctl;
@@ -263,11 +295,9 @@ class dmg_tb_scoreboard;
 `endif
 
   bit                               primed;
-  bit                               loose;
   longint                           idle_run;
   longint                           cycles;
   longint                           accesses;
-  longint                           masked;
   longint                           beats;
 
   // Expectation for the running cycle
@@ -276,7 +306,6 @@ class dmg_tb_scoreboard;
   bit [3:0]                         exp_user;
   bit                               exp_last;
   bit                               exp_irq;
-  bit                               exp_irq_exact;
   bit                               exp_info_ready;
   bit                               exp_coded_valid;
   bit [LANES-1:0]                   exp_coded_data;
@@ -298,24 +327,6 @@ class dmg_tb_scoreboard;
       step();
     end
   endtask
-
-  function bit settled();
-    return !loose && idle_run > model.applied.P + 2 * dmg_model::IRQ_SLACK;
-  endfunction
-
-  // Bits of a read that the model predicts exactly at this point
-  function bit [31:0] exact_mask(bit [11:0] addr);
-    int word = int'({addr[11:2], 2'b00});
-    if (word >= int'(REG_CNT_POSITIONS) && word <= int'(REG_CNT_ENC_LAST))
-      return settled() ? '1 : '0;
-    if (word == int'(REG_IRQ_STATUS))
-      return settled() ? '1 : 32'(1) << EVENT_REFUSED;
-    if (word == int'(REG_STATUS))
-      return settled() ? '1 : 32'h0000_00FF;
-    if (word == int'(REG_DEC_ACTIVE) || word == int'(REG_DEC_ACTIVE_L))
-      return (settled() || exp_irq_exact) ? '1 : '0;
-    return '1;
-  endfunction
 
   function string lanes(logic [OUT_WIDTH-1:0] seen, bit [OUT_WIDTH-1:0] expected);
     string text  = "";
@@ -375,18 +386,18 @@ class dmg_tb_scoreboard;
                                    exp_valid, exp_user, exp_last, exp_data, valid, user, last, data,
                                    lanes(data, exp_data)));
       end
-      if (irq !== exp_irq && exp_irq_exact && !loose) begin
+      if (irq !== exp_irq) begin
         ok = 0;
-        dmg_tb_log::fail($sformatf("irq %b, expected %0b", irq, exp_irq));
+        dmg_tb_log::fail($sformatf("irq %b at cycle %0d, expected %0b", irq, now(), exp_irq));
       end
 `ifdef DMG_VARIANT_A
       if (info.tready !== exp_info_ready) begin
         ok = 0;
         dmg_tb_log::fail($sformatf("s_info_tready %b, expected %0b", info.tready, exp_info_ready));
       end
-      if (coded.tvalid !== exp_coded_valid ||
-          (exp_coded_valid && (coded.tdata !== exp_coded_data || coded.tuser !== exp_coded_user ||
-                               coded.tlast !== exp_coded_last))) begin
+      // TDATA, TUSER and TLAST of the coded output are zero while TVALID is low
+      if (coded.tvalid !== exp_coded_valid || coded.tdata !== exp_coded_data ||
+          coded.tuser !== exp_coded_user || coded.tlast !== exp_coded_last) begin
         ok = 0;
         dmg_tb_log::fail($sformatf("coded output mismatch: expected valid %0b user %b last %0b data %h, seen valid %b user %b last %b data %h",
                                    exp_coded_valid, exp_coded_user, exp_coded_last, exp_coded_data,
@@ -414,14 +425,12 @@ class dmg_tb_scoreboard;
       dmg_tb_log::fail($sformatf("PREADY %b, it is always high", apb.pready));
     end
     if (access) begin
-      bit [31:0] mask = apb.pwrite ? '1 : exact_mask(apb.paddr);
       accesses++;
-      if (mask != '1) masked++;
-      if ((apb.prdata & mask) !== (model.exp_prdata & mask) || apb.pslverr !== model.exp_pslverr) begin
+      if (apb.prdata !== model.exp_prdata || apb.pslverr !== model.exp_pslverr) begin
         ok = 0;
-        dmg_tb_log::fail($sformatf("APB %s 0x%03h: PRDATA 0x%h PSLVERR %b, expected 0x%08h PSLVERR %0b under mask 0x%08h",
-                                   apb.pwrite ? "write" : "read", apb.paddr, apb.prdata, apb.pslverr,
-                                   model.exp_prdata, model.exp_pslverr, mask));
+        dmg_tb_log::fail($sformatf("APB %s 0x%03h at cycle %0d: PRDATA 0x%h PSLVERR %b, expected 0x%08h PSLVERR %0b",
+                                   apb.pwrite ? "write" : "read", apb.paddr, now(), apb.prdata, apb.pslverr,
+                                   model.exp_prdata, model.exp_pslverr));
       end
     end
     if (ok) dmg_tb_log::passed++;
@@ -445,7 +454,6 @@ class dmg_tb_scoreboard;
     exp_last        = model.exp_soft_last;
 `endif
     exp_irq         = model.exp_irq;
-    exp_irq_exact   = model.exp_irq_exact;
     primed          = 1;
   endfunction
 endclass

@@ -1,0 +1,142 @@
+// =============================================================================
+// dmg_lb_items.svh : frames followed end to end and the encoder set record
+// =============================================================================
+
+// -----------------------------------------------------------------------------
+// Frame
+// -----------------------------------------------------------------------------
+class dmg_lb_frame;
+  int        id;
+  dmg_cfg    set;
+  bit        new_set;
+  column_t   info[];
+  int        magnitude;
+
+  // Information input
+  longint    first_accept   = -1;
+  longint    position0_done = -1;
+  longint    accept_cycle[];
+  int        last_index     = -1;
+  longint    fill_cycle     = -1;
+  bit        missing_last;
+  bit        sent_all;
+
+  // Coded output
+  bit        started;
+  bit        start_overdue;
+  longint    sof_cycle      = -1;
+  int        start_slot;
+  position_t word[];
+  bit        complete;
+  bit        truncated;
+
+  // Line and far decoder
+  bit        clean          = 1;
+  longint    far_sof        = -1;
+  bit        far_lost;
+  int        positions_out;
+  int        positions_compared;
+
+  function new(int id, int magnitude);
+    this.id        = id;
+    this.magnitude = magnitude;
+    info           = new[L_MAX - TAILS];
+    accept_cycle   = new[(L_MAX - TAILS) * INFO_BEATS];
+    foreach (accept_cycle[k]) accept_cycle[k] = -1;
+  endfunction
+
+  function int L();
+    return set.L;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Information as the encoder must code it
+  // ---------------------------------------------------------------------------
+  // Position p of a frame started at sof_cycle is cut off in cycle P - 2 of
+  // the slot before its own (Codec Specification 11.2).
+  function longint cutoff(int p);
+    return sof_cycle + longint'(p) * set.P - 2;
+  endfunction
+
+  // A beat is used when it was accepted by its cutoff
+  function bit used(int p, int b);
+    longint at = accept_cycle[p * INFO_BEATS + b];
+    return at >= 0 && at <= cutoff(p);
+  endfunction
+
+  // A beat that is neither used nor zero filled by an early TLAST before its cutoff
+  function bit late(int p, int b);
+    if (used(p, b)) return 0;
+    return !(last_index >= 0 && p * INFO_BEATS + b > last_index && fill_cycle <= cutoff(p));
+  endfunction
+
+  function column_t coded_column(int t);
+    column_t column = '0;
+    if (t >= set.L - TAILS) return column;
+    for (int b = 0; b < INFO_BEATS; b++)
+      if (used(t, b)) column[b * INFO_LANES +: INFO_LANES] = info[t][b * INFO_LANES +: INFO_LANES];
+    return column;
+  endfunction
+
+  function void coded_info(output column_t columns[]);
+    columns = new[set.L - TAILS];
+    foreach (columns[t]) columns[t] = coded_column(t);
+  endfunction
+
+  function int late_beats();
+    int count = 0;
+    for (int p = 0; p < set.L - TAILS; p++)
+      for (int b = 0; b < INFO_BEATS; b++) count += late(p, b);
+    return count;
+  endfunction
+
+  // Beats of positions 0 to L-4 that were sent
+  function int sent_beats();
+    int count = 0;
+    foreach (accept_cycle[k]) count += accept_cycle[k] >= 0;
+    return count;
+  endfunction
+
+  function string describe();
+    return $sformatf("frame %0d (%s%s)", id, set == null ? "no set" : set.describe(),
+                     new_set ? ", new set" : "");
+  endfunction
+endclass
+
+// -----------------------------------------------------------------------------
+// Encoder sets as the bench applied them
+// -----------------------------------------------------------------------------
+// A frame takes the newest set whose APPLY_ENC completed at least one cycle
+// before its first information beat was accepted (Codec Specification 11.4).
+class dmg_lb_sets;
+  dmg_cfg active;
+  dmg_cfg applies[$];
+  longint apply_cycles[$];
+
+  function new();
+    active = new();
+  endfunction
+
+  function void on_reset();
+    active.set_reset();
+    applies.delete();
+    apply_cycles.delete();
+  endfunction
+
+  function void record(dmg_cfg set, longint cycle);
+    if (set.code() != CODE_OK) return;
+    applies.push_back(set.copy());
+    apply_cycles.push_back(cycle);
+  endfunction
+
+  // Set of a frame whose first beat was accepted in cycle n, and whether it was new
+  function dmg_cfg take(longint n, output bit new_set);
+    new_set = 0;
+    while (apply_cycles.size() > 0 && apply_cycles[0] <= n - 1) begin
+      active = applies.pop_front();
+      void'(apply_cycles.pop_front());
+      new_set = 1;
+    end
+    return active.copy();
+  endfunction
+endclass
