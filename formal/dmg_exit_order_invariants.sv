@@ -56,6 +56,7 @@ module dmg_exit_order_invariants
   // Model records
   // ---------------------------------------------------------------------------
   logic   [CYCLE_W-1:0] cycle;
+  logic   [CYCLE_W-1:0] grid_cycle;
   logic                 idle;
   flags_t [  HISTORY:0] record;
   flags_t               held;
@@ -63,6 +64,7 @@ module dmg_exit_order_invariants
 
   always_comb begin
     cycle = g_exit_order.u_exit_order_props.cycle_q;
+    grid_cycle = g_exit_order.u_exit_order_props.cycle;
     idle  = g_exit_order.u_exit_order_props.idle_q;
     for (int d = 0; d <= HISTORY; d++) begin
       record[d].valid = g_exit_order.u_exit_order_props.history_q[d].valid;
@@ -90,9 +92,11 @@ module dmg_exit_order_invariants
     position = g_exit_order.u_exit_order_props.position_q;
     reach = (L_W + 1)'(position) + (L_W + 1)'(TAILS);
 
-    ok[0] = (u_core.u_slotter.cycle_q == cycle) &&
-            (u_core.u_slotter.first_q == (cycle == '0)) &&
-            (u_core.u_slotter.last_q == (cycle == CYCLE_W'(SET_P - 1))) &&
+    // The grid registers of the slotter already hold a realign
+    ok[0] = (u_core.u_slotter.realign_q == g_exit_order.u_exit_order_props.realign) &&
+            (u_core.u_slotter.cycle_q == grid_cycle) &&
+            (u_core.u_slotter.first_q == (grid_cycle == '0)) &&
+            (u_core.u_slotter.last_q == (grid_cycle == CYCLE_W'(SET_P - 1))) &&
             (cycle < CYCLE_W'(SET_P)) &&
             (u_core.u_code_table.applied_q.p == P_W'(SET_P));
 

@@ -82,6 +82,7 @@ module dmg_formal_core
     ctrl.pending_valid = 1'b1;
     ctrl.pending       = SET;
     ctrl.enable        = enable_q;
+    ctrl.enable_next   = enable;
     ctrl.sync_set      = 1'b0;
   end
 

@@ -284,6 +284,7 @@ package dmg_pkg;
     logic pending_valid;
     cfg_t pending;
     logic enable;
+    logic enable_next;            // DEC_EN as the next clock sees it
     logic sync_set;               // take a set only at a start of frame marked new set
   } dec_ctrl_t;
 

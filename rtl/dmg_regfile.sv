@@ -210,6 +210,7 @@ module dmg_regfile
   logic                                      table_column;
 
   logic          [    CTRL_W-1:0]            ctrl_q;
+  logic          [    CTRL_W-1:0]            ctrl_d;
   logic          [     IRQ_W-1:0]            irq_status_q;
   logic          [     IRQ_W-1:0]            irq_enable_q;
   logic          [     IRQ_W-1:0]            irq_status_d;
@@ -326,11 +327,18 @@ module dmg_regfile
   // ---------------------------------------------------------------------------
   // Control and shadow set
   // ---------------------------------------------------------------------------
+  always_comb begin
+    ctrl_d = ctrl_q;
+    if (write_select_q[SEL_CTRL]) begin
+      ctrl_d = CTRL_W'(merge(word_t'(ctrl_q), apb_req.pwdata, write_mask)) & CTRL_WRITABLE;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ctrl_q <= CTRL_RESET;
-    end else if (write_select_q[SEL_CTRL]) begin
-      ctrl_q <= CTRL_W'(merge(word_t'(ctrl_q), apb_req.pwdata, write_mask)) & CTRL_WRITABLE;
+    end else begin
+      ctrl_q <= ctrl_d;
     end
   end
 
@@ -426,6 +434,7 @@ module dmg_regfile
     dec_ctrl.pending_valid = dec_pending_valid_q;
     dec_ctrl.pending       = dec_pending_q;
     dec_ctrl.enable        = ctrl_q[CTRL_DEC_EN];
+    dec_ctrl.enable_next   = ctrl_d[CTRL_DEC_EN];
     dec_ctrl.sync_set      = ctrl_q[CTRL_SYNC_SET];
 
     enc_ctrl               = '0;

@@ -96,6 +96,7 @@ module dmg_slotter
   logic               stage_q;
   logic               flag_q;
 
+  logic               realign_q;
   logic [CYCLE_W-1:0] cycle_q;
   logic               first_q;
   logic               last_q;
@@ -104,9 +105,11 @@ module dmg_slotter
   // Start of frame
   // ---------------------------------------------------------------------------
   logic               sof_beat;
+  logic               line_sof;
+  logic               idle_next;
+  logic               realign_next;
   logic               take_ready;
   logic               size_change;
-  logic               realign;
   logic               grid_start;
   logic               drop;
   logic               accept;
@@ -114,15 +117,19 @@ module dmg_slotter
   logic               recon_drop;
 
   assign sof_beat = in_valid_q && in_user_q[USER_SOF];
+  assign line_sof = line_valid && line_user[USER_SOF];
   assign take_ready = ctrl.pending_valid && (!ctrl.sync_set || in_user_q[USER_NEWSET]);
   assign size_change = (ctrl.pending.w != applied.w) || (ctrl.pending.p != applied.p);
 
   // An idle decoder realigns the grid so that the start of frame is cycle 0.
-  assign realign = idle_q && ctrl.enable && sof_beat;
+  // The decision is taken from the line port a clock early, with the idle
+  // state and DEC_EN of the next clock, so that the grid registers already
+  // hold cycle 0 when the beat reaches the input register.
+  assign realign_next = idle_next && ctrl.enable_next && line_sof;
   assign grid_start = !idle_q && !wait_q && ctrl.enable && sof_beat && !slot_valid_q &&
-                      (cycle_q == '0);
+                      (grid.cycle == '0);
   assign drop = grid_start && take_ready && size_change;
-  assign accept = realign || (grid_start && !drop);
+  assign accept = realign_q || (grid_start && !drop);
   assign take = accept && take_ready;
   assign recon_drop = drop || (wait_q && ctrl.enable && sof_beat);
 
@@ -132,32 +139,25 @@ module dmg_slotter
   logic [CYCLE_W-1:0] cycle_next;
 
   always_comb begin
-    grid.cycle = realign ? '0 : cycle_q;
-    grid.first = realign || first_q;
-    grid.last  = last_q && !realign;
-  end
-
-  always_comb begin
-    if (realign) begin
-      cycle_next = CYCLE_W'(1);
-    end else if (grid.last) begin
-      cycle_next = '0;
-    end else begin
-      cycle_next = cycle_q + CYCLE_W'(1);
-    end
+    grid.cycle = cycle_q;
+    grid.first = first_q;
+    grid.last  = last_q;
+    cycle_next = last_q ? '0 : cycle_q + CYCLE_W'(1);
   end
 
   // A new P is applied only at a realign, where the next cycle is 1, so the
   // wrap compare may use the set that is applied now.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cycle_q <= '0;
-      first_q <= 1'b1;
-      last_q  <= 1'b0;
+      realign_q <= 1'b0;
+      cycle_q   <= '0;
+      first_q   <= 1'b1;
+      last_q    <= 1'b0;
     end else begin
-      cycle_q <= cycle_next;
-      first_q <= (cycle_next == '0);
-      last_q  <= (cycle_next == applied.p - P_W'(1));
+      realign_q <= realign_next;
+      cycle_q   <= realign_next ? '0 : cycle_next;
+      first_q   <= realign_next || (cycle_next == '0);
+      last_q    <= !realign_next && (cycle_next == applied.p - P_W'(1));
     end
   end
 
@@ -181,7 +181,7 @@ module dmg_slotter
     cur_last  = !accept && slot_last_q;
     cur_tail  = !accept && slot_tail_q;
     cur_ctx   = accept ? ctx_next_q : frame_ctx_q;
-    cur_bank  = realign ? '0 : bank_q;
+    cur_bank  = realign_q ? '0 : bank_q;
   end
 
   // Next slot
@@ -284,29 +284,37 @@ module dmg_slotter
   // ---------------------------------------------------------------------------
   // Idle and reconfiguration wait
   // ---------------------------------------------------------------------------
+  logic drained;
+
+  // Idle at cycle 0 of slot g_last + W + 3
+  always_comb begin
+    drained   = grid.last && !(cur_valid && cur_last) && (left_q == LEFT_W'(1));
+    idle_next = !accept && (idle_q || drained);
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       idle_q <= 1'b1;
       wait_q <= 1'b0;
       left_q <= '0;
-    end else if (accept) begin
-      idle_q <= 1'b0;
-      left_q <= '0;
     end else begin
-      if (drop) begin
-        wait_q <= 1'b1;
-      end
+      idle_q <= idle_next;
+      if (accept) begin
+        left_q <= '0;
+      end else begin
+        if (drop) begin
+          wait_q <= 1'b1;
+        end
 
-      // Idle at cycle 0 of slot g_last + W + 3
-      if (grid.last) begin
-        if (cur_valid && cur_last) begin
-          left_q <= applied.w + LEFT_W'(2);
-        end else if (left_q == LEFT_W'(1)) begin
-          left_q <= '0;
-          idle_q <= 1'b1;
-          wait_q <= 1'b0;
-        end else if (left_q != '0) begin
-          left_q <= left_q - LEFT_W'(1);
+        if (grid.last) begin
+          if (cur_valid && cur_last) begin
+            left_q <= applied.w + LEFT_W'(2);
+          end else if (left_q == LEFT_W'(1)) begin
+            left_q <= '0;
+            wait_q <= 1'b0;
+          end else if (left_q != '0) begin
+            left_q <= left_q - LEFT_W'(1);
+          end
         end
       end
     end
@@ -458,6 +466,11 @@ module dmg_slotter
   a_cycle_range :
   assert property (@(posedge clk) disable iff (!rst_n) grid.cycle < applied.p)
   else $error("grid cycle %0d not below P %0d", grid.cycle, applied.p);
+
+  a_realign_early :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    realign_q == (idle_q && ctrl.enable && sof_beat))
+  else $error("grid realigned unlike the start of frame in the input register");
 
   a_accept_on_grid :
   assert property (@(posedge clk) disable iff (!rst_n)

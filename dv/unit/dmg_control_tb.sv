@@ -607,7 +607,8 @@ module dmg_control_tb;
       ctrl.pending_valid = 1'b0;
       ctrl.sync_set      = 1'b0;
     end
-    ctrl.enable = !((clock >= disable_clock) && (clock < enable_clock));
+    ctrl.enable      = !((clock >= disable_clock) && (clock < enable_clock));
+    ctrl.enable_next = !((clock + 1 >= disable_clock) && (clock + 1 < enable_clock));
   endtask
 
   task automatic check(int clock);
@@ -765,6 +766,7 @@ module dmg_control_tb;
     line_last    = 1'b0;
     ctrl         = '0;
     ctrl.enable  = 1'b1;
+    ctrl.enable_next = 1'b1;
     passed       = 0;
     failed       = 0;
     applies_done = 0;
