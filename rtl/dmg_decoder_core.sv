@@ -45,6 +45,7 @@ module dmg_decoder_core
   issue_req_t                           issue_req;
   issue_t                               issue;
   exit_req_t                            exit_req;
+  bank_hot_t                            exit_hot;
   exit_req_t                            query;
   query_edges_t                         query_edges;
 
@@ -98,7 +99,8 @@ module dmg_decoder_core
       .grid_t     (grid_t),
       .slot_tag_t (slot_tag_t),
       .issue_req_t(issue_req_t),
-      .exit_req_t (exit_req_t)
+      .exit_req_t (exit_req_t),
+      .bank_hot_t (bank_hot_t)
   ) u_sequencer (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -108,7 +110,8 @@ module dmg_decoder_core
       .applied  (applied),
       .ctx_iter (ctx_iter),
       .issue_req(issue_req),
-      .exit_req (exit_req)
+      .exit_req (exit_req),
+      .exit_hot (exit_hot)
   );
 
   // ---------------------------------------------------------------------------
@@ -116,6 +119,7 @@ module dmg_decoder_core
   // ---------------------------------------------------------------------------
   post_t      [GROUPS-1:0][COLS-1:0][M-1:0] issue_post;
   group_sel_t                               wb_sel;
+  group_hot_t                               wb_hot;
   post_t      [GROUPS-1:0][COLS-1:0][M-1:0] wb_data;
   logic       [GROUPS-1:0][COLS-1:0]        wb_we;
   post_t      [GROUPS-1:0][COLS-1:0][M-1:0] wb_wdata;
@@ -127,7 +131,9 @@ module dmg_decoder_core
   dmg_llr_store #(
       .commit_t   (commit_t),
       .position_t (position_t),
-      .group_sel_t(group_sel_t)
+      .group_sel_t(group_sel_t),
+      .group_hot_t(group_hot_t),
+      .bank_hot_t (bank_hot_t)
   ) u_llr_store (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -135,10 +141,12 @@ module dmg_decoder_core
       .issue_sel (issue.sel),
       .issue_data(issue_post),
       .wb_sel    (wb_sel),
+      .wb_hot    (wb_hot),
       .wb_data   (wb_data),
       .wb_we     (wb_we),
       .wb_wdata  (wb_wdata),
       .exit_bank (exit_bank),
+      .exit_hot  (exit_hot),
       .exit_data (exit_data)
   );
 
@@ -176,12 +184,14 @@ module dmg_decoder_core
 
   dmg_delta_writeback #(
       .wb_req_t   (wb_req_t),
-      .group_sel_t(group_sel_t)
+      .group_sel_t(group_sel_t),
+      .group_hot_t(group_hot_t)
   ) u_delta_writeback (
       .clk     (clk),
       .rst_n   (rst_n),
       .req     (wb_req),
       .wb_sel  (wb_sel),
+      .wb_hot  (wb_hot),
       .wb_data (wb_data),
       .wb_we   (wb_we),
       .wb_wdata(wb_wdata)

@@ -6,7 +6,8 @@ module dmg_delta_writeback
   import dmg_pkg::*;
 #(
     parameter type wb_req_t    = dmg_pkg::wb_req_t,
-    parameter type group_sel_t = dmg_pkg::group_sel_t
+    parameter type group_sel_t = dmg_pkg::group_sel_t,
+    parameter type group_hot_t = dmg_pkg::group_hot_t
 ) (
     // Clock and reset of the checks only
     input logic clk,
@@ -17,6 +18,7 @@ module dmg_delta_writeback
 
     // Store read-modify-write
     output group_sel_t                               wb_sel,
+    output group_hot_t                               wb_hot,
     input  post_t      [GROUPS-1:0][COLS-1:0][M-1:0] wb_data,
     output logic       [GROUPS-1:0][COLS-1:0]        wb_we,
     output post_t      [GROUPS-1:0][COLS-1:0][M-1:0] wb_wdata
@@ -31,6 +33,7 @@ module dmg_delta_writeback
   // Write enables
   // ---------------------------------------------------------------------------
   assign wb_sel = req.sel;
+  assign wb_hot = req.hot;
 
   always_comb begin
     foreach (wb_we[k, c]) begin
@@ -95,6 +98,10 @@ module dmg_delta_writeback
       end
     end
   end
+
+  a_hot_select :
+  assert property (@(posedge clk) disable iff (!rst_n) req.valid |-> (req.hot == group_hot(req.sel)))
+  else $error("one-hot write-back select unlike the select %h", req.sel);
 
   for (genvar k = 0; k < GROUPS; k++) begin : g_check_group
     for (genvar c = 0; c < COLS; c++) begin : g_check_col

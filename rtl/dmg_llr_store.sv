@@ -7,7 +7,9 @@ module dmg_llr_store
 #(
     parameter type commit_t    = dmg_pkg::commit_t,
     parameter type position_t  = dmg_pkg::position_t,
-    parameter type group_sel_t = dmg_pkg::group_sel_t
+    parameter type group_sel_t = dmg_pkg::group_sel_t,
+    parameter type group_hot_t = dmg_pkg::group_hot_t,
+    parameter type bank_hot_t  = dmg_pkg::bank_hot_t
 ) (
     input logic clk,
     // Qualifies the checks only, the store keeps no control state
@@ -20,24 +22,26 @@ module dmg_llr_store
     input  group_sel_t                               issue_sel,
     output post_t      [GROUPS-1:0][COLS-1:0][M-1:0] issue_data,
 
-    // Write-back read-modify-write
+    // Write-back read-modify-write, the binary select for the checks only
     input  group_sel_t                               wb_sel,
+    input  group_hot_t                               wb_hot,
     output post_t      [GROUPS-1:0][COLS-1:0][M-1:0] wb_data,
     input  logic       [GROUPS-1:0][COLS-1:0]        wb_we,
     input  post_t      [GROUPS-1:0][COLS-1:0][M-1:0] wb_wdata,
 
-    // Exit read
+    // Exit read, the binary bank for the checks only
     input  logic      [BANK_W-1:0] exit_bank,
+    input  bank_hot_t              exit_hot,
     output position_t              exit_data
 );
 
   // ---------------------------------------------------------------------------
   // Banks
   // ---------------------------------------------------------------------------
-  position_t                    bank_data  [    NB];
-  position_t                    group_bank [GROUPS] [GROUP_BANKS];
-  logic      [NB-1:0]           commit_hit;
-  logic      [NB-1:0][COLS-1:0] wb_hit;
+  position_t                                bank_data  [    NB];
+  position_t                                group_bank [GROUPS] [GROUP_BANKS];
+  logic      [NB-1:0]                       commit_hit;
+  logic      [NB-1:0][COLS-1:0][COPIES-1:0] wb_hit;
 
   for (genvar b = 0; b < NB; b++) begin : g_bank
     localparam int unsigned GROUP = b % GROUPS;
@@ -48,15 +52,19 @@ module dmg_llr_store
     for (genvar c = 0; c < COLS; c++) begin : g_col
       post_t [M-1:0] column_q;
 
-      assign wb_hit[b][c] = wb_we[GROUP][c] && (wb_sel[GROUP] == GSEL_W'(SEL));
+      for (genvar r = 0; r < COPIES; r++) begin : g_run
+        assign wb_hit[b][c][r] = wb_we[GROUP][c] && wb_hot[GROUP][c][r][SEL];
+      end
 
       // No reset on the posteriors. Reset leaves the store alone, and every
       // bank is committed before an issue, write-back or exit reads it.
       always_ff @(posedge clk) begin
-        if (commit_hit[b]) begin
-          column_q <= commit.post[c];
-        end else if (wb_hit[b][c]) begin
-          column_q <= wb_wdata[GROUP][c];
+        for (int r = 0; r < COPIES; r++) begin
+          if (commit_hit[b]) begin
+            column_q[r*COPY_LANES+:COPY_LANES] <= commit.post[c][r*COPY_LANES+:COPY_LANES];
+          end else if (wb_hit[b][c][r]) begin
+            column_q[r*COPY_LANES+:COPY_LANES] <= wb_wdata[GROUP][c][r*COPY_LANES+:COPY_LANES];
+          end
         end
       end
 
@@ -71,14 +79,26 @@ module dmg_llr_store
   always_comb begin
     foreach (issue_data[k]) begin
       issue_data[k] = group_bank[k][0];
-      wb_data[k]    = group_bank[k][0];
     end
     foreach (group_bank[k, s]) begin
       if (issue_sel[k] == GSEL_W'(s)) begin
         issue_data[k] = group_bank[k][s];
       end
-      if (wb_sel[k] == GSEL_W'(s)) begin
-        wb_data[k] = group_bank[k][s];
+    end
+  end
+
+  // One-hot read, each lane run behind its own select copy
+  always_comb begin
+    foreach (wb_data[k]) begin
+      wb_data[k] = '0;
+    end
+    foreach (group_bank[k, s]) begin
+      for (int c = 0; c < COLS; c++) begin
+        for (int n = 0; n < M; n++) begin
+          if (wb_hot[k][c][n/COPY_LANES][s]) begin
+            wb_data[k][c][n] = wb_data[k][c][n] | group_bank[k][s][c][n];
+          end
+        end
       end
     end
   end
@@ -87,10 +107,14 @@ module dmg_llr_store
   // Exit read
   // ---------------------------------------------------------------------------
   always_comb begin
-    exit_data = bank_data[0];
+    exit_data = '0;
     foreach (bank_data[b]) begin
-      if (exit_bank == BANK_W'(b)) begin
-        exit_data = bank_data[b];
+      for (int c = 0; c < COLS; c++) begin
+        for (int n = 0; n < M; n++) begin
+          if (exit_hot[c][n/COPY_LANES][b]) begin
+            exit_data[c][n] = exit_data[c][n] | bank_data[b][c][n];
+          end
+        end
       end
     end
   end
@@ -102,6 +126,8 @@ module dmg_llr_store
   localparam post_t POST_FLOOR = post_t'(-POST_MAX - 1);
 
   logic [    NB-1:0]           wb_bank_hit;
+  logic                        exit_hot_ok;
+  logic [GROUPS-1:0]           wb_hot_ok;
   logic                        commit_bank_ok;
   logic                        commit_floor;
   logic                        exit_bank_ok;
@@ -114,9 +140,14 @@ module dmg_llr_store
   always_comb begin
     commit_bank_ok = !$isunknown(commit.bank) && (int'(commit.bank) < NB);
     exit_bank_ok   = $isunknown(exit_bank) || (int'(exit_bank) < NB);
+    exit_hot_ok    = $isunknown(exit_bank) || (exit_hot == bank_hot(exit_bank));
     for (int k = 0; k < GROUPS; k++) begin
+      group_hot_t hot;
+
+      hot             = group_hot(wb_sel);
       issue_sel_ok[k] = $isunknown(issue_sel[k]) || (int'(issue_sel[k]) < GROUP_BANKS);
       wb_sel_ok[k]    = !$isunknown(wb_sel[k]) && (int'(wb_sel[k]) < GROUP_BANKS);
+      wb_hot_ok[k]    = wb_hot[k] == hot[k];
     end
     for (int b = 0; b < NB; b++) begin
       wb_bank_hit[b] = |wb_hit[b];
@@ -165,6 +196,10 @@ module dmg_llr_store
   assert property (@(posedge clk) disable iff (!rst_n) exit_bank_ok)
   else $error("exit bank %0d out of range", exit_bank);
 
+  a_exit_hot :
+  assert property (@(posedge clk) disable iff (!rst_n) exit_hot_ok)
+  else $error("one-hot exit select unlike exit bank %0d", exit_bank);
+
   for (genvar k = 0; k < GROUPS; k++) begin : g_check_group
     a_issue_sel_range :
     assert property (@(posedge clk) disable iff (!rst_n) issue_sel_ok[k])
@@ -173,6 +208,10 @@ module dmg_llr_store
     a_wb_sel_range :
     assert property (@(posedge clk) disable iff (!rst_n) (wb_we[k] != '0) |-> wb_sel_ok[k])
     else $error("write-back select %0d of group %0d out of range", wb_sel[k], k);
+
+    a_wb_hot :
+    assert property (@(posedge clk) disable iff (!rst_n) (wb_we[k] != '0) |-> wb_hot_ok[k])
+    else $error("one-hot write-back select of group %0d unlike select %0d", k, wb_sel[k]);
 
     for (genvar c = 0; c < COLS; c++) begin : g_check_col
       a_wb_range :

@@ -186,6 +186,15 @@ package dmg_pkg;
   // Issue and write-back select one bank of each group
   typedef logic [GROUPS-1:0][GSEL_W-1:0] group_sel_t;
 
+  // Selects and steering fields that reach every lane are registered once
+  // for each run of COPY_LANES lanes, to keep their buffer trees short.
+  localparam int unsigned COPY_LANES = (M < 16) ? M : 16;
+  localparam int unsigned COPIES     = M / COPY_LANES;
+
+  // Write-back and exit selects, one-hot, for each column and lane run
+  typedef logic [GROUPS-1:0][COLS-1:0][COPIES-1:0][GROUP_BANKS-1:0] group_hot_t;
+  typedef logic [COLS-1:0][COPIES-1:0][NB-1:0]                      bank_hot_t;
+
   // ---------------------------------------------------------------------------
   // Sequencer to code table
   // ---------------------------------------------------------------------------
@@ -250,6 +259,7 @@ package dmg_pkg;
   typedef struct packed {
     logic         valid;
     group_sel_t   sel;
+    group_hot_t   hot;            // sel, one-hot
     issue_edges_t edges;          // present and pinned decide the writes
     delta_row_t   delta;          // in bit order, after the inverse shift
   } wb_req_t;
@@ -338,6 +348,32 @@ package dmg_pkg;
   // ---------------------------------------------------------------------------
   function automatic logic [W_W-1:0] spacing(input logic [W_W-1:0] w);
     return (w > W_W'(D)) ? w : W_W'(D);
+  endfunction
+
+  function automatic group_hot_t group_hot(input group_sel_t sel);
+    group_hot_t hot;
+    for (int k = 0; k < GROUPS; k++) begin
+      for (int c = 0; c < COLS; c++) begin
+        for (int r = 0; r < COPIES; r++) begin
+          for (int s = 0; s < GROUP_BANKS; s++) begin
+            hot[k][c][r][s] = (sel[k] == GSEL_W'(s));
+          end
+        end
+      end
+    end
+    return hot;
+  endfunction
+
+  function automatic bank_hot_t bank_hot(input logic [BANK_W-1:0] bank);
+    bank_hot_t hot;
+    for (int c = 0; c < COLS; c++) begin
+      for (int r = 0; r < COPIES; r++) begin
+        for (int b = 0; b < NB; b++) begin
+          hot[c][r][b] = (bank == BANK_W'(b));
+        end
+      end
+    end
+    return hot;
   endfunction
 
 endpackage

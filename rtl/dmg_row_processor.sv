@@ -26,12 +26,9 @@ module dmg_row_processor
   // Issue to result registers, the write-back adds the last cycle of D
   localparam int unsigned LATENCY = 4;
 
-  // The first flag, the present flags and the inverse shift amounts steer
-  // every lane, so each run of COPY_LANES lanes reads its own register copy to
-  // keep the select trees short.
-  localparam int unsigned COPY_LANES = (M < 16) ? M : 16;
-  localparam int unsigned COPIES = M / COPY_LANES;
-
+  // The first flag, the present flags, the inverse shift amounts and the
+  // write-back select steer every lane, so each run of COPY_LANES lanes reads
+  // its own register copy.
   typedef delta_t [M-1:0] delta_lanes_t;
   typedef shift_t [GROUPS-1:0][COLS-1:0][COPIES-1:0] inverse_shift_t;
   typedef logic [COPIES-1:0][EDGES-1:0] present_copies_t;
@@ -229,10 +226,15 @@ module dmg_row_processor
   delta_row_t                 result_delta;
   msg_row_t                   result_state;
 
+  // The write-back select leaves decoded, one copy per column and lane run
+  (* keep *)
+  group_hot_t                 result_hot;
+
   always_ff @(posedge clk) begin
     if (update_valid) begin
       result_entry <= update_entry;
       result_sel   <= update_sel;
+      result_hot   <= group_hot(update_sel);
       result_edges <= update_edges;
       result_delta <= update_delta;
       result_state <= check_state;
@@ -242,6 +244,7 @@ module dmg_row_processor
   always_comb begin
     wb_req.valid = result_valid;
     wb_req.sel   = result_sel;
+    wb_req.hot   = result_hot;
     wb_req.edges = result_edges;
     wb_req.delta = result_delta;
   end
@@ -396,7 +399,7 @@ module dmg_row_processor
   a_copies :
   assert property (@(posedge clk) disable iff (!rst_n)
     (load_valid |-> load_copies_ok) and (sort_valid |-> sort_copies_ok) and
-    (update_valid |-> update_copies_ok))
+    (update_valid |-> update_copies_ok) and (result_valid |-> (result_hot == group_hot(result_sel))))
   else $error("lane copies of a control field differ in a valid stage");
 
   a_state_consistent :

@@ -9,7 +9,8 @@ module dmg_sequencer
     parameter  type         grid_t      = dmg_pkg::grid_t,
     parameter  type         slot_tag_t  = dmg_pkg::slot_tag_t,
     parameter  type         issue_req_t = dmg_pkg::issue_req_t,
-    parameter  type         exit_req_t  = dmg_pkg::exit_req_t
+    parameter  type         exit_req_t  = dmg_pkg::exit_req_t,
+    parameter  type         bank_hot_t  = dmg_pkg::bank_hot_t
 ) (
     input logic clk,
     input logic rst_n,
@@ -31,8 +32,9 @@ module dmg_sequencer
     // One clock ahead of the issue cycle
     output issue_req_t issue_req,
 
-    // At the capture cycle
-    output exit_req_t exit_req
+    // At the capture cycle, with the bank decoded for the store read
+    output exit_req_t exit_req,
+    output bank_hot_t exit_hot
 );
 
   localparam int unsigned HISTORY = W_MAX + 1;
@@ -182,6 +184,18 @@ module dmg_sequencer
     end
   end
 
+  // Each lane run of the store reads its own copy of the bank
+  (* keep *)
+  bank_hot_t exit_hot_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      exit_hot_q <= bank_hot('0);
+    end else if (grid.cycle == CYCLE_W'(CAPTURE_X - 1)) begin
+      exit_hot_q <= bank_hot(target.bank);
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       exit_q <= '0;
@@ -201,6 +215,7 @@ module dmg_sequencer
   end
 
   assign exit_req = exit_q;
+  assign exit_hot = exit_hot_q;
 
   // ---------------------------------------------------------------------------
   // Assertions

@@ -32,6 +32,7 @@ module dmg_control_tb;
   issue_req_t                              issue_req;
   issue_t                                  issue;
   exit_req_t                               exit_req;
+  bank_hot_t                               exit_hot;
   query_edges_t                            query_edges;
 
   dmg_slotter u_slotter (
@@ -72,7 +73,8 @@ module dmg_control_tb;
       .applied  (applied),
       .ctx_iter (ctx_iter),
       .issue_req(issue_req),
-      .exit_req (exit_req)
+      .exit_req (exit_req),
+      .exit_hot (exit_hot)
   );
 
   initial begin
@@ -706,6 +708,8 @@ module dmg_control_tb;
     if (exp_exit.exists(clock)) begin
       score(exit_req == exp_exit[clock], $sformatf("exit %p, expected %p", exit_req, exp_exit[clock]
             ));
+      score(exit_hot == bank_hot(exp_exit[clock].bank), $sformatf(
+            "exit select unlike bank %0d", exp_exit[clock].bank));
       for (int j = 0; j < DL; j++) begin
         for (int c = 0; c < COLS; c++) begin
           edge_t want;

@@ -19,10 +19,12 @@ module dmg_delta_writeback_tb;
   group_sel_t                               issue_sel;
   post_t      [GROUPS-1:0][COLS-1:0][M-1:0] issue_data;
   group_sel_t                               wb_sel;
+  group_hot_t                               wb_hot;
   post_t      [GROUPS-1:0][COLS-1:0][M-1:0] wb_data;
   logic       [GROUPS-1:0][COLS-1:0]        wb_we;
   post_t      [GROUPS-1:0][COLS-1:0][M-1:0] wb_wdata;
   logic       [BANK_W-1:0]                  exit_bank;
+  bank_hot_t                                exit_hot;
   position_t                                exit_data;
   wb_req_t                                  req;
 
@@ -33,10 +35,12 @@ module dmg_delta_writeback_tb;
       .issue_sel (issue_sel),
       .issue_data(issue_data),
       .wb_sel    (wb_sel),
+      .wb_hot    (wb_hot),
       .wb_data   (wb_data),
       .wb_we     (wb_we),
       .wb_wdata  (wb_wdata),
       .exit_bank (exit_bank),
+      .exit_hot  (exit_hot),
       .exit_data (exit_data)
   );
 
@@ -45,6 +49,7 @@ module dmg_delta_writeback_tb;
       .rst_n   (rst_n),
       .req     (req),
       .wb_sel  (wb_sel),
+      .wb_hot  (wb_hot),
       .wb_data (wb_data),
       .wb_we   (wb_we),
       .wb_wdata(wb_wdata)
@@ -139,6 +144,7 @@ module dmg_delta_writeback_tb;
   task automatic clear_request();
     req.valid = 1'b0;
     req.sel   = '0;
+    req.hot   = group_hot('0);
     req.edges = '0;
     for (int k = 0; k < GROUPS; k++) begin
       for (int c = 0; c < COLS; c++) begin
@@ -166,6 +172,7 @@ module dmg_delta_writeback_tb;
       bank            = sel * GROUPS + k;
       expect_bank[k]  = bank;
       req.sel[k]      = GSEL_W'(sel);
+      req.hot         = group_hot(req.sel);
 
       for (int c = 0; c < COLS; c++) begin
         int mode;
@@ -265,6 +272,7 @@ module dmg_delta_writeback_tb;
       issue_sel[k] = GSEL_W'(pick(0, GROUP_BANKS - 1));
     end
     exit_bank = BANK_W'(pick(0, NB - 1));
+    exit_hot  = bank_hot(exit_bank);
   endtask
 
   task automatic drive_cycle(bit allow_writeback, bit allow_commit);
@@ -385,6 +393,7 @@ module dmg_delta_writeback_tb;
     for (int b = 0; b < NB; b++) begin
       drive_idle();
       exit_bank = BANK_W'(b);
+      exit_hot  = bank_hot(exit_bank);
       for (int k = 0; k < GROUPS; k++) begin
         issue_sel[k] = GSEL_W'(b / GROUPS);
       end
