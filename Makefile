@@ -151,7 +151,7 @@ help:
 	@echo "make formal    SymbiYosys proofs at M = 8"
 	@echo "make mutants   deliberate one-line RTL faults against their tests"
 	@echo "make ber       BER study of the model"
-	@echo "make synth     synthesis of variant B at M = $(SYNTH_M), slow corner, 96 MHz"
+	@echo "make synth     synthesis of every shipped top at M = $(SYNTH_M), slow corner, 96 MHz"
 	@echo "make versions  versions of the simulator and the synthesis tool"
 	@echo "make clean     remove $(BUILD)/"
 
@@ -395,22 +395,24 @@ ber:
 # -----------------------------------------------------------------------------
 # Synthesis, outside CI
 # -----------------------------------------------------------------------------
-# 256 is shipped, 32 is laid out
+# Every shipped top, 256 is shipped and 32 is laid out
 SYNTH_M      ?= 256
-SYNTH_STAMPS := $(foreach m,$(SYNTH_M),$(BUILD)/synth/rx-m$(m).ok)
+SYNTH_STAMPS := $(foreach v,$(VARIANTS),$(foreach m,$(SYNTH_M),$(BUILD)/synth/$(v)-m$(m).ok))
 
 synth: $(SYNTH_STAMPS)
-	@echo "synth passed: rx at M = $(SYNTH_M)"
+	@echo "synth passed: $(strip $(VARIANTS)) at M = $(SYNTH_M)"
 
 # The script exits with 1 on an inferred memory or a macro, after its reports
-$(BUILD)/synth/rx-m%.ok: FORCE
+$(BUILD)/synth/%.ok: FORCE
 	@mkdir -p $(@D)
-	@out=$(@D)/rx-m$*; log=$$out.log; rc=0; rm -f $@; \
-	$(call syn_run,$(LIST_rx),$(TOP_rx),$*,$$out) > $$log 2>&1 || rc=$$?; \
+	@list=$(LIST_$(call stem_name,$*)); top=$(TOP_$(call stem_name,$*)); \
+	out=$(@D)/$*; log=$$out.log; rc=0; rm -f $@; \
+	test -f $$list || { echo "synth $*: $$list is missing"; exit 1; }; \
+	$(call syn_run,$$list,$$top,$(call stem_m,$*),$$out) > $$log 2>&1 || rc=$$?; \
 	verdict=$$($(call syn_timing,$$log)); \
-	echo "synth rx-m$*: timing $$verdict"; \
-	if [ $$rc -ne 0 ]; then grep -v '^Note' $$log | tail -n 5; echo "synth rx-m$*: exit code $$rc"; exit 1; fi; \
-	if grep -E '$(SYN_FINDING)' $$log; then echo "synth rx-m$*: findings in $$log"; exit 1; fi; \
+	echo "synth $*: timing $$verdict"; \
+	if [ $$rc -ne 0 ]; then grep -v '^Note' $$log | tail -n 5; echo "synth $*: exit code $$rc"; exit 1; fi; \
+	if grep -E '$(SYN_FINDING)' $$log; then echo "synth $*: findings in $$log"; exit 1; fi; \
 	case "$$verdict" in PASS*) touch $@ ;; *) exit 1 ;; esac
 
 .PHONY: FORCE
