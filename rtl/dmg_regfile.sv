@@ -327,12 +327,8 @@ module dmg_regfile
   // ---------------------------------------------------------------------------
   // Control and shadow set
   // ---------------------------------------------------------------------------
-  always_comb begin
-    ctrl_d = ctrl_q;
-    if (write_select_q[SEL_CTRL]) begin
-      ctrl_d = CTRL_W'(merge(word_t'(ctrl_q), apb_req.pwdata, write_mask)) & CTRL_WRITABLE;
-    end
-  end
+  assign ctrl_d = write_select_q[SEL_CTRL] ?
+      CTRL_W'(merge(word_t'(ctrl_q), apb_req.pwdata, write_mask)) & CTRL_WRITABLE : ctrl_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
