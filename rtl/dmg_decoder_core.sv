@@ -207,6 +207,7 @@ module dmg_decoder_core
       .commit_t     (commit_t),
       .position_t   (position_t),
       .exit_stats_t (exit_stats_t),
+      .bank_hot_t   (bank_hot_t),
       .VARIANT_A    (VARIANT_A)
   ) u_exit (
       .clk        (clk),

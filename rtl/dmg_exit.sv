@@ -11,6 +11,7 @@ module dmg_exit
   parameter  type         commit_t      = dmg_pkg::commit_t,
   parameter  type         position_t    = dmg_pkg::position_t,
   parameter  type         exit_stats_t  = dmg_pkg::exit_stats_t,
+  parameter  type         bank_hot_t    = dmg_pkg::bank_hot_t,
   parameter  bit          VARIANT_A     = 1'b0,
   localparam int unsigned DATA_W        = VARIANT_A ? HD_W : SOFT_W
 ) (
@@ -297,11 +298,28 @@ module dmg_exit
     query.valid = pipe_q[0];
   end
 
+  // The bank of the newest capture is decoded as it is captured, one copy
+  // per column and lane run, so the channel-sign read starts from registers.
+  (* keep *)
+  bank_hot_t chan_hot_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chan_hot_q <= bank_hot('0);
+    end else if (capture) begin
+      chan_hot_q <= bank_hot(req.bank);
+    end
+  end
+
   always_comb begin
-    chan_sign = chan_q[0];
-    for (int b = 1; b < NB; b++) begin
-      if (newest.bank == BANK_W'(b)) begin
-        chan_sign = chan_q[b];
+    chan_sign = '0;
+    for (int b = 0; b < NB; b++) begin
+      for (int c = 0; c < COLS; c++) begin
+        for (int n = 0; n < M; n++) begin
+          if (chan_hot_q[c][n/COPY_LANES][b]) begin
+            chan_sign[c][n] = chan_sign[c][n] | chan_q[b][c][n];
+          end
+        end
       end
     end
   end
@@ -595,6 +613,10 @@ module dmg_exit
     req.bank
   ) && (int'(req.bank) < NB))
   else $error("exit capture of bank %0d out of range", req.bank);
+
+  a_chan_select :
+  assert property (@(posedge clk) disable iff (!rst_n) chan_hot_q == bank_hot(newest.bank))
+  else $error("channel-sign select unlike bank %0d of the newest capture", newest.bank);
 
   a_capture_free :
   assert property (@(posedge clk) disable iff (!rst_n) req.valid |-> !full_q[wr_ptr_q])
