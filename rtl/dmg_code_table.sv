@@ -10,6 +10,7 @@ module dmg_code_table
     parameter  type         frame_start_t = dmg_pkg::frame_start_t,
     parameter  type         issue_req_t   = dmg_pkg::issue_req_t,
     parameter  type         issue_t       = dmg_pkg::issue_t,
+    parameter  type         group_hot_t   = dmg_pkg::group_hot_t,
     parameter  type         exit_req_t    = dmg_pkg::exit_req_t,
     parameter  type         query_edges_t = dmg_pkg::query_edges_t
 ) (
@@ -24,9 +25,10 @@ module dmg_code_table
     output cfg_t                         applied,
     output logic [CONTEXTS-1:0][I_W-1:0] ctx_iter,
 
-    // Issue, registered
+    // Issue, registered, with the select decoded for the store read
     input  issue_req_t issue_req,
     output issue_t     issue,
+    output group_hot_t issue_hot,
 
     // Syndrome query of the exit unit, combinational, reads ctx, pos and phase
     /* verilator lint_off UNUSEDSIGNAL */
@@ -152,18 +154,25 @@ module dmg_code_table
     end
   end
 
+  // Each lane run of the store reads its own copy of the select
+  (* keep *)
+  group_hot_t issue_hot_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      issue_q <= '0;
+      issue_q     <= '0;
+      issue_hot_q <= group_hot('0);
     end else begin
       issue_q.valid <= issue_next.valid;
       if (issue_next.valid) begin
-        issue_q <= issue_next;
+        issue_q     <= issue_next;
+        issue_hot_q <= group_hot(issue_next.sel);
       end
     end
   end
 
-  assign issue = issue_q;
+  assign issue     = issue_q;
+  assign issue_hot = issue_hot_q;
 
   // ---------------------------------------------------------------------------
   // Query edges

@@ -44,6 +44,7 @@ module dmg_decoder_core
   commit_t                              commit;
   issue_req_t                           issue_req;
   issue_t                               issue;
+  group_hot_t                           issue_hot;
   exit_req_t                            exit_req;
   bank_hot_t                            exit_hot;
   exit_req_t                            query;
@@ -79,6 +80,7 @@ module dmg_decoder_core
       .frame_start_t(frame_start_t),
       .issue_req_t  (issue_req_t),
       .issue_t      (issue_t),
+      .group_hot_t  (group_hot_t),
       .exit_req_t   (exit_req_t),
       .query_edges_t(query_edges_t)
   ) u_code_table (
@@ -90,6 +92,7 @@ module dmg_decoder_core
       .ctx_iter   (ctx_iter),
       .issue_req  (issue_req),
       .issue      (issue),
+      .issue_hot  (issue_hot),
       .query_req  (query),
       .query_edges(query_edges)
   );
@@ -139,6 +142,7 @@ module dmg_decoder_core
       .rst_n     (rst_n),
       .commit    (commit),
       .issue_sel (issue.sel),
+      .issue_hot (issue_hot),
       .issue_data(issue_post),
       .wb_sel    (wb_sel),
       .wb_hot    (wb_hot),

@@ -18,8 +18,9 @@ module dmg_llr_store
     // Commit
     input commit_t commit,
 
-    // Issue read
+    // Issue read, the binary select for the checks only
     input  group_sel_t                               issue_sel,
+    input  group_hot_t                               issue_hot,
     output post_t      [GROUPS-1:0][COLS-1:0][M-1:0] issue_data,
 
     // Write-back read-modify-write, the binary select for the checks only
@@ -76,18 +77,22 @@ module dmg_llr_store
   // ---------------------------------------------------------------------------
   // Group reads
   // ---------------------------------------------------------------------------
+  // One-hot reads, each lane run behind its own select copy
   always_comb begin
     foreach (issue_data[k]) begin
-      issue_data[k] = group_bank[k][0];
+      issue_data[k] = '0;
     end
     foreach (group_bank[k, s]) begin
-      if (issue_sel[k] == GSEL_W'(s)) begin
-        issue_data[k] = group_bank[k][s];
+      for (int c = 0; c < COLS; c++) begin
+        for (int n = 0; n < M; n++) begin
+          if (issue_hot[k][c][n/COPY_LANES][s]) begin
+            issue_data[k][c][n] = issue_data[k][c][n] | group_bank[k][s][c][n];
+          end
+        end
       end
     end
   end
 
-  // One-hot read, each lane run behind its own select copy
   always_comb begin
     foreach (wb_data[k]) begin
       wb_data[k] = '0;
@@ -127,6 +132,9 @@ module dmg_llr_store
 
   logic [    NB-1:0]           wb_bank_hit;
   logic                        exit_hot_ok;
+  logic [GROUPS-1:0]           issue_hot_ok;
+  group_hot_t                  issue_hot_want;
+  group_hot_t                  wb_hot_want;
   logic [GROUPS-1:0]           wb_hot_ok;
   logic                        commit_bank_ok;
   logic                        commit_floor;
@@ -141,13 +149,13 @@ module dmg_llr_store
     commit_bank_ok = !$isunknown(commit.bank) && (int'(commit.bank) < NB);
     exit_bank_ok   = $isunknown(exit_bank) || (int'(exit_bank) < NB);
     exit_hot_ok    = $isunknown(exit_bank) || (exit_hot == bank_hot(exit_bank));
+    issue_hot_want = group_hot(issue_sel);
+    wb_hot_want    = group_hot(wb_sel);
     for (int k = 0; k < GROUPS; k++) begin
-      group_hot_t hot;
-
-      hot             = group_hot(wb_sel);
       issue_sel_ok[k] = $isunknown(issue_sel[k]) || (int'(issue_sel[k]) < GROUP_BANKS);
+      issue_hot_ok[k] = $isunknown(issue_sel[k]) || (issue_hot[k] == issue_hot_want[k]);
       wb_sel_ok[k]    = !$isunknown(wb_sel[k]) && (int'(wb_sel[k]) < GROUP_BANKS);
-      wb_hot_ok[k]    = wb_hot[k] == hot[k];
+      wb_hot_ok[k]    = wb_hot[k] == wb_hot_want[k];
     end
     for (int b = 0; b < NB; b++) begin
       wb_bank_hit[b] = |wb_hit[b];
@@ -204,6 +212,10 @@ module dmg_llr_store
     a_issue_sel_range :
     assert property (@(posedge clk) disable iff (!rst_n) issue_sel_ok[k])
     else $error("issue select %0d of group %0d out of range", issue_sel[k], k);
+
+    a_issue_hot :
+    assert property (@(posedge clk) disable iff (!rst_n) issue_hot_ok[k])
+    else $error("one-hot issue select of group %0d unlike select %0d", k, issue_sel[k]);
 
     a_wb_sel_range :
     assert property (@(posedge clk) disable iff (!rst_n) (wb_we[k] != '0) |-> wb_sel_ok[k])

@@ -31,6 +31,7 @@ module dmg_control_tb;
   logic         [            1:0][I_W-1:0] ctx_iter;
   issue_req_t                              issue_req;
   issue_t                                  issue;
+  group_hot_t                              issue_hot;
   exit_req_t                               exit_req;
   bank_hot_t                               exit_hot;
   query_edges_t                            query_edges;
@@ -60,6 +61,7 @@ module dmg_control_tb;
       .ctx_iter   (ctx_iter),
       .issue_req  (issue_req),
       .issue      (issue),
+      .issue_hot  (issue_hot),
       .query_req  (exit_req),
       .query_edges(query_edges)
   );
@@ -643,10 +645,12 @@ module dmg_control_tb;
 
     // Issue
     if (exp_issue.exists(clock)) begin
-      issue_t want;
-      int     g;
+      issue_t     want;
+      group_hot_t want_hot;
+      int         g;
 
-      want = exp_issue[clock];
+      want     = exp_issue[clock];
+      want_hot = group_hot(want.sel);
       g    = exp_grid[clock];
       score(issue.valid && (issue.first == want.first), $sformatf(
             "issue valid %0b first %0b, expected row block %0d first %0b",
@@ -690,6 +694,13 @@ module dmg_control_tb;
                 want.edges[k][c].shift,
                 want.sel[k]
                 ));
+            score(issue_hot[k][c] == want_hot[k][c], $sformatf(
+                  "row block %0d group %0d column %0d select copies unlike sel %0d",
+                  exp_block[clock],
+                  k,
+                  c,
+                  want.sel[k]
+                  ));
           end
         end
       end

@@ -17,6 +17,7 @@ module dmg_delta_writeback_tb;
   logic                                     rst_n;
   commit_t                                  commit;
   group_sel_t                               issue_sel;
+  group_hot_t                               issue_hot;
   post_t      [GROUPS-1:0][COLS-1:0][M-1:0] issue_data;
   group_sel_t                               wb_sel;
   group_hot_t                               wb_hot;
@@ -33,6 +34,7 @@ module dmg_delta_writeback_tb;
       .rst_n     (rst_n),
       .commit    (commit),
       .issue_sel (issue_sel),
+      .issue_hot (issue_hot),
       .issue_data(issue_data),
       .wb_sel    (wb_sel),
       .wb_hot    (wb_hot),
@@ -271,6 +273,7 @@ module dmg_delta_writeback_tb;
     for (int k = 0; k < GROUPS; k++) begin
       issue_sel[k] = GSEL_W'(pick(0, GROUP_BANKS - 1));
     end
+    issue_hot = group_hot(issue_sel);
     exit_bank = BANK_W'(pick(0, NB - 1));
     exit_hot  = bank_hot(exit_bank);
   endtask
@@ -397,6 +400,7 @@ module dmg_delta_writeback_tb;
       for (int k = 0; k < GROUPS; k++) begin
         issue_sel[k] = GSEL_W'(b / GROUPS);
       end
+      issue_hot = group_hot(issue_sel);
       @(negedge clk);
       check_outputs();
       @(posedge clk);
