@@ -33,8 +33,10 @@ module dmg_exit
   output logic      [BANK_W-1:0] exit_bank,
   input  position_t              exit_data,
 
-  // Commit snoop
+  // Commit snoop, the decoded bank is for the store
+  /* verilator lint_off UNUSEDSIGNAL */
   input commit_t commit,
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Code table query
   output exit_req_t    query,

@@ -41,14 +41,11 @@ module dmg_llr_store
   // ---------------------------------------------------------------------------
   position_t                                bank_data  [    NB];
   position_t                                group_bank [GROUPS] [GROUP_BANKS];
-  logic      [NB-1:0]                       commit_hit;
   logic      [NB-1:0][COLS-1:0][COPIES-1:0] wb_hit;
 
   for (genvar b = 0; b < NB; b++) begin : g_bank
     localparam int unsigned GROUP = b % GROUPS;
     localparam int unsigned SEL = b / GROUPS;
-
-    assign commit_hit[b] = commit.valid && (commit.bank == BANK_W'(b));
 
     for (genvar c = 0; c < COLS; c++) begin : g_col
       post_t [M-1:0] column_q;
@@ -61,7 +58,7 @@ module dmg_llr_store
       // bank is committed before an issue, write-back or exit reads it.
       always_ff @(posedge clk) begin
         for (int r = 0; r < COPIES; r++) begin
-          if (commit_hit[b]) begin
+          if (commit.hot[c][r][b]) begin
             column_q[r*COPY_LANES+:COPY_LANES] <= commit.post[c][r*COPY_LANES+:COPY_LANES];
           end else if (wb_hit[b][c][r]) begin
             column_q[r*COPY_LANES+:COPY_LANES] <= wb_wdata[GROUP][c][r*COPY_LANES+:COPY_LANES];
@@ -131,6 +128,8 @@ module dmg_llr_store
   localparam post_t POST_FLOOR = post_t'(-POST_MAX - 1);
 
   logic [    NB-1:0]           wb_bank_hit;
+  logic [    NB-1:0]           commit_hit;
+  logic                        commit_hot_ok;
   logic                        exit_hot_ok;
   logic [GROUPS-1:0]           issue_hot_ok;
   group_hot_t                  issue_hot_want;
@@ -157,8 +156,15 @@ module dmg_llr_store
       wb_sel_ok[k]    = !$isunknown(wb_sel[k]) && (int'(wb_sel[k]) < GROUP_BANKS);
       wb_hot_ok[k]    = wb_hot[k] == wb_hot_want[k];
     end
+    commit_hot_ok = commit.hot == (commit.valid ? bank_hot(commit.bank) : '0);
     for (int b = 0; b < NB; b++) begin
       wb_bank_hit[b] = |wb_hit[b];
+      commit_hit[b]  = 1'b0;
+      for (int c = 0; c < COLS; c++) begin
+        for (int r = 0; r < COPIES; r++) begin
+          commit_hit[b] = commit_hit[b] || commit.hot[c][r][b];
+        end
+      end
     end
   end
 
@@ -191,6 +197,10 @@ module dmg_llr_store
   a_commit_bank_range :
   assert property (@(posedge clk) disable iff (!rst_n) commit.valid |-> commit_bank_ok)
   else $error("commit bank %0d out of range", commit.bank);
+
+  a_commit_hot :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_hot_ok)
+  else $error("one-hot commit select unlike commit bank %0d", commit.bank);
 
   a_commit_range :
   assert property (@(posedge clk) disable iff (!rst_n) commit.valid |-> !commit_floor)

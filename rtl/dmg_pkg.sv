@@ -177,23 +177,25 @@ package dmg_pkg;
   typedef logic signed [POST_W-1:0] post_t;
   typedef post_t [COLS-1:0][M-1:0]  position_t;
 
-  typedef struct packed {
-    logic               valid;
-    logic [BANK_W-1:0]  bank;
-    position_t          post;
-  } commit_t;
-
-  // Issue and write-back select one bank of each group
-  typedef logic [GROUPS-1:0][GSEL_W-1:0] group_sel_t;
-
   // Selects and steering fields that reach every lane are registered once
   // for each run of COPY_LANES lanes, to keep their buffer trees short.
   localparam int unsigned COPY_LANES = (M < 16) ? M : 16;
   localparam int unsigned COPIES     = M / COPY_LANES;
 
-  // Write-back and exit selects, one-hot, for each column and lane run
+  // Issue and write-back select one bank of each group
+  typedef logic [GROUPS-1:0][GSEL_W-1:0] group_sel_t;
+
+  // Store selects, one-hot, for each column and lane run
   typedef logic [GROUPS-1:0][COLS-1:0][COPIES-1:0][GROUP_BANKS-1:0] group_hot_t;
   typedef logic [COLS-1:0][COPIES-1:0][NB-1:0]                      bank_hot_t;
+
+  typedef struct packed {
+    logic               valid;
+    logic [BANK_W-1:0]  bank;
+    bank_hot_t          hot;      // bank, one-hot, all zero without valid
+    position_t          post;
+  } commit_t;
+
 
   // ---------------------------------------------------------------------------
   // Sequencer to code table

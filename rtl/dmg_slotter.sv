@@ -398,6 +398,24 @@ module dmg_slotter
     end
   end
 
+  // The bank is decoded a stage ahead, one copy per column and lane run
+  if (COMMIT_C < 2) begin : g_commit_check
+    $error("the commit bank is decoded one stage before the commit");
+  end
+
+  (* keep *)
+  bank_hot_t commit_hot_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      commit_hot_q <= '0;
+    end else if (commit_step_q[COMMIT_C-2].valid) begin
+      commit_hot_q <= bank_hot(commit_step_q[COMMIT_C-2].bank);
+    end else begin
+      commit_hot_q <= '0;
+    end
+  end
+
   // Buffer read
   logic [BEATS-1:0][LINE_W-1:0] commit_beats;
   logic [BEATS-1:0]             commit_received;
@@ -416,6 +434,7 @@ module dmg_slotter
   always_comb begin
     commit.valid = commit_step_q[COMMIT_C-1].valid;
     commit.bank  = commit_step_q[COMMIT_C-1].bank;
+    commit.hot   = commit_hot_q;
     for (int c = 0; c < COLS; c++) begin
       for (int n = 0; n < M; n++) begin
         logic        [BEAT_W-1:0] k;
@@ -502,6 +521,11 @@ module dmg_slotter
       grid.cycle, 2
   ) == CYCLE_W'(LAST_BEAT)))
   else $error("commit not two cycles after beat 15");
+
+  a_commit_hot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    commit.hot == (commit.valid ? bank_hot(commit.bank) : '0))
+  else $error("one-hot commit select unlike commit bank %0d", commit.bank);
 
   a_commit_bank_range :
   assert property (@(posedge clk) disable iff (!rst_n) commit.valid |-> (commit.bank < BANK_W'(NB)))

@@ -639,6 +639,7 @@ module dmg_control_tb;
             exp_commit[clock].bank
             ));
       score(commit.post == exp_commit[clock].post, "commit posteriors differ");
+      score(commit.hot == bank_hot(exp_commit[clock].bank), "commit select copies differ");
     end else begin
       score(!commit.valid, "unexpected commit");
     end

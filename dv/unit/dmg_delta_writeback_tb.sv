@@ -246,6 +246,7 @@ module dmg_delta_writeback_tb;
 
     commit.valid = 1'b1;
     commit.bank  = BANK_W'(commit_bank);
+    commit.hot   = bank_hot(commit.bank);
     for (int c = 0; c < COLS; c++) begin
       int mode;
 
@@ -472,6 +473,7 @@ module dmg_delta_writeback_tb;
       commit_bank  = b;
       commit.valid = 1'b1;
       commit.bank  = BANK_W'(b);
+      commit.hot   = bank_hot(commit.bank);
       for (int c = 0; c < COLS; c++) begin
         for (int n = 0; n < M; n++) begin
           commit_data[c][n] = post_value(pick(0, 4));
