@@ -140,6 +140,7 @@ module dmg_exit
   logic         [       PIPE-1:0]              pipe_q;
   exit_req_t                                   newest;
   hard_t                                       newest_hard;
+  hard_t                                       older_hard;
   hard_t                                       chan_sign;
   query_edges_t                                edges_q;
   hard_t                                       source           [     DL];
@@ -291,8 +292,24 @@ module dmg_exit
     end
   end
 
-  assign newest      = meta_q[newest_q];
-  assign newest_hard = hard[newest_q];
+  assign newest = meta_q[newest_q];
+
+  // The buffer and the tail flag of the newest capture each steer 512 bits
+  // of the counts, so each column and lane run reads its own copy.
+  (* keep *)
+  logic [COLS-1:0][COPIES-1:0] newest_copy_q;
+  (* keep *)
+  logic [COPIES-1:0]           newest_tail_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      newest_copy_q <= '0;
+      newest_tail_q <= '0;
+    end else if (capture) begin
+      newest_copy_q <= {(COLS * COPIES){wr_ptr_q}};
+      newest_tail_q <= {COPIES{req.tail}};
+    end
+  end
 
   // Query held from the clock after a capture to the next capture
   always_comb begin
@@ -326,7 +343,20 @@ module dmg_exit
     end
   end
 
-  assign flipped = newest_hard ^ unpinned(chan_sign, newest.tail);
+  always_comb begin
+    for (int c = 0; c < COLS; c++) begin
+      for (int n = 0; n < M; n++) begin
+        logic buffer;
+        logic pinned;
+
+        buffer            = newest_copy_q[c][n/COPY_LANES];
+        pinned            = (c == 0) && newest_tail_q[n/COPY_LANES];
+        newest_hard[c][n] = hard[buffer][c][n];
+        older_hard[c][n]  = hard[!buffer][c][n];
+        flipped[c][n]     = newest_hard[c][n] ^ (chan_sign[c][n] && !pinned);
+      end
+    end
+  end
 
   // Stage 1: shifts of the row block and corrected-bit groups
   always_comb begin
@@ -347,7 +377,7 @@ module dmg_exit
 
   // Stage 2: syndrome of the exiting row block
   assign source[0] = newest_hard;
-  assign source[1] = hard[!newest_q];
+  assign source[1] = older_hard;
 
   for (genvar j = 2; j < DL; j++) begin : g_source
     assign source[j] = hist_q[j-2];
@@ -615,6 +645,11 @@ module dmg_exit
     req.bank
   ) && (int'(req.bank) < NB))
   else $error("exit capture of bank %0d out of range", req.bank);
+
+  a_newest_copies :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (newest_copy_q == {(COLS * COPIES){newest_q}}) && (newest_tail_q == {COPIES{newest.tail}}))
+  else $error("copies of the newest buffer or its tail flag differ");
 
   a_chan_select :
   assert property (@(posedge clk) disable iff (!rst_n) chan_hot_q == bank_hot(newest.bank))
