@@ -20,19 +20,22 @@ every feature and no known data corruption or hang.
      - Reason and figure
      - Measured by
    * - K1
-     - Variant A (``dmg_codec_top``, the streaming encoder and the
-       hard-decision top) is not built.
-     - The rules are fixed in the Codec Specification, section 11, and its
-       cases are planned in the test plan, section 4. The exit unit already
-       builds the hard-decision format, and the reference model does not
-       yet model the encoder.
-     - none
+     - Variant A (``dmg_codec_top``) is verified at the ports of its own
+       top only.
+     - Its twelve ``codec`` lines of ``dv/tests.list`` pass against the
+       model, the coded-frame H check and the hard decisions of the looped
+       frames. The loopback bench still sends through its stand-in
+       transmitter (K10), and ``make synth`` builds variant B only.
+     - ``make test``
    * - K2
-     - The BER target is missed at the reset set.
-     - At W = 6, I = 2, P = 16 and the RTL's D = 5, the windowed decoder
-       reaches a BER of 1e-4 0.74 dB after the flooding sum-product decoder,
-       against the required 0.5 dB. D = 4 gives 0.59 dB, and W = 8 at the
-       same P meets the target with 0.22 dB.
+     - The BER target is missed at W = 6, I = 2, P = 16, the setting of the
+       slot-drop target. It is met at the reset set.
+     - At the reset set (W = 8, I = 2, P = 16) and the RTL's D = 5, the
+       windowed decoder reaches a BER of 1e-4 0.22 dB after the flooding
+       sum-product decoder, against the required 0.5 dB. At W = 6 and I = 2
+       the gap is 0.75 dB, a measured miss of that setting, and W = 7 gives
+       0.33 dB. Every crossing rests on at least 10 failed frames at each of
+       the two points around it.
      - ``make ber``
    * - K3
      - ``make synth`` at M = 256 misses 96 MHz.
@@ -71,3 +74,52 @@ every feature and no known data corruption or hang.
      - The set is bound by a frame's first information beat (Codec
        Specification 8.4, design review E3).
      - by reasoning
+   * - K10
+     - The loopback tests run with a behavioural stand-in transmitter, so
+       none of them checks the encoder RTL, and the transmitter's
+       ``s_info_tready`` and coded output are not compared with a model.
+     - The RTL of variant A (K1) and the model's encoder are not built. The
+       stand-in follows the Codec Specification, section 11, and every run
+       log states that the comparison with the model did not run.
+     - ``make test`` (lb\_ lines)
+   * - K11
+     - The loopback run on the 5.0 dB case compares no hard decision with
+       the information sent.
+     - At M = 32 every frame of that run holds channel values of the wrong
+       sign, and the bench compares bit for bit only where the channel
+       holds none. The run is still compared beat for beat with the far
+       model, and its coded frames pass the H check.
+     - ``make test`` (lb_pauses, seed 36)
+   * - K12
+     - A far decoder with SYNC_SET cannot follow two encoder set changes
+       that are closer together than the line delay.
+     - The decoder holds one pending set, so a second APPLY_DEC replaces the
+       first before the frame marked for it arrives, and that frame is
+       decoded with the second set. Software must wait for
+       IRQ_STATUS.DEC_TAKE before the next APPLY_DEC. Found with lb_sync_set
+       at a line delay of 1,500 cycles, which now waits for the take.
+     - ``make test`` (lb_sync_set)
+   * - K13
+     - 9 of the 96 cover point bins are never hit, so ``make coverage``
+       fails.
+     - All nine are in ``cg_set``: no run at M = 32 applies L = 128 to 511,
+       and eight crosses of T with the zero, M−1, all-equal or shipped table
+       are left to random draws. A directed sweep of T against every table
+       kind, with one long frame, would close them. The other five groups
+       are complete.
+     - ``make coverage``
+   * - K13
+     - Looped frames sent through a noise case are not compared bit by bit
+       with the information.
+     - The hard-decision monitor only counts their wrong decisions, because
+       decoding may fail at the Eb/N0 of the case. Their every output beat
+       is still compared with the model, and frames looped at a constant
+       magnitude are compared with the information.
+     - ``make test``
+   * - K14
+     - The coded monitor takes each frame's start from the coded output.
+     - A frame that starts late but on the grid moves its cutoffs with it,
+       so the monitor alone checks only that the start is on the grid and
+       after the least gap of the Codec Specification, section 11.4. The
+       model comparison of every coded beat catches a late start.
+     - ``make test``

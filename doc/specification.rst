@@ -54,7 +54,7 @@ working decoder without software.
 ============ ============ ==================================
 Field        Range        Reset value
 ============ ============ ==================================
-W            4 to 8       6
+W            4 to 8       8
 I            1 to 8       2
 P            16 to 255    16
 L            16 to 512    64
@@ -255,7 +255,7 @@ index is e = 2·(position mod 4) + c.
 2. r_old is rebuilt from the message state: magnitude min2 when e = idx and
    min1 otherwise, and the stored sign of e. On a first visit r_old is 0.
 3. q = λe − r_old, without saturation. The sign is s = (q < 0) and the
-   magnitude is m = min(|q|, 31).
+   magnitude is m = min(\|q\|, 31).
 4. Over the present edges, min1 is the smallest m, idx is an edge that holds
    it, and min2 is the smallest m of the other present edges.
 5. r_new has magnitude max((e = idx ? min2 : min1) − β, 0) and a sign equal
@@ -484,7 +484,9 @@ beat keeps its place in the frame, and information bit k·(M/4) + i of the
 position is lane i of beat k.
 
 Accepted beats are either stored or discarded. Stored beats wait in a
-buffer of 8 beats until the cutoff of their position's slot takes them. A
+buffer of 8 beats until the cutoff of their position's slot takes them.
+Beats zero filled after an early TLAST are not stored and take no place in
+the buffer. A
 beat is discarded when the cutoff of its position's slot has already passed
 (a late beat, section 11.6) or while excess beats are dropped after a
 missing TLAST (section 11.7).
@@ -571,6 +573,8 @@ is never late, because a frame starts only once its position 0 is present.
 ----------
 
 TLAST is due on beat 3 of position L−4 and ends the frame's input there.
+The rules below apply to every accepted beat, whether it is stored or
+discarded as late.
 
 - TLAST on an earlier beat ends the frame's input early. The beat itself is
   used as usual, every later beat of the frame is zero filled (present as

@@ -22,10 +22,8 @@ class dmg_model;
   localparam int LONGEST_DELAY    = 3;
   localparam int DELAY_RING       = LONGEST_DELAY + 1;
 
-  // The variant A encoder is not modelled: exp_info_ready and the coded output
-  // stay low, ENC_ACTIVE keeps the reset set and CNT_ENC_* stay 0. A testbench
-  // must not count those ports or registers as checked.
-  localparam bit ENCODER_MODELLED = 0;
+  // The variant A encoder, its ports and its registers are in dmg_encoder
+  localparam bit ENCODER_MODELLED = 1;
 
   // ---------------------------------------------------------------------------
   // Expected port values
@@ -126,6 +124,7 @@ class dmg_model;
   // Datapath state
   // ---------------------------------------------------------------------------
   dmg_engine           engine;
+  dmg_encoder          encoder;
   byte                 line_llr[2 * BITS];
   byte                 channel[NB * BITS];
   bit                  position_cadence[NB];
@@ -153,6 +152,7 @@ class dmg_model;
     shown_active   = new();
     foreach (frame_cfg[f]) frame_cfg[f] = new();
     engine         = new();
+    encoder        = new();
     cycle          = 0;
     positions_out  = 0;
     frames_accepted = 0;
@@ -198,6 +198,7 @@ class dmg_model;
     last_position     = 0;
     invalidate_frames();
     engine.drop_pending();
+    encoder.reset();
   endfunction
 
   function void invalidate_frames();
@@ -259,6 +260,7 @@ class dmg_model;
     if (!rst_n) begin
       reset_state();
       clear_outputs();
+      if (variant_a) encoder.predict(this);
       exp_prdata  = '0;
       exp_pslverr = 0;
       cycle++;
@@ -276,9 +278,11 @@ class dmg_model;
     bus_access(psel && penable, pwrite, paddr, pwdata, pstrb);
     line_step(now, line_valid, line_data, line_user, line_last);
     if (!idle) datapath_step(now);
+    if (variant_a) encoder.step(this, now, info_valid, info_data, info_last);
     end_of_cycle(now);
     advance();
     predict(now + 1);
+    if (variant_a) encoder.predict(this);
     cycle++;
   endfunction
 

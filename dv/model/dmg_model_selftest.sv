@@ -488,9 +488,9 @@ module dmg_model_selftest;
     check(b.reads[1] == (32'(M) | 32'h0085_0000), $sformatf("PARAM reads %h", b.reads[1]));
     check(b.reads[2] == 32'h1, $sformatf("CTRL reads %h", b.reads[2]));
     check(b.reads[3] == 32'h4FF, $sformatf("STATUS after reset reads %h", b.reads[3]));
-    check(b.reads[4] == (32'h0010_0026 | (32'(SHIPPED_T) << 8)), $sformatf("DEC_ACTIVE reads %h", b.reads[4]));
+    check(b.reads[4] == (32'h0010_0028 | (32'(SHIPPED_T) << 8)), $sformatf("DEC_ACTIVE reads %h", b.reads[4]));
     check(b.reads[5] == 64, "DEC_ACTIVE_L");
-    check(b.reads[6] == 6, "CFG_W reset, the write during reset ignored");
+    check(b.reads[6] == 8, "CFG_W reset, the write during reset ignored");
     check(b.reads[7] == 0 && b.read_errors[7], "unlisted read errors");
     check(b.reads[8] == 32'(set.entry(9)), "TABLE[9] holds the shipped entry");
     check(b.reads[9] == 0 && !b.read_errors[9], "COMMAND reads 0");
@@ -955,6 +955,8 @@ module dmg_model_selftest;
     check(dmg_code::dump_word({stem, ".word"}, set, frame.word) == 0, "codeword dump written");
   endfunction
 
+  `include "dmg_model_selftest_encoder.svh"
+
   initial begin
     int    seed;
     int    speed_frames;
@@ -980,6 +982,10 @@ module dmg_model_selftest;
       test_clear_race();
       test_enable_sync();
       test_variant_a();
+      test_encoder_sets();
+      test_encoder_start();
+      test_encoder_errors();
+      test_encoder_enable_reset();
       if ($value$plusargs("dump=%s", stem)) write_dumps(stem);
     end
 
