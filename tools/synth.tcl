@@ -120,6 +120,9 @@ set units [list \
   exit       u_core.u_exit.* \
   regfile    u_regfile.* \
 ]
+if {$top eq "dmg_codec_top"} {
+  lappend units encoder u_encoder.*
+}
 foreach {unit ends} $units {
   report_checks -to [registers_of $ends] -path_count 1 > $out_dir/unit_$unit.rpt
 }
