@@ -38,13 +38,17 @@ every feature and no known data corruption or hang.
        the two points around it.
      - ``make ber``
    * - K3
-     - ``make synth`` at M = 256 misses 96 MHz.
-     - After two attempts the layout estimate misses 10.42 ns by 0.87 ns
-       (static −1.03 ns) on one control path: a start of frame that
-       realigns an idle grid reaches the sequencer's first issue in the
-       same clock. Every row-pipeline stage meets. The fix is to take the
-       realign decision from the line port one clock earlier.
-     - ``make synth``
+     - ``make synth`` misses 96 MHz for variant A, and its run fails the
+       memory check.
+     - The layout estimate misses 10.42 ns by 2.57 ns at M = 256 (static
+       −3.42 ns) and by 0.66 ns at M = 32, on the encoder's information
+       input: ``s_info_tvalid`` reaches the counters of the input buffer
+       through a long chain, and the register file's interrupt misses by
+       1.65 ns static from the same port. The slot data of that buffer
+       (8 × 64 bits at M = 256) is inferred as a memory. Every decoder
+       stage and unit of variant A meets. Variant B meets at M = 256 and 32
+       (Deming-LDPC Synthesis Results, sections 3 and 4).
+     - ``make synth``, ``make synth SYNTH_M=32``
    * - K4
      - Layout (``make pnr``), the equivalence check of the routed netlist and
        the gate-level test are not built.
@@ -56,10 +60,14 @@ every feature and no known data corruption or hang.
      - The requirement is girth 8 or more at M = 256.
      - ``dv/scripts/dmg_girth.py --shipped``
    * - K7
-     - The write-back bank select has 0.02 ns of static slack at M = 256.
-     - Its buffer tree drives 4,096 multiplexers per column. A registered
-       one-hot select with copies per column is the planned fix if layout
-       misses there. The exit capture select is a similar watch item.
+     - Variant B meets 96 MHz at M = 256 with 0.40 ns to spare by the layout
+       estimate, which layout has yet to confirm.
+     - The worst path is the commit, which reads the slotter's staging
+       buffer through a binary stage select. Runs on intermediate sources
+       moved the estimate of the large select nets by up to 0.5 ns, and one
+       missed by 0.49 ns on the issue read before its select was registered
+       one-hot. The least static slack is +0.17 ns, from the applied W to
+       the sequencer's issue register.
      - ``make synth``
    * - K8
      - After an encoder reset, a far decoder that runs frames longer than 64

@@ -7,7 +7,8 @@ quasi-cyclic spatially coupled LDPC code on the (4,8)-regular protograph.
 The decoder is a windowed layered offset min-sum decoder whose schedule is
 the same in every slot, so every position leaves exactly (W+2)·P cycles
 after its first beat was due. It is built for one 96 MHz clock in IHP SG13G2,
-which synthesis at M = 256 still misses by 0.87 ns (known issue K3).
+which synthesis at M = 256 meets for variant B and misses for variant A on
+its encoder input (known issues K3 and K7).
 
 Variant B (`dmg_rx_top`) is built: a receive-only decoder that sends 8-bit
 posteriors for an outer soft decoder. Variant A (`dmg_codec_top`), which
@@ -71,7 +72,7 @@ The checks run from the repository root and write only into `build/`.
 | `make coverage` | Verilator coverage at M = 32: at least 90 % of the lines and branches of `rtl/`, and every cover point bin of the test plan |
 | `make formal` | SymbiYosys proofs of exit order and exactly-once write-back at M = 8   |
 | `make mutants` | the 30 deliberate one-line RTL faults of `dv/mutants`, each against its test |
-| `make synth` | synthesis of variant B at M = 256, slow corner, 96 MHz, outside CI     |
+| `make synth` | synthesis of every shipped top at M = 256, slow corner, 96 MHz, outside CI |
 | `make ber`  | BER study of the model against a floating-point sum-product decoder, outside CI |
 
 CI runs `.ci/run`, which installs the Python packages and then runs
@@ -106,7 +107,10 @@ missed are listed in `doc/known_issues.rst` with their best figure.
 | cover point bins of the test plan        | M = 32, same runs               | 87 of 96 hit (required every bin, missed) | `make coverage` |
 | exit order and exactly-once write-back   | M = 8, three sets each          | proved (complete k-induction)            | `make formal`   |
 | mutants                                  | 30 one-line faults              | 27 killed, 1 proved equivalent, 2 waived | `make mutants`  |
-| synthesis at 96 MHz, slow corner         | M = 256                         | 1.81 M cells, 24.6 mm², missed by 0.87 ns | `make synth`   |
+| synthesis at 96 MHz, slow corner, variant B | M = 256                      | 1.82 M cells, 25.0 mm², met by 0.40 ns (layout estimate) | `make synth`   |
+| synthesis at 96 MHz, slow corner, variant A | M = 256                      | 1.77 M cells, 24.2 mm², missed by 2.57 ns, one memory inferred | `make synth` |
+| synthesis at 96 MHz, slow corner, variant B | M = 32                       | 0.21 M cells, 3.0 mm², met by 0.93 ns (layout estimate) | `make synth SYNTH_M=32` |
+| synthesis at 96 MHz, slow corner, variant A | M = 32                       | 0.21 M cells, 3.0 mm², missed by 0.66 ns, one memory inferred | `make synth SYNTH_M=32` |
 
 Synthesis, coverage and formal details are on their own pages:
 `doc/synthesis.rst`, `doc/coverage.rst` and `formal/README.rst`. The design
