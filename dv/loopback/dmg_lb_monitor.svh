@@ -6,8 +6,7 @@ typedef class dmg_lb_far_check;
 
 // A frame must start in exactly the first slot that the Codec
 // Specification, section 11.4, allows. That slot follows from the cycle in
-// which position 0 of the frame was complete, because the source never
-// sends a beat late.
+// which position 0 of the frame was complete, which is never late.
 class dmg_lb_monitor;
   virtual dmg_coded_if #(LANES) vif;
   virtual dmg_ctl_if            ctl;
@@ -30,6 +29,7 @@ class dmg_lb_monitor;
   int                           dumped;
   int                           truncated;
   longint                       beats;
+  int                           late_beats;
 
   function new(virtual dmg_coded_if #(LANES) vif, virtual dmg_ctl_if ctl, dmg_lb_source source);
     this.vif     = vif;
@@ -80,6 +80,7 @@ class dmg_lb_monitor;
                                    vif.tdata, vif.tuser, vif.tlast));
     end
     if (current == null && valid && user[0]) start(cycle, user);
+    if (source.accepted.size() > 0) check_overdue(cycle, source.accepted[0]);
 
     if (current != null) check_beat(cycle, valid, data, user, last);
     else if (valid) dmg_tb_log::fail("coded beat outside every frame");
@@ -88,12 +89,31 @@ class dmg_lb_monitor;
   // ---------------------------------------------------------------------------
   // Frame start
   // ---------------------------------------------------------------------------
+  // Position 0 must be present at the cutoff, two cycles before the slot
+  function int earliest_slot(dmg_lb_frame frame);
+    int     earliest = max_int(previous_last + 1, RESET_SLOTS);
+    longint need     = frame.position0_done + 2 - origin_cycle;
+    if (!frame.set.same_grid(previous_set)) earliest = max_int(earliest, previous_last + W_MAX + 4);
+    if (need > 0) earliest = max_int(earliest, origin_slot + int'((need + period - 1) / period));
+    return earliest;
+  endfunction
+
+  // A frame whose first allowed slot has passed without its start of frame
+  function void check_overdue(longint cycle, dmg_lb_frame frame);
+    int earliest;
+    if (frame.position0_done < 0 || frame.start_overdue) return;
+    earliest = earliest_slot(frame);
+    if (cycle <= slot_start(earliest)) return;
+    frame.start_overdue = 1;
+    dmg_tb_log::fail($sformatf("%s did not start in encoder slot %0d (cycle %0d), the first slot allowed",
+                               frame.describe(), earliest, slot_start(earliest)));
+  endfunction
+
   function void start(longint cycle, bit [1:0] user);
     dmg_lb_frame frame;
     longint      offset = cycle - origin_cycle;
     int          slot;
     int          earliest;
-    longint      need;
 
     if (source.accepted.size() == 0) begin
       dmg_tb_log::fail("coded start of frame without a frame of information");
@@ -106,10 +126,7 @@ class dmg_lb_monitor;
                       $sformatf("%s starts at cycle %0d, off the encoder grid (origin %0d, P_E %0d)",
                                 frame.describe(), cycle, origin_cycle, period));
     slot     = origin_slot + int'(offset / period);
-    earliest = max_int(previous_last + 1, RESET_SLOTS);
-    if (!frame.set.same_grid(previous_set)) earliest = max_int(earliest, previous_last + W_MAX + 4);
-    need     = frame.position0_done + 2 - origin_cycle;
-    if (need > 0) earliest = max_int(earliest, origin_slot + int'((need + period - 1) / period));
+    earliest = earliest_slot(frame);
     dmg_tb_log::check(slot == earliest,
                       $sformatf({"%s starts in encoder slot %0d, the first slot allowed is %0d ",
                                  "(previous last slot %0d, position 0 present in cycle %0d)"},
@@ -175,7 +192,8 @@ class dmg_lb_monitor;
 
     current        = null;
     frame.complete = 1;
-    frame.sent_info(info);
+    frame.coded_info(info);
+    late_beats += frame.late_beats();
     dmg_code::encode(frame.set, info, expected);
     foreach (expected[t]) begin
       if (expected[t] != frame.word[t]) begin
@@ -188,8 +206,8 @@ class dmg_lb_monitor;
       position_t want = expected[first_position];
       int        bit_index = 0;
       while (seen[bit_index] == want[bit_index]) bit_index++;
-      dmg_tb_log::fail($sformatf({"%s: %0d coded positions differ from the model encoder on the sent ",
-                                  "information, first position %0d bit %0d (seen %0d)"},
+      dmg_tb_log::fail($sformatf({"%s: %0d coded positions differ from the model encoder on the ",
+                                  "information due, first position %0d bit %0d (seen %0d)"},
                                  frame.describe(), wrong, first_position, bit_index, seen[bit_index]));
     end else begin
       dmg_tb_log::passed++;
@@ -212,7 +230,8 @@ class dmg_lb_monitor;
       truncated++;
       dmg_tb_log::note($sformatf("coded: %s cut off by the transmitter reset", current.describe()));
     end
-    current = null;
+    current    = null;
+    late_beats = 0;
     source.accepted.delete();
   endfunction
 
