@@ -25,8 +25,8 @@ every feature and no known data corruption or hang.
      - Its twelve ``codec`` lines of ``dv/tests.list`` pass against the
        model, the coded-frame H check and the hard decisions of the looped
        frames. The loopback bench uses it as transmitter and, with
-       ``+FAR=A``, as far decoder, each against its own model, and
-       ``make synth`` builds variant B only.
+       ``+FAR=A``, as far decoder, each against its own model.
+       ``make synth`` builds it and misses the clock (K3).
      - ``make test``
    * - K2
      - The BER target is missed at W = 6, I = 2, P = 16, the setting of the
