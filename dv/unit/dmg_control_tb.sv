@@ -350,7 +350,12 @@ module dmg_control_tb;
 
     // Commit at cycle 15 + C of the slot
     if (base + BEATS - 1 + COMMIT_C + 1 < frame.stop) begin
-      exp_commit[base+BEATS-1+COMMIT_C+1] = '{valid: 1'b1, bank: BANK_W'(slot % NB), post: post};
+      exp_commit[base+BEATS-1+COMMIT_C+1] = '{
+          valid: 1'b1,
+          bank: BANK_W'(slot % NB),
+          hot: bank_hot(BANK_W'(slot % NB)),
+          post: post
+      };
     end
 
     tag_m.strobe  = 1'b1;
