@@ -11,6 +11,7 @@ module dmg_exit
   parameter  type         commit_t      = dmg_pkg::commit_t,
   parameter  type         position_t    = dmg_pkg::position_t,
   parameter  type         exit_stats_t  = dmg_pkg::exit_stats_t,
+  parameter  type         bank_hot_t    = dmg_pkg::bank_hot_t,
   parameter  bit          VARIANT_A     = 1'b0,
   localparam int unsigned DATA_W        = VARIANT_A ? HD_W : SOFT_W
 ) (
@@ -32,8 +33,10 @@ module dmg_exit
   output logic      [BANK_W-1:0] exit_bank,
   input  position_t              exit_data,
 
-  // Commit snoop
+  // Commit snoop, the decoded bank is for the store
+  /* verilator lint_off UNUSEDSIGNAL */
   input commit_t commit,
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Code table query
   output exit_req_t    query,
@@ -137,6 +140,7 @@ module dmg_exit
   logic         [       PIPE-1:0]              pipe_q;
   exit_req_t                                   newest;
   hard_t                                       newest_hard;
+  hard_t                                       older_hard;
   hard_t                                       chan_sign;
   query_edges_t                                edges_q;
   hard_t                                       source           [     DL];
@@ -288,8 +292,24 @@ module dmg_exit
     end
   end
 
-  assign newest      = meta_q[newest_q];
-  assign newest_hard = hard[newest_q];
+  assign newest = meta_q[newest_q];
+
+  // The buffer and the tail flag of the newest capture each steer 512 bits
+  // of the counts, so each column and lane run reads its own copy.
+  (* keep *)
+  logic [COLS-1:0][COPIES-1:0] newest_copy_q;
+  (* keep *)
+  logic [COPIES-1:0]           newest_tail_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      newest_copy_q <= '0;
+      newest_tail_q <= '0;
+    end else if (capture) begin
+      newest_copy_q <= {(COLS * COPIES){wr_ptr_q}};
+      newest_tail_q <= {COPIES{req.tail}};
+    end
+  end
 
   // Query held from the clock after a capture to the next capture
   always_comb begin
@@ -297,16 +317,46 @@ module dmg_exit
     query.valid = pipe_q[0];
   end
 
+  // The bank of the newest capture is decoded as it is captured, one copy
+  // per column and lane run, so the channel-sign read starts from registers.
+  (* keep *)
+  bank_hot_t chan_hot_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chan_hot_q <= bank_hot('0);
+    end else if (capture) begin
+      chan_hot_q <= bank_hot(req.bank);
+    end
+  end
+
   always_comb begin
-    chan_sign = chan_q[0];
-    for (int b = 1; b < NB; b++) begin
-      if (newest.bank == BANK_W'(b)) begin
-        chan_sign = chan_q[b];
+    chan_sign = '0;
+    for (int b = 0; b < NB; b++) begin
+      for (int c = 0; c < COLS; c++) begin
+        for (int n = 0; n < M; n++) begin
+          if (chan_hot_q[c][n/COPY_LANES][b]) begin
+            chan_sign[c][n] = chan_sign[c][n] | chan_q[b][c][n];
+          end
+        end
       end
     end
   end
 
-  assign flipped = newest_hard ^ unpinned(chan_sign, newest.tail);
+  always_comb begin
+    for (int c = 0; c < COLS; c++) begin
+      for (int n = 0; n < M; n++) begin
+        logic buffer;
+        logic pinned;
+
+        buffer            = newest_copy_q[c][n/COPY_LANES];
+        pinned            = (c == 0) && newest_tail_q[n/COPY_LANES];
+        newest_hard[c][n] = hard[buffer][c][n];
+        older_hard[c][n]  = hard[!buffer][c][n];
+        flipped[c][n]     = newest_hard[c][n] ^ (chan_sign[c][n] && !pinned);
+      end
+    end
+  end
 
   // Stage 1: shifts of the row block and corrected-bit groups
   always_comb begin
@@ -327,7 +377,7 @@ module dmg_exit
 
   // Stage 2: syndrome of the exiting row block
   assign source[0] = newest_hard;
-  assign source[1] = hard[!newest_q];
+  assign source[1] = older_hard;
 
   for (genvar j = 2; j < DL; j++) begin : g_source
     assign source[j] = hist_q[j-2];
@@ -595,6 +645,15 @@ module dmg_exit
     req.bank
   ) && (int'(req.bank) < NB))
   else $error("exit capture of bank %0d out of range", req.bank);
+
+  a_newest_copies :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (newest_copy_q == {(COLS * COPIES){newest_q}}) && (newest_tail_q == {COPIES{newest.tail}}))
+  else $error("copies of the newest buffer or its tail flag differ");
+
+  a_chan_select :
+  assert property (@(posedge clk) disable iff (!rst_n) chan_hot_q == bank_hot(newest.bank))
+  else $error("channel-sign select unlike bank %0d of the newest capture", newest.bank);
 
   a_capture_free :
   assert property (@(posedge clk) disable iff (!rst_n) req.valid |-> !full_q[wr_ptr_q])

@@ -31,7 +31,9 @@ module dmg_control_tb;
   logic         [            1:0][I_W-1:0] ctx_iter;
   issue_req_t                              issue_req;
   issue_t                                  issue;
+  group_hot_t                              issue_hot;
   exit_req_t                               exit_req;
+  bank_hot_t                               exit_hot;
   query_edges_t                            query_edges;
 
   dmg_slotter u_slotter (
@@ -59,6 +61,7 @@ module dmg_control_tb;
       .ctx_iter   (ctx_iter),
       .issue_req  (issue_req),
       .issue      (issue),
+      .issue_hot  (issue_hot),
       .query_req  (exit_req),
       .query_edges(query_edges)
   );
@@ -72,7 +75,8 @@ module dmg_control_tb;
       .applied  (applied),
       .ctx_iter (ctx_iter),
       .issue_req(issue_req),
-      .exit_req (exit_req)
+      .exit_req (exit_req),
+      .exit_hot (exit_hot)
   );
 
   initial begin
@@ -346,7 +350,12 @@ module dmg_control_tb;
 
     // Commit at cycle 15 + C of the slot
     if (base + BEATS - 1 + COMMIT_C + 1 < frame.stop) begin
-      exp_commit[base+BEATS-1+COMMIT_C+1] = '{valid: 1'b1, bank: BANK_W'(slot % NB), post: post};
+      exp_commit[base+BEATS-1+COMMIT_C+1] = '{
+          valid: 1'b1,
+          bank: BANK_W'(slot % NB),
+          hot: bank_hot(BANK_W'(slot % NB)),
+          post: post
+      };
     end
 
     tag_m.strobe  = 1'b1;
@@ -607,7 +616,8 @@ module dmg_control_tb;
       ctrl.pending_valid = 1'b0;
       ctrl.sync_set      = 1'b0;
     end
-    ctrl.enable = !((clock >= disable_clock) && (clock < enable_clock));
+    ctrl.enable      = !((clock >= disable_clock) && (clock < enable_clock));
+    ctrl.enable_next = !((clock + 1 >= disable_clock) && (clock + 1 < enable_clock));
   endtask
 
   task automatic check(int clock);
@@ -634,16 +644,19 @@ module dmg_control_tb;
             exp_commit[clock].bank
             ));
       score(commit.post == exp_commit[clock].post, "commit posteriors differ");
+      score(commit.hot == bank_hot(exp_commit[clock].bank), "commit select copies differ");
     end else begin
       score(!commit.valid, "unexpected commit");
     end
 
     // Issue
     if (exp_issue.exists(clock)) begin
-      issue_t want;
-      int     g;
+      issue_t     want;
+      group_hot_t want_hot;
+      int         g;
 
-      want = exp_issue[clock];
+      want     = exp_issue[clock];
+      want_hot = group_hot(want.sel);
       g    = exp_grid[clock];
       score(issue.valid && (issue.first == want.first), $sformatf(
             "issue valid %0b first %0b, expected row block %0d first %0b",
@@ -687,6 +700,13 @@ module dmg_control_tb;
                 want.edges[k][c].shift,
                 want.sel[k]
                 ));
+            score(issue_hot[k][c] == want_hot[k][c], $sformatf(
+                  "row block %0d group %0d column %0d select copies unlike sel %0d",
+                  exp_block[clock],
+                  k,
+                  c,
+                  want.sel[k]
+                  ));
           end
         end
       end
@@ -705,6 +725,8 @@ module dmg_control_tb;
     if (exp_exit.exists(clock)) begin
       score(exit_req == exp_exit[clock], $sformatf("exit %p, expected %p", exit_req, exp_exit[clock]
             ));
+      score(exit_hot == bank_hot(exp_exit[clock].bank), $sformatf(
+            "exit select unlike bank %0d", exp_exit[clock].bank));
       for (int j = 0; j < DL; j++) begin
         for (int c = 0; c < COLS; c++) begin
           edge_t want;
@@ -765,6 +787,7 @@ module dmg_control_tb;
     line_last    = 1'b0;
     ctrl         = '0;
     ctrl.enable  = 1'b1;
+    ctrl.enable_next = 1'b1;
     passed       = 0;
     failed       = 0;
     applies_done = 0;

@@ -17,12 +17,15 @@ module dmg_delta_writeback_tb;
   logic                                     rst_n;
   commit_t                                  commit;
   group_sel_t                               issue_sel;
+  group_hot_t                               issue_hot;
   post_t      [GROUPS-1:0][COLS-1:0][M-1:0] issue_data;
   group_sel_t                               wb_sel;
+  group_hot_t                               wb_hot;
   post_t      [GROUPS-1:0][COLS-1:0][M-1:0] wb_data;
   logic       [GROUPS-1:0][COLS-1:0]        wb_we;
   post_t      [GROUPS-1:0][COLS-1:0][M-1:0] wb_wdata;
   logic       [BANK_W-1:0]                  exit_bank;
+  bank_hot_t                                exit_hot;
   position_t                                exit_data;
   wb_req_t                                  req;
 
@@ -31,12 +34,15 @@ module dmg_delta_writeback_tb;
       .rst_n     (rst_n),
       .commit    (commit),
       .issue_sel (issue_sel),
+      .issue_hot (issue_hot),
       .issue_data(issue_data),
       .wb_sel    (wb_sel),
+      .wb_hot    (wb_hot),
       .wb_data   (wb_data),
       .wb_we     (wb_we),
       .wb_wdata  (wb_wdata),
       .exit_bank (exit_bank),
+      .exit_hot  (exit_hot),
       .exit_data (exit_data)
   );
 
@@ -45,6 +51,7 @@ module dmg_delta_writeback_tb;
       .rst_n   (rst_n),
       .req     (req),
       .wb_sel  (wb_sel),
+      .wb_hot  (wb_hot),
       .wb_data (wb_data),
       .wb_we   (wb_we),
       .wb_wdata(wb_wdata)
@@ -139,6 +146,7 @@ module dmg_delta_writeback_tb;
   task automatic clear_request();
     req.valid = 1'b0;
     req.sel   = '0;
+    req.hot   = group_hot('0);
     req.edges = '0;
     for (int k = 0; k < GROUPS; k++) begin
       for (int c = 0; c < COLS; c++) begin
@@ -166,6 +174,7 @@ module dmg_delta_writeback_tb;
       bank            = sel * GROUPS + k;
       expect_bank[k]  = bank;
       req.sel[k]      = GSEL_W'(sel);
+      req.hot         = group_hot(req.sel);
 
       for (int c = 0; c < COLS; c++) begin
         int mode;
@@ -237,6 +246,7 @@ module dmg_delta_writeback_tb;
 
     commit.valid = 1'b1;
     commit.bank  = BANK_W'(commit_bank);
+    commit.hot   = bank_hot(commit.bank);
     for (int c = 0; c < COLS; c++) begin
       int mode;
 
@@ -264,7 +274,9 @@ module dmg_delta_writeback_tb;
     for (int k = 0; k < GROUPS; k++) begin
       issue_sel[k] = GSEL_W'(pick(0, GROUP_BANKS - 1));
     end
+    issue_hot = group_hot(issue_sel);
     exit_bank = BANK_W'(pick(0, NB - 1));
+    exit_hot  = bank_hot(exit_bank);
   endtask
 
   task automatic drive_cycle(bit allow_writeback, bit allow_commit);
@@ -385,9 +397,11 @@ module dmg_delta_writeback_tb;
     for (int b = 0; b < NB; b++) begin
       drive_idle();
       exit_bank = BANK_W'(b);
+      exit_hot  = bank_hot(exit_bank);
       for (int k = 0; k < GROUPS; k++) begin
         issue_sel[k] = GSEL_W'(b / GROUPS);
       end
+      issue_hot = group_hot(issue_sel);
       @(negedge clk);
       check_outputs();
       @(posedge clk);
@@ -459,6 +473,7 @@ module dmg_delta_writeback_tb;
       commit_bank  = b;
       commit.valid = 1'b1;
       commit.bank  = BANK_W'(b);
+      commit.hot   = bank_hot(commit.bank);
       for (int c = 0; c < COLS; c++) begin
         for (int n = 0; n < M; n++) begin
           commit_data[c][n] = post_value(pick(0, 4));
