@@ -132,6 +132,8 @@ def draw(args):
     taken = {(row["file"], row["old"]) for row in rows}
     next_id = max([int(row["id"]) for row in rows] + [0]) + 1
     shares = {"control": (args.count + 1) // 2, "data": args.count // 2}
+    if args.shares:
+        shares = dict(zip(("control", "data"), args.shares))
     for unit_class in ("control", "data"):
         pool = []
         for path, (kind, _) in UNITS.items():
@@ -267,6 +269,8 @@ def main():
     parser_draw.add_argument("--count", type=int, default=30)
     parser_draw.add_argument("--seed", type=int, default=2026)
     parser_draw.add_argument("--units", nargs="+", default=list(UNITS))
+    parser_draw.add_argument("--shares", nargs=2, type=int, metavar=("CONTROL", "DATA"),
+                             help="rows of each class, instead of half of --count each")
     parser_run = sub.add_parser("run")
     parser_run.add_argument("--work", default=os.path.join(ROOT, "build", "mutants"))
     parser_run.add_argument("--only", nargs="*")
