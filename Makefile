@@ -10,7 +10,7 @@ include tools/tools.mk
 
 BUILD        ?= build
 JOBS         ?= 4
-TEST_TIMEOUT ?= 600
+TEST_TIMEOUT ?= 1800
 PYTHON       ?= python3
 
 # -----------------------------------------------------------------------------
@@ -113,7 +113,9 @@ xcheck_cases   = $(subst $(space),$(comma),$(wildcard dv/tests/cases/llr_m$(1)_*
 # The checks of the formal proofs, also run as concurrent assertions
 FORMAL_RUNS   := formal-sim-m8
 
-RUNS          := $(UNIT_RUNS) $(MODEL_RUNS) $(PY_RUNS) $(XCHECK_RUNS) $(FORMAL_RUNS) $(LIST_RUNS)
+# The long runs at M = 256 go first, so a parallel make does not end on them
+RUNS          := $(filter %-m256,$(LIST_RUNS)) $(UNIT_RUNS) $(MODEL_RUNS) $(PY_RUNS) $(XCHECK_RUNS) \
+                 $(FORMAL_RUNS) $(filter-out %-m256,$(LIST_RUNS))
 RESULTS       := $(addprefix $(TEST_DIR)/,$(addsuffix .result,$(RUNS)))
 
 # Verdict of one simulation log: exit code 0, and the last line that ends in
