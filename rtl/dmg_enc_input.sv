@@ -77,10 +77,12 @@ module dmg_enc_input
   logic                               send_frame_q;
   logic      [ POS_W-1:0]             last_cut_q;
 
-  logic      [INFO_W-1:0]             slot_data_q   [SLOTS];
-  place_t                             slot_place_q  [SLOTS];
   logic      [SLOT_W-1:0]             head_q;
   logic      [FILL_W-1:0]             count_q;
+  logic      [SLOT_W-1:0]             tail;
+  logic      [ SLOTS-1:0]             slot_write;
+  place_t    [ SLOTS-1:0]             slot_place;
+  logic      [ SLOTS-1:0][INFO_W-1:0] slot_data;
 
   logic                               ready;
   logic                               held;
@@ -216,25 +218,56 @@ module dmg_enc_input
   // ---------------------------------------------------------------------------
   // Beat buffer
   // ---------------------------------------------------------------------------
-  always_ff @(posedge clk) begin
-    if (store) begin
-      slot_data_q[SLOT_W'(head_q+SLOT_W'(count_q))] <= s_info_tdata;
+  // One register and write enable per slot, read through the window
+  // multiplexers below, so that no array is taken for a memory
+  assign tail = head_q + SLOT_W'(count_q);
+
+  for (genvar n = 0; n < SLOTS; n++) begin : g_slot
+    place_t              place_q;
+    logic   [INFO_W-1:0] data_q;
+
+    assign slot_write[n] = store && (tail == SLOT_W'(n));
+
+    // No reset on the data, a slot is read only once the count covers it
+    always_ff @(posedge clk) begin
+      if (slot_write[n]) begin
+        data_q <= s_info_tdata;
+      end
     end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        place_q <= '0;
+      end else if (slot_write[n]) begin
+        place_q <= place;
+      end
+    end
+
+    assign slot_place[n] = place_q;
+    assign slot_data[n]  = data_q;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int n = 0; n < SLOTS; n++) begin
-        slot_place_q[n] <= '0;
-      end
       head_q  <= '0;
       count_q <= '0;
     end else begin
-      if (store) begin
-        slot_place_q[SLOT_W'(head_q+SLOT_W'(count_q))] <= place;
-      end
       head_q  <= head_q + SLOT_W'(take_count);
       count_q <= count_q + FILL_W'(store) - take_count;
+    end
+  end
+
+  // Window read, slot b of the window is slot head + b
+  always_comb begin
+    for (int b = 0; b < WINDOW; b++) begin
+      window_place[b] = '0;
+      window_data[b]  = '0;
+      for (int n = 0; n < SLOTS; n++) begin
+        if (SLOT_W'(head_q + SLOT_W'(b)) == SLOT_W'(n)) begin
+          window_place[b] = window_place[b] | slot_place[n];
+          window_data[b]  = window_data[b] | slot_data[n];
+        end
+      end
     end
   end
 
@@ -274,8 +307,6 @@ module dmg_enc_input
   always_comb begin
     for (int b = 0; b < WINDOW; b++) begin
       window_valid[b] = (FILL_W'(b) < count_q);
-      window_place[b] = slot_place_q[SLOT_W'(head_q+SLOT_W'(b))];
-      window_data[b]  = slot_data_q[SLOT_W'(head_q+SLOT_W'(b))];
       if (window_valid[b]) begin
         next_valid[b] = 1'b1;
         next_place[b] = window_place[b];
