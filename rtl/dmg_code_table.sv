@@ -233,21 +233,6 @@ module dmg_code_table
       enc_rsp.send_t = send_t_q;
       enc_rsp.row    = row_q;
     end
-
-`ifndef SYNTHESIS
-    // verilator lint_off SYNCASYNCNET
-    a_enc_phase_range :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      !enc_req.start |-> (T_W'(enc_req.phase) < send_t_q))
-    else $error("encoder phase %0d not below T %0d", enc_req.phase, send_t_q);
-
-    a_enc_take_in_range :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      enc_req.take |-> (enc_req.pending.t >= T_W'(1)) && (enc_req.pending.t <= T_W'(T_MAX)) &&
-        (enc_req.pending.l >= L_W'(L_MIN)) && (enc_req.pending.l <= L_W'(L_MAX)))
-    else $error("encoder took a set out of range");
-    // verilator lint_on SYNCASYNCNET
-`endif
   end else begin : g_no_encoder
     assign enc_rsp = '0;
   end
@@ -303,6 +288,19 @@ module dmg_code_table
   assert property (@(posedge clk) disable iff (!rst_n)
     query_req.valid |-> (T_W'(query_req.phase) < query_ctx.t))
   else $error("query phase %0d not below T %0d", query_req.phase, query_ctx.t);
+
+  if (ENCODER) begin : g_check_encoder
+    a_enc_phase_range :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !enc_req.start |-> (T_W'(enc_req.phase) < enc_rsp.send_t))
+    else $error("encoder phase %0d not below T %0d", enc_req.phase, enc_rsp.send_t);
+
+    a_enc_take_in_range :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      enc_req.take |-> (enc_req.pending.t >= T_W'(1)) && (enc_req.pending.t <= T_W'(T_MAX)) &&
+        (enc_req.pending.l >= L_W'(L_MIN)) && (enc_req.pending.l <= L_W'(L_MAX)))
+    else $error("encoder took a set out of range");
+  end
   // verilator lint_on SYNCASYNCNET
 `endif
 

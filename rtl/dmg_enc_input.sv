@@ -41,17 +41,18 @@ module dmg_enc_input
   // verilog_format: off
   localparam int unsigned SLOTS   = INFO_BUFFER;
   localparam int unsigned SLOT_W  = $clog2(SLOTS);
-  localparam int unsigned FILL_W = $clog2(SLOTS + 1);
+  localparam int unsigned FILL_W  = $clog2(SLOTS + 1);
   localparam int unsigned BEAT_W  = $clog2(HD_BEATS);
   localparam int unsigned WINDOW  = HD_BEATS;
+  localparam int unsigned STATE_W = 2;
 
   localparam logic [BEAT_W-1:0] LAST_BEAT = BEAT_W'(HD_BEATS - 1);
   // verilog_format: on
 
-  typedef enum logic [1:0] {
-    IN_FIRST = 2'd0,  // waiting for the first beat of a frame
-    IN_FRAME = 2'd1,
-    IN_DROP  = 2'd2   // dropping beats after a missing TLAST
+  typedef enum logic [STATE_W-1:0] {
+    IN_FIRST = STATE_W'(0),  // waiting for the first beat of a frame
+    IN_FRAME = STATE_W'(1),
+    IN_DROP  = STATE_W'(2)   // dropping beats after a missing TLAST
   } in_state_e;
 
   // Place of a stored beat in its frame
@@ -385,6 +386,23 @@ module dmg_enc_input
   assert property (@(posedge clk) disable iff (!rst_n)
     store |-> (count_q < FILL_W'(SLOTS)) || (take_count != '0))
   else $error("beat stored into a full buffer");
+
+  a_accept_when_full :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    accept && full |-> (state_q == IN_DROP) || (take_count != '0))
+  else $error("beat accepted into a full buffer that no take frees");
+
+  a_take_within_count :
+  assert property (@(posedge clk) disable iff (!rst_n) take_count <= count_q)
+  else $error("take of %0d beats from a buffer of %0d", take_count, count_q);
+
+  // A beat of the frame being sent whose position was already cut never
+  // leaves the head, and TREADY stays low once the buffer behind it fills.
+  a_head_not_stranded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    window_valid[0] && (window_place[0].frame == send_frame_q) |->
+      (window_place[0].pos > last_cut_q))
+  else $error("head beat of position %0d behind the cut of %0d", window_place[0].pos, last_cut_q);
 
   // The take matches exactly the stored beats of its position
   for (genvar b = 0; b < WINDOW; b++) begin : g_check_take

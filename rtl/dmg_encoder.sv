@@ -58,6 +58,8 @@ module dmg_encoder
   localparam int unsigned INFO_BEATS = BEATS - TAIL_BEAT;
   localparam int unsigned BEAT_SEL_W = $clog2(INFO_BEATS);
   localparam int unsigned SPAN_W     = L_W + 1;
+  localparam int unsigned SRC_W      = 2;
+  localparam int unsigned DST_W      = 3;
 
   localparam logic [GAP_W-1:0]   GAP_DONE    = GAP_W'(RESET_GAP - 1);
   localparam logic [SINCE_W-1:0] CHANGE_DONE = SINCE_W'(CHANGE_GAP - 1);
@@ -66,18 +68,18 @@ module dmg_encoder
   typedef logic [M-1:0] column_t;
 
   // Operand and destination of one rotation
-  typedef enum logic [1:0] {
-    SRC_INFO   = 2'd0,
-    SRC_SIGMA  = 2'd1,
-    SRC_PARITY = 2'd2
+  typedef enum logic [SRC_W-1:0] {
+    SRC_INFO   = SRC_W'(0),
+    SRC_SIGMA  = SRC_W'(1),
+    SRC_PARITY = SRC_W'(2)
   } src_e;
 
-  typedef enum logic [2:0] {
-    DST_SIGMA  = 3'd0,  // start of the row block of this position
-    DST_PARITY = 3'd1,
-    DST_NEXT1  = 3'd2,  // row blocks one to three positions ahead
-    DST_NEXT2  = 3'd3,
-    DST_NEXT3  = 3'd4
+  typedef enum logic [DST_W-1:0] {
+    DST_SIGMA  = DST_W'(0),  // start of the row block of this position
+    DST_PARITY = DST_W'(1),
+    DST_NEXT1  = DST_W'(2),  // row blocks one to three positions ahead
+    DST_NEXT2  = DST_W'(3),
+    DST_NEXT3  = DST_W'(4)
   } dst_e;
 
   typedef struct packed {
@@ -109,22 +111,6 @@ module dmg_encoder
     '{src: SRC_PARITY, dst: DST_NEXT3,  offset: OFFSET_W'(3), column: 1'b1, inverse: 1'b0}
   };
   // verilog_format: on
-
-  // ---------------------------------------------------------------------------
-  // Helpers
-  // ---------------------------------------------------------------------------
-  // Bit r of the result is bit (r + shift) mod M of the value
-  function automatic column_t rotate(input column_t value, input shift_t shift);
-    column_t result;
-    result = value;
-    for (int b = 0; b < SHIFT_W; b++) begin
-      if (shift[b]) begin
-        result = (result >> (1 << b)) | (result << (M - (1 << b)));
-      end
-    end
-    return result;
-  endfunction
-
 
   // ---------------------------------------------------------------------------
   // Declarations
@@ -385,7 +371,18 @@ module dmg_encoder
     end
   end
 
-  assign rotated = rotate(operand_q, exec_q.shift);
+  // The one forward rotator also serves the inverse shift, which is negated
+  // when it is registered
+  dmg_cyclic_shifter #(
+      .LANES  (M),
+      .LANE_W (1),
+      .INVERSE(1'b0),
+      .COPIES (1)
+  ) u_rotator (
+      .shift   (exec_q.shift),
+      .data_in (operand_q),
+      .data_out(rotated)
+  );
 
   // The sum of a frame's first row block starts from zero, and the sums
   // ahead are cleared with it, because they still hold the previous frame.
