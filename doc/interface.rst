@@ -328,6 +328,10 @@ The block has one clock domain, so a reset always resets the whole block.
 While ``rst_n`` is low, no port accepts a transfer: s_info_tready is low,
 the line input is ignored and an APB access has no effect and returns
 PRDATA 0 and PSLVERR 0. Every output valid and ``irq`` are low. In the first
-cycle after the release, the APB slave accepts an access and the line input
-accepts a start of frame. After reset every register holds its reset value,
-no set is pending, STATUS codes read 15 (NONE) and the decoder is idle.
+cycle after the release, the line input accepts a start of frame and the
+APB slave accepts a setup phase, so the earliest access served is the one
+whose setup phase falls in that cycle. An access phase in the first cycle
+after the release, whose setup phase fell in reset, has no effect and
+returns PRDATA 0 and PSLVERR 0. After reset every register holds its reset
+value, no set is pending, STATUS codes read 15 (NONE) and the decoder is
+idle.
