@@ -45,7 +45,7 @@ output load                 10 fF             every output
 =========================== ================= ==========================================
 
 Before placement only data pins are timed, because the reset is unbuffered
-until then. The cut also covers the reset term of the APB response. A
+until then. The cut also covers the reset term of ``s_info_tready``. A
 layout run sets the environment variable ``DMG_RESET_TIMED`` to 1 once the
 reset tree is built, and every path from ``rst_n`` is timed from then on.
 

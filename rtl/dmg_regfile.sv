@@ -306,17 +306,21 @@ module dmg_regfile
   // ---------------------------------------------------------------------------
   // The access phase acts on the decode registered here, so that no APB input
   // reaches the counters or the read data. PREADY is always high, so the
-  // access is the cycle after the setup.
-  //
-  // No reset here: a setup phase in the last cycle of reset must still serve
-  // its access in the first cycle after it. Every register loads in every
-  // cycle, so nothing outlives one clock, and the response is gated by rst_n.
-  always_ff @(posedge clk) begin
-    write_select_q <= (setup && apb_req.pwrite) ? select : '0;
-    read_select_q  <= (setup && !apb_req.pwrite) ? select : '0;
-    error_q        <= setup && ((select == '0) || (apb_req.pwrite && read_only));
-    strobe_q       <= apb_req.pstrb;
-    table_index_q  <= table_index;
+  // access is the cycle after the setup, and a setup phase in reset is lost.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_select_q <= '0;
+      read_select_q  <= '0;
+      error_q        <= 1'b0;
+      strobe_q       <= '0;
+      table_index_q  <= '0;
+    end else begin
+      write_select_q <= (setup && apb_req.pwrite) ? select : '0;
+      read_select_q  <= (setup && !apb_req.pwrite) ? select : '0;
+      error_q        <= setup && ((select == '0) || (apb_req.pwrite && read_only));
+      strobe_q       <= apb_req.pstrb;
+      table_index_q  <= table_index;
+    end
   end
 
   assign write_mask = byte_mask(strobe_q);
@@ -587,13 +591,11 @@ module dmg_regfile
     end
   end
 
-  // The setup registers may hold a setup phase seen in reset, so the response
-  // is gated with rst_n itself.
   always_comb begin
     apb_rsp         = '0;
     apb_rsp.pready  = 1'b1;
-    apb_rsp.prdata  = rst_n ? read_data : '0;
-    apb_rsp.pslverr = rst_n && error_q;
+    apb_rsp.prdata  = read_data;
+    apb_rsp.pslverr = error_q;
   end
 
   // ---------------------------------------------------------------------------

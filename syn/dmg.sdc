@@ -39,7 +39,7 @@ set_load 0.010 [all_outputs]
 # Reset
 # -----------------------------------------------------------------------------
 # Before placement, time data pins only, because resets are unbuffered. The
-# cut also takes the reset term of the APB response. A layout run sets
+# cut also takes the reset term of s_info_tready. A layout run sets
 # DMG_RESET_TIMED to 1 once the reset tree is built, so recovery, removal and
 # that term are timed from then on.
 if {![info exists ::env(DMG_RESET_TIMED)] || !$::env(DMG_RESET_TIMED)} {

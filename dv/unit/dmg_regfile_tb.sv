@@ -319,6 +319,53 @@ module dmg_regfile_tb;
     check(irq === 1'b0, "irq high after reset");
   endtask
 
+  // Setup phase in the last reset cycle and access phase in the first cycle
+  // after the release
+  task automatic access_across_release(input bit write, input addr_t addr, input word_t wdata,
+                                       input logic [3:0] strobe, output word_t data,
+                                       output logic error);
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (2) @(negedge clk);
+    apb_setup(write, addr, wdata, strobe);
+    apb_enable();
+    rst_n = 1'b1;
+    apb_complete(data, error);
+  endtask
+
+  // Setup phase in the first cycle after the release
+  task automatic access_after_release(input bit write, input addr_t addr, input word_t wdata,
+                                      output word_t data, output logic error);
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (2) @(negedge clk);
+    rst_n = 1'b1;
+    apb_req.psel    = 1'b1;
+    apb_req.penable = 1'b0;
+    apb_req.pwrite  = write;
+    apb_req.paddr   = addr;
+    apb_req.pwdata  = wdata;
+    apb_req.pstrb   = 4'hF;
+    apb_enable();
+    apb_complete(data, error);
+  endtask
+
+  // Setup registers of the variant under test, as a write to CTRL with every
+  // strobe and an error
+  function automatic void deposit_setup_registers();
+    if (variant) begin
+      dut_a.write_select_q                 = '0;
+      dut_a.write_select_q[dut_a.SEL_CTRL] = 1'b1;
+      dut_a.error_q                        = 1'b1;
+      dut_a.strobe_q                       = '1;
+    end else begin
+      dut_b.write_select_q                 = '0;
+      dut_b.write_select_q[dut_b.SEL_CTRL] = 1'b1;
+      dut_b.error_q                        = 1'b1;
+      dut_b.strobe_q                       = '1;
+    end
+  endfunction
+
   task automatic test_access_in_reset();
     word_t data;
     logic  error;
@@ -336,24 +383,66 @@ module dmg_regfile_tb;
     expect_equal("read during reset", data, 32'h0);
     check(error === 1'b0, "PSLVERR on a read during reset");
     check(irq === 1'b0 && dec_ctrl.pending_valid === 1'b0, "irq or pending during reset");
-
-    // Setup in the last reset cycle, access in the first cycle after it
-    apb_setup(1'b1, CFG_W, 32'd5, 4'hF);
-    apb_enable();
+    @(negedge clk);
     rst_n = 1'b1;
-    apb_complete(data, error);
+
+    // An access phase in the first cycle after the release whose setup phase
+    // fell in reset has no effect and returns zero (Deming-LDPC Interface,
+    // section 5)
+    access_across_release(1'b1, CFG_W, 32'd5, 4'hF, data, error);
+    expect_equal("write set up in reset", data, 32'h0);
+    check(error === 1'b0, "PSLVERR on a write set up in reset");
+    check_reg(CFG_W, 32'd8);
+
+    access_across_release(1'b0, PARAM, '0, 4'h0, data, error);
+    expect_equal("read set up in reset", data, 32'h0);
+    check(error === 1'b0, "PSLVERR on a read set up in reset");
+
+    access_across_release(1'b1, CTRL, 32'h0, 4'hF, data, error);
+    check(error === 1'b0, "PSLVERR on a CTRL write set up in reset");
+    check_reg(CTRL, variant ? 32'h3 : 32'h1);
+
+    access_across_release(1'b1, COMMAND, 32'h3, 4'hF, data, error);
+    check(error === 1'b0, "PSLVERR on an APPLY set up in reset");
+    check(dec_ctrl.pending_valid === 1'b0 && enc_ctrl.pending_valid === 1'b0,
+          "APPLY set up in reset left a set pending");
+    check_reg(STATUS, CODES_NONE | (word_t'(dec_status.idle) << 10));
+    check_reg(IRQ_STATUS, 32'h0);
+
+    access_across_release(1'b1, 12'h0FC, 32'h1, 4'hF, data, error);
+    check(error === 1'b0, "PSLVERR on an unlisted write set up in reset");
+    access_across_release(1'b0, 12'h0FC, '0, 4'h0, data, error);
+    check(error === 1'b0, "PSLVERR on an unlisted read set up in reset");
+    access_across_release(1'b1, ID, 32'h1, 4'hF, data, error);
+    check(error === 1'b0, "PSLVERR on a read-only write set up in reset");
+
+    // The earliest access served has its setup phase in the first cycle
+    // after the release
+    access_after_release(1'b1, CFG_W, 32'd5, data, error);
     check(error === 1'b0, "first write after reset refused");
     check_reg(CFG_W, 32'd5);
     write_reg(CFG_W, 32'd8);
 
-    // Read as the first access after reset
-    @(negedge clk);
-    rst_n = 1'b0;
-    apb_setup(1'b0, PARAM, '0, 4'h0);
-    apb_enable();
-    rst_n = 1'b1;
-    apb_complete(data, error);
+    access_after_release(1'b0, PARAM, '0, data, error);
     expect_equal("first read after reset", data, param_value());
+    check(error === 1'b0, "PSLVERR on the first read after reset");
+
+    access_after_release(1'b0, 12'h0FC, '0, data, error);
+    check(error === 1'b1, "first unlisted read after reset without PSLVERR");
+
+    // Power-up values in the setup registers and a reset with no clock edge,
+    // as when the clock is stopped during reset. The access cycle after it
+    // must neither write CTRL nor raise PSLVERR.
+    @(negedge clk);
+    deposit_setup_registers();
+    #1;
+    rst_n = 1'b0;
+    #1;
+    rst_n = 1'b1;
+    #(PERIOD / 2 - 3);
+    check(apb_rsp.pslverr === 1'b0, "PSLVERR from power-up setup registers");
+    expect_equal("read data from power-up setup registers", apb_rsp.prdata, 32'h0);
+    check_reg(CTRL, variant ? 32'h3 : 32'h1);
   endtask
 
   task automatic test_apply_codes();
