@@ -259,7 +259,8 @@ class dmg_lb_resets extends dmg_lb_test;
       env.reset_far(length, release_at);
       begin
         env.far_write(REG_CFG_P, 32'd40, release_at - 2);
-        env.far_expect(REG_ID, ID_EXPECTED, '1, "first cycle after the far reset", release_at);
+        env.far_expect(REG_ID, ID_EXPECTED, '1, "access set up in the first cycle after the far reset",
+                       release_at + 1);
       end
     join
     dmg_tb_log::check(env.far_release == release_at,
@@ -277,7 +278,8 @@ class dmg_lb_resets extends dmg_lb_test;
       env.reset_tx(length, release_at);
       begin
         env.tx_write(REG_CFG_W, 32'(set.W == 5 ? 4 : 5), release_at - 2);
-        env.tx_expect(REG_ID, ID_EXPECTED, '1, "first cycle after the transmitter reset", release_at);
+        env.tx_expect(REG_ID, ID_EXPECTED, '1, "access set up in the first cycle after the transmitter reset",
+                      release_at + 1);
       end
     join
     @(env.tx_ctl.drv_cb);

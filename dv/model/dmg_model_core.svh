@@ -53,6 +53,7 @@ class dmg_model;
   int                  frames_accepted;
   dmg_position_record  records[$];
   bit                  variant_a;
+  bit                  bus_armed;
 
   // ---------------------------------------------------------------------------
   // Register file
@@ -260,6 +261,7 @@ class dmg_model;
     if (!rst_n) begin
       reset_state();
       clear_outputs();
+      bus_armed  = 0;
       if (variant_a) encoder.predict(this);
       exp_prdata  = '0;
       exp_pslverr = 0;
@@ -275,7 +277,9 @@ class dmg_model;
     apply_enc_now   = 0;
     pending_taken   = 0;
 
-    bus_access(psel && penable, pwrite, paddr, pwdata, pstrb);
+    // An access phase whose setup phase fell in reset has no effect
+    bus_access(psel && penable && bus_armed, pwrite, paddr, pwdata, pstrb);
+    bus_armed = 1;
     line_step(now, line_valid, line_data, line_user, line_last);
     if (!idle) datapath_step(now);
     if (variant_a) encoder.step(this, now, info_valid, info_data, info_last);

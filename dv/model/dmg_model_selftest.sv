@@ -775,13 +775,14 @@ module dmg_model_selftest;
 
     // The reset set is in force again
     f1 = b.send(reset_set, b.cycle, 1);
-    check(b.access_now(0, ADDR_STATUS) == 32'h4FF, "STATUS in the first cycle after reset");
+    check(b.access_now(0, ADDR_STATUS) == 32'h0, "an access phase in the first cycle after reset is ignored");
+    check(b.access_now(0, ADDR_STATUS) == 32'h4FF, "STATUS in the second cycle after reset");
     b.run_quiet();
     check_frame(b, f1, "first frame after reset", 0);
     b.read(ADDR_COUNTERS + 4 * CNT_POSITIONS);
     b.read(ADDR_COUNTERS + 4 * CNT_CADENCE);
     b.run_bus();
-    check(b.reads[1] == f1.cfg.L && b.reads[2] == 0, $sformatf("counters after reset: %0d, %0d", b.reads[1], b.reads[2]));
+    check(b.reads[2] == f1.cfg.L && b.reads[3] == 0, $sformatf("counters after reset: %0d, %0d", b.reads[2], b.reads[3]));
     check_bench(b, "reset");
   endfunction
 

@@ -588,7 +588,8 @@ class dmg_t_reset extends dmg_tb_test;
     cut  = now();
     fork
       env.reset(hold, 0);
-      env.expect_reg(REG_ID, ID_EXPECTED, '1, "access in the first cycle after reset", cut + hold);
+      env.expect_reg(REG_ID, 32'h0, '1, "access phase in the first cycle after reset, set up in reset",
+                     cut + hold);
     join
     dmg_tb_log::check(env.apb.last_access == cut + hold,
                       $sformatf("access phase at cycle %0d, reset released at %0d", env.apb.last_access,
@@ -601,8 +602,8 @@ class dmg_t_reset extends dmg_tb_test;
     env.wait_quiet();
     env.check_counters("reset at another set");
 
-    // A start of frame and an APB access in the first cycle after a reset
-    // in mid-traffic
+    // A start of frame and an APB setup phase in the first cycle after a
+    // reset in mid-traffic
     env.send(frame(other, DATA_CODEWORD, 0, 1));
     env.cycles(pick(20, 200));
     hold = pick(2, 4);
@@ -618,14 +619,14 @@ class dmg_t_reset extends dmg_tb_test;
         env.cycles(2);
         env.send(two);
       end
-      env.write(REG_IRQ_ENABLE, 32'h3F, 4'hF, cut + hold);
+      env.write(REG_IRQ_ENABLE, 32'h3F, 4'hF, cut + hold + 1);
     join
     env.took(shipped);
     env.wait_quiet();
     dmg_tb_log::check(two.fate == FATE_ACCEPTED && two.sof_cycle == cut + hold,
                       $sformatf("start of frame at cycle %0d %s, reset released at %0d",
                                 two.sof_cycle, two.fate.name(), cut + hold));
-    env.expect_reg(REG_IRQ_ENABLE, 32'h3F, 32'h2F, "IRQ_ENABLE written in the first cycle");
+    env.expect_reg(REG_IRQ_ENABLE, 32'h3F, 32'h2F, "IRQ_ENABLE set up in the first cycle");
     env.check_counters("start of frame in the first cycle");
 
     // Reset while idle, and a write whose access phase falls inside the reset

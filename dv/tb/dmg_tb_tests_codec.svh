@@ -249,9 +249,10 @@ class dmg_t_codec_reset extends dmg_tb_codec_test;
         codec.driver.send(info);
         env.send(line);
       end
-      env.expect_reg(REG_ID, ID_EXPECTED, '1, {what, ": access in the first cycle"}, release_at);
+      env.expect_reg(REG_ID, ID_EXPECTED, '1, {what, ": access set up in the first cycle"},
+                     release_at + 1);
     join
-    dmg_tb_log::check(env.apb.last_access == release_at,
+    dmg_tb_log::check(env.apb.last_access == release_at + 1,
                       $sformatf("%s: access at cycle %0d, reset released at %0d", what, env.apb.last_access,
                                 release_at));
     wait_coded();
