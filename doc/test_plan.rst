@@ -74,7 +74,8 @@ t_cadence       every cadence error of 9.1, also next to a frame boundary       
 t_reconfig      APPLY in mid-frame changing the table, I, W or P, gap-free and        8
                 with a gap, APPLY in the cycle of a start of frame
 t_reset         reset in mid-traffic at the reset set and at a restored set, an       8.4, 10
-                access and a start of frame in the first cycle after reset
+                ignored access phase, a setup phase and a start of frame in the
+                first cycle after reset
 t_regs          every register, PSTRB, PSLVERR, W1C, counter clears against           Interface 3, 4
                 increments, every refusal code, APPLY while pending
 t_counters      counters, STATUS and IRQ_STATUS read back to back through cadence     Interface 3, 4.6
@@ -105,8 +106,8 @@ t_codec_tlast   late beats inside a frame and in its last information position, 
                 excess beats, an early and a due TLAST on a late beat
 t_codec_reset   reset with the encoder, the buffer and the decoder busy, with a       10, 11.8,
                 full buffer, after a late beat and while excess beats are dropped,    Interface 5
-                then an APB read, an information beat and a line start of frame
-                in the first cycle after it
+                then an APB read set up, an information beat and a line start of
+                frame in the first cycle after it
 t_codec_random  random sets drawn for APPLY_ENC and APPLY_DEC (together or apart),    8.3, 11.4,
                 applied at a frame boundary or inside the last frame of the set       11.8
                 before, random, walking and faulty frames looped with SYNC_SET
@@ -294,9 +295,9 @@ lb_sync_set     SYNC_SET = 1 at the far decoder, APPLY_DEC and then APPLY_ENC   
 lb_tx_reset     reset set, a transmitter reset of 1 to 6 cycles while the far    S2, Specification 10,
                 decoder is in the middle of a frame, traffic after it            11.8
 lb_resets       far decoder reset alone with a line start of frame and an APB    Specification 10,
-                read in its first cycle after reset, then a transmitter reset    Interface 5
-                alone in mid-frame with an APB read and an information beat in
-                its first cycle after reset, and on each side a shadow write
+                read set up in its first cycle after reset, then a transmitter   Interface 5
+                reset alone in mid-frame with an APB read set up and an
+                information beat in its first cycle after reset, and on each side a shadow write
                 two cycles before the release that must have no effect
 lb_info_errors  one random set, pauses of P to 3P cycles before 5 % of the       S3, Specification 11.6,
                 beats after position 0, TLAST on time, early (on beat 0 of the   11.7
