@@ -297,8 +297,9 @@ lb_tx_reset     reset set, a transmitter reset of 1 to 6 cycles while the far   
 lb_resets       far decoder reset alone with a line start of frame and an APB    Specification 10,
                 read set up in its first cycle after reset, then a transmitter   Interface 5
                 reset alone in mid-frame with an APB read set up and an
-                information beat in its first cycle after reset, and on each side a shadow write
-                two cycles before the release that must have no effect
+                information beat in its first cycle after reset, and on each
+                side a shadow write two cycles before the release that must
+                have no effect
 lb_info_errors  one random set, pauses of P to 3P cycles before 5 % of the       S3, Specification 11.6,
                 beats after position 0, TLAST on time, early (on beat 0 of the   11.7
                 frame in a quarter of those frames) and missing in turn, and
