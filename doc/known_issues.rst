@@ -22,15 +22,11 @@ every feature and no known data corruption or hang.
    * - K1
      - Variant A (``dmg_codec_top``) is verified at the ports of its own
        top only.
-     - Eleven of its twelve ``codec`` lines of ``dv/tests.list`` pass
-       against the model, the coded-frame H check and the hard decisions of
-       the looped frames. The loopback bench uses it as transmitter and,
-       with ``+FAR=A``, as far decoder, each against its own model.
-       ``t_codec_reset``, ``t_reset`` and both ``lb_resets`` lines fail on
-       an ID read whose access phase is in the first cycle after reset.
-       The model still serves that access, which has no effect by the
-       Deming-LDPC Interface, section 5. ``make synth`` builds it and misses
-       the clock (K3).
+     - Its twelve ``codec`` lines of ``dv/tests.list`` pass against the
+       model, the coded-frame H check and the hard decisions of the looped
+       frames. The loopback bench uses it as transmitter and, with
+       ``+FAR=A``, as far decoder, each against its own model.
+       ``make synth`` builds it and misses the clock (K3).
      - ``make test``
    * - K2
      - The BER target is missed at W = 6, I = 2, P = 16, the setting of the
