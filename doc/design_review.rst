@@ -48,7 +48,8 @@ and the register event cycles (Interface 4.6 and 4.7).
      - high
      - The information and hard-decision streams carry bit k·(M/4)+i on
        lane i of beat k (Specification 4).
-     - planned: encoder to decoder round trip with walking ones
+     - t_codec_walk (walking ones through encoder and decoder, every
+       hard-decision bit against the information sent)
    * - R4
      - On a gap-free link a W, I or P change waiting for idle never landed,
        while the encoder switched tables, so every later frame was decoded

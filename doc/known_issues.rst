@@ -19,15 +19,6 @@ every feature and no known data corruption or hang.
      - Issue
      - Reason and figure
      - Measured by
-   * - K1
-     - Variant A (``dmg_codec_top``) is verified at the ports of its own
-       top only.
-     - Its twelve ``codec`` lines of ``dv/tests.list`` pass against the
-       model, the coded-frame H check and the hard decisions of the looped
-       frames. The loopback bench uses it as transmitter and, with
-       ``+FAR=A``, as far decoder, each against its own model.
-       ``make synth`` builds it and misses the clock (K3).
-     - ``make test``
    * - K2
      - The BER target is missed at W = 6, I = 2, P = 16, the setting of the
        slot-drop target. It is met at the reset set.
@@ -39,17 +30,15 @@ every feature and no known data corruption or hang.
        the two points around it.
      - ``make ber``
    * - K3
-     - ``make synth`` misses 96 MHz for variant A, and its run fails the
-       memory check.
-     - The layout estimate misses 10.42 ns by 2.57 ns at M = 256 (static
-       −3.42 ns) and by 0.66 ns at M = 32, on the encoder's information
-       input: ``s_info_tvalid`` reaches the counters of the input buffer
-       through a long chain, and the register file's interrupt misses by
-       1.65 ns static from the same port. The slot data of that buffer
-       (8 × 64 bits at M = 256) is inferred as a memory. Every decoder
-       stage and unit of variant A meets. Variant B meets at M = 256 and 32
-       (Deming-LDPC Synthesis Results, sections 3 and 4).
-     - ``make synth``, ``make synth SYNTH_M=32``
+     - ``make synth`` misses 96 MHz for variant A at M = 256.
+     - After two attempts on the encoder (its information input now meets
+       with +0.10 ns by the layout estimate, and its buffer is built from
+       registers, so the memory check passes), the layout estimate misses
+       10.42 ns by 0.55 ns on a decoder path, from the code table's applied
+       set to the sequencer's issue register. Variant B meets at M = 256
+       and 32 with the same path at +0.17 ns static (Deming-LDPC Synthesis
+       Results, section 3).
+     - ``make synth``
    * - K4
      - Layout (``make pnr``), the equivalence check of the routed netlist and
        the gate-level test are not built.

@@ -2,7 +2,7 @@
 Deming-LDPC Test Plan
 ==========================================
 
-.. Ruled banner: test_plan.rst : tests, cover points and planned cases
+.. Ruled banner: test_plan.rst : tests, cover points and encoder cases
 
 1 Approach
 ==========

@@ -6,18 +6,20 @@ Deming-LDPC is a streaming codec for a terminated, periodic time-variant
 quasi-cyclic spatially coupled LDPC code on the (4,8)-regular protograph.
 The decoder is a windowed layered offset min-sum decoder whose schedule is
 the same in every slot, so every position leaves exactly (W+2)·P cycles
-after its first beat was due. It is built for one 96 MHz clock in IHP SG13G2,
-which synthesis at M = 256 meets for variant B and misses for variant A on
-its encoder input (known issues K3 and K7).
+after its first beat was due. The encoder codes each parity column inside
+the slot that sends it. The block is built for one 96 MHz clock in IHP
+SG13G2 (see the measured results for what synthesis meets).
 
-Two tops are built on one decoder core. Variant B (`dmg_rx_top`) is a
-receive-only decoder that sends 8-bit posteriors for an outer soft decoder.
-Variant A (`dmg_codec_top`) adds the streaming encoder and sends hard
-decisions. Synthesis still covers variant B only (known issue K1).
+Two tops are shipped on one decoder core. Variant A (`dmg_codec_top`) is
+the full codec: the streaming encoder and a decoder that sends hard
+decisions. Variant B (`dmg_rx_top`) is receive-only and sends 8-bit
+posteriors for an outer soft decoder.
 
 ## Block diagram
 
-The decoder path of variant B is drawn below.
+The decoder path is shared by both tops. Variant A adds the encoder, drawn
+below the decoder, and sends hard decisions where variant B sends
+posteriors.
 
 ```
  apb ◄──► register file ──► irq
@@ -29,15 +31,21 @@ The decoder path of variant B is drawn below.
  grid, tags │                   issue read │            │ exit read    │ deltas
             ▼                              ▼            │              │
         sequencer ──► code table ──► row processor ─────┼──────────────┘
-            │           ▲                  ▲  │         │
-            │           │                  │  ▼         │
-            │           │         check-message store   │
-            │           │ query                         │
-            │           └──────────── exit unit ◄───────┘
-            │  exit target               ▲   │
-            └────────────────────────────┘   ▼
-                                           m_soft
+            │             ▲  ▲             ▲  │         │
+            │             │  │             │  ▼         │
+            │             │  │    check-message store   │
+            │             │  │ query                    │
+            │             │  └──────── exit unit ◄──────┘
+            │ exit target │              ▲   │
+            └─────────────┼──────────────┘   ▼
+                          │           m_soft (B) or m_hard (A)
+                          │ shifts
+                          ▼
+ s_info ──► buffer ──► encoder ──► m_coded                        (A only)
 ```
+
+The encoder's information buffer holds 8 beats, and one time-shared
+rotator computes the parity of a position inside its slot.
 
 ## Features
 
@@ -45,19 +53,29 @@ The decoder path of variant B is drawn below.
   boundary, with circulant size M = 256 (32 for layout, 8 for proofs).
 - Run-time window W = 4 to 8, iterations I = 1 to 8, slot period P = 16 to
   255 and frame length L = 16 to 512, checked against the schedule on APPLY.
+  The reset set is W = 8, I = 2, P = 16, L = 64 and the shipped T = 3 table.
 - Line input of 32 six-bit LLRs per cycle without backpressure, with cadence
   errors flagged, counted and kept out of the window.
 - Fixed latency of (W+2)·P cycles through noise, missing beats and
   reconfiguration.
+- Streaming encoder (variant A): information beats of 64 bits with
+  backpressure, an 8-beat buffer, coded output at the line cadence on a
+  free-running slot grid, late information beats encoded as zero and
+  counted, TLAST errors counted, and empty slots before a change of W or P
+  and after reset, so a far decoder loses no frame.
+- Separate APPLY_DEC and APPLY_ENC. The encoder marks the first frame of a
+  new set, and with SYNC_SET a far decoder takes its pending set at that
+  frame whatever the line delay.
 - Window LLR store and check-message store built from flops, with no SRAM
   macro.
 - APB4 register file with counters for positions, corrected bits,
-  unsatisfied checks and cadence errors, and one level interrupt.
+  unsatisfied checks, cadence errors, reconfiguration drops and encoder
+  errors, each changing in a stated cycle, and one level interrupt.
 
 The ports and registers are specified in the Deming-LDPC Interface, and
-the code, the slot timing and the decoder rules in the Deming-LDPC Codec
-Specification, both in `doc/`. Known issues are listed in
-`doc/known_issues.rst`.
+the code, the slot timing, the decoder and encoder rules in the Deming-LDPC
+Codec Specification, both in `doc/`. Known issues are listed in
+`doc/known_issues.rst`, and the register header is `sw/dmg_regs.h`.
 
 ## Build and test
 
@@ -65,13 +83,13 @@ The checks run from the repository root and write only into `build/`.
 
 | Command     | Checks                                                                   |
 |-------------|--------------------------------------------------------------------------|
-| `make lint` | Verilator and slang on every shipped build at M = 256, 32 and 8           |
+| `make lint` | Verilator and slang on both tops at M = 256, 32 and 8                     |
 | `make elab` | synthesis lint: no latch, combinational loop, undriven or multiply driven net, and the ports of the interface |
-| `make test` | unit testbenches, model self-test, script self-tests and `dv/tests.list`  |
+| `make test` | unit testbenches, model self-test, script self-tests and `dv/tests.list` (variant B, variant A and loopback runs, every coded frame H-checked) |
 | `make coverage` | Verilator coverage at M = 32: at least 90 % of the lines and branches of `rtl/`, and every cover point bin of the test plan |
 | `make formal` | SymbiYosys proofs of exit order and exactly-once write-back at M = 8   |
-| `make mutants` | the 30 deliberate one-line RTL faults of `dv/mutants`, each against its test |
-| `make synth` | synthesis of every shipped top at M = 256, slow corner, 96 MHz, outside CI |
+| `make mutants` | the 35 deliberate one-line RTL faults of `dv/mutants`, each against its test |
+| `make synth` | synthesis of both tops at M = 256, slow corner, 96 MHz, outside CI    |
 | `make ber`  | BER study of the model against a floating-point sum-product decoder, outside CI |
 
 CI runs `.ci/run`, which installs the Python packages and then runs
