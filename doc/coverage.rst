@@ -69,8 +69,8 @@ counted.
 
 The C++ of every build is compiled without optimization
 (``OPT_FAST=-O0``), which shortens the builds more than it slows the runs.
-In the last measurement the twelve builds and 53 runs took 775 s, with
-all unit testbenches but one already built.
+In the last measurement the twelve builds and 53 runs took 757 s, with
+every build made from an empty build folder.
 
 2 Exclusions
 ============
@@ -84,7 +84,7 @@ below were in force, and no bin was excluded.
 =============================================== ====== ===========================================
 Entry                                           Points Reason
 =============================================== ====== ===========================================
-every ```ifndef SYNTHESIS`` region of ``rtl/``  114    assertions and the checker logic that feeds
+every ```ifndef SYNTHESIS`` region of ``rtl/``  116    assertions and the checker logic that feeds
                                                        only them, outside the netlist
 ``else`` of the corrected-count group guard in  1      at M = 32 the groups fill every partial
 ``dmg_exit``                                           sum, so the constant guard never fails
@@ -108,20 +108,20 @@ File                          Line              Branch            Excluded
 ``dmg_cyclic_shifter.sv``     0/0, −            2/2, 100.0 %      6
 ``dmg_decoder_core.sv``       0/0, −            0/0, −            5
 ``dmg_delta_writeback.sv``    10/10, 100.0 %    0/0, −            12
-``dmg_enc_input.sv``          18/18, 100.0 %    40/40, 100.0 %    0
-``dmg_encoder.sv``            35/35, 100.0 %    50/50, 100.0 %    0
-``dmg_exit.sv``               51/51, 100.0 %    53/53, 100.0 %    18
-``dmg_llr_store.sv``          8/8, 100.0 %      8/8, 100.0 %      13
+``dmg_enc_input.sv``          27/27, 100.0 %    42/42, 100.0 %    0
+``dmg_encoder.sv``            27/27, 100.0 %    44/44, 100.0 %    0
+``dmg_exit.sv``               60/60, 100.0 %    57/57, 100.0 %    18
+``dmg_llr_store.sv``          19/19, 100.0 %    8/8, 100.0 %      15
 ``dmg_msg_store.sv``          3/3, 100.0 %      6/6, 100.0 %      4
 ``dmg_pkg.sv``                0/0, −            0/0, −            0
-``dmg_regfile.sv``            57/57, 100.0 %    50/50, 100.0 %    0
+``dmg_regfile.sv``            56/56, 100.0 %    52/52, 100.0 %    0
 ``dmg_row_processor.sv``      13/13, 100.0 %    16/16, 100.0 %    32
 ``dmg_rx_top.sv``             0/0, −            0/0, −            0
-``dmg_sequencer.sv``          22/22, 100.0 %    22/22, 100.0 %    20
+``dmg_sequencer.sv``          24/24, 100.0 %    24/24, 100.0 %    20
 ``dmg_shipped_table.svh``     0/0, −            0/0, −            0
-``dmg_slotter.sv``            43/43, 100.0 %    44/44, 100.0 %    0
-**total**                     298/298, 100.0 %  325/325, 100.0 %  115
-total without exclusions      344/344, 100.0 %  388/394, 98.5 %
+``dmg_slotter.sv``            41/41, 100.0 %    50/50, 100.0 %    0
+**total**                     318/318, 100.0 %  335/335, 100.0 %  117
+total without exclusions      366/366, 100.0 %  398/404, 98.5 %
 ============================= ================= ================= ========
 
 The encoder's files meet the 90 % target, and so do the top-level runs

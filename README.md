@@ -115,7 +115,8 @@ missed are listed in `doc/known_issues.rst` with their best figure.
 | latency of every position, every test    | all runs of `dv/tests.list`     | exactly (W+2)·P, variation 0 cycles      | `make test`     |
 | target run                               | W = 6, I = 2, P = 16, L = 64, M = 256 | 64 frames, 4096 positions in order, no slot dropped, latency 128 cycles min and max | `make test` (t_target) |
 | target run at the reset set              | W = 8, I = 2, P = 16, L = 64, M = 256 | 64 frames, 4096 positions in order, no slot dropped, latency 160 cycles min and max | `make test` (t_target) |
-| bit-exact against the model              | 23 top-level runs, M = 8, 32, 256 | every beat, cycle, TUSER and TLAST      | `make test`     |
+| bit-exact against the model              | 61 top-level runs (25 variant B, 12 variant A, 24 loopback), M = 8, 32, 256 | every output beat and its cycle, TUSER, TLAST, TREADY, `irq` and every APB read | `make test`     |
+| H·c = 0 of every coded frame             | every variant A and loopback run | every frame seen on `m_coded` checked by the galois H builder | `make test`     |
 | model against NumPy port and galois H    | 5 sets each at M = 32 and 256   | bit-exact, every codeword H·c = 0        | `make test` (xcheck) |
 | BER gap to flooding sum-product at 1e-4  | reset set, W = 8, I = 2, P = 16, D = 5, L = 64 | 0.22 dB (required 0.5 dB, met) | `make ber`      |
 | BER gap to flooding sum-product at 1e-4  | W = 6, I = 2, P = 16, D = 5, L = 64 | 0.75 dB, a miss of that setting (required 0.5 dB) | `make ber` |
@@ -123,7 +124,7 @@ missed are listed in `doc/known_issues.rst` with their best figure.
 | line and branch coverage of `rtl/`       | M = 32, 44 top-level and 9 unit runs | 100 % and 100 % after exclusions (98.5 % of branches without) | `make coverage` |
 | cover point bins of the test plan        | M = 32, same runs               | 112 of 112 hit                           | `make coverage` |
 | exit order and exactly-once write-back   | M = 8, three sets each          | proved (complete k-induction)            | `make formal`   |
-| mutants                                  | 30 one-line faults              | 27 killed, 1 proved equivalent, 2 waived | `make mutants`  |
+| mutants                                  | 35 one-line faults              | 32 killed, 1 proved equivalent, 2 waived | `make mutants`  |
 | synthesis at 96 MHz, slow corner, variant B | M = 256                      | 1.82 M cells, 25.0 mm², met by 0.40 ns (layout estimate) | `make synth`   |
 | synthesis at 96 MHz, slow corner, variant A | M = 256                      | 1.77 M cells, 24.2 mm², missed by 2.57 ns, one memory inferred | `make synth` |
 | synthesis at 96 MHz, slow corner, variant B | M = 32                       | 0.21 M cells, 3.0 mm², met by 0.93 ns (layout estimate) | `make synth SYNTH_M=32` |
