@@ -89,9 +89,31 @@ module dmg_sequencer
   end
 
   // ---------------------------------------------------------------------------
+  // Window size
+  // ---------------------------------------------------------------------------
+  // W and what follows from it are copied a clock after the applied set, to
+  // keep the set off the issue path. W changes only at a start of frame that
+  // finds the decoder idle, and in the clock after it the window is empty and
+  // the index is too small to wrap, so the old copy decides nothing.
+  logic [W_W-1:0] window_w_q;
+  logic [W_W-1:0] newest_index_q;
+  logic [W_W-1:0] last_index_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_w_q     <= CFG_RESET.w;
+      newest_index_q <= CFG_RESET.w - W_W'(1);
+      last_index_q   <= spacing(CFG_RESET.w) - W_W'(1);
+    end else begin
+      window_w_q     <= applied.w;
+      newest_index_q <= applied.w - W_W'(1);
+      last_index_q   <= spacing(applied.w) - W_W'(1);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Pass and index counters
   // ---------------------------------------------------------------------------
-  logic [    W_W-1:0] spacing_w;
   logic [    I_W-1:0] pass_q;
   logic [    W_W-1:0] index_q;
   logic [ENTRY_W-1:0] slot_q;
@@ -100,7 +122,6 @@ module dmg_sequencer
   logic [ENTRY_W-1:0] slot_now;
 
   always_comb begin
-    spacing_w = spacing(applied.w);
     pass_now  = grid.first ? '0 : pass_q;
     index_now = grid.first ? '0 : index_q;
     slot_now  = grid.first ? slot_q + ENTRY_W'(1) : slot_q;
@@ -114,7 +135,7 @@ module dmg_sequencer
       slot_q  <= '0;
     end else begin
       slot_q <= slot_now;
-      if (index_now >= spacing_w - W_W'(1)) begin
+      if (index_now >= last_index_q) begin
         index_q <= '0;
         pass_q  <= (pass_now == I_W'(I_MAX)) ? pass_now : pass_now + I_W'(1);
       end else begin
@@ -135,12 +156,12 @@ module dmg_sequencer
   issue_req_t issue_q;
 
   always_comb begin
-    in_window = (index_now < applied.w);
+    in_window = (index_now <= newest_index_q);
 
     // Window index k holds the row block W - 1 - k slots back
     block = window[0];
     for (int d = 1; d < W_MAX; d++) begin
-      if (W_W'(d) == applied.w - W_W'(1) - index_now) begin
+      if (W_W'(d) == newest_index_q - index_now) begin
         block = window[d];
       end
     end
@@ -154,12 +175,12 @@ module dmg_sequencer
     end else begin
       issue_q.valid <= issuing;
       if (issuing) begin
-        issue_q.first <= (pass_now == '0) && (index_now == applied.w - W_W'(1));
+        issue_q.first <= (pass_now == '0) && (index_now == newest_index_q);
         issue_q.ctx   <= block.ctx;
         issue_q.pos   <= block.pos;
         issue_q.phase <= block.phase;
         issue_q.bank  <= block.bank;
-        issue_q.entry <= slot_now - ENTRY_W'(applied.w) + ENTRY_W'(index_now);
+        issue_q.entry <= slot_now - ENTRY_W'(window_w_q) + ENTRY_W'(index_now);
       end
     end
   end
@@ -178,7 +199,7 @@ module dmg_sequencer
   always_comb begin
     target = history_q[0];
     for (int d = 1; d < HISTORY; d++) begin
-      if (W_W'(d) == applied.w) begin
+      if (W_W'(d) == window_w_q) begin
         target = history_q[d];
       end
     end
@@ -325,6 +346,30 @@ module dmg_sequencer
   assert property (@(posedge clk) disable iff (!rst_n)
     (issue_req.valid && !issue_req.first) |-> (count_q[issue_req.entry] < 8'(COUNT_MAX)))
   else $error("row block of entry %0d issued too often", issue_req.entry);
+
+  // The copy of W lags the applied set only where no decision reads it
+  logic window_empty;
+
+  always_comb begin
+    window_empty = 1'b1;
+    for (int d = 0; d < W_MAX; d++) begin
+      if (window[d].valid) begin
+        window_empty = 1'b0;
+      end
+    end
+  end
+
+  a_window_copy_current :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (window_w_q != applied.w) |->
+      window_empty && (index_now < W_W'(D - 1)) && (grid.cycle != CYCLE_W'(CAPTURE_X - 1)))
+  else $error("copy of W %0d used while the applied W is %0d", window_w_q, applied.w);
+
+  a_window_copy_derived :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (newest_index_q == window_w_q - W_W'(1)) &&
+    (last_index_q == spacing(window_w_q) - W_W'(1)))
+  else $error("derived copies of W disagree with W %0d", window_w_q);
 
   // Exits leave in position order, one per slot within a frame
   logic             exit_seen_q;
