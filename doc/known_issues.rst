@@ -126,3 +126,15 @@ every feature and no known data corruption or hang.
        run the files that read 0/0 are the two tops, the decoder core, the
        package and the shipped table.
      - ``dv/coverage/dmg_coverage.py`` on one run's data
+   * - K16
+     - The sequencer's copy of W, taken a clock after the applied set, is
+       shown current by a simulation assertion and by reasoning, not by a
+       proof.
+     - W changes only at a start of frame that finds the decoder idle, and
+       in the next clock the window is empty, the index is 1 and the exit
+       capture is three cycles away (Codec Specification, sections 5.4 and
+       8.3). ``a_window_copy_current`` checks this in every simulation. The
+       formal proofs run with the copy in place, including the change from
+       the reset W to W = 4, but they hold only their own properties and do
+       not prove the RTL's concurrent assertions.
+     - ``make test``, ``make formal``
