@@ -31,13 +31,15 @@ every feature and no known data corruption or hang.
      - ``make ber``
    * - K3
      - ``make synth`` misses 96 MHz for variant A at M = 256.
-     - After two attempts on the encoder (its information input now meets
-       with +0.10 ns by the layout estimate, and its buffer is built from
-       registers, so the memory check passes), the layout estimate misses
-       10.42 ns by 0.55 ns on a decoder path, from the code table's applied
-       set to the sequencer's issue register. Variant B meets at M = 256
-       and 32 with the same path at +0.17 ns static (Deming-LDPC Synthesis
-       Results, section 3).
+     - After two attempts on the encoder, the layout estimate of the final
+       sources misses 10.42 ns by 0.95 ns (static −1.31 ns) inside the
+       encoder's information input, where the input state fans out through
+       a buffer chain to the place registers of the 8-beat buffer. An earlier
+       run, before the sequencer's copies of W, had the encoder input at
+       +0.10 ns and missed by 0.55 ns on the sequencer's read of the applied
+       W, so the estimate moves by about 0.5 ns between runs. The memory
+       check passes. Variant B meets at M = 256 and 32 (Deming-LDPC
+       Synthesis Results, sections 3 and 4).
      - ``make synth``
    * - K4
      - Layout (``make pnr``), the equivalence check of the routed netlist and
@@ -50,14 +52,14 @@ every feature and no known data corruption or hang.
      - The requirement is girth 8 or more at M = 256.
      - ``dv/scripts/dmg_girth.py --shipped``
    * - K7
-     - Variant B meets 96 MHz at M = 256 with 0.40 ns to spare by the layout
+     - Variant B meets 96 MHz at M = 256 with 0.15 ns to spare by the layout
        estimate, which layout has yet to confirm.
-     - The worst path is the commit, which reads the slotter's staging
-       buffer through a binary stage select. Runs on intermediate sources
-       moved the estimate of the large select nets by up to 0.5 ns, and one
-       missed by 0.49 ns on the issue read before its select was registered
-       one-hot. The least static slack is +0.17 ns, from the applied W to
-       the sequencer's issue register.
+     - The worst path by the estimate runs from the check unit's update
+       index to the row processor's deltas. By the static figure, taken
+       before the repair of large fan-outs, the counter adders of the
+       register file (−0.25 ns) and the slotter's tail flag (−0.22 ns) miss.
+       Runs on intermediate sources moved the estimate by up to 0.5 ns, and
+       one met by 0.40 ns.
      - ``make synth``
    * - K8
      - After an encoder reset, a far decoder that runs frames longer than 64

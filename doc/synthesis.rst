@@ -7,9 +7,9 @@ Deming-LDPC Synthesis Results
 1 Flow
 ======
 
-Every shipped top is synthesized from its file list with the macro
-``DMG_M`` set to the circulant size: variant B (``dmg_rx_top``) always,
-and variant A (``dmg_codec_top``) whenever ``rtl/dmg_codec.f`` exists. The netlist is built for IHP
+Both shipped tops, variant B (``dmg_rx_top``) and variant A
+(``dmg_codec_top``), are synthesized from their file lists with the macro
+``DMG_M`` set to the circulant size. The netlist is built for IHP
 SG13G2 at the slow corner (1.08 V, 125 °C), and only the standard cells of
 that library are linked. Wire loads come from the technology and cell LEF,
 so no wire-load model is used. Registers keep the polarity of the RTL, so
@@ -68,37 +68,41 @@ before any repair, so it is pessimistic where a net drives many pins.
 =============================== =========================================== ===========================================
 Figure                          Variant B (``dmg_rx_top``)                  Variant A (``dmg_codec_top``)
 =============================== =========================================== ===========================================
-cells                           1,821,664                                   1,772,118
-flops                           190,538                                     186,683
-area                            24.96 mm²                                   24.24 mm²
-worst setup slack, estimate     +0.40 ns, clock met                         −2.57 ns, clock missed
-worst path, estimate            slotter commit stage (``commit_step_q``)    ``s_info_tvalid`` to encoder input counter
-                                to LLR bank flops (``column_q``)
-worst setup slack, static       +0.17 ns (total 0 ns)                       −3.42 ns (total −572.5 ns)
-worst path, static              code table ``applied_q`` to sequencer       ``s_info_tvalid`` to encoder input counter
-                                ``issue_q``
-inferred memories               0                                           1, check failed
+cells                           1,822,806                                   1,771,115
+flops                           190,549                                     186,697
+area                            24.95 mm²                                   24.23 mm²
+worst setup slack, estimate     +0.15 ns, clock met                         −0.95 ns, clock missed
+worst path, estimate            check-unit ``update_idx`` to row-processor  encoder input ``state_q`` to buffer
+                                ``result_delta``                            ``place_q``
+worst setup slack, static       −0.25 ns (total −0.61 ns)                   −1.31 ns (total −325.0 ns)
+worst path, static              register file ``increment_q`` to            encoder input ``state_q`` to buffer
+                                ``count_q``                                 ``place_q``
+inferred memories               0                                           0
 memory or macro cells           0                                           0
-run time                        478 s CPU                                   494 s CPU
-peak memory                     3.5 GB                                      4.2 GB
+run time                        443 s CPU                                   396 s CPU
 =============================== =========================================== ===========================================
 
-Variant B meets the clock at M = 256, and variant A misses it on its
-encoder input (section 3.3). Every select that reaches a whole bank of the
-window LLR store is registered one-hot, one copy per column and run of 16
-lanes, one stage ahead of its use: the issue read select in the code
-table, the write-back select in the row processor, the commit bank in the
-slotter and the exit capture bank in the sequencer. The exit unit decodes
-the bank of its channel signs and copies its buffer index and tail flag the
-same way. The slotter takes the realign of an idle grid from the line port
-a clock early, so the grid cycle, the first flag and the slot strobe that
-the sequencer reads are registers. D, the capture cycle and every cycle at
+Variant B meets the clock at M = 256 by the layout estimate, and variant A
+misses it by 0.95 ns inside the encoder's information input, where the
+state of the input fans out through a chain of buffers to the place
+registers of the 8-beat buffer (section 3.3). Every select that reaches a
+whole bank of the window LLR store is registered one-hot, one copy per
+column and run of 16 lanes, one stage ahead of its use: the issue read
+select in the code table, the write-back select in the row processor, the
+commit bank in the slotter and the exit capture bank in the sequencer. The
+exit unit decodes the bank of its channel signs and copies its buffer index
+and tail flag the same way. The slotter takes the realign of an idle grid
+from the line port a clock early, so the grid cycle, the first flag and the
+slot strobe that the sequencer reads are registers, and the sequencer reads
+W, W−1 and S−1 from its own copies. D, the capture cycle and every cycle at
 the ports are unchanged.
 
-The margin by the estimate is small. Runs on intermediate sources of this
-release moved the estimate of the same select nets by up to 0.5 ns, and
-the commit path that is worst now reads the staging buffer through a
-binary stage select. The margin is listed in the known-issues list.
+The margin by the estimate is small and moves between runs. Runs on
+intermediate sources of this release moved the estimate of the same nets by
+up to 0.5 ns: one run of variant A missed by 0.55 ns on the sequencer's read
+of the applied W with the encoder input at +0.10 ns, and variant B met by
+0.40 ns before the sequencer copies. The margins are listed in the
+known-issues list.
 
 3.2 Row pipeline
 ----------------
@@ -113,11 +117,11 @@ slack into each stage of variant B is listed below.
 ====================== ================================== ==================================== =========
 Stage                  Start                              End                                  Slack
 ====================== ================================== ==================================== =========
-issue read, rotation   code table ``issue_q``             row-processor ``load_post``          +4.79 ns
-load step              row-processor ``load_first``       check-unit ``sort_q``                +2.20 ns
+issue read, rotation   code table ``issue_hot_q``         row-processor ``load_post``          +5.14 ns
+load step              row-processor ``load_first``       check-unit ``sort_q``                +2.01 ns
 sort step              check-unit ``sort_q``              check-unit ``update_min2``           +2.97 ns
-update, inverse shift  check-unit ``update_state``        row-processor ``result_delta``       +1.23 ns
-write-back             row-processor ``result_hot``       LLR bank flops (``column_q``)        +2.62 ns
+update, inverse shift  check-unit ``update_state``        row-processor ``result_delta``       +1.19 ns
+write-back             row-processor ``result_hot``       LLR bank flops (``column_q``)        +2.24 ns
 ====================== ================================== ==================================== =========
 
 3.3 Other units
@@ -129,35 +133,34 @@ and to the outputs, is listed below.
 =============== =================================== ================================== ===========
 Unit            Start                               End                                Slack
 =============== =================================== ================================== ===========
-sequencer       code table ``applied_q``            sequencer ``issue_q``              +0.17 ns
-slotter         slotter ``cycle_q``                 slotter ``slot_tail_q``            +0.87 ns
-register file   event counters (``count_q``)        event counters (``count_q``)       +1.22 ns
-exit            exit ``newest_q``                   exit ``edges_q``                   +2.02 ns
-code table      sequencer ``issue_q``               code table ``issue_q``             +3.33 ns
-outputs         APB read select (``table_index_q``) ``apb_prdata``                     +3.39 ns
-message store   row processor ``result_valid``      entry flops (``state_q``)          +6.30 ns
+register file   counters (``increment_q``)           event counters (``count_q``)       −0.25 ns
+slotter         slotter ``cycle_q``                 slotter ``slot_tail_q``            −0.22 ns
+code table      sequencer ``issue_q``               code table ``issue_q``             +1.50 ns
+exit            exit ``newest_q``                   exit ``edges_q``                   +1.75 ns
+sequencer       slotter ``first_q``                 sequencer ``issue_q``              +2.23 ns
+outputs         APB read select (``table_index_q``) ``apb_prdata``                     +2.90 ns
+message store   row processor ``result_valid``      entry flops (``state_q``)          +6.56 ns
 =============== =================================== ================================== ===========
 
-In variant A every stage of the row pipeline and every decoder unit meets
-by the static figure, the issue read with the least slack (+0.90 ns). The
-clock is missed on the encoder's information input, where
-``s_info_tvalid`` reaches the counters of the input buffer through a long
-chain, and by the interrupt of the register file from the same port. The
-worst static slack into the units of variant A that miss or have the least
-slack is listed below.
+In variant A every stage of the row pipeline meets by the static figure,
+the update step with the least slack (+1.22 ns). The worst static slack
+into each unit of variant A that misses or has the least slack is listed
+below.
 
 =============== =================================== ================================== ===========
 Unit            Start                               End                                Slack
 =============== =================================== ================================== ===========
-encoder         ``s_info_tvalid``                   input buffer ``count_q``           −3.42 ns
-register file   ``s_info_tvalid``                   ``irq_q``                          −1.65 ns
-code table      ``s_info_tvalid``                   encoder shifts (``send_shifts_q``) +0.89 ns
-issue read      code table ``issue_q``              row-processor ``load_post``        +0.90 ns
-sequencer       code table ``applied_q``            sequencer ``issue_q``              +0.97 ns
+encoder         encoder input ``state_q``           buffer ``place_q``                 −1.31 ns
+register file   counters (``increment_q``)           event counters (``count_q``)       −0.74 ns
+code table      sequencer ``issue_q``               code table ``issue_q``             −0.50 ns
+sequencer       slotter ``first_q``                 sequencer ``issue_q``              −0.27 ns
+outputs         encoder input ``state_q``           ``s_info_tready``                  +1.13 ns
+slotter         slotter ``cycle_q``                 stage data ``data_q``              +1.36 ns
 =============== =================================== ================================== ===========
 
-The encoder is outside the decoder units that this page tunes. Its miss
-and the memory of section 5 are listed in the known-issues list.
+The static figure is taken before any repair of large fan-out nets, so the
+small negative slacks of variant B are met by the layout estimate. The miss
+of variant A is listed in the known-issues list.
 
 4 Results at M = 32
 ===================
@@ -169,21 +172,19 @@ listed below.
 =============================== =========================================== ===========================================
 Figure                          Variant B (``dmg_rx_top``)                  Variant A (``dmg_codec_top``)
 =============================== =========================================== ===========================================
-cells                           212,695                                     209,353
-flops                           25,387                                      25,615
-area                            3.03 mm²                                    3.00 mm²
-worst setup slack, estimate     +0.93 ns, clock met                         −0.66 ns, clock missed
-worst setup slack, static       +0.08 ns (total 0 ns)                       −1.51 ns (total −22.1 ns)
-worst path, static              slotter ``cycle_q`` to code table           ``s_info_tvalid`` to encoder input counter
-                                ``context_q``
-inferred memories               0                                           1, check failed
+cells                           212,182                                     208,582
+flops                           25,398                                      25,629
+area                            3.03 mm²                                    2.99 mm²
+worst setup slack, estimate     +1.16 ns, clock met                         +0.78 ns, clock met
+worst path, estimate            code table ``applied_q`` to ``context_q``   ``apb_pwdata`` to the register file's
+                                                                            pending encoder set
+worst setup slack, static       +0.62 ns (total 0 ns)                       −0.41 ns (total −2.0 ns)
+inferred memories               0                                           0
+run time                        44 s CPU                                    45 s CPU
 =============================== =========================================== ===========================================
 
-Variant B meets the clock at M = 32 and infers no memory. Variant A misses
-it on the same information-input path as at M = 256. An earlier run of
-variant B at M = 32, on intermediate sources of this release, missed by
-0.64 ns on the register file's capture of the pending set from
-``apb_pwdata``, a path that meets on the final sources.
+Both tops meet the clock at M = 32 by the layout estimate and infer no
+memory.
 
 5 Memory Check
 ==============
@@ -193,11 +194,10 @@ read multiplexers (Deming-LDPC Codec Specification, section 6.5). Every
 array that synthesis takes for a memory is listed in ``memories.rpt``, and
 every cell of the netlist is checked for the memory and macro flags of its
 library. The run fails on any entry of either list and writes both to
-``memory_check.txt``. Variant B infers no memory at M = 256 and 32, and
-its netlist holds no memory or macro cell. Variant A infers one memory at
-both sizes, the slot data of the encoder's information input
-(``u_encoder.u_input.slot_data_q``, 8 × 64 bits with 4 read ports at
-M = 256), so its runs fail the check.
+``memory_check.txt``. Neither top infers a memory at M = 256 or 32, and
+neither netlist holds a memory or macro cell. The encoder's information
+buffer is built from registers with a write enable per entry, as the
+stores are.
 
 6 Not Run
 =========

@@ -125,10 +125,10 @@ missed are listed in `doc/known_issues.rst` with their best figure.
 | cover point bins of the test plan        | M = 32, same runs               | 112 of 112 hit                           | `make coverage` |
 | exit order and exactly-once write-back   | M = 8, three sets each          | proved (complete k-induction)            | `make formal`   |
 | mutants                                  | 35 one-line faults              | 32 killed, 1 proved equivalent, 2 waived | `make mutants`  |
-| synthesis at 96 MHz, slow corner, variant B | M = 256                      | 1.82 M cells, 25.0 mm², met by 0.40 ns (layout estimate) | `make synth`   |
-| synthesis at 96 MHz, slow corner, variant A | M = 256                      | 1.77 M cells, 24.2 mm², missed by 2.57 ns, one memory inferred | `make synth` |
-| synthesis at 96 MHz, slow corner, variant B | M = 32                       | 0.21 M cells, 3.0 mm², met by 0.93 ns (layout estimate) | `make synth SYNTH_M=32` |
-| synthesis at 96 MHz, slow corner, variant A | M = 32                       | 0.21 M cells, 3.0 mm², missed by 0.66 ns, one memory inferred | `make synth SYNTH_M=32` |
+| synthesis at 96 MHz, slow corner, variant B | M = 256                      | 1.82 M cells, 24.9 mm², met by 0.15 ns (layout estimate) | `make synth`   |
+| synthesis at 96 MHz, slow corner, variant A | M = 256                      | 1.77 M cells, 24.2 mm², missed by 0.95 ns in the encoder input (layout estimate) | `make synth` |
+| synthesis at 96 MHz, slow corner, variant B | M = 32                       | 0.21 M cells, 3.0 mm², met by 1.16 ns (layout estimate) | `make synth SYNTH_M=32` |
+| synthesis at 96 MHz, slow corner, variant A | M = 32                       | 0.21 M cells, 3.0 mm², met by 0.78 ns (layout estimate) | `make synth SYNTH_M=32` |
 
 Synthesis, coverage and formal details are on their own pages:
 `doc/synthesis.rst`, `doc/coverage.rst` and `formal/README.rst`. The design
