@@ -9,7 +9,7 @@ SHELL       := bash
 include tools/tools.mk
 
 BUILD        ?= build
-JOBS         ?= 4
+JOBS         ?= $(shell nproc 2>/dev/null || echo 2)
 TEST_TIMEOUT ?= 1800
 PYTHON       ?= python3
 
@@ -360,7 +360,7 @@ MUTANT_LOG  := $(BUILD)/mutant.log
 
 .PHONY: mutants mutant-test
 mutants:
-	$(PYTHON) dv/mutants/dmg_mutants.py run
+	$(PYTHON) dv/mutants/dmg_mutants.py run --jobs $(JOBS)
 
 mutant-test:
 	@mkdir -p $(BUILD); kind=$(word 1,$(subst :, ,$(MUTANT_TEST))); name=$(word 2,$(subst :, ,$(MUTANT_TEST))); \

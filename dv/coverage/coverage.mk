@@ -16,7 +16,7 @@ TEST_TIMEOUT       ?= 600
 
 COV_DIR       ?= $(BUILD)/coverage
 COV_M         ?= 32
-COV_JOBS      ?= 2
+COV_JOBS      ?= $(JOBS)
 COV_MIN       ?= 90
 COV_SEED      ?= 1
 COV_BUILD_DIR := $(COV_DIR)/build
