@@ -69,8 +69,8 @@ counted.
 
 The C++ of every build is compiled without optimization
 (``OPT_FAST=-O0``), which shortens the builds more than it slows the runs.
-In the last measurement the twelve builds and 53 runs took 757 s, with
-every build made from an empty build folder.
+In the last measurement, by ``.ci/run`` in a clean clone on 8 cores, the
+twelve builds and 53 runs took 296 s.
 
 2 Exclusions
 ============
@@ -84,7 +84,7 @@ below were in force, and no bin was excluded.
 =============================================== ====== ===========================================
 Entry                                           Points Reason
 =============================================== ====== ===========================================
-every ```ifndef SYNTHESIS`` region of ``rtl/``  116    assertions and the checker logic that feeds
+every ```ifndef SYNTHESIS`` region of ``rtl/``  120    assertions and the checker logic that feeds
                                                        only them, outside the netlist
 ``else`` of the corrected-count group guard in  1      at M = 32 the groups fill every partial
 ``dmg_exit``                                           sum, so the constant guard never fails
@@ -117,11 +117,11 @@ File                          Line              Branch            Excluded
 ``dmg_regfile.sv``            56/56, 100.0 %    52/52, 100.0 %    0
 ``dmg_row_processor.sv``      13/13, 100.0 %    16/16, 100.0 %    32
 ``dmg_rx_top.sv``             0/0, −            0/0, −            0
-``dmg_sequencer.sv``          24/24, 100.0 %    24/24, 100.0 %    20
+``dmg_sequencer.sv``          25/25, 100.0 %    26/26, 100.0 %    24
 ``dmg_shipped_table.svh``     0/0, −            0/0, −            0
 ``dmg_slotter.sv``            41/41, 100.0 %    50/50, 100.0 %    0
-**total**                     318/318, 100.0 %  335/335, 100.0 %  117
-total without exclusions      366/366, 100.0 %  398/404, 98.5 %
+**total**                     319/319, 100.0 %  337/337, 100.0 %  121
+total without exclusions      369/369, 100.0 %  402/408, 98.5 %
 ============================= ================= ================= ========
 
 The encoder's files meet the 90 % target, and so do the top-level runs
