@@ -115,6 +115,7 @@ Offset  Name            Access Fields
 0x010   STATUS          RO     see 3.3
 0x014   IRQ_STATUS      W1C    see 3.4
 0x018   IRQ_ENABLE      RW     same bits as IRQ_STATUS, reset 0
+0x01C   VERSION         RO     bits 7:0 minor, 15:8 major, reads 0x00000100 (1.0)
 0x020   CFG_W           RW     bits 3:0, reset 8
 0x024   CFG_I           RW     bits 3:0, reset 2
 0x028   CFG_P           RW     bits 7:0, reset 16
@@ -134,6 +135,9 @@ Offset  Name            Access Fields
 0x09C   CNT_ENC_LAST    RC     information TLAST errors (variant A)
 0x100   TABLE[n]        RW     32 entries at 0x100 + 4n, n = 8e + 2j + c, bits log2(M)−1:0
 ======= =============== ====== ===========================================================
+
+VERSION gives the release of the block, major and minor, and reads the same
+in both variants. This release is 1.0.
 
 TABLE holds the shadow shift table S[e][j][c] and resets to the shipped
 table. The CFG registers and TABLE are the shadow set, and software changes

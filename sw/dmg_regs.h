@@ -17,6 +17,7 @@
 #define DMG_STATUS              0x010u
 #define DMG_IRQ_STATUS          0x014u
 #define DMG_IRQ_ENABLE          0x018u
+#define DMG_VERSION             0x01Cu
 #define DMG_CFG_W               0x020u
 #define DMG_CFG_I               0x024u
 #define DMG_CFG_P               0x028u
@@ -43,10 +44,16 @@
 #define DMG_TABLE_MASK(m)       ((unsigned)(m) - 1u)
 
 /* -----------------------------------------------------------------------------
- * ID and PARAM
+ * ID, VERSION and PARAM
  * -----------------------------------------------------------------------------
  */
 #define DMG_ID_VALUE            0x444D4701u
+
+#define DMG_VERSION_MINOR_SHIFT 0u
+#define DMG_VERSION_MINOR_MASK  0x000000FFu
+#define DMG_VERSION_MAJOR_SHIFT 8u
+#define DMG_VERSION_MAJOR_MASK  0x0000FF00u
+#define DMG_VERSION_VALUE       0x00000100u
 
 #define DMG_PARAM_M_SHIFT       0u
 #define DMG_PARAM_M_MASK        0x0000FFFFu
