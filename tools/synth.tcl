@@ -68,7 +68,8 @@ read_sdc syn/dmg.sdc
 # -----------------------------------------------------------------------------
 # Build
 # -----------------------------------------------------------------------------
-synthesize
+# The stages let the equivalence check pair the netlist with the RTL
+synthesize -stages $out_dir/stages
 
 # -----------------------------------------------------------------------------
 # Reports
@@ -129,6 +130,7 @@ foreach {unit ends} $units {
 report_checks -to [all_outputs] -path_count 1 > $out_dir/unit_outputs.rpt
 
 write_netlist $out_dir/$top.v
+write_reference -findings $out_dir/reference.findings $out_dir/reference.v
 
 # -----------------------------------------------------------------------------
 # Memory check
