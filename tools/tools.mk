@@ -56,3 +56,58 @@ awk '/\[FLOW-040\]/ { seen = 1; note = $$0 } \
     if (note ~ / is met /) print "PASS " note; else print "FAIL " note; \
   }' $(1)
 endef
+
+# -----------------------------------------------------------------------------
+# Layout
+# -----------------------------------------------------------------------------
+# The stock flow of $(FLOW_HOME) with the router in place of its own, on the
+# synthesized netlist. The flow redoes its synthesis steps unless make is told
+# that the copied netlist and constraints are up to date.
+PNR_EXE   ?= $(shell command -v laypnr)
+PNR_CORES ?= 4
+
+# $(call pnr_run,config,top,netlist,results folder,work folder,targets)
+pnr_run = cd $(5) && env -u MAKEFLAGS -u MAKELEVEL -u MFLAGS \
+          make -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(1)) \
+          DMG_TOP=$(2) DMG_NETLIST=$(abspath $(3)) WORK_HOME=$(5) \
+          OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) \
+          -o $(4)/1_2_yosys.v -o $(4)/1_2_yosys.sdc $(6)
+
+# -----------------------------------------------------------------------------
+# Equivalence
+# -----------------------------------------------------------------------------
+# The checker refuses inputs in its own folder and paths through links, so a
+# job runs in a real folder with its inputs copied one folder below.
+EQ         ?= eqcheck
+EQ_BUDGET  ?= 3600
+EQ_THREADS ?= 4
+
+# $(call eq_job,top,netlist,reference,stages,liberty,folder)
+define eq_job
+rm -rf $(6); mkdir -p $(6)/in; \
+cp $(2) $(6)/in/netlist.v; cp $(3) $(6)/in/reference.v; cp $(3).boxes $(6)/in/reference.v.boxes; \
+cp -r $(4) $(6)/in/stages; \
+{ echo "input_paths:"; \
+  echo "  - ['in/reference.v', 'in/reference.v.boxes']"; \
+  echo "  - ['in/netlist.v', 'in/reference.v.boxes']"; \
+  echo "verilog_design1_top: '$(1)'"; \
+  echo "verilog_design2_top: '$(1)'"; \
+  echo "liberty_files: ['$(5)']"; \
+  echo "mode: replace"; \
+  echo "golden_x: free"; \
+  echo "coarse_cells: true"; \
+  echo "clock: ['clk']"; \
+  echo "hints: ['in/stages']"; \
+  echo "threads: $(EQ_THREADS)"; \
+  echo "budget_wall_s: $(EQ_BUDGET)"; \
+  echo "report_json: report.json"; \
+} > $(6)/job.yaml
+endef
+
+# $(call eq_run,folder)
+eq_run = cd $(1) && $(EQ) --config job.yaml
+
+# -----------------------------------------------------------------------------
+# Layout and equivalence versions
+# -----------------------------------------------------------------------------
+PNR_VERSIONS = $(PNR_EXE) -version 2>/dev/null || $(PNR_EXE) --version; $(EQ) --version
