@@ -419,3 +419,60 @@ $(BUILD)/synth/%.ok: FORCE
 
 .PHONY: FORCE
 FORCE:
+
+# -----------------------------------------------------------------------------
+# Layout and equivalence at M = 32, outside CI
+# -----------------------------------------------------------------------------
+# Each top is synthesized at M = 32, then placed, routed, filled and streamed
+# out from syn/layout/config.mk, one top at a time. The report script fails
+# on a missing report or a line that it cannot read.
+PNR_M        := 32
+PNR_VARIANTS ?= $(VARIANTS)
+PNR_CONFIG   := syn/layout/config.mk
+PNR_PLATFORM := ihp-sg13g2
+PNR_DIR      := $(BUILD)/pnr
+PNR_REPORT   := syn/layout/layout_report.py
+EQ_DIR       := $(BUILD)/eqcheck
+EQ_LIB       := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.lib
+
+pnr_results = $(abspath $(PNR_DIR)/$(1))/results/$(PNR_PLATFORM)/$(TOP_$(1))/base
+
+.PHONY: pnr pnr-report eqcheck
+pnr: $(foreach v,$(PNR_VARIANTS),$(PNR_DIR)/$(v).ok)
+	@$(MAKE) --no-print-directory pnr-report
+
+pnr-report:
+	@$(PYTHON) $(PNR_REPORT) $(foreach v,$(PNR_VARIANTS),$(TOP_$(v))=$(PNR_DIR)/$(v))
+
+# The flow's verdict is its exit code, the report script's is the layout's
+$(PNR_DIR)/%.ok: $(BUILD)/synth/%-m$(PNR_M).ok
+	@test -n "$(FLOW_HOME)" || { echo "pnr $*: FLOW_HOME is not set"; exit 1; }
+	@top=$(TOP_$*); work=$(abspath $(PNR_DIR)/$*); results=$(call pnr_results,$*); \
+	netlist=$(abspath $(BUILD)/synth/$*-m$(PNR_M)/$$top.v); rm -f $@; \
+	rm -rf $$work; mkdir -p $$results; \
+	cp $$netlist $$results/1_2_yosys.v; cp syn/dmg.sdc $$results/1_2_yosys.sdc; \
+	git rev-parse HEAD > $$work/source.txt; \
+	git status --porcelain -- rtl syn tools >> $$work/source.txt; \
+	echo "pnr $*: layout of $$top in $$work"; \
+	start=$$(date +%s); rc=0; \
+	( $(call pnr_run,$(PNR_CONFIG),$$top,$$netlist,$$results,$$work,finish) ) > $$work/flow.log 2>&1 || rc=$$?; \
+	echo "wall $$(( $$(date +%s) - start ))" > $$work/run_time.txt; \
+	if [ $$rc -ne 0 ]; then tail -n 20 $$work/flow.log; echo "pnr $*: flow exit code $$rc"; exit 1; fi; \
+	$(PYTHON) $(PNR_REPORT) $$top=$$work; \
+	touch $@
+
+# Each routed netlist against the RTL that it was synthesized from
+eqcheck: $(foreach v,$(PNR_VARIANTS),$(EQ_DIR)/$(v).ok)
+	@echo "eqcheck passed: $(foreach v,$(PNR_VARIANTS),$(TOP_$(v)))"
+
+$(EQ_DIR)/%.ok: FORCE
+	@top=$(TOP_$*); folder=$(abspath $(EQ_DIR)/$*); synth=$(abspath $(BUILD)/synth/$*-m$(PNR_M)); \
+	netlist=$(call pnr_results,$*)/6_final.v; rm -f $@; \
+	for file in $$netlist $$synth/reference.v $$synth/reference.v.boxes $$synth/stages; do \
+	  test -e $$file || { echo "eqcheck $*: $$file is missing"; exit 1; }; \
+	done; \
+	$(call eq_job,$$top,$$netlist,$$synth/reference.v,$$synth/stages,$(EQ_LIB),$$folder); \
+	rc=0; ( $(call eq_run,$$folder) ) > $$folder/eqcheck.log 2>&1 || rc=$$?; \
+	tail -n 5 $$folder/eqcheck.log; \
+	if [ $$rc -ne 0 ]; then echo "eqcheck $*: exit code $$rc, not proved"; exit 1; fi; \
+	echo "eqcheck $*: proved"; touch $@
