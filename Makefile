@@ -154,11 +154,14 @@ help:
 	@echo "make mutants   deliberate one-line RTL faults against their tests"
 	@echo "make ber       BER study of the model"
 	@echo "make synth     synthesis of every shipped top at M = $(SYNTH_M), slow corner, 96 MHz"
-	@echo "make versions  versions of the simulator and the synthesis tool"
+	@echo "make pnr       layout of every shipped top at M = $(PNR_M), outside CI"
+	@echo "make eqcheck   routed netlists against their RTL, after make pnr"
+	@echo "make versions  versions of the simulator, synthesis, router and checker"
 	@echo "make clean     remove $(BUILD)/"
 
 versions:
 	@$(TOOL_VERSIONS)
+	@$(PNR_VERSIONS)
 	@$(VERILATOR) --version
 	@$(SLANG) --version
 
@@ -448,25 +451,26 @@ pnr-report:
 $(PNR_DIR)/%.ok: $(BUILD)/synth/%-m$(PNR_M).ok
 	@test -n "$(FLOW_HOME)" || { echo "pnr $*: FLOW_HOME is not set"; exit 1; }
 	@top=$(TOP_$*); work=$(abspath $(PNR_DIR)/$*); results=$(call pnr_results,$*); \
-	netlist=$(abspath $(BUILD)/synth/$*-m$(PNR_M)/$$top.v); rm -f $@; \
-	rm -rf $$work; mkdir -p $$results; \
+	synth=$(BUILD)/synth/$*-m$(PNR_M); netlist=$$work/synth/$$top.v; rm -f $@; \
+	rm -rf $$work; mkdir -p $$results $$work/synth; \
+	cp -r $$synth/$$top.v $$synth/reference.v $$synth/reference.v.boxes $$synth/stages $$work/synth/; \
 	cp $$netlist $$results/1_2_yosys.v; cp syn/dmg.sdc $$results/1_2_yosys.sdc; \
 	git rev-parse HEAD > $$work/source.txt; \
 	git status --porcelain -- rtl syn tools >> $$work/source.txt; \
 	echo "pnr $*: layout of $$top in $$work"; \
 	start=$$(date +%s); rc=0; \
-	( $(call pnr_run,$(PNR_CONFIG),$$top,$$netlist,$$results,$$work,finish) ) > $$work/flow.log 2>&1 || rc=$$?; \
+	( $(call pnr_run,$(abspath $(PNR_CONFIG)),$$top,$$netlist,$$results,$$work,finish) ) > $$work/flow.log 2>&1 || rc=$$?; \
 	echo "wall $$(( $$(date +%s) - start ))" > $$work/run_time.txt; \
 	if [ $$rc -ne 0 ]; then tail -n 20 $$work/flow.log; echo "pnr $*: flow exit code $$rc"; exit 1; fi; \
 	$(PYTHON) $(PNR_REPORT) $$top=$$work; \
 	touch $@
 
-# Each routed netlist against the RTL that it was synthesized from
+# Each routed netlist against the reference that synthesis wrote beside it
 eqcheck: $(foreach v,$(PNR_VARIANTS),$(EQ_DIR)/$(v).ok)
 	@echo "eqcheck passed: $(foreach v,$(PNR_VARIANTS),$(TOP_$(v)))"
 
 $(EQ_DIR)/%.ok: FORCE
-	@top=$(TOP_$*); folder=$(abspath $(EQ_DIR)/$*); synth=$(abspath $(BUILD)/synth/$*-m$(PNR_M)); \
+	@top=$(TOP_$*); folder=$(abspath $(EQ_DIR)/$*); synth=$(abspath $(PNR_DIR)/$*/synth); \
 	netlist=$(call pnr_results,$*)/6_final.v; rm -f $@; \
 	for file in $$netlist $$synth/reference.v $$synth/reference.v.boxes $$synth/stages; do \
 	  test -e $$file || { echo "eqcheck $*: $$file is missing"; exit 1; }; \
