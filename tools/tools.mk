@@ -66,10 +66,11 @@ endef
 PNR_EXE   ?= $(shell command -v laypnr)
 PNR_CORES ?= 4
 
+# Every path given is absolute, because the flow runs in the work folder.
 # $(call pnr_run,config,top,netlist,results folder,work folder,targets)
 pnr_run = cd $(5) && env -u MAKEFLAGS -u MAKELEVEL -u MFLAGS \
-          make -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(1)) \
-          DMG_TOP=$(2) DMG_NETLIST=$(abspath $(3)) WORK_HOME=$(5) \
+          make -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(1) \
+          DMG_TOP=$(2) DMG_NETLIST=$(3) WORK_HOME=$(5) \
           OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) \
           -o $(4)/1_2_yosys.v -o $(4)/1_2_yosys.sdc $(6)
 
@@ -110,4 +111,4 @@ eq_run = cd $(1) && $(EQ) --config job.yaml
 # -----------------------------------------------------------------------------
 # Layout and equivalence versions
 # -----------------------------------------------------------------------------
-PNR_VERSIONS = $(PNR_EXE) -version 2>/dev/null || $(PNR_EXE) --version; $(EQ) --version
+PNR_VERSIONS = $(PNR_EXE) -version; $(EQ) --version
