@@ -447,6 +447,9 @@ pnr: $(foreach v,$(PNR_VARIANTS),$(PNR_DIR)/$(v).ok)
 pnr-report:
 	@$(PYTHON) $(PNR_REPORT) $(foreach v,$(PNR_VARIANTS),$(TOP_$(v))=$(PNR_DIR)/$(v))
 
+# The synthesis stamp is kept, although make takes it for an intermediate
+.PRECIOUS: $(BUILD)/synth/%.ok
+
 # The flow's verdict is its exit code, the report script's is the layout's
 $(PNR_DIR)/%.ok: $(BUILD)/synth/%-m$(PNR_M).ok
 	@test -n "$(FLOW_HOME)" || { echo "pnr $*: FLOW_HOME is not set"; exit 1; }
