@@ -1,0 +1,191 @@
+==========================================
+Deming-LDPC Layout Results
+==========================================
+
+.. Ruled banner: layout.rst : layout and equivalence of both tops at M = 32
+
+1 Flow
+======
+
+Both shipped tops, variant B (``dmg_rx_top``) and variant A
+(``dmg_codec_top``), are laid out whole at the reduced circulant size
+M = 32, because the full size (about 1.8 million cells) is beyond the
+layout budget of the project. ``make pnr`` runs, for each top in turn:
+
+1. Synthesis at M = 32 with the script and constraints of ``make synth``
+   (Deming-LDPC Synthesis Results, section 4). Registers keep the polarity
+   of the RTL, and the run fails on any inferred memory or macro, so the
+   window LLR store and the check-message store stay in flops.
+2. The stock OpenROAD-flow-scripts on the ``ihp-sg13g2`` platform, from the
+   synthesized netlist through floorplan, placement, clock tree, global and
+   detailed routing, filler cells, metal density fill and the GDS merge.
+   The flow's own synthesis is not run.
+3. ``syn/layout/layout_report.py``, which prints the figures of section 4
+   and fails on a missing report, a report without the section that it
+   needs or a line that it cannot read.
+
+``make eqcheck`` then proves each routed netlist equal to its RTL
+(section 5). The tools that run each step and their versions are listed
+in ``tools/README.rst``. Both targets run outside CI. ``PNR_VARIANTS=rx``
+or ``PNR_VARIANTS=codec`` restricts either target to one top.
+
+2 Settings
+==========
+
+One settings file (``syn/layout/config.mk``) serves both tops, and the top
+is chosen by the Makefile. The settings are listed below.
+
+=========================== ============================================ =====================================
+Setting                     Value                                        Note
+=========================== ============================================ =====================================
+die                         2600 µm × 2600 µm (6.76 mm²)                 both tops
+core                        20 µm inside the die, 6.54 mm² after         holds the power ring
+                            snapping to the rows (676 rows)
+utilization at floorplan    46 % of the synthesized cells                about 3.0 mm² of cells
+placement density           0.60
+routing layers              Metal2 to Metal5                             platform default
+power grid                  ring of TopMetal1 and TopMetal2, 5 µm wide,  platform grid
+                            Metal1 rails on every row, TopMetal1 and
+                            TopMetal2 stripes 2.2 µm wide at 75.6 µm
+corners                     slow (1.08 V, 125 °C) and                    both timed and repaired
+                            fast (1.32 V, −40 °C)
+setup slack margin          0 ns
+hold slack margin           0.2 ns                                       on top of the SDC's 0.10 ns
+                                                                         hold uncertainty
+constraints                 ``syn/dmg.sdc``                              as for synthesis
+filler cells                ``sg13g2_fill_1``, ``sg13g2_fill_2``         no decap cells
+metal fill                  on, platform rules
+=========================== ============================================ =====================================
+
+The constraint file gives the 96 MHz clock (10.417 ns) and separate
+minimum and maximum delays on every input and output, as listed in the
+Deming-LDPC Synthesis Results, section 2. The clock uncertainty of 0.25 ns
+for setup and 0.10 ns for hold is kept after the clock tree is built.
+
+The reset input ``rst_n`` is cut from timing until the reset tree exists.
+The flow reads the constraint file once, before the floorplan, so the
+variable ``DMG_RESET_TIMED`` of the constraint file is not used in layout.
+Instead, a hook that runs at the start of the clock tree step
+(``syn/layout/time_reset.tcl``) takes the cut back, after placement has
+buffered the reset net. Recovery, removal and the reset term of
+``s_info_tready`` are timed, and repaired, from the clock tree step on.
+
+The die was sized for about 50 % utilization once the repair, hold and
+clock tree buffers are placed. The platform power grid was kept. Its static
+IR drop at the end of the flow is listed in section 4.
+
+3 Corner Reports
+================
+
+A second hook runs after the final report (``syn/layout/corner_reports.tcl``)
+on the extracted parasitics. It writes, for each corner and for setup and
+hold, the five worst paths of each path group and the list of every failing
+end, and it counts the signal nets that have no wire. The report script
+takes the worst slack and its start and end points from the first list and
+the total negative slack from the second. The router's DRC count is taken
+from its report and from its metrics, and both must be zero.
+
+4 Results
+=========
+
+The figures below were measured by ``make pnr`` on the RTL of commit
+``8dbb9d3``. Slacks are those of the routed and extracted layout, at
+96 MHz, with the port delays of the constraint file.
+
+=============================== =========================== ===========================
+Figure                          Variant B (``dmg_rx_top``)  Variant A (``dmg_codec_top``)
+=============================== =========================== ===========================
+cells (without fillers)         254,017                     246,745
+cell area                       3.388 mm²                   3.366 mm²
+utilization                     51.8 %                      51.5 %
+hold buffers of the clock step  19,254                      19,730
+setup, slow, worst              +2.495 ns                   +2.133 ns
+setup, slow, total negative     0 ns                        0 ns
+hold, slow, worst               +0.412 ns                   +0.417 ns
+setup, fast, worst              +5.417 ns                   +3.159 ns
+setup, fast, total negative     0 ns                        0 ns
+hold, fast, worst               +0.180 ns                   +0.140 ns
+router DRC violations           0                           0
+nets without wires              0 of 254,072                0 of 246,808
+antenna violations              0                           0
+wire length                     17.13 m                     14.79 m
+worst IR drop, VDD and VSS      2.4 mV, 2.6 mV              2.7 mV, 2.7 mV
+power, slow and fast            0.19 W, 0.29 W              0.23 W, 0.35 W
+run time, floorplan to GDS      879 s                       789 s
+verdict                         pass                        pass
+=============================== =========================== ===========================
+
+The power figures are the flow's estimate with its default switching
+activity, not a measured activity of a test. The run time is the wall time
+of the flow on four threads of a machine shared with other work, and
+synthesis adds about 45 s.
+
+The worst path of each check is listed below, as start and end point.
+
+======== ====== ========================================= =========================================
+Top      Check  Start                                     End
+======== ====== ========================================= =========================================
+B        setup, code table ``issue_hot_q[21]``            row processor ``load_post[793]``
+         slow
+B        hold,  ``apb_paddr[2]``                          register file ``table_index_q[0]``
+         slow
+B        setup, ``rst_n``                                 row processor ``load_valid`` (recovery)
+         fast
+B        hold,  row processor ``result_state[484]``       message store ``state_q[484]`` of
+         fast                                             entry 6
+A        setup, ``rst_n``                                 ``s_info_tready`` (its reset term)
+         slow
+A        hold,  message store ``state_q[320]`` of         row processor ``load_state[320]``
+         slow   entry 2
+A        setup, ``rst_n``                                 ``s_info_tready`` (its reset term)
+         fast
+A        hold,  message store ``state_q[320]`` of         row processor ``load_state[320]``
+         fast   entry 2
+======== ====== ========================================= =========================================
+
+The fast hold slack of both tops lies under the margin of 0.2 ns that the
+repair aims at, but above zero.
+
+5 Equivalence
+=============
+
+``make eqcheck`` proves the routed netlist of each top (``6_final.v``,
+written by the flow without filler cells) equal to a reference that
+synthesis writes from the same RTL, with the synthesis stages as hints.
+The check runs in mode ``replace`` with free registers: every power-up
+state of the netlist must act as some power-up state of the RTL, and
+registers need not pair one to one. ``golden_x`` is ``free``, because the
+reference holds no x, undriven net or full case at M = 32. The clock is
+``clk``, the only clock, and the budget is one hour of wall time. Only an
+exit code of 0 passes.
+
+The results are listed below.
+
+=============================== =========================== ===========================
+Figure                          Variant B (``dmg_rx_top``)  Variant A (``dmg_codec_top``)
+=============================== =========================== ===========================
+verdict                         equivalent (exit 0)         equivalent (exit 0)
+compare points of the netlist   76,267                      76,945
+wall time                       326 s on 2 threads          115 s on 4 threads
+=============================== =========================== ===========================
+
+To show that the job can fail, a copy of the routed netlist of variant B
+with one ``sg13g2_nand2_1`` replaced by an ``sg13g2_and2_1`` was run
+through the same job by hand. It was refused as not equivalent (exit 1).
+
+The checker's control rule for glitches on clocks and resets is a
+best-effort guard, and it signs off no clock-domain crossing. The design
+has one clock.
+
+6 Not Run
+=========
+
+The following checks were not run on these layouts:
+
+- KLayout DRC and LVS with the kit's decks. The router's own DRC and
+  antenna checks are the only physical checks.
+- Timing at the typical corner, and timing with more than one extraction
+  corner. Both corners use the platform's one set of extraction rules.
+- Layout at M = 256. Only synthesis and its estimate cover the full size.
+- A simulation of the synthesized or routed netlist.
+- An IR drop analysis with the switching activity of a test.
