@@ -209,6 +209,12 @@ for a later one.
 An accepted APPLY replaces the pending set of its side. A refused APPLY
 leaves it pending and unchanged.
 
+The decoder holds one pending set. With CTRL.SYNC_SET = 1 a set waits for
+the first frame that the far encoder marks for it, which can be a line
+delay away, so software must wait for IRQ_STATUS.DEC_TAKE before it writes
+the next APPLY_DEC. A second APPLY_DEC before that replaces the first set,
+and the marked frame is then decoded with the second.
+
 4.3 Shadow writes
 -----------------
 
