@@ -16,6 +16,12 @@ sim_run = $(SIM) sim --threads $(SIM_THREADS) --build-threads $(SIM_THREADS) \
 # $(call sim_random_init,module,seed)
 sim_random_init = --two-state=random:$(2) --two-state-module $(1)
 
+# Netlist on the kit's cell models, four-state from X. The models' specify
+# blocks are left out, so the run has zero delay and no timing check.
+# $(call sim_gate_run,file list,netlist,cell models,top,seed,defines and plusargs)
+sim_gate_run = $(SIM) sim --threads $(SIM_THREADS) --build-threads $(SIM_THREADS) \
+               -f $(1) $(2) $(foreach f,$(3),-v $(f)) -nospecify --top $(4) --seed $(5) $(6)
+
 # -----------------------------------------------------------------------------
 # Synthesis lint
 # -----------------------------------------------------------------------------
