@@ -154,6 +154,7 @@ help:
 	@echo "make mutants   deliberate one-line RTL faults against their tests"
 	@echo "make ber       BER study of the model"
 	@echo "make synth     synthesis of every shipped top at M = $(SYNTH_M), slow corner, 96 MHz"
+	@echo "make gls       top-level tests on the synthesized netlists, from X"
 	@echo "make versions  versions of the simulator and the synthesis tool"
 	@echo "make clean     remove $(BUILD)/"
 
@@ -416,6 +417,119 @@ $(BUILD)/synth/%.ok: FORCE
 	if [ $$rc -ne 0 ]; then grep -v '^Note' $$log | tail -n 5; echo "synth $*: exit code $$rc"; exit 1; fi; \
 	if grep -E '$(SYN_FINDING)' $$log; then echo "synth $*: findings in $$log"; exit 1; fi; \
 	case "$$verdict" in PASS*) touch $@ ;; *) exit 1 ;; esac
+
+# -----------------------------------------------------------------------------
+# Gate-level tests, outside CI
+# -----------------------------------------------------------------------------
+# A line of dv/gls/tests.list reads NAME SEED M [ARG ...], where an ARG is a
+# plusarg or the word codec (variant A). It runs the top-level testbench on
+# the netlist that make synth writes at that M, on the kit's cell models from
+# X, with the known-output check of dv/gls bound in. A netlist that is missing
+# or older than rtl/, syn/ or the synthesis script is synthesized first. A run
+# passes when the testbench passes, the known-output check passes and, on
+# variant A, every coded frame passes the H check. Runs go one at a time,
+# because two of them may need the same netlist.
+GLS_DIR        := $(BUILD)/gls
+GLS_TESTS      := dv/gls/tests.list
+GLS_LIST_rx    := dv/gls/rx.f
+GLS_LIST_codec := dv/gls/codec.f
+GLS_CELL_DIR   := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog
+GLS_CELLS      := $(GLS_CELL_DIR)/sg13g2_stdcell.v $(GLS_CELL_DIR)/sg13g2_udp.v
+GLS_TIMEOUT    ?= $(TEST_TIMEOUT)
+
+GLS_RUNS      := $(if $(wildcard $(GLS_TESTS)),$(shell awk '{ sub(/\#.*/, "") } \
+                   NF >= 3 && $$2 ~ /^[0-9]+$$/ && $$3 ~ /^[0-9]+$$/ { printf "gls-%d-%s-s%s-m%s\n", NR, $$1, $$2, $$3; next } \
+                   NF > 0 { printf "gls-badline-%d\n", NR }' $(GLS_TESTS)),gls-missing)
+GLS_RUNS      := $(or $(GLS_RUNS),gls-empty)
+GLS_RESULTS   := $(addprefix $(GLS_DIR)/,$(addsuffix .result,$(GLS_RUNS)))
+
+# Verdict of the known-output check from its closing line
+define gls_known
+awk '/^known outputs: / { seen = 1; fields = NF; start = $$3; reset = $$7; after = $$12; wrong = $$16 } \
+  END { \
+    if (!seen) print "FAIL no known-output summary"; \
+    else if (fields != 17) print "FAIL known-output summary not understood"; \
+    else if (start == 0) print "FAIL no control output unknown before reset, so the run did not start from X"; \
+    else if (reset == 0 || after == 0) print "FAIL no cycle checked in reset or after it"; \
+    else if (wrong != 0) print "FAIL " wrong " unknown or wrong control outputs"; \
+    else print "PASS " reset " cycles in reset and " after " after release"; \
+  }' $(1)
+endef
+
+.PHONY: gls gls-runs
+gls:
+	@rm -rf $(GLS_DIR)
+	@mkdir -p $(GLS_DIR)
+	@$(MAKE) --no-print-directory -k -j1 gls-runs || true
+	@passed=0; failed=0; \
+	for run in $(GLS_RUNS); do \
+	  result=$(GLS_DIR)/$$run.result; \
+	  if [ -f $$result ] && grep -q '^PASS' $$result; then \
+	    passed=$$((passed + 1)); \
+	  else \
+	    failed=$$((failed + 1)); \
+	    echo "failed: $$run ($$(cat $$result 2>/dev/null || echo no result))"; \
+	    grep -m 1 -A 4 '^ERROR' $(GLS_DIR)/$$run.log 2>/dev/null || true; \
+	    grep -m 1 '^known check: cycle' $(GLS_DIR)/$$run.log 2>/dev/null || true; \
+	  fi; \
+	done; \
+	echo "$$passed passed, $$failed failed"; \
+	test $$failed -eq 0
+
+gls-runs: $(GLS_RESULTS)
+
+$(GLS_DIR)/gls-badline-%.result:
+	@mkdir -p $(@D); verdict="FAIL line $* of $(GLS_TESTS) is not NAME SEED M [ARG ...]"; \
+	$(report)
+
+$(GLS_DIR)/gls-missing.result:
+	@mkdir -p $(@D); verdict="FAIL $(GLS_TESTS) is missing"; \
+	$(report)
+
+$(GLS_DIR)/gls-empty.result:
+	@mkdir -p $(@D); verdict="FAIL $(GLS_TESTS) holds no run"; \
+	$(report)
+
+$(GLS_DIR)/gls-%.result:
+	@mkdir -p $(@D); line=$(word 1,$(subst -, ,$*)); log=$(GLS_DIR)/gls-$*.log; out=$(GLS_DIR)/gls-$*; rc=0; \
+	set -- $$(sed -n "$${line}p" $(GLS_TESTS) | sed 's/#.*//'); \
+	name=$$1; seed=$$2; m=$$3; shift 3; \
+	variant=rx; args=""; \
+	for arg in "$$@"; do \
+	  case $$arg in \
+	    codec) variant=codec ;; \
+	    +*)    args="$$args $$arg" ;; \
+	    *)     verdict="FAIL bad word $$arg"; $(report); exit 0 ;; \
+	  esac; \
+	done; \
+	if [ $$variant = codec ]; then list=$(GLS_LIST_codec); top=$(TOP_codec); \
+	else list=$(GLS_LIST_rx); top=$(TOP_rx); fi; \
+	for cells in $(GLS_CELLS); do \
+	  test -f $$cells || { verdict="FAIL cell models $$cells missing"; $(report); exit 0; }; \
+	done; \
+	netlist=$(BUILD)/synth/$$variant-m$$m/$$top.v; \
+	if [ ! -f $$netlist ] || [ -n "$$(find rtl syn $(SYN_SCRIPT) -type f -newer $$netlist | head -n 1)" ]; then \
+	  $(MAKE) --no-print-directory $(BUILD)/synth/$$variant-m$$m.ok \
+	    || { verdict="FAIL synthesis of $$top at M = $$m"; $(report); exit 0; }; \
+	fi; \
+	rm -rf $$out; mkdir -p $$out; start=$$(date +%s); \
+	timeout $(GLS_TIMEOUT) $(call sim_gate_run,$$list,$$netlist,$(GLS_CELLS),$(TB_TOP),$$seed,+define+DMG_M=$$m +TEST=$$name +OUT=$$out $$args) \
+	  > $$log 2>&1 || rc=$$?; \
+	seconds=$$(($$(date +%s) - start)); \
+	bench=$$($(call sim_verdict,$$rc,$$log)); \
+	if [ $$variant = codec ] && [ "$${bench%% *}" = PASS ]; then \
+	  dumps=$$(ls $$out/coded_*.txt 2>/dev/null || true); \
+	  if [ -z "$$dumps" ]; then bench="FAIL no coded frame dumped for the H check"; \
+	  elif ! $(PYTHON) dv/scripts/dmg_code.py $$dumps >> $$log 2>&1; then bench="FAIL H check of the coded frames"; \
+	  else bench="$$bench, $$(echo $$dumps | wc -w) coded dumps H-checked"; fi; \
+	fi; \
+	known=$$($(call gls_known,$$log)); \
+	if [ "$${bench%% *}" = PASS ] && [ "$${known%% *}" = PASS ]; then \
+	  verdict="PASS $${bench#PASS }; known outputs $${known#PASS }; $$seconds s"; \
+	else \
+	  verdict="FAIL testbench $$bench; known outputs $$known; $$seconds s"; \
+	fi; \
+	$(report)
 
 .PHONY: FORCE
 FORCE:
