@@ -321,3 +321,67 @@ no information, so its encoder ports are checked only while idle. With the
 that run compares hard decisions with the far model only and none with the
 information sent (known issue K11). Walking-one information (case R3) is
 not driven here, and the transmitter's own line input stays idle.
+
+6 Gate-Level Tests
+==================
+
+6.1 Runs
+--------
+
+``make gls`` runs the top-level testbench and the reference model on the
+synthesized netlists of both tops, outside CI. Each line of
+``dv/gls/tests.list`` names a test, a seed and M, and the word ``codec``
+selects variant A. The netlist is the one that ``make synth`` writes at
+that M, and it is synthesized again when it is missing or older than the
+RTL, the constraints or the synthesis script. The cells run on the
+behavioural models of the IHP SG13G2 standard cell library with their
+timing left out, so the runs have zero delay. The simulator runs in four
+states with no random start values, so every flop without a reset starts
+at X.
+
+The runs are listed below, all at M = 32.
+
+================ ======= ====================================================================
+Test             Top     Purpose
+================ ======= ====================================================================
+t1_smoke         B       two frames of the reset set with T = 1, from the X start
+t_reset          B       resets in mid-traffic, and accesses and a start of frame in the
+                         first cycle after them
+t_regs           B       every register and access rule
+t1_smoke         A       the same, with the encoder busy on random frames
+t_codec_reset    A       resets with the encoder, its buffer and the decoder busy
+t_regs           A       every register and access rule on variant A
+================ ======= ====================================================================
+
+6.2 Checks
+----------
+
+Every run compares each output beat, ``irq``, ``s_info_tready``, the coded
+output and every APB read with the model in every cycle, as the RTL runs do,
+and a variant A run H-checks every coded frame. The comparison is four-state,
+so an X on a compared output fails the run.
+
+A known-output checker (``dv/gls``) is bound into the testbench top and
+samples the control outputs at every falling clock edge. While ``rst_n`` is
+low it expects the values that the Deming-LDPC Interface, section 5, gives
+in reset: every TVALID low, ``s_info_tready`` low, ``irq`` low, PREADY high
+and, in an access phase, PSLVERR low. From the first cycle after the
+release, the one that begins at the clock edge where ``rst_n`` rises, every
+TVALID and TLAST, ``s_info_tready``, PREADY, PSLVERR and ``irq`` must be 0
+or 1 in every cycle. The checker also counts the control outputs that are
+unknown before the first reset, and a run in which none is unknown fails,
+because it did not start from X. The last step of t_reset makes an access
+phase in reset.
+
+6.3 Limits
+----------
+
+The following are not checked at gate level:
+
+- The assertions inside the RTL modules, which the netlist does not hold.
+  The testbench itself reads the design only at its ports, so nothing of it
+  is left out.
+- Timing. Setup, hold and delays are the layout's checks.
+- The routed netlist, the loopback bench and the builds at M = 8 and 256.
+- TLAST in reset, which the Interface does not define, and the TDATA and
+  TUSER of the decoder output while TVALID is low.
