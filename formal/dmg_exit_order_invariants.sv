@@ -195,16 +195,16 @@ module dmg_exit_order_invariants
       beat = BEAT_W'(cycle + CYCLE_W'(BEATS - 1 - SEND_END));
     end
 
-    ok[9] = (u_core.u_exit.wr_ptr_q == (read_buffer ^ pending)) &&
-            (u_core.u_exit.full_q[read_buffer] == pending) &&
-            (!pending || same(flags_of_exit(u_core.u_exit.meta_q[read_buffer]), held));
+    ok[9] = (u_core.u_exit.u_syndrome.wr_ptr_q == (read_buffer ^ pending)) &&
+            (u_core.u_exit.u_syndrome.full_q[read_buffer] == pending) &&
+            (!pending || same(flags_of_exit(u_core.u_exit.u_syndrome.meta_q[read_buffer]), held));
 
     ok[10] = (u_core.u_exit.send_active_q == active) &&
-             (u_core.u_exit.full_q[!read_buffer] == active);
+             (u_core.u_exit.u_syndrome.full_q[!read_buffer] == active);
     if (active) begin
       ok[10] = ok[10] && (u_core.u_exit.send_beat_q == beat) &&
                (u_core.u_exit.send_buf_q == !read_buffer) &&
-               same(flags_of_exit(u_core.u_exit.meta_q[!read_buffer]), sending) &&
+               same(flags_of_exit(u_core.u_exit.u_syndrome.meta_q[!read_buffer]), sending) &&
           (u_core.u_exit.send_first_q == sending.first) && (
           u_core.u_exit.send_last_q == sending.last) && (u_core.u_exit.send_tail_q == sending.tail);
     end

@@ -48,6 +48,7 @@ UNITS = {
     "rtl/dmg_sequencer.sv":       ("control", "top:t_corners"),
     "rtl/dmg_code_table.sv":      ("control", "top:t_all_t"),
     "rtl/dmg_exit.sv":            ("control", "top:t_corners"),
+    "rtl/dmg_exit_syndrome.sv":   ("control", "top:t_corners"),
     "rtl/dmg_regfile.sv":         ("control", "top:t_regs"),
     "rtl/dmg_cyclic_shifter.sv":  ("data",    "unit:cyclic_shifter"),
     "rtl/dmg_check_unit.sv":      ("data",    "unit:row_processor"),
