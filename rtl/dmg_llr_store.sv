@@ -36,12 +36,33 @@ module dmg_llr_store
     output position_t              exit_data
 );
 
+  typedef position_t [GROUP_BANKS-1:0] group_banks_t;
+  typedef logic [COLS-1:0][COPIES-1:0][GROUP_BANKS-1:0] lane_hot_t;
+
+  // ---------------------------------------------------------------------------
+  // Helpers
+  // ---------------------------------------------------------------------------
+  // One-hot read of a group, each lane run behind its own select copy
+  function automatic position_t read_group(input group_banks_t banks, input lane_hot_t hot);
+    position_t result;
+    result = '0;
+    for (int s = 0; s < GROUP_BANKS; s++) begin
+      for (int c = 0; c < COLS; c++) begin
+        for (int n = 0; n < M; n++) begin
+          if (hot[c][n/COPY_LANES][s]) begin
+            result[c][n] = result[c][n] | banks[s][c][n];
+          end
+        end
+      end
+    end
+    return result;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Banks
   // ---------------------------------------------------------------------------
-  position_t                                bank_data  [    NB];
-  position_t                                group_bank [GROUPS] [GROUP_BANKS];
-  logic      [NB-1:0][COLS-1:0][COPIES-1:0] wb_hit;
+  group_banks_t                                group_bank[GROUPS];
+  logic         [NB-1:0][COLS-1:0][COPIES-1:0] wb_hit;
 
   for (genvar b = 0; b < NB; b++) begin : g_bank
     localparam int unsigned GROUP = b % GROUPS;
@@ -66,58 +87,35 @@ module dmg_llr_store
         end
       end
 
-      assign bank_data[b][c]           = column_q;
       assign group_bank[GROUP][SEL][c] = column_q;
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Group reads
+  // Reads
   // ---------------------------------------------------------------------------
-  // One-hot reads, each lane run behind its own select copy
-  always_comb begin
-    foreach (issue_data[k]) begin
-      issue_data[k] = '0;
-    end
-    foreach (group_bank[k, s]) begin
-      for (int c = 0; c < COLS; c++) begin
-        for (int n = 0; n < M; n++) begin
-          if (issue_hot[k][c][n/COPY_LANES][s]) begin
-            issue_data[k][c][n] = issue_data[k][c][n] | group_bank[k][s][c][n];
-          end
-        end
+  lane_hot_t [GROUPS-1:0] exit_group_hot;
+  position_t [GROUPS-1:0] exit_group_data;
+
+  // Bank b is select b / GROUPS of group b mod GROUPS
+  for (genvar b = 0; b < NB; b++) begin : g_exit_hot
+    for (genvar c = 0; c < COLS; c++) begin : g_col
+      for (genvar r = 0; r < COPIES; r++) begin : g_run
+        assign exit_group_hot[b%GROUPS][c][r][b/GROUPS] = exit_hot[c][r][b];
       end
     end
   end
 
-  always_comb begin
-    foreach (wb_data[k]) begin
-      wb_data[k] = '0;
-    end
-    foreach (group_bank[k, s]) begin
-      for (int c = 0; c < COLS; c++) begin
-        for (int n = 0; n < M; n++) begin
-          if (wb_hot[k][c][n/COPY_LANES][s]) begin
-            wb_data[k][c][n] = wb_data[k][c][n] | group_bank[k][s][c][n];
-          end
-        end
-      end
-    end
+  for (genvar k = 0; k < GROUPS; k++) begin : g_read
+    assign issue_data[k]      = read_group(group_bank[k], issue_hot[k]);
+    assign wb_data[k]         = read_group(group_bank[k], wb_hot[k]);
+    assign exit_group_data[k] = read_group(group_bank[k], exit_group_hot[k]);
   end
 
-  // ---------------------------------------------------------------------------
-  // Exit read
-  // ---------------------------------------------------------------------------
   always_comb begin
     exit_data = '0;
-    foreach (bank_data[b]) begin
-      for (int c = 0; c < COLS; c++) begin
-        for (int n = 0; n < M; n++) begin
-          if (exit_hot[c][n/COPY_LANES][b]) begin
-            exit_data[c][n] = exit_data[c][n] | bank_data[b][c][n];
-          end
-        end
-      end
+    for (int k = 0; k < GROUPS; k++) begin
+      exit_data = exit_data | exit_group_data[k];
     end
   end
 
@@ -127,20 +125,20 @@ module dmg_llr_store
 `ifndef SYNTHESIS
   localparam post_t POST_FLOOR = post_t'(-POST_MAX - 1);
 
-  logic [    NB-1:0]           wb_bank_hit;
-  logic [    NB-1:0]           commit_hit;
-  logic                        commit_hot_ok;
-  logic                        exit_hot_ok;
-  logic [GROUPS-1:0]           issue_hot_ok;
-  group_hot_t                  issue_hot_want;
-  group_hot_t                  wb_hot_want;
-  logic [GROUPS-1:0]           wb_hot_ok;
-  logic                        commit_bank_ok;
-  logic                        commit_floor;
-  logic                        exit_bank_ok;
-  logic [GROUPS-1:0]           issue_sel_ok;
-  logic [GROUPS-1:0]           wb_sel_ok;
-  logic [GROUPS-1:0][COLS-1:0] wb_bad;
+  logic       [    NB-1:0]           wb_bank_hit;
+  logic       [    NB-1:0]           commit_hit;
+  logic                              commit_hot_ok;
+  logic                              exit_hot_ok;
+  logic       [GROUPS-1:0]           issue_hot_ok;
+  group_hot_t                        issue_hot_want;
+  group_hot_t                        wb_hot_want;
+  logic       [GROUPS-1:0]           wb_hot_ok;
+  logic                              commit_bank_ok;
+  logic                              commit_floor;
+  logic                              exit_bank_ok;
+  logic       [GROUPS-1:0]           issue_sel_ok;
+  logic       [GROUPS-1:0]           wb_sel_ok;
+  logic       [GROUPS-1:0][COLS-1:0] wb_bad;
 
   // Issue and exit selects come without a valid, so an unknown select is
   // left to the datapath and only a known select is range checked.
