@@ -9,8 +9,8 @@ Deming-LDPC Layout Results
 
 Both shipped tops, variant B (``dmg_rx_top``) and variant A
 (``dmg_codec_top``), are laid out whole at the reduced circulant size
-M = 32, because the full size (about 1.8 million cells) is beyond the
-layout budget of the project. ``make pnr`` runs, for each top in turn:
+M = 32. The full size (about 1.8 million cells) is synthesized and timed by
+``make synth`` only. ``make pnr`` runs, for each top in turn:
 
 1. Synthesis at M = 32 with the script and constraints of ``make synth``
    (Deming-LDPC Synthesis Results, section 4). Registers keep the polarity
