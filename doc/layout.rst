@@ -89,62 +89,71 @@ from its report and from its metrics, and both must be zero.
 =========
 
 The figures below were measured by ``make pnr`` on the RTL of commit
-``8dbb9d3``. Slacks are those of the routed and extracted layout, at
+``11c36e2``. Slacks are those of the routed and extracted layout, at
 96 MHz, with the port delays of the constraint file.
 
 =============================== =========================== ===========================
 Figure                          Variant B (``dmg_rx_top``)  Variant A (``dmg_codec_top``)
 =============================== =========================== ===========================
-cells (without fillers)         254,017                     246,745
-cell area                       3.388 mm²                   3.366 mm²
-utilization                     51.8 %                      51.5 %
-hold buffers of the clock step  19,254                      19,730
-setup, slow, worst              +2.495 ns                   +2.133 ns
+cells (without fillers)         253,486                     248,502
+cell area                       3.383 mm²                   3.370 mm²
+utilization                     51.7 %                      51.5 %
+hold buffers of the clock step  19,418                      19,928
+setup, slow, worst              +2.236 ns                   +2.409 ns
 setup, slow, total negative     0 ns                        0 ns
-hold, slow, worst               +0.412 ns                   +0.417 ns
-setup, fast, worst              +5.417 ns                   +3.159 ns
+hold, slow, worst               +0.344 ns                   +0.406 ns
+setup, fast, worst              +5.318 ns                   +3.274 ns
 setup, fast, total negative     0 ns                        0 ns
-hold, fast, worst               +0.180 ns                   +0.140 ns
+hold, fast, worst               +0.161 ns                   +0.154 ns
 router DRC violations           0                           0
-nets without wires              0 of 254,072                0 of 246,808
+nets without wires              0 of 253,534                0 of 248,566
 antenna violations              0                           0
-wire length                     17.13 m                     14.79 m
-worst IR drop, VDD and VSS      2.4 mV, 2.6 mV              2.7 mV, 2.7 mV
-power, slow and fast            0.19 W, 0.29 W              0.23 W, 0.35 W
-run time, floorplan to GDS      879 s                       789 s
+slew, capacitance and fan-out   0                           0
+violations
+wire length                     16.63 m                     14.88 m
+worst IR drop, VDD and VSS      2.4 mV, 2.4 mV              1.8 mV, 1.8 mV
+run time, floorplan to GDS      651 s                       427 s
 verdict                         pass                        pass
 =============================== =========================== ===========================
 
-The power figures are the flow's estimate with its default switching
-activity, not a measured activity of a test. The run time is the wall time
-of the flow on four threads of a machine shared with other work, and
-synthesis adds about 45 s.
+The IR drop is the flow's static analysis with its vectorless power
+estimate, which moved by a factor of three between runs of variant A on
+two sources of this release. It shows that the platform grid has margin,
+and it is no power figure. The run time is the wall time of the flow on
+four threads of a machine shared with other work, and synthesis adds
+about 45 s.
 
 The worst path of each check is listed below, as start and end point.
 
 ======== ====== ========================================= =========================================
 Top      Check  Start                                     End
 ======== ====== ========================================= =========================================
-B        setup, code table ``issue_hot_q[21]``            row processor ``load_post[793]``
+B        setup, code table ``issue_hot_q[13]``            row processor ``load_post[662]``
          slow
-B        hold,  ``apb_paddr[2]``                          register file ``table_index_q[0]``
+B        hold,  ``s_line_tdata[17]``                      slotter ``in_data_q[17]``
          slow
-B        setup, ``rst_n``                                 row processor ``load_valid`` (recovery)
+B        setup, register file ``table_index_q[3]``        ``apb_prdata[0]``
          fast
-B        hold,  row processor ``result_state[484]``       message store ``state_q[484]`` of
-         fast                                             entry 6
+B        hold,  check unit 17 ``update_min1[4]``          row processor ``result_state[361]``
+         fast
 A        setup, ``rst_n``                                 ``s_info_tready`` (its reset term)
          slow
-A        hold,  message store ``state_q[320]`` of         row processor ``load_state[320]``
-         slow   entry 2
+A        hold,  ``apb_pwdata[4]``                         register file ``shadow_q[183]``
+         slow
 A        setup, ``rst_n``                                 ``s_info_tready`` (its reset term)
          fast
-A        hold,  message store ``state_q[320]`` of         row processor ``load_state[320]``
-         fast   entry 2
+A        hold,  row processor ``result_state[277]``       message store ``state_q[277]`` of
+         fast                                             entry 1
 ======== ====== ========================================= =========================================
 
 The fast hold slack of both tops lies under the margin of 0.2 ns that the
-repair aims at, but above zero.
+repair aims at, but above zero. The reset net reaches the registers through
+chains of up to about 40 buffers, and recovery still meets with more than
+2 ns to spare at the slow corner.
+
+An earlier run on the RTL of commit ``8dbb9d3`` also passed on both tops,
+with a worst slow setup slack of +2.495 ns (variant B) and +2.133 ns
+(variant A) and a worst fast hold slack of +0.180 ns and +0.140 ns.
 
 5 Equivalence
 =============
@@ -159,19 +168,22 @@ reference holds no x, undriven net or full case at M = 32. The clock is
 ``clk``, the only clock, and the budget is one hour of wall time. Only an
 exit code of 0 passes.
 
-The results are listed below.
+The results on the layouts of section 4 are listed below.
 
 =============================== =========================== ===========================
 Figure                          Variant B (``dmg_rx_top``)  Variant A (``dmg_codec_top``)
 =============================== =========================== ===========================
 verdict                         equivalent (exit 0)         equivalent (exit 0)
 compare points of the netlist   76,267                      76,945
-wall time                       326 s on 2 threads          115 s on 4 threads
+wall time                       130 s on 2 threads          105 s on 4 threads
 =============================== =========================== ===========================
 
+The layouts of the earlier run (commit ``8dbb9d3``) were proved equivalent
+as well.
+
 To show that the job can fail, a copy of the routed netlist of variant B
-with one ``sg13g2_nand2_1`` replaced by an ``sg13g2_and2_1`` was run
-through the same job by hand. It was refused as not equivalent (exit 1).
+of the earlier run, with one ``sg13g2_nand2_1`` replaced by an
+``sg13g2_and2_1``, was run through the same job by hand. It was refused as not equivalent (exit 1).
 
 The checker's control rule for glitches on clocks and resets is a
 best-effort guard, and it signs off no clock-domain crossing. The design
@@ -187,5 +199,5 @@ The following checks were not run on these layouts:
 - Timing at the typical corner, and timing with more than one extraction
   corner. Both corners use the platform's one set of extraction rules.
 - Layout at M = 256. Only synthesis and its estimate cover the full size.
-- A simulation of the synthesized or routed netlist.
+- A simulation of the routed netlist.
 - An IR drop analysis with the switching activity of a test.
