@@ -1,9 +1,10 @@
 // =============================================================================
-// dmg_regfile.sv : APB4 register file, APPLY checks and counters
+// dmg_regfile.sv : APB4 access, shadow set, APPLY and read data
 // =============================================================================
 
 module dmg_regfile
   import dmg_pkg::*;
+  import dmg_reg_pkg::*;
 #(
     parameter type apb_req_t    = dmg_pkg::apb_req_t,
     parameter type apb_rsp_t    = dmg_pkg::apb_rsp_t,
@@ -13,6 +14,8 @@ module dmg_regfile
     parameter type enc_ctrl_t   = dmg_pkg::enc_ctrl_t,
     parameter type enc_status_t = dmg_pkg::enc_status_t,
     parameter type exit_stats_t = dmg_pkg::exit_stats_t,
+    parameter type event_req_t  = dmg_reg_pkg::event_req_t,
+    parameter type event_rsp_t  = dmg_reg_pkg::event_rsp_t,
     parameter bit  VARIANT_A    = 1'b1
 ) (
     input logic clk,
@@ -51,7 +54,6 @@ module dmg_regfile
   // Register map
   // ---------------------------------------------------------------------------
   typedef logic [APB_ADDR_W-1:0] addr_t;
-  typedef logic [APB_DATA_W-1:0] word_t;
 
   // verilog_format: off
   localparam addr_t ADDR_ID           = 12'h000;
@@ -75,17 +77,6 @@ module dmg_regfile
 
   localparam word_t ID_VALUE = 32'h444D_4701;
 
-  // Counters, in address order
-  localparam int unsigned CNT_POSITIONS  = 0;
-  localparam int unsigned CNT_CORRECTED  = 1;
-  localparam int unsigned CNT_UNSAT      = 2;
-  localparam int unsigned CNT_CADENCE    = 3;
-  localparam int unsigned CNT_RECON_DROP = 4;
-  localparam int unsigned CNT_UNSAT_POS  = 5;
-  localparam int unsigned CNT_ENC_LATE   = 6;
-  localparam int unsigned CNT_ENC_LAST   = 7;
-  localparam int unsigned COUNTERS       = 8;
-
   // Listed registers, one select bit each, counters last
   localparam int unsigned SEL_ID           = 0;
   localparam int unsigned SEL_PARAM        = 1;
@@ -107,15 +98,6 @@ module dmg_regfile
   localparam int unsigned SEL_COUNTERS     = 17;
   localparam int unsigned SELECTS          = SEL_COUNTERS + COUNTERS;
 
-  // IRQ_STATUS bits
-  localparam int unsigned IRQ_REFUSED    = 0;
-  localparam int unsigned IRQ_CADENCE    = 1;
-  localparam int unsigned IRQ_RECON_DROP = 2;
-  localparam int unsigned IRQ_UNSAT      = 3;
-  localparam int unsigned IRQ_ENC_ERR    = 4;
-  localparam int unsigned IRQ_DEC_TAKE   = 5;
-  localparam int unsigned IRQ_W          = 6;
-
   // CTRL bits
   localparam int unsigned CTRL_DEC_EN   = 0;
   localparam int unsigned CTRL_ENC_EN   = 1;
@@ -128,9 +110,6 @@ module dmg_regfile
 
   localparam int unsigned ENTRIES  = T_MAX * DL * COLS;
   localparam int unsigned ENTRY_AW = $clog2(ENTRIES);
-  localparam int unsigned INC_W    = CORR_W;
-  localparam int unsigned COUNT_LOW_W  = 12;
-  localparam int unsigned COUNT_HIGH_W = APB_DATA_W - COUNT_LOW_W;
   localparam int unsigned SPAN_W   = 2 * W_W + 2;
   localparam int unsigned BYTES    = APB_DATA_W / 8;
 
@@ -192,54 +171,46 @@ module dmg_regfile
   // ---------------------------------------------------------------------------
   // Declarations
   // ---------------------------------------------------------------------------
-  addr_t                                     addr;
-  logic                                      setup;
-  logic                                      hit_table;
-  logic          [  ENTRY_AW-1:0]            table_index;
-  select_t                                   select;
-  logic                                      read_only;
+  addr_t                          addr;
+  logic                           setup;
+  logic                           hit_table;
+  logic          [  ENTRY_AW-1:0] table_index;
+  select_t                        select;
+  logic                           read_only;
 
-  select_t                                   write_select_q;
-  select_t                                   read_select_q;
-  logic                                      error_q;
-  logic          [     BYTES-1:0]            strobe_q;
-  logic          [  ENTRY_AW-1:0]            table_index_q;
-  word_t                                     write_mask;
-  logic          [   PHASE_W-1:0]            table_phase;
-  logic          [$clog2(DL)-1:0]            table_offset;
-  logic                                      table_column;
+  select_t                        write_select_q;
+  select_t                        read_select_q;
+  logic                           error_q;
+  logic          [     BYTES-1:0] strobe_q;
+  logic          [  ENTRY_AW-1:0] table_index_q;
+  word_t                          write_mask;
+  logic          [   PHASE_W-1:0] table_phase;
+  logic          [$clog2(DL)-1:0] table_offset;
+  logic                           table_column;
 
-  logic          [    CTRL_W-1:0]            ctrl_q;
-  logic          [    CTRL_W-1:0]            ctrl_d;
-  logic          [     IRQ_W-1:0]            irq_status_q;
-  logic          [     IRQ_W-1:0]            irq_enable_q;
-  logic          [     IRQ_W-1:0]            irq_status_d;
-  logic          [     IRQ_W-1:0]            irq_enable_d;
-  logic          [     IRQ_W-1:0]            irq_event;
-  logic          [     IRQ_W-1:0]            irq_clear;
-  logic                                      irq_q;
+  logic          [    CTRL_W-1:0] ctrl_q;
+  logic          [    CTRL_W-1:0] ctrl_d;
 
-  cfg_t                                      shadow_q;
-  entries_t                                  shadow_entries;
-  apply_status_e                             shadow_code;
-  logic                                      apply_dec;
-  logic                                      apply_enc;
-  logic                                      accepted;
+  cfg_t                           shadow_q;
+  entries_t                       shadow_entries;
+  apply_status_e                  shadow_code;
+  logic                           apply_dec;
+  logic                           apply_enc;
+  logic                           accepted;
 
-  cfg_t                                      dec_pending_q;
-  logic                                      dec_pending_valid_q;
-  apply_status_e                             dec_code_q;
-  cfg_t                                      enc_pending_q;
-  logic                                      enc_pending_valid_q;
-  apply_status_e                             enc_code_q;
-  logic                                      enc_take;
+  cfg_t                           dec_pending_q;
+  logic                           dec_pending_valid_q;
+  apply_status_e                  dec_code_q;
+  cfg_t                           enc_pending_q;
+  logic                           enc_pending_valid_q;
+  apply_status_e                  enc_code_q;
+  logic                           enc_take;
 
-  word_t         [  COUNTERS-1:0]            count_q;
-  logic          [  COUNTERS-1:0][INC_W-1:0] increment;
-  logic          [  COUNTERS-1:0][INC_W-1:0] increment_q;
+  event_req_t                     event_req;
+  event_rsp_t                     event_rsp;
 
-  word_t         [   SELECTS-1:0]            read_value;
-  word_t                                     read_data;
+  word_t         [   SELECTS-1:0] read_value;
+  word_t                          read_data;
 
   // ---------------------------------------------------------------------------
   // Address decode
@@ -444,101 +415,35 @@ module dmg_regfile
   end
 
   // ---------------------------------------------------------------------------
-  // Interrupts
+  // Counters and interrupt
   // ---------------------------------------------------------------------------
   always_comb begin
-    irq_event                 = '0;
-    irq_event[IRQ_REFUSED]    = (apply_dec || apply_enc) && !accepted;
-    irq_event[IRQ_CADENCE]    = dec_status.cadence_err;
-    irq_event[IRQ_RECON_DROP] = dec_status.recon_drop;
-    irq_event[IRQ_UNSAT]      = exit_stats.valid && exit_stats.unsat_flag;
-    irq_event[IRQ_ENC_ERR]    = VARIANT_A && ((enc_status.late_beats != '0) || enc_status.last_err);
-    irq_event[IRQ_DEC_TAKE]   = dec_status.take;
+    event_req                  = '0;
+    event_req.irq_status_write = write_select_q[SEL_IRQ_STATUS];
+    event_req.irq_enable_write = write_select_q[SEL_IRQ_ENABLE];
+    event_req.clear            = write_select_q[SEL_COUNTERS+:COUNTERS];
+    event_req.data             = apb_req.pwdata;
+    event_req.mask             = write_mask;
+    event_req.refused          = (apply_dec || apply_enc) && !accepted;
   end
 
-  always_comb begin
-    irq_clear    = '0;
-    irq_enable_d = irq_enable_q;
-    if (write_select_q[SEL_IRQ_STATUS]) begin
-      irq_clear = apb_req.pwdata[IRQ_W-1:0] & write_mask[IRQ_W-1:0];
-    end
-    if (write_select_q[SEL_IRQ_ENABLE]) begin
-      irq_enable_d = IRQ_W'(merge(word_t'(irq_enable_q), apb_req.pwdata, write_mask));
-    end
-    irq_status_d = (irq_status_q & ~irq_clear) | irq_event;
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      irq_status_q <= '0;
-      irq_enable_q <= '0;
-      irq_q        <= 1'b0;
-    end else begin
-      irq_status_q <= irq_status_d;
-      irq_enable_q <= irq_enable_d;
-      irq_q        <= |(irq_status_d & irq_enable_d);
-    end
-  end
-
-  assign irq = irq_q;
-
-  // ---------------------------------------------------------------------------
-  // Counters
-  // ---------------------------------------------------------------------------
-  always_comb begin
-    increment = '0;
-    if (exit_stats.valid) begin
-      increment[CNT_POSITIONS] = INC_W'(1);
-      increment[CNT_CORRECTED] = INC_W'(exit_stats.corrected);
-      increment[CNT_UNSAT]     = INC_W'(exit_stats.unsat);
-      increment[CNT_UNSAT_POS] = INC_W'(exit_stats.unsat_flag);
-    end
-    increment[CNT_CADENCE]    = INC_W'(dec_status.cadence_err);
-    increment[CNT_RECON_DROP] = INC_W'(dec_status.recon_drop);
-    if (VARIANT_A) begin
-      increment[CNT_ENC_LATE] = INC_W'(enc_status.late_beats);
-      increment[CNT_ENC_LAST] = INC_W'(enc_status.last_err);
-    end
-  end
-
-  // Events are registered first, so the counter adders start from flops and
-  // every counter counts its event one clock later than it occurs.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      increment_q <= '0;
-    end else begin
-      increment_q <= increment;
-    end
-  end
-
-  // The low part adds the increment. The high part is incremented ahead from
-  // its own flops and taken on a carry, so no carry ripples through all 32
-  // bits. A clearing write leaves the increment of its clock.
-  for (genvar k = 0; k < COUNTERS; k++) begin : g_counter
-    logic [   COUNT_LOW_W:0] low_sum;
-    logic [COUNT_HIGH_W-1:0] high_next;
-    logic                    high_full;
-    logic                    clear;
-
-    assign clear     = write_select_q[SEL_COUNTERS+k];
-    assign low_sum   = {1'b0, count_q[k][COUNT_LOW_W-1:0]} + (COUNT_LOW_W + 1)'(increment_q[k]);
-    assign high_next = count_q[k][APB_DATA_W-1:COUNT_LOW_W] + COUNT_HIGH_W'(1);
-    assign high_full = &count_q[k][APB_DATA_W-1:COUNT_LOW_W];
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        count_q[k] <= '0;
-      end else if (clear) begin
-        count_q[k] <= APB_DATA_W'(increment_q[k]);
-      end else if (low_sum[COUNT_LOW_W] && high_full) begin
-        count_q[k] <= '1;
-      end else if (low_sum[COUNT_LOW_W]) begin
-        count_q[k] <= {high_next, low_sum[COUNT_LOW_W-1:0]};
-      end else begin
-        count_q[k][COUNT_LOW_W-1:0] <= low_sum[COUNT_LOW_W-1:0];
-      end
-    end
-  end
+  dmg_reg_events #(
+      .event_req_t (event_req_t),
+      .event_rsp_t (event_rsp_t),
+      .dec_status_t(dec_status_t),
+      .enc_status_t(enc_status_t),
+      .exit_stats_t(exit_stats_t),
+      .VARIANT_A   (VARIANT_A)
+  ) u_events (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .event_req (event_req),
+      .event_rsp (event_rsp),
+      .dec_status(dec_status),
+      .enc_status(enc_status),
+      .exit_stats(exit_stats),
+      .irq       (irq)
+  );
 
   // ---------------------------------------------------------------------------
   // Read and response
@@ -557,8 +462,8 @@ module dmg_regfile
     read_value[SEL_STATUS][9]             = enc_pending_valid_q;
     read_value[SEL_STATUS][10]            = dec_status.idle;
     read_value[SEL_STATUS][11]            = dec_status.wait_idle;
-    read_value[SEL_IRQ_STATUS][IRQ_W-1:0] = irq_status_q;
-    read_value[SEL_IRQ_ENABLE][IRQ_W-1:0] = irq_enable_q;
+    read_value[SEL_IRQ_STATUS][IRQ_W-1:0] = event_rsp.irq_status;
+    read_value[SEL_IRQ_ENABLE][IRQ_W-1:0] = event_rsp.irq_enable;
     read_value[SEL_CFG_W][W_W-1:0]        = shadow_q.w;
     read_value[SEL_CFG_I][I_W-1:0]        = shadow_q.i;
     read_value[SEL_CFG_P][P_W-1:0]        = shadow_q.p;
@@ -579,7 +484,7 @@ module dmg_regfile
 
     read_value[SEL_TABLE][SHIFT_W-1:0] = shadow_entries[table_index_q];
     for (int k = 0; k < COUNTERS; k++) begin
-      read_value[SEL_COUNTERS+k] = count_q[k];
+      read_value[SEL_COUNTERS+k] = event_rsp.count[k];
     end
   end
 
@@ -676,10 +581,6 @@ module dmg_regfile
     else $error("encoder control active in variant B");
   end
 
-  a_irq_level :
-  assert property (@(posedge clk) disable iff (!rst_n) irq == |(irq_status_q & irq_enable_q))
-  else $error("irq does not follow IRQ_STATUS and IRQ_ENABLE");
-
   a_shadow_code_current :
   assert property (@(posedge clk) disable iff (!rst_n)
     (apply_dec || apply_enc) |-> (shadow_code == check_set(
@@ -687,14 +588,6 @@ module dmg_regfile
   )))
   else $error("APPLY met a shadow check that is one write behind");
 
-  for (genvar k = 0; k < COUNTERS; k++) begin : g_check_counter
-    a_counter_no_wrap :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      !write_select_q[SEL_COUNTERS+k] |=> count_q[k] >= $past(
-        count_q[k]
-    ))
-    else $error("counter %0d wrapped from %0h to %0h", k, $past(count_q[k]), count_q[k]);
-  end
 `endif
 
 endmodule

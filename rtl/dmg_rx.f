@@ -1,5 +1,6 @@
 +incdir+rtl
 rtl/dmg_pkg.sv
+rtl/dmg_reg_pkg.sv
 rtl/dmg_cyclic_shifter.sv
 rtl/dmg_check_unit.sv
 rtl/dmg_row_processor.sv
@@ -11,5 +12,6 @@ rtl/dmg_slotter.sv
 rtl/dmg_sequencer.sv
 rtl/dmg_exit.sv
 rtl/dmg_decoder_core.sv
+rtl/dmg_reg_events.sv
 rtl/dmg_regfile.sv
 rtl/dmg_rx_top.sv

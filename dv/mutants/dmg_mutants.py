@@ -49,6 +49,7 @@ UNITS = {
     "rtl/dmg_code_table.sv":      ("control", "top:t_all_t"),
     "rtl/dmg_exit.sv":            ("control", "top:t_corners"),
     "rtl/dmg_regfile.sv":         ("control", "top:t_regs"),
+    "rtl/dmg_reg_events.sv":      ("control", "top:t_regs"),
     "rtl/dmg_cyclic_shifter.sv":  ("data",    "unit:cyclic_shifter"),
     "rtl/dmg_check_unit.sv":      ("data",    "unit:row_processor"),
     "rtl/dmg_row_processor.sv":   ("data",    "unit:row_processor"),

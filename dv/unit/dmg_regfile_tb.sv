@@ -193,9 +193,9 @@ module dmg_regfile_tb;
   // values would take too long.
   function automatic void preset_counter(input int unsigned index, input word_t value);
     if (variant) begin
-      dut_a.count_q[index] = value;
+      dut_a.u_events.count_q[index] = value;
     end else begin
-      dut_b.count_q[index] = value;
+      dut_b.u_events.count_q[index] = value;
     end
   endfunction
 
