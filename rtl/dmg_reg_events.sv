@@ -41,6 +41,11 @@ module dmg_reg_events
   localparam int unsigned COUNT_HIGH_W = APB_DATA_W - COUNT_LOW_W;
   // verilog_format: on
 
+  // One carry at most per clock, or the pending carry below would drop one
+  if (INC_W >= COUNT_LOW_W) begin : g_check_low_width
+    $error("counter increment of %0d bits needs a wider low part", INC_W);
+  end
+
   // ---------------------------------------------------------------------------
   // Declarations
   // ---------------------------------------------------------------------------
@@ -54,7 +59,7 @@ module dmg_reg_events
 
   logic  [COUNTERS-1:0][INC_W-1:0] increment;
   logic  [COUNTERS-1:0][INC_W-1:0] increment_q;
-  word_t [COUNTERS-1:0]            count_q;
+  word_t [COUNTERS-1:0]            count;
 
   // ---------------------------------------------------------------------------
   // Interrupts
@@ -128,33 +133,51 @@ module dmg_reg_events
   // ---------------------------------------------------------------------------
   // Counters
   // ---------------------------------------------------------------------------
-  // The low part adds the increment. The high part is incremented ahead from
-  // its own flops and taken on a carry, so no carry ripples through all 32
-  // bits. A clearing write leaves the increment of its clock.
+  // Only the low part adds in the clock of the increment. Its carry is held
+  // for one clock and taken by the high part in the next, and the read
+  // selects the high part plus one, kept in its own register, while a carry
+  // is held. A read so sees the full sum in the clock after the add, and the
+  // carry reaches two flops instead of the whole counter.
   for (genvar k = 0; k < COUNTERS; k++) begin : g_counter
+    logic [ COUNT_LOW_W-1:0] low_q;
     logic [   COUNT_LOW_W:0] low_sum;
-    logic [COUNT_HIGH_W-1:0] high_next;
+    logic                    carry_q;
+    logic [COUNT_HIGH_W-1:0] high_q;
+    logic [COUNT_HIGH_W-1:0] high_next_q;
     logic                    high_full;
+    logic                    full_q;
     logic                    clear;
 
     assign clear     = event_req.clear[k];
-    assign low_sum   = {1'b0, count_q[k][COUNT_LOW_W-1:0]} + (COUNT_LOW_W + 1)'(increment_q[k]);
-    assign high_next = count_q[k][APB_DATA_W-1:COUNT_LOW_W] + COUNT_HIGH_W'(1);
-    assign high_full = &count_q[k][APB_DATA_W-1:COUNT_LOW_W];
+    assign low_sum   = {1'b0, low_q} + (COUNT_LOW_W + 1)'(increment_q[k]);
+    assign high_full = carry_q ? (&high_next_q) : (&high_q);
 
+    // A clearing write leaves the increment of its clock
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        count_q[k] <= '0;
+        low_q       <= '0;
+        carry_q     <= 1'b0;
+        high_q      <= '0;
+        high_next_q <= COUNT_HIGH_W'(1);
+        full_q      <= 1'b0;
       end else if (clear) begin
-        count_q[k] <= APB_DATA_W'(increment_q[k]);
-      end else if (low_sum[COUNT_LOW_W] && high_full) begin
-        count_q[k] <= '1;
-      end else if (low_sum[COUNT_LOW_W]) begin
-        count_q[k] <= {high_next, low_sum[COUNT_LOW_W-1:0]};
+        low_q       <= COUNT_LOW_W'(increment_q[k]);
+        carry_q     <= 1'b0;
+        high_q      <= '0;
+        high_next_q <= COUNT_HIGH_W'(1);
+        full_q      <= 1'b0;
       end else begin
-        count_q[k][COUNT_LOW_W-1:0] <= low_sum[COUNT_LOW_W-1:0];
+        low_q   <= low_sum[COUNT_LOW_W-1:0];
+        carry_q <= low_sum[COUNT_LOW_W];
+        full_q  <= full_q || (low_sum[COUNT_LOW_W] && high_full);
+        if (carry_q) begin
+          high_q      <= high_next_q;
+          high_next_q <= high_next_q + COUNT_HIGH_W'(1);
+        end
       end
     end
+
+    assign count[k] = full_q ? '1 : {carry_q ? high_next_q : high_q, low_q};
   end
 
   // ---------------------------------------------------------------------------
@@ -162,7 +185,7 @@ module dmg_reg_events
   // ---------------------------------------------------------------------------
   always_comb begin
     event_rsp            = '0;
-    event_rsp.count      = count_q;
+    event_rsp.count      = count;
     event_rsp.irq_status = irq_status_q;
     event_rsp.irq_enable = irq_enable_q;
   end
@@ -190,12 +213,37 @@ module dmg_reg_events
   else $error("more than one event register written in one clock");
 
   for (genvar k = 0; k < COUNTERS; k++) begin : g_check_counter
-    a_counter_no_wrap :
+    word_t                expected_count;
+    logic  [APB_DATA_W:0] full_sum;
+
+    a_high_next :
     assert property (@(posedge clk) disable iff (!rst_n)
-      !event_req.clear[k] |=> count_q[k] >= $past(
-        count_q[k]
+      !g_counter[k].full_q |-> g_counter[k].high_next_q == g_counter[k].high_q + COUNT_HIGH_W'(1))
+    else $error("counter %0d high part and its successor disagree", k);
+
+    a_carry_taken :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      g_counter[k].carry_q && !g_counter[k].clear && !g_counter[k].full_q |=>
+        g_counter[k].high_q == $past(
+        g_counter[k].high_next_q
     ))
-    else $error("counter %0d wrapped from %0h to %0h", k, $past(count_q[k]), count_q[k]);
+    else $error("counter %0d dropped a held carry", k);
+
+    // Expected value, from the full 33-bit sum
+    always_comb begin
+      full_sum = {1'b0, count[k]} + (APB_DATA_W + 1)'(increment_q[k]);
+      if (g_counter[k].clear) begin
+        expected_count = APB_DATA_W'(increment_q[k]);
+      end else if (full_sum[APB_DATA_W]) begin
+        expected_count = '1;
+      end else begin
+        expected_count = full_sum[APB_DATA_W-1:0];
+      end
+    end
+
+    a_counter_step :
+    assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> count[k] == $past(expected_count))
+    else $error("counter %0d holds %0h, expected %0h", k, count[k], $past(expected_count));
   end
 `endif
 

@@ -2,6 +2,17 @@
 // dmg_regfile_tb.sv : directed register file testbench, both variants
 // =============================================================================
 
+// Deposit of one counter: low part, high part and its successor, no held
+// carry and no saturation
+`define DMG_PRESET(DUT, K, VALUE) \
+  begin \
+    DUT.u_events.g_counter[K].low_q       = VALUE[11:0]; \
+    DUT.u_events.g_counter[K].high_q      = VALUE[31:12]; \
+    DUT.u_events.g_counter[K].high_next_q = VALUE[31:12] + 20'd1; \
+    DUT.u_events.g_counter[K].carry_q     = 1'b0; \
+    DUT.u_events.g_counter[K].full_q      = 1'b0; \
+  end
+
 module dmg_regfile_tb;
   import dmg_pkg::*;
 
@@ -190,14 +201,23 @@ module dmg_regfile_tb;
   endfunction
 
   // Counters are preset through the hierarchy, because counting up to these
-  // values would take too long.
-  function automatic void preset_counter(input int unsigned index, input word_t value);
-    if (variant) begin
-      dut_a.u_events.count_q[index] = value;
-    end else begin
-      dut_b.u_events.count_q[index] = value;
-    end
-  endfunction
+  // values would take too long. The counter assertions of the clock around
+  // the deposit are killed, since the jump is no step of the counter.
+  task automatic preset_counter(input int unsigned index, input word_t value);
+    @(negedge clk);
+    $assertkill(0, dut_a.u_events);
+    $assertkill(0, dut_b.u_events);
+    case ({variant, 3'(index)})
+      4'b1_000: `DMG_PRESET(dut_a, 0, value)
+      4'b1_001: `DMG_PRESET(dut_a, 1, value)
+      4'b0_000: `DMG_PRESET(dut_b, 0, value)
+      4'b0_001: `DMG_PRESET(dut_b, 1, value)
+      default:  $fatal(1, "no preset for counter %0d", index);
+    endcase
+    @(negedge clk);
+    $asserton(0, dut_a.u_events);
+    $asserton(0, dut_b.u_events);
+  endtask
 
   // ---------------------------------------------------------------------------
   // Bus and event drivers, all driven at the falling edge
@@ -644,6 +664,86 @@ module dmg_regfile_tb;
     check_reg(CNT_CORRECTED, 32'd2);
   endtask
 
+  // Back-to-back positions on a counter preset to base, with a read or, at
+  // clear_access, a clearing write in every other cycle from phase on. Every
+  // read is checked against the counter as held in its cycle, which takes
+  // each count two cycles after its event and a clear one cycle after its
+  // access, the clear first.
+  task automatic counter_stream(input word_t base, input int cycles, input int phase,
+                                input int clear_access, input int unsigned max_increment);
+    int unsigned increments[];
+    word_t       held      [];
+    logic [32:0] sum;
+    bit          setup;
+    bit          access;
+    word_t       data;
+
+    increments = new[cycles];
+    held       = new[cycles];
+    foreach (increments[c]) increments[c] = $urandom_range(0, max_increment);
+    increments[0]        = $urandom_range(8, max_increment);
+    increments[cycles-2] = 0;
+    increments[cycles-1] = 0;
+    for (int c = 0; c < cycles; c++) begin
+      held[c] = (c == 0) ? base : held[c-1];
+      if ((c >= 1) && (c - 1 == clear_access)) begin
+        held[c] = '0;
+      end
+      if (c >= 2) begin
+        sum     = {1'b0, held[c]} + 33'(increments[c-2]);
+        held[c] = sum[32] ? '1 : sum[31:0];
+      end
+    end
+
+    preset_counter(1, base);
+    for (int c = 0; c < cycles; c++) begin
+      @(negedge clk);
+      clear_events();
+      set_stats(0, increments[c]);
+      setup           = (c >= phase) && ((c - phase) % 2 == 0) && (c + 1 < cycles - 2);
+      access          = (c > phase) && ((c - phase) % 2 == 1) && (c < cycles - 2);
+      apb_req.psel    = setup || access;
+      apb_req.penable = access;
+      apb_req.pwrite  = (c + 1 == clear_access) || (c == clear_access);
+      apb_req.paddr   = CNT_CORRECTED;
+      apb_req.pwdata  = 32'hFFFF_FFFF;
+      apb_req.pstrb   = 4'hF;
+      #(PERIOD / 2 - 1);
+      if (access && !apb_req.pwrite) begin
+        data = apb_rsp.prdata;
+        expect_equal($sformatf("CNT_CORRECTED from %h, cycle %0d", base, c), data, held[c]);
+      end
+    end
+    @(negedge clk);
+    clear_events();
+    apb_req.psel    = 1'b0;
+    apb_req.penable = 1'b0;
+    check_reg(CNT_CORRECTED, held[cycles-1]);
+  endtask
+
+  task automatic test_counter_carries();
+    // Carries out of the low twelve bits, read in the cycle of the carry and
+    // the cycles after it
+    for (int phase = 0; phase < 2; phase++) begin
+      counter_stream(32'h0000_0FC0, 24, phase, -1, 2 * M);
+      counter_stream(32'h0001_2FF8, 12, phase, -1, 2 * M);
+      counter_stream(32'h7FFF_FFE0, 16, phase, -1, 2 * M);
+    end
+
+    // A clear in the cycle that makes a carry, in the cycle that holds it,
+    // and later
+    counter_stream(32'h0000_0FFF, 12, 0, 1, 2 * M);
+    counter_stream(32'h0000_0FFF, 12, 1, 2, 2 * M);
+    counter_stream(32'h0000_0FF8, 12, 1, 4, 2 * M);
+
+    // The last carry into the high part, then saturation and a clear
+    counter_stream(32'hFFFF_EFF0, 16, 0, -1, 2 * M);
+    counter_stream(32'hFFFF_EFF0, 16, 1, -1, 2 * M);
+    counter_stream(32'hFFFF_FFF0, 24, 0, -1, 2 * M);
+    counter_stream(32'hFFFF_FFE0, 24, 1, 16, 2 * M);
+    write_reg(CNT_CORRECTED, 32'h0);
+  endtask
+
   task automatic test_interrupts();
     word_t data;
     logic  error;
@@ -987,6 +1087,7 @@ module dmg_regfile_tb;
       test_apply_codes();
       test_apply_take();
       test_counters();
+      test_counter_carries();
       test_interrupts();
       test_strobes_and_errors();
       test_applied_sets();
