@@ -63,6 +63,7 @@ module dmg_regfile
   localparam addr_t ADDR_STATUS       = 12'h010;
   localparam addr_t ADDR_IRQ_STATUS   = 12'h014;
   localparam addr_t ADDR_IRQ_ENABLE   = 12'h018;
+  localparam addr_t ADDR_VERSION      = 12'h01C;
   localparam addr_t ADDR_CFG_W        = 12'h020;
   localparam addr_t ADDR_CFG_I        = 12'h024;
   localparam addr_t ADDR_CFG_P        = 12'h028;
@@ -75,7 +76,9 @@ module dmg_regfile
   localparam addr_t ADDR_COUNTERS     = 12'h080;
   localparam addr_t ADDR_TABLE        = 12'h100;
 
-  localparam word_t ID_VALUE = 32'h444D_4701;
+  localparam word_t      ID_VALUE      = 32'h444D_4701;
+  localparam logic [7:0] VERSION_MAJOR = 8'd1;
+  localparam logic [7:0] VERSION_MINOR = 8'd0;
 
   // Listed registers, one select bit each, counters last
   localparam int unsigned SEL_ID           = 0;
@@ -95,7 +98,8 @@ module dmg_regfile
   localparam int unsigned SEL_ENC_ACTIVE   = 14;
   localparam int unsigned SEL_ENC_ACTIVE_L = 15;
   localparam int unsigned SEL_TABLE        = 16;
-  localparam int unsigned SEL_COUNTERS     = 17;
+  localparam int unsigned SEL_VERSION      = 17;
+  localparam int unsigned SEL_COUNTERS     = 18;
   localparam int unsigned SELECTS          = SEL_COUNTERS + COUNTERS;
 
   // CTRL bits
@@ -242,6 +246,10 @@ module dmg_regfile
       end
       ADDR_IRQ_STATUS: select[SEL_IRQ_STATUS] = 1'b1;
       ADDR_IRQ_ENABLE: select[SEL_IRQ_ENABLE] = 1'b1;
+      ADDR_VERSION: begin
+        select[SEL_VERSION] = 1'b1;
+        read_only           = 1'b1;
+      end
       ADDR_CFG_W:      select[SEL_CFG_W] = 1'b1;
       ADDR_CFG_I:      select[SEL_CFG_I] = 1'b1;
       ADDR_CFG_P:      select[SEL_CFG_P] = 1'b1;
@@ -464,6 +472,8 @@ module dmg_regfile
     read_value[SEL_STATUS][11]            = dec_status.wait_idle;
     read_value[SEL_IRQ_STATUS][IRQ_W-1:0] = event_rsp.irq_status;
     read_value[SEL_IRQ_ENABLE][IRQ_W-1:0] = event_rsp.irq_enable;
+    read_value[SEL_VERSION][15:8]         = VERSION_MAJOR;
+    read_value[SEL_VERSION][7:0]          = VERSION_MINOR;
     read_value[SEL_CFG_W][W_W-1:0]        = shadow_q.w;
     read_value[SEL_CFG_I][I_W-1:0]        = shadow_q.i;
     read_value[SEL_CFG_P][P_W-1:0]        = shadow_q.p;

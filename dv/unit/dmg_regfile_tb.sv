@@ -30,6 +30,7 @@ module dmg_regfile_tb;
   localparam addr_t STATUS         = 12'h010;
   localparam addr_t IRQ_STATUS     = 12'h014;
   localparam addr_t IRQ_ENABLE     = 12'h018;
+  localparam addr_t VERSION        = 12'h01C;
   localparam addr_t CFG_W          = 12'h020;
   localparam addr_t CFG_I          = 12'h024;
   localparam addr_t CFG_P          = 12'h028;
@@ -50,6 +51,7 @@ module dmg_regfile_tb;
   localparam addr_t TABLE          = 12'h100;
 
   localparam word_t ID_VALUE   = 32'h444D_4701;
+  localparam word_t RELEASE    = 32'h0000_0100;
   localparam word_t CODES_NONE = 32'h0000_00FF;
 
   localparam int unsigned IRQ_CADENCE  = 1;
@@ -321,6 +323,7 @@ module dmg_regfile_tb;
     check_reg(STATUS, CODES_NONE | (word_t'(dec_status.idle) << 10));
     check_reg(IRQ_STATUS, 32'h0);
     check_reg(IRQ_ENABLE, 32'h0);
+    check_reg(VERSION, RELEASE);
     check_reg(CFG_W, 32'd8);
     check_reg(CFG_I, 32'd2);
     check_reg(CFG_P, 32'd16);
@@ -841,13 +844,12 @@ module dmg_regfile_tb;
     write_reg(CFG_W, 32'd8);
 
     // Unlisted addresses
-    check_reg(12'h01C, 32'h0, 1'b1);
     check_reg(12'h034, 32'h0, 1'b1);
     check_reg(12'h07C, 32'h0, 1'b1);
     check_reg(12'h0A0, 32'h0, 1'b1);
     check_reg(12'h180, 32'h0, 1'b1);
     check_reg(12'hFFC, 32'h0, 1'b1);
-    write_reg(12'h01C, 32'hFFFF_FFFF, 4'hF, 1'b1);
+    write_reg(12'h034, 32'hFFFF_FFFF, 4'hF, 1'b1);
     write_reg(12'h180, 32'hFFFF_FFFF, 4'hF, 1'b1);
 
     // Read-only registers
@@ -858,8 +860,10 @@ module dmg_regfile_tb;
     write_reg(DEC_ACTIVE_L, 32'h0, 4'hF, 1'b1);
     write_reg(ENC_ACTIVE, 32'h0, 4'hF, 1'b1);
     write_reg(ENC_ACTIVE_L, 32'h0, 4'hF, 1'b1);
+    write_reg(VERSION, 32'hFFFF_FFFF, 4'hF, 1'b1);
     check_reg(ID, ID_VALUE);
     check_reg(PARAM, param_value());
+    check_reg(VERSION, RELEASE);
 
     // Bits 1:0 of the address are ignored
     check_reg(ID + 12'h3, ID_VALUE);
