@@ -41,7 +41,9 @@ module dmg_reg_events
   localparam int unsigned COUNT_HIGH_W = APB_DATA_W - COUNT_LOW_W;
   // verilog_format: on
 
-  // One carry at most per clock, or the pending carry below would drop one
+  // An increment below half the low part cannot make carries in two clocks in
+  // a row, so a held carry never meets a new one and the saturation check
+  // reads the high part alone.
   if (INC_W >= COUNT_LOW_W) begin : g_check_low_width
     $error("counter increment of %0d bits needs a wider low part", INC_W);
   end
@@ -150,7 +152,7 @@ module dmg_reg_events
 
     assign clear     = event_req.clear[k];
     assign low_sum   = {1'b0, low_q} + (COUNT_LOW_W + 1)'(increment_q[k]);
-    assign high_full = carry_q ? (&high_next_q) : (&high_q);
+    assign high_full = &high_q;
 
     // A clearing write leaves the increment of its clock
     always_ff @(posedge clk or negedge rst_n) begin
@@ -220,6 +222,11 @@ module dmg_reg_events
     assert property (@(posedge clk) disable iff (!rst_n)
       !g_counter[k].full_q |-> g_counter[k].high_next_q == g_counter[k].high_q + COUNT_HIGH_W'(1))
     else $error("counter %0d high part and its successor disagree", k);
+
+    a_carry_apart :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      g_counter[k].carry_q && !g_counter[k].clear |-> !g_counter[k].low_sum[COUNT_LOW_W])
+    else $error("counter %0d made a carry while one is held", k);
 
     a_carry_taken :
     assert property (@(posedge clk) disable iff (!rst_n)
