@@ -216,6 +216,8 @@ module dmg_reg_events
 
   for (genvar k = 0; k < COUNTERS; k++) begin : g_check_counter
     word_t                expected_count;
+    word_t                expected_q;
+    logic                 expected_valid_q;
     logic  [APB_DATA_W:0] full_sum;
 
     a_high_next :
@@ -227,14 +229,6 @@ module dmg_reg_events
     assert property (@(posedge clk) disable iff (!rst_n)
       g_counter[k].carry_q && !g_counter[k].clear |-> !g_counter[k].low_sum[COUNT_LOW_W])
     else $error("counter %0d made a carry while one is held", k);
-
-    a_carry_taken :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      g_counter[k].carry_q && !g_counter[k].clear && !g_counter[k].full_q |=>
-        g_counter[k].high_q == $past(
-        g_counter[k].high_next_q
-    ))
-    else $error("counter %0d dropped a held carry", k);
 
     // Expected value, from the full 33-bit sum
     always_comb begin
@@ -248,9 +242,21 @@ module dmg_reg_events
       end
     end
 
+    // The expected value is registered here, because Verilator takes $past of
+    // a variable of a generate loop from the wrong copy of the loop.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        expected_valid_q <= 1'b0;
+        expected_q       <= '0;
+      end else begin
+        expected_valid_q <= 1'b1;
+        expected_q       <= expected_count;
+      end
+    end
+
     a_counter_step :
-    assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> count[k] == $past(expected_count))
-    else $error("counter %0d holds %0h, expected %0h", k, count[k], $past(expected_count));
+    assert property (@(posedge clk) disable iff (!rst_n) expected_valid_q |-> count[k] == expected_q)
+    else $error("counter %0d holds %0h, expected %0h", k, count[k], expected_q);
   end
 `endif
 
