@@ -64,7 +64,8 @@ UNITS = {
 
 # Tests of the variant A lines of a shared unit, named by --units PATH:REGEX
 VARIANT_A_TESTS = {
-    "rtl/dmg_regfile.sv": "top:t_codec_regs",
+    "rtl/dmg_regfile.sv":    "top:t_codec_regs",
+    "rtl/dmg_reg_events.sv": "top:t_codec_regs",
 }
 
 SKIP = re.compile(r"^\s*(//|`|import|module|endmodule|parameter|localparam|typedef|input|output|for\b|"
