@@ -54,7 +54,6 @@ module dmg_sequencer
   // Tag history
   // ---------------------------------------------------------------------------
   slot_tag_t history_q[HISTORY];
-  slot_tag_t window   [HISTORY];
 
   // Tags older than the window of a smaller W stay behind after a frame, so
   // the history is cleared while idle to keep a larger new W from reading them.
@@ -71,19 +70,6 @@ module dmg_sequencer
       history_q[0] <= tag;
       for (int d = 1; d < HISTORY; d++) begin
         history_q[d] <= history_q[d-1];
-      end
-    end
-  end
-
-  // Newest slot first, including the tag of this clock
-  always_comb begin
-    for (int d = 0; d < HISTORY; d++) begin
-      if (!tag.strobe) begin
-        window[d] = history_q[d];
-      end else if (d == 0) begin
-        window[d] = tag;
-      end else begin
-        window[d] = history_q[d-1];
       end
     end
   end
@@ -148,25 +134,54 @@ module dmg_sequencer
   // ---------------------------------------------------------------------------
   // Issue request
   // ---------------------------------------------------------------------------
-  logic       in_window;
+  // Both outcomes of the slot strobe are formed from registers and the strobe
+  // selects between them last, to keep its fan-out off the window select.
+  // Row block of a continuing slot
   /* verilator lint_off UNUSEDSIGNAL */
-  slot_tag_t  block;
+  slot_tag_t          hold_block;
+  slot_tag_t          start_block;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic               hold_issuing;
+  logic               hold_first;
+  logic [ENTRY_W-1:0] hold_entry;
+  logic               start_issuing;
+  logic               start_first;
+  logic [ENTRY_W-1:0] start_entry;
+
+  always_comb begin
+    hold_block = history_q[0];
+    for (int d = 1; d < W_MAX; d++) begin
+      if (W_W'(d) == newest_index_q - index_q) begin
+        hold_block = history_q[d];
+      end
+    end
+
+    hold_issuing = (index_q <= newest_index_q) && hold_block.valid &&
+                   (pass_q < ctx_iter[hold_block.ctx]);
+    hold_first   = (pass_q == '0) && (index_q == newest_index_q);
+    hold_entry   = slot_q - ENTRY_W'(window_w_q) + ENTRY_W'(index_q);
+  end
+
+  // Row block at the start of a slot, pass 0 and index 0
+  always_comb begin
+    start_block = tag;
+    for (int d = 1; d < W_MAX; d++) begin
+      if (W_W'(d) == newest_index_q) begin
+        start_block = history_q[d-1];
+      end
+    end
+
+    start_issuing = start_block.valid && (ctx_iter[start_block.ctx] != '0);
+    start_first   = (newest_index_q == '0);
+    start_entry   = slot_q + ENTRY_W'(1) - ENTRY_W'(window_w_q);
+  end
+
+  // Late select
   logic       issuing;
   issue_req_t issue_q;
 
   always_comb begin
-    in_window = (index_now <= newest_index_q);
-
-    // Window index k holds the row block W - 1 - k slots back
-    block = window[0];
-    for (int d = 1; d < W_MAX; d++) begin
-      if (W_W'(d) == newest_index_q - index_now) begin
-        block = window[d];
-      end
-    end
-
-    issuing = in_window && block.valid && (pass_now < ctx_iter[block.ctx]);
+    issuing = tag.strobe ? start_issuing : hold_issuing;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -175,12 +190,21 @@ module dmg_sequencer
     end else begin
       issue_q.valid <= issuing;
       if (issuing) begin
-        issue_q.first <= (pass_now == '0) && (index_now == newest_index_q);
-        issue_q.ctx   <= block.ctx;
-        issue_q.pos   <= block.pos;
-        issue_q.phase <= block.phase;
-        issue_q.bank  <= block.bank;
-        issue_q.entry <= slot_now - ENTRY_W'(window_w_q) + ENTRY_W'(index_now);
+        if (tag.strobe) begin
+          issue_q.first <= start_first;
+          issue_q.ctx   <= start_block.ctx;
+          issue_q.pos   <= start_block.pos;
+          issue_q.phase <= start_block.phase;
+          issue_q.bank  <= start_block.bank;
+          issue_q.entry <= start_entry;
+        end else begin
+          issue_q.first <= hold_first;
+          issue_q.ctx   <= hold_block.ctx;
+          issue_q.pos   <= hold_block.pos;
+          issue_q.phase <= hold_block.phase;
+          issue_q.bank  <= hold_block.bank;
+          issue_q.entry <= hold_entry;
+        end
       end
     end
   end
@@ -299,6 +323,68 @@ module dmg_sequencer
       end
     end
   end
+
+  // Newest slot first, including the tag of this clock
+  slot_tag_t window[HISTORY];
+
+  always_comb begin
+    for (int d = 0; d < HISTORY; d++) begin
+      if (!tag.strobe) begin
+        window[d] = history_q[d];
+      end else if (d == 0) begin
+        window[d] = tag;
+      end else begin
+        window[d] = history_q[d-1];
+      end
+    end
+  end
+
+  // Issue formed in one step from the strobe, against the late select
+  /* verilator lint_off UNUSEDSIGNAL */
+  slot_tag_t block;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic       issuing_ref;
+  issue_req_t issue_ref;
+  issue_req_t issue_sel;
+
+  always_comb begin
+    block = window[0];
+    for (int d = 1; d < W_MAX; d++) begin
+      if (W_W'(d) == newest_index_q - index_now) begin
+        block = window[d];
+      end
+    end
+
+    issuing_ref     = (index_now <= newest_index_q) && block.valid &&
+                      (pass_now < ctx_iter[block.ctx]);
+
+    issue_ref       = '0;
+    issue_ref.valid = issuing_ref;
+    issue_ref.first = (pass_now == '0) && (index_now == newest_index_q);
+    issue_ref.ctx   = block.ctx;
+    issue_ref.pos   = block.pos;
+    issue_ref.phase = block.phase;
+    issue_ref.bank  = block.bank;
+    issue_ref.entry = slot_now - ENTRY_W'(window_w_q) + ENTRY_W'(index_now);
+
+    issue_sel       = '0;
+    issue_sel.valid = issuing;
+    issue_sel.first = tag.strobe ? start_first : hold_first;
+    issue_sel.ctx   = tag.strobe ? start_block.ctx : hold_block.ctx;
+    issue_sel.pos   = tag.strobe ? start_block.pos : hold_block.pos;
+    issue_sel.phase = tag.strobe ? start_block.phase : hold_block.phase;
+    issue_sel.bank  = tag.strobe ? start_block.bank : hold_block.bank;
+    issue_sel.entry = tag.strobe ? start_entry : hold_entry;
+  end
+
+  a_strobe_first :
+  assert property (@(posedge clk) disable iff (!rst_n) tag.strobe == grid.first)
+  else $error("tag strobe and grid cycle 0 disagree");
+
+  a_issue_late_select :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (issuing == issuing_ref) && (!issuing_ref || (issue_sel == issue_ref)))
+  else $error("late-selected issue unlike the issue of index %0d", index_now);
 
   a_issue_in_window :
   assert property (@(posedge clk) disable iff (!rst_n)
