@@ -97,6 +97,32 @@ module dmg_code_table
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Shift of every column and offset, by the phase of the row block
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic table_t row_shifts(input ctx_t frame);
+    table_t result;
+
+    for (int e = 0; e < T_MAX; e++) begin
+      for (int j = 0; j < DL; j++) begin
+        for (int c = 0; c < COLS; c++) begin
+          result[e][j][c] = edge_of(frame, '0, PHASE_W'(e), OFFSET_W'(j), c).shift;
+        end
+      end
+    end
+    return result;
+  endfunction
+
+  // First reach of a row block whose offset j is pinned
+  function automatic logic [DL-1:0][L_W+1:0] tail_starts(input ctx_t frame);
+    logic [DL-1:0][L_W+1:0] result;
+
+    for (int j = 0; j < DL; j++) begin
+      result[j] = (L_W + 2)'(frame.l) + (L_W + 2)'(j);
+    end
+    return result;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // ---------------------------------------------------------------------------
   // Applied set and frame contexts
   // ---------------------------------------------------------------------------
@@ -128,21 +154,50 @@ module dmg_code_table
   end
 
   // ---------------------------------------------------------------------------
+  // Issue lookup tables
+  // ---------------------------------------------------------------------------
+  // Each context is rearranged a clock after it loads into shifts by the phase
+  // of the row block and into the first reach of every offset, so an issue
+  // reads registers through one select. A context loads at a start of frame
+  // and its first issue comes a slot later.
+  localparam int unsigned REACH_W = L_W + 2;
+
+  table_t                                 row_shifts_q [CONTEXTS];
+  logic   [      DL-1:0][REACH_W-1:0]     tail_start_q [CONTEXTS];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int x = 0; x < CONTEXTS; x++) begin
+        row_shifts_q[x] <= row_shifts(context_of(CFG_RESET));
+        tail_start_q[x] <= tail_starts(context_of(CFG_RESET));
+      end
+    end else begin
+      for (int x = 0; x < CONTEXTS; x++) begin
+        row_shifts_q[x] <= row_shifts(context_q[x]);
+        tail_start_q[x] <= tail_starts(context_q[x]);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Issue edges
   // ---------------------------------------------------------------------------
-  ctx_t                              issue_ctx;
   logic   [GROUPS-1:0][OFFSET_W-1:0] group_offset;
   logic   [GROUPS-1:0][  BANK_W-1:0] group_bank;
+  logic   [ REACH_W-1:0]             issue_reach;
+  edge_t  [CONTEXTS-1:0]             context_edge;
   issue_t                            issue_next;
   issue_t                            issue_q;
 
   always_comb begin
-    issue_ctx        = context_q[issue_req.ctx];
+    issue_reach      = REACH_W'(issue_req.pos) + REACH_W'(TAILS);
 
     issue_next       = '0;
     issue_next.valid = issue_req.valid;
     issue_next.first = issue_req.first;
     issue_next.entry = issue_req.entry;
+
+    context_edge     = '0;
 
     for (int k = 0; k < GROUPS; k++) begin
       // Offset j of the position that sits in bank group k
@@ -156,9 +211,15 @@ module dmg_code_table
 
       issue_next.sel[k] = GSEL_W'(group_bank[k] >> GROUP_W);
 
+      // Both contexts are looked up and the context of the issue selects last
       for (int c = 0; c < COLS; c++) begin
-        issue_next.edges[k][c] =
-            edge_of(issue_ctx, issue_req.pos, issue_req.phase, group_offset[k], c);
+        for (int x = 0; x < CONTEXTS; x++) begin
+          context_edge[x].present = (issue_req.pos >= POS_W'(group_offset[k]));
+          context_edge[x].pinned  = (c == 0) && context_edge[x].present &&
+                                    (issue_reach >= tail_start_q[x][group_offset[k]]);
+          context_edge[x].shift   = row_shifts_q[x][issue_req.phase][group_offset[k]][c];
+        end
+        issue_next.edges[k][c] = context_edge[issue_req.ctx];
       end
     end
   end
@@ -273,6 +334,33 @@ module dmg_code_table
   assert property (@(posedge clk) disable iff (!rst_n)
     issue_req.valid |-> (issue_req.bank < BANK_W'(NB)))
   else $error("issue bank %0d out of range", issue_req.bank);
+
+  // Issue edges looked up from the context, against the tables
+  ctx_t   issue_ctx;
+  issue_t issue_ref;
+
+  always_comb begin
+    issue_ctx = context_q[issue_req.ctx];
+    issue_ref = issue_next;
+    for (int k = 0; k < GROUPS; k++) begin
+      for (int c = 0; c < COLS; c++) begin
+        issue_ref.edges[k][c] =
+            edge_of(issue_ctx, issue_req.pos, issue_req.phase, group_offset[k], c);
+      end
+    end
+  end
+
+  a_issue_tables_current :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    issue_req.valid |->
+      (row_shifts_q[issue_req.ctx] == row_shifts(issue_ctx)) &&
+      (tail_start_q[issue_req.ctx] == tail_starts(issue_ctx)))
+  else $error("issue lookup tables of context %0d not current", issue_req.ctx);
+
+  a_issue_edges :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    issue_req.valid |-> (issue_next == issue_ref))
+  else $error("issue edges unlike the edges of context %0d", issue_req.ctx);
 
   a_issue_phase_range :
   assert property (@(posedge clk) disable iff (!rst_n)
