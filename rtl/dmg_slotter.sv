@@ -127,7 +127,7 @@ module dmg_slotter
   // hold cycle 0 when the beat reaches the input register.
   assign realign_next = idle_next && ctrl.enable_next && line_sof;
   assign grid_start = !idle_q && !wait_q && ctrl.enable && sof_beat && !slot_valid_q &&
-                      (grid.cycle == '0);
+                      grid.first;
   assign drop = grid_start && take_ready && size_change;
   assign accept = realign_q || (grid_start && !drop);
   assign take = accept && take_ready;
@@ -184,7 +184,7 @@ module dmg_slotter
     cur_bank  = realign_q ? '0 : bank_q;
   end
 
-  // Next slot
+  // Next slot, stepped from the registers because a slot never ends at an accept
   logic [  POS_W-1:0] next_pos;
   logic [PHASE_W-1:0] next_phase;
   logic [ BANK_W-1:0] next_bank;
@@ -192,9 +192,9 @@ module dmg_slotter
   logic               next_tail;
 
   always_comb begin
-    next_pos   = cur_pos + POS_W'(1);
-    next_phase = (T_W'(cur_phase) + T_W'(1) == frame_t_q) ? '0 : cur_phase + PHASE_W'(1);
-    next_bank  = (cur_bank == BANK_W'(NB - 1)) ? '0 : cur_bank + BANK_W'(1);
+    next_pos   = pos_q + POS_W'(1);
+    next_phase = (T_W'(phase_q) + T_W'(1) == frame_t_q) ? '0 : phase_q + PHASE_W'(1);
+    next_bank  = (bank_q == BANK_W'(NB - 1)) ? '0 : bank_q + BANK_W'(1);
     next_last  = (next_pos == frame_l_q - L_W'(1));
     next_tail  = ((L_W + 1)'(next_pos) + (L_W + 1)'(TAILS) >= (L_W + 1)'(frame_l_q));
   end
@@ -214,7 +214,7 @@ module dmg_slotter
       bank_q       <= '0;
       stage_q      <= 1'b0;
     end else if (grid.last) begin
-      slot_valid_q <= cur_valid && !cur_last;
+      slot_valid_q <= slot_valid_q && !slot_last_q;
       pos_q        <= next_pos;
       phase_q      <= next_phase;
       slot_first_q <= 1'b0;
@@ -265,7 +265,7 @@ module dmg_slotter
 
     // Outside a frame, beats are checked only while the grid is live
     gap_error = !idle_q && !wait_q && ctrl.enable && in_valid_q &&
-                !(sof_beat && (grid.cycle == '0));
+                !(sof_beat && grid.first);
 
     cadence_err = cur_valid ? frame_error : gap_error;
   end
@@ -515,6 +515,34 @@ module dmg_slotter
   a_wait_empty :
   assert property (@(posedge clk) disable iff (!rst_n) wait_q |-> !slot_valid_q)
   else $error("waiting for idle inside a frame");
+
+  a_first_cycle_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) grid.first == (grid.cycle == '0))
+  else $error("first flag unlike grid cycle %0d", grid.cycle);
+
+  a_slot_end_no_accept :
+  assert property (@(posedge clk) disable iff (!rst_n) !(grid.last && (accept || realign_q)))
+  else $error("start of frame accepted at the end of a slot");
+
+  // Next slot as stepped from the current slot
+  logic [  POS_W-1:0] step_pos;
+  logic [PHASE_W-1:0] step_phase;
+  logic [ BANK_W-1:0] step_bank;
+
+  always_comb begin
+    step_pos   = cur_pos + POS_W'(1);
+    step_phase = (T_W'(cur_phase) + T_W'(1) == frame_t_q) ? '0 : cur_phase + PHASE_W'(1);
+    step_bank  = (cur_bank == BANK_W'(NB - 1)) ? '0 : cur_bank + BANK_W'(1);
+  end
+
+  a_next_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    grid.last |->
+      (next_pos == step_pos) && (next_phase == step_phase) && (next_bank == step_bank) &&
+      (next_last == (step_pos == frame_l_q - L_W'(1))) &&
+      (next_tail == ((L_W + 1)'(step_pos) + (L_W + 1)'(TAILS) >= (L_W + 1)'(frame_l_q))) &&
+      ((slot_valid_q && !slot_last_q) == (cur_valid && !cur_last)))
+  else $error("next slot unlike the step from position %0d", cur_pos);
 
   a_commit_cycle :
   assert property (@(posedge clk) disable iff (!rst_n) commit.valid |-> ($past(
