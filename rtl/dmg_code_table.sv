@@ -162,8 +162,8 @@ module dmg_code_table
   // and its first issue comes a slot later.
   localparam int unsigned REACH_W = L_W + 2;
 
-  table_t                                 row_shifts_q [CONTEXTS];
-  logic   [      DL-1:0][REACH_W-1:0]     tail_start_q [CONTEXTS];
+  table_t                       row_shifts_q[CONTEXTS];
+  logic   [DL-1:0][REACH_W-1:0] tail_start_q[CONTEXTS];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -182,12 +182,12 @@ module dmg_code_table
   // ---------------------------------------------------------------------------
   // Issue edges
   // ---------------------------------------------------------------------------
-  logic   [GROUPS-1:0][OFFSET_W-1:0] group_offset;
-  logic   [GROUPS-1:0][  BANK_W-1:0] group_bank;
-  logic   [ REACH_W-1:0]             issue_reach;
-  edge_t  [CONTEXTS-1:0]             context_edge;
-  issue_t                            issue_next;
-  issue_t                            issue_q;
+  logic   [  GROUPS-1:0][OFFSET_W-1:0] group_offset;
+  logic   [  GROUPS-1:0][  BANK_W-1:0] group_bank;
+  logic   [ REACH_W-1:0]               issue_reach;
+  edge_t  [CONTEXTS-1:0]               context_edge;
+  issue_t                              issue_next;
+  issue_t                              issue_q;
 
   always_comb begin
     issue_reach      = REACH_W'(issue_req.pos) + REACH_W'(TAILS);

@@ -136,17 +136,18 @@ module dmg_sequencer
   // ---------------------------------------------------------------------------
   // Both outcomes of the slot strobe are formed from registers and the strobe
   // selects between them last, to keep its fan-out off the window select.
+
   // Row block of a continuing slot
   /* verilator lint_off UNUSEDSIGNAL */
-  slot_tag_t          hold_block;
-  slot_tag_t          start_block;
+  slot_tag_t               hold_block;
+  slot_tag_t               start_block;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic               hold_issuing;
-  logic               hold_first;
-  logic [ENTRY_W-1:0] hold_entry;
-  logic               start_issuing;
-  logic               start_first;
-  logic [ENTRY_W-1:0] start_entry;
+  logic                    hold_issuing;
+  logic                    hold_first;
+  logic      [ENTRY_W-1:0] hold_entry;
+  logic                    start_issuing;
+  logic                    start_first;
+  logic      [ENTRY_W-1:0] start_entry;
 
   always_comb begin
     hold_block = history_q[0];
@@ -158,8 +159,8 @@ module dmg_sequencer
 
     hold_issuing = (index_q <= newest_index_q) && hold_block.valid &&
                    (pass_q < ctx_iter[hold_block.ctx]);
-    hold_first   = (pass_q == '0) && (index_q == newest_index_q);
-    hold_entry   = slot_q - ENTRY_W'(window_w_q) + ENTRY_W'(index_q);
+    hold_first = (pass_q == '0) && (index_q == newest_index_q);
+    hold_entry = slot_q - ENTRY_W'(window_w_q) + ENTRY_W'(index_q);
   end
 
   // Row block at the start of a slot, pass 0 and index 0
