@@ -66,14 +66,21 @@ every feature and no known data corruption or hang.
        positions or slots longer than 16 cycles can still be inside its old
        frame when the encoder's first frame arrives, and drops it.
      - The empty-slot rule after reset counts L + W_MAX + 3 slots of the
-       reset set (Codec Specification 11.4, design review E2).
+       reset set (Codec Specification 11.4, design review E2). Neither data
+       corruption nor a hang: the early start of frame is a cadence error,
+       counted and raised on ``irq`` and flagged on the position it falls in
+       (Codec Specification 9.1), and the far decoder takes the next start of
+       frame that finds it idle.
      - by reasoning
    * - K9
      - The first encoder frame after a reset is coded with the reset set
        when the information source sends before software restores its set.
      - The set is bound by a frame's first information beat (Codec
-       Specification 8.4, design review E3).
-     - by reasoning
+       Specification 8.4, design review E3), and the specification states
+       the order software must keep. Neither data corruption nor a hang: the
+       frame is a codeword of the reset set, and ENC_ACTIVE shows the set
+       it was coded with.
+     - ``make test`` (t_codec_reset)
    * - K11
      - The loopback run on the 5.0 dB case compares no hard decision with
        the information sent.
@@ -87,9 +94,11 @@ every feature and no known data corruption or hang.
        that are closer together than the line delay.
      - The decoder holds one pending set, so a second APPLY_DEC replaces the
        first before the frame marked for it arrives, and that frame is
-       decoded with the second set. Software must wait for
-       IRQ_STATUS.DEC_TAKE before the next APPLY_DEC. Found with lb_sync_set
-       at a line delay of 1,500 cycles, which now waits for the take.
+       decoded with the second set. The Interface, section 4.2, requires
+       software to wait for IRQ_STATUS.DEC_TAKE before the next APPLY_DEC,
+       so this is a rule of use, not a fault of the block. Found with
+       lb_sync_set at a line delay of 1,500 cycles, which now waits for the
+       take.
      - ``make test`` (lb_sync_set)
    * - K13
      - Looped frames sent through a noise case are not compared bit by bit
