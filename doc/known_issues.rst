@@ -77,9 +77,12 @@ every feature and no known data corruption or hang.
        when the information source sends before software restores its set.
      - The set is bound by a frame's first information beat (Codec
        Specification 8.4, design review E3), and the specification states
-       the order software must keep. Neither data corruption nor a hang: the
-       frame is a codeword of the reset set, and ENC_ACTIVE shows the set
-       it was coded with.
+       the order software must keep, so this is a rule of use, not a fault of
+       the block. The frame is a codeword of the reset set and ENC_ACTIVE
+       shows that set. A far decoder on another set decodes it with the
+       wrong table, and nothing at the far end marks that frame, so
+       software that breaks the rule can lose one frame silently. No state
+       hangs.
      - ``make test`` (t_codec_reset)
    * - K11
      - The loopback run on the 5.0 dB case compares no hard decision with
