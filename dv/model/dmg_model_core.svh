@@ -310,6 +310,7 @@ class dmg_model;
       ADDR_STATUS:       return status_value();
       ADDR_IRQ_STATUS:   return 32'(irq_status);
       ADDR_IRQ_ENABLE:   return 32'(irq_enable);
+      ADDR_VERSION:      return VERSION_VALUE;
       ADDR_CFG_W:        return 32'(shadow.W);
       ADDR_CFG_I:        return 32'(shadow.I);
       ADDR_CFG_P:        return 32'(shadow.P);
@@ -337,7 +338,7 @@ class dmg_model;
   endfunction
 
   function bit read_only(int word);
-    return word == ADDR_ID || word == ADDR_PARAM || word == ADDR_STATUS ||
+    return word == ADDR_ID || word == ADDR_PARAM || word == ADDR_STATUS || word == ADDR_VERSION ||
            word == ADDR_DEC_ACTIVE || word == ADDR_DEC_ACTIVE_L ||
            word == ADDR_ENC_ACTIVE || word == ADDR_ENC_ACTIVE_L;
   endfunction

@@ -50,6 +50,7 @@ package dmg_model_pkg;
   localparam int        ADDR_STATUS       = 'h010;
   localparam int        ADDR_IRQ_STATUS   = 'h014;
   localparam int        ADDR_IRQ_ENABLE   = 'h018;
+  localparam int        ADDR_VERSION      = 'h01C;
   localparam int        ADDR_CFG_W        = 'h020;
   localparam int        ADDR_CFG_I        = 'h024;
   localparam int        ADDR_CFG_P        = 'h028;
@@ -63,6 +64,7 @@ package dmg_model_pkg;
   localparam int        ADDR_TABLE        = 'h100;
 
   localparam bit [31:0] ID_VALUE          = 32'h444D_4701;
+  localparam bit [31:0] VERSION_VALUE     = 32'h0000_0100;
 
   localparam int CNT_POSITIONS  = 0;
   localparam int CNT_CORRECTED  = 1;

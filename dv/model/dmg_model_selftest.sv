@@ -479,10 +479,11 @@ module dmg_model_selftest;
     b.read(ADDR_DEC_ACTIVE);
     b.read(ADDR_DEC_ACTIVE_L);
     b.read(ADDR_CFG_W);
-    b.read('h01C);
+    b.read('h038);
     b.read(ADDR_TABLE + 4 * 9);
     b.read(ADDR_COMMAND);
     b.read(ADDR_ENC_ACTIVE);
+    b.read(ADDR_VERSION);
     b.run_bus();
     check(b.reads[0] == 32'h444D_4701 && !b.read_errors[0], "ID");
     check(b.reads[1] == (32'(M) | 32'h0085_0000), $sformatf("PARAM reads %h", b.reads[1]));
@@ -495,10 +496,14 @@ module dmg_model_selftest;
     check(b.reads[8] == 32'(set.entry(9)), "TABLE[9] holds the shipped entry");
     check(b.reads[9] == 0 && !b.read_errors[9], "COMMAND reads 0");
     check(b.reads[10] == 0 && !b.read_errors[10], "ENC_ACTIVE reads 0 in variant B");
+    check(b.reads[11] == 32'h0000_0100 && !b.read_errors[11], $sformatf("VERSION reads %h", b.reads[11]));
 
     // Read-only and unlisted writes
     void'(b.access_now(1, ADDR_ID, 0));
     check(b.model.exp_pslverr == 1, "write to ID errors");
+    void'(b.access_now(1, ADDR_VERSION, 32'hFFFF_FFFF));
+    check(b.model.exp_pslverr == 1, "write to VERSION errors");
+    check(b.access_now(0, ADDR_VERSION) == 32'h0000_0100, "VERSION after a write");
     void'(b.access_now(1, 'h17C + 4, 0));
     check(b.model.exp_pslverr == 1, "write past TABLE errors");
     void'(b.access_now(1, ADDR_COUNTERS + 4 * CNT_CADENCE, 0));
