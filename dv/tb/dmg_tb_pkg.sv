@@ -45,6 +45,7 @@ package dmg_tb_pkg;
   localparam bit [11:0] REG_STATUS          = 12'h010;
   localparam bit [11:0] REG_IRQ_STATUS      = 12'h014;
   localparam bit [11:0] REG_IRQ_ENABLE      = 12'h018;
+  localparam bit [11:0] REG_VERSION         = 12'h01C;
   localparam bit [11:0] REG_CFG_W           = 12'h020;
   localparam bit [11:0] REG_CFG_I           = 12'h024;
   localparam bit [11:0] REG_CFG_P           = 12'h028;
@@ -66,6 +67,7 @@ package dmg_tb_pkg;
 
   localparam int        TABLE_ENTRIES       = 32;
   localparam bit [31:0] ID_EXPECTED         = 32'h444D_4701;
+  localparam bit [31:0] VERSION_EXPECTED    = 32'h0000_0100;
 
   // STATUS fields
   localparam int        STATUS_DEC_PENDING  = 8;

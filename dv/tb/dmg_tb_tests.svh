@@ -671,6 +671,7 @@ class dmg_t_regs extends dmg_tb_test;
     env.expect_reg(REG_STATUS, env.status_word(0, 0, 1), '1, "STATUS");
     env.expect_reg(REG_IRQ_STATUS, 0, '1, "IRQ_STATUS");
     env.expect_reg(REG_IRQ_ENABLE, 0, '1, "IRQ_ENABLE");
+    env.expect_reg(REG_VERSION, VERSION_EXPECTED, '1, "VERSION");
     env.expect_reg(REG_CFG_W, 8, '1, "CFG_W");
     env.expect_reg(REG_CFG_I, 2, '1, "CFG_I");
     env.expect_reg(REG_CFG_P, 16, '1, "CFG_P");
@@ -726,10 +727,10 @@ class dmg_t_regs extends dmg_tb_test;
   endtask
 
   task errors();
-    bit [11:0] unmapped[10] = '{12'h01C, 12'h034, 12'h03C, 12'h050, 12'h07C, 12'h0A0, 12'h0FC,
+    bit [11:0] unmapped[10] = '{12'h038, 12'h034, 12'h03C, 12'h050, 12'h07C, 12'h0A0, 12'h0FC,
                                 12'h180, 12'h200, 12'hFFC};
-    bit [11:0] readonly[7]  = '{REG_ID, REG_PARAM, REG_STATUS, REG_DEC_ACTIVE, REG_DEC_ACTIVE_L,
-                                REG_ENC_ACTIVE, REG_ENC_ACTIVE_L};
+    bit [11:0] readonly[8]  = '{REG_ID, REG_PARAM, REG_STATUS, REG_VERSION, REG_DEC_ACTIVE,
+                                REG_DEC_ACTIVE_L, REG_ENC_ACTIVE, REG_ENC_ACTIVE_L};
     bit [31:0] data;
     foreach (unmapped[k]) begin
       env.read(unmapped[k], data, 1);
@@ -738,6 +739,7 @@ class dmg_t_regs extends dmg_tb_test;
     end
     foreach (readonly[k]) env.write(readonly[k], $urandom(), 4'hF, -1, 1);
     env.expect_reg(REG_ID, ID_EXPECTED, '1, "ID after a write");
+    env.expect_reg(REG_VERSION, VERSION_EXPECTED, '1, "VERSION after a write");
     env.expect_reg(REG_DEC_ACTIVE, env.applied.active_word(), '1, "DEC_ACTIVE after a write");
     env.expect_reg(REG_CFG_W, 8, '1, "CFG_W after writes elsewhere");
   endtask
