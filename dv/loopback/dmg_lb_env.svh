@@ -281,6 +281,14 @@ class dmg_lb_env;
     dmg_tb_log::note($sformatf("coded: %0d frames, %0d beats, %0d dumped, %0d cut off by a reset",
                                monitor.coded.size(), monitor.beats, monitor.dumped, monitor.truncated));
     dmg_tb_log::note(far.figures());
+    dmg_tb_log::note(far.frame_figures());
+    dmg_tb_log::check(far.frames_compared > 0, "no frame was compared bit for bit with the information sent");
+    if (line.noise != null) begin
+      int least = dmg_tb_test::plusarg("COMPARED", 1);
+      dmg_tb_log::check(far.noise_compared >= least,
+                        $sformatf("%0d frames through the noise case compared bit for bit, at least %0d expected",
+                                  far.noise_compared, least));
+    end
     dmg_tb_log::note(tx_model.figures());
     dmg_tb_log::note(far_model.figures());
   endtask

@@ -3,9 +3,11 @@
 // =============================================================================
 
 // Hard decisions are compared with the information as the encoder coded it,
-// late beats as zero, and only while the frame's channel values so far have
-// no wrong sign. A position's decision depends on no position after the
-// window, and those have reached the line by the time it is emitted.
+// late beats as zero. A frame whose channel values so far have no wrong sign
+// is compared beat by beat, since a position's decision depends on no
+// position after the window, and those have reached the line by the time it
+// is emitted. A whole frame sent through a noise case is compared once its
+// last beat is out, and only when no position carried UNSAT.
 class dmg_lb_far_check;
   typedef struct {
     dmg_lb_frame frame;
@@ -30,6 +32,13 @@ class dmg_lb_far_check;
   int                             frames_lost;
   int                             positions_reset;
   int                             frames_taken;
+
+  // Whole frames at the far output
+  int                             frames_whole;
+  int                             frames_compared;
+  int                             noise_compared;
+  int                             frames_unsat;
+  int                             syndromes_checked;
 
   function new(bit variant_a, virtual dmg_out_if #(SOFT_WIDTH) soft_out, virtual dmg_out_if #(HARD_LANES) hard_out,
                virtual dmg_ctl_if ctl, dmg_model model);
@@ -142,6 +151,7 @@ class dmg_lb_far_check;
 
     beats++;
     if (entry.beat == 0) positions++;
+    record(entry, data, user[2]);
 
     // Flags
     dmg_tb_log::check(user[0] == (entry.t == 0 && entry.beat == 0) && user[1] == tail,
@@ -151,6 +161,8 @@ class dmg_lb_far_check;
                       $sformatf("%s: far TLAST %0b", what, last));
     if (whole) dmg_tb_log::check(user[3] == 1'b0, $sformatf("%s: CADENCE set on a whole frame", what));
     if (exact) dmg_tb_log::check(user[2] == 1'b0, $sformatf("%s: UNSAT set on a clean frame", what));
+
+    if (entry.t == L - 1 && entry.beat == count - 1) close_frame(frame);
 
     // Information bits
     if (!exact || tail) return;
@@ -187,6 +199,88 @@ class dmg_lb_far_check;
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Decisions of the whole frame
+  // ---------------------------------------------------------------------------
+  // Variant B sends the information column in beats 0 to 7 and the parity
+  // column in beats 8 to 15, a tail position its parity beats alone. The
+  // information bits of a tail position are pinned to zero.
+  function void record(due_t entry, logic [SOFT_WIDTH-1:0] data, logic unsat);
+    dmg_lb_frame frame = entry.frame;
+    bit          tail  = entry.t >= frame.L() - TAILS;
+    int          base;
+
+    if (frame.far_word.size() == 0) begin
+      frame.far_word  = new[frame.L()];
+      frame.far_unsat = new[frame.L()];
+      foreach (frame.far_word[t]) frame.far_word[t] = '0;
+    end
+    frame.far_beats++;
+    if (entry.beat == 0) frame.far_unsat[entry.t] = unsat === 1'b1;
+    if (variant_a) begin
+      if (tail) return;
+      for (int i = 0; i < INFO_LANES; i++) frame.far_word[entry.t][entry.beat * INFO_LANES + i] = data[i] === 1'b1;
+      return;
+    end
+    base = tail ? M + entry.beat * LANES :
+           entry.beat < BEATS / 2 ? entry.beat * LANES : M + (entry.beat - BEATS / 2) * LANES;
+    for (int i = 0; i < LANES; i++) frame.far_word[entry.t][base + i] = data[8 * i + 7] === 1'b1;
+  endfunction
+
+  // Called on the last beat of a frame. A frame cut off, lost or shortened by
+  // a far reset is left out.
+  function void close_frame(dmg_lb_frame frame);
+    int L         = frame.L();
+    int total     = (L - TAILS) * beats_of(0) + TAILS * beats_of(1);
+    bit any_unsat = 0;
+    int wrong     = 0;
+    int first     = -1;
+
+    if (frame.truncated || frame.far_lost || frame.far_beats != total) return;
+    frames_whole++;
+
+    // UNSAT of every position against the syndrome of the decisions seen.
+    // Variant A shows no parity decisions, so there the model's comparison
+    // of every output beat, TUSER included, stands for this check.
+    if (!variant_a) begin
+      for (int t = 0; t < L; t++) begin
+        bit expected = dmg_code::row_unsatisfied(frame.set, frame.far_word, t) != 0;
+        if (frame.far_unsat[t] != expected) begin
+          wrong++;
+          if (first < 0) first = t;
+        end
+      end
+      if (wrong != 0)
+        dmg_tb_log::fail($sformatf({"%s: UNSAT of %0d positions disagrees with the syndrome of the decisions ",
+                                    "seen, first position %0d"}, frame.describe(), wrong, first));
+      else dmg_tb_log::passed++;
+      syndromes_checked++;
+    end
+    foreach (frame.far_unsat[t]) any_unsat |= frame.far_unsat[t];
+    if (any_unsat) begin
+      frames_unsat++;
+      return;
+    end
+
+    // No unsatisfied check, so every information bit must be the one sent
+    wrong = 0;
+    first = -1;
+    for (int t = 0; t < L - TAILS; t++) begin
+      if (frame.far_word[t][M-1:0] != frame.coded_column(t)) begin
+        wrong++;
+        if (first < 0) first = t;
+      end
+    end
+    if (wrong != 0) begin
+      dmg_tb_log::fail($sformatf({"%s: no position carries UNSAT, yet the decisions of %0d positions differ ",
+                                  "from the information sent, first position %0d"}, frame.describe(), wrong, first));
+      return;
+    end
+    dmg_tb_log::passed++;
+    frames_compared++;
+    if (frame.magnitude <= 0) noise_compared++;
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Set of every frame the far decoder accepts
   // ---------------------------------------------------------------------------
   // The far model opens a frame with a copy of its applied set in the cycle
@@ -216,5 +310,12 @@ class dmg_lb_far_check;
     return $sformatf({"far output: %0d positions, %0d beats, %0d information bits compared, ",
                       "%0d frames taken with their own set, %0d lost, %0d positions lost in a far reset"},
                      positions, beats, bits, frames_taken, frames_lost, positions_reset);
+  endfunction
+
+  function string frame_figures();
+    return $sformatf({"far frames: %0d whole, %0d compared bit for bit with the information sent ",
+                      "(%0d of them through the noise case), %0d with UNSAT, %0d with UNSAT checked ",
+                      "against the syndrome of their decisions"},
+                     frames_whole, frames_compared, noise_compared, frames_unsat, syndromes_checked);
   endfunction
 endclass

@@ -36,6 +36,9 @@ class dmg_lb_frame;
   bit        far_lost;
   int        positions_out;
   int        positions_compared;
+  position_t far_word[];
+  bit        far_unsat[];
+  int        far_beats;
 
   function new(int id, int magnitude);
     this.id        = id;
