@@ -525,18 +525,25 @@ endclass
 // -----------------------------------------------------------------------------
 // Collects the information decisions of every looped frame that the
 // decoder accepted and compares them bit by bit with the information the
-// encoder used. Frames looped through noise are counted, not failed.
+// encoder used. A frame looped at a constant magnitude is compared beat by
+// beat. A frame looped through noise is compared once its last position is
+// out, and only when no position carried UNSAT, since decoding may fail at
+// the Eb/N0 of the case.
 class dmg_tb_hard_monitor;
   virtual dmg_ctl_if              ctl;
   virtual dmg_out_if #(OUT_WIDTH) vif;
   dmg_tb_coded_monitor            coded;
 
   dmg_tb_info_frame               running;
+  column_t                        decided[];
+  bit                             running_unsat;
   int                             position;
   int                             beat;
   longint                         frames_compared;
   longint                         bits_compared;
   longint                         noisy_errors;
+  longint                         noisy_compared;
+  longint                         noisy_unsat;
 
   function new(virtual dmg_ctl_if ctl, virtual dmg_out_if #(OUT_WIDTH) vif, dmg_tb_coded_monitor coded);
     this.ctl   = ctl;
@@ -568,14 +575,23 @@ class dmg_tb_hard_monitor;
         dmg_tb_info_frame next = coded.looped.pop_front();
         if (next.line != null && next.line.scheduled && next.line.fate == FATE_ACCEPTED) running = next;
       end
+      if (running != null) begin
+        decided = new[running.info_positions()];
+        foreach (decided[p]) decided[p] = '0;
+        running_unsat = 0;
+      end
     end
-    if (running != null && !user[1] && position < running.info_positions()) compare(data);
+    if (running != null) begin
+      running_unsat |= user[2];
+      if (!user[1] && position < running.info_positions()) compare(data);
+    end
     beat++;
     if (beat == OUT_BEATS) begin
       beat = 0;
       position++;
       if (running != null && position == running.set.L) begin
         frames_compared++;
+        if (!running.clean_loop) close_noisy();
         running = null;
       end
     end
@@ -585,6 +601,7 @@ class dmg_tb_hard_monitor;
     column_t expected = running.used(position);
     for (int i = 0; i < OUT_WIDTH && i < HARD_LANES; i++) begin
       bit want = expected[beat * HARD_LANES + i];
+      decided[position][beat * HARD_LANES + i] = data[i];
       bits_compared++;
       if (data[i] == want) continue;
       if (running.clean_loop)
@@ -594,9 +611,34 @@ class dmg_tb_hard_monitor;
     end
   endfunction
 
+  // A frame looped through noise without UNSAT must carry the information sent
+  function void close_noisy();
+    int wrong = 0;
+    int first = -1;
+    if (running_unsat) begin
+      noisy_unsat++;
+      return;
+    end
+    foreach (decided[p]) begin
+      if (decided[p] != running.used(p)) begin
+        wrong++;
+        if (first < 0) first = p;
+      end
+    end
+    if (wrong != 0) begin
+      dmg_tb_log::fail($sformatf({"%s: no position carries UNSAT, yet the decisions of %0d positions differ ",
+                                  "from the information sent, first position %0d"}, running.describe(), wrong,
+                                 first));
+      return;
+    end
+    dmg_tb_log::passed++;
+    noisy_compared++;
+  endfunction
+
   function string figures();
-    return $sformatf("hard decisions: %0d looped frames, %0d bits compared, %0d wrong after noise",
-                     frames_compared, bits_compared, noisy_errors);
+    return $sformatf({"hard decisions: %0d looped frames, %0d bits compared, %0d wrong after noise, ",
+                      "%0d frames through noise compared bit for bit, %0d with UNSAT"},
+                     frames_compared, bits_compared, noisy_errors, noisy_compared, noisy_unsat);
   endfunction
 endclass
 

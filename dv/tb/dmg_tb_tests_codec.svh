@@ -397,6 +397,14 @@ class dmg_t_codec_random extends dmg_tb_codec_test;
     dmg_tb_log::check(codec.hard.frames_compared - compared == sent,
                       $sformatf("%0d looped frames decoded, %0d sent", codec.hard.frames_compared - compared, sent));
     dmg_tb_log::check(env.line.recon_expected == 0, "a looped frame was lost to a W or P change");
+
+    // +COMPARED sets the least count of frames through noise that must reach the check
+    if (codec.coded.noise_case >= 0) begin
+      int least = plusarg("COMPARED", 1);
+      dmg_tb_log::check(codec.hard.noisy_compared >= least,
+                        $sformatf("%0d frames through noise compared bit for bit, at least %0d expected",
+                                  codec.hard.noisy_compared, least));
+    end
   endtask
 endclass
 
