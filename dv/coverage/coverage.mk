@@ -37,10 +37,8 @@ COV_RANDOM_INIT := +verilator+rand+reset+2
 # Builds
 # -----------------------------------------------------------------------------
 # Lines of dv/tests.list with the word loopback run on the loopback testbench,
-# and lines with the word codec on the variant A testbench, which is built
-# once rtl/dmg_codec.f exists. Its file list defines DMG_VARIANT_A.
-COV_VARIANT_A     := $(wildcard rtl/dmg_codec.f)
-
+# and lines with the word codec on the variant A testbench, whose file list
+# defines DMG_VARIANT_A. A missing file list fails the build and its runs.
 COV_LIST_top      := $(TB_LIST)
 COV_TOP_top       := $(TB_TOP)
 COV_LIST_codec    := $(TB_LIST_codec)
@@ -66,12 +64,11 @@ COV_LINES     := $(if $(wildcard $(TESTS_LIST)),$(shell awk -v m=$(COV_M) '{ sub
 COV_A_LINES   := $(filter codec-%,$(COV_LINES))
 COV_LB_LINES  := $(filter loopback-%,$(COV_LINES))
 COV_A_RUNS    := $(patsubst codec-%,list-%,$(COV_A_LINES))
-COV_LEFT_OUT  := $(if $(COV_VARIANT_A),,$(COV_A_RUNS))
 COV_LIST_RUNS := $(filter list-% badline-%,$(COV_LINES)) $(patsubst loopback-%,list-%,$(COV_LB_LINES)) \
-                 $(if $(COV_VARIANT_A),$(COV_A_RUNS))
+                 $(COV_A_RUNS)
 COV_RUNS      := $(or $(strip $(COV_LIST_RUNS)),no-tests) $(addprefix unit-,$(UNIT_NAMES))
 
-COV_TOP_BUILDS := top $(if $(COV_LB_LINES),loopback) $(if $(and $(COV_VARIANT_A),$(COV_A_LINES)),codec)
+COV_TOP_BUILDS := top $(if $(COV_LB_LINES),loopback) $(if $(COV_A_LINES),codec)
 COV_BUILDS     := $(COV_TOP_BUILDS) $(addprefix unit-,$(UNIT_NAMES))
 
 # Build results are kept for the report, though make reaches some of them
@@ -134,9 +131,6 @@ coverage-report:
 	  result=$$(cat $(COV_RUN_DIR)/$$run.result 2>/dev/null || echo FAIL no result); \
 	  echo "run $$run: $$result" >> $$report; \
 	  case $$result in PASS*) inputs="$$inputs $(COV_RUN_DIR)/$$run.dat" ;; *) failed=$$((failed + 1)) ;; esac; \
-	done; \
-	for run in $(COV_LEFT_OUT); do \
-	  echo "left out $$run: variant A is not built, rtl/dmg_codec.f is missing" >> $$report; \
 	done; \
 	echo >> $$report; \
 	if [ -z "$$inputs" ]; then \

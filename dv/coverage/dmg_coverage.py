@@ -7,6 +7,7 @@ import argparse
 import fnmatch
 import glob
 import os
+import re
 import sys
 from collections import defaultdict
 
@@ -15,6 +16,17 @@ GROUP_TYPE = "covergroup"
 
 # Verilator names the class of a covergroup declared in a class this way
 GROUP_PREFIX = "__vlAnonCG_"
+
+# Sources of the RTL that the figures list
+RTL_PATTERNS = ("*.sv", "*.svh", "*.v")
+
+# Procedural blocks, and subroutines where a module or interface holds them.
+# A deferred assertion (assert final) is not a final block.
+BLOCK_WORDS = re.compile(r"(?<![\w$`])(always|always_ff|always_comb|always_latch|initial|final)(?![\w$])")
+DEFERRED = re.compile(r"(assert|assume|cover)\s*$")
+ROUTINE_WORDS = re.compile(r"(?<![\w$`])(function|task)(?![\w$])")
+UNIT_WORDS = re.compile(r"(?<![\w$`])(module|interface|macromodule)(?![\w$])")
+NON_CODE = re.compile(r'//[^\n]*|/\*.*?\*/|"(?:\\.|[^"\\\n])*"', re.S)
 
 
 class CoverageError(Exception):
@@ -50,6 +62,27 @@ def read_points(path, rtl_dir):
                 key = (name, int(fields["l"]), int(fields.get("n", "0")), fields["t"], fields.get("o", ""))
                 code[key] += int(count)
     return code, bins
+
+
+# -----------------------------------------------------------------------------
+# Files with logic
+# -----------------------------------------------------------------------------
+def logic_words(path):
+    """Keywords that make a source file one with logic, from its text alone.
+
+    A file holds logic when, outside comments and strings, it has a procedural
+    block, or a function or task inside a module or interface. Functions of a
+    package get no point from Verilator, so a package is not counted."""
+    with open(path, encoding="utf-8") as source:
+        text = NON_CODE.sub(" ", source.read())
+    found = set()
+    for match in BLOCK_WORDS.finditer(text):
+        if match.group(1) == "final" and DEFERRED.search(text[:match.start()]):
+            continue
+        found.add(match.group(1))
+    if UNIT_WORDS.search(text):
+        found.update(match.group(1) for match in ROUTINE_WORDS.finditer(text))
+    return sorted(found)
 
 
 # -----------------------------------------------------------------------------
@@ -170,13 +203,25 @@ def main():
 
     # Line and branch points of the RTL
     files = sums(code, excluded, lambda key: (key[0], CODE_TYPES.index(key[3])), 2)
-    for pattern in ("*.sv", "*.svh"):
+    measured = {key[0] for key in code}
+    unmeasured = []
+    for pattern in RTL_PATTERNS:
         for name in glob.glob(os.path.join(args.rtl_dir, pattern)):
-            files[os.path.normpath(name)]
+            name = os.path.normpath(name)
+            files[name]
+            try:
+                words = logic_words(name)
+            except (OSError, UnicodeDecodeError) as error:
+                problems.append(f"cannot read {name}: {error}")
+                continue
+            if words and name not in measured:
+                unmeasured.append(name)
+                problems.append(f"{name} holds logic ({', '.join(words)}) but has no point in the data")
     print(f"{'file':<30} {'line':>17} {'branch':>17} {'excluded':>9}")
     total = [sum(column) for column in zip(*files.values())] or [0] * 5
     for name, row in sorted(files.items()) + [("total", total)]:
-        print(f"{name:<30} {figure(*row[0:2]):>17} {figure(*row[2:4]):>17} {row[4]:>9}")
+        mark = "  no point, holds logic" if name in unmeasured else ""
+        print(f"{name:<30} {figure(*row[0:2]):>17} {figure(*row[2:4]):>17} {row[4]:>9}{mark}")
     bare = [sum(column) for column in zip(*sums(code, set(), lambda key: (0, CODE_TYPES.index(key[3])), 2).values())]
     if bare:
         print(f"{'total without exclusions':<30} {figure(*bare[0:2]):>17} {figure(*bare[2:4]):>17}")
