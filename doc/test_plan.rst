@@ -39,10 +39,16 @@ reference parity in every one of them. When a test loops the coded output
 back into the line input, one cycle later and with the LLR sign flipped
 where the coded bit is 1, the hard-decision monitor compares every decision
 of every looped frame with the information, lane i of beat k against bit
-k·M/4 + i. Frames looped through a noise case are counted there, not
-failed. Every variant A test also keeps the encoder busy with random frames
-unless it drives the information input itself, so t1_smoke and t_regs
-exercise the encoder too.
+k·M/4 + i. A frame looped at a constant magnitude is compared beat by beat.
+A frame looped through a noise case is compared once its last position is
+out, and only when no position carried UNSAT, because decoding may fail at
+the Eb/N0 of the case. Its UNSAT flags are compared with the model on every
+beat. t_codec_random fails when fewer such frames were compared than
+``+COMPARED`` asks for (1 without it). Its run on the 1.0 dB case sets
+``+COMPARED=0``, because frames at that Eb/N0 are not expected to decode
+without UNSAT. Every variant A test also keeps the encoder busy with random
+frames unless it drives the information input itself, so t1_smoke and
+t_regs exercise the encoder too.
 
 Unit testbenches with their own behavioural references cover the hardest
 units: the row processor with its check units, the cyclic shifter, the
@@ -53,7 +59,8 @@ register file and the control path.
 =================
 
 The tests below run from ``dv/tests.list`` on fixed seeds, mostly at
-M = 32, with smoke and target runs at M = 256 and random runs at M = 8.
+M = 32, with smoke and target runs at M = 256, and random runs and t_regs
+at M = 8.
 
 =============== ===================================================================== ==================
 Test            Stimulus                                                              Specification
@@ -76,8 +83,10 @@ t_reconfig      APPLY in mid-frame changing the table, I, W or P, gap-free and  
 t_reset         reset in mid-traffic at the reset set and at a restored set, an       8.4, 10
                 ignored access phase, a setup phase and a start of frame in the
                 first cycle after reset
-t_regs          every register, PSTRB, PSLVERR, W1C, counter clears against           Interface 3, 4
-                increments, every refusal code, APPLY while pending
+t_regs          every register (VERSION included), PSTRB, PSLVERR on unlisted         Interface 3, 4
+                addresses and on writes to every read-only register, W1C,
+                counter clears against increments, every refusal code, APPLY
+                while pending
 t_counters      counters, STATUS and IRQ_STATUS read back to back through cadence     Interface 3, 4.6
                 errors, UNSAT positions and reconfiguration drops, clearing and
                 W1C writes one cycle before, with and after an event, a start of
@@ -91,8 +100,8 @@ t_m8            random fitting sets at M = 8                                    
 =============== ===================================================================== ==================
 
 The variant A tests below run on the variant A build (the word ``codec`` in
-``dv/tests.list``), mostly at M = 32, with one run at M = 256 and one at
-M = 8. t1_smoke and t_regs also run on that build. Every information beat
+``dv/tests.list``), mostly at M = 32, with one run at M = 256 and two at
+M = 8. t1_smoke and t_regs also run on that build, t_regs at M = 32 and 8. Every information beat
 is held until TREADY takes it, with random pauses between and inside
 frames.
 
@@ -239,9 +248,15 @@ output
 set of every frame the far decoder accepts      the set the frame was coded with
 every position of every coded frame at the far  due (W+2)·P cycles after its first beat reached the far
 output                                          line, and a missing beat is a lost frame
-hard decisions of positions 0 to L−4            the information coded, on frames not cut off by a reset
-                                                whose channel values so far have no wrong sign, which
+hard decisions of positions 0 to L−4, beat by   the information coded, on frames not cut off by a reset
+beat                                            whose channel values so far have no wrong sign, which
                                                 must also show UNSAT and CADENCE clear
+hard decisions of positions 0 to L−4 of every   the information coded, when no position of the frame
+whole frame at the far output                   carried UNSAT (frames through a noise case included)
+UNSAT of every position of a whole frame at a   the syndrome of row block t (Codec Specification, section
+far decoder of variant B                        7.2) over the decisions seen at the far output
+count of whole frames compared bit for bit      at least one, and with ``+CASES`` at least ``+COMPARED``
+                                                frames sent through the noise case (1 without it)
 far CNT_RECON_DROP, and CNT_CADENCE where no    zero at the end of the test
 reset cut a frame
 ``s_info_tready`` for a first beat while        low, from the cycle after the CTRL write (section 11.8)
@@ -286,7 +301,7 @@ lb_wp_change    reset set, then two changes of W or P on a gap-free link:       
                 APPLY_ENC in mid-traffic, and APPLY_DEC of the same set once     11.4
                 the last frame of the old set has reached the far line
 lb_pauses       one random set at both ends, gaps between frames from none to    R5, Specification 11.2
-                (L+W+4)·P cycles, pauses inside frames, constant magnitudes      to 11.4
+                (L+W+4)·P cycles, pauses inside frames, constant magnitudes      to 11.4, 7.2
                 and the 5.0 dB case
 lb_sync_set     SYNC_SET = 1 at the far decoder, APPLY_DEC and then APPLY_ENC    S1, Specification 8.2,
                 a quarter into a coded frame, once keeping W and P and once      8.3
@@ -316,8 +331,12 @@ lb_enc_enable   one random set, ENC_EN cleared in the middle of a coded frame   
 
 The transmitter and the far decoder are each compared with their own
 reference model in every loopback line. A far decoder of variant A receives
-no information, so its encoder ports are checked only while idle. With the
-5.0 dB case at M = 32 every frame has channel values of the wrong sign, so
-that run compares hard decisions with the far model only and none with the
-information sent (known issue K11). Walking-one information (case R3) is
-not driven here, and the transmitter's own line input stays idle.
+no information, so its encoder ports are checked only while idle. It shows
+no parity decisions either, so its UNSAT flags are checked against the far
+model alone and not against a syndrome recomputed by the bench. A frame
+through a noise case that carries UNSAT is compared with the far model
+only, and a frame whose decisions satisfy every check but differ from the
+information sent fails. Frames cut off by a transmitter reset or shortened
+by a far reset are not compared with the information. Walking-one
+information (case R3) is not driven here, and the transmitter's own line
+input stays idle.
