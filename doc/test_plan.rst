@@ -43,12 +43,12 @@ k·M/4 + i. A frame looped at a constant magnitude is compared beat by beat.
 A frame looped through a noise case is compared once its last position is
 out, and only when no position carried UNSAT, because decoding may fail at
 the Eb/N0 of the case. Its UNSAT flags are compared with the model on every
-beat. t_codec_random fails when fewer such frames were compared than
-``+COMPARED`` asks for (1 without it). Its run on the 1.0 dB case sets
-``+COMPARED=0``, because frames at that Eb/N0 are not expected to decode
-without UNSAT. Every variant A test also keeps the encoder busy with random
-frames unless it drives the information input itself, so t1_smoke and
-t_regs exercise the encoder too.
+beat. The monitor prints how many such frames it compared, and
+t_codec_random fails when that is fewer than ``+COMPARED`` asks for. It
+draws its sets (I = 1 among them) and the noise case at random, so without
+the plusarg it expects none. Every variant A test also keeps the encoder
+busy with random frames unless it drives the information input itself, so
+t1_smoke and t_regs exercise the encoder too.
 
 Unit testbenches with their own behavioural references cover the hardest
 units: the row processor with its check units, the cyclic shifter, the
