@@ -28,7 +28,9 @@ The target is met when all of the following hold:
 - every bin of every covergroup in the data is hit, or is left out by an
   exclusion,
 - every covergroup of the test plan is present in the data, and every
-  exclusion matches at least one point.
+  exclusion matches at least one point,
+- every file of ``rtl/`` that holds logic has at least one line or branch
+  point in the merged data, before the exclusions.
 
 A run passes when it exits with 0, its last closing count holds at least
 one pass and no failure, its log holds no ``%Error`` line and it wrote its
@@ -37,13 +39,13 @@ instance after a change to the exclusions.
 
 Lines of ``dv/tests.list`` with the word ``loopback`` run on the loopback
 testbench (``dmg_lb_top`` from ``dv/loopback/loopback.f``), whose far
-decoder is ``dmg_rx_top``, or ``dmg_codec_top`` with ``+FAR=A``. Lines with the word ``codec`` run on the variant A
-testbench (``dv/top_codec.f``), which is built only once ``rtl/dmg_codec.f``
-exists, and they count toward the figures from then on, so the encoder's
-lines and branches join the 90 % target. While ``rtl/dmg_codec.f`` is
-missing these lines are left out, and the report names each of them. As in
-the regression, a loopback or variant A run passes only when the coded
-frames that it dumps pass the H check of ``dv/scripts/dmg_code.py``.
+decoder is ``dmg_rx_top``, or ``dmg_codec_top`` with ``+FAR=A``. Lines
+with the word ``codec`` run on the variant A testbench
+(``dv/top_codec.f``, built from ``rtl/dmg_codec.f``), and they count
+toward the figures, so the lines and branches of the encoder join the 90 %
+target. A missing file list fails that build and every run that needs it.
+As in the regression, a loopback or variant A run passes only when the
+coded frames that it dumps pass the H check of ``dv/scripts/dmg_code.py``.
 
 A line with the word ``random-init`` runs with
 ``+verilator+rand+reset+2``, which draws the start value of every variable
@@ -59,6 +61,20 @@ once at its source position, and its hits are summed over instances,
 parameter sets and testbenches. Continuous assignments carry no line points,
 so a file of wiring and constants has none.
 
+A file that no build compiled has no points either, so the report decides
+from the source text which files must have them. A file of ``rtl/`` holds
+logic when, outside comments and strings, it contains a procedural block
+(``always``, ``always_ff``, ``always_comb``, ``always_latch``, ``initial``
+or ``final``, but not a deferred ``assert final``), or a function or task
+inside a module or interface. Such a file without a single line or branch
+point in the merged data, counted before the exclusions, fails the report.
+The functions of a package are not counted, because Verilator 5.052 places
+no point in them (seen on a small package whose function holds a loop and
+an ``if``, called from a module). The three helper functions of
+``dmg_pkg.sv`` are therefore measured by no figure. A file whose every
+point lies inside ```ifndef SYNTHESIS`` (``dmg_decoder_core.sv``) reads 0/0
+after the exclusions, but it has points before them and passes the rule.
+
 Under ``--coverage-user`` Verilator records every bin of a covergroup as a
 point of type ``covergroup``, and the bins of a plain cross as well. Each
 bin is counted once by its name (``cg_set.t_by_table.two_x_zero``), with its
@@ -69,8 +85,9 @@ counted.
 
 The C++ of every build is compiled without optimization
 (``OPT_FAST=-O0``), which shortens the builds more than it slows the runs.
-In the last measurement, by ``.ci/run`` in a clean clone on 8 cores, the
-twelve builds and 53 runs took 296 s.
+In the last measurement, by ``make coverage COV_JOBS=2`` on a machine
+shared with other jobs, the twelve builds and 53 runs took 788 s. The
+loopback testbench is the longest build.
 
 2 Exclusions
 ============
@@ -93,11 +110,14 @@ every ```ifndef SYNTHESIS`` region of ``rtl/``  120    assertions and the checke
 3 Results at M = 32
 ===================
 
-The figures below were measured by ``make coverage`` on this release, with
-the ``codec`` lines of ``dv/tests.list`` included. Every target is met: all
-53 runs passed, the line and the branch figures are 100 % after the
-exclusions, and all 112 bins of the eight covergroups were hit. A dash
-stands for a file without points of that type.
+The figures below were measured by ``make coverage COV_JOBS=2``, with the
+``codec`` lines of ``dv/tests.list`` included. The line and the branch
+figures are 100 % after the exclusions, and every file with logic has
+points. The target is not met on these sources. The two runs of t_regs
+(variant B and variant A) fail on their reads of VERSION (0x01C), which
+the RTL measured here still answers as an unlisted address, and a failed
+run adds no data. Six bins of ``cg_code`` that only t_regs hits were
+therefore missed. A dash stands for a file without points of that type.
 
 ============================= ================= ================= ========
 File                          Line              Branch            Excluded
@@ -124,12 +144,10 @@ File                          Line              Branch            Excluded
 total without exclusions      369/369, 100.0 %  402/408, 98.5 %
 ============================= ================= ================= ========
 
-The encoder's files meet the 90 % target, and so do the top-level runs
-alone: merged without the unit testbenches, they reach every line and
-branch of ``dmg_encoder.sv`` and ``dmg_enc_input.sv``. The ten ``codec``
-runs alone miss one branch of ``dmg_enc_input.sv`` (line 266, outcome
-``if``), which the loopback runs reach. ``dmg_codec_top.sv`` holds wiring
-alone and has no points.
+The encoder's files (``dmg_enc_input.sv`` and ``dmg_encoder.sv``) count
+in the totals. ``dmg_codec_top.sv``, ``dmg_rx_top.sv``, ``dmg_pkg.sv`` and
+``dmg_shipped_table.svh`` hold no logic under the rule of section 1, and
+every point of ``dmg_decoder_core.sv`` is excluded.
 
 The bins of the covergroups are counted in the table below.
 
@@ -141,10 +159,10 @@ cg_frame    11/11       0
 cg_error    10/10       0
 cg_output   12/12       0
 cg_reset    2/2         0
-cg_code     9/9         0
+cg_code     3/9         0
 cg_pause    8/8         0
 cg_info     8/8         0
-**total**   112/112     0
+**total**   106/112     0
 =========== =========== ========
 
 Nine bins of ``cg_set`` were once left to random draws: the frame length
@@ -157,8 +175,8 @@ of L = 128 to 511. The data of its own run holds all 20 bins of
 4 Runs
 ======
 
-The runs below fed the figures, and all 53 passed. A failed run adds no
-data, and it fails the target even when the figures are met. The unit
+The runs below fed the figures, and 51 of the 53 passed. A failed run adds
+no data, and it fails the target even when the figures are met. The unit
 benches are control, cyclic shifter, delta write-back, encoder, events,
 exit, message store, register file and row processor.
 
@@ -175,7 +193,7 @@ Run                  Seed Testbench                      Result
 ``t_cadence``        7    variant B                      passed
 ``t_reconfig``       8    variant B                      passed
 ``t_reset``          9    variant B                      passed
-``t_regs``           10   variant B                      passed
+``t_regs``           10   variant B                      failed
 ``t_counters``       28   variant B                      passed
 ``t_random_init``    12   variant B                      passed
 ``t_sync_set``       21   variant B                      passed
@@ -200,7 +218,7 @@ Run                  Seed Testbench                      Result
 ``lb_enc_enable``    46   loopback, far A                passed
 ``lb_enc_enable``    52   loopback                       passed
 ``t1_smoke``         31   variant A                      passed
-``t_regs``           32   variant A                      passed
+``t_regs``           32   variant A                      failed
 ``t_codec_regs``     42   variant A                      passed
 ``t_codec_walk``     33   variant A                      passed
 ``t_codec_tlast``    35   variant A                      passed
