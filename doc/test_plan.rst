@@ -279,6 +279,11 @@ of the RTL (lb_enc_enable) was caught by the model and by the ENC_EN check
 of the source. TLAST held low at the information port (lb_info_errors) was
 caught by the model, and without it by the start-slot check, which before
 this probe caught a frame that never started only through the watchdog.
+Two faults planted in a copy of the far check were each caught on
+lb_pauses with the 5.0 dB case: one parity decision flipped before the
+syndrome check, and one information bit flipped in the expected column of
+a frame without UNSAT. The second fault, planted in the hard-decision
+monitor of the variant A testbench, was caught on t_codec_random (seed 38).
 
 Positions of frames that reached the far decoder before or during its own
 reset are lost without output (Codec Specification, section 10) and are not
