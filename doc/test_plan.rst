@@ -336,6 +336,18 @@ lb_enc_enable   one random set, ENC_EN cleared in the middle of a coded frame   
 
 The transmitter and the far decoder are each compared with their own
 reference model in every loopback line. A far decoder of variant A receives
+no information, so its encoder ports are checked only while idle. It shows
+no parity decisions either, so its UNSAT flags are checked against the far
+model alone and not against a syndrome recomputed by the bench. A frame
+through a noise case that carries UNSAT is compared with the far model
+only, and a frame whose decisions satisfy every check but differ from the
+information sent fails. Frames cut off by a transmitter reset or shortened
+by a far reset are not compared with the information. Walking-one
+information (case R3) is not driven here, and the transmitter's own line
+input stays idle.
+
+6 Gate-Level Tests
+==================
 
 6.1 Runs
 --------
@@ -397,16 +409,3 @@ The following are not checked at gate level:
 - The routed netlist, the loopback bench and the builds at M = 8 and 256.
 - TLAST in reset, which the Interface does not define, and the TDATA and
   TUSER of the decoder output while TVALID is low.
-=======
-no information, so its encoder ports are checked only while idle. It shows
-no parity decisions either, so its UNSAT flags are checked against the far
-model alone and not against a syndrome recomputed by the bench. A frame
-through a noise case that carries UNSAT is compared with the far model
-only, and a frame whose decisions satisfy every check but differ from the
-information sent fails. Frames cut off by a transmitter reset or shortened
-by a far reset are not compared with the information. Walking-one
-information (case R3) is not driven here, and the transmitter's own line
-input stays idle.
-
-6 Gate-Level Tests
-===========
