@@ -50,6 +50,7 @@ UNITS = {
     "rtl/dmg_exit.sv":            ("control", "top:t_corners"),
     "rtl/dmg_exit_syndrome.sv":   ("control", "top:t_corners"),
     "rtl/dmg_regfile.sv":         ("control", "top:t_regs"),
+    "rtl/dmg_reg_events.sv":      ("control", "top:t_regs"),
     "rtl/dmg_cyclic_shifter.sv":  ("data",    "unit:cyclic_shifter"),
     "rtl/dmg_check_unit.sv":      ("data",    "unit:row_processor"),
     "rtl/dmg_row_processor.sv":   ("data",    "unit:row_processor"),
@@ -63,7 +64,8 @@ UNITS = {
 
 # Tests of the variant A lines of a shared unit, named by --units PATH:REGEX
 VARIANT_A_TESTS = {
-    "rtl/dmg_regfile.sv": "top:t_codec_regs",
+    "rtl/dmg_regfile.sv":    "top:t_codec_regs",
+    "rtl/dmg_reg_events.sv": "top:t_codec_regs",
 }
 
 SKIP = re.compile(r"^\s*(//|`|import|module|endmodule|parameter|localparam|typedef|input|output|for\b|"
