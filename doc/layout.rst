@@ -89,30 +89,30 @@ from its report and from its metrics, and both must be zero.
 =========
 
 The figures below were measured by ``make pnr`` on the RTL of commit
-``11c36e2``. Slacks are those of the routed and extracted layout, at
+``48cf48f``. Slacks are those of the routed and extracted layout, at
 96 MHz, with the port delays of the constraint file.
 
 =============================== =========================== ===========================
 Figure                          Variant B (``dmg_rx_top``)  Variant A (``dmg_codec_top``)
 =============================== =========================== ===========================
-cells (without fillers)         253,486                     248,502
-cell area                       3.383 mm²                   3.370 mm²
-utilization                     51.7 %                      51.5 %
-hold buffers of the clock step  19,418                      19,928
-setup, slow, worst              +2.236 ns                   +2.409 ns
+cells (without fillers)         254,251                     250,668
+cell area                       3.414 mm²                   3.405 mm²
+utilization                     52.2 %                      52.1 %
+hold buffers of the clock step  19,566                      19,856
+setup, slow, worst              +2.788 ns                   +2.099 ns
 setup, slow, total negative     0 ns                        0 ns
-hold, slow, worst               +0.344 ns                   +0.406 ns
-setup, fast, worst              +5.318 ns                   +3.274 ns
+hold, slow, worst               +0.462 ns                   +0.237 ns
+setup, fast, worst              +5.333 ns                   +3.139 ns
 setup, fast, total negative     0 ns                        0 ns
-hold, fast, worst               +0.161 ns                   +0.154 ns
+hold, fast, worst               +0.175 ns                   +0.161 ns
 router DRC violations           0                           0
-nets without wires              0 of 253,534                0 of 248,566
+nets without wires              0 of 254,301                0 of 250,725
 antenna violations              0                           0
 slew, capacitance and fan-out   0                           0
 violations
-wire length                     16.63 m                     14.88 m
-worst IR drop, VDD and VSS      2.4 mV, 2.4 mV              1.8 mV, 1.8 mV
-run time, floorplan to GDS      651 s                       427 s
+wire length                     16.79 m                     15.17 m
+worst IR drop, VDD and VSS      1.5 mV, 2.0 mV              1.8 mV, 1.6 mV
+run time, floorplan to GDS      410 s                       471 s
 verdict                         pass                        pass
 =============================== =========================== ===========================
 
@@ -128,22 +128,22 @@ The worst path of each check is listed below, as start and end point.
 ======== ====== ========================================= =========================================
 Top      Check  Start                                     End
 ======== ====== ========================================= =========================================
-B        setup, code table ``issue_hot_q[13]``            row processor ``load_post[662]``
+B        setup, code table ``issue_hot_q[9]``             row processor ``load_post[260]``
          slow
-B        hold,  ``s_line_tdata[17]``                      slotter ``in_data_q[17]``
+B        hold,  ``s_line_tdata[10]``                      slotter ``in_data_q[10]``
          slow
-B        setup, register file ``table_index_q[3]``        ``apb_prdata[0]``
+B        setup, register file ``table_index_q[2]``        ``apb_prdata[2]``
          fast
-B        hold,  check unit 17 ``update_min1[4]``          row processor ``result_state[361]``
-         fast
-A        setup, ``rst_n``                                 ``s_info_tready`` (its reset term)
-         slow
-A        hold,  ``apb_pwdata[4]``                         register file ``shadow_q[183]``
-         slow
-A        setup, ``rst_n``                                 ``s_info_tready`` (its reset term)
-         fast
-A        hold,  row processor ``result_state[277]``       message store ``state_q[277]`` of
+B        hold,  row processor ``result_state[92]``        message store ``state_q[92]`` of
          fast                                             entry 1
+A        setup, ``rst_n``                                 ``s_info_tready`` (its reset term)
+         slow
+A        hold,  ``apb_pwdata[1]``                         register file ``shadow_q[130]``
+         slow
+A        setup, ``rst_n``                                 ``s_info_tready`` (its reset term)
+         fast
+A        hold,  check unit 31 ``update_min1[1]``          row processor ``result_state[652]``
+         fast
 ======== ====== ========================================= =========================================
 
 The fast hold slack of both tops lies under the margin of 0.2 ns that the
@@ -151,9 +151,9 @@ repair aims at, but above zero. The reset net reaches the registers through
 chains of up to about 40 buffers, and recovery still meets with more than
 2 ns to spare at the slow corner.
 
-An earlier run on the RTL of commit ``8dbb9d3`` also passed on both tops,
-with a worst slow setup slack of +2.495 ns (variant B) and +2.133 ns
-(variant A) and a worst fast hold slack of +0.180 ns and +0.140 ns.
+Earlier runs on the RTL of commits ``8dbb9d3`` and ``11c36e2`` also passed
+on both tops, with worst slow setup slacks from +2.133 ns to +2.495 ns and
+worst fast hold slacks from +0.140 ns to +0.180 ns.
 
 5 Equivalence
 =============
@@ -174,15 +174,15 @@ The results on the layouts of section 4 are listed below.
 Figure                          Variant B (``dmg_rx_top``)  Variant A (``dmg_codec_top``)
 =============================== =========================== ===========================
 verdict                         equivalent (exit 0)         equivalent (exit 0)
-compare points of the netlist   76,267                      76,945
-wall time                       130 s on 2 threads          105 s on 4 threads
+compare points of the netlist   77,845                      78,649
+wall time                       127 s on 2 threads          87 s on 4 threads
 =============================== =========================== ===========================
 
-The layouts of the earlier run (commit ``8dbb9d3``) were proved equivalent
-as well.
+The layouts of the earlier runs (commits ``8dbb9d3`` and ``11c36e2``) were
+proved equivalent as well.
 
 To show that the job can fail, a copy of the routed netlist of variant B
-of the earlier run, with one ``sg13g2_nand2_1`` replaced by an
+of the run on commit ``8dbb9d3``, with one ``sg13g2_nand2_1`` replaced by an
 ``sg13g2_and2_1``, was run through the same job by hand. It was refused as not equivalent (exit 1).
 
 The checker's control rule for glitches on clocks and resets is a
