@@ -81,7 +81,10 @@ module dmg_enc_input
   logic      [SLOT_W-1:0]             head_q;
   logic      [FILL_W-1:0]             count_q;
   logic      [SLOT_W-1:0]             tail;
-  logic      [ SLOTS-1:0]             slot_write;
+  logic      [ SLOTS-1:0]             write_hot;
+  logic      [ SLOTS-1:0]             write_q;
+  place_t                             stage_place_q;
+  logic      [INFO_W-1:0]             stage_data_q;
   place_t    [ SLOTS-1:0]             slot_place;
   logic      [ SLOTS-1:0][INFO_W-1:0] slot_data;
 
@@ -217,35 +220,61 @@ module dmg_enc_input
   end
 
   // ---------------------------------------------------------------------------
+  // Input stage
+  // ---------------------------------------------------------------------------
+  // A stored beat is held here for one clock and written into its slot in
+  // the next, so the handshake never reaches the slot enables. The count
+  // includes the held beat from the clock after it is accepted, and the
+  // window reads it in place of its slot until the write lands.
+  assign tail = head_q + SLOT_W'(count_q);
+
+  always_comb begin
+    for (int n = 0; n < SLOTS; n++) begin
+      write_hot[n] = store && (tail == SLOT_W'(n));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_q       <= '0;
+      stage_place_q <= '0;
+    end else begin
+      write_q       <= write_hot;
+      stage_place_q <= place;
+    end
+  end
+
+  // Loaded in every clock, only a stored beat is written on
+  always_ff @(posedge clk) begin
+    stage_data_q <= s_info_tdata;
+  end
+
+  // ---------------------------------------------------------------------------
   // Beat buffer
   // ---------------------------------------------------------------------------
   // One register and write enable per slot, read through the window
   // multiplexers below, so that no array is taken for a memory
-  assign tail = head_q + SLOT_W'(count_q);
-
   for (genvar n = 0; n < SLOTS; n++) begin : g_slot
     place_t              place_q;
     logic   [INFO_W-1:0] data_q;
 
-    assign slot_write[n] = store && (tail == SLOT_W'(n));
-
     // No reset on the data, a slot is read only once the count covers it
     always_ff @(posedge clk) begin
-      if (slot_write[n]) begin
-        data_q <= s_info_tdata;
+      if (write_q[n]) begin
+        data_q <= stage_data_q;
       end
     end
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         place_q <= '0;
-      end else if (slot_write[n]) begin
-        place_q <= place;
+      end else if (write_q[n]) begin
+        place_q <= stage_place_q;
       end
     end
 
-    assign slot_place[n] = place_q;
-    assign slot_data[n]  = data_q;
+    assign slot_place[n] = write_q[n] ? stage_place_q : place_q;
+    assign slot_data[n]  = write_q[n] ? stage_data_q : data_q;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -391,6 +420,33 @@ module dmg_enc_input
   assert property (@(posedge clk) disable iff (!rst_n)
     accept && full |-> (state_q == IN_DROP) || (take_count != '0))
   else $error("beat accepted into a full buffer that no take frees");
+
+  // Input stage
+  a_stage_one_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(write_q))
+  else $error("held beat written into more than one slot");
+
+  a_stage_after_store :
+  assert property (@(posedge clk) disable iff (!rst_n) store |=> $onehot(write_q))
+  else $error("stored beat lost before its slot write");
+
+  a_stage_from_store :
+  assert property (@(posedge clk) disable iff (!rst_n) (write_q != '0) |-> $past(store))
+  else $error("slot written without a stored beat");
+
+  // The held beat is the newest in the buffer, so its write overwrites no
+  // beat that is still waiting
+  a_stage_at_tail :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (write_q != '0) |-> (count_q != '0) &&
+      (write_q == (SLOTS'(1) << SLOT_W'(head_q + SLOT_W'(count_q - FILL_W'(1))))))
+  else $error("held beat not at the tail of the buffer");
+
+  for (genvar n = 0; n < SLOTS; n++) begin : g_check_stage
+    a_stage_written_once :
+    assert property (@(posedge clk) disable iff (!rst_n) write_q[n] |=> !write_q[n])
+    else $error("slot %0d written in two clocks in a row", n);
+  end
 
   a_take_within_count :
   assert property (@(posedge clk) disable iff (!rst_n) take_count <= count_q)
