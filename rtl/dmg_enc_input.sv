@@ -117,6 +117,8 @@ module dmg_enc_input
   logic      [WINDOW-1:0]             match_start_q;
   logic      [WINDOW-1:0]             match_cont_q;
   logic                               full;
+  logic      [FILL_W-1:0]             take_start;
+  logic      [FILL_W-1:0]             take_cont;
   logic      [FILL_W-1:0]             take_count;
 
   // ---------------------------------------------------------------------------
@@ -170,8 +172,8 @@ module dmg_enc_input
         state_d = IN_DROP;
       end else begin
         state_d = IN_FRAME;
-        beat_d  = place.beat + BEAT_W'(1);
-        pos_d   = (place.beat == LAST_BEAT) ? place.pos + POS_W'(1) : place.pos;
+        beat_d  = first ? BEAT_W'(1) : next_beat;
+        pos_d   = first ? '0 : next_pos;
       end
     end
   end
@@ -362,11 +364,16 @@ module dmg_enc_input
     end
   end
 
+  // Both candidate counts come from the match flops, so the frame start
+  // only selects one of them
   always_comb begin
-    take_count = '0;
+    take_start = '0;
+    take_cont  = '0;
     for (int b = 0; b < WINDOW; b++) begin
-      take_count = take_count + FILL_W'(match[b]);
+      take_start = take_start + FILL_W'(match_start_q[b]);
+      take_cont  = take_cont + FILL_W'(match_cont_q[b]);
     end
+    take_count = !cut.valid ? '0 : cut.start ? take_start : take_cont;
   end
 
   always_comb begin
@@ -447,6 +454,10 @@ module dmg_enc_input
     assert property (@(posedge clk) disable iff (!rst_n) write_q[n] |=> !write_q[n])
     else $error("slot %0d written in two clocks in a row", n);
   end
+
+  a_take_count :
+  assert property (@(posedge clk) disable iff (!rst_n) take_count == FILL_W'($countones(match)))
+  else $error("take of %0d beats where %0d match", take_count, $countones(match));
 
   a_take_within_count :
   assert property (@(posedge clk) disable iff (!rst_n) take_count <= count_q)
