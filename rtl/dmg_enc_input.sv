@@ -81,10 +81,6 @@ module dmg_enc_input
   logic      [SLOT_W-1:0]             head_q;
   logic      [FILL_W-1:0]             count_q;
   logic      [SLOT_W-1:0]             tail;
-  logic      [ SLOTS-1:0]             write_hot;
-  logic      [ SLOTS-1:0]             write_q;
-  place_t                             stage_place_q;
-  logic      [INFO_W-1:0]             stage_data_q;
   place_t    [ SLOTS-1:0]             slot_place;
   logic      [ SLOTS-1:0][INFO_W-1:0] slot_data;
 
@@ -94,6 +90,7 @@ module dmg_enc_input
   logic                               first;
   logic                               due;
   logic                               late;
+  logic                               behind;
   logic                               store;
   logic      [   L_W-1:0]             due_pos;
   place_t                             place;
@@ -117,8 +114,6 @@ module dmg_enc_input
   logic      [WINDOW-1:0]             match_start_q;
   logic      [WINDOW-1:0]             match_cont_q;
   logic                               full;
-  logic      [FILL_W-1:0]             take_start;
-  logic      [FILL_W-1:0]             take_cont;
   logic      [FILL_W-1:0]             take_count;
 
   // ---------------------------------------------------------------------------
@@ -126,14 +121,14 @@ module dmg_enc_input
   // ---------------------------------------------------------------------------
   // The take of this clock acts on the state that the cutoff cycle left, so
   // its freed places and its frame start count for TREADY already.
-  assign start = cut.valid && cut.start;
-  assign started = started_q || start;
-  assign last_cut = !cut.valid ? last_cut_q : cut.start ? '0 : cut.pos;
+  assign start         = cut.valid && cut.start;
+  assign started       = started_q || start;
+  assign last_cut      = !cut.valid ? last_cut_q : cut.start ? '0 : cut.pos;
 
-  assign full = (count_q == FILL_W'(SLOTS));
-  assign held = (state_q == IN_FIRST) && (!enable || !started);
-  assign ready = (state_q == IN_DROP) || ((!full || match[0]) && !held);
-  assign accept = s_info_tvalid && s_info_tready;
+  assign full          = (count_q == FILL_W'(SLOTS));
+  assign held          = (state_q == IN_FIRST) && (!enable || !started);
+  assign ready         = (state_q == IN_DROP) || ((!full || match[0]) && !held);
+  assign accept        = s_info_tvalid && s_info_tready;
 
   // TREADY comes from flops, and is forced low while the block is in reset
   assign s_info_tready = rst_n && ready;
@@ -141,12 +136,15 @@ module dmg_enc_input
   // ---------------------------------------------------------------------------
   // Beat numbering
   // ---------------------------------------------------------------------------
-  assign due_pos = frame_l - L_W'(TAILS + 1);
+  assign due_pos       = frame_l - L_W'(TAILS + 1);
 
+  // Each candidate cut is compared from flops, and the frame start only
+  // selects, which keeps the comparator off the start path
   always_comb begin
     first       = accept && (state_q == IN_FIRST);
     due         = (state_q == IN_FRAME) && (pos_q == POS_W'(due_pos)) && (beat_q == LAST_BEAT);
-    late        = (state_q == IN_FRAME) && started && (pos_q <= last_cut);
+    behind      = cut.start ? (pos_q == '0) : (pos_q <= cut.pos);
+    late        = (state_q == IN_FRAME) && started && (cut.valid ? behind : (pos_q <= last_cut_q));
     store       = accept && (state_q != IN_DROP) && !late;
 
     frame_d     = first ? !frame_q : frame_q;
@@ -228,6 +226,11 @@ module dmg_enc_input
   // the next, so the handshake never reaches the slot enables. The count
   // includes the held beat from the clock after it is accepted, and the
   // window reads it in place of its slot until the write lands.
+  logic   [ SLOTS-1:0] write_hot;
+  logic   [ SLOTS-1:0] write_q;
+  place_t              stage_place_q;
+  logic   [INFO_W-1:0] stage_data_q;
+
   assign tail = head_q + SLOT_W'(count_q);
 
   always_comb begin
@@ -366,6 +369,9 @@ module dmg_enc_input
 
   // Both candidate counts come from the match flops, so the frame start
   // only selects one of them
+  logic [FILL_W-1:0] take_start;
+  logic [FILL_W-1:0] take_cont;
+
   always_comb begin
     take_start = '0;
     take_cont  = '0;
@@ -458,6 +464,11 @@ module dmg_enc_input
   a_take_count :
   assert property (@(posedge clk) disable iff (!rst_n) take_count == FILL_W'($countones(match)))
   else $error("take of %0d beats where %0d match", take_count, $countones(match));
+
+  a_late_on_cut :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    late == ((state_q == IN_FRAME) && started && (pos_q <= last_cut)))
+  else $error("position %0d compared with a stale cut", pos_q);
 
   a_take_within_count :
   assert property (@(posedge clk) disable iff (!rst_n) take_count <= count_q)
