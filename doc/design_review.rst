@@ -12,8 +12,7 @@ through it: operations meeting on one state, full queues, errors, resets
 and mode changes in mid-operation, and its budgets. Each finding below held
 for the plan as reviewed. The table gives the failing case, its severity,
 the fix now in the Deming-LDPC Codec Specification, and the test or run
-that covers it. A covering entry marked "planned" names a test or run that
-is not yet in the suite, and the known-issues list carries it. Rows E1 to E5
+that covers it. Rows E1 to E5
 come from the same kind of review of the encoder's rules (Specification 11)
 and the register event cycles (Interface 4.6 and 4.7).
 
@@ -92,7 +91,8 @@ and the register event cycles (Interface 4.6 and 4.7).
      - medium
      - M = 32 is the reduced size for layout, run whole, or unit by unit
        from the same configuration if the router does not take it.
-     - planned: make pnr
+     - ``make pnr`` (both tops laid out whole at M = 32, Deming-LDPC
+       Layout Results)
    * - R10
      - Banks of 4,096 bits and message entries of 5,376 bits written as
        arrays would be inferred as SRAM, which cannot serve four reads and
@@ -143,7 +143,10 @@ and the register event cycles (Interface 4.6 and 4.7).
      - None in the design. The empty-slot rule covers a far decoder on the
        reset set, and the specification states the loss for longer frames
        or slots (Specification 11.4).
-     - stated limit
+     - t_codec_reset (the L_R + W_MAX + 3 empty slots after reset, against
+       the model); lb_tx_reset (a far decoder on the reset set loses no
+       frame). The loss with longer far frames is a stated limit (known
+       issue K8) and is not run.
    * - E3
      - Encoder reset with the information source ready. The first beat is
        accepted before software can restore its set, so the first frame is
@@ -152,7 +155,9 @@ and the register event cycles (Interface 4.6 and 4.7).
      - None in the design. The set is bound by the first information beat,
        so software restores the encoder set before the source sends
        (Specification 8.4).
-     - stated limit
+     - t_codec_reset (a first information beat in the first cycle after
+       reset, coded with the reset set and compared with the model). The
+       order software must keep is a stated limit (known issue K9).
    * - E4
      - A start of frame at cycle 0 of slot g_last+W+3 could be read as
        finding the decoder idle or busy, with different drops and takes.
