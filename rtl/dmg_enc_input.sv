@@ -81,7 +81,6 @@ module dmg_enc_input
   logic      [SLOT_W-1:0]             head_q;
   logic      [FILL_W-1:0]             count_q;
   logic      [SLOT_W-1:0]             tail;
-  logic      [ SLOTS-1:0]             slot_write;
   place_t    [ SLOTS-1:0]             slot_place;
   logic      [ SLOTS-1:0][INFO_W-1:0] slot_data;
 
@@ -91,6 +90,7 @@ module dmg_enc_input
   logic                               first;
   logic                               due;
   logic                               late;
+  logic                               behind;
   logic                               store;
   logic      [   L_W-1:0]             due_pos;
   place_t                             place;
@@ -121,14 +121,14 @@ module dmg_enc_input
   // ---------------------------------------------------------------------------
   // The take of this clock acts on the state that the cutoff cycle left, so
   // its freed places and its frame start count for TREADY already.
-  assign start = cut.valid && cut.start;
-  assign started = started_q || start;
-  assign last_cut = !cut.valid ? last_cut_q : cut.start ? '0 : cut.pos;
+  assign start         = cut.valid && cut.start;
+  assign started       = started_q || start;
+  assign last_cut      = !cut.valid ? last_cut_q : cut.start ? '0 : cut.pos;
 
-  assign full = (count_q == FILL_W'(SLOTS));
-  assign held = (state_q == IN_FIRST) && (!enable || !started);
-  assign ready = (state_q == IN_DROP) || ((!full || match[0]) && !held);
-  assign accept = s_info_tvalid && s_info_tready;
+  assign full          = (count_q == FILL_W'(SLOTS));
+  assign held          = (state_q == IN_FIRST) && (!enable || !started);
+  assign ready         = (state_q == IN_DROP) || ((!full || match[0]) && !held);
+  assign accept        = s_info_tvalid && s_info_tready;
 
   // TREADY comes from flops, and is forced low while the block is in reset
   assign s_info_tready = rst_n && ready;
@@ -136,12 +136,15 @@ module dmg_enc_input
   // ---------------------------------------------------------------------------
   // Beat numbering
   // ---------------------------------------------------------------------------
-  assign due_pos = frame_l - L_W'(TAILS + 1);
+  assign due_pos       = frame_l - L_W'(TAILS + 1);
 
+  // Each candidate cut is compared from flops, and the frame start only
+  // selects, which keeps the comparator off the start path
   always_comb begin
     first       = accept && (state_q == IN_FIRST);
     due         = (state_q == IN_FRAME) && (pos_q == POS_W'(due_pos)) && (beat_q == LAST_BEAT);
-    late        = (state_q == IN_FRAME) && started && (pos_q <= last_cut);
+    behind      = cut.start ? (pos_q == '0) : (pos_q <= cut.pos);
+    late        = (state_q == IN_FRAME) && started && (cut.valid ? behind : (pos_q <= last_cut_q));
     store       = accept && (state_q != IN_DROP) && !late;
 
     frame_d     = first ? !frame_q : frame_q;
@@ -167,8 +170,8 @@ module dmg_enc_input
         state_d = IN_DROP;
       end else begin
         state_d = IN_FRAME;
-        beat_d  = place.beat + BEAT_W'(1);
-        pos_d   = (place.beat == LAST_BEAT) ? place.pos + POS_W'(1) : place.pos;
+        beat_d  = first ? BEAT_W'(1) : next_beat;
+        pos_d   = first ? '0 : next_pos;
       end
     end
   end
@@ -217,35 +220,66 @@ module dmg_enc_input
   end
 
   // ---------------------------------------------------------------------------
+  // Input stage
+  // ---------------------------------------------------------------------------
+  // A stored beat is held here for one clock and written into its slot in
+  // the next, so the handshake never reaches the slot enables. The count
+  // includes the held beat from the clock after it is accepted, and the
+  // window reads it in place of its slot until the write lands.
+  logic   [ SLOTS-1:0] write_hot;
+  logic   [ SLOTS-1:0] write_q;
+  place_t              stage_place_q;
+  logic   [INFO_W-1:0] stage_data_q;
+
+  assign tail = head_q + SLOT_W'(count_q);
+
+  always_comb begin
+    for (int n = 0; n < SLOTS; n++) begin
+      write_hot[n] = store && (tail == SLOT_W'(n));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_q       <= '0;
+      stage_place_q <= '0;
+    end else begin
+      write_q       <= write_hot;
+      stage_place_q <= place;
+    end
+  end
+
+  // Loaded in every clock, only a stored beat is written on
+  always_ff @(posedge clk) begin
+    stage_data_q <= s_info_tdata;
+  end
+
+  // ---------------------------------------------------------------------------
   // Beat buffer
   // ---------------------------------------------------------------------------
   // One register and write enable per slot, read through the window
   // multiplexers below, so that no array is taken for a memory
-  assign tail = head_q + SLOT_W'(count_q);
-
   for (genvar n = 0; n < SLOTS; n++) begin : g_slot
     place_t              place_q;
     logic   [INFO_W-1:0] data_q;
 
-    assign slot_write[n] = store && (tail == SLOT_W'(n));
-
     // No reset on the data, a slot is read only once the count covers it
     always_ff @(posedge clk) begin
-      if (slot_write[n]) begin
-        data_q <= s_info_tdata;
+      if (write_q[n]) begin
+        data_q <= stage_data_q;
       end
     end
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         place_q <= '0;
-      end else if (slot_write[n]) begin
-        place_q <= place;
+      end else if (write_q[n]) begin
+        place_q <= stage_place_q;
       end
     end
 
-    assign slot_place[n] = place_q;
-    assign slot_data[n]  = data_q;
+    assign slot_place[n] = write_q[n] ? stage_place_q : place_q;
+    assign slot_data[n]  = write_q[n] ? stage_data_q : data_q;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -333,11 +367,19 @@ module dmg_enc_input
     end
   end
 
+  // Both candidate counts come from the match flops, so the frame start
+  // only selects one of them
+  logic [FILL_W-1:0] take_start;
+  logic [FILL_W-1:0] take_cont;
+
   always_comb begin
-    take_count = '0;
+    take_start = '0;
+    take_cont  = '0;
     for (int b = 0; b < WINDOW; b++) begin
-      take_count = take_count + FILL_W'(match[b]);
+      take_start = take_start + FILL_W'(match_start_q[b]);
+      take_cont  = take_cont + FILL_W'(match_cont_q[b]);
     end
+    take_count = !cut.valid ? '0 : cut.start ? take_start : take_cont;
   end
 
   always_comb begin
@@ -391,6 +433,42 @@ module dmg_enc_input
   assert property (@(posedge clk) disable iff (!rst_n)
     accept && full |-> (state_q == IN_DROP) || (take_count != '0))
   else $error("beat accepted into a full buffer that no take frees");
+
+  // Input stage
+  a_stage_one_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(write_q))
+  else $error("held beat written into more than one slot");
+
+  a_stage_after_store :
+  assert property (@(posedge clk) disable iff (!rst_n) store |=> $onehot(write_q))
+  else $error("stored beat lost before its slot write");
+
+  a_stage_from_store :
+  assert property (@(posedge clk) disable iff (!rst_n) (write_q != '0) |-> $past(store))
+  else $error("slot written without a stored beat");
+
+  // The held beat is the newest in the buffer, so its write overwrites no
+  // beat that is still waiting
+  a_stage_at_tail :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (write_q != '0) |-> (count_q != '0) &&
+      (write_q == (SLOTS'(1) << SLOT_W'(head_q + SLOT_W'(count_q - FILL_W'(1))))))
+  else $error("held beat not at the tail of the buffer");
+
+  for (genvar n = 0; n < SLOTS; n++) begin : g_check_stage
+    a_stage_written_once :
+    assert property (@(posedge clk) disable iff (!rst_n) write_q[n] |=> !write_q[n])
+    else $error("slot %0d written in two clocks in a row", n);
+  end
+
+  a_take_count :
+  assert property (@(posedge clk) disable iff (!rst_n) take_count == FILL_W'($countones(match)))
+  else $error("take of %0d beats where %0d match", take_count, $countones(match));
+
+  a_late_on_cut :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    late == ((state_q == IN_FRAME) && started && (pos_q <= last_cut)))
+  else $error("position %0d compared with a stale cut", pos_q);
 
   a_take_within_count :
   assert property (@(posedge clk) disable iff (!rst_n) take_count <= count_q)
