@@ -89,30 +89,31 @@ from its report and from its metrics, and both must be zero.
 =========
 
 The figures below were measured by ``make pnr`` on the RTL of commit
-``48cf48f``. Slacks are those of the routed and extracted layout, at
+``9846100`` for variant A and of commit ``48cf48f`` for variant B, whose
+RTL is the same in both commits. Slacks are those of the routed and extracted layout, at
 96 MHz, with the port delays of the constraint file.
 
 =============================== =========================== ===========================
 Figure                          Variant B (``dmg_rx_top``)  Variant A (``dmg_codec_top``)
 =============================== =========================== ===========================
-cells (without fillers)         254,251                     250,668
-cell area                       3.414 mm²                   3.405 mm²
-utilization                     52.2 %                      52.1 %
-hold buffers of the clock step  19,566                      19,856
-setup, slow, worst              +2.788 ns                   +2.099 ns
+cells (without fillers)         254,251                     247,248
+cell area                       3.414 mm²                   3.388 mm²
+utilization                     52.2 %                      51.8 %
+hold buffers of the clock step  19,566                      19,569
+setup, slow, worst              +2.788 ns                   +2.677 ns
 setup, slow, total negative     0 ns                        0 ns
-hold, slow, worst               +0.462 ns                   +0.237 ns
-setup, fast, worst              +5.333 ns                   +3.139 ns
+hold, slow, worst               +0.462 ns                   +0.411 ns
+setup, fast, worst              +5.333 ns                   +3.483 ns
 setup, fast, total negative     0 ns                        0 ns
-hold, fast, worst               +0.175 ns                   +0.161 ns
+hold, fast, worst               +0.175 ns                   +0.148 ns
 router DRC violations           0                           0
-nets without wires              0 of 254,301                0 of 250,725
+nets without wires              0 of 254,301                0 of 247,312
 antenna violations              0                           0
 slew, capacitance and fan-out   0                           0
 violations
-wire length                     16.79 m                     15.17 m
-worst IR drop, VDD and VSS      1.5 mV, 2.0 mV              1.8 mV, 1.6 mV
-run time, floorplan to GDS      410 s                       471 s
+wire length                     16.79 m                     15.21 m
+worst IR drop, VDD and VSS      1.5 mV, 2.0 mV              1.8 mV, 1.7 mV
+run time, floorplan to GDS      410 s                       465 s
 verdict                         pass                        pass
 =============================== =========================== ===========================
 
@@ -136,13 +137,13 @@ B        setup, register file ``table_index_q[2]``        ``apb_prdata[2]``
          fast
 B        hold,  row processor ``result_state[92]``        message store ``state_q[92]`` of
          fast                                             entry 1
-A        setup, ``rst_n``                                 ``s_info_tready`` (its reset term)
+A        setup, code table ``issue_hot_q[15]``            row processor ``load_post[683]``
          slow
-A        hold,  ``apb_pwdata[1]``                         register file ``shadow_q[130]``
+A        hold,  ``s_line_tdata[14]``                      slotter ``in_data_q[14]``
          slow
 A        setup, ``rst_n``                                 ``s_info_tready`` (its reset term)
          fast
-A        hold,  check unit 31 ``update_min1[1]``          row processor ``result_state[652]``
+A        hold,  row processor ``load_edges[37]``          row processor ``sort_edges[37]``
          fast
 ======== ====== ========================================= =========================================
 
@@ -151,9 +152,10 @@ repair aims at, but above zero. The reset net reaches the registers through
 chains of up to about 40 buffers, and recovery still meets with more than
 2 ns to spare at the slow corner.
 
-Earlier runs on the RTL of commits ``8dbb9d3`` and ``11c36e2`` also passed
-on both tops, with worst slow setup slacks from +2.133 ns to +2.495 ns and
-worst fast hold slacks from +0.140 ns to +0.180 ns.
+Earlier runs on the RTL of commits ``8dbb9d3`` and ``11c36e2``, and of
+``48cf48f`` for variant A, also passed, with worst slow setup slacks from
++2.099 ns to +2.495 ns and worst fast hold slacks from +0.140 ns to
++0.180 ns.
 
 5 Equivalence
 =============
@@ -174,12 +176,12 @@ The results on the layouts of section 4 are listed below.
 Figure                          Variant B (``dmg_rx_top``)  Variant A (``dmg_codec_top``)
 =============================== =========================== ===========================
 verdict                         equivalent (exit 0)         equivalent (exit 0)
-compare points of the netlist   77,845                      78,649
-wall time                       127 s on 2 threads          87 s on 4 threads
+compare points of the netlist   77,845                      78,724
+wall time                       127 s on 2 threads          105 s on 4 threads
 =============================== =========================== ===========================
 
-The layouts of the earlier runs (commits ``8dbb9d3`` and ``11c36e2``) were
-proved equivalent as well.
+The layouts of the earlier runs of section 4 were proved equivalent as
+well.
 
 To show that the job can fail, a copy of the routed netlist of variant B
 of the run on commit ``8dbb9d3``, with one ``sg13g2_nand2_1`` replaced by an
