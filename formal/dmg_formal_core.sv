@@ -140,6 +140,11 @@ module dmg_formal_core
         .rst_n   (rst_n),
         .enable_q(enable_q)
     );
+
+    dmg_window_copy_props u_window_copy_props (
+        .clk  (clk),
+        .rst_n(rst_n)
+    );
   end
 
   if (WRITEBACK) begin : g_writeback
