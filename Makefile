@@ -111,7 +111,7 @@ space         := $(empty) $(empty)
 xcheck_cases   = $(subst $(space),$(comma),$(wildcard dv/tests/cases/llr_m$(1)_*.hex))
 
 # The checks of the formal proofs, also run as concurrent assertions
-FORMAL_RUNS   := formal-sim-m8
+FORMAL_RUNS   := formal-sim-m8 formal-enc-sim-m8
 
 # The long runs at M = 256 go first, so a parallel make does not end on them
 RUNS          := $(filter %-m256,$(LIST_RUNS)) $(UNIT_RUNS) $(MODEL_RUNS) $(PY_RUNS) $(XCHECK_RUNS) \
@@ -264,6 +264,13 @@ $(TEST_DIR)/xcheck-m%.result:
 $(TEST_DIR)/formal-sim-m8.result:
 	@log=$(TEST_DIR)/formal-sim-m8.log; rc=0; \
 	timeout $(TEST_TIMEOUT) $(call sim_run,formal/dmg_formal.f formal/dmg_formal_tb.sv,dmg_formal_tb,$(UNIT_SEED),+define+DMG_M=8) \
+	  > $$log 2>&1 || rc=$$?; \
+	verdict=$$($(call sim_verdict,$$rc,$$log)); \
+	$(report)
+
+$(TEST_DIR)/formal-enc-sim-m8.result:
+	@log=$(TEST_DIR)/formal-enc-sim-m8.log; rc=0; \
+	timeout $(TEST_TIMEOUT) $(call sim_run,formal/dmg_enc_formal.f formal/dmg_enc_formal_tb.sv,dmg_enc_formal_tb,$(UNIT_SEED),+define+DMG_M=8) \
 	  > $$log 2>&1 || rc=$$?; \
 	verdict=$$($(call sim_verdict,$$rc,$$log)); \
 	$(report)
