@@ -9,11 +9,7 @@ module dmg_enc_formal_core
     parameter int unsigned SET_I = 2,
     parameter int unsigned SET_P = 20,
     parameter int unsigned SET_L = 16,
-    parameter int unsigned SET_T = 3,
-
-    // Checks of the coded grid and framing, and of the coded data
-    parameter bit CHECK_GRID = 1'b1,
-    parameter bit CHECK_DATA = 1'b1
+    parameter int unsigned SET_T = 3
 ) (
     input logic clk,
     input logic rst_n,
@@ -139,10 +135,8 @@ module dmg_enc_formal_core
   // Checks
   // ---------------------------------------------------------------------------
   dmg_encoder_props #(
-      .SET_P     (SET_P),
-      .SET_L     (SET_L),
-      .CHECK_GRID(CHECK_GRID),
-      .CHECK_DATA(CHECK_DATA)
+      .SET_P(SET_P),
+      .SET_L(SET_L)
   ) u_encoder_props (
       .clk           (clk),
       .rst_n         (rst_n),

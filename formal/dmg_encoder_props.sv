@@ -5,10 +5,8 @@
 module dmg_encoder_props
   import dmg_pkg::*;
 #(
-    parameter int unsigned SET_P      = 20,
-    parameter int unsigned SET_L      = 16,
-    parameter bit          CHECK_GRID = 1'b1,
-    parameter bit          CHECK_DATA = 1'b1
+    parameter int unsigned SET_P = 20,
+    parameter int unsigned SET_L = 16
 ) (
     input logic clk,
     input logic rst_n,
@@ -282,21 +280,15 @@ module dmg_encoder_props
 `ifdef FORMAL
   always_comb begin
     if (!rst_n) begin
-      if (CHECK_GRID) begin
-        a_enc_quiet_in_reset : assert (!m_coded_tvalid && !s_info_tready);
-      end
+      a_enc_quiet_in_reset : assert (!m_coded_tvalid && !s_info_tready);
     end else begin
-      if (CHECK_GRID) begin
-        a_coded_due : assert (m_coded_tvalid == beat_due);
-        a_coded_first : assert (m_coded_tuser[USER_SOF] == first_due);
-        a_coded_new_set : assert (m_coded_tuser[USER_NEWSET] == first_due);
-        a_coded_last : assert (m_coded_tlast == last_due);
-      end
-      if (CHECK_DATA) begin
-        a_coded_idle_zero : assert (idle_zero);
-        if (check) begin
-          a_tracked_beat : assert (m_coded_tdata == expected);
-        end
+      a_coded_due : assert (m_coded_tvalid == beat_due);
+      a_coded_first : assert (m_coded_tuser[USER_SOF] == first_due);
+      a_coded_new_set : assert (m_coded_tuser[USER_NEWSET] == first_due);
+      a_coded_last : assert (m_coded_tlast == last_due);
+      a_coded_idle_zero : assert (idle_zero);
+      if (check) begin
+        a_tracked_beat : assert (m_coded_tdata == expected);
       end
     end
   end
