@@ -151,6 +151,7 @@ help:
 	@echo "make test      unit, model, script and top-level tests"
 	@echo "make coverage  line, branch and cover point coverage at M = 32"
 	@echo "make formal    SymbiYosys proofs at M = 8"
+	@echo "make formal-encoder  SymbiYosys proof of the encoder at M = 8, not in make formal"
 	@echo "make mutants   deliberate one-line RTL faults against their tests"
 	@echo "make ber       BER study of the model"
 	@echo "make synth     synthesis of every shipped top at M = $(SYNTH_M), slow corner, 96 MHz"
@@ -340,6 +341,11 @@ MUTANT_PROOFS := mutant_20: mutant_4:valid_tag mutant_6:valid_tag
 formal: $(foreach p,$(FORMAL_PROOFS),$(BUILD)/formal/$(p).ok) \
         $(foreach p,$(MUTANT_PROOFS),$(BUILD)/formal/$(word 1,$(subst :, ,$(p))).proof)
 	@echo "formal passed: $(FORMAL_PROOFS) $(MUTANT_PROOFS)"
+
+# The encoder proof was still undecided after 50 minutes, so make formal
+# leaves it out. It stops as a failure after two hours.
+.PHONY: formal-encoder
+formal-encoder: $(BUILD)/formal/encoder.ok
 
 $(BUILD)/formal/mutant_%.proof: FORCE
 	@mkdir -p $(@D); rm -f $@; log=$(@D)/mutant_$*.log; \

@@ -1,0 +1,28 @@
+# =============================================================================
+# dmg_encoder.sby : encoder beat order and coded grid at M = 8
+# =============================================================================
+
+[tasks]
+p20
+p16
+
+[options]
+mode prove
+timeout 7200
+
+[engines]
+abc pdr
+
+[script]
+p20: read_slang -DDMG_M=8 -DFORMAL -f formal/dmg_enc_formal.f --top dmg_enc_formal_core -G SET_W=4 -G SET_P=20 -G SET_L=16
+p16: read_slang -DDMG_M=8 -DFORMAL -f formal/dmg_enc_formal.f --top dmg_enc_formal_core -G SET_W=8 -G SET_P=16 -G SET_L=16
+prep -top dmg_enc_formal_core
+flatten
+delete -output
+opt -full
+memory_map
+opt_clean
+
+[files]
+rtl
+formal
