@@ -111,7 +111,7 @@ space         := $(empty) $(empty)
 xcheck_cases   = $(subst $(space),$(comma),$(wildcard dv/tests/cases/llr_m$(1)_*.hex))
 
 # The checks of the formal proofs, also run as concurrent assertions
-FORMAL_RUNS   := formal-sim-m8
+FORMAL_RUNS   := formal-sim-m8 formal-enc-sim-m8
 
 # The long runs at M = 256 go first, so a parallel make does not end on them
 RUNS          := $(filter %-m256,$(LIST_RUNS)) $(UNIT_RUNS) $(MODEL_RUNS) $(PY_RUNS) $(XCHECK_RUNS) \
@@ -151,6 +151,7 @@ help:
 	@echo "make test      unit, model, script and top-level tests"
 	@echo "make coverage  line, branch and cover point coverage at M = 32"
 	@echo "make formal    SymbiYosys proofs at M = 8"
+	@echo "make formal-encoder  SymbiYosys proof of the encoder at M = 8, not in make formal"
 	@echo "make mutants   deliberate one-line RTL faults against their tests"
 	@echo "make ber       BER study of the model"
 	@echo "make synth     synthesis of every shipped top at M = $(SYNTH_M), slow corner, 96 MHz"
@@ -269,6 +270,13 @@ $(TEST_DIR)/formal-sim-m8.result:
 	verdict=$$($(call sim_verdict,$$rc,$$log)); \
 	$(report)
 
+$(TEST_DIR)/formal-enc-sim-m8.result:
+	@log=$(TEST_DIR)/formal-enc-sim-m8.log; rc=0; \
+	timeout $(TEST_TIMEOUT) $(call sim_run,formal/dmg_enc_formal.f formal/dmg_enc_formal_tb.sv,dmg_enc_formal_tb,$(UNIT_SEED),+define+DMG_M=8) \
+	  > $$log 2>&1 || rc=$$?; \
+	verdict=$$($(call sim_verdict,$$rc,$$log)); \
+	$(report)
+
 $(TEST_DIR)/list-%.result:
 	@line=$(word 1,$(subst -, ,$*)); log=$(TEST_DIR)/list-$*.log; out=$(TEST_DIR)/list-$*; rc=0; \
 	set -- $$(sed -n "$${line}p" $(TESTS_LIST) | sed 's/#.*//'); \
@@ -334,6 +342,11 @@ MUTANT_PROOFS := mutant_20: mutant_4:valid_tag mutant_6:valid_tag
 formal: $(foreach p,$(FORMAL_PROOFS),$(BUILD)/formal/$(p).ok) \
         $(foreach p,$(MUTANT_PROOFS),$(BUILD)/formal/$(word 1,$(subst :, ,$(p))).proof)
 	@echo "formal passed: $(FORMAL_PROOFS) $(MUTANT_PROOFS)"
+
+# The encoder proof was still undecided after 50 minutes, so make formal
+# leaves it out. It stops as a failure after two hours.
+.PHONY: formal-encoder
+formal-encoder: $(BUILD)/formal/encoder.ok
 
 $(BUILD)/formal/mutant_%.proof: FORCE
 	@mkdir -p $(@D); rm -f $@; log=$(@D)/mutant_$*.log; \
