@@ -28,8 +28,13 @@ module dmg_window_copy_props
   always_comb begin
     applied_w   = u_core.u_sequencer.applied.w;
     window_busy = 1'b0;
+    // Window as the issue sees it, newest first, with the tag of this clock
     for (int d = 0; d < W_MAX; d++) begin
-      if (u_core.u_sequencer.window[d].valid) begin
+      if (u_core.u_sequencer.tag.strobe) begin
+        if (d == 0 ? u_core.u_sequencer.tag.valid : u_core.u_sequencer.history_q[d-1].valid) begin
+          window_busy = 1'b1;
+        end
+      end else if (u_core.u_sequencer.history_q[d].valid) begin
         window_busy = 1'b1;
       end
     end
