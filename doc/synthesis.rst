@@ -59,50 +59,53 @@ hold is timed.
 -----------
 
 The figures below were measured by ``make synth`` on the sources of this
-release. Two timing figures are given. The layout estimate adds the wires
-of a rough placement, the clock tree, the buffers at the ports and the
-repair of large fan-out nets, and the run is judged by it. The static
-figure times the netlist with ideal clocks and wire loads by fan-out alone,
-before any repair, so it is pessimistic where a net drives many pins.
+release, twice for each top. Both runs of a top gave the same netlist and
+the same figures. Two timing figures are given. The layout estimate adds
+the wires of a rough placement, the clock tree, the buffers at the ports
+and the repair of large fan-out nets, and the run is judged by it. The
+static figure times the netlist with ideal clocks and wire loads by fan-out
+alone, before any repair, so it is pessimistic where a net drives many
+pins.
 
 =============================== =========================================== ===========================================
 Figure                          Variant B (``dmg_rx_top``)                  Variant A (``dmg_codec_top``)
 =============================== =========================================== ===========================================
-cells                           1,822,806                                   1,771,115
-flops                           190,549                                     186,697
-area                            24.95 mm²                                   24.23 mm²
-worst setup slack, estimate     +0.15 ns, clock met                         −0.95 ns, clock missed
-worst path, estimate            check-unit ``update_idx`` to row-processor  encoder input ``state_q`` to buffer
-                                ``result_delta``                            ``place_q``
-worst setup slack, static       −0.25 ns (total −0.61 ns)                   −1.31 ns (total −325.0 ns)
-worst path, static              register file ``increment_q`` to            encoder input ``state_q`` to buffer
-                                ``count_q``                                 ``place_q``
+cells                           1,821,461                                   1,772,771
+flops                           191,267                                     187,538
+area                            24.97 mm²                                   24.28 mm²
+worst setup slack, estimate     +0.33 ns, clock met                         +0.53 ns, clock met
+worst path, estimate            check-unit ``update_state`` to              encoder ``gap_q`` to ``s_info_tready``
+                                row-processor ``result_delta``
+worst setup slack, static       +1.23 ns (total 0 ns)                       +0.31 ns (total 0 ns)
+worst path, static              check-unit ``update_state`` to              encoder input ``last_cut_q`` to
+                                row-processor ``result_delta``              ``m_coded_tdata``
 inferred memories               0                                           0
 memory or macro cells           0                                           0
-run time                        443 s CPU                                   396 s CPU
+run time, each run              462 s and 466 s CPU                         429 s and 437 s CPU
 =============================== =========================================== ===========================================
 
-Variant B meets the clock at M = 256 by the layout estimate, and variant A
-misses it by 0.95 ns inside the encoder's information input, where the
-state of the input fans out through a chain of buffers to the place
-registers of the 8-beat buffer (section 3.3). Every select that reaches a
+Both tops meet the clock at M = 256 by the layout estimate, and neither has
+a negative endpoint by the static figure. Every select that reaches a
 whole bank of the window LLR store is registered one-hot, one copy per
 column and run of 16 lanes, one stage ahead of its use: the issue read
 select in the code table, the write-back select in the row processor, the
 commit bank in the slotter and the exit capture bank in the sequencer. The
 exit unit decodes the bank of its channel signs and copies its buffer index
 and tail flag the same way. The slotter takes the realign of an idle grid
-from the line port a clock early, so the grid cycle, the first flag and the
-slot strobe that the sequencer reads are registers, and the sequencer reads
-W, W−1 and S−1 from its own copies. D, the capture cycle and every cycle at
+from the line port a clock early and steps the next slot from registers,
+the sequencer reads W, W−1 and S−1 from its own copies and selects between
+its slot-start and hold issues last, and the code table rearranges each
+context into per-row shift registers a clock after it loads. The encoder's
+information input holds an accepted beat in a register stage with a
+registered one-hot slot select before the buffer write, and compares the
+input position with every cut ahead of time. Each event counter adds its
+low 12 bits in the clock of the increment and takes the carry into its
+high part a clock later, and a read in between sees the high part plus
+one from a register of its own. D, the capture cycle and every cycle at
 the ports are unchanged.
 
-The margin by the estimate is small and moves between runs. Runs on
-intermediate sources of this release moved the estimate of the same nets by
-up to 0.5 ns: one run of variant A missed by 0.55 ns on the sequencer's read
-of the applied W with the encoder input at +0.10 ns, and variant B met by
-0.40 ns before the sequencer copies. The margins are listed in the
-known-issues list.
+Runs on intermediate sources of this release moved the estimate of the
+same nets by up to 0.5 ns, so the margins of 0.33 ns and 0.53 ns are small.
 
 3.2 Row pipeline
 ----------------
@@ -112,55 +115,43 @@ that the next read sees. The forward rotation runs in the issue cycle, the
 load step subtracts the old message and clips the magnitude, the sort step
 ranks the eight magnitudes with all-pairs compares, and the update step
 forms the messages, the deltas and the inverse rotation. The worst static
-slack into each stage of variant B is listed below.
+slack into each stage is listed below.
 
-====================== ================================== ==================================== =========
-Stage                  Start                              End                                  Slack
-====================== ================================== ==================================== =========
-issue read, rotation   code table ``issue_hot_q``         row-processor ``load_post``          +5.14 ns
-load step              row-processor ``load_first``       check-unit ``sort_q``                +2.01 ns
-sort step              check-unit ``sort_q``              check-unit ``update_min2``           +2.97 ns
-update, inverse shift  check-unit ``update_state``        row-processor ``result_delta``       +1.19 ns
-write-back             row-processor ``result_hot``       LLR bank flops (``column_q``)        +2.24 ns
-====================== ================================== ==================================== =========
+====================== ================================== ==================================== =========== ===========
+Stage                  Start (variant B)                  End                                  Variant B   Variant A
+====================== ================================== ==================================== =========== ===========
+issue read, rotation   code table ``issue_q``             row-processor ``load_state``         +5.36 ns    +5.30 ns
+load step              row-processor ``load_first``       check-unit ``sort_q``                +2.30 ns    +2.24 ns
+sort step              check-unit ``sort_q``              check-unit ``update_min2``           +2.97 ns    +2.97 ns
+update, inverse shift  check-unit ``update_state``        row-processor ``result_delta``       +1.23 ns    +1.19 ns
+write-back             row-processor ``result_hot``       LLR bank flops (``column_q``)        +2.26 ns    +2.46 ns
+====================== ================================== ==================================== =========== ===========
 
 3.3 Other units
 ---------------
 
-The worst static slack of variant B into the registers of each other unit,
-and to the outputs, is listed below.
+The worst static slack into the registers of each other unit, and to the
+outputs, is listed below for both tops.
 
-=============== =================================== ================================== ===========
-Unit            Start                               End                                Slack
-=============== =================================== ================================== ===========
-register file   counters (``increment_q``)           event counters (``count_q``)       −0.25 ns
-slotter         slotter ``cycle_q``                 slotter ``slot_tail_q``            −0.22 ns
-code table      sequencer ``issue_q``               code table ``issue_q``             +1.50 ns
-exit            exit ``newest_q``                   exit ``edges_q``                   +1.75 ns
-sequencer       slotter ``first_q``                 sequencer ``issue_q``              +2.23 ns
-outputs         APB read select (``table_index_q``) ``apb_prdata``                     +2.90 ns
-message store   row processor ``result_valid``      entry flops (``state_q``)          +6.56 ns
-=============== =================================== ================================== ===========
+=============== ====================================== ========================================== =========== ===========
+Unit            Start (variant B / variant A)          End                                        Variant B   Variant A
+=============== ====================================== ========================================== =========== ===========
+encoder         encoder input ``last_cut_q``           encoder ``m_coded_tdata``                  none        +0.31 ns
+register file   ``shadow_q`` / encoder input           ``shadow_code`` / events ``irq_q``         +1.81 ns    +0.39 ns
+                ``last_cut_q``
+code table      sequencer ``issue_q`` / encoder        ``issue_q`` / encoder ``newest_q``         +1.85 ns    +1.57 ns
+                ``gap_q``
+exit            exit ``newest_q``                      exit ``edges_q``                           +1.53 ns    +1.86 ns
+outputs         APB read select / encoder ``gap_q``    ``apb_prdata`` / ``s_info_tready``         +2.49 ns    +1.83 ns
+sequencer       sequencer ``window_w_q``               sequencer ``issue_q``                      +2.91 ns    +2.47 ns
+slotter         slotter ``first_q`` / code table       stage data ``data_q``                      +2.60 ns    +3.50 ns
+                ``applied_q``
+message store   row processor ``result_valid``         entry flops (``state_q``)                  +6.26 ns    +6.78 ns
+=============== ====================================== ========================================== =========== ===========
 
-In variant A every stage of the row pipeline meets by the static figure,
-the update step with the least slack (+1.22 ns). The worst static slack
-into each unit of variant A that misses or has the least slack is listed
-below.
-
-=============== =================================== ================================== ===========
-Unit            Start                               End                                Slack
-=============== =================================== ================================== ===========
-encoder         encoder input ``state_q``           buffer ``place_q``                 −1.31 ns
-register file   counters (``increment_q``)           event counters (``count_q``)       −0.74 ns
-code table      sequencer ``issue_q``               code table ``issue_q``             −0.50 ns
-sequencer       slotter ``first_q``                 sequencer ``issue_q``              −0.27 ns
-outputs         encoder input ``state_q``           ``s_info_tready``                  +1.13 ns
-slotter         slotter ``cycle_q``                 stage data ``data_q``              +1.36 ns
-=============== =================================== ================================== ===========
-
-The static figure is taken before any repair of large fan-out nets, so the
-small negative slacks of variant B are met by the layout estimate. The miss
-of variant A is listed in the known-issues list.
+The paths of variant A with the least slack all start in the encoder:
+its output register, the late-beat event into the interrupt, and the
+encoder's set lookup in the code table.
 
 4 Results at M = 32
 ===================
@@ -172,19 +163,21 @@ listed below.
 =============================== =========================================== ===========================================
 Figure                          Variant B (``dmg_rx_top``)                  Variant A (``dmg_codec_top``)
 =============================== =========================================== ===========================================
-cells                           212,182                                     208,582
-flops                           25,398                                      25,629
-area                            3.03 mm²                                    2.99 mm²
-worst setup slack, estimate     +1.16 ns, clock met                         +0.78 ns, clock met
-worst path, estimate            code table ``applied_q`` to ``context_q``   ``apb_pwdata`` to the register file's
-                                                                            pending encoder set
-worst setup slack, static       +0.62 ns (total 0 ns)                       −0.41 ns (total −2.0 ns)
+cells                           212,828                                     210,212
+flops                           25,924                                      26,222
+area                            3.06 mm²                                    3.03 mm²
+worst setup slack, estimate     +0.64 ns, clock met                         +0.02 ns, clock met
+worst path, estimate            code table ``applied_q`` to ``context_q``   encoder ``active_q`` to the code table's
+                                                                            encoder ``newest_q``
+worst setup slack, static       +0.35 ns (total 0 ns)                       +0.80 ns (total 0 ns)
 inferred memories               0                                           0
-run time                        44 s CPU                                    45 s CPU
+run time                        53 s CPU                                    53 s CPU
 =============================== =========================================== ===========================================
 
 Both tops meet the clock at M = 32 by the layout estimate and infer no
-memory.
+memory. The margin of variant A by the estimate is 0.02 ns. The routed
+layouts of both tops meet setup and hold at both corners by a wider margin
+(Deming-LDPC Layout Results).
 
 5 Memory Check
 ==============
@@ -202,6 +195,8 @@ stores are.
 6 Not Run
 =========
 
-Hold, the fast corner, layout and the equivalence check of the netlist
-against the RTL were not run. The static slacks are taken before the reset
-and clock trees are built and before any repair.
+Synthesis times setup only, at the slow corner. Hold, the fast corner and
+the equivalence check of the routed netlist against the RTL are run by
+``make pnr`` and ``make eqcheck`` at M = 32 only (Deming-LDPC Layout
+Results). No layout was made at M = 256, so the figures of section 3 are
+estimates before the reset and clock trees are built.
