@@ -29,38 +29,22 @@ every feature and no known data corruption or hang.
        0.33 dB. Every crossing rests on at least 10 failed frames at each of
        the two points around it.
      - ``make ber``
-   * - K3
-     - ``make synth`` misses 96 MHz for variant A at M = 256.
-     - After two attempts on the encoder, the layout estimate of the final
-       sources misses 10.42 ns by 0.95 ns (static −1.31 ns) inside the
-       encoder's information input, where the input state fans out through
-       a buffer chain to the place registers of the 8-beat buffer. An earlier
-       run, before the sequencer's copies of W, had the encoder input at
-       +0.10 ns and missed by 0.55 ns on the sequencer's read of the applied
-       W, so the estimate moves by about 0.5 ns between runs. The memory
-       check passes. Variant B meets at M = 256 and 32 (Deming-LDPC
-       Synthesis Results, sections 3 and 4).
-     - ``make synth``
-   * - K4
-     - Layout (``make pnr``), the equivalence check of the routed netlist and
-       the gate-level test are not built.
-     - Release steps, not yet reached.
-     - none
    * - K6
      - The shipped T = 3 table has girth 8 at M = 256 and 32, and girth 6 at
        M = 8. No girth-10 table was found by the search.
      - The requirement is girth 8 or more at M = 256.
      - ``dv/scripts/dmg_girth.py --shipped``
    * - K7
-     - Variant B meets 96 MHz at M = 256 with 0.15 ns to spare by the layout
-       estimate, which layout has yet to confirm.
-     - The worst path by the estimate runs from the check unit's update
-       index to the row processor's deltas. By the static figure, taken
-       before the repair of large fan-outs, the counter adders of the
-       register file (−0.25 ns) and the slotter's tail flag (−0.22 ns) miss.
-       Runs on intermediate sources moved the estimate by up to 0.5 ns, and
-       one met by 0.40 ns.
-     - ``make synth``
+     - The margins of both tops at M = 256 are small, and no layout was
+       made at that size.
+     - By the layout estimate of ``make synth`` variant B meets 96 MHz by
+       0.33 ns and variant A by 0.53 ns, and neither has a negative endpoint
+       by the static figure (+1.23 ns and +0.31 ns). Runs on intermediate
+       sources moved the estimate of the same nets by up to 0.5 ns. At
+       M = 32 the estimate of variant A meets by 0.02 ns, while its routed
+       layout meets with +2 ns or more at both corners. Layout is made at
+       M = 32 only (Deming-LDPC Layout Results, section 1).
+     - ``make synth``, ``make pnr``
    * - K8
      - After an encoder reset, a far decoder that runs frames longer than 64
        positions or slots longer than 16 cycles can still be inside its old
@@ -84,14 +68,6 @@ every feature and no known data corruption or hang.
        software that breaks the rule can lose one frame silently. No state
        hangs.
      - ``make test`` (t_codec_reset)
-   * - K11
-     - The loopback run on the 5.0 dB case compares no hard decision with
-       the information sent.
-     - At M = 32 every frame of that run holds channel values of the wrong
-       sign, and the bench compares bit for bit only where the channel
-       holds none. The run is still compared beat for beat with the far
-       model, and its coded frames pass the H check.
-     - ``make test`` (lb_pauses, seed 36)
    * - K12
      - A far decoder with SYNC_SET cannot follow two encoder set changes
        that are closer together than the line delay.
@@ -103,14 +79,6 @@ every feature and no known data corruption or hang.
        lb_sync_set at a line delay of 1,500 cycles, which now waits for the
        take.
      - ``make test`` (lb_sync_set)
-   * - K13
-     - Looped frames sent through a noise case are not compared bit by bit
-       with the information.
-     - The hard-decision monitor only counts their wrong decisions, because
-       decoding may fail at the Eb/N0 of the case. Their every output beat
-       is still compared with the model, and frames looped at a constant
-       magnitude are compared with the information.
-     - ``make test``
    * - K14
      - The coded monitor takes each frame's start from the coded output.
      - A frame that starts late but on the grid moves its cutoffs with it,
@@ -119,25 +87,53 @@ every feature and no known data corruption or hang.
        model comparison of every coded beat catches a late start.
      - ``make test``
    * - K15
-     - ``make coverage`` does not fail when no build compiled a file of
-       ``rtl/``.
-     - The report lists every file, but a file without points in the merged
-       data reads 0/0 like a file of wiring, and the 90 % target applies to
-       the totals. The data of the variant B run ``t_tables`` alone reads
-       0/0 for both encoder files and still passes the line and branch
-       target at 95.0 % and 96.0 %, failing on the bins only. In the full
-       run the files that read 0/0 are the two tops, the decoder core, the
-       package and the shipped table.
-     - ``dv/coverage/dmg_coverage.py`` on one run's data
-   * - K16
-     - The sequencer's copy of W, taken a clock after the applied set, is
-       shown current by a simulation assertion and by reasoning, not by a
-       proof.
-     - W changes only at a start of frame that finds the decoder idle, and
-       in the next clock the window is empty, the index is 1 and the exit
-       capture is three cycles away (Codec Specification, sections 5.4 and
-       8.3). ``a_window_copy_current`` checks this in every simulation. The
-       formal proofs run with the copy in place, including the change from
-       the reset W to W = 4, but they hold only their own properties and do
-       not prove the RTL's concurrent assertions.
-     - ``make test``, ``make formal``
+     - The three helper functions of the package ``dmg_pkg.sv`` are
+       measured by no coverage figure.
+     - Verilator 5.052 gives no coverage point to a function declared in a
+       package, so ``make coverage`` exempts packages from its rule that a
+       file of ``rtl/`` with logic must have points in the merged data. Every
+       other file with logic has points and counts in the figures.
+     - ``make coverage``
+   * - K17
+     - The encoder proof is undecided. Its checks hold in simulation only.
+     - ``make formal-encoder`` proves at M = 8 that every accepted
+       information beat leaves on ``m_coded`` once, in order and in its
+       place, and that coded beats keep the slot grid, from the ports of the
+       encoder units (formal/README.rst). After reset the encoder leaves
+       L_R + W_MAX + 3 = 75 empty slots, so no frame starts before cycle
+       1,200, and the PDR engine had proved 2 of its 7 checks after 50
+       minutes. It is left out of ``make formal``. The same checks run as
+       concurrent assertions in ``formal-enc-sim-m8`` of ``make test``. Of
+       five faults planted at the encoder ports, the proof found three, was
+       stopped without a verdict on one and was not run on one, and the
+       simulation run found all five.
+     - ``make formal-encoder``, ``make test``
+   * - K18
+     - Two loopback checks depend on the random draw. ``t_codec_random``
+       expects no decoded noisy frame unless ``+COMPARED`` asks for some,
+       and ``lb_pauses`` on the 5.0 dB case needs only one frame compared.
+     - The sets (I = 1 among them) and noise cases are drawn at random, and
+       the draws differ between the simulator and Verilator. The floor was
+       not raised from results. Every output beat is still compared with
+       the model.
+     - ``make test``
+   * - K19
+     - A far decoder of variant A has its UNSAT flags checked by the model
+       alone.
+     - Variant A shows no parity decisions, so the loopback bench cannot
+       recompute the syndrome, and it compares UNSAT with the far model
+       only. A variant B far decoder has its UNSAT flags checked against a
+       syndrome that the bench recomputes.
+     - ``make test``
+   * - K20
+     - A concurrent assertion that takes ``$past`` of a variable declared in
+       a generate loop may be evaluated on the wrong copy of the loop under
+       Verilator.
+     - Verilator 5.052 was seen to take ``$past`` of such a variable from
+       another copy of the loop, on a small case. The simulator of record is
+       not affected, and ``make test`` runs every assertion there. The
+       register file's assertions were rewritten to avoid the pattern, and
+       a search of ``rtl/``, ``dv/`` and ``formal/`` found no other
+       ``$past`` of a variable declared in a generate loop, so no assertion
+       of this release is known to be affected.
+     - by reasoning
