@@ -110,44 +110,46 @@ every ```ifndef SYNTHESIS`` region of ``rtl/``  120    assertions and the checke
 3 Results at M = 32
 ===================
 
-The figures below were measured by ``make coverage COV_JOBS=2``, with the
-``codec`` lines of ``dv/tests.list`` included. The line and the branch
-figures are 100 % after the exclusions, and every file with logic has
-points. The target is not met on these sources. The two runs of t_regs
-(variant B and variant A) fail on their reads of VERSION (0x01C), which
-the RTL measured here still answers as an unlisted address, and a failed
-run adds no data. Six bins of ``cg_code`` that only t_regs hits were
-therefore missed. A dash stands for a file without points of that type.
+The figures below were measured by ``make coverage COV_JOBS=3`` on the
+sources of this release, with the ``codec`` lines of ``dv/tests.list``
+included. Every build and every run passed, the line and the branch figures
+are 100 % after the exclusions, every file with logic has points, and every
+bin is hit, so the target is met. A dash stands for a file without points
+of that type.
 
 ============================= ================= ================= ========
 File                          Line              Branch            Excluded
 ============================= ================= ================= ========
 ``dmg_check_unit.sv``         21/21, 100.0 %    16/16, 100.0 %    4
-``dmg_code_table.sv``         17/17, 100.0 %    18/18, 100.0 %    1
+``dmg_code_table.sv``         27/27, 100.0 %    20/20, 100.0 %    4
 ``dmg_codec_top.sv``          0/0, −            0/0, −            0
 ``dmg_cyclic_shifter.sv``     0/0, −            2/2, 100.0 %      6
 ``dmg_decoder_core.sv``       0/0, −            0/0, −            5
 ``dmg_delta_writeback.sv``    10/10, 100.0 %    0/0, −            12
-``dmg_enc_input.sv``          27/27, 100.0 %    42/42, 100.0 %    0
+``dmg_enc_input.sv``          31/31, 100.0 %    56/56, 100.0 %    0
 ``dmg_encoder.sv``            27/27, 100.0 %    44/44, 100.0 %    0
-``dmg_exit.sv``               60/60, 100.0 %    57/57, 100.0 %    18
-``dmg_llr_store.sv``          19/19, 100.0 %    8/8, 100.0 %      15
+``dmg_exit.sv``               9/9, 100.0 %      16/16, 100.0 %    11
+``dmg_exit_syndrome.sv``      56/56, 100.0 %    43/43, 100.0 %    9
+``dmg_llr_store.sv``          9/9, 100.0 %      4/4, 100.0 %      15
 ``dmg_msg_store.sv``          3/3, 100.0 %      6/6, 100.0 %      4
 ``dmg_pkg.sv``                0/0, −            0/0, −            0
-``dmg_regfile.sv``            56/56, 100.0 %    52/52, 100.0 %    0
+``dmg_reg_events.sv``         10/10, 100.0 %    16/16, 100.0 %    7
+``dmg_reg_pkg.sv``            0/0, −            0/0, −            0
+``dmg_regfile.sv``            47/47, 100.0 %    40/40, 100.0 %    0
 ``dmg_row_processor.sv``      13/13, 100.0 %    16/16, 100.0 %    32
 ``dmg_rx_top.sv``             0/0, −            0/0, −            0
-``dmg_sequencer.sv``          25/25, 100.0 %    26/26, 100.0 %    24
+``dmg_sequencer.sv``          23/23, 100.0 %    32/32, 100.0 %    45
 ``dmg_shipped_table.svh``     0/0, −            0/0, −            0
-``dmg_slotter.sv``            41/41, 100.0 %    50/50, 100.0 %    0
-**total**                     319/319, 100.0 %  337/337, 100.0 %  121
-total without exclusions      369/369, 100.0 %  402/408, 98.5 %
+``dmg_slotter.sv``            41/41, 100.0 %    50/50, 100.0 %    5
+**total**                     327/327, 100.0 %  361/361, 100.0 %  159
+total without exclusions      393/393, 100.0 %  448/454, 98.7 %
 ============================= ================= ================= ========
 
 The encoder's files (``dmg_enc_input.sv`` and ``dmg_encoder.sv``) count
-in the totals. ``dmg_codec_top.sv``, ``dmg_rx_top.sv``, ``dmg_pkg.sv`` and
-``dmg_shipped_table.svh`` hold no logic under the rule of section 1, and
-every point of ``dmg_decoder_core.sv`` is excluded.
+in the totals. ``dmg_codec_top.sv``, ``dmg_rx_top.sv`` and
+``dmg_shipped_table.svh`` hold no logic under the rule of section 1, the
+functions of the packages (``dmg_pkg.sv`` and ``dmg_reg_pkg.sv``) are not
+counted, and every point of ``dmg_decoder_core.sv`` is excluded.
 
 The bins of the covergroups are counted in the table below.
 
@@ -159,10 +161,10 @@ cg_frame    11/11       0
 cg_error    10/10       0
 cg_output   12/12       0
 cg_reset    2/2         0
-cg_code     3/9         0
+cg_code     9/9         0
 cg_pause    8/8         0
 cg_info     8/8         0
-**total**   106/112     0
+**total**   112/112     0
 =========== =========== ========
 
 Nine bins of ``cg_set`` were once left to random draws: the frame length
@@ -175,7 +177,7 @@ of L = 128 to 511. The data of its own run holds all 20 bins of
 4 Runs
 ======
 
-The runs below fed the figures, and 51 of the 53 passed. A failed run adds
+The runs below fed the figures, and all 53 passed. A failed run adds
 no data, and it fails the target even when the figures are met. The unit
 benches are control, cyclic shifter, delta write-back, encoder, events,
 exit, message store, register file and row processor.
@@ -193,7 +195,7 @@ Run                  Seed Testbench                      Result
 ``t_cadence``        7    variant B                      passed
 ``t_reconfig``       8    variant B                      passed
 ``t_reset``          9    variant B                      passed
-``t_regs``           10   variant B                      failed
+``t_regs``           10   variant B                      passed
 ``t_counters``       28   variant B                      passed
 ``t_random_init``    12   variant B                      passed
 ``t_sync_set``       21   variant B                      passed
@@ -218,7 +220,7 @@ Run                  Seed Testbench                      Result
 ``lb_enc_enable``    46   loopback, far A                passed
 ``lb_enc_enable``    52   loopback                       passed
 ``t1_smoke``         31   variant A                      passed
-``t_regs``           32   variant A                      failed
+``t_regs``           32   variant A                      passed
 ``t_codec_regs``     42   variant A                      passed
 ``t_codec_walk``     33   variant A                      passed
 ``t_codec_tlast``    35   variant A                      passed
