@@ -1,0 +1,164 @@
+==========================================
+Deming-LDPC Release Notes
+==========================================
+
+.. Ruled banner: release_notes.rst : contents, figures and limits of release 1.0
+
+1 Release
+=========
+
+This is release 1.0 of Deming-LDPC, a streaming codec for a terminated,
+periodic time-variant quasi-cyclic spatially coupled LDPC code on the
+(4,8)-regular protograph, with circulants of M = 256. The decoder is a
+windowed layered offset min-sum decoder that takes 32 six-bit LLRs per
+cycle, never stalls, and emits every position exactly (W+2)·P cycles after
+its first beat was due. The encoder codes each parity column inside the
+slot that sends it. The block runs on one 96 MHz clock in IHP SG13G2.
+
+Software reads the release from the VERSION register at offset 0x01C,
+which holds 0x00000100 (major 1, minor 0) in both variants
+(Deming-LDPC Interface, section 3.2). ``sw/dmg_regs.h`` names it
+``DMG_VERSION``.
+
+2 Contents
+==========
+
+Both variants share one decoder core. Its units and their files are listed
+below.
+
+=========================== ================================================ =======================================
+Unit                        Function                                         Files
+=========================== ================================================ =======================================
+input slotter               cadence check, saturation, tail pinning, commit  ``dmg_slotter.sv``
+code-table unit             shadow and active tables, issue and encoder      ``dmg_code_table.sv``
+                            lookups
+window LLR store            W+4 positions of 512 posteriors, in flops        ``dmg_llr_store.sv``
+check-message store         min1, min2, index and signs per check, in flops  ``dmg_msg_store.sv``
+cyclic shifters             barrel rotation of 256 lanes                     ``dmg_cyclic_shifter.sv``
+row processor               256 offset min-sum check units of degree 8,      ``dmg_row_processor.sv``,
+                            D = 5                                            ``dmg_check_unit.sv``
+delta write-back            saturating adds of new minus old messages        ``dmg_delta_writeback.sv``
+schedule sequencer          W·I row blocks per slot, window slide, frame     ``dmg_sequencer.sv``
+                            edges
+exit unit                   capture, hard decisions, syndrome, corrected     ``dmg_exit_syndrome.sv``,
+                            bits, output format                              ``dmg_exit.sv``
+streaming encoder           information buffer of 8 beats, parity, coded     ``dmg_enc_input.sv``,
+                            output (variant A)                               ``dmg_encoder.sv``
+register file               APB4 access, shadow set, counters, interrupt     ``dmg_regfile.sv``,
+                                                                             ``dmg_reg_events.sv``
+=========================== ================================================ =======================================
+
+The RTL is about 6,700 lines of SystemVerilog in ``rtl/``. Both stores are
+built from flops, not from SRAM macros, because every issue reads four
+whole banks while the write-back rewrites four others in the same cycle.
+
+3 Variants
+==========
+
+The two shipped tops differ in their outputs, as listed below. Both have
+the clock, the active-low reset, the line input (AXI4-Stream without
+TREADY), the APB4 slave and the level interrupt (Deming-LDPC Interface,
+section 2).
+
+========= ================== ============================================================
+Variant   Top                Ports beyond the common set
+========= ================== ============================================================
+A         ``dmg_codec_top``  ``s_info`` (64-bit information with backpressure),
+                             ``m_coded`` (32 coded bits per cycle), ``m_hard`` (four
+                             64-bit hard-decision beats per position, UNSAT flag)
+B         ``dmg_rx_top``     ``m_soft`` (32 posteriors of 8 bits per cycle, both columns)
+========= ================== ============================================================
+
+The file lists are ``rtl/dmg_codec.f`` and ``rtl/dmg_rx.f``. The macro
+``DMG_M`` sets the circulant size (256 shipped, 32 for layout, 8 for
+proofs).
+
+4 Measured Figures
+==================
+
+The figures below were measured on the sources of this release. Each
+names the make target that measured it.
+
+======================================== ======================================= ====================================== ========================
+Figure                                   Setting                                 Result                                 Target
+======================================== ======================================= ====================================== ========================
+regression                               unit, model, script and 63 top-level    89 runs passed, 0 failed               ``make test``
+                                         runs at M = 8, 32 and 256
+latency of every position                every run of ``dv/tests.list``          exactly (W+2)·P, variation 0 cycles    ``make test``
+slot-drop target                         W = 6, I = 2, P = 16, L = 64, M = 256   64 frames, no slot dropped, latency    ``make test`` (t_target)
+                                                                                 128 cycles min and max
+bit-exact against the model              every top-level run                     every output beat and its cycle,       ``make test``
+                                                                                 TUSER, TLAST, TREADY, ``irq`` and
+                                                                                 every APB read
+H·c = 0 of every coded frame             every variant A and loopback run        every frame checked                    ``make test``
+BER gap to flooding sum-product at 1e-4  reset set, L = 64                       0.22 dB (required 0.5 dB)              ``make ber``
+BER gap to flooding sum-product at 1e-4  W = 6, I = 2, P = 16, L = 64            0.75 dB, missed (known issue K2)       ``make ber``
+line and branch coverage                 M = 32, 44 top-level and 9 unit runs    100 % and 100 % after exclusions       ``make coverage``
+cover point bins                         same runs                               112 of 112                             ``make coverage``
+exit order, write-back, copy of W        M = 8, three sets each                  proved (complete k-induction)          ``make formal``
+encoder beat order and grid              M = 8                                   undecided (known issue K17)            ``make formal-encoder``
+mutants                                  35 one-line faults                      32 killed, 1 proved equivalent,        ``make mutants``
+                                                                                 2 waived
+synthesis, variant B                     M = 256, slow corner, 96 MHz            1.82 M cells, 25.0 mm², met by 0.33    ``make synth``
+                                                                                 ns (layout estimate), static +1.23 ns
+synthesis, variant A                     M = 256, slow corner, 96 MHz            1.77 M cells, 24.3 mm², met by 0.53    ``make synth``
+                                                                                 ns (layout estimate), static +0.31 ns
+layout, variant B                        M = 32, slow and fast corners           every net routed, 0 DRC, setup         ``make pnr``
+                                                                                 +2.79 ns, hold +0.18 ns (fast)
+layout, variant A                        M = 32, slow and fast corners           every net routed, 0 DRC, setup         ``make pnr``
+                                                                                 +2.68 ns, hold +0.15 ns (fast)
+routed netlist against RTL               both tops, M = 32                       equivalent                             ``make eqcheck``
+gate-level tests                         both tops, M = 32, from X               6 runs passed, control outputs known   ``make gls``
+                                                                                 after reset
+======================================== ======================================= ====================================== ========================
+
+The details are in the Deming-LDPC Synthesis Results, the Deming-LDPC
+Layout Results, the Deming-LDPC Coverage Results, the Deming-LDPC Error-Rate
+Study and ``formal/README.rst``.
+
+5 Known Issues
+==============
+
+The issues that remain in this release are listed below, with the reason
+each neither corrupts data nor hangs the block. The full text is in the
+Deming-LDPC Known Issues.
+
+==== ============================================== ==========================================================
+Id   Issue                                          Why it stays
+==== ============================================== ==========================================================
+K2   BER target missed at W = 6, I = 2, P = 16      a decoding margin of that setting, met at the reset set
+K6   shipped table has girth 6 at M = 8             the requirement is girth 8 at M = 256, which is met
+K7   small timing margins at M = 256, no layout     both tops meet by the estimate and the static figure
+     at that size
+K8   a far decoder in a long old frame drops the    the early start of frame is a counted cadence error, and
+     encoder's first frames after its reset         the decoder takes the next one that finds it idle
+K9   first frame after an encoder reset coded with  a rule of use stated in the Codec Specification, 8.4
+     the reset set if the source sends early
+K12  one pending set under SYNC_SET                 a rule of use stated in the Interface, 4.2
+K14  coded monitor takes frame starts from the      a test limit; the model compares every coded beat
+     output
+K15  package functions have no coverage points      a limit of the coverage tool
+K17  encoder proof undecided                        its checks pass as assertions in simulation
+K18  two loopback checks depend on random draws     a test limit; every beat is compared with the model
+K19  variant A far decoder's UNSAT checked by the   a test limit
+     model only
+K20  ``$past`` in generate loops under Verilator    no assertion of the release uses the pattern
+==== ============================================== ==========================================================
+
+No listed issue corrupts data or hangs the block when the rules of use in
+the Codec Specification and the Interface are kept. K9 and K12 describe
+what happens when software breaks them.
+
+6 Not Run
+=========
+
+The following checks were not run for this release:
+
+- Layout, hold timing, the fast corner and equivalence at M = 256. Only
+  synthesis and its estimate cover the full size.
+- KLayout DRC and LVS with the kit's decks. The router's DRC and antenna
+  checks are the only physical checks.
+- Gate-level runs with timing (SDF), of the routed netlist, of the
+  loopback bench, and at M = 8 and 256.
+- A complete proof of the encoder (K17).
+- A measured power figure. The layout gives the flow's estimate only.

@@ -68,7 +68,8 @@ rotator computes the parity of a position inside its slot.
   frame whatever the line delay.
 - Window LLR store and check-message store built from flops, with no SRAM
   macro.
-- APB4 register file with counters for positions, corrected bits,
+- APB4 register file with the release in its VERSION register (1.0),
+  counters for positions, corrected bits,
   unsatisfied checks, cadence errors, reconfiguration drops and encoder
   errors, each changing in a stated cycle, and one level interrupt.
 
@@ -87,13 +88,19 @@ The checks run from the repository root and write only into `build/`.
 | `make elab` | synthesis lint: no latch, combinational loop, undriven or multiply driven net, and the ports of the interface |
 | `make test` | unit testbenches, model self-test, script self-tests and `dv/tests.list` (variant B, variant A and loopback runs, every coded frame H-checked) |
 | `make coverage` | Verilator coverage at M = 32: at least 90 % of the lines and branches of `rtl/`, and every cover point bin of the test plan |
-| `make formal` | SymbiYosys proofs of exit order and exactly-once write-back at M = 8   |
+| `make formal` | SymbiYosys proofs of exit order, exactly-once write-back and the sequencer's copy of W at M = 8 |
 | `make mutants` | the 35 deliberate one-line RTL faults of `dv/mutants`, each against its test |
 | `make synth` | synthesis of both tops at M = 256, slow corner, 96 MHz, outside CI    |
 | `make ber`  | BER study of the model against a floating-point sum-product decoder, outside CI |
+| `make formal-encoder` | SymbiYosys proof of the encoder's beat order and coded grid at M = 8, outside CI (undecided, see the known issues) |
+| `make gls`  | top-level tests on the synthesized netlists of both tops at M = 32, from X, outside CI |
+| `make pnr`  | layout of both tops at M = 32 to a routed, filled GDS, slow and fast corners, outside CI |
+| `make eqcheck` | equivalence of each routed netlist with its RTL, after `make pnr`, outside CI |
 
 CI runs `.ci/run`, which installs the Python packages and then runs
-`make --keep-going lint elab test coverage formal mutants`. Every test run
+`make --keep-going lint elab test coverage formal mutants`. Where `python3`
+refuses package installs, or `DMG_CI_VENV=1` is set, it installs NumPy and
+galois into a virtual environment under `build/` and runs with that. Every test run
 leaves its log under `build/test/`, and `make test` ends with one line that
 counts the runs that passed and failed.
 
@@ -101,9 +108,10 @@ The window LLR store and the check-message store are built from flops, not
 from IHP SRAM macros, because every issue reads four whole banks while the
 write-back rewrites four others in the same cycle.
 
-The simulator and synthesis tool, their versions and the step that each
-tool runs are described in `tools/README.rst`, and their commands are in
-`tools/tools.mk`.
+The simulator, the synthesis tool, the router and the equivalence
+checker, their versions and the step that each tool runs are described in
+`tools/README.rst`, and their commands are in `tools/tools.mk`. The layout
+settings are in `syn/layout/`.
 
 ## Measured results
 
@@ -115,22 +123,27 @@ missed are listed in `doc/known_issues.rst` with their best figure.
 | latency of every position, every test    | all runs of `dv/tests.list`     | exactly (W+2)·P, variation 0 cycles      | `make test`     |
 | target run                               | W = 6, I = 2, P = 16, L = 64, M = 256 | 64 frames, 4096 positions in order, no slot dropped, latency 128 cycles min and max | `make test` (t_target) |
 | target run at the reset set              | W = 8, I = 2, P = 16, L = 64, M = 256 | 64 frames, 4096 positions in order, no slot dropped, latency 160 cycles min and max | `make test` (t_target) |
-| bit-exact against the model              | 61 top-level runs (25 variant B, 12 variant A, 24 loopback), M = 8, 32, 256 | every output beat and its cycle, TUSER, TLAST, TREADY, `irq` and every APB read | `make test`     |
+| bit-exact against the model              | 63 top-level runs (26 variant B, 13 variant A, 24 loopback), M = 8, 32, 256 | every output beat and its cycle, TUSER, TLAST, TREADY, `irq` and every APB read | `make test`     |
 | H·c = 0 of every coded frame             | every variant A and loopback run | every frame seen on `m_coded` checked by the galois H builder | `make test`     |
+| looped frames against the information    | loopback runs at M = 32         | every frame without UNSAT compared bit for bit with the information sent | `make test` |
 | model against NumPy port and galois H    | 5 sets each at M = 32 and 256   | bit-exact, every codeword H·c = 0        | `make test` (xcheck) |
 | BER gap to flooding sum-product at 1e-4  | reset set, W = 8, I = 2, P = 16, D = 5, L = 64 | 0.22 dB (required 0.5 dB, met) | `make ber`      |
 | BER gap to flooding sum-product at 1e-4  | W = 6, I = 2, P = 16, D = 5, L = 64 | 0.75 dB, a miss of that setting (required 0.5 dB) | `make ber` |
 | shipped T = 3 table girth                | M = 256                         | 8                                        | `dmg_girth.py --shipped` |
-| line and branch coverage of `rtl/`       | M = 32, 44 top-level and 9 unit runs | 100 % and 100 % after exclusions (98.5 % of branches without) | `make coverage` |
+| line and branch coverage of `rtl/`       | M = 32, 44 top-level and 9 unit runs, both tops | 100 % and 100 % after exclusions (98.7 % of branches without) | `make coverage` |
 | cover point bins of the test plan        | M = 32, same runs               | 112 of 112 hit                           | `make coverage` |
-| exit order and exactly-once write-back   | M = 8, three sets each          | proved (complete k-induction)            | `make formal`   |
+| exit order, exactly-once write-back, copy of W | M = 8, three sets each    | proved (complete k-induction)            | `make formal`   |
+| encoder beat order and coded grid        | M = 8                           | undecided, checks pass as assertions in simulation | `make formal-encoder` |
 | mutants                                  | 35 one-line faults              | 32 killed, 1 proved equivalent, 2 waived | `make mutants`  |
-| synthesis at 96 MHz, slow corner, variant B | M = 256                      | 1.82 M cells, 24.9 mm², met by 0.15 ns (layout estimate) | `make synth`   |
-| synthesis at 96 MHz, slow corner, variant A | M = 256                      | 1.77 M cells, 24.2 mm², missed by 0.95 ns in the encoder input (layout estimate) | `make synth` |
-| synthesis at 96 MHz, slow corner, variant B | M = 32                       | 0.21 M cells, 3.0 mm², met by 1.16 ns (layout estimate) | `make synth SYNTH_M=32` |
-| synthesis at 96 MHz, slow corner, variant A | M = 32                       | 0.21 M cells, 3.0 mm², met by 0.78 ns (layout estimate) | `make synth SYNTH_M=32` |
+| synthesis at 96 MHz, slow corner, variant B | M = 256                      | 1.82 M cells, 25.0 mm², met by 0.33 ns (layout estimate), static +1.23 ns | `make synth` |
+| synthesis at 96 MHz, slow corner, variant A | M = 256                      | 1.77 M cells, 24.3 mm², met by 0.53 ns (layout estimate), static +0.31 ns | `make synth` |
+| layout at 96 MHz, variant B              | M = 32, slow and fast corners   | 254,251 cells, every net routed, 0 DRC, setup +2.79 ns, hold +0.18 ns | `make pnr` |
+| layout at 96 MHz, variant A              | M = 32, slow and fast corners   | 247,248 cells, every net routed, 0 DRC, setup +2.68 ns, hold +0.15 ns | `make pnr` |
+| routed netlist against RTL               | both tops, M = 32               | equivalent                               | `make eqcheck`  |
+| synthesized netlist from X               | both tops, M = 32, 6 runs       | every run passes against the model, control outputs known from the first cycle after reset | `make gls` |
 
-Synthesis, coverage and formal details are on their own pages:
-`doc/synthesis.rst`, `doc/coverage.rst` and `formal/README.rst`. The design
-review and its covering tests are in `doc/design_review.rst`, and the test
-plan in `doc/test_plan.rst`.
+Synthesis, layout, coverage and formal details are on their own pages:
+`doc/synthesis.rst`, `doc/layout.rst`, `doc/coverage.rst` and
+`formal/README.rst`. The release notes of version 1.0 are in
+`doc/release_notes.rst`. The design review and its covering tests are in
+`doc/design_review.rst`, and the test plan in `doc/test_plan.rst`.
