@@ -137,3 +137,15 @@ every feature and no known data corruption or hang.
        ``$past`` of a variable declared in a generate loop, so no assertion
        of this release is known to be affected.
      - by reasoning
+   * - K21
+     - Two timing rearrangements rest on simulation assertions, not on a
+       proof: the code table's per-context lookup registers, loaded a clock
+       after their context, and the slotter's step to the next slot, which
+       assumes no beat is accepted in the last cycle of a slot.
+     - A context loads at a start of frame and its first issue comes a slot
+       later, and P is at least 16. ``a_issue_tables_current``,
+       ``a_issue_edges``, ``a_slot_end_no_accept`` and ``a_next_slot`` check
+       both in every simulation, and every output is compared with the
+       model. The formal proofs hold only their own properties and do not
+       prove the RTL's concurrent assertions.
+     - ``make test``
