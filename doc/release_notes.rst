@@ -143,6 +143,8 @@ K18  two loopback checks depend on random draws     a test limit; every beat is 
 K19  variant A far decoder's UNSAT checked by the   a test limit
      model only
 K20  ``$past`` in generate loops under Verilator    no assertion of the release uses the pattern
+K21  two timing rearrangements checked by          every simulation checks them, and every output is
+     assertions, not proved                         compared with the model
 ==== ============================================== ==========================================================
 
 No listed issue corrupts data or hangs the block when the rules of use in
