@@ -60,7 +60,8 @@ hold is timed.
 
 The figures below were measured by ``make synth`` on the sources of this
 release, twice for each top. Both runs of a top gave the same netlist and
-the same figures. Two timing figures are given. The layout estimate adds
+the same figures, and so did a third run of each top after the synthesis
+script began to keep its stages for the equivalence check. Two timing figures are given. The layout estimate adds
 the wires of a rough placement, the clock tree, the buffers at the ports
 and the repair of large fan-out nets, and the run is judged by it. The
 static figure times the netlist with ideal clocks and wire loads by fan-out
