@@ -101,8 +101,11 @@ every feature and no known data corruption or hang.
        place, and that coded beats keep the slot grid, from the ports of the
        encoder units (formal/README.rst). After reset the encoder leaves
        L_R + W_MAX + 3 = 75 empty slots, so no frame starts before cycle
-       1,200, and the PDR engine had proved 2 of its 7 checks after 50
-       minutes. It is left out of ``make formal``. The same checks run as
+       1,200. In two runs of 50 and 54 minutes the PDR engine proved 2 of
+       its 7 checks and decided none of the others, and a bounded run with
+       the bmc3 engine reached a depth of 474 cycles without a failure in
+       18 minutes, short of the first frame. It is left out of
+       ``make formal``. The same checks run as
        concurrent assertions in ``formal-enc-sim-m8`` of ``make test``. Of
        five faults planted at the encoder ports, the proof found three, was
        stopped without a verdict on one and was not run on one, and the
