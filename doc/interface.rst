@@ -77,7 +77,7 @@ m_hard_tlast        out   1               last beat of position L−1
 s_info_tvalid       in    1               information beat valid
 s_info_tready       out   1               information beat accepted when both are high
 s_info_tdata        in    M/4 (64)        information bits, lane i in bit i
-s_info_tlast        in    1               beat 3 of position L−4
+s_info_tlast        in    1               beat 3 of position L−J
 m_coded_tvalid      out   1               coded beat valid
 m_coded_tdata       out   LANES (32)      coded bits, lane i in bit i
 m_coded_tuser       out   2               bit 0 start of frame, bit 1 new set
@@ -115,13 +115,14 @@ Offset  Name            Access Fields
 0x010   STATUS          RO     see 3.3
 0x014   IRQ_STATUS      W1C    see 3.4
 0x018   IRQ_ENABLE      RW     same bits as IRQ_STATUS, reset 0
-0x01C   VERSION         RO     bits 7:0 minor, 15:8 major, reads 0x00000100 (1.0)
+0x01C   VERSION         RO     bits 7:0 minor, 15:8 major, reads 0x00000101 (1.1)
 0x020   CFG_W           RW     bits 3:0, reset 8
 0x024   CFG_I           RW     bits 3:0, reset 2
 0x028   CFG_P           RW     bits 7:0, reset 16
 0x02C   CFG_L           RW     bits 9:0, reset 64
 0x030   CFG_T           RW     bits 2:0, reset 3
-0x040   DEC_ACTIVE      RO     applied decoder set: 3:0 W, 7:4 I, 10:8 T, 23:16 P
+0x034   CFG_J           RW     bits 2:0, reset 4
+0x040   DEC_ACTIVE      RO     applied decoder set: 3:0 W, 7:4 I, 10:8 T, 14:12 J, 23:16 P
 0x044   DEC_ACTIVE_L    RO     applied decoder set: 9:0 L
 0x048   ENC_ACTIVE      RO     set of the newest encoder frame, as DEC_ACTIVE (variant A)
 0x04C   ENC_ACTIVE_L    RO     set of the newest encoder frame, as DEC_ACTIVE_L (variant A)
@@ -137,7 +138,7 @@ Offset  Name            Access Fields
 ======= =============== ====== ===========================================================
 
 VERSION gives the release of the block, major and minor, and reads the same
-in both variants. This release is 1.0.
+in both variants. This release is 1.1.
 
 TABLE holds the shadow shift table S[e][j][c] and resets to the shipped
 table. The CFG registers and TABLE are the shadow set, and software changes

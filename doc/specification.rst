@@ -8,8 +8,9 @@ Deming-LDPC Codec Specification
 ========
 
 Deming-LDPC encodes and decodes a terminated, periodic time-variant
-quasi-cyclic spatially coupled LDPC code built on the (4,8)-regular
-protograph. The decoder is a windowed layered offset min-sum decoder whose
+quasi-cyclic spatially coupled LDPC code built on the (4,8)-regular or,
+selected at run time for each frame, the (3,6)-regular protograph. The
+decoder is a windowed layered offset min-sum decoder whose
 schedule is the same in every slot, so every position leaves exactly
 (W+2)·P cycles after its first beat was due. The block runs on one clock
 (``clk``, 96 MHz) with one active-low asynchronous reset (``rst_n``).
@@ -59,8 +60,12 @@ I            1 to 8       2
 P            16 to 255    16
 L            16 to 512    64
 T            1 to 4       3
+J            3 or 4       4
 S[e][j][c]   0 to M−1     the shipped T = 3 table
 ============ ============ ==================================
+
+J selects the protograph of a frame, 4 for the (4,8) protograph and 3 for
+the (3,6) protograph. With J = 4 every rule below is that of release 1.0.
 
 A set fits when both of the following hold, with S = max(W, D):
 
@@ -79,26 +84,35 @@ A frame holds positions t = 0 to L−1. Position t has an information column
 otherwise.
 
 Row block t (t = 0 to L−1) holds M checks. Check r of row block t joins,
-for j = 0 to 3 and c = 0 to 1 with t−j ≥ 0, bit (r + p) mod M of column c
-of position t−j, where p = S[(t−j) mod T][j][c]. The phase e = (t−j) mod T
-is the frame-relative position of the column modulo T, as in the reuse-T
+for j = 0 to J−1 and c = 0 to 1 with t−j ≥ 0, bit (r + p) mod M of column
+c of position t−j, where p = S[(t−j) mod T][j][c]. The phase e = (t−j) mod
+T is the frame-relative position of the column modulo T, as in the reuse-T
 construction of Memory Efficient Quasi-Cyclic Spatially Coupled LDPC Codes
-(Section II). Edges with t−j < 0 are absent, so row blocks 0, 1 and 2 have
-degree 2, 4 and 6. Entries S[e][·][·] with e ≥ T are unused.
+(Section II). A row block has degree 2J. Edges with t−j < 0 are absent, so
+the first row blocks of a frame have degree 2, 4 and 6 at J = 4, and 2 and 4
+at J = 3. Entries S[e][·][·] with e ≥ T and entries S[e][j][·] with j ≥ J
+are unused.
 
-The information columns of positions L−3, L−2 and L−1 (the tail positions)
-are zero, are not sent, and are pinned in the decoder. The rate is
-(L−3)/(2L).
+The information columns of the last J−1 positions of a frame, L−J+1 to L−1
+(the tail positions), are zero, are not sent, and are pinned in the
+decoder. The last information position is L−J, and the rate is
+(L−J+1)/(2L). At J = 4 the tail positions are L−3 to L−1.
 
 The encoder solves row block t for the parity column of position t. With σ
-the XOR of the seven other present contributions of row block t (the
+the XOR of the 2J−1 other present contributions of row block t (the
 information column of t through its circulant and both columns of t−1 to
-t−3), parity bit k is σ[(k − S[t mod T][0][1]) mod M]. The encoder history
-clears at each frame start.
+t−J+1), parity bit k is σ[(k − S[t mod T][0][1]) mod M]. The encoder history
+holds J−1 positions and clears at each frame start.
 
 The shipped table has T = 3 and girth 8 or more at M = 256, as found by the
 girth checker (``dv/scripts/dmg_girth.py``). Its values are in
-``rtl/dmg_shipped_table.svh``.
+``rtl/dmg_shipped_table.svh``. Section 3.1 gives the table recommended for
+J = 3.
+
+3.1 Recommended (3,6) table
+---------------------------
+
+RECOMMENDED_J3_TABLE_PLACEHOLDER
 
 4 Stream Formats
 ================
@@ -112,7 +126,7 @@ Stream              Variant  TREADY  Beat                         Beats per posi
 line input          A, B     no      LANES LLRs of 6 bits          16, beat k at cycle k of its slot
 soft output         B        no      LANES posteriors of 8 bits    16, at cycles 0 to 15 of a slot
 hard-decision out   A        no      M/4 information bits          4, at cycles 0 to 3 of a slot
-information input   A        yes     M/4 information bits          4, positions 0 to L−4 only
+information input   A        yes     M/4 information bits          4, positions 0 to L−J only
 coded output        A        no      LANES coded bits              16, beat k at cycle k of its slot
 =================== ======== ======= ============================ ==========================================
 
@@ -128,7 +142,8 @@ cycles 8 to 15, and variant A sends 4 all-zero beats at cycles 8 to 11.
 
 Line-input TUSER bit 0 marks the start of frame on beat 0 of position 0, and
 bit 1 marks a start of frame that begins a new configuration set (section
-8.3). TLAST marks beat 15 of position L−1. The coded output uses exactly the
+8.3). TLAST marks beat 15 of position L−1, which is a tail position at
+either J. The coded output uses exactly the
 line input's cadence, TUSER and TLAST, so an encoder output mapped to LLRs is
 a valid decoder input.
 
@@ -307,8 +322,8 @@ t = g−W. The hard decision of a bit is 1 when its posterior is negative.
 ------------
 
 The syndrome of the exiting row block t is computed from the hard decisions
-emitted for positions t−3, t−2 and t−1 of the same frame and the hard
-decisions of t, over the present edges of row block t. The count of
+emitted for positions t−J+1 to t−1 of the same frame and the hard decisions
+of t, over the present edges of row block t, with J of the frame of t. The count of
 unsatisfied checks (0 to M) is reported to the counters, and the UNSAT flag
 is set on the position's output beats when the count is not zero.
 
@@ -333,10 +348,11 @@ four all-zero beats in variant A, starting at cycle 8.
 8.1 Frame contexts
 ------------------
 
-A frame context holds the table, T, L and I. The decoder keeps two, because
+A frame context holds the table, T, J, L and I. The decoder keeps two, because
 the window can hold the end of one frame and the start of the next. Every
 position and issue carries its context tag. A row block never mixes frames,
-because edges into the previous frame are absent. W and P are the same for
+because edges into the previous frame are absent. Frames of either J run
+back to back, and the window then holds row blocks of both. W and P are the same for
 every position in flight, because they set the latency and the grid.
 
 8.2 Applied set
@@ -427,6 +443,7 @@ Code  Name        Rule that failed
 5     T_RANGE     1 ≤ T ≤ 4
 6     FIT_SLOT    (I−1)·S + W ≤ P
 7     FIT_WB      (I−1)·S + D ≤ P − 1
+8     J_RANGE     J = 3 or J = 4
 15    NONE        no APPLY since reset
 ===== =========== =================================================
 
@@ -453,7 +470,7 @@ same latency.
 -------------
 
 The encoder of variant A takes information beats (M/4 bits each, four per
-position, for positions 0 to L−4) with backpressure and drives the coded
+position, for positions 0 to L−J) with backpressure and drives the coded
 output at exactly the line cadence of section 4. It runs on its own slot
 grid, holds the information of up to two positions ahead of the position
 being sent, and computes each parity column inside the slot that sends it.
@@ -479,7 +496,7 @@ accepted one cycle later does not.
 
 An information beat is accepted in every cycle in which ``s_info_tvalid``
 and ``s_info_tready`` are both high. The encoder numbers the accepted beats
-of a frame in order as beat b (0 to 3) of position p (0 to L−4), so each
+of a frame in order as beat b (0 to 3) of position p (0 to L−J), so each
 beat keeps its place in the frame, and information bit k·(M/4) + i of the
 position is lane i of beat k.
 
@@ -511,8 +528,8 @@ A frame takes its configuration set when its first information beat (beat
 takes it, STATUS.ENC_PENDING clears and ENC_ACTIVE shows the new set;
 otherwise the frame keeps the set of the previous frame, which after reset
 is the reset set. An APPLY_ENC that completes in cycle n itself stays
-pending for the next frame. The frame's L fixes where its TLAST is due,
-and its table and T fix its parity.
+pending for the next frame. The frame's L and J fix where its TLAST is due,
+and its table, T and J fix its parity.
 
 Slot s starts a frame when all of the following hold at its cutoff:
 
@@ -538,19 +555,19 @@ ends with position L−1 in slot s+L−1. Frames may run back to back.
 11.5 Parity and coded output
 ----------------------------
 
-At the cutoff of its slot, position p (p ≤ L−4) takes its present beats, and
-every beat that is neither stored nor zero filled enters as zero. The
-information column of a tail position (p ≥ L−3) is zero. The parity column
-of position p follows section 3, with σ the XOR of the seven other present
-contributions of row block p and the history of positions p−1 to p−3 of the
-same frame, so positions before the frame start are absent.
+At the cutoff of its slot, position p (p ≤ L−J) takes its present beats,
+and every beat that is neither stored nor zero filled enters as zero. The
+information column of a tail position (p ≥ L−J+1) is zero. The parity
+column of position p follows section 3, with σ the XOR of the 2J−1 other
+present contributions of row block p and the history of positions p−1 to
+p−J+1 of the same frame, so positions before the frame start are absent.
 
 The coded beats of a slot that holds position p are the following.
 
 ========================== =========== =================================================
 Beat                       Cycle       Content
 ========================== =========== =================================================
-k = 0 to 7, p ≤ L−4        k           information bits k·LANES to k·LANES+LANES−1
+k = 0 to 7, p ≤ L−J        k           information bits k·LANES to k·LANES+LANES−1
 k = 8 to 15                k           parity bits (k−8)·LANES to (k−8)·LANES+LANES−1
 ========================== =========== =================================================
 
@@ -562,7 +579,7 @@ other cycle, and TDATA, TUSER and TLAST are zero while it is low.
 11.6 Late beats
 ---------------
 
-When the cutoff of a started frame's position p (p ≤ L−4) finds some of its
+When the cutoff of a started frame's position p (p ≤ L−J) finds some of its
 beats missing, each missing beat is encoded as zero and counted in
 CNT_ENC_LATE, all in the cutoff cycle, and IRQ_STATUS.ENC_ERR is set. When
 such a beat arrives later it is accepted and discarded, and the beats after
@@ -572,19 +589,19 @@ is never late, because a frame starts only once its position 0 is present.
 11.7 TLAST
 ----------
 
-TLAST is due on beat 3 of position L−4 and ends the frame's input there.
+TLAST is due on beat 3 of position L−J and ends the frame's input there.
 The rules below apply to every accepted beat, whether it is stored or
 discarded as late.
 
 - TLAST on an earlier beat ends the frame's input early. The beat itself is
   used as usual, every later beat of the frame is zero filled (present as
   zero, not late), and the next accepted beat is beat 0 of the next frame.
-- Beat 3 of position L−4 without TLAST is used as usual, and every beat
+- Beat 3 of position L−J without TLAST is used as usual, and every beat
   after it is accepted and dropped up to and including the next beat with
   TLAST. The beat after that is beat 0 of the next frame.
 
 Each case counts once in CNT_ENC_LAST, in the cycle in which the beat
-carrying the early TLAST, or beat 3 of position L−4 without it, is
+carrying the early TLAST, or beat 3 of position L−J without it, is
 accepted, and sets IRQ_STATUS.ENC_ERR. The frame is coded with all its L
 positions in both cases, so it stays a codeword.
 

@@ -37,7 +37,8 @@ package dmg_pkg;
   localparam int unsigned P_MAX      = 255;
   localparam int unsigned L_MIN      = 16;
   localparam int unsigned L_MAX      = 512;
-  localparam int unsigned TAILS      = 3;             // positions with a known-zero information column
+  localparam int unsigned J_MIN      = 3;             // (3,6) protograph
+  localparam int unsigned J_MAX      = DL;            // (4,8) protograph
   localparam int unsigned CONTEXTS   = 2;             // decoder frame contexts
 
   // Slot timing, in slot cycles of the line port
@@ -64,6 +65,7 @@ package dmg_pkg;
   localparam int unsigned P_W        = 8;
   localparam int unsigned L_W        = 10;
   localparam int unsigned T_W        = 3;
+  localparam int unsigned J_W        = 3;
   localparam int unsigned POS_W      = L_W;
   localparam int unsigned CYCLE_W    = P_W;
   localparam int unsigned COUNT_W    = 32;
@@ -98,6 +100,7 @@ package dmg_pkg;
 
   typedef struct packed {
     table_t           shifts;
+    logic [J_W-1:0]   j;
     logic [T_W-1:0]   t;
     logic [L_W-1:0]   l;
     logic [P_W-1:0]   p;
@@ -108,6 +111,7 @@ package dmg_pkg;
   // Frame context: what may differ between two frames in flight
   typedef struct packed {
     table_t           shifts;
+    logic [J_W-1:0]   j;
     logic [T_W-1:0]   t;
     logic [L_W-1:0]   l;
     logic [I_W-1:0]   i;
@@ -118,6 +122,7 @@ package dmg_pkg;
 
   localparam cfg_t CFG_RESET = '{
     shifts: SHIPPED_TABLE,
+    j     : J_W'(J_MAX),
     t     : T_W'(SHIPPED_T),
     l     : L_W'(64),
     p     : P_W'(16),
@@ -135,6 +140,7 @@ package dmg_pkg;
     ST_T_RANGE  = 4'd5,
     ST_FIT_SLOT = 4'd6,
     ST_FIT_WB   = 4'd7,
+    ST_J_RANGE  = 4'd8,
     ST_NONE     = 4'd15
   } apply_status_e;
 
@@ -158,7 +164,7 @@ package dmg_pkg;
     logic [PHASE_W-1:0] phase;    // pos mod T
     logic               first;    // pos == 0
     logic               last;     // pos == L - 1
-    logic               tail;     // pos >= L - 3
+    logic               tail;     // pos >= L - J + 1
     logic               cadence;  // cadence error in the slot
     logic [BANK_W-1:0]  bank;     // slot index mod NB
   } slot_tag_t;
@@ -359,6 +365,7 @@ package dmg_pkg;
   typedef struct packed {
     cfg_t             newest;         // set of the newest frame
     logic [T_W-1:0]   send_t;         // T of the frame being sent
+    logic [J_W-1:0]   send_j;         // J of the frame being sent
     enc_row_t         row;            // shifts at the requested phase, one clock later
   } enc_table_rsp_t;
 
@@ -366,7 +373,7 @@ package dmg_pkg;
   // its cutoff cycle, and its stored beats are taken one clock later, from
   // the state that the cutoff cycle left.
   typedef struct packed {
-    logic             valid;          // a started frame's position p <= L - 4
+    logic             valid;          // a started frame's position p <= L - J
     logic [POS_W-1:0] pos;
   } enc_check_t;
 
@@ -375,7 +382,7 @@ package dmg_pkg;
   typedef struct packed {
     logic             valid;          // the next slot holds a position
     logic             start;
-    logic             info;           // p <= L - 4
+    logic             info;           // p <= L - J
     logic [POS_W-1:0] pos;
   } enc_cut_t;
 
@@ -407,6 +414,11 @@ package dmg_pkg;
   // ---------------------------------------------------------------------------
   function automatic logic [W_W-1:0] spacing(input logic [W_W-1:0] w);
     return (w > W_W'(D)) ? w : W_W'(D);
+  endfunction
+
+  // Tail positions of a frame, J - 1, whose information column is zero
+  function automatic logic [J_W-1:0] tails(input logic [J_W-1:0] j);
+    return j - J_W'(1);
   endfunction
 
   function automatic group_hot_t group_hot(input group_sel_t sel);

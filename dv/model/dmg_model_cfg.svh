@@ -9,6 +9,7 @@ class dmg_cfg;
   int P;
   int L;
   int T;
+  int J;
   int shift[T_MAX][DL][COLS];
 
   function new();
@@ -24,6 +25,7 @@ class dmg_cfg;
     P = 16;
     L = 64;
     T = int'(SHIPPED_T);
+    J = DL;
     foreach (shift[e, j, c]) shift[e][j][c] = int'(SHIPPED_TABLE[e][j][c]);
   endfunction
 
@@ -34,6 +36,7 @@ class dmg_cfg;
     other.P = P;
     other.L = L;
     other.T = T;
+    other.J = J;
     other.shift = shift;
     return other;
   endfunction
@@ -44,7 +47,7 @@ class dmg_cfg;
 
   function bit equals(dmg_cfg other);
     return other.W == W && other.I == I && other.P == P && other.L == L && other.T == T &&
-           other.shift == shift;
+           other.J == J && other.shift == shift;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -69,7 +72,13 @@ class dmg_cfg;
     if (T < 1 || T > T_MAX) return CODE_T_RANGE;
     if ((I - 1) * s + W > P) return CODE_FIT_SLOT;
     if ((I - 1) * s + delay > P - 1) return CODE_FIT_WB;
+    if (J < 3 || J > DL) return CODE_J_RANGE;
     return CODE_OK;
+  endfunction
+
+  // Positions L - J + 1 to L - 1 carry no information
+  function int tails();
+    return J - 1;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -94,11 +103,12 @@ class dmg_cfg;
     end while (!fits());
     L = l_min + $urandom_range(l_max - l_min);
     T = 1 + $urandom_range(T_MAX - 1);
+    J = 3 + $urandom_range(DL - 3);
     foreach (shift[e, j, c]) shift[e][j][c] = $urandom_range(M - 1);
   endfunction
 
   function string describe();
-    return $sformatf("W=%0d I=%0d P=%0d L=%0d T=%0d", W, I, P, L, T);
+    return $sformatf("W=%0d I=%0d P=%0d L=%0d T=%0d J=%0d", W, I, P, L, T, J);
   endfunction
 
   // Dump header lines, table entries in phase, offset, column order
@@ -111,6 +121,7 @@ class dmg_cfg;
     $fdisplay(fd, "// P = %0d", P);
     $fdisplay(fd, "// L = %0d", L);
     $fdisplay(fd, "// T = %0d", T);
+    $fdisplay(fd, "// J = %0d", J);
     for (int e = 0; e < T; e++)
       for (int j = 0; j < DL; j++)
         for (int c = 0; c < COLS; c++) entries = {entries, $sformatf(" %0d", shift[e][j][c])};

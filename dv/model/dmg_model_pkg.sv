@@ -28,7 +28,6 @@ package dmg_model_pkg;
   localparam int DL         = 4;
   localparam int COLS       = 2;
   localparam int EDGES      = DL * COLS;
-  localparam int TAILS      = 3;
   localparam int BITS       = 2 * M;
   localparam int BEATS      = 16;
   localparam int INFO_BEATS = 4;
@@ -56,6 +55,7 @@ package dmg_model_pkg;
   localparam int        ADDR_CFG_P        = 'h028;
   localparam int        ADDR_CFG_L        = 'h02C;
   localparam int        ADDR_CFG_T        = 'h030;
+  localparam int        ADDR_CFG_J        = 'h034;
   localparam int        ADDR_DEC_ACTIVE   = 'h040;
   localparam int        ADDR_DEC_ACTIVE_L = 'h044;
   localparam int        ADDR_ENC_ACTIVE   = 'h048;
@@ -64,7 +64,7 @@ package dmg_model_pkg;
   localparam int        ADDR_TABLE        = 'h100;
 
   localparam bit [31:0] ID_VALUE          = 32'h444D_4701;
-  localparam bit [31:0] VERSION_VALUE     = 32'h0000_0100;
+  localparam bit [31:0] VERSION_VALUE     = 32'h0000_0101;
 
   localparam int CNT_POSITIONS  = 0;
   localparam int CNT_CORRECTED  = 1;
@@ -95,6 +95,7 @@ package dmg_model_pkg;
   localparam int CODE_T_RANGE  = 5;
   localparam int CODE_FIT_SLOT = 6;
   localparam int CODE_FIT_WB   = 7;
+  localparam int CODE_J_RANGE  = 8;
   localparam int CODE_NONE     = 15;
 
   // ---------------------------------------------------------------------------
