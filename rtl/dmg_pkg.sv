@@ -365,7 +365,6 @@ package dmg_pkg;
   typedef struct packed {
     cfg_t             newest;         // set of the newest frame
     logic [T_W-1:0]   send_t;         // T of the frame being sent
-    logic [J_W-1:0]   send_j;         // J of the frame being sent
     enc_row_t         row;            // shifts at the requested phase, one clock later
   } enc_table_rsp_t;
 
