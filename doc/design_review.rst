@@ -174,3 +174,76 @@ and the register event cycles (Interface 4.6 and 4.7).
        Interface 4.4 and 4.7).
      - t_codec_regs, variant A error tests; lb_enc_enable (ENC_EN in
        mid-traffic), lb_info_errors (CNT_ENC_LATE at the end of a run)
+
+2 Later Work
+============
+
+The plan of the later features (the (3,6) protograph, circulant sizes
+through a QSN shifter, a second row processor, early stopping and
+puncturing) was reviewed the same way before any of them was built. The
+table gives each finding with its fix. A finding whose feature is not yet
+built names the feature that will carry its covering tests.
+
+.. list-table:: Review findings of the later work
+   :header-rows: 1
+   :widths: 5 35 8 32 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - L1
+     - Two row processors, W = 4, a commit at cycle 15+C of slot g with C
+       up to A+3. The newest row block issues at A + ⌊(W−1)/R⌋ = A+1 of
+       slot g+1, before the commit, and reads the previous position of the
+       bank or unwritten flops after reset.
+     - high
+     - The commit moves to a fixed cycle of slot g+1 (cycle C−1, which is
+       the release 1.0 cycle at P = 16), and it must precede
+       A + ⌊(W−1)/R⌋ for every W and R.
+     - not built yet: the commit cycle comes with the circulant sizes and
+       is tested again with the second row processor (R = 2 at W = 4 and
+       5, bit-exact, with an assertion that no issue reads a bank before
+       its commit)
+   * - L2
+     - Z = 128, P = 8, W = 8, I = 1. The commit at cycle 17 of slot g
+       takes beat 0 of position g+2 from the reused staging buffer, and
+       row block g issues at cycle 15, before the commit.
+     - high
+     - The same fixed commit cycle in slot g+1 as L1, with A and X below
+       the smallest P of 8.
+     - not built yet: circulant sizes (P = 8 at Z = 128 bit-exact with
+       back-to-back frames, and the slot-drop run at P = 8)
+   * - L3
+     - Z = 192, P = 16. Parity beats start at cycle 6, while the eight
+       steps of one rotator end at cycle 8. Z = 128 at any P is late the
+       same way, and at Z = 64 even a second rotator is.
+     - high
+     - The encoder computes the parity of every position, at every Z, in
+       the slot before it is sent, with its information cutoff one slot
+       earlier.
+     - not built yet: circulant sizes (loopback with H·c = 0 of every
+       frame at each Z, at P = 16 and at the smallest fitting P)
+   * - L4
+     - Z = 256, J = 4, L = 64, PM[3] = 0xFF. Position 63 is a tail of
+       phase 3 and sends nothing, so TLAST never comes, every frame raises
+       a cadence error, and variant B emits nothing for that position.
+     - medium
+     - Tail positions are never punctured, so TLAST stays on the last
+       beat of position L−1 and every position sends at least half its
+       beats.
+     - not built yet: puncturing (masks that puncture every parity beat
+       of every phase, at L with each phase of L−1, with TLAST, tail flags
+       and every output checked)
+   * - L5
+     - A transmitter with one row processor leaves W_MAX + 3 = 11 empty
+       slots before a change of P, while a receiver with two row
+       processors at W = 16 is idle only 19 slots after the last position,
+       so it drops the frame.
+     - medium
+     - The empty slots are a constant of the specification, 19
+       (2·8 + 3), in every build and after reset too.
+     - not built yet: second row processor (loopback of a one-processor
+       encoder into a two-processor decoder at W = 16 across a change of
+       P, with no frame dropped)
