@@ -139,15 +139,11 @@ module dmg_sequencer
 
   // Row block of a continuing slot
   /* verilator lint_off UNUSEDSIGNAL */
-  slot_tag_t               hold_block;
-  slot_tag_t               start_block;
+  slot_tag_t  hold_block;
+  slot_tag_t  start_block;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                    hold_issuing;
-  logic                    hold_first;
-  logic      [ENTRY_W-1:0] hold_entry;
-  logic                    start_issuing;
-  logic                    start_first;
-  logic      [ENTRY_W-1:0] start_entry;
+  issue_req_t hold_req;
+  issue_req_t start_req;
 
   always_comb begin
     hold_block = history_q[0];
@@ -157,10 +153,15 @@ module dmg_sequencer
       end
     end
 
-    hold_issuing = (index_q <= newest_index_q) && hold_block.valid &&
-                   (pass_q < ctx_iter[hold_block.ctx]);
-    hold_first = (pass_q == '0) && (index_q == newest_index_q);
-    hold_entry = slot_q - ENTRY_W'(window_w_q) + ENTRY_W'(index_q);
+    hold_req       = '0;
+    hold_req.valid = (index_q <= newest_index_q) && hold_block.valid &&
+                     (pass_q < ctx_iter[hold_block.ctx]);
+    hold_req.first = (pass_q == '0) && (index_q == newest_index_q);
+    hold_req.ctx   = hold_block.ctx;
+    hold_req.pos   = hold_block.pos;
+    hold_req.phase = hold_block.phase;
+    hold_req.bank  = hold_block.bank;
+    hold_req.entry = slot_q - ENTRY_W'(window_w_q) + ENTRY_W'(index_q);
   end
 
   // Row block at the start of a slot, pass 0 and index 0
@@ -172,41 +173,29 @@ module dmg_sequencer
       end
     end
 
-    start_issuing = start_block.valid && (ctx_iter[start_block.ctx] != '0);
-    start_first   = (newest_index_q == '0);
-    start_entry   = slot_q + ENTRY_W'(1) - ENTRY_W'(window_w_q);
+    start_req       = '0;
+    start_req.valid = start_block.valid && (ctx_iter[start_block.ctx] != '0);
+    start_req.first = (newest_index_q == '0);
+    start_req.ctx   = start_block.ctx;
+    start_req.pos   = start_block.pos;
+    start_req.phase = start_block.phase;
+    start_req.bank  = start_block.bank;
+    start_req.entry = slot_q + ENTRY_W'(1) - ENTRY_W'(window_w_q);
   end
 
   // Late select
-  logic       issuing;
+  issue_req_t issue_sel;
   issue_req_t issue_q;
 
-  always_comb begin
-    issuing = tag.strobe ? start_issuing : hold_issuing;
-  end
+  assign issue_sel = tag.strobe ? start_req : hold_req;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       issue_q <= '0;
+    end else if (issue_sel.valid) begin
+      issue_q <= issue_sel;
     end else begin
-      issue_q.valid <= issuing;
-      if (issuing) begin
-        if (tag.strobe) begin
-          issue_q.first <= start_first;
-          issue_q.ctx   <= start_block.ctx;
-          issue_q.pos   <= start_block.pos;
-          issue_q.phase <= start_block.phase;
-          issue_q.bank  <= start_block.bank;
-          issue_q.entry <= start_entry;
-        end else begin
-          issue_q.first <= hold_first;
-          issue_q.ctx   <= hold_block.ctx;
-          issue_q.pos   <= hold_block.pos;
-          issue_q.phase <= hold_block.phase;
-          issue_q.bank  <= hold_block.bank;
-          issue_q.entry <= hold_entry;
-        end
-      end
+      issue_q.valid <= 1'b0;
     end
   end
 
@@ -346,7 +335,6 @@ module dmg_sequencer
   /* verilator lint_on UNUSEDSIGNAL */
   logic       issuing_ref;
   issue_req_t issue_ref;
-  issue_req_t issue_sel;
 
   always_comb begin
     block = window[0];
@@ -367,15 +355,6 @@ module dmg_sequencer
     issue_ref.phase = block.phase;
     issue_ref.bank  = block.bank;
     issue_ref.entry = slot_now - ENTRY_W'(window_w_q) + ENTRY_W'(index_now);
-
-    issue_sel       = '0;
-    issue_sel.valid = issuing;
-    issue_sel.first = tag.strobe ? start_first : hold_first;
-    issue_sel.ctx   = tag.strobe ? start_block.ctx : hold_block.ctx;
-    issue_sel.pos   = tag.strobe ? start_block.pos : hold_block.pos;
-    issue_sel.phase = tag.strobe ? start_block.phase : hold_block.phase;
-    issue_sel.bank  = tag.strobe ? start_block.bank : hold_block.bank;
-    issue_sel.entry = tag.strobe ? start_entry : hold_entry;
   end
 
   a_strobe_first :
@@ -384,7 +363,7 @@ module dmg_sequencer
 
   a_issue_late_select :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (issuing == issuing_ref) && (!issuing_ref || (issue_sel == issue_ref)))
+    (issue_sel.valid == issuing_ref) && (!issuing_ref || (issue_sel == issue_ref)))
   else $error("late-selected issue unlike the issue of index %0d", index_now);
 
   a_issue_in_window :
