@@ -62,6 +62,7 @@ module dmg_code_table
     ctx_t result;
 
     result.shifts = set.shifts;
+    result.j      = set.j;
     result.t      = set.t;
     result.l      = set.l;
     result.i      = set.i;
@@ -87,10 +88,11 @@ module dmg_code_table
       end
     end
 
-    reach          = (L_W + 2)'(pos) + (L_W + 2)'(TAILS);
+    // Position pos - offset is a tail when pos - offset + J - 1 >= L
+    reach          = (L_W + 2)'(pos) + (L_W + 2)'(frame.j) - (L_W + 2)'(1);
     tail_start     = (L_W + 2)'(frame.l) + (L_W + 2)'(offset);
 
-    result.present = (pos >= POS_W'(offset));
+    result.present = (pos >= POS_W'(offset)) && (J_W'(offset) < frame.j);
     result.pinned  = (column == 0) && result.present && (reach >= tail_start);
     result.shift   = frame.shifts[e[PHASE_W-1:0]][offset][column];
     return result;
@@ -112,12 +114,23 @@ module dmg_code_table
     return result;
   endfunction
 
-  // First reach of a row block whose offset j is pinned
+  // Offsets that a row block of the frame joins
+  function automatic logic [DL-1:0] present_offsets(input ctx_t frame);
+    logic [DL-1:0] result;
+
+    for (int j = 0; j < DL; j++) begin
+      result[j] = (J_W'(j) < frame.j);
+    end
+    return result;
+  endfunction
+
+  // First pos + DL - 1 of a row block whose offset j is pinned. J is folded
+  // in here, so the issue compares against a constant reach.
   function automatic logic [DL-1:0][L_W+1:0] tail_starts(input ctx_t frame);
     logic [DL-1:0][L_W+1:0] result;
 
     for (int j = 0; j < DL; j++) begin
-      result[j] = (L_W + 2)'(frame.l) + (L_W + 2)'(j);
+      result[j] = (L_W + 2)'(frame.l) + (L_W + 2)'(j) + (L_W + 2)'(DL) - (L_W + 2)'(frame.j);
     end
     return result;
   endfunction
@@ -157,23 +170,26 @@ module dmg_code_table
   // Issue lookup tables
   // ---------------------------------------------------------------------------
   // Each context is rearranged a clock after it loads into shifts by the phase
-  // of the row block and into the first reach of every offset, so an issue
-  // reads registers through one select. A context loads at a start of frame
-  // and its first issue comes a slot later.
+  // of the row block, the offsets it joins and the first reach of every
+  // offset, so an issue reads registers through one select. A context loads
+  // at a start of frame and its first issue comes a slot later.
   localparam int unsigned REACH_W = L_W + 2;
 
   table_t                       row_shifts_q[CONTEXTS];
+  logic   [DL-1:0]              present_q   [CONTEXTS];
   logic   [DL-1:0][REACH_W-1:0] tail_start_q[CONTEXTS];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int x = 0; x < CONTEXTS; x++) begin
         row_shifts_q[x] <= row_shifts(context_of(CFG_RESET));
+        present_q[x]    <= present_offsets(context_of(CFG_RESET));
         tail_start_q[x] <= tail_starts(context_of(CFG_RESET));
       end
     end else begin
       for (int x = 0; x < CONTEXTS; x++) begin
         row_shifts_q[x] <= row_shifts(context_q[x]);
+        present_q[x]    <= present_offsets(context_q[x]);
         tail_start_q[x] <= tail_starts(context_q[x]);
       end
     end
@@ -190,7 +206,7 @@ module dmg_code_table
   issue_t                              issue_q;
 
   always_comb begin
-    issue_reach      = REACH_W'(issue_req.pos) + REACH_W'(TAILS);
+    issue_reach      = REACH_W'(issue_req.pos) + REACH_W'(DL - 1);
 
     issue_next       = '0;
     issue_next.valid = issue_req.valid;
@@ -214,7 +230,8 @@ module dmg_code_table
       // Both contexts are looked up and the context of the issue selects last
       for (int c = 0; c < COLS; c++) begin
         for (int x = 0; x < CONTEXTS; x++) begin
-          context_edge[x].present = (issue_req.pos >= POS_W'(group_offset[k]));
+          context_edge[x].present = (issue_req.pos >= POS_W'(group_offset[k])) &&
+                                    present_q[x][group_offset[k]];
           context_edge[x].pinned  = (c == 0) && context_edge[x].present &&
                                     (issue_reach >= tail_start_q[x][group_offset[k]]);
           context_edge[x].shift   = row_shifts_q[x][issue_req.phase][group_offset[k]][c];
@@ -247,13 +264,18 @@ module dmg_code_table
   // ---------------------------------------------------------------------------
   // Query edges
   // ---------------------------------------------------------------------------
-  ctx_t query_ctx;
+  // The query reads the issue lookup tables, whose row of the exiting
+  // position's phase holds the shifts of its row block.
+  logic [REACH_W-1:0] query_reach;
 
   always_comb begin
-    query_ctx = context_q[query_req.ctx];
+    query_reach = REACH_W'(query_req.pos) + REACH_W'(DL - 1);
     for (int j = 0; j < DL; j++) begin
       for (int c = 0; c < COLS; c++) begin
-        query_edges[j][c] = edge_of(query_ctx, query_req.pos, query_req.phase, OFFSET_W'(j), c);
+        query_edges[j][c].present = (query_req.pos >= POS_W'(j)) && present_q[query_req.ctx][j];
+        query_edges[j][c].pinned  = (c == 0) && query_edges[j][c].present &&
+                                    (query_reach >= tail_start_q[query_req.ctx][j]);
+        query_edges[j][c].shift   = row_shifts_q[query_req.ctx][query_req.phase][j][c];
       end
     end
   end
@@ -320,7 +342,8 @@ module dmg_code_table
       (pending.i >= I_W'(1)) && (pending.i <= I_W'(I_MAX)) &&
       (pending.p >= P_W'(P_MIN)) &&
       (pending.l >= L_W'(L_MIN)) && (pending.l <= L_W'(L_MAX)) &&
-      (pending.t >= T_W'(1)) && (pending.t <= T_W'(T_MAX)))
+      (pending.t >= T_W'(1)) && (pending.t <= T_W'(T_MAX)) &&
+      (pending.j >= J_W'(J_MIN)) && (pending.j <= J_W'(J_MAX)))
   else $error("taken set out of range");
 
   a_take_fits :
@@ -354,6 +377,7 @@ module dmg_code_table
   assert property (@(posedge clk) disable iff (!rst_n)
     issue_req.valid |->
       (row_shifts_q[issue_req.ctx] == row_shifts(issue_ctx)) &&
+      (present_q[issue_req.ctx] == present_offsets(issue_ctx)) &&
       (tail_start_q[issue_req.ctx] == tail_starts(issue_ctx)))
   else $error("issue lookup tables of context %0d not current", issue_req.ctx);
 
@@ -372,10 +396,56 @@ module dmg_code_table
     issue.valid |-> issue.edges[group_of_newest_q][1].present)
   else $error("newest position of an issue is absent");
 
+  // Query edges looked up from the context, against the tables
+  ctx_t         query_ctx;
+  query_edges_t query_ref;
+
+  always_comb begin
+    query_ctx = context_q[query_req.ctx];
+    for (int j = 0; j < DL; j++) begin
+      for (int c = 0; c < COLS; c++) begin
+        query_ref[j][c] = edge_of(query_ctx, query_req.pos, query_req.phase, OFFSET_W'(j), c);
+      end
+    end
+  end
+
+  a_query_tables_current :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    query_req.valid |->
+      (row_shifts_q[query_req.ctx] == row_shifts(query_ctx)) &&
+      (present_q[query_req.ctx] == present_offsets(query_ctx)) &&
+      (tail_start_q[query_req.ctx] == tail_starts(query_ctx)))
+  else $error("query lookup tables of context %0d not current", query_req.ctx);
+
+  a_query_edges :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    query_req.valid |-> (query_edges == query_ref))
+  else $error("query edges unlike the edges of context %0d", query_req.ctx);
+
   a_query_phase_range :
   assert property (@(posedge clk) disable iff (!rst_n)
     query_req.valid |-> (T_W'(query_req.phase) < query_ctx.t))
   else $error("query phase %0d not below T %0d", query_req.phase, query_ctx.t);
+
+  // Row block t joins positions t - J + 1 to t of its own frame, and the
+  // information column of positions L - J + 1 to L - 1 is pinned
+  for (genvar j = 0; j < DL; j++) begin : g_check_query
+    for (genvar c = 0; c < COLS; c++) begin : g_check_col
+      a_query_present :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        query_req.valid |->
+          (query_edges[j][c].present == ((int'(query_req.pos) >= j) && (j < int'(query_ctx.j)))) &&
+          (query_edges[j][c].pinned == ((c == 0) && query_edges[j][c].present &&
+            (int'(query_req.pos) - j >= int'(query_ctx.l) - int'(query_ctx.j) + 1))))
+      else $error("query edge %0d/%0d of row block %0d unlike J %0d", j, c, query_req.pos,
+                  query_ctx.j);
+    end
+  end
+
+  a_query_j_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    query_req.valid |-> (query_ctx.j >= J_W'(J_MIN)) && (query_ctx.j <= J_W'(J_MAX)))
+  else $error("query J %0d out of range", query_ctx.j);
 
   if (ENCODER) begin : g_check_encoder
     a_enc_phase_range :
@@ -386,7 +456,8 @@ module dmg_code_table
     a_enc_take_in_range :
     assert property (@(posedge clk) disable iff (!rst_n)
       enc_req.take |-> (enc_req.pending.t >= T_W'(1)) && (enc_req.pending.t <= T_W'(T_MAX)) &&
-        (enc_req.pending.l >= L_W'(L_MIN)) && (enc_req.pending.l <= L_W'(L_MAX)))
+        (enc_req.pending.l >= L_W'(L_MIN)) && (enc_req.pending.l <= L_W'(L_MAX)) &&
+        (enc_req.pending.j >= J_W'(J_MIN)) && (enc_req.pending.j <= J_W'(J_MAX)))
     else $error("encoder took a set out of range");
   end
   // verilator lint_on SYNCASYNCNET
