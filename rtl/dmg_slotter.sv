@@ -91,6 +91,7 @@ module dmg_slotter
   logic               slot_tail_q;
   logic               frame_ctx_q;
   logic [    L_W-1:0] frame_l_q;
+  logic [    L_W-1:0] frame_tail_q;
   logic [    T_W-1:0] frame_t_q;
   logic [ BANK_W-1:0] bank_q;
   logic               stage_q;
@@ -120,6 +121,13 @@ module dmg_slotter
   assign line_sof = line_valid && line_user[USER_SOF];
   assign take_ready = ctrl.pending_valid && (!ctrl.sync_set || in_user_q[USER_NEWSET]);
   assign size_change = (ctrl.pending.w != applied.w) || (ctrl.pending.p != applied.p);
+
+  // First tail position L - J + 1 of a frame that would start with each set
+  logic [L_W-1:0] pending_tail;
+  logic [L_W-1:0] applied_tail;
+
+  assign pending_tail = ctrl.pending.l - L_W'(tails(ctrl.pending.j));
+  assign applied_tail = applied.l - L_W'(tails(applied.j));
 
   // An idle decoder realigns the grid so that the start of frame is cycle 0.
   // The decision is taken from the line port a clock early, with the idle
@@ -196,7 +204,7 @@ module dmg_slotter
     next_phase = (T_W'(phase_q) + T_W'(1) == frame_t_q) ? '0 : phase_q + PHASE_W'(1);
     next_bank  = (bank_q == BANK_W'(NB - 1)) ? '0 : bank_q + BANK_W'(1);
     next_last  = (next_pos == frame_l_q - L_W'(1));
-    next_tail  = ((L_W + 1)'(next_pos) + (L_W + 1)'(TAILS) >= (L_W + 1)'(frame_l_q));
+    next_tail  = (next_pos >= frame_tail_q);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -209,6 +217,7 @@ module dmg_slotter
       slot_tail_q  <= 1'b0;
       frame_ctx_q  <= 1'b0;
       frame_l_q    <= CFG_RESET.l;
+      frame_tail_q <= CFG_RESET.l - L_W'(tails(CFG_RESET.j));
       frame_t_q    <= CFG_RESET.t;
       ctx_next_q   <= 1'b0;
       bank_q       <= '0;
@@ -231,6 +240,7 @@ module dmg_slotter
       slot_tail_q  <= 1'b0;
       frame_ctx_q  <= ctx_next_q;
       frame_l_q    <= take ? ctrl.pending.l : applied.l;
+      frame_tail_q <= take ? pending_tail : applied_tail;
       frame_t_q    <= take ? ctrl.pending.t : applied.t;
       ctx_next_q   <= !ctx_next_q;
       bank_q       <= cur_bank;
@@ -524,6 +534,28 @@ module dmg_slotter
   assert property (@(posedge clk) disable iff (!rst_n) !(grid.last && (accept || realign_q)))
   else $error("start of frame accepted at the end of a slot");
 
+  // J of the frame in the slots, held for the tail rule
+  logic [J_W-1:0] frame_j_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_j_q <= CFG_RESET.j;
+    end else if (accept && !grid.last) begin
+      frame_j_q <= take ? ctrl.pending.j : applied.j;
+    end
+  end
+
+  a_frame_j_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    slot_valid_q |-> (frame_j_q >= J_W'(J_MIN)) && (frame_j_q <= J_W'(J_MAX)))
+  else $error("frame J %0d out of range", frame_j_q);
+
+  a_frame_tail_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    slot_valid_q |-> ((L_W + 1)'(frame_tail_q) + (L_W + 1)'(frame_j_q) ==
+                      (L_W + 1)'(frame_l_q) + (L_W + 1)'(1)))
+  else $error("first tail position %0d unlike L %0d and J %0d", frame_tail_q, frame_l_q, frame_j_q);
+
   // Next slot as stepped from the current slot
   logic [  POS_W-1:0] step_pos;
   logic [PHASE_W-1:0] step_phase;
@@ -540,7 +572,8 @@ module dmg_slotter
     grid.last |->
       (next_pos == step_pos) && (next_phase == step_phase) && (next_bank == step_bank) &&
       (next_last == (step_pos == frame_l_q - L_W'(1))) &&
-      (next_tail == ((L_W + 1)'(step_pos) + (L_W + 1)'(TAILS) >= (L_W + 1)'(frame_l_q))) &&
+      (next_tail == ((L_W + 1)'(step_pos) + (L_W + 1)'(frame_j_q) - (L_W + 1)'(1) >=
+                     (L_W + 1)'(frame_l_q))) &&
       ((slot_valid_q && !slot_last_q) == (cur_valid && !cur_last)))
   else $error("next slot unlike the step from position %0d", cur_pos);
 
@@ -563,6 +596,11 @@ module dmg_slotter
   assert property (@(posedge clk) disable iff (!rst_n)
     (tag.strobe && tag.valid && tag.last) |-> tag.tail)
   else $error("last position of a frame not a tail position");
+
+  a_tag_first_not_tail :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (tag.strobe && tag.valid && tag.first) |-> !tag.tail)
+  else $error("first position of a frame flagged as a tail position");
 
   a_phase_range :
   assert property (@(posedge clk) disable iff (!rst_n) slot_valid_q |-> (T_W'(phase_q) < frame_t_q))
