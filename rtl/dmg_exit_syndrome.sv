@@ -48,7 +48,7 @@ module dmg_exit_syndrome
   // Sizes
   // ---------------------------------------------------------------------------
   // verilog_format: off
-  localparam int unsigned HISTORY     = DL - 2;           // t-2 and t-3
+  localparam int unsigned HISTORY     = DL - 2;           // t-2 and t-3 at J_MAX
   localparam int unsigned GROUP_BITS  = 8;
   localparam int unsigned SUPER_SIZE  = 8;                // groups per partial sum
   localparam int unsigned GROUP_W     = $clog2(GROUP_BITS + 1);
@@ -509,12 +509,24 @@ module dmg_exit_syndrome
     (take != '0) |-> buf_seq_q[take[1]] == take_seq_q)
   else $error("capture %0d emitted in place of capture %0d", buf_seq_q[take[1]], take_seq_q);
 
+  // The query carries no J, so an offset of J_MIN or more is checked only for
+  // its order. The code table checks the flags against the J of the context.
   for (genvar j = 0; j < DL; j++) begin : g_check_edge
     for (genvar c = 0; c < COLS; c++) begin : g_check_col
-      a_query_present :
-      assert property (@(posedge clk) disable iff (!rst_n)
-        pipe_q[0] |-> query_edges[j][c].present == (int'(query.pos) >= j))
-      else $error("edge %0d/%0d of row block %0d present flag wrong", j, c, query.pos);
+      if (j < J_MIN) begin : g_always
+        a_query_present :
+        assert property (@(posedge clk) disable iff (!rst_n)
+          pipe_q[0] |-> query_edges[j][c].present == (int'(query.pos) >= j))
+        else $error("edge %0d/%0d of row block %0d present flag wrong", j, c, query.pos);
+      end else begin : g_by_j
+        a_query_present :
+        assert property (@(posedge clk) disable iff (!rst_n)
+          pipe_q[0] |->
+            (!query_edges[j][c].present || ((int'(query.pos) >= j) &&
+                                            query_edges[j-1][c].present)) &&
+            (query_edges[j][c].present == query_edges[j][0].present))
+        else $error("edge %0d/%0d of row block %0d present flag wrong", j, c, query.pos);
+      end
     end
   end
 `endif
