@@ -10,7 +10,6 @@ module dmg_control_tb;
   localparam int FRAMES = 8;
   localparam int GRIDS = 4;
   localparam int CHECK_END = 100000;
-  localparam int TAIL_COUNT = TAILS;
 
   // ---------------------------------------------------------------------------
   // Devices
@@ -97,6 +96,7 @@ module dmg_control_tb;
     int     i;
     int     l;
     int     t;
+    int     j;
     int     sf;       // grid slot of position 0
     int     ctx;
     int     stop;     // no event expected from this clock on
@@ -181,9 +181,10 @@ module dmg_control_tb;
     return result;
   endfunction
 
-  function automatic cfg_t make_set(int w, int i, int p, int l, int t, table_t shifts);
+  function automatic cfg_t make_set(int w, int i, int p, int l, int t, int j, table_t shifts);
     cfg_t set;
 
+    set.j      = J_W'(j);
     set.w      = W_W'(w);
     set.i      = I_W'(i);
     set.p      = P_W'(p);
@@ -203,6 +204,7 @@ module dmg_control_tb;
     frame.i       = int'(set.i);
     frame.l       = int'(set.l);
     frame.t       = int'(set.t);
+    frame.j       = int'(set.j);
     frame.sf      = sf;
     frame.ctx     = ctx;
     frame.stop    = CHECK_END;
@@ -221,14 +223,18 @@ module dmg_control_tb;
     return post_t'(llr_t'(llr));
   endfunction
 
+  function automatic bit tail_position(frame_m_t frame, int pos);
+    return pos >= frame.l - frame.j + 1;
+  endfunction
+
   // One edge of row block pos, for position pos - j and column c
   function automatic edge_t model_edge(frame_m_t frame, int pos, int j, int c);
     edge_t result;
     int    q;
 
     q              = pos - j;
-    result.present = (q >= 0);
-    result.pinned  = (c == 0) && (q >= frame.l - TAIL_COUNT);
+    result.present = (q >= 0) && (j < frame.j);
+    result.pinned  = (c == 0) && result.present && tail_position(frame, q);
     result.shift   = result.present ? frame.shifts[q%frame.t][j][c] : '0;
     return result;
   endfunction
@@ -294,7 +300,7 @@ module dmg_control_tb;
     frame    = frames[f];
     slot     = frame.sf + pos;
     base     = slot_clock(frame, slot);
-    tail     = (pos >= frame.l - TAIL_COUNT);
+    tail     = tail_position(frame, pos);
     last_pos = (pos == frame.l - 1);
     flagged  = 1'b0;
     post     = '0;
@@ -458,11 +464,14 @@ module dmg_control_tb;
     int dropped;
     int restart;
     int g4;
+    int j_first;
 
-    set_a = make_set(4, 2, 16, 16, 3, random_table());
-    set_b = make_set(4, 3, 16, 20, 2, random_table());
-    set_c = make_set(8, 2, 17, 16, 3, random_table());
-    set_d = make_set(5, 1, 17, 18, 1, random_table());
+    // Frames 0 and 1 run back to back, one of each protograph
+    j_first = $urandom_range(J_MAX, J_MIN);
+    set_a = make_set(4, 2, 16, 16, 3, j_first, random_table());
+    set_b = make_set(4, 3, 16, 20, 2, J_MIN + J_MAX - j_first, random_table());
+    set_c = make_set(8, 2, 17, 16, 3, $urandom_range(J_MAX, J_MIN), random_table());
+    set_d = make_set(5, 1, 17, 18, 1, $urandom_range(J_MAX, J_MIN), random_table());
 
     apply_clock.push_back(0);
     apply_set.push_back(set_a);
@@ -568,7 +577,7 @@ module dmg_control_tb;
     enable_clock = disable_clock + 60;
 
     // Frame 5: SYNC_SET takes a long-slot set at a start of frame marked new set
-    set_e = make_set(6, 3, 40, 16, 4, random_table());
+    set_e = make_set(6, 3, 40, 16, 4, $urandom_range(J_MAX, J_MIN), random_table());
     apply_clock.push_back(enable_clock + 5);
     apply_set.push_back(set_e);
     apply_sync.push_back(1'b1);
@@ -822,6 +831,8 @@ module dmg_control_tb;
       took = status.take;
     end
 
+    $display("dmg_control_tb: M=%0d, J of sets a to e %0d %0d %0d %0d %0d", M, set_a.j, set_b.j,
+             set_c.j, set_d.j, set_e.j);
     $display("dmg_control_tb: M=%0d, %0d issues and %0d commits expected", M, exp_issue.size(),
              exp_commit.size());
     if (failed != 0) begin

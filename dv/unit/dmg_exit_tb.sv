@@ -69,13 +69,19 @@ module dmg_exit_tb
   int unsat_positions;
   int zero_positions;
 
-  // Per context: period T and table
-  int     ctx_t     [2];
-  shift_t ctx_table [2][T_MAX][DL][COLS];
+  // Per frame: period T, protograph J and table
+  localparam int FRAMES = 8;
+
+  int     frames;
+  int     frame_t     [FRAMES];
+  int     frame_j     [FRAMES];
+  shift_t frame_table [FRAMES][T_MAX][DL][COLS];
+  int     query_g;
 
   // Per grid slot holding a position
   int        pos_of   [int];
   int        len_of   [int];
+  int        frame_of [int];
   bit        ctx_of   [int];
   bit        cad_of   [int];
   position_t chan_of  [int];
@@ -87,7 +93,7 @@ module dmg_exit_tb
   // Reference model
   // ---------------------------------------------------------------------------
   function automatic bit tail_of(input int g);
-    return pos_of[g] >= len_of[g] - 3;
+    return pos_of[g] >= len_of[g] - frame_j[frame_of[g]] + 1;
   endfunction
 
   function automatic hard_t hard_of(input position_t value);
@@ -103,12 +109,12 @@ module dmg_exit_tb
   function automatic int unsat_of(input int g);
     int    count;
     int    t;
-    bit    ctx;
+    int    f;
     hard_t hd [DL];
 
-    t   = pos_of[g];
-    ctx = ctx_of[g];
-    for (int j = 0; j < DL; j++) begin
+    t = pos_of[g];
+    f = frame_of[g];
+    for (int j = 0; j < frame_j[f]; j++) begin
       if (t - j >= 0) begin
         hd[j] = hard_of(post_of[g-j]);
       end
@@ -117,11 +123,11 @@ module dmg_exit_tb
     for (int r = 0; r < M; r++) begin
       bit x;
       x = 1'b0;
-      for (int j = 0; j < DL; j++) begin
+      for (int j = 0; j < frame_j[f]; j++) begin
         if (t - j >= 0) begin
           for (int c = 0; c < COLS; c++) begin
             int s;
-            s = ctx_table[ctx][(t-j)%ctx_t[ctx]][j][c];
+            s = frame_table[f][(t-j)%frame_t[f]][j][c];
             x ^= hd[j][c][(r+s)%M];
           end
         end
@@ -161,12 +167,17 @@ module dmg_exit_tb
     return post_t'(v);
   endfunction
 
-  task automatic add_frame(input int start, input int len, input bit ctx, input int mode);
-    ctx_t[ctx] = $urandom_range(T_MAX, 1);
+  task automatic add_frame(input int start, input int len, input bit ctx, input int j,
+                           input int mode);
+    int f;
+
+    f          = frames++;
+    frame_t[f] = $urandom_range(T_MAX, 1);
+    frame_j[f] = j;
     for (int e = 0; e < T_MAX; e++) begin
       for (int j = 0; j < DL; j++) begin
         for (int c = 0; c < COLS; c++) begin
-          ctx_table[ctx][e][j][c] = shift_t'($urandom_range(M - 1));
+          frame_table[f][e][j][c] = shift_t'($urandom_range(M - 1));
         end
       end
     end
@@ -175,11 +186,12 @@ module dmg_exit_tb
       g         = start + p;
       pos_of[g] = p;
       len_of[g] = len;
+      frame_of[g] = f;
       ctx_of[g] = ctx;
       cad_of[g] = ($urandom_range(7) == 0);
       for (int c = 0; c < COLS; c++) begin
         for (int n = 0; n < M; n++) begin
-          if (c == 0 && p >= len - 3) begin
+          if (c == 0 && p >= len - j + 1) begin
             chan_of[g][c][n] = post_t'(POST_MAX);
             post_of[g][c][n] = post_t'(POST_MAX);
           end else begin
@@ -194,6 +206,7 @@ module dmg_exit_tb
   function automatic void drop_all();
     pos_of.delete();
     len_of.delete();
+    frame_of.delete();
     ctx_of.delete();
     cad_of.delete();
     chan_of.delete();
@@ -245,7 +258,7 @@ module dmg_exit_tb
       req.valid   = 1'b1;
       req.ctx     = ctx_of[g];
       req.pos     = POS_W'(pos_of[g]);
-      req.phase   = PHASE_W'(pos_of[g] % ctx_t[ctx_of[g]]);
+      req.phase   = PHASE_W'(pos_of[g] % frame_t[frame_of[g]]);
       req.first   = (pos_of[g] == 0);
       req.last    = (pos_of[g] == len_of[g] - 1);
       req.tail    = tail_of(g);
@@ -256,15 +269,32 @@ module dmg_exit_tb
 
   assign exit_data = store[exit_bank];
 
+  // The query names the position of the latest capture
+  always @(posedge clk) begin
+    if (req.valid) begin
+      query_g <= slot - 1 - W;
+    end
+    if (rst_n && query.valid && !(frame_of.exists(query_g) && (int'(query.pos) == pos_of[query_g])))
+    begin
+      errors++;
+      $error("query of position %0d, expected the latest capture", query.pos);
+    end
+  end
+
   always_comb begin
     query_edges = '0;
-    for (int j = 0; j < DL; j++) begin
-      for (int c = 0; c < COLS; c++) begin
-        if (int'(query.pos) >= j) begin
-          int e;
-          e = (int'(query.pos) - j) % ctx_t[query.ctx];
-          query_edges[j][c].present = 1'b1;
-          query_edges[j][c].shift   = ctx_table[query.ctx][e][j][c];
+    if (frame_of.exists(query_g)) begin
+      int f;
+
+      f = frame_of[query_g];
+      for (int j = 0; j < DL; j++) begin
+        for (int c = 0; c < COLS; c++) begin
+          if (int'(query.pos) >= j && j < frame_j[f]) begin
+            int e;
+            e = (int'(query.pos) - j) % frame_t[f];
+            query_edges[j][c].present = 1'b1;
+            query_edges[j][c].shift   = frame_table[f][e][j][c];
+          end
         end
       end
     end
@@ -374,8 +404,11 @@ module dmg_exit_tb
   initial begin
     int start;
     int len;
+    int j_first;
     void'($urandom(SEED));
     errors          = 0;
+    frames          = 0;
+    query_g         = -1;
     beats_seen      = 0;
     positions_seen  = 0;
     unsat_positions = 0;
@@ -392,16 +425,18 @@ module dmg_exit_tb
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
 
-    // Two frames back to back, then a gap, then one frame cut by reset
-    start = slot + 2;
-    len   = $urandom_range(24, 16);
-    add_frame(start, len, 1'b0, 1);
+    // Two frames back to back, one of each protograph, then a gap, then one
+    // frame cut by reset
+    j_first = $urandom_range(J_MAX, J_MIN);
+    start   = slot + 2;
+    len     = $urandom_range(24, 16);
+    add_frame(start, len, 1'b0, j_first, 1);
     start += len;
     len = 16;
-    add_frame(start, len, 1'b1, 2);
+    add_frame(start, len, 1'b1, J_MIN + J_MAX - j_first, 2);
     start += len + W + 4;
     len = $urandom_range(20, 16);
-    add_frame(start, len, 1'b0, 0);
+    add_frame(start, len, 1'b0, $urandom_range(J_MAX, J_MIN), 0);
 
     wait (slot == start + W + 6 && cycle == 4);
     @(negedge clk);
@@ -413,7 +448,7 @@ module dmg_exit_tb
     // First frame after reset
     start = slot + 1;
     len   = 16;
-    add_frame(start, len, 1'b1, 1);
+    add_frame(start, len, 1'b1, $urandom_range(J_MAX, J_MIN), 1);
     wait (slot == start + len + W + 4);
     @(negedge clk);
 
