@@ -69,6 +69,7 @@ module dmg_regfile
   localparam addr_t ADDR_CFG_P        = 12'h028;
   localparam addr_t ADDR_CFG_L        = 12'h02C;
   localparam addr_t ADDR_CFG_T        = 12'h030;
+  localparam addr_t ADDR_CFG_J        = 12'h034;
   localparam addr_t ADDR_DEC_ACTIVE   = 12'h040;
   localparam addr_t ADDR_DEC_ACTIVE_L = 12'h044;
   localparam addr_t ADDR_ENC_ACTIVE   = 12'h048;
@@ -78,7 +79,7 @@ module dmg_regfile
 
   localparam word_t      ID_VALUE      = 32'h444D_4701;
   localparam logic [7:0] VERSION_MAJOR = 8'd1;
-  localparam logic [7:0] VERSION_MINOR = 8'd0;
+  localparam logic [7:0] VERSION_MINOR = 8'd1;
 
   // Listed registers, one select bit each, counters last
   localparam int unsigned SEL_ID           = 0;
@@ -99,7 +100,8 @@ module dmg_regfile
   localparam int unsigned SEL_ENC_ACTIVE_L = 15;
   localparam int unsigned SEL_TABLE        = 16;
   localparam int unsigned SEL_VERSION      = 17;
-  localparam int unsigned SEL_COUNTERS     = 18;
+  localparam int unsigned SEL_CFG_J        = 18;
+  localparam int unsigned SEL_COUNTERS     = 19;
   localparam int unsigned SELECTS          = SEL_COUNTERS + COUNTERS;
 
   // CTRL bits
@@ -165,6 +167,8 @@ module dmg_regfile
       status = ST_FIT_SLOT;
     end else if (span + SPAN_W'(D) + SPAN_W'(1) > period) begin
       status = ST_FIT_WB;
+    end else if ((set.j < J_W'(J_MIN)) || (set.j > J_W'(J_MAX))) begin
+      status = ST_J_RANGE;
     end else begin
       status = ST_OK;
     end
@@ -255,6 +259,7 @@ module dmg_regfile
       ADDR_CFG_P:      select[SEL_CFG_P] = 1'b1;
       ADDR_CFG_L:      select[SEL_CFG_L] = 1'b1;
       ADDR_CFG_T:      select[SEL_CFG_T] = 1'b1;
+      ADDR_CFG_J:      select[SEL_CFG_J] = 1'b1;
       ADDR_DEC_ACTIVE: begin
         select[SEL_DEC_ACTIVE] = 1'b1;
         read_only              = 1'b1;
@@ -341,6 +346,9 @@ module dmg_regfile
       end
       if (write_select_q[SEL_CFG_T]) begin
         shadow_q.t <= T_W'(merge(word_t'(shadow_q.t), apb_req.pwdata, write_mask));
+      end
+      if (write_select_q[SEL_CFG_J]) begin
+        shadow_q.j <= J_W'(merge(word_t'(shadow_q.j), apb_req.pwdata, write_mask));
       end
       if (write_select_q[SEL_TABLE]) begin
         shadow_q.shifts[table_phase][table_offset][table_column] <=
@@ -479,15 +487,18 @@ module dmg_regfile
     read_value[SEL_CFG_P][P_W-1:0]        = shadow_q.p;
     read_value[SEL_CFG_L][L_W-1:0]        = shadow_q.l;
     read_value[SEL_CFG_T][T_W-1:0]        = shadow_q.t;
+    read_value[SEL_CFG_J][J_W-1:0]        = shadow_q.j;
     read_value[SEL_DEC_ACTIVE][3:0]       = dec_status.applied.w;
     read_value[SEL_DEC_ACTIVE][7:4]       = dec_status.applied.i;
     read_value[SEL_DEC_ACTIVE][10:8]      = dec_status.applied.t;
+    read_value[SEL_DEC_ACTIVE][14:12]     = dec_status.applied.j;
     read_value[SEL_DEC_ACTIVE][23:16]     = dec_status.applied.p;
     read_value[SEL_DEC_ACTIVE_L][L_W-1:0] = dec_status.applied.l;
     if (VARIANT_A) begin
       read_value[SEL_ENC_ACTIVE][3:0]       = enc_status.applied.w;
       read_value[SEL_ENC_ACTIVE][7:4]       = enc_status.applied.i;
       read_value[SEL_ENC_ACTIVE][10:8]      = enc_status.applied.t;
+      read_value[SEL_ENC_ACTIVE][14:12]     = enc_status.applied.j;
       read_value[SEL_ENC_ACTIVE][23:16]     = enc_status.applied.p;
       read_value[SEL_ENC_ACTIVE_L][L_W-1:0] = enc_status.applied.l;
     end
@@ -590,6 +601,13 @@ module dmg_regfile
       !enc_ctrl.pending_valid && !enc_ctrl.enable)
     else $error("encoder control active in variant B");
   end
+
+  // A pending set only ever holds an accepted J, even after its take
+  a_pending_j_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (dec_pending_q.j inside {J_W'(J_MIN), J_W'(J_MAX)}) &&
+      (enc_pending_q.j inside {J_W'(J_MIN), J_W'(J_MAX)}))
+  else $error("pending set holds J %0d and %0d", dec_pending_q.j, enc_pending_q.j);
 
   a_shadow_code_current :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -23,6 +23,7 @@
 #define DMG_CFG_P               0x028u
 #define DMG_CFG_L               0x02Cu
 #define DMG_CFG_T               0x030u
+#define DMG_CFG_J               0x034u
 #define DMG_DEC_ACTIVE          0x040u
 #define DMG_DEC_ACTIVE_L        0x044u
 #define DMG_ENC_ACTIVE          0x048u
@@ -53,7 +54,7 @@
 #define DMG_VERSION_MINOR_MASK  0x000000FFu
 #define DMG_VERSION_MAJOR_SHIFT 8u
 #define DMG_VERSION_MAJOR_MASK  0x0000FF00u
-#define DMG_VERSION_VALUE       0x00000100u
+#define DMG_VERSION_VALUE       0x00000101u
 
 #define DMG_PARAM_M_SHIFT       0u
 #define DMG_PARAM_M_MASK        0x0000FFFFu
@@ -106,6 +107,7 @@
 #define DMG_CODE_T_RANGE        5u
 #define DMG_CODE_FIT_SLOT       6u
 #define DMG_CODE_FIT_WB         7u
+#define DMG_CODE_J_RANGE        8u
 #define DMG_CODE_NONE           15u
 
 /* -----------------------------------------------------------------------------
@@ -140,12 +142,15 @@
 #define DMG_CFG_L_MASK          0x000003FFu
 #define DMG_CFG_T_SHIFT         0u
 #define DMG_CFG_T_MASK          0x00000007u
+#define DMG_CFG_J_SHIFT         0u
+#define DMG_CFG_J_MASK          0x00000007u
 
 #define DMG_CFG_W_RESET         8u
 #define DMG_CFG_I_RESET         2u
 #define DMG_CFG_P_RESET         16u
 #define DMG_CFG_L_RESET         64u
 #define DMG_CFG_T_RESET         3u
+#define DMG_CFG_J_RESET         4u
 
 /* -----------------------------------------------------------------------------
  * Applied sets
@@ -157,6 +162,8 @@
 #define DMG_ACTIVE_I_MASK       0x000000F0u
 #define DMG_ACTIVE_T_SHIFT      8u
 #define DMG_ACTIVE_T_MASK       0x00000700u
+#define DMG_ACTIVE_J_SHIFT      12u
+#define DMG_ACTIVE_J_MASK       0x00007000u
 #define DMG_ACTIVE_P_SHIFT      16u
 #define DMG_ACTIVE_P_MASK       0x00FF0000u
 #define DMG_ACTIVE_L_SHIFT      0u
