@@ -23,10 +23,11 @@ module dmg_enc_input
     input  logic [INFO_W-1:0] s_info_tdata,
     input  logic              s_info_tlast,
 
-    // Enable, pending set and the L of the newest frame
+    // Enable, pending set and the L and J of the newest frame
     input logic           enable,
     input logic           pending_valid,
     input logic [L_W-1:0] frame_l,
+    input logic [J_W-1:0] frame_j,
 
     // Late check in the cutoff cycle, take in the clock after it
     input  enc_check_t check,
@@ -92,7 +93,7 @@ module dmg_enc_input
   logic                               late;
   logic                               behind;
   logic                               store;
-  logic      [   L_W-1:0]             due_pos;
+  logic      [   L_W-1:0]             due_pos_q;
   place_t                             place;
 
   logic                               start;
@@ -136,13 +137,22 @@ module dmg_enc_input
   // ---------------------------------------------------------------------------
   // Beat numbering
   // ---------------------------------------------------------------------------
-  assign due_pos       = frame_l - L_W'(TAILS + 1);
+  // The last information position L-J is registered. The newest set changes
+  // only in the clock after a first beat, when the input is at position 0 and
+  // the stale value, like the new one, is at least L_MIN - J_MAX.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      due_pos_q <= CFG_RESET.l - L_W'(CFG_RESET.j);
+    end else begin
+      due_pos_q <= frame_l - L_W'(frame_j);
+    end
+  end
 
   // Each candidate cut is compared from flops, and the frame start only
   // selects, which keeps the comparator off the start path
   always_comb begin
     first       = accept && (state_q == IN_FIRST);
-    due         = (state_q == IN_FRAME) && (pos_q == POS_W'(due_pos)) && (beat_q == LAST_BEAT);
+    due         = (state_q == IN_FRAME) && (pos_q == POS_W'(due_pos_q)) && (beat_q == LAST_BEAT);
     behind      = cut.start ? (pos_q == '0) : (pos_q <= cut.pos);
     late        = (state_q == IN_FRAME) && started && (cut.valid ? behind : (pos_q <= last_cut_q));
     store       = accept && (state_q != IN_DROP) && !late;
@@ -492,6 +502,15 @@ module dmg_enc_input
                      (window_place[b].pos == cut.pos))))
     else $error("take of window slot %0d differs from the buffer", b);
   end
+
+  a_due_pos_current :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (state_q == IN_FRAME) && (pos_q != '0) |-> (due_pos_q == frame_l - L_W'(frame_j)))
+  else $error("last information position %0d behind L %0d and J %0d", due_pos_q, frame_l, frame_j);
+
+  a_due_pos_range :
+  assert property (@(posedge clk) disable iff (!rst_n) due_pos_q >= L_W'(L_MIN - J_MAX))
+  else $error("last information position %0d below L_MIN - J_MAX", due_pos_q);
 
   a_state_legal :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -140,12 +140,15 @@ module dmg_encoder
 
   // Frame being sent
   logic       [    L_W-1:0] send_l_q;
+  logic       [    J_W-1:0] send_j_q;
+  logic       [  POS_W-1:0] send_info_end_q;
   logic       [    W_W-1:0] send_w_q;
   logic       [    P_W-1:0] send_p_q;
 
   logic       [    W_W-1:0] set_w;
   logic       [    P_W-1:0] set_p;
   logic       [    L_W-1:0] set_l;
+  logic       [    J_W-1:0] set_j;
   logic                     cont;
   logic                     start;
   logic                     changes_q;
@@ -192,6 +195,7 @@ module dmg_encoder
       .enable       (ctrl.enable),
       .pending_valid(ctrl.pending_valid),
       .frame_l      (table_rsp.newest.l),
+      .frame_j      (table_rsp.newest.j),
       .check        (check),
       .cut          (cut),
       .taken        (taken),
@@ -255,6 +259,7 @@ module dmg_encoder
   assign set_w  = table_rsp.newest.w;
   assign set_p  = table_rsp.newest.p;
   assign set_l  = table_rsp.newest.l;
+  assign set_j  = table_rsp.newest.j;
 
   // Whether the waiting frame changes W or P, kept in a flop from the take
   // and the start that change its terms
@@ -270,7 +275,9 @@ module dmg_encoder
   end
 
   // The position that continues the frame being sent comes from flops, and
-  // a start only selects position 0, which is never a tail position.
+  // a start only selects position 0, which is never a tail position. The
+  // last information position L-J is latched with the frame, so the tail
+  // compare adds nothing to the cutoff path.
   always_comb begin
     cont = active_q && !last_q;
     start = wrap && !cont && input_status.waiting && input_status.ready && gap_done &&
@@ -279,7 +286,7 @@ module dmg_encoder
 
     phase_step = (T_W'(phase_q) + T_W'(1) == table_rsp.send_t) ? '0 : phase_q + PHASE_W'(1);
     cont_pos = pos_q + POS_W'(1);
-    cont_tail = (SPAN_W'(cont_pos) + SPAN_W'(TAILS) >= SPAN_W'(send_l_q));
+    cont_tail = (pos_q >= send_info_end_q);
     cont_last = (SPAN_W'(cont_pos) + SPAN_W'(1) == SPAN_W'(send_l_q));
 
     check = '0;
@@ -301,9 +308,11 @@ module dmg_encoder
       first_q  <= 1'b0;
       tail_q   <= 1'b0;
       last_q   <= 1'b0;
-      send_l_q <= CFG_RESET.l;
-      send_w_q <= CFG_RESET.w;
-      send_p_q <= CFG_RESET.p;
+      send_l_q        <= CFG_RESET.l;
+      send_j_q        <= CFG_RESET.j;
+      send_info_end_q <= POS_W'(CFG_RESET.l - L_W'(CFG_RESET.j));
+      send_w_q        <= CFG_RESET.w;
+      send_p_q        <= CFG_RESET.p;
     end else if (wrap) begin
       active_q <= next_active;
       if (start) begin
@@ -312,9 +321,11 @@ module dmg_encoder
         first_q  <= 1'b1;
         tail_q   <= 1'b0;
         last_q   <= 1'b0;
-        send_l_q <= set_l;
-        send_w_q <= set_w;
-        send_p_q <= set_p;
+        send_l_q        <= set_l;
+        send_j_q        <= set_j;
+        send_info_end_q <= POS_W'(set_l - L_W'(set_j));
+        send_w_q        <= set_w;
+        send_p_q        <= set_p;
       end else if (cont) begin
         pos_q   <= cont_pos;
         phase_q <= phase_step;
@@ -347,8 +358,11 @@ module dmg_encoder
     end
   end
 
+  // A rotation at a row-block offset of J or more is not issued, so at J = 3
+  // the sum three row blocks ahead stays clear and the slot keeps its timing.
   assign op       = OP_TABLE[OP_W'(cycle_q-CYCLE_W'(1))];
-  assign op_issue = active_q && (cycle_q >= CYCLE_W'(1)) && (cycle_q <= CYCLE_W'(OPS));
+  assign op_issue = active_q && (cycle_q >= CYCLE_W'(1)) && (cycle_q <= CYCLE_W'(OPS)) &&
+                    (J_W'(op.offset) < send_j_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -509,6 +523,35 @@ module dmg_encoder
   a_late_range :
   assert property (@(posedge clk) disable iff (!rst_n) taken.late <= LATE_W'(HD_BEATS))
   else $error("more than four late beats at one cutoff");
+
+  a_send_j_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    send_j_q inside {J_W'(J_MIN), J_W'(J_MAX)})
+  else $error("frame being sent has J %0d", send_j_q);
+
+  a_info_end_current :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    send_info_end_q == POS_W'(send_l_q - L_W'(send_j_q)))
+  else $error("last information position %0d behind L %0d and J %0d", send_info_end_q, send_l_q,
+              send_j_q);
+
+  a_tail_follows_j :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    active_q |-> tail_q == (SPAN_W'(pos_q) + SPAN_W'(tails(send_j_q)) >= SPAN_W'(send_l_q)))
+  else $error("tail flag %b at position %0d of L %0d and J %0d", tail_q, pos_q, send_l_q, send_j_q);
+
+  a_far_sum_only_j4 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    exec_q.valid && (exec_q.dst == DST_NEXT3) |-> (send_j_q == J_W'(J_MAX)))
+  else $error("rotation into the sum three row blocks ahead at J %0d", send_j_q);
+
+  // At J = 3 the sum three row blocks ahead is cleared by the first row-block
+  // sum of the frame and never written after it
+  a_far_sum_clear_j3 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    active_q && (send_j_q != J_W'(J_MAX)) && (!first_q || (cycle_q > CYCLE_W'(2))) |->
+      (ahead_q[2] == '0))
+  else $error("sum three row blocks ahead not clear at J %0d", send_j_q);
 
   a_tail_after_info :
   assert property (@(posedge clk) disable iff (!rst_n) active_q && first_q |-> !tail_q && !last_q)
