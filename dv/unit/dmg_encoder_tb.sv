@@ -127,6 +127,8 @@ module dmg_encoder_tb
   int late_tlasts;
   int long_periods;
   int start_with_first;
+  int frames_of_j[J_MAX+1];
+  int j_switches;
 
   function automatic void check(input bit ok, input string what);
     if (ok) begin
@@ -221,8 +223,13 @@ module dmg_encoder_tb
     end
   endfunction
 
+  // Tail positions of a frame, the last J-1, carry no information
+  function automatic int tail_count(input cfg_t set);
+    return int'(set.j) - 1;
+  endfunction
+
   // Parity of position pos of a frame, from its info column and the model's
-  // columns of the three positions before it in the same frame
+  // columns of the J-1 positions before it in the same frame
   function automatic column_t parity_of(input int frame, input int pos, input column_t info);
     cfg_t    set;
     column_t sigma;
@@ -232,7 +239,7 @@ module dmg_encoder_tb
     set   = frame_set[ring(frame)];
     e     = pos % int'(set.t);
     sigma = rotate(info, int'(set.shifts[e][0][0]));
-    for (int j = 1; j < DL; j++) begin
+    for (int j = 1; j < int'(set.j); j++) begin
       if (pos - j >= 0) begin
         for (int c = 0; c < COLS; c++) begin
           sigma ^= rotate(model_col[ring(frame)][pos-j][c],
@@ -259,7 +266,7 @@ module dmg_encoder_tb
     for (int t = 0; t < l; t++) begin
       for (int r = 0; r < M; r++) begin
         bit_sum = 1'b0;
-        for (int j = 0; j < DL; j++) begin
+        for (int j = 0; j < int'(set.j); j++) begin
           if (t - j >= 0) begin
             for (int c = 0; c < COLS; c++) begin
               bit_sum ^= port_col[ring(frame)][t-j][c][(r+int'(set.shifts[(t-j)%int'(set.t)][j][c]))%M];
@@ -335,15 +342,18 @@ module dmg_encoder_tb
       end
       port_beats[f]++;
       if (exp_last) begin
-        for (int p = int'(frame_set[f].l) - TAILS; p < int'(frame_set[f].l); p++) begin
+        for (int p = int'(frame_set[f].l) - tail_count(frame_set[f]); p < int'(frame_set[f].l);
+             p++) begin
           port_col[f][p][0] = '0;
         end
-        check(port_beats[f] == BEATS * int'(frame_set[f].l) - TAIL_BEAT * TAILS,
-              $sformatf("frame %0d sent %0d beats", cur.frame, port_beats[f]));
+        check(port_beats[f] == BEATS * int'(frame_set[f].l) - TAIL_BEAT * tail_count(frame_set[f]),
+              $sformatf("frame %0d sent %0d beats at J = %0d", cur.frame, port_beats[f],
+                        frame_set[f].j));
         check(unsat_checks(cur.frame) == 0,
               $sformatf("frame %0d fails H·c = 0 in %0d checks", cur.frame,
                         unsat_checks(cur.frame)));
         frames_checked++;
+        frames_of_j[frame_set[f].j]++;
       end
     end
 
@@ -389,7 +399,8 @@ module dmg_encoder_tb
           in_state         = IN_FRAME;
         end
         f    = ring(in_frame);
-        due  = (in_pos == int'(frame_set[f].l) - TAILS - 1) && (in_beat == HD_BEATS - 1);
+        due  = (in_pos == int'(frame_set[f].l) - int'(frame_set[f].j)) &&
+               (in_beat == HD_BEATS - 1);
         late = frame_started[f] && (in_pos <= frame_cut[f]);
         if (late && s_info_tlast) begin
           late_tlasts++;
@@ -434,6 +445,9 @@ module dmg_encoder_tb
       if (start && exp_first) begin
         start_with_first++;
       end
+      if (start && cur.active && cur.last && (frame_set[f].j != send_set.j)) begin
+        j_switches++;
+      end
 
       nxt = '{default: 0};
       if (cont) begin
@@ -461,7 +475,7 @@ module dmg_encoder_tb
         g           = ring(nxt.frame);
         l           = int'(frame_set[g].l);
         nxt.first   = (nxt.pos == 0);
-        nxt.tail    = (nxt.pos >= l - TAILS);
+        nxt.tail    = (nxt.pos >= l - tail_count(frame_set[g]));
         nxt.last    = (nxt.pos == l - 1);
         nxt.new_set = frame_took[g];
         info        = '0;
@@ -542,7 +556,7 @@ module dmg_encoder_tb
     int draw;
     draw       = $urandom_range(99);
     kind       = (draw < 70) ? KIND_NORMAL : (draw < 85) ? KIND_EARLY : KIND_MISSING;
-    early_at   = $urandom_range(4 * (L_MIN - TAILS) - 2);
+    early_at   = $urandom_range(4 * (L_MIN - int'(tails(J_W'(J_MAX)))) - 2);
     beats_sent = 0;
   endfunction
 
@@ -555,7 +569,8 @@ module dmg_encoder_tb
     if (in_state == IN_FIRST) begin
       return (kind == KIND_EARLY) && (early_at == 0);
     end
-    due = (in_pos == int'(frame_set[ring(in_frame)].l) - TAILS - 1) && (in_beat == HD_BEATS - 1);
+    due = (in_pos == int'(frame_set[ring(in_frame)].l) - int'(frame_set[ring(in_frame)].j)) &&
+          (in_beat == HD_BEATS - 1);
     case (kind)
       KIND_EARLY:   return beats_sent == early_at;
       KIND_MISSING: return 1'b0;
@@ -625,6 +640,7 @@ module dmg_encoder_tb
     cfg_t set;
     set.i = I_W'($urandom_range(I_MAX, 1));
     set.t = T_W'($urandom_range(T_MAX, 1));
+    set.j = J_W'($urandom_range(J_MAX, J_MIN));
     set.w = keep_grid ? newest.w : W_W'($urandom_range(W_MAX, W_MIN));
     set.p = keep_grid ? newest.p : P_W'((long_period || ($urandom_range(4) == 0)) ?
                                         $urandom_range(P_MAX, 25) : $urandom_range(24, P_MIN));
@@ -705,6 +721,17 @@ module dmg_encoder_tb
       wait_frames(1);
     end
 
+    // J = 3 and J = 4 in turn at the same W and P, frames back to back
+    pause_percent = 0;
+    for (int n = 0; n < 6; n++) begin
+      cfg_t set;
+      set   = random_set(1'b1);
+      set.j = J_W'((n % 2 == 0) ? J_MIN : J_MAX);
+      apply(set);
+      wait_frames(1);
+    end
+    pause_percent = 20;
+
     // W or P changes, with the empty slots before the frame that changes
     for (int n = 0; n < 3; n++) begin
       apply(random_set(1'b0, n == 0));
@@ -764,10 +791,14 @@ module dmg_encoder_tb
     check(first_after_reset > 0, "a beat was accepted in the first cycle after reset");
     check(long_periods > 0, "frames at P above 24");
     check(start_with_first > 0, "a frame started in the clock of its first beat");
+    check(frames_of_j[J_MIN] > 0 && frames_of_j[J_MAX] > 0, "frames of both J were H-checked");
+    check(j_switches > 0, "frames of another J ran back to back");
     $display("dmg_encoder_tb M=%0d: %0d frames H-checked, %0d late beats, %0d TLAST errors, %0d resets",
              M, frames_checked, late_seen, last_err_seen, resets_done);
     $display("dmg_encoder_tb M=%0d: %0d beats taken in their own cutoff clock, %0d TLAST on late beats, %0d frames at P above 24, %0d starts with the first beat",
              M, same_clock_takes, late_tlasts, long_periods, start_with_first);
+    $display("dmg_encoder_tb M=%0d: %0d frames at J = 3, %0d at J = 4, %0d back-to-back changes of J",
+             M, frames_of_j[J_MIN], frames_of_j[J_MAX], j_switches);
     $display("dmg_encoder_tb M=%0d: %0d passed, %0d failed", M, passed, failed);
     $finish;
   end
