@@ -36,6 +36,7 @@ module dmg_regfile_tb;
   localparam addr_t CFG_P          = 12'h028;
   localparam addr_t CFG_L          = 12'h02C;
   localparam addr_t CFG_T          = 12'h030;
+  localparam addr_t CFG_J          = 12'h034;
   localparam addr_t DEC_ACTIVE     = 12'h040;
   localparam addr_t DEC_ACTIVE_L   = 12'h044;
   localparam addr_t ENC_ACTIVE     = 12'h048;
@@ -51,7 +52,7 @@ module dmg_regfile_tb;
   localparam addr_t TABLE          = 12'h100;
 
   localparam word_t ID_VALUE   = 32'h444D_4701;
-  localparam word_t RELEASE    = 32'h0000_0100;
+  localparam word_t RELEASE    = 32'h0000_0101;
   localparam word_t CODES_NONE = 32'h0000_00FF;
 
   localparam int unsigned IRQ_CADENCE  = 1;
@@ -61,7 +62,7 @@ module dmg_regfile_tb;
   localparam int unsigned IRQ_DEC_TAKE = 5;
 
   localparam int unsigned PERIOD = 10;
-  localparam int unsigned SETS   = 18;
+  localparam int unsigned SETS   = 29;
   // verilog_format: on
 
   // ---------------------------------------------------------------------------
@@ -189,7 +190,7 @@ module dmg_regfile_tb;
 
   // First failed rule of the refused-set table
   function automatic int unsigned expected_code(input int w, input int i, input int p, input int l,
-                                                input int t);
+                                                input int t, input int j);
     int s;
     s = (w > 5) ? w : 5;
     if (w < 4 || w > 8) return 1;
@@ -199,6 +200,7 @@ module dmg_regfile_tb;
     if (t < 1 || t > 4) return 5;
     if ((i - 1) * s + w > p) return 6;
     if ((i - 1) * s + 5 > p - 1) return 7;
+    if (j < 3 || j > 4) return 8;
     return 0;
   endfunction
 
@@ -304,12 +306,14 @@ module dmg_regfile_tb;
     exit_stats.corrected  = CORR_W'(corrected);
   endfunction
 
-  task automatic write_set(input int w, input int i, input int p, input int l, input int t);
+  task automatic write_set(input int w, input int i, input int p, input int l, input int t,
+                           input int j = 4);
     write_reg(CFG_W, word_t'(w));
     write_reg(CFG_I, word_t'(i));
     write_reg(CFG_P, word_t'(p));
     write_reg(CFG_L, word_t'(l));
     write_reg(CFG_T, word_t'(t));
+    write_reg(CFG_J, word_t'(j));
   endtask
 
   // ---------------------------------------------------------------------------
@@ -329,6 +333,7 @@ module dmg_regfile_tb;
     check_reg(CFG_P, 32'd16);
     check_reg(CFG_L, 32'd64);
     check_reg(CFG_T, 32'd3);
+    check_reg(CFG_J, 32'd4);
     for (int k = 0; k < 8; k++) begin
       check_reg(CNT_POSITIONS + addr_t'(4 * k), 32'h0);
     end
@@ -417,6 +422,10 @@ module dmg_regfile_tb;
     check(error === 1'b0, "PSLVERR on a write set up in reset");
     check_reg(CFG_W, 32'd8);
 
+    access_across_release(1'b1, CFG_J, 32'd3, 4'hF, data, error);
+    check(error === 1'b0, "PSLVERR on a CFG_J write set up in reset");
+    check_reg(CFG_J, 32'd4);
+
     access_across_release(1'b0, PARAM, '0, 4'h0, data, error);
     expect_equal("read set up in reset", data, 32'h0);
     check(error === 1'b0, "PSLVERR on a read set up in reset");
@@ -446,6 +455,11 @@ module dmg_regfile_tb;
     check_reg(CFG_W, 32'd5);
     write_reg(CFG_W, 32'd8);
 
+    access_after_release(1'b1, CFG_J, 32'd3, data, error);
+    check(error === 1'b0, "first CFG_J write after reset refused");
+    check_reg(CFG_J, 32'd3);
+    write_reg(CFG_J, 32'd4);
+
     access_after_release(1'b0, PARAM, '0, data, error);
     expect_equal("first read after reset", data, param_value());
     check(error === 1'b0, "PSLVERR on the first read after reset");
@@ -469,37 +483,50 @@ module dmg_regfile_tb;
   endtask
 
   task automatic test_apply_codes();
-    int          sets     [SETS][5];
+    int          sets     [SETS][6];
     int unsigned code;
     cfg_t        previous;
     word_t       status;
     word_t       irq_bits;
 
-    // One set for every code, and sets that fail several rules
+    // One set for every code, and sets that fail several rules. A J out of
+    // range in a set that an earlier rule refuses keeps that rule's code.
     sets = '{
-      '{6, 2, 16, 64, 3},
-      '{3, 2, 16, 64, 3},
-      '{9, 0, 15, 15, 0},
-      '{6, 0, 16, 64, 3},
-      '{6, 9, 16, 64, 3},
-      '{6, 2, 15, 64, 3},
-      '{6, 2, 16, 15, 3},
-      '{6, 2, 16, 513, 3},
-      '{6, 2, 16, 64, 0},
-      '{6, 2, 16, 64, 5},
-      '{8, 8, 63, 64, 3},
-      '{4, 4, 19, 64, 3},
-      '{4, 4, 20, 64, 3},
-      '{4, 4, 21, 64, 1},
-      '{8, 8, 64, 512, 4},
-      '{5, 3, 16, 16, 1},
-      '{5, 3, 15, 16, 1},
-      '{4, 1, 16, 16, 2}
+      '{6, 2, 16, 64, 3, 4},
+      '{3, 2, 16, 64, 3, 4},
+      '{9, 0, 15, 15, 0, 4},
+      '{6, 0, 16, 64, 3, 4},
+      '{6, 9, 16, 64, 3, 4},
+      '{6, 2, 15, 64, 3, 4},
+      '{6, 2, 16, 15, 3, 4},
+      '{6, 2, 16, 513, 3, 4},
+      '{6, 2, 16, 64, 0, 4},
+      '{6, 2, 16, 64, 5, 4},
+      '{8, 8, 63, 64, 3, 4},
+      '{4, 4, 19, 64, 3, 4},
+      '{4, 4, 20, 64, 3, 4},
+      '{4, 4, 21, 64, 1, 4},
+      '{8, 8, 64, 512, 4, 4},
+      '{5, 3, 16, 16, 1, 4},
+      '{5, 3, 15, 16, 1, 4},
+      '{4, 1, 16, 16, 2, 4},
+      '{6, 2, 16, 64, 3, 3},
+      '{6, 2, 16, 64, 3, 0},
+      '{6, 2, 16, 64, 3, 2},
+      '{6, 2, 16, 64, 3, 5},
+      '{8, 8, 64, 512, 4, 7},
+      '{3, 2, 16, 64, 3, 0},
+      '{6, 2, 16, 64, 0, 5},
+      '{4, 4, 19, 64, 3, 2},
+      '{8, 8, 63, 64, 3, 6},
+      '{4, 1, 16, 16, 2, 3},
+      '{5, 3, 16, 16, 1, 3}
     };
 
     for (int n = 0; n < SETS; n++) begin
-      code = expected_code(sets[n][0], sets[n][1], sets[n][2], sets[n][3], sets[n][4]);
-      write_set(sets[n][0], sets[n][1], sets[n][2], sets[n][3], sets[n][4]);
+      code = expected_code(sets[n][0], sets[n][1], sets[n][2], sets[n][3], sets[n][4],
+                           sets[n][5]);
+      write_set(sets[n][0], sets[n][1], sets[n][2], sets[n][3], sets[n][4], sets[n][5]);
       write_reg(IRQ_STATUS, 32'h3F);
       previous = dec_ctrl.pending;
 
@@ -516,7 +543,7 @@ module dmg_regfile_tb;
           dec_ctrl.pending_valid === 1'b1 && dec_ctrl.pending.w === W_W'(sets[n][0]) &&
               dec_ctrl.pending.i === I_W'(sets[n][1]) && dec_ctrl.pending.p === P_W'(sets[n][2]) &&
               dec_ctrl.pending.l === L_W'(sets[n][3]) && dec_ctrl.pending.t === T_W'(sets[n][4]) &&
-              dec_ctrl.pending.shifts === SHIPPED_TABLE,
+              dec_ctrl.pending.j === J_W'(sets[n][5]) && dec_ctrl.pending.shifts === SHIPPED_TABLE,
           $sformatf("set %0d accepted but not pending", n));
         expect_equal("pending bits", (status >> 8) & 32'h3, variant ? 32'h3 : 32'h1);
         check(
@@ -819,6 +846,12 @@ module dmg_regfile_tb;
     write_reg(CFG_W, 32'hFFFF_FFF7);
     check_reg(CFG_W, 32'd7);
     write_reg(CFG_W, 32'd8);
+    write_reg(CFG_J, 32'hFFFF_FFFB);
+    check_reg(CFG_J, 32'd3);
+    write_reg(CFG_J, 32'h0000_0004, 4'b1110);
+    check_reg(CFG_J, 32'd3);
+    write_reg(CFG_J, 32'h0000_0004);
+    check_reg(CFG_J, 32'd4);
     write_reg(TABLE + 12'h04, 32'hFFFF_FFFF);
     check_reg(TABLE + 12'h04, word_t'(M - 1));
     write_reg(TABLE + 12'h04, 32'h0, 4'b1110);
@@ -844,12 +877,12 @@ module dmg_regfile_tb;
     write_reg(CFG_W, 32'd8);
 
     // Unlisted addresses
-    check_reg(12'h034, 32'h0, 1'b1);
+    check_reg(12'h038, 32'h0, 1'b1);
     check_reg(12'h07C, 32'h0, 1'b1);
     check_reg(12'h0A0, 32'h0, 1'b1);
     check_reg(12'h180, 32'h0, 1'b1);
     check_reg(12'hFFC, 32'h0, 1'b1);
-    write_reg(12'h034, 32'hFFFF_FFFF, 4'hF, 1'b1);
+    write_reg(12'h038, 32'hFFFF_FFFF, 4'hF, 1'b1);
     write_reg(12'h180, 32'hFFFF_FFFF, 4'hF, 1'b1);
 
     // Read-only registers
@@ -880,16 +913,21 @@ module dmg_regfile_tb;
     dec_status.applied.t = T_W'(4);
     dec_status.applied.p = P_W'(200);
     dec_status.applied.l = L_W'(500);
+    dec_status.applied.j = J_W'(3);
     enc_status.applied   = CFG_RESET;
     enc_status.applied.w = W_W'(8);
     enc_status.applied.i = I_W'(1);
     enc_status.applied.t = T_W'(2);
     enc_status.applied.p = P_W'(255);
     enc_status.applied.l = L_W'(16);
-    check_reg(DEC_ACTIVE, 32'h00C8_0457);
+    check_reg(DEC_ACTIVE, 32'h00C8_3457);
     check_reg(DEC_ACTIVE_L, 32'd500);
-    check_reg(ENC_ACTIVE, variant ? 32'h00FF_0218 : 32'h0);
+    check_reg(ENC_ACTIVE, variant ? 32'h00FF_4218 : 32'h0);
     check_reg(ENC_ACTIVE_L, variant ? 32'd16 : 32'h0);
+    dec_status.applied.j = J_W'(4);
+    enc_status.applied.j = J_W'(3);
+    check_reg(DEC_ACTIVE, 32'h00C8_4457);
+    check_reg(ENC_ACTIVE, variant ? 32'h00FF_3218 : 32'h0);
     dec_status.applied   = CFG_RESET;
     enc_status.applied   = CFG_RESET;
 
@@ -907,7 +945,7 @@ module dmg_regfile_tb;
     word_t data;
     logic  error;
 
-    write_set(8, 3, 100, 300, 4);
+    write_set(8, 3, 100, 300, 4, 3);
     write_reg(COMMAND, 32'h3);
     write_reg(IRQ_ENABLE, 32'h3F);
     write_reg(CTRL, 32'h4);
