@@ -167,6 +167,7 @@ module dmg_encoder
   column_t    [     DL-2:0] ahead_q;
   op_t                      op;
   logic                     op_issue;
+  logic                     op_needed;
   exec_t                    exec_q;
   column_t                  operand_q;
   column_t                  rotated;
@@ -358,17 +359,18 @@ module dmg_encoder
     end
   end
 
-  // A rotation at a row-block offset of J or more is not issued, so at J = 3
-  // the sum three row blocks ahead stays clear and the slot keeps its timing.
   assign op       = OP_TABLE[OP_W'(cycle_q-CYCLE_W'(1))];
-  assign op_issue = active_q && (cycle_q >= CYCLE_W'(1)) && (cycle_q <= CYCLE_W'(OPS)) &&
-                    (J_W'(op.offset) < send_j_q);
+  assign op_issue = active_q && (cycle_q >= CYCLE_W'(1)) && (cycle_q <= CYCLE_W'(OPS));
+
+  // A rotation at a row-block offset of J or more keeps its cycle but writes
+  // nothing, so at J = 3 the sum three row blocks ahead stays clear.
+  assign op_needed = (J_W'(op.offset) < send_j_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       exec_q <= '0;
     end else begin
-      exec_q.valid <= op_issue;
+      exec_q.valid <= op_issue && op_needed;
       exec_q.dst <= op.dst;
       exec_q.shift <= op.inverse ? shift_t'(-table_rsp.row[op.offset][op.column])
                                  : table_rsp.row[op.offset][op.column];
