@@ -25,6 +25,7 @@ module dmg_events_tb;
   localparam addr_t ADDR_CFG_P        = 12'h028;
   localparam addr_t ADDR_CFG_L        = 12'h02C;
   localparam addr_t ADDR_CFG_T        = 12'h030;
+  localparam addr_t ADDR_CFG_J        = 12'h034;
   localparam addr_t ADDR_DEC_ACTIVE   = 12'h040;
   localparam addr_t ADDR_DEC_ACTIVE_L = 12'h044;
   localparam addr_t ADDR_COUNTERS     = 12'h080;
@@ -40,7 +41,8 @@ module dmg_events_tb;
   localparam int R_CFG_P        = 7;
   localparam int R_CFG_L        = 8;
   localparam int R_CFG_T        = 9;
-  localparam int R_COUNTERS     = 10;
+  localparam int R_CFG_J        = 10;
+  localparam int R_COUNTERS     = 11;
   localparam int REGS           = R_COUNTERS + 8;
 
   // Counters, in address order
@@ -93,6 +95,9 @@ module dmg_events_tb;
   localparam int L3 = 20;
   localparam int WS = 4;
   localparam int L_MAX_USED = 20;
+
+  // Every frame here runs at the reset J
+  localparam int TAIL_COUNT = int'(tails(J_W'(J_MAX)));
   // verilog_format: on
 
   typedef struct {
@@ -101,6 +106,7 @@ module dmg_events_tb;
     int p;
     int l;
     int t;
+    int j;
   } set_t;
 
   typedef struct {
@@ -303,6 +309,7 @@ module dmg_events_tb;
       R_CFG_P:        return ADDR_CFG_P;
       R_CFG_L:        return ADDR_CFG_L;
       R_CFG_T:        return ADDR_CFG_T;
+      R_CFG_J:        return ADDR_CFG_J;
       default:        return ADDR_COUNTERS + addr_t'(4 * (reg_index - R_COUNTERS));
     endcase
   endfunction
@@ -401,7 +408,7 @@ module dmg_events_tb;
                                     input int length, input bit noisy);
     for (int t = 0; t < length; t++) begin
       bit tail;
-      tail = (t >= length - TAILS);
+      tail = (t >= length - TAIL_COUNT);
       for (int k = (tail ? TAIL_BEAT : 0); k < BEATS; k++) begin
         logic [LINE_W-1:0] data;
         for (int lane = 0; lane < LANES; lane++) begin
@@ -424,7 +431,7 @@ module dmg_events_tb;
 
   function automatic int output_cycle(input int first, input int period, input int length,
                                       input int t);
-    return first + (t + WS + 2) * period + ((t >= length - TAILS) ? TAIL_BEAT : 0);
+    return first + (t + WS + 2) * period + ((t >= length - TAIL_COUNT) ? TAIL_BEAT : 0);
   endfunction
 
   // First failed rule of the Codec Specification, section 9.2
@@ -438,6 +445,7 @@ module dmg_events_tb;
     if (set.t < 1 || set.t > 4) return 5;
     if ((set.i - 1) * s + set.w > set.p) return 6;
     if ((set.i - 1) * s + D > set.p - 1) return 7;
+    if (set.j < 3 || set.j > 4) return 8;
     return 0;
   endfunction
 
@@ -531,6 +539,11 @@ module dmg_events_tb;
     must_write(start + 12, ADDR_CFG_P, P1);
     must_write(start + 15, ADDR_CFG_L, L1);
     must_write(start + 20, ADDR_COMMAND, 1);
+
+    // A refused J leaves the first set pending, and the shadow J is restored
+    must_write(start + 24, ADDR_CFG_J, 32'hFFFF_FFFD);
+    must_write(start + 27, ADDR_COMMAND, 1);
+    must_write(start + 30, ADDR_CFG_J, 4);
     must_write(frame1_start + 30, ADDR_CFG_P, P3);
     must_write(frame1_start + 34, ADDR_CFG_L, L3);
     must_write(frame1_start + 46, ADDR_COMMAND, 1);
@@ -697,7 +710,7 @@ module dmg_events_tb;
         bit tail;
 
         n    = first[frame] + t;
-        tail = (t >= length[frame] - TAILS);
+        tail = (t >= length[frame] - TAIL_COUNT);
         check(outputs[n].cycle == expected_out[n], $sformatf(
               "position %0d of frame %0d first beat in cycle %0d, expected %0d",
               t,
@@ -770,7 +783,7 @@ module dmg_events_tb;
     pending     = 1'b0;
     idle        = 1'b1;
     waiting     = 1'b0;
-    shadow      = '{w: 8, i: 2, p: 16, l: 64, t: 3};
+    shadow      = '{w: 8, i: 2, p: 16, l: 64, t: 3, j: 4};
     pending_set = shadow;
     active      = shadow;
     irq_status  = '0;
@@ -797,6 +810,7 @@ module dmg_events_tb;
                   ADDR_CFG_P:      shadow.p = merge_field(change.b, P_W);
                   ADDR_CFG_L:      shadow.l = merge_field(change.b, L_W);
                   ADDR_CFG_T:      shadow.t = merge_field(change.b, T_W);
+                  ADDR_CFG_J:      shadow.j = merge_field(change.b, J_W);
                   default: begin
                     for (int k = 0; k < 8; k++) begin
                       if (addr_t'(change.a) == ADDR_COUNTERS + addr_t'(4 * k)) count[k] = '0;
@@ -849,13 +863,15 @@ module dmg_events_tb;
       now[R_IRQ_STATUS] = irq_status;
       now[R_IRQ_ENABLE] = irq_enable;
       now[R_DEC_ACTIVE]   = word_t'(active.w) | (word_t'(active.i) << 4) |
-                            (word_t'(active.t) << 8) | (word_t'(active.p) << 16);
+                            (word_t'(active.t) << 8) | (word_t'(active.j) << 12) |
+                            (word_t'(active.p) << 16);
       now[R_DEC_ACTIVE_L] = word_t'(active.l);
       now[R_CFG_W] = word_t'(shadow.w);
       now[R_CFG_I] = word_t'(shadow.i);
       now[R_CFG_P] = word_t'(shadow.p);
       now[R_CFG_L] = word_t'(shadow.l);
       now[R_CFG_T] = word_t'(shadow.t);
+      now[R_CFG_J] = word_t'(shadow.j);
       for (int k = 0; k < 8; k++) now[R_COUNTERS+k] = count[k];
       held[c] = now;
 
