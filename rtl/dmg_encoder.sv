@@ -167,7 +167,7 @@ module dmg_encoder
   column_t    [     DL-2:0] ahead_q;
   op_t                      op;
   logic                     op_issue;
-  logic                     op_needed;
+  logic                     op_used;
   exec_t                    exec_q;
   column_t                  operand_q;
   column_t                  rotated;
@@ -303,12 +303,12 @@ module dmg_encoder
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      active_q <= 1'b0;
-      pos_q    <= '0;
-      phase_q  <= '0;
-      first_q  <= 1'b0;
-      tail_q   <= 1'b0;
-      last_q   <= 1'b0;
+      active_q        <= 1'b0;
+      pos_q           <= '0;
+      phase_q         <= '0;
+      first_q         <= 1'b0;
+      tail_q          <= 1'b0;
+      last_q          <= 1'b0;
       send_l_q        <= CFG_RESET.l;
       send_j_q        <= CFG_RESET.j;
       send_info_end_q <= POS_W'(CFG_RESET.l - L_W'(CFG_RESET.j));
@@ -317,11 +317,11 @@ module dmg_encoder
     end else if (wrap) begin
       active_q <= next_active;
       if (start) begin
-        pos_q    <= '0;
-        phase_q  <= '0;
-        first_q  <= 1'b1;
-        tail_q   <= 1'b0;
-        last_q   <= 1'b0;
+        pos_q           <= '0;
+        phase_q         <= '0;
+        first_q         <= 1'b1;
+        tail_q          <= 1'b0;
+        last_q          <= 1'b0;
         send_l_q        <= set_l;
         send_j_q        <= set_j;
         send_info_end_q <= POS_W'(set_l - L_W'(set_j));
@@ -364,13 +364,13 @@ module dmg_encoder
 
   // A rotation at a row-block offset of J or more keeps its cycle but writes
   // nothing, so at J = 3 the sum three row blocks ahead stays clear.
-  assign op_needed = (J_W'(op.offset) < send_j_q);
+  assign op_used  = (J_W'(op.offset) < send_j_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       exec_q <= '0;
     end else begin
-      exec_q.valid <= op_issue && op_needed;
+      exec_q.valid <= op_issue && op_used;
       exec_q.dst <= op.dst;
       exec_q.shift <= op.inverse ? shift_t'(-table_rsp.row[op.offset][op.column])
                                  : table_rsp.row[op.offset][op.column];
@@ -527,19 +527,17 @@ module dmg_encoder
   else $error("more than four late beats at one cutoff");
 
   a_send_j_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    send_j_q inside {J_W'(J_MIN), J_W'(J_MAX)})
+  assert property (@(posedge clk) disable iff (!rst_n) send_j_q inside {J_W'(J_MIN), J_W'(J_MAX)})
   else $error("frame being sent has J %0d", send_j_q);
 
   a_info_end_current :
   assert property (@(posedge clk) disable iff (!rst_n)
     send_info_end_q == POS_W'(send_l_q - L_W'(send_j_q)))
-  else $error("last information position %0d behind L %0d and J %0d", send_info_end_q, send_l_q,
-              send_j_q);
+  else $error("last information position %0d at L %0d, J %0d", send_info_end_q, send_l_q, send_j_q);
 
   a_tail_follows_j :
   assert property (@(posedge clk) disable iff (!rst_n)
-    active_q |-> tail_q == (SPAN_W'(pos_q) + SPAN_W'(tails(send_j_q)) >= SPAN_W'(send_l_q)))
+    active_q |-> tail_q == (SPAN_W'(pos_q) + SPAN_W'(send_j_q) > SPAN_W'(send_l_q)))
   else $error("tail flag %b at position %0d of L %0d and J %0d", tail_q, pos_q, send_l_q, send_j_q);
 
   a_far_sum_only_j4 :
