@@ -7,18 +7,18 @@ class dmg_code;
   // ---------------------------------------------------------------------------
   // Encoder
   // ---------------------------------------------------------------------------
-  // info holds the information columns of positions 0 to L-4
+  // info holds the information columns of positions 0 to L-J
   static function void encode(dmg_cfg cfg, column_t info[], output position_t word[]);
     word = new[cfg.L];
     foreach (word[t]) word[t] = '0;
-    for (int t = 0; t < cfg.L - TAILS && t < info.size(); t++) word[t][M-1:0] = info[t];
+    for (int t = 0; t < cfg.L - cfg.tails() && t < info.size(); t++) word[t][M-1:0] = info[t];
 
     for (int t = 0; t < cfg.L; t++) begin
       column_t sigma  = '0;
       int      parity = cfg.shift[t % cfg.T][0][1];
       for (int r = 0; r < M; r++) begin
         bit sum = 0;
-        for (int j = 0; j < DL; j++) begin
+        for (int j = 0; j < cfg.J; j++) begin
           if (t - j < 0) continue;
           for (int c = 0; c < COLS; c++) begin
             if (j == 0 && c == 1) continue;
@@ -38,7 +38,7 @@ class dmg_code;
     int count = 0;
     for (int r = 0; r < M; r++) begin
       bit sum = 0;
-      for (int j = 0; j < DL; j++) begin
+      for (int j = 0; j < cfg.J; j++) begin
         if (t - j < 0) continue;
         for (int c = 0; c < COLS; c++)
           sum ^= word[t - j][c * M + ((r + cfg.shift[(t - j) % cfg.T][j][c]) & MASK)];
@@ -57,7 +57,7 @@ class dmg_code;
   // Codeword check: every check satisfied and the tail information zero
   static function bit is_codeword(dmg_cfg cfg, const ref position_t word[]);
     if (word.size() != cfg.L) return 0;
-    for (int t = cfg.L - TAILS; t < cfg.L; t++)
+    for (int t = cfg.L - cfg.tails(); t < cfg.L; t++)
       if (word[t][M-1:0] != '0) return 0;
     return unsatisfied(cfg, word) == 0;
   endfunction

@@ -316,6 +316,7 @@ class dmg_model;
       ADDR_CFG_P:        return 32'(shadow.P);
       ADDR_CFG_L:        return 32'(shadow.L);
       ADDR_CFG_T:        return 32'(shadow.T);
+      ADDR_CFG_J:        return 32'(shadow.J);
       ADDR_DEC_ACTIVE:   return active_value(shown_active);
       ADDR_DEC_ACTIVE_L: return 32'(shown_active.L);
       ADDR_ENC_ACTIVE:   return variant_a ? active_value(enc_applied) : '0;
@@ -328,7 +329,7 @@ class dmg_model;
   endfunction
 
   function bit [31:0] active_value(dmg_cfg set);
-    return 32'(set.W) | (32'(set.I) << 4) | (32'(set.T) << 8) | (32'(set.P) << 16);
+    return 32'(set.W) | (32'(set.I) << 4) | (32'(set.T) << 8) | (32'(set.J) << 12) | (32'(set.P) << 16);
   endfunction
 
   // An idle variant B keeps ENC_CODE at NONE, as after reset
@@ -425,6 +426,7 @@ class dmg_model;
       ADDR_CFG_P: shadow.P = int'(merge(32'(shadow.P), write_data, write_strb) & 32'hFF);
       ADDR_CFG_L: shadow.L = int'(merge(32'(shadow.L), write_data, write_strb) & 32'h3FF);
       ADDR_CFG_T: shadow.T = int'(merge(32'(shadow.T), write_data, write_strb) & 32'h7);
+      ADDR_CFG_J: shadow.J = int'(merge(32'(shadow.J), write_data, write_strb) & 32'h7);
       default: ;
     endcase
   endfunction
@@ -440,7 +442,7 @@ class dmg_model;
   endfunction
 
   function bit is_tail(int f, int position);
-    return position - frame_start[f] >= frame_cfg[f].L - TAILS;
+    return position - frame_start[f] >= frame_cfg[f].L - frame_cfg[f].tails();
   endfunction
 
   function void open_frame(int start);
@@ -621,13 +623,13 @@ class dmg_model;
     t = rb - frame_start[f];
 
     engine.clear_edges();
-    for (int j = 0; j < DL; j++) begin
+    for (int j = 0; j < set.J; j++) begin
       int position = rb - j;
       if (t - j < 0) continue;
       for (int c = 0; c < COLS; c++) begin
         int e = 2 * (position % DL) + c;
         engine.present[e]  = 1;
-        engine.writable[e] = !(c == 0 && t - j >= set.L - TAILS);
+        engine.writable[e] = !(c == 0 && t - j >= set.L - set.tails());
         engine.base[e]     = (position % NB) * BITS + c * M;
         engine.shift[e]    = set.shift[(t - j) % set.T][j][c];
       end
@@ -654,7 +656,7 @@ class dmg_model;
     if (f < 0) return;
     set    = frame_cfg[f];
     t      = position - frame_start[f];
-    tail   = t >= set.L - TAILS;
+    tail   = t >= set.L - set.tails();
     buffer = position % 2;
     bank   = (position % NB) * BITS;
     ring   = (position % DL) * BITS;
@@ -669,11 +671,11 @@ class dmg_model;
       if ((value < 0) != (channel[bank + b] < 0)) corrected++;
     end
 
-    // Syndrome of row block t from the emitted decisions of t-3 to t
+    // Syndrome of row block t from the emitted decisions of t-J+1 to t
     unsat = 0;
     for (int r = 0; r < M; r++) begin
       int sum = 0;
-      for (int j = 0; j < DL; j++) begin
+      for (int j = 0; j < set.J; j++) begin
         if (t - j < 0) continue;
         for (int c = 0; c < COLS; c++)
           sum ^= int'(hard[((position - j) % DL) * BITS + c * M + ((r + set.shift[(t - j) % set.T][j][c]) & MASK)]);

@@ -21,17 +21,18 @@ class dmg_enc_frame;
     this.cfg     = cfg.copy();
     this.new_set = new_set;
     start        = -1;
-    info         = new[cfg.L - TAILS];
-    present      = new[cfg.L - TAILS];
-    stored       = new[cfg.L - TAILS];
+    info         = new[info_positions()];
+    present      = new[info_positions()];
+    stored       = new[info_positions()];
     taken        = new[cfg.L];
     word         = new[cfg.L];
     foreach (info[p]) info[p] = '0;
     foreach (word[p]) word[p] = '0;
   endfunction
 
+  // Positions 0 to L-J carry information
   function int info_positions();
-    return cfg.L - TAILS;
+    return cfg.L - cfg.tails();
   endfunction
 
   function bit position_ready(int p);
@@ -252,7 +253,7 @@ class dmg_encoder;
   static function column_t parity(dmg_enc_frame frame, int p);
     column_t sigma = '0;
     int      phase_p = p % frame.cfg.T;
-    for (int j = 0; j < DL; j++) begin
+    for (int j = 0; j < frame.cfg.J; j++) begin
       if (p - j < 0) break;
       for (int c = 0; c < COLS; c++) begin
         column_t column;

@@ -202,7 +202,7 @@ class dmg_engine;
         int value = int'(llr[t * BITS + b]);
         if (value < -CHAN_MAX) value = -CHAN_MAX;
         if (value > CHAN_MAX) value = CHAN_MAX;
-        if (b < M && t >= cfg.L - TAILS) value = LLR_MAX;
+        if (b < M && t >= cfg.L - cfg.tails()) value = LLR_MAX;
         engine.lam[t * BITS + b] = byte'(value);
       end
 
@@ -233,13 +233,13 @@ class dmg_engine;
 
   function void stage_frame_row(dmg_cfg cfg, int rb);
     clear_edges();
-    for (int j = 0; j < DL; j++) begin
+    for (int j = 0; j < cfg.J; j++) begin
       int pos = rb - j;
       if (pos < 0) continue;
       for (int c = 0; c < COLS; c++) begin
         int e = 2 * (pos % DL) + c;
         present[e]  = 1;
-        writable[e] = !(c == 0 && pos >= cfg.L - TAILS);
+        writable[e] = !(c == 0 && pos >= cfg.L - cfg.tails());
         base[e]     = pos * BITS + c * M;
         shift[e]    = cfg.shift[pos % cfg.T][j][c];
       end

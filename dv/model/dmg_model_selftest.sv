@@ -21,6 +21,55 @@ module dmg_model_selftest;
   } fault_t;
 
   // ---------------------------------------------------------------------------
+  // The code column by column, apart from the model's encoder and syndrome
+  // ---------------------------------------------------------------------------
+  class code_check;
+    static function int info_count(dmg_cfg cfg);
+      return cfg.L - cfg.J + 1;
+    endfunction
+
+    static function int degree(int t, int j);
+      return 2 * (t + 1 < j ? t + 1 : j);
+    endfunction
+
+    // Each bit set toggles the checks of the J row blocks that it joins
+    static function void syndrome(dmg_cfg cfg, const ref position_t word[], output int counts[]);
+      bit checks[] = new[cfg.L * M];
+      counts = new[cfg.L];
+      foreach (checks[k]) checks[k] = 0;
+      for (int u = 0; u < cfg.L && u < word.size(); u++)
+        for (int b = 0; b < BITS; b++) begin
+          if (!word[u][b]) continue;
+          for (int j = 0; j < cfg.J && u + j < cfg.L; j++) begin
+            int column = b / M;
+            int r      = (b % M - cfg.shift[u % cfg.T][j][column] + M) % M;
+            checks[(u + j) * M + r] ^= 1;
+          end
+        end
+      foreach (counts[t]) begin
+        counts[t] = 0;
+        for (int r = 0; r < M; r++) counts[t] += checks[t * M + r];
+      end
+    endfunction
+
+    static function int unsatisfied(dmg_cfg cfg, const ref position_t word[]);
+      int counts[];
+      int total = 0;
+      syndrome(cfg, word, counts);
+      foreach (counts[t]) total += counts[t];
+      return total;
+    endfunction
+
+    // Every check met, L positions, and no information in the tail positions
+    static function bit is_codeword(dmg_cfg cfg, const ref position_t word[]);
+      if (word.size() != cfg.L) return 0;
+      for (int t = info_count(cfg); t < cfg.L; t++)
+        if (word[t][M-1:0] != '0) return 0;
+      return unsatisfied(cfg, word) == 0;
+    endfunction
+  endclass
+
+  // ---------------------------------------------------------------------------
   // A frame on the line and what came back of it
   // ---------------------------------------------------------------------------
   class sent_frame;
@@ -55,11 +104,11 @@ module dmg_model_selftest;
     endfunction
 
     function int beats_due(bit variant_a);
-      return variant_a ? cfg.L * INFO_BEATS : (cfg.L - TAILS) * BEATS + TAILS * BEATS / 2;
+      return variant_a ? cfg.L * INFO_BEATS : code_check::info_count(cfg) * BEATS + (cfg.J - 1) * BEATS / 2;
     endfunction
 
     function bit is_tail(int t);
-      return t >= cfg.L - TAILS;
+      return t > cfg.L - cfg.J;
     endfunction
 
     function bit due(int t, int k);
@@ -72,7 +121,7 @@ module dmg_model_selftest;
 
     // Random information, encoded, then channel values around the codeword
     function void fill(int kind);
-      column_t info[] = new[cfg.L - TAILS];
+      column_t info[] = new[code_check::info_count(cfg)];
       byte     magnitude[];
       foreach (info[t])
         for (int b = 0; b < M; b += 32) info[t][b +: 32] = $urandom;
@@ -110,7 +159,7 @@ module dmg_model_selftest;
       int t;
       for (int kind = FAULT_MISSING; kind <= FAULT_EXTRA; kind++) begin
         int k;
-        if (kind == FAULT_EXTRA && cfg.P == BEATS) t = cfg.L - 1 - $urandom_range(TAILS - 1);
+        if (kind == FAULT_EXTRA && cfg.P == BEATS) t = cfg.L - 1 - $urandom_range(cfg.J - 2);
         else t = 1 + $urandom_range(cfg.L - 2);
         if (t inside {taken}) begin
           kind--;
@@ -210,6 +259,7 @@ module dmg_model_selftest;
       write(ADDR_CFG_P, cfg.P);
       write(ADDR_CFG_L, cfg.L);
       write(ADDR_CFG_T, cfg.T);
+      write(ADDR_CFG_J, cfg.J);
       for (int n = 0; n < 32; n++) write(ADDR_TABLE + 4 * n, cfg.entry(n));
     endfunction
 
@@ -359,7 +409,7 @@ module dmg_model_selftest;
 
     function int hard_mismatches(sent_frame f);
       int wrong = 0;
-      for (int t = 0; t < f.cfg.L - TAILS; t++)
+      for (int t = 0; t < code_check::info_count(f.cfg); t++)
         for (int b = 0; b < M; b++)
           if (f.hard[t * M + b] != (f.expected[t * BITS + b] < 0)) wrong++;
       return wrong;
@@ -368,7 +418,7 @@ module dmg_model_selftest;
     function int decision_mismatches(sent_frame f);
       int wrong = 0;
       if (model.variant_a) begin
-        for (int t = 0; t < f.cfg.L - TAILS; t++)
+        for (int t = 0; t < code_check::info_count(f.cfg); t++)
           for (int b = 0; b < M; b++)
             if (f.hard[t * M + b] != f.word[t][b]) wrong++;
         return wrong;
@@ -406,6 +456,37 @@ module dmg_model_selftest;
     function int first_record_frame();
       return model.num_records() > 0 ? model.get_record(0).frame : 0;
     endfunction
+
+    // Place of a frame among the emitted ones, as the records number them
+    function int emitted_index(sent_frame f);
+      int index = 0;
+      foreach (frames[n]) begin
+        if (frames[n] == f) return f.emitted ? index : -1;
+        if (frames[n].emitted) index++;
+      end
+      return -1;
+    endfunction
+
+    // Exit syndrome counts of the records against the decisions sent out
+    function int syndrome_faults(sent_frame f);
+      position_t decided[] = new[f.cfg.L];
+      int        counts[];
+      int        index = emitted_index(f);
+      int        wrong = 0;
+      int        seen  = 0;
+      foreach (decided[t])
+        for (int b = 0; b < BITS; b++)
+          decided[t][b] = (b >= M || !f.is_tail(t)) && f.received[t * BITS + b] < 0;
+      code_check::syndrome(f.cfg, decided, counts);
+      for (int k = 0; k < model.num_records(); k++) begin
+        dmg_position_record record = model.get_record(k);
+        if (record.frame - first_record_frame() != index) continue;
+        seen++;
+        if (record.unsatisfied != counts[record.position] || record.user[2] != (counts[record.position] != 0))
+          wrong++;
+      end
+      return wrong + (seen != f.cfg.L);
+    endfunction
   endclass
 
   // ---------------------------------------------------------------------------
@@ -442,26 +523,64 @@ module dmg_model_selftest;
   function automatic void test_encoder(int rounds);
     for (int n = 0; n < rounds; n++) begin
       dmg_cfg    cfg = new();
+      dmg_cfg    other;
       column_t   info[];
       position_t word[];
+      position_t again[];
       int        t;
       int        b;
+      int        tail_info = 0;
       cfg.draw(64, 16, 40);
-      info = new[cfg.L - TAILS];
+      cfg.J = 3 + n % 2;
+      check(cfg.tails() == cfg.J - 1, $sformatf("%0d tail positions, %s", cfg.tails(), cfg.describe()));
+      info = new[code_check::info_count(cfg)];
       foreach (info[k])
         for (int bit_index = 0; bit_index < M; bit_index += 32) info[k][bit_index +: 32] = $urandom;
       dmg_code::encode(cfg, info, word);
       check(dmg_code::is_codeword(cfg, word), $sformatf("encoder codeword, %s", cfg.describe()));
+      check(code_check::is_codeword(cfg, word), $sformatf("codeword by columns, %s", cfg.describe()));
 
-      // Information kept in place
-      t = $urandom_range(cfg.L - TAILS - 1);
+      // Information kept in place, up to position L-J, and none after it
+      t = $urandom_range(code_check::info_count(cfg) - 1);
       check(word[t][M-1:0] == info[t], $sformatf("information column kept, %s", cfg.describe()));
+      check(word[cfg.L - cfg.J][M-1:0] == info[cfg.L - cfg.J], $sformatf("last information position L-J, %s",
+                                                                       cfg.describe()));
+      for (int p = cfg.L - cfg.J + 1; p < cfg.L; p++) tail_info += word[p][M-1:0] != '0;
+      check(tail_info == 0, $sformatf("%0d tail positions hold information, %s", tail_info, cfg.describe()));
+
+      // Row block degrees 2, 4, 6 and then 2J
+      for (int row = 0; row < DL + 2; row++) begin
+        dmg_engine engine = new();
+        int        edges  = 0;
+        engine.stage_frame_row(cfg, row);
+        foreach (engine.present[e]) edges += engine.present[e];
+        check(edges == code_check::degree(row, cfg.J), $sformatf("row block %0d has %0d edges, %s", row, edges,
+                                                                 cfg.describe()));
+      end
+
+      // Entries with j >= J take no part in the code
+      other = cfg.copy();
+      for (int e = 0; e < T_MAX; e++)
+        for (int j = cfg.J; j < DL; j++)
+          for (int c = 0; c < COLS; c++) other.shift[e][j][c] = $urandom_range(M - 1);
+      dmg_code::encode(other, info, again);
+      check(again == word, $sformatf("entries j >= J change the codeword, %s", cfg.describe()));
+
+      // A (3,6) codeword is no (4,8) codeword
+      if (cfg.J == 3) begin
+        other   = cfg.copy();
+        other.J = 4;
+        check(code_check::unsatisfied(other, word) > 0, $sformatf("(3,6) word meets the (4,8) checks, %s",
+                                                                  cfg.describe()));
+      end
 
       // One flipped bit shows
       t = $urandom_range(cfg.L - 1);
-      b = (t >= cfg.L - TAILS) ? M + $urandom_range(M - 1) : $urandom_range(BITS - 1);
+      b = (t >= code_check::info_count(cfg)) ? M + $urandom_range(M - 1) : $urandom_range(BITS - 1);
       word[t][b] = !word[t][b];
       check(dmg_code::unsatisfied(cfg, word) > 0, $sformatf("single error seen at %0d.%0d, %s", t, b, cfg.describe()));
+      check(dmg_code::unsatisfied(cfg, word) == code_check::unsatisfied(cfg, word),
+            $sformatf("syndrome weight by rows and by columns, %s", cfg.describe()));
     end
   endfunction
 
@@ -484,26 +603,28 @@ module dmg_model_selftest;
     b.read(ADDR_COMMAND);
     b.read(ADDR_ENC_ACTIVE);
     b.read(ADDR_VERSION);
+    b.read(ADDR_CFG_J);
     b.run_bus();
     check(b.reads[0] == 32'h444D_4701 && !b.read_errors[0], "ID");
     check(b.reads[1] == (32'(M) | 32'h0085_0000), $sformatf("PARAM reads %h", b.reads[1]));
     check(b.reads[2] == 32'h1, $sformatf("CTRL reads %h", b.reads[2]));
     check(b.reads[3] == 32'h4FF, $sformatf("STATUS after reset reads %h", b.reads[3]));
-    check(b.reads[4] == (32'h0010_0028 | (32'(SHIPPED_T) << 8)), $sformatf("DEC_ACTIVE reads %h", b.reads[4]));
+    check(b.reads[4] == (32'h0010_4028 | (32'(SHIPPED_T) << 8)), $sformatf("DEC_ACTIVE reads %h", b.reads[4]));
     check(b.reads[5] == 64, "DEC_ACTIVE_L");
     check(b.reads[6] == 8, "CFG_W reset, the write during reset ignored");
     check(b.reads[7] == 0 && b.read_errors[7], "unlisted read errors");
     check(b.reads[8] == 32'(set.entry(9)), "TABLE[9] holds the shipped entry");
     check(b.reads[9] == 0 && !b.read_errors[9], "COMMAND reads 0");
     check(b.reads[10] == 0 && !b.read_errors[10], "ENC_ACTIVE reads 0 in variant B");
-    check(b.reads[11] == 32'h0000_0100 && !b.read_errors[11], $sformatf("VERSION reads %h", b.reads[11]));
+    check(b.reads[11] == 32'h0000_0101 && !b.read_errors[11], $sformatf("VERSION reads %h", b.reads[11]));
+    check(b.reads[12] == 4 && !b.read_errors[12], $sformatf("CFG_J reads %h after reset", b.reads[12]));
 
     // Read-only and unlisted writes
     void'(b.access_now(1, ADDR_ID, 0));
     check(b.model.exp_pslverr == 1, "write to ID errors");
     void'(b.access_now(1, ADDR_VERSION, 32'hFFFF_FFFF));
     check(b.model.exp_pslverr == 1, "write to VERSION errors");
-    check(b.access_now(0, ADDR_VERSION) == 32'h0000_0100, "VERSION after a write");
+    check(b.access_now(0, ADDR_VERSION) == 32'h0000_0101, "VERSION after a write");
     void'(b.access_now(1, 'h17C + 4, 0));
     check(b.model.exp_pslverr == 1, "write past TABLE errors");
     void'(b.access_now(1, ADDR_COUNTERS + 4 * CNT_CADENCE, 0));
@@ -515,6 +636,10 @@ module dmg_model_selftest;
     check(b.access_now(0, ADDR_CFG_L) == 32'h0000_0002, "CFG_L low byte only");
     void'(b.access_now(1, ADDR_CFG_P, 32'h0000_01FF));
     check(b.access_now(0, ADDR_CFG_P) == 32'h0000_00FF, "CFG_P drops bits above its field");
+    void'(b.access_now(1, ADDR_CFG_J, 32'h0000_00FB));
+    check(b.access_now(0, ADDR_CFG_J) == 32'h0000_0003, "CFG_J drops bits above its field");
+    check(b.model.exp_pslverr == 0, "CFG_J is listed");
+    void'(b.access_now(1, ADDR_CFG_J, 32'h0000_0004));
 
     // W1C and enable
     void'(b.access_now(1, ADDR_CFG_W, 3));
@@ -537,28 +662,41 @@ module dmg_model_selftest;
     int p;
     int l;
     int t;
+    int j;
     int code;
   } refusal_t;
 
   function automatic void test_refused();
     refusal_t cases[] = '{
-      '{ 6, 2,  16,  64, 3, 0},
-      '{ 3, 2,  16,  64, 3, 1},
-      '{ 9, 0,  10,   5, 0, 1},
-      '{ 6, 0,  16,  64, 3, 2},
-      '{ 6, 9,  16,  64, 3, 2},
-      '{ 6, 2,  15,  64, 3, 3},
-      '{ 6, 2,  16,  15, 3, 4},
-      '{ 6, 2,  16, 513, 0, 4},
-      '{ 6, 2,  16, 512, 0, 5},
-      '{ 6, 2,  16,  64, 5, 5},
-      '{ 8, 3,  16,  64, 3, 6},
-      '{ 8, 2,  16,  16, 4, 0},
-      '{ 4, 4,  20,  64, 1, 7},
-      '{ 5, 4,  20,  64, 1, 7},
-      '{ 5, 4,  21,  64, 1, 0},
-      '{ 8, 8,  63, 512, 4, 6},
-      '{ 8, 8,  64, 512, 4, 0}
+      '{ 6, 2,  16,  64, 3, 4, 0},
+      '{ 3, 2,  16,  64, 3, 4, 1},
+      '{ 9, 0,  10,   5, 0, 4, 1},
+      '{ 6, 0,  16,  64, 3, 4, 2},
+      '{ 6, 9,  16,  64, 3, 4, 2},
+      '{ 6, 2,  15,  64, 3, 4, 3},
+      '{ 6, 2,  16,  15, 3, 4, 4},
+      '{ 6, 2,  16, 513, 0, 4, 4},
+      '{ 6, 2,  16, 512, 0, 4, 5},
+      '{ 6, 2,  16,  64, 5, 4, 5},
+      '{ 8, 3,  16,  64, 3, 4, 6},
+      '{ 8, 2,  16,  16, 4, 4, 0},
+      '{ 4, 4,  20,  64, 1, 4, 7},
+      '{ 5, 4,  20,  64, 1, 4, 7},
+      '{ 5, 4,  21,  64, 1, 4, 0},
+      '{ 8, 8,  63, 512, 4, 4, 6},
+      '{ 8, 8,  64, 512, 4, 4, 0},
+      '{ 6, 2,  16,  64, 3, 3, 0},
+      '{ 8, 8,  64,  16, 1, 3, 0},
+      '{ 6, 2,  16,  64, 3, 2, 8},
+      '{ 6, 2,  16,  64, 3, 5, 8},
+      '{ 6, 2,  16,  64, 3, 0, 8},
+      '{ 6, 2,  16,  64, 3, 7, 8},
+      '{ 6, 2,  16,  64, 3, 1, 8},
+      '{ 3, 2,  16,  64, 3, 5, 1},
+      '{ 6, 2,  16, 513, 3, 2, 4},
+      '{ 8, 3,  16,  64, 3, 0, 6},
+      '{ 5, 4,  20,  64, 1, 2, 7},
+      '{ 5, 4,  21,  64, 1, 6, 8}
     };
     bench   b   = new();
     dmg_cfg set = new();
@@ -570,6 +708,7 @@ module dmg_model_selftest;
       set.P = cases[k].p;
       set.L = cases[k].l;
       set.T = cases[k].t;
+      set.J = cases[k].j;
       check(set.code() == cases[k].code, $sformatf("code of %s is %0d", set.describe(), set.code()));
       b.write(ADDR_IRQ_STATUS, 32'h3F);
       b.apply(set);
@@ -597,6 +736,9 @@ module dmg_model_selftest;
     else
       check(b.posterior_mismatches(f) == 0,
             $sformatf("%s: %0d posteriors differ from the offline decoder, %s", name, b.posterior_mismatches(f), f.cfg.describe()));
+    if (!b.model.variant_a)
+      check(b.syndrome_faults(f) == 0, $sformatf("%s: %0d exit syndromes differ from the decisions sent, %s", name,
+                                                 b.syndrome_faults(f), f.cfg.describe()));
     for (int t = 0; t < f.cfg.L; t++)
       if (f.user[t][3] != f.flagged(t)) begin
         check(0, $sformatf("%s: CADENCE flag %0d on position %0d", name, f.user[t][3], t));
@@ -611,17 +753,18 @@ module dmg_model_selftest;
   endfunction
 
   // A noiseless codeword frame decodes to itself, checked through the counters
-  function automatic void test_noiseless();
+  function automatic void test_noiseless(int j);
     bench      b   = new();
     dmg_cfg    set = new();
     sent_frame f;
     set.draw(40, 16, 32);
+    set.J = j;
     b.reset();
     b.apply(set);
     b.run_bus();
     f = b.send(set, b.cycle + 3, 0);
     b.run_quiet();
-    check_frame(b, f, "noiseless", 1);
+    check_frame(b, f, $sformatf("noiseless, J = %0d", j), 1);
     b.read(ADDR_COUNTERS + 4 * CNT_POSITIONS);
     b.read(ADDR_COUNTERS + 4 * CNT_CORRECTED);
     b.read(ADDR_COUNTERS + 4 * CNT_UNSAT);
@@ -632,7 +775,7 @@ module dmg_model_selftest;
     check(b.reads[1] == 0, $sformatf("CNT_CORRECTED %0d", b.reads[1]));
     check(b.reads[2] == 0, $sformatf("CNT_UNSAT %0d", b.reads[2]));
     check(b.reads[3] == 0 && b.reads[4] == 0, "no cadence error, no UNSAT position");
-    check_bench(b, "noiseless");
+    check_bench(b, $sformatf("noiseless, J = %0d", j));
   endfunction
 
   // Two frames back to back with two contexts of one grid; line faults in the first
@@ -650,6 +793,8 @@ module dmg_model_selftest;
     second.draw(48, 16, 40);
     second.W = first.W;
     second.P = first.P;
+    first.J  = round == 2 ? 4 : 3;
+    second.J = round == 0 ? 4 : 3;
     while (second.code() != 0) second.I--;
 
     b.reset();
@@ -677,7 +822,8 @@ module dmg_model_selftest;
     check(b.reads[0] == f0.faults.size(), $sformatf("%s: CNT_CADENCE %0d for %0d faults", name, b.reads[0], f0.faults.size()));
     check(b.reads[1] == first.L + second.L, $sformatf("%s: CNT_POSITIONS %0d", name, b.reads[1]));
     check(b.reads[2][1] && b.reads[2][5], $sformatf("%s: IRQ_STATUS %h", name, b.reads[2]));
-    check(b.reads[3] == (second.W | second.I << 4 | second.T << 8 | second.P << 16), $sformatf("%s: DEC_ACTIVE %h", name, b.reads[3]));
+    check(b.reads[3] == (second.W | second.I << 4 | second.T << 8 | second.J << 12 | second.P << 16),
+          $sformatf("%s: DEC_ACTIVE %h", name, b.reads[3]));
 
     // Counters against the records, UNSAT flags against the counts
     unsat   = 0;
@@ -900,12 +1046,14 @@ module dmg_model_selftest;
   endfunction
 
   // Variant A: hard decisions of the information column, four beats a position
-  function automatic void test_variant_a();
+  function automatic void test_variant_a(int j);
     bench      b   = new(1);
     dmg_cfg    set = new();
     sent_frame f0;
     sent_frame f1;
+    string     name = $sformatf("variant A, J = %0d", j);
     set.draw(40, 16, 24);
+    set.J = j;
     b.reset();
     b.read(ADDR_PARAM);
     b.read(ADDR_CTRL);
@@ -917,9 +1065,58 @@ module dmg_model_selftest;
     b.run_quiet();
     check(b.reads[0] == (32'(M) | 32'h0185_0000), $sformatf("variant A PARAM reads %h", b.reads[0]));
     check(b.reads[1] == 32'h3, $sformatf("variant A CTRL reads %h", b.reads[1]));
-    check_frame(b, f0, "variant A, faults", 0);
-    check_frame(b, f1, "variant A, noiseless", 1);
-    check_bench(b, "variant A");
+    check_frame(b, f0, {name, ", faults"}, 0);
+    check_frame(b, f1, {name, ", noiseless"}, 1);
+    check_bench(b, name);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Frames of both protographs back to back on one grid
+  // ---------------------------------------------------------------------------
+  // Each set is applied while the frame before it streams, so the window holds
+  // row blocks of two protographs at every frame boundary
+  function automatic void test_protographs(bit variant_a, int count);
+    bench      b = new(variant_a);
+    dmg_cfg    sets[];
+    sent_frame sent[$];
+    string     name = $sformatf("protographs back to back, variant %s", variant_a ? "A" : "B");
+    int        positions = 0;
+
+    sets = new[count];
+    foreach (sets[n]) begin
+      sets[n] = new();
+      sets[n].draw(40, 16, 28);
+      if (n > 0) begin
+        sets[n].W = sets[0].W;
+        sets[n].P = sets[0].P;
+        while (sets[n].code() != 0) sets[n].I--;
+      end
+      sets[n].J = (n % 4 == 0 || n % 4 == 3) ? 4 : 3;
+      positions += sets[n].L;
+    end
+
+    b.reset();
+    b.apply(sets[0]);
+    b.run_bus();
+    sent.push_back(b.send(sets[0], b.cycle + 2, 1 + $urandom_range(1)));
+    for (int n = 1; n < count; n++) begin
+      sent.push_back(b.send(sets[n], sent[n - 1].stop, 1 + $urandom_range(1)));
+      b.run_until(sent[n - 1].start + wide(2 * sets[n - 1].P));
+      b.apply(sets[n]);
+      b.run_bus();
+      check(b.cycle < sent[n].start, $sformatf("%s: set %0d applied before its frame", name, n));
+    end
+    b.run_quiet();
+
+    foreach (sent[n]) check_frame(b, sent[n], $sformatf("%s, frame %0d", name, n), 0);
+    b.read(ADDR_COUNTERS + 4 * CNT_POSITIONS);
+    b.read(ADDR_COUNTERS + 4 * CNT_CADENCE);
+    b.read(ADDR_DEC_ACTIVE);
+    b.run_bus();
+    check(b.reads[0] == positions, $sformatf("%s: CNT_POSITIONS %0d of %0d", name, b.reads[0], positions));
+    check(b.reads[1] == 0, $sformatf("%s: CNT_CADENCE %0d", name, b.reads[1]));
+    check(b.reads[2][14:12] == 3'(sets[count - 1].J), $sformatf("%s: DEC_ACTIVE %h", name, b.reads[2]));
+    check_bench(b, name);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -979,18 +1176,23 @@ module dmg_model_selftest;
       test_encoder(6);
       test_registers();
       test_refused();
-      test_noiseless();
+      test_noiseless(4);
+      test_noiseless(3);
       for (int round = 0; round < 3; round++) test_contexts(round);
+      test_protographs(0, 5);
+      test_protographs(1, 4);
       test_reconfigure();
       test_idle();
       test_reset();
       test_apply_race();
       test_clear_race();
       test_enable_sync();
-      test_variant_a();
+      test_variant_a(4);
+      test_variant_a(3);
       test_encoder_sets();
       test_encoder_start();
       test_encoder_errors();
+      test_encoder_protographs();
       test_encoder_enable_reset();
       if ($value$plusargs("dump=%s", stem)) write_dumps(stem);
     end

@@ -24,8 +24,8 @@ class enc_plan;
   function new(dmg_cfg cfg, bit new_set);
     this.cfg     = cfg.copy();
     this.new_set = new_set;
-    info         = new[cfg.L - TAILS];
-    accepted     = new[cfg.L - TAILS];
+    info         = new[code_check::info_count(cfg)];
+    accepted     = new[code_check::info_count(cfg)];
     seen         = new[cfg.L];
     foreach (seen[t]) seen[t] = '0;
     foreach (accepted[p, b]) accepted[p][b] = -1;
@@ -81,7 +81,13 @@ class enc_plan;
   endfunction
 
   function int beats_due();
-    return (cfg.L - TAILS) * BEATS + TAILS * BEATS / 2;
+    return code_check::info_count(cfg) * BEATS + (cfg.J - 1) * BEATS / 2;
+  endfunction
+
+  function int beats_accepted();
+    int count = 0;
+    foreach (accepted[p, b]) count += accepted[p][b] >= 0;
+    return count;
   endfunction
 endclass
 
@@ -157,6 +163,7 @@ class enc_bench;
     write(ADDR_CFG_P, cfg.P);
     write(ADDR_CFG_L, cfg.L);
     write(ADDR_CFG_T, cfg.T);
+    write(ADDR_CFG_J, cfg.J);
     for (int n = 0; n < 32; n++) write(ADDR_TABLE + 4 * n, cfg.entry(n));
     write(ADDR_COMMAND, 2);
   endfunction
@@ -188,7 +195,7 @@ class enc_bench;
     end
     data = plan.info[position][beat * INFO_LANES +: INFO_LANES];
     last = (plan.early_position == position && plan.early_beat == beat) ||
-           (plan.extra_beats < 0 && position == plan.cfg.L - TAILS - 1 && beat == INFO_BEATS - 1);
+           (plan.extra_beats < 0 && position == plan.cfg.L - plan.cfg.J && beat == INFO_BEATS - 1);
   endfunction
 
   function void source_accepted();
@@ -204,7 +211,7 @@ class enc_bench;
       next_frame();
       return;
     end
-    if (position == plan.cfg.L - TAILS - 1 && beat == INFO_BEATS - 1) begin
+    if (position == plan.cfg.L - plan.cfg.J && beat == INFO_BEATS - 1) begin
       if (plan.extra_beats > 0) extra = plan.extra_beats;
       else next_frame();
       return;
@@ -284,7 +291,7 @@ class enc_bench;
     relative = cycle - plan.sof;
     t        = int'(relative / plan.cfg.P);
     k        = int'(relative % plan.cfg.P);
-    if (t >= plan.cfg.L || k >= BEATS || (t >= plan.cfg.L - TAILS && k < BEATS / 2)) begin
+    if (t >= plan.cfg.L || k >= BEATS || (t > plan.cfg.L - plan.cfg.J && k < BEATS / 2)) begin
       fault($sformatf("cycle %0d: coded beat off the cadence, position %0d beat %0d", cycle, t, k));
       return;
     end
@@ -326,6 +333,7 @@ function automatic void check_coded(enc_plan plan, string name);
   check(plan.beats_seen == plan.beats_due(), $sformatf("%s: %0d of %0d coded beats", what, plan.beats_seen,
                                                         plan.beats_due()));
   check(dmg_code::is_codeword(plan.cfg, plan.seen), $sformatf("%s: coded frame fails H c = 0", what));
+  check(code_check::is_codeword(plan.cfg, plan.seen), $sformatf("%s: coded frame fails the column checks", what));
   check(plan.seen == offline, $sformatf("%s: coded frame differs from the offline encoder", what));
 endfunction
 
@@ -338,6 +346,10 @@ function automatic dmg_cfg enc_set(int period, int p_most = 40, int l_most = 40)
   set.draw(p_most, 16, l_most);
   set.T = period;
   return set;
+endfunction
+
+function automatic bit [31:0] active_fields(dmg_cfg set);
+  return 32'(set.W) | 32'(set.I) << 4 | 32'(set.T) << 8 | 32'(set.J) << 12 | 32'(set.P) << 16;
 endfunction
 
 // -----------------------------------------------------------------------------
@@ -353,12 +365,13 @@ function automatic void test_encoder_sets();
   b.read(ADDR_ENC_ACTIVE);
   b.read(ADDR_STATUS);
   b.run_bus();
-  check(b.reads[0] == b.model.active_value(b.model.enc_applied) && b.reads[0][10:8] == 3'(SHIPPED_T),
+  check(b.reads[0] == active_fields(b.model.enc_applied) && b.reads[0][10:8] == 3'(SHIPPED_T) && b.reads[0][14:12] == 4,
         $sformatf("ENC_ACTIVE after reset %h", b.reads[0]));
   check(b.reads[1][7:4] == 4'(CODE_NONE) && !b.reads[1][9], $sformatf("STATUS after reset %h", b.reads[1]));
 
   foreach (sets[k]) begin
-    sets[k] = enc_set(k + 1);
+    sets[k]   = enc_set(k + 1);
+    sets[k].J = 3 + k % 2;
     b.apply_enc(sets[k]);
     b.read(ADDR_STATUS);
     b.run_bus();
@@ -373,7 +386,7 @@ function automatic void test_encoder_sets();
     b.read(ADDR_ENC_ACTIVE_L);
     b.read(ADDR_STATUS);
     b.run_bus();
-    check(b.reads[first_read] == b.model.active_value(sets[k]) && b.reads[first_read + 1] == sets[k].L,
+    check(b.reads[first_read] == active_fields(sets[k]) && b.reads[first_read + 1] == sets[k].L,
           $sformatf("ENC_ACTIVE %h and ENC_ACTIVE_L %0d for %s", b.reads[first_read], b.reads[first_read + 1],
                     sets[k].describe()));
     check(!b.reads[first_read + 2][9], "ENC_PENDING cleared by the take");
@@ -433,10 +446,10 @@ function automatic void test_encoder_errors();
   b.apply_enc(set);
   b.run_bus();
   late  = b.add(set, 1);
-  late.late_position = 2 + $urandom_range(set.L - TAILS - 3);
+  late.late_position = 2 + $urandom_range(set.L - set.J - 2);
   late.late_beat     = $urandom_range(INFO_BEATS - 1);
   early = b.add(set, 0);
-  early.early_position = 1 + $urandom_range(set.L - TAILS - 3);
+  early.early_position = 1 + $urandom_range(set.L - set.J - 2);
   early.early_beat     = $urandom_range(INFO_BEATS - 1);
   missing = b.add(set, 0);
   missing.extra_beats = 1 + $urandom_range(9);
@@ -498,4 +511,71 @@ function automatic void test_encoder_enable_reset();
         $sformatf("first frame after reset starts %0d cycles after it", after.sof - b.release_cycle));
   check_coded(after, "after reset");
   check_enc_bench(b, "encoder enable and reset");
+endfunction
+
+// Frames of J = 4 and J = 3 back to back, each set applied while the frame
+// before it is coded; then TLAST at the place of the other protograph
+function automatic void test_encoder_protographs();
+  enc_bench b = new(15);
+  dmg_cfg   sets[5];
+  enc_plan  plans[$];
+  int       first_read;
+  int       last_due = 0;
+  string    name;
+
+  foreach (sets[n]) begin
+    sets[n] = enc_set(pick_period(), 32, 40);
+    if (n > 0) begin
+      sets[n].W = sets[0].W;
+      sets[n].P = sets[0].P;
+      while (sets[n].code() != 0) sets[n].I--;
+    end
+    sets[n].J = (n % 2 == 0) ? 4 : 3;
+  end
+
+  b.reset();
+  b.apply_enc(sets[0]);
+  b.run_bus();
+  foreach (sets[n]) begin
+    enc_plan plan = b.add(sets[n], 1);
+    plans.push_back(plan);
+    if (n == 3) begin
+      plan.early_position = sets[n].L - 4;
+      plan.early_beat     = INFO_BEATS - 1;
+    end
+    if (n == 4) plan.extra_beats = INFO_BEATS;
+    last_due += plan.last_errors();
+    while (plan.accepted[0][0] < 0) b.step();
+    if (n + 1 < $size(sets)) begin
+      b.apply_enc(sets[n + 1]);
+      b.run_bus();
+    end
+  end
+  b.run_out();
+
+  b.read(ADDR_COUNTERS + 4 * CNT_ENC_LATE);
+  b.read(ADDR_COUNTERS + 4 * CNT_ENC_LAST);
+  b.read(ADDR_ENC_ACTIVE);
+  b.run_bus();
+  check(b.reads[0] == 0, $sformatf("protograph frames: CNT_ENC_LATE %0d", b.reads[0]));
+  check(b.reads[1] == last_due && last_due == 2, $sformatf("protograph frames: CNT_ENC_LAST %0d, %0d errors",
+                                                          b.reads[1], last_due));
+  check(b.reads[2] == active_fields(sets[$size(sets) - 1]), $sformatf("protograph frames: ENC_ACTIVE %h",
+                                                                       b.reads[2]));
+
+  foreach (plans[n]) begin
+    enc_plan plan = plans[n];
+    name = $sformatf("protograph frame %0d", n);
+    check_coded(plan, name);
+    if (n > 0)
+      check(plan.sof == plans[n - 1].sof + longint'(plans[n - 1].cfg.L * plans[n - 1].cfg.P),
+            $sformatf("%s starts %0d cycles after the frame before it", name, plan.sof - plans[n - 1].sof));
+
+    // Information bits over the L * BITS of the frame against the rate (L-J+1)/(2L)
+    if (plan.last_errors() == 0)
+      check(longint'(plan.beats_accepted() * INFO_LANES) * (2 * plan.cfg.L) ==
+            longint'(plan.cfg.L - plan.cfg.J + 1) * (plan.cfg.L * BITS),
+            $sformatf("%s: %0d information beats for %s", name, plan.beats_accepted(), plan.cfg.describe()));
+  end
+  check_enc_bench(b, "encoder protographs");
 endfunction

@@ -136,7 +136,8 @@ program dmg_xcheck;
   // ---------------------------------------------------------------------------
   // Sets
   // ---------------------------------------------------------------------------
-  // The shipped set, the most issues per row block, the fewest, then random sets
+  // The shipped set, the most issues per row block at J = 3, the fewest at
+  // J = 4, then random sets of either J
   function automatic dmg_cfg make_set(int index, dmg_xcheck_cfg_t cfg);
     dmg_cfg set = new();
     case (index)
@@ -146,6 +147,7 @@ program dmg_xcheck;
         set.W = W_MAX;
         set.I = I_MAX;
         set.P = (I_MAX - 1) * W_MAX + W_MAX;
+        set.J = 3;
       end
       2: begin
         set.draw(cfg.p_max, 16, cfg.l_max);
@@ -153,6 +155,7 @@ program dmg_xcheck;
         set.I = 1;
         set.P = 16;
         set.T = 1;
+        set.J = 4;
       end
       default: set.draw(cfg.p_max, 16, cfg.l_max);
     endcase
@@ -163,7 +166,7 @@ program dmg_xcheck;
   // Frames
   // ---------------------------------------------------------------------------
   function automatic void random_word(dmg_cfg set, output position_t word[]);
-    column_t info[] = new[set.L - TAILS];
+    column_t info[] = new[set.L - set.tails()];
     foreach (info[t])
       for (int b = 0; b < M; b += 32) info[t][b +: 32] = $urandom();
     dmg_code::encode(set, info, word);
@@ -225,6 +228,7 @@ program dmg_xcheck;
     $fdisplay(fd, "// P = %0d", set.P);
     $fdisplay(fd, "// L = %0d", set.L);
     $fdisplay(fd, "// T = %0d", set.T);
+    $fdisplay(fd, "// J = %0d", set.J);
     $fdisplay(fd, "// S =%s", entries);
     $fdisplay(fd, "// frames = %0d", frames.size());
     foreach (frames[f, k]) $fdisplay(fd, "%0d", frames[f][k]);
