@@ -137,7 +137,7 @@ program dmg_xcheck;
   // Sets
   // ---------------------------------------------------------------------------
   // The shipped set, the most issues per row block at J = 3, the fewest at
-  // J = 4, then random sets of either J
+  // J = 4, then random sets with J = 3 and J = 4 in turn
   function automatic dmg_cfg make_set(int index, dmg_xcheck_cfg_t cfg);
     dmg_cfg set = new();
     case (index)
@@ -157,7 +157,10 @@ program dmg_xcheck;
         set.T = 1;
         set.J = 4;
       end
-      default: set.draw(cfg.p_max, 16, cfg.l_max);
+      default: begin
+        set.draw(cfg.p_max, 16, cfg.l_max);
+        set.J = index % 2 == 1 ? 3 : 4;
+      end
     endcase
     return set;
   endfunction
