@@ -9,7 +9,7 @@ import sys
 
 import numpy as np
 
-from dmg_code import COLS, TAILS
+from dmg_code import COLS, J_MAX, tails
 
 # -----------------------------------------------------------------------------
 # Channel constants
@@ -39,8 +39,8 @@ CASES = (
 # -----------------------------------------------------------------------------
 # Channel
 # -----------------------------------------------------------------------------
-def rate(length):
-    return (length - TAILS) / (2 * length)
+def rate(length, j=J_MAX):
+    return (length - tails(j)) / (2 * length)
 
 
 def sigma(ebn0_db, code_rate):

@@ -17,12 +17,27 @@ T_MAX = 4
 DL = 4
 COLS = 2
 EDGES = DL * COLS
-TAILS = 3
+J_MIN = 3
+J_MAX = DL
 
 REPO = pathlib.Path(__file__).resolve().parents[2]
 SHIPPED_FILE = REPO / "rtl" / "dmg_shipped_table.svh"
 
 SEED_SELFTEST = 20_101
+
+
+# -----------------------------------------------------------------------------
+# Protograph
+# -----------------------------------------------------------------------------
+def tails(j):
+    """Tail positions of a frame of the (j, 2j) protograph."""
+    return j - 1
+
+
+def check_j(j):
+    if j not in range(J_MIN, J_MAX + 1):
+        raise ValueError(f"J = {j} is neither 3 nor 4")
+    return j
 
 
 # -----------------------------------------------------------------------------
@@ -78,21 +93,24 @@ class Code:
 
     Bit index of bit b of position t is t * 2M + b, check index of check r of
     row block t is t * M + r. check_bits[n, 2 * j + c] is the bit that check n
-    joins through offset j and column c, or -1 when the edge is absent.
+    joins through offset j and column c, or -1 when the edge is absent. Edges
+    with j >= J are absent, so every code keeps EDGES slots per check.
     """
 
-    def __init__(self, table, period, length, m):
+    def __init__(self, table, period, length, m, j=J_MAX):
         self.table = normalize_table(table, period)
         self.period = period
         self.length = length
         self.m = m
+        self.j = check_j(j)
+        self.tails = tails(j)
         self.n_bits = length * COLS * m
         self.n_checks = length * m
 
         lane = np.arange(m)
         check_bits = np.full((length, m, EDGES), -1, dtype=np.int64)
         for t in range(length):
-            for j in range(DL):
+            for j in range(self.j):
                 if t - j < 0:
                     continue
                 for c in range(COLS):
@@ -102,15 +120,15 @@ class Code:
 
         # Tail information bits are known zeros
         pinned = np.zeros((length, COLS, m), dtype=bool)
-        pinned[length - TAILS :, 0, :] = True
+        pinned[length - self.tails :, 0, :] = True
         self.pinned = pinned.reshape(-1)
         info = np.zeros((length, COLS, m), dtype=bool)
-        info[: length - TAILS, 0, :] = True
+        info[: length - self.tails, 0, :] = True
         self.info = info.reshape(-1)
 
     @property
     def rate(self):
-        return (self.length - TAILS) / (2 * self.length)
+        return (self.length - self.tails) / (2 * self.length)
 
     def h_gf2(self, limit=4096):
         """Dense galois.GF2 H, for small frames only."""
@@ -133,17 +151,22 @@ class Code:
 # -----------------------------------------------------------------------------
 # Reference encoder
 # -----------------------------------------------------------------------------
-def encode(table, period, length, m, info):
-    """Encode information shaped (frames, L-3, M) into (frames, L, 2, M)."""
+def encode(table, period, length, m, info, j=J_MAX):
+    """Encode information shaped (frames, L-J+1, M) into (frames, L, 2, M)."""
     table = normalize_table(table, period)
     info = np.asarray(info, dtype=np.uint8)
     frames = info.shape[0]
+    last = length - tails(check_j(j))
+    if info.shape[1:] != (last, m):
+        raise ValueError(f"information shape {info.shape[1:]} is not ({last}, {m})")
     word = np.zeros((frames, length, COLS, m), dtype=np.uint8)
-    word[:, : length - TAILS, 0, :] = info
+    word[:, :last, 0, :] = info
 
+    # Sigma over the 2J-1 other present contributions
+    offsets = j
     for t in range(length):
         sigma = np.zeros((frames, m), dtype=np.uint8)
-        for j in range(DL):
+        for j in range(offsets):
             if t - j < 0:
                 continue
             for c in range(COLS):
@@ -164,17 +187,18 @@ def circulant_gf2(shift, m):
     return galois.GF2(np.roll(np.eye(m, dtype=np.uint8), shift, axis=1))
 
 
-def syndrome_gf2(table, period, word):
+def syndrome_gf2(table, period, word, j=J_MAX):
     """Row-block syndromes of one word shaped (L, 2, M), as circulant products over GF(2)."""
     import galois
 
     table = normalize_table(table, period)
     length, _, m = word.shape
+    offsets = check_j(j)
     circulants = {}
     columns = galois.GF2(np.asarray(word, dtype=np.uint8))
     syndrome = galois.GF2.Zeros((length, m))
     for t in range(length):
-        for j in range(DL):
+        for j in range(offsets):
             if t - j < 0:
                 continue
             for c in range(COLS):
@@ -217,6 +241,28 @@ def header_int(header, key, path):
     return int(header[key].split()[0])
 
 
+def header_j(header, path):
+    """J of a dump, 4 when the header has no J line."""
+    j = header_int(header, "J", path) if "J" in header else J_MAX
+    if j not in range(J_MIN, J_MAX + 1):
+        raise ValueError(f"{path}: J = {j} is neither 3 nor 4")
+    return j
+
+
+def header_table(header, m, path, table_file):
+    """Shift table and T of a dump, from its S line or the shipped include."""
+    if "S" in header:
+        period = header_int(header, "T", path)
+        entries = [int(v) for v in header["S"].split()]
+        if len(entries) != period * DL * COLS or any(not 0 <= v < m for v in entries):
+            raise ValueError(f"{path}: S holds {len(entries)} entries, T = {period} needs {period * DL * COLS}")
+        return np.array(entries, dtype=np.int64).reshape(period, DL, COLS), period
+    table, period = load_shipped(m, table_file)
+    if "T" in header and header_int(header, "T", path) != period:
+        raise ValueError(f"{path}: T given without S differs from the shipped T")
+    return table, period
+
+
 def parse_bit(line):
     if line not in ("0", "1"):
         raise ValueError(line)
@@ -229,16 +275,9 @@ def check_encoder_dump(path, table_file):
     m = header_int(header, "M", path)
     length = header_int(header, "L", path)
     frames = header_int(header, "frames", path)
-    if "S" in header:
-        period = header_int(header, "T", path)
-        entries = [int(v) for v in header["S"].split()]
-        if len(entries) != period * DL * COLS or any(not 0 <= v < m for v in entries):
-            raise ValueError(f"{path}: S holds {len(entries)} entries, T = {period} needs {period * DL * COLS}")
-        table = np.array(entries, dtype=np.int64).reshape(period, DL, COLS)
-    else:
-        table, period = load_shipped(m, table_file)
-        if "T" in header and header_int(header, "T", path) != period:
-            raise ValueError(f"{path}: T given without S differs from the shipped T")
+    j = header_j(header, path)
+    table, period = header_table(header, m, path, table_file)
+    last = length - tails(j)
 
     expected = frames * length * COLS * m
     if len(bits) != expected:
@@ -246,13 +285,13 @@ def check_encoder_dump(path, table_file):
     words = np.array(bits, dtype=np.uint8).reshape(frames, length, COLS, m)
 
     failed = 0
-    reference = encode(table, period, length, m, words[:, : length - TAILS, 0, :])
+    reference = encode(table, period, length, m, words[:, :last, 0, :], j)
     for f in range(frames):
         problems = []
-        unsatisfied = int(syndrome_gf2(table, period, words[f]).sum())
+        unsatisfied = int(syndrome_gf2(table, period, words[f], j).sum())
         if unsatisfied:
             problems.append(f"{unsatisfied} unsatisfied checks")
-        tail = int(words[f, length - TAILS :, 0, :].sum())
+        tail = int(words[f, last:, 0, :].sum())
         if tail:
             problems.append(f"{tail} tail information bits set")
         wrong = np.argwhere(words[f] != reference[f])
@@ -262,7 +301,7 @@ def check_encoder_dump(path, table_file):
         if problems:
             failed += 1
             print(f"frame {f}: FAIL, " + ", ".join(problems))
-    print(f"{path}: M = {m}, L = {length}, T = {period}, {frames} frames, {frames - failed} passed, {failed} failed")
+    print(f"{path}: M = {m}, L = {length}, T = {period}, J = {j}, {frames} frames, {frames - failed} passed, {failed} failed")
     return failed
 
 
@@ -270,6 +309,8 @@ def check_encoder_dump(path, table_file):
 # Self-test
 # -----------------------------------------------------------------------------
 def selftest():
+    import tempfile
+
     import galois
 
     rng = np.random.default_rng(SEED_SELFTEST)
@@ -284,49 +325,91 @@ def selftest():
             failures += 1
             print(f"FAIL: {what}")
 
-    for period, length, m in ((1, 16, 8), (3, 16, 8), (4, 20, 8), (2, 17, 16)):
-        table = rng.integers(0, m, size=(period, DL, COLS))
-        code = Code(table, period, length, m)
-        h = code.h_gf2()
+    # Codewords of both protographs
+    for j in (J_MAX, J_MIN):
+        for period, length, m in ((1, 16, 8), (3, 16, 8), (4, 20, 8), (2, 17, 16)):
+            table = rng.integers(0, m, size=(period, DL, COLS))
+            code = Code(table, period, length, m, j)
+            h = code.h_gf2()
+            name = f"J = {j}, T = {period}"
 
-        # Full row rank, and the null space is spanned by the information bits
-        expect(np.linalg.matrix_rank(h) == code.n_checks, f"rank of H, T = {period}")
-        info = rng.integers(0, 2, size=(4, length - TAILS, m))
-        words = encode(table, period, length, m, info)
-        flat = words.reshape(4, -1)
-        expect(not np.any(h @ galois.GF2(flat.T)), f"dense H c = 0, T = {period}")
-        expect(not np.any(code.syndrome_index(flat)), f"index H c = 0, T = {period}")
-        expect(not any(syndrome_gf2(table, period, w).any() for w in words), f"circulant H c = 0, T = {period}")
+            # Full row rank, and the null space is spanned by the information bits
+            expect(np.linalg.matrix_rank(h) == code.n_checks, f"rank of H, {name}")
+            info = rng.integers(0, 2, size=(4, length - tails(j), m))
+            words = encode(table, period, length, m, info, j)
+            flat = words.reshape(4, -1)
+            expect(not np.any(h @ galois.GF2(flat.T)), f"dense H c = 0, {name}")
+            expect(not np.any(code.syndrome_index(flat)), f"index H c = 0, {name}")
+            expect(not any(syndrome_gf2(table, period, w, j).any() for w in words), f"circulant H c = 0, {name}")
+            expect(not words[:, length - tails(j) :, 0, :].any(), f"tail information zero, {name}")
+            expect(np.isclose(code.rate, (length - j + 1) / (2 * length)), f"rate, {name}")
 
-        # Every single-bit error outside the pinned bits shows
-        flipped = flat[0].copy()
-        bit = int(rng.integers(0, code.n_bits))
-        flipped[bit] ^= 1
-        expect(code.syndrome_index(flipped).any(), f"single error seen, T = {period}")
-        expect(syndrome_gf2(table, period, flipped.reshape(length, COLS, m)).any(), f"single error seen by galois, T = {period}")
+            # Row degrees 2, 4, ... up to 2J, and every bit of an interior position in J checks
+            degree = (code.check_bits.reshape(length, m, EDGES) >= 0).sum(axis=2)[:, 0]
+            wanted = [2 * min(t + 1, j) for t in range(length)]
+            expect(degree.tolist() == wanted, f"row degrees {degree.tolist()[:5]}, {name}")
+            column = np.bincount(code.check_bits[code.check_bits >= 0], minlength=code.n_bits)
+            expect(np.all(column.reshape(length, -1)[: length - j + 1] == j), f"column degree J, {name}")
+
+            # Every single-bit error outside the pinned bits shows
+            flipped = flat[0].copy()
+            bit = int(rng.integers(0, code.n_bits))
+            flipped[bit] ^= 1
+            expect(code.syndrome_index(flipped).any(), f"single error seen, {name}")
+            expect(syndrome_gf2(table, period, flipped.reshape(length, COLS, m), j).any(), f"single error seen by galois, {name}")
+
+            # A codeword of one protograph is not one of the other
+            other = J_MIN if j == J_MAX else J_MAX
+            foreign = Code(table, period, length, m, other)
+            expect(foreign.syndrome_index(flat).any(axis=1).all(), f"codeword of J = {j} fails H of J = {other}, T = {period}")
+
+    # Entries j = 3 are ignored by the (3,6) code, and used by the (4,8) code
+    table = rng.integers(0, 32, size=(3, DL, COLS))
+    changed = table.copy()
+    changed[:, 3, :] = (changed[:, 3, :] + 1 + rng.integers(0, 30, size=(3, COLS))) % 32
+    info = rng.integers(0, 2, size=(2, 16 - tails(3), 32))
+    expect(np.array_equal(Code(table, 3, 16, 32, 3).check_bits, Code(changed, 3, 16, 32, 3).check_bits), "J = 3 H ignores j = 3")
+    expect(np.array_equal(encode(table, 3, 16, 32, info, 3), encode(changed, 3, 16, 32, info, 3)), "J = 3 encoder ignores j = 3")
+    expect(not np.array_equal(Code(table, 3, 16, 32).check_bits, Code(changed, 3, 16, 32).check_bits), "J = 4 H uses j = 3")
+    try:
+        Code(table, 3, 16, 32, 5)
+        expect(False, "J = 5 refused")
+    except ValueError:
+        expect(True, "J = 5 refused")
 
     # Encoder dump check passes a true dump and fails every damaged one
-    import tempfile
-
     table, period = load_shipped(32)
-    words = encode(table, period, 16, 32, rng.integers(0, 2, size=(2, 16 - TAILS, 32)))
-    bits = [str(v) for v in words.reshape(-1)]
-    damage = (
-        ("none", lambda b: b, True),
-        ("flipped parity bit", lambda b: b[:40] + [str(1 - int(b[40]))] + b[41:], False),
-        ("tail bit set", lambda b: b[: (16 - 1) * 64] + ["1"] + b[(16 - 1) * 64 + 1 :], False),
-        ("unparsed line", lambda b: b[:7] + ["2"] + b[8:], False),
-        ("missing bit", lambda b: b[:-1], False),
-    )
+    entries = " ".join(str(v) for v in table.reshape(-1))
     with tempfile.TemporaryDirectory() as folder:
         path = pathlib.Path(folder) / "encoder.txt"
-        for what, change, good in damage:
-            path.write_text("// M 32\n// L 16\n// frames 2\n" + "\n".join(change(list(bits))) + "\n")
-            try:
-                result = check_encoder_dump(path, SHIPPED_FILE) == 0
-            except ValueError:
-                result = False
-            expect(result == good, f"encoder dump check, {what}")
+        for j in (J_MAX, J_MIN):
+            words = encode(table, period, 16, 32, rng.integers(0, 2, size=(2, 16 - tails(j), 32)), j)
+            bits = [str(v) for v in words.reshape(-1)]
+            first_tail = (16 - tails(j)) * 64
+            last_info = (16 - tails(j) - 1) * 64
+            own = f"// J = {j}\n"
+            wrong = f"// J = {J_MIN + J_MAX - j}\n"
+            plain = "// M = 32\n// L = 16\n// frames = 2\n"
+            listed = f"// M = 32\n// L = 16\n// T = {period}\n// S = {entries}\n// frames = 2\n"
+            damage = (
+                ("none", plain + own, lambda b: b, True),
+                ("none, table in the header", listed + own, lambda b: b, True),
+                ("no J line", plain, lambda b: b, j == J_MAX),
+                ("other J", plain + wrong, lambda b: b, False),
+                ("J out of range", plain + "// J = 2\n", lambda b: b, False),
+                ("flipped parity bit", plain + own, lambda b: b[:40] + [str(1 - int(b[40]))] + b[41:], False),
+                ("first tail bit set", plain + own, lambda b: b[:first_tail] + ["1"] + b[first_tail + 1 :], False),
+                ("last information bit flipped", plain + own, lambda b: b[:last_info] + [str(1 - int(b[last_info]))] + b[last_info + 1 :], False),
+                ("unparsed line", plain + own, lambda b: b[:7] + ["2"] + b[8:], False),
+                ("missing bit", plain + own, lambda b: b[:-1], False),
+            )
+            for what, header, change, good in damage:
+                path.write_text(header + "\n".join(change(list(bits))) + "\n")
+                try:
+                    result = check_encoder_dump(path, SHIPPED_FILE) == 0
+                except ValueError:
+                    result = False
+                expect(result == good, f"encoder dump check, J = {j}, {what}")
 
     # Round trip through the shipped table include
     for m in (8, 32, 256):
