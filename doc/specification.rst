@@ -112,7 +112,25 @@ J = 3.
 3.1 Recommended (3,6) table
 ---------------------------
 
-RECOMMENDED_J3_TABLE_PLACEHOLDER
+The table recommended for J = 3 has T = 3 and is the shipped table with its
+entries j = 3 unused, so J can change between frames without a new table. At
+J = 3 the girth checker (``dv/scripts/dmg_girth.py``) finds girth 10 at
+M = 256, 8 at M = 32 and 6 at M = 8. The values at the three M are in
+``dv/tests/cases/dmg_recommended_j3.svh``, which the same script generates.
+A table of T = 1 reaches no more than girth 6 at J = 3 as measured by the
+checker's self-test. Every one of 700 random T = 1 tables at M = 8, 32 and
+256 had girth 4 or 6, every all-equal T = 1 table at these M had girth 4, and
+a search for girth 8 at M = 256 ended at girth 6.
+
+The M = 256 entries of the recommended table are listed below.
+
+======= ========== ========== ========== ========== ========== ==========
+Phase e S[e][0][0] S[e][0][1] S[e][1][0] S[e][1][1] S[e][2][0] S[e][2][1]
+======= ========== ========== ========== ========== ========== ==========
+0       227        184        157        97         158        27
+1       147        19         103        84         46         112
+2       217        17         156        76         211        145
+======= ========== ========== ========== ========== ========== ==========
 
 4 Stream Formats
 ================

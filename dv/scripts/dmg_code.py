@@ -22,6 +22,7 @@ J_MAX = DL
 
 REPO = pathlib.Path(__file__).resolve().parents[2]
 SHIPPED_FILE = REPO / "rtl" / "dmg_shipped_table.svh"
+RECOMMENDED_FILE = REPO / "dv" / "tests" / "cases" / "dmg_recommended_j3.svh"
 
 SEED_SELFTEST = 20_101
 
@@ -51,20 +52,30 @@ def normalize_table(table, period):
     return table[:period].copy()
 
 
-def load_shipped(m, path=SHIPPED_FILE):
-    """Parse TABLE_M<m> and SHIPPED_T from the shipped table include."""
+def load_table(path, period_name, table_name):
+    """Parse one table literal and its T from a table include."""
     text = pathlib.Path(path).read_text()
-    period = re.search(r"SHIPPED_T\s*=\s*(\d+)\s*;", text)
-    body = re.search(rf"TABLE_M{m}\s*=\s*(.*?);", text, re.S)
+    period = re.search(rf"\b{period_name}\s*=\s*(\d+)\s*;", text)
+    body = re.search(rf"\b{table_name}\s*=\s*(.*?);", text, re.S)
     if period is None or body is None:
-        raise ValueError(f"{path}: no SHIPPED_T or TABLE_M{m}")
+        raise ValueError(f"{path}: no {period_name} or {table_name}")
     values = [int(v) for v in re.findall(r"SHIFT_W'\(\s*(\d+)\s*\)", body.group(1))]
     if len(values) != T_MAX * DL * COLS:
-        raise ValueError(f"{path}: TABLE_M{m} holds {len(values)} entries")
+        raise ValueError(f"{path}: {table_name} holds {len(values)} entries")
 
     # Literal order is phase, offset and column from the highest index down
     full = np.array(values, dtype=np.int64).reshape(T_MAX, DL, COLS)[::-1, ::-1, ::-1]
     return normalize_table(full, int(period.group(1))), int(period.group(1))
+
+
+def load_shipped(m, path=SHIPPED_FILE):
+    """TABLE_M<m> and SHIPPED_T of the shipped table include."""
+    return load_table(path, "SHIPPED_T", f"TABLE_M{m}")
+
+
+def load_recommended(m, path=RECOMMENDED_FILE):
+    """RECOMMENDED_J3_M<m> and RECOMMENDED_J3_T of the recommended (3,6) table include."""
+    return load_table(path, "RECOMMENDED_J3_T", f"RECOMMENDED_J3_M{m}")
 
 
 def table_literal(table):
