@@ -406,10 +406,11 @@ mutant-test:
 # -----------------------------------------------------------------------------
 # BER_ARGS=--report also writes the study page into doc/
 BER_ARGS ?=
+BER_JOBS ?= 3
 
 ber:
 	@mkdir -p $(BUILD)/ber
-	$(PYTHON) dv/scripts/dmg_ber.py --study $(BER_ARGS) 2>&1 | tee $(BUILD)/ber/study.log
+	$(PYTHON) dv/scripts/dmg_ber.py --study --jobs $(BER_JOBS) $(BER_ARGS) 2>&1 | tee $(BUILD)/ber/study.log
 
 # -----------------------------------------------------------------------------
 # Synthesis, outside CI

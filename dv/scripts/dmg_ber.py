@@ -16,7 +16,7 @@ import numpy as np
 
 import dmg_channel
 import dmg_code
-from dmg_code import COLS, DL, EDGES, TAILS
+from dmg_code import COLS, DL, EDGES, J_MAX, J_MIN
 
 # -----------------------------------------------------------------------------
 # Decoder defaults and study settings
@@ -146,7 +146,7 @@ class WindowedDecoder:
         self.rows = []
         for t in range(length):
             positions, columns, index, written = [], [], [], []
-            for j in range(DL):
+            for j in range(code.j):
                 if t - j < 0:
                     continue
                 for c in range(COLS):
@@ -154,7 +154,7 @@ class WindowedDecoder:
                     positions.append(t - j)
                     columns.append(c)
                     index.append((lanes + shift) % m)
-                    written.append(not (c == 0 and t - j >= length - TAILS))
+                    written.append(not (c == 0 and t - j >= length - code.tails))
             self.rows.append(
                 (
                     np.array(positions)[:, None],
@@ -188,7 +188,7 @@ class WindowedDecoder:
 
         post = np.maximum(llr, -MAG_MAX).astype(np.int16).reshape(frames, length, COLS, m)
         post = np.ascontiguousarray(post.transpose(1, 2, 3, 0))
-        post[length - TAILS :, 0] = POST_MAX
+        post[length - code.tails :, 0] = POST_MAX
         exits = np.zeros_like(post)
 
         min1 = np.zeros((length, m, frames), dtype=np.int16)
@@ -273,7 +273,7 @@ def reference_decode(code, llr, window, iterations, slot, delay, beta, capture_x
     for t in range(length):
         for c in range(COLS):
             for b in range(m):
-                pinned = c == 0 and t >= length - TAILS
+                pinned = c == 0 and t >= length - code.tails
                 post[t, c, b] = POST_MAX if pinned else max(int(llr[t, c * m + b]), -MAG_MAX)
     state = {}
     writes = []
@@ -302,7 +302,7 @@ def reference_decode(code, llr, window, iterations, slot, delay, beta, capture_x
             continue
         row = issue_at[cycle]
         edges = []
-        for j in range(DL):
+        for j in range(code.j):
             if row - j >= 0:
                 for c in range(COLS):
                     edges.append((2 * ((row - j) % DL) + c, row - j, c, int(code.table[(row - j) % code.period][j][c])))
@@ -329,7 +329,7 @@ def reference_decode(code, llr, window, iterations, slot, delay, beta, capture_x
                 magnitude = out2 if e == idx else out1
                 signs[e] = negative
                 r_new = -magnitude if negative else magnitude
-                if not (c == 0 and position >= length - TAILS):
+                if not (c == 0 and position >= length - code.tails):
                     writes.append((cycle, (position, c, (r + shift) % m), r_new - r_old[e]))
             state[row, r] = (out1, out2, idx, signs)
     return exits
@@ -361,19 +361,21 @@ class Point:
 
 
 class Config:
-    def __init__(self, kind, window=WINDOW, iterations=ITERATIONS, delay=DELAY, beta=BETA, scale=dmg_channel.SCALE):
+    def __init__(self, kind, window=WINDOW, iterations=ITERATIONS, delay=DELAY, beta=BETA, scale=dmg_channel.SCALE, j=J_MAX):
         self.kind = kind
         self.window = window
         self.iterations = iterations
         self.delay = delay
         self.beta = beta
         self.scale = scale
+        self.j = j
 
     @property
     def name(self):
+        code = f"J={self.j} "
         if self.kind == "spa":
-            return "sum-product"
-        return f"min-sum W={self.window} I={self.iterations} D={self.delay} beta={self.beta} scale={self.scale:g}"
+            return code + "sum-product"
+        return code + f"min-sum W={self.window} I={self.iterations} D={self.delay} beta={self.beta} scale={self.scale:g}"
 
     def decoder(self, code):
         """Function from float LLRs (frames, L, 2M) to hard decisions."""
@@ -384,9 +386,13 @@ class Config:
         return lambda llr: (windowed.decode(dmg_channel.quantize(llr, self.scale)) < 0).astype(np.uint8)
 
 
-def study_code():
-    table, period = dmg_code.load_shipped(STUDY_M)
-    return dmg_code.Code(table, period, STUDY_L, STUDY_M)
+def study_code(j=J_MAX):
+    """The shipped table at J = 4, the recommended (3,6) table at J = 3."""
+    if j == J_MAX:
+        table, period = dmg_code.load_shipped(STUDY_M)
+    else:
+        table, period = dmg_code.load_recommended(STUDY_M)
+    return dmg_code.Code(table, period, STUDY_L, STUDY_M, j)
 
 
 def measure(code, decode, ebn0_db, first_batch=0, batches=None):
@@ -439,7 +445,7 @@ def interval_text(low, high):
 def study_curve(job):
     """Coarse steps from the start until the target is bracketed, then two bisections."""
     config, start, step = job
-    code = study_code()
+    code = study_code(config.j)
     decode = config.decoder(code)
     curve = {}
 
@@ -481,7 +487,7 @@ def chunk_worker(job):
     """Run one chunk (config, Eb/N0, first batch, batches) and return its point."""
     config, ebn0_db, first_batch, batches = job
     if config.name not in _decoders:
-        code = study_code()
+        code = study_code(config.j)
         _decoders[config.name] = (code, config.decoder(code))
     code, decode = _decoders[config.name]
     return measure(code, decode, ebn0_db, first_batch, batches)
@@ -533,6 +539,10 @@ def study_configs():
         configs.append(Config("fixed", **{**base, "scale": scale}))
     for window, iterations in STUDY_SHAPES:
         configs.append(Config("fixed", **{**base, "window": window, "iterations": iterations}))
+
+    # The (3,6) code at the reset set, against its own reference
+    configs.append(Config("spa", j=J_MIN))
+    configs.append(Config("fixed", **base, j=J_MIN))
     return configs
 
 
@@ -555,11 +565,12 @@ def run_study(args):
     elapsed = time.time() - started
 
     entries = []
-    reference = crossing(results[0][1])[0]
+    references = {config.j: crossing(curve)[0] for config, curve in results if config.kind == "spa"}
     for config, curve in results:
         at, x0, x1 = crossing(curve)
         bracket = [curve[x] for x in (x0, x1) if x is not None]
         gap = None
+        reference = references[config.j]
         if config.kind != "spa" and at is not None and reference is not None:
             gap = (at[0] - reference[1], at[1] - reference[0])
         counts = [sum(getattr(p, name) for p in bracket) for name in ("frames", "errors")]
@@ -581,10 +592,10 @@ def table_row(entry):
     at_text = "not reached" if at is None else interval_text(*at)
     counts = (str(frames), str(errors), " + ".join(str(p.frame_errors) for _, p in around) or "-")
     if config.kind == "spa":
-        return ("sum-product", "-", "-", "-", "-", "-", at_text, "-", *counts)
+        return (str(config.j), "sum-product", "-", "-", "-", "-", "-", at_text, "-", *counts)
     gap_text = "-" if gap is None else interval_text(*gap)
     settings = (config.window, config.iterations, config.delay, config.beta)
-    return ("windowed min-sum", *map(str, settings), f"{config.scale:g}", at_text, gap_text, *counts)
+    return (str(config.j), "windowed min-sum", *map(str, settings), f"{config.scale:g}", at_text, gap_text, *counts)
 
 
 def rst_table(rows):
@@ -596,39 +607,45 @@ def rst_table(rows):
     return "\n".join(lines)
 
 
+def outcome_text(low, high):
+    if high <= TARGET_GAP_DB:
+        return "meets"
+    if low > TARGET_GAP_DB:
+        return "misses"
+    return "may miss"
+
+
 def report_text(entries, table, elapsed, jobs):
     import textwrap
 
-    base = entries[1]
+    # (4,8) rows first, reference then reset set, then the (3,6) rows
+    wide = [e for e in entries if e[0].j == J_MAX]
+    narrow = [e for e in entries if e[0].j == J_MIN]
+
+    base = wide[1]
     if base[2] is None:
-        verdict = "One of the two decoders did not reach a BER of 1e-4 in the range run, so the gap of the reset set is not known."
+        verdict = "One of the two decoders did not reach a BER of 1e-4 in the range run, so the gap of the reset set at J = 4 is not known."
     else:
         low, high = base[2]
-        if high <= TARGET_GAP_DB:
-            outcome = "meets"
-        elif low > TARGET_GAP_DB:
-            outcome = "misses"
-        else:
-            outcome = "may miss"
         verdict = (
-            f"With the reset set (W = {base[0].window}, I = {base[0].iterations}) the windowed decoder reaches a BER "
-            f"of 1e-4 {interval_text(low, high)} dB after the "
-            f"sum-product decoder, so it {outcome} the required {TARGET_GAP_DB} dB."
+            f"At J = 4 with the reset set (W = {base[0].window}, I = {base[0].iterations}) the windowed decoder "
+            f"reaches a BER of 1e-4 {interval_text(low, high)} dB after the "
+            f"sum-product decoder, so it {outcome_text(low, high)} the required {TARGET_GAP_DB} dB."
         )
-    measured = [e for e in entries[1:] if e[2] is not None]
+    measured = [e for e in wide[1:] if e[2] is not None]
     if measured:
         config, _, gap = min(measured, key=lambda e: e[2][1])[:3]
         verdict += (
-            f" The smallest gap in the study is {interval_text(*gap)} dB, with W = {config.window}, "
+            f" The smallest gap at J = 4 is {interval_text(*gap)} dB, with W = {config.window}, "
             f"I = {config.iterations}, D = {config.delay}, β = {config.beta} and scale {config.scale:g}."
         )
 
     def siblings(key):
-        """Windowed rows that differ from the reset set in key alone, with a crossing."""
+        """Windowed J = 4 rows that differ from the reset set in key alone, with a crossing."""
         fields = [k for k in ("window", "iterations", "delay", "beta", "scale") if k != key]
-        base_config = entries[1][0]
+        base_config = wide[1][0]
         return [
-            e for e in entries[1:]
+            e for e in wide[1:]
             if e[1] is not None and all(getattr(e[0], k) == getattr(base_config, k) for k in fields)
         ]
 
@@ -646,17 +663,35 @@ def report_text(entries, table, elapsed, jobs):
             f" Of the {len(scales)} scales tried, the lowest crossing is at scale {best[0].scale:g}, and "
             f"{'scale' if len(names) == 1 else 'scales'} {listed} {'lies' if len(names) == 1 else 'lie'} within {SCALE_TIE_DB} dB of it."
         )
-    base_config = entries[1][0]
-    for config, _, gap, *_ in entries[2:]:
+    base_config = wide[1][0]
+    for config, _, gap, *_ in wide[2:]:
         if (config.window, config.iterations) == (base_config.window, base_config.iterations) or gap is None:
             continue
         if any(getattr(config, k) != getattr(base_config, k) for k in ("delay", "beta", "scale")):
             continue
         low, high = gap
-        outcome = "meets" if high <= TARGET_GAP_DB else "misses" if low > TARGET_GAP_DB else "may miss"
         verdict += (
             f" With W = {config.window} and I = {config.iterations} the gap is {interval_text(low, high)} dB, "
-            f"so that setting {outcome} the required {TARGET_GAP_DB} dB."
+            f"so that setting {outcome_text(low, high)} the required {TARGET_GAP_DB} dB."
+        )
+
+    base = narrow[1]
+    if base[2] is None:
+        narrow_verdict = (
+            "At J = 3 one of the two decoders did not reach a BER of 1e-4 in the range run, so the gap of the "
+            "reset set on the (3,6) code is not known."
+        )
+    else:
+        low, high = base[2]
+        narrow_verdict = (
+            f"At J = 3 with the reset set the windowed decoder reaches a BER of 1e-4 {interval_text(low, high)} dB "
+            f"after the sum-product decoder on the same (3,6) code, so it {outcome_text(low, high)} the required "
+            f"{TARGET_GAP_DB} dB."
+        )
+    if wide[0][1] is not None and narrow[0][1] is not None:
+        narrow_verdict += (
+            f" The (3,6) sum-product decoder crosses 1e-4 at {interval_text(*narrow[0][1])} dB, against "
+            f"{interval_text(*wide[0][1])} dB for the (4,8) code."
         )
 
     short = []
@@ -664,36 +699,42 @@ def report_text(entries, table, elapsed, jobs):
         for x, point in around:
             if point.frame_errors < WANTED_FRAME_ERRORS:
                 short.append((config, x, point))
+    notes = ""
     if not short:
-        verdict += (
-            f" Every crossing in the table rests on at least {WANTED_FRAME_ERRORS} failed frames at each of "
+        notes += (
+            f"Every crossing in the table rests on at least {WANTED_FRAME_ERRORS} failed frames at each of "
             "the two points around it."
         )
     for config, x, point in short:
         row = "sum-product" if config.kind == "spa" else f"W = {config.window}, I = {config.iterations} windowed"
-        verdict += (
-            f" The point at {x:.2f} dB of the {row} row counts {point.frame_errors} failed "
+        notes += (
+            f" The point at {x:.2f} dB of the J = {config.j} {row} row counts {point.frame_errors} failed "
             f"frame{'s' if point.frame_errors != 1 else ''} in {point.frames} frames, below the "
             f"{WANTED_FRAME_ERRORS} of the rule, because the run stops at {MAX_EXTENDED_FRAMES} frames a point."
         )
-    if entries[0][1] is not None and entries[0][1][0] != entries[0][1][1]:
-        verdict += (
-            " The sum-product curve falls from above 1e-4 to no error within the interval given, so the"
-            " crossing and the gaps are given as intervals."
-        )
+    for reference in (wide[0], narrow[0]):
+        if reference[1] is not None and reference[1][0] != reference[1][1]:
+            notes += (
+                f" The J = {reference[0].j} sum-product curve falls from above 1e-4 to no error within the interval "
+                "given, so its crossing and the gaps to it are given as intervals."
+            )
+    notes = notes.strip()
 
     paragraphs = [
         (
-            f"The study decodes the shipped T = 3 table at M = {STUDY_M} and L = {STUDY_L} "
-            f"(rate {(STUDY_L - TAILS) / (2 * STUDY_L):.4f}) over BPSK and AWGN with the all-zero codeword. "
-            "Every decoder sees the same seeded noise at a given Eb/N0. The reference is a floating-point "
-            f"flooding sum-product decoder on the whole frame, with at most {SPA_ITERATIONS} iterations and an "
-            "early stop on a zero syndrome. It takes unquantized LLRs, and the tail information bits are known "
-            "to it. The other rows are the bit-exact model of the windowed layered offset min-sum decoder with "
-            f"P = {SLOT}, fed with 6-bit LLRs. The quantizer scale is given in LSBs per unit of channel LLR."
+            f"The study decodes two codes at M = {STUDY_M} and L = {STUDY_L} over BPSK and AWGN with the "
+            "all-zero codeword. The (4,8) code is the shipped T = 3 table at J = 4 "
+            f"(rate {dmg_channel.rate(STUDY_L, J_MAX):.4f}), and the (3,6) code is the recommended T = 3 table at "
+            f"J = 3 (rate {dmg_channel.rate(STUDY_L, J_MIN):.4f}). Every decoder of a code sees the same seeded "
+            "noise at a given Eb/N0. The reference of each code is a floating-point "
+            f"flooding sum-product decoder on the whole frame of that code, with at most {SPA_ITERATIONS} "
+            "iterations and an early stop on a zero syndrome. It takes unquantized LLRs, and the tail "
+            "information bits are known to it. The other rows are the bit-exact model of the windowed layered "
+            f"offset min-sum decoder with P = {SLOT}, fed with 6-bit LLRs. The quantizer scale is given in LSBs "
+            "per unit of channel LLR."
         ),
         (
-            "The bit error rate counts the information bits of positions 0 to L−4 only, because the tail "
+            "The bit error rate counts the information bits of positions 0 to L−J only, because the tail "
             f"information bits are known. Each Eb/N0 point runs batches of {BATCH} frames until {WANTED_ERRORS} "
             f"bit errors or {MAX_FRAMES} frames. A curve is stepped by 0.25 dB until it crosses 1e-4 and is then "
             "bisected twice, and again while the point above the crossing has no error. The crossing is "
@@ -708,8 +749,9 @@ def report_text(entries, table, elapsed, jobs):
     ]
     results_intro = (
         "The table below gives the Eb/N0 at which each decoder reaches a BER of 1e-4 and the gap of every "
-        "windowed row to the sum-product row. The first windowed row is the reset set, and each following "
-        f"row changes one setting. Every setting of W and I in the table fits a slot of P = {SLOT} cycles."
+        "windowed row to the sum-product row of the same J. At J = 4 the first windowed row is the reset "
+        "set, and each following row changes one setting. At J = 3 only the reset set is run. Every setting "
+        f"of W and I in the table fits a slot of P = {SLOT} cycles."
     )
     closing = (
         f"The page is written by ``make ber BER_ARGS=--report``, which ran for {elapsed:.0f} s on "
@@ -745,13 +787,17 @@ def report_text(entries, table, elapsed, jobs):
             "",
             fill(verdict),
             "",
+            fill(narrow_verdict),
+            "",
+            fill(notes),
+            "",
             fill(closing),
             "",
         ]
     )
 
 
-HEAD = ("Decoder", "W", "I", "D", "β", "Scale", "Eb/N0 at 1e-4 (dB)", "Gap (dB)", "Frames", "Bit errors", "Frame errors")
+HEAD = ("J", "Decoder", "W", "I", "D", "β", "Scale", "Eb/N0 at 1e-4 (dB)", "Gap (dB)", "Frames", "Bit errors", "Frame errors")
 
 
 # -----------------------------------------------------------------------------
@@ -776,19 +822,13 @@ def check_model_dump(args):
     if len(values) != frames * length * COLS * m:
         raise ValueError(f"{args.dump}: {len(values)} values, header promises {frames * length * COLS * m}")
 
-    if "S" in header:
-        period = dmg_code.header_int(header, "T", args.dump)
-        entries = [int(v) for v in header["S"].split()]
-        if len(entries) != period * DL * COLS or any(not 0 <= v < m for v in entries):
-            raise ValueError(f"{args.dump}: S holds {len(entries)} entries, T = {period} needs {period * DL * COLS}")
-        table = np.array(entries).reshape(period, DL, COLS)
-    else:
-        table, period = dmg_code.load_shipped(m, args.table_file)
+    j = dmg_code.header_j(header, args.dump)
+    table, period = dmg_code.header_table(header, m, args.dump, args.table_file)
     setting = {}
     for key, default in (("W", WINDOW), ("I", ITERATIONS), ("P", SLOT), ("D", DELAY), ("beta", BETA)):
         setting[key] = dmg_code.header_int(header, key, args.dump) if key in header else default
 
-    code = dmg_code.Code(table, period, length, m)
+    code = dmg_code.Code(table, period, length, m, j)
     decoder = WindowedDecoder(code, setting["W"], setting["I"], setting["P"], setting["D"], setting["beta"])
     expected = decoder.decode(llr)
     got = np.array(values, dtype=np.int64).reshape(frames, length, COLS * m)
@@ -799,7 +839,7 @@ def check_model_dump(args):
             failed += 1
             t, b = wrong[0]
             print(f"frame {f}: FAIL, {len(wrong)} posteriors differ, first at position {t} bit {b}: model {got[f, t, b]}, port {expected[f, t, b]}")
-    print(f"{args.dump}: M = {m}, L = {length}, T = {period}, {setting}, {frames} frames, {frames - failed} passed, {failed} failed")
+    print(f"{args.dump}: M = {m}, L = {length}, T = {period}, J = {j}, {setting}, {frames} frames, {frames - failed} passed, {failed} failed")
     return 1 if failed else 0
 
 
@@ -843,59 +883,99 @@ def selftest():
             print(f"FAIL: {what}")
 
     # Flooding decoder against the dense reference
-    for period, ebn0_db, iterations in ((3, 1.0, 3), (1, 2.0, 10), (2, 0.5, 50)):
+    for j, period, ebn0_db, iterations in ((4, 3, 1.0, 3), (4, 1, 2.0, 10), (4, 2, 0.5, 50), (3, 3, 1.0, 3), (3, 2, 0.5, 50)):
         table = rng.integers(0, 8, size=(period, DL, COLS))
-        code = dmg_code.Code(table, period, 16, 8)
+        code = dmg_code.Code(table, period, 16, 8, j)
         h = np.array(code.h_gf2(), dtype=np.int64)
         llr = dmg_channel.channel_llr(rng, (4, code.n_bits), ebn0_db, code.rate)
         got = FloodingDecoder(code, iterations).decode(llr)
         expected = np.array([reference_flooding(h, code.pinned, f, iterations) for f in llr])
-        expect(np.array_equal(got, expected), f"flooding decoder, T = {period}, {iterations} iterations")
+        expect(np.array_equal(got, expected), f"flooding decoder, J = {j}, T = {period}, {iterations} iterations")
 
     # Windowed decoder against the cycle-by-cycle model, one setting per row
     settings = (
-        (3, 16, 6, 2, 16, 5, 1, 1.5),
-        (1, 16, 4, 3, 16, 5, 0, 2.0),
-        (4, 17, 8, 2, 16, 5, 2, 1.0),
-        (2, 16, 5, 2, 16, 7, 1, 1.0),
-        (3, 16, 6, 2, 16, 4, 1, 0.5),
-        (3, 20, 8, 8, 80, 5, 1, 1.0),
+        (4, 3, 16, 6, 2, 16, 5, 1, 1.5),
+        (4, 1, 16, 4, 3, 16, 5, 0, 2.0),
+        (4, 4, 17, 8, 2, 16, 5, 2, 1.0),
+        (4, 2, 16, 5, 2, 16, 7, 1, 1.0),
+        (4, 3, 16, 6, 2, 16, 4, 1, 0.5),
+        (4, 3, 20, 8, 8, 80, 5, 1, 1.0),
+        (3, 3, 16, 8, 2, 16, 5, 1, 1.5),
+        (3, 1, 16, 4, 3, 16, 5, 0, 1.0),
+        (3, 4, 17, 5, 2, 16, 7, 2, 1.0),
+        (3, 2, 16, 8, 4, 48, 5, 1, 0.5),
     )
-    for period, length, window, iterations, slot, delay, beta, ebn0_db in settings:
+    for j, period, length, window, iterations, slot, delay, beta, ebn0_db in settings:
         table = rng.integers(0, 8, size=(period, DL, COLS))
-        code = dmg_code.Code(table, period, length, 8)
+        code = dmg_code.Code(table, period, length, 8, j)
         llr = dmg_channel.quantize(dmg_channel.channel_llr(rng, (2, length, COLS * 8), ebn0_db, code.rate))
         llr[0, 0, :3] = -32
         got = WindowedDecoder(code, window, iterations, slot, delay, beta).decode(llr)
         expected = np.array([reference_decode(code, f, window, iterations, slot, delay, beta) for f in llr])
-        expect(np.array_equal(got, expected), f"windowed decoder, T = {period} W = {window} I = {iterations} D = {delay} beta = {beta}")
+        expect(np.array_equal(got, expected), f"windowed decoder, J = {j}, T = {period} W = {window} I = {iterations} D = {delay} beta = {beta}")
 
-    # Dump check passes a true dump and fails a changed or unparsed one
-    table, period = dmg_code.load_shipped(32)
-    code = dmg_code.Code(table, period, 16, 32)
-    llr = dmg_channel.frames_llr(32, 16, 2, 2.0, SEED_SELFTEST)
-    posteriors = WindowedDecoder(code).decode(llr).reshape(-1)
+        # The (3,6) decoder never reads entries j = 3
+        if j == J_MIN:
+            changed = table.copy()
+            changed[:, 3, :] = (changed[:, 3, :] + 3) % 8
+            other = WindowedDecoder(dmg_code.Code(changed, period, length, 8, j), window, iterations, slot, delay, beta)
+            expect(np.array_equal(other.decode(llr), got), f"windowed decoder at J = 3 reads entries j = 3, T = {period}")
+
+    # Both decoders recover noisy codewords of the reference encoder of each protograph
+    for j in (J_MAX, J_MIN):
+        table, period = (dmg_code.load_shipped if j == J_MAX else dmg_code.load_recommended)(32)
+        code = dmg_code.Code(table, period, 32, 32, j)
+        info = rng.integers(0, 2, size=(4, 32 - code.tails, 32))
+        words = dmg_code.encode(table, period, 32, 32, info, j).reshape(4, 32, COLS * 32)
+        noise = dmg_channel.channel_llr(rng, words.shape, 4.0, code.rate)
+        llr = np.where(words == 1, -noise, noise)
+        hard = (WindowedDecoder(code).decode(dmg_channel.quantize(llr)) < 0).astype(np.uint8)
+        expect(np.array_equal(hard, words), f"windowed decoder recovers codewords at 4 dB, J = {j}")
+        flooding = FloodingDecoder(code).decode(llr.reshape(4, -1)).reshape(words.shape)
+        expect(np.array_equal(flooding, words), f"flooding decoder recovers codewords at 4 dB, J = {j}")
+        expect(code.syndrome_index(words.reshape(4, -1)).sum() == 0, f"codewords of the encoder satisfy H, J = {j}")
+
+    # Dump check passes a true dump and fails a changed or unparsed one, and a wrong J
     with tempfile.TemporaryDirectory() as folder:
         llr_path = pathlib.Path(folder) / "llr.hex"
         dump_path = pathlib.Path(folder) / "post.txt"
+        llr = dmg_channel.frames_llr(32, 16, 2, 2.0, SEED_SELFTEST)
         dmg_channel.write_frames(llr_path, llr, 32, 16, 2.0, SEED_SELFTEST, dmg_channel.SCALE)
-        header = f"// M 32\n// L 16\n// frames 2\n// W {WINDOW}\n// I {ITERATIONS}\n// P {SLOT}\n"
         arguments = argparse.Namespace(dump=str(dump_path), llr=str(llr_path), table_file=str(dmg_code.SHIPPED_FILE))
-        for change, good in ((None, True), ("value", False), ("line", False)):
-            values = [str(v) for v in posteriors]
-            if change == "value":
-                values[700] = str(int(values[700]) + 1)
-            if change == "line":
-                values[5] = "x"
-            dump_path.write_text(header + "\n".join(values) + "\n")
-            try:
-                result = check_model_dump(arguments) == 0
-            except ValueError:
-                result = False
-            expect(result == good, f"dump check with {change or 'no'} change")
+        table, period = dmg_code.load_shipped(32)
+        entries = " ".join(str(v) for v in table.reshape(-1))
+        for j in (J_MAX, J_MIN):
+            code = dmg_code.Code(table, period, 16, 32, j)
+            posteriors = WindowedDecoder(code).decode(llr).reshape(-1)
+            plain = f"// M 32\n// L 16\n// frames 2\n// W {WINDOW}\n// I {ITERATIONS}\n// P {SLOT}\n"
+            listed = f"// M = 32\n// W = {WINDOW}\n// I = {ITERATIONS}\n// D = {DELAY}\n// P = {SLOT}\n// L = 16\n// T = {period}\n"
+            listed += f"// S = {entries}\n// frames = 2\n"
+            own = f"// J = {j}\n"
+            cases = (
+                ("no", plain + own, None, True),
+                ("no, model header", listed + own, None, True),
+                ("no J line", plain, None, j == J_MAX),
+                ("other J", plain + f"// J = {J_MIN + J_MAX - j}\n", None, False),
+                ("J out of range", plain + "// J = 5\n", None, False),
+                ("value", plain + own, "value", False),
+                ("line", plain + own, "line", False),
+            )
+            for what, header, change, good in cases:
+                values = [str(v) for v in posteriors]
+                if change == "value":
+                    values[700] = str(int(values[700]) + 1)
+                if change == "line":
+                    values[5] = "x"
+                dump_path.write_text(header + "\n".join(values) + "\n")
+                try:
+                    result = check_model_dump(arguments) == 0
+                except ValueError:
+                    result = False
+                expect(result == good, f"dump check, J = {j}, {what} change")
 
     # Frame-error rule on hard decisions of the channel alone, which cross 1e-4
     # near 12 dB at this rate
+    table, period = dmg_code.load_shipped(8)
     code = dmg_code.Code(table, period, 16, 8)
 
     def uncoded(llr):
