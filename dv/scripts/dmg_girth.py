@@ -50,6 +50,8 @@ def frame_length(period):
     cycle that touches the frame start and, for each phase, one copy of
     every interior cycle. Cycles at the frame end only lose edges, so they
     are copies of interior ones. 3T + 8 rows leave room for all of these.
+    At J = 3 consecutive row blocks differ by at most 2 and row blocks 2 and
+    up have every edge, so the same rows hold every cycle there too.
     """
     return 3 * period + 8
 
@@ -167,8 +169,13 @@ def has_four_cycle_t1(table, m, j=DL):
     return False
 
 
-def girth_lifted(table, period, m, limit=12, j=DL):
-    """Girth by breadth-first search on the lifted Tanner graph (small M only)."""
+def girth_lifted(table, period, m, limit=12, j=DL, lane_zero=False):
+    """Girth by breadth-first search on the lifted Tanner graph.
+
+    Rotating every circulant by one lane maps the graph onto itself, so with
+    lane_zero set only check 0 of each row block is taken as a root, which
+    makes M = 256 affordable.
+    """
     length = frame_length(period)
     code = dmg_code.Code(table, period, length, m, j)
     n_checks = code.n_checks
@@ -180,7 +187,8 @@ def girth_lifted(table, period, m, limit=12, j=DL):
                 neighbours[n_checks + bit].append(check)
 
     best = limit
-    for root in range(n_checks):
+    roots = range(0, n_checks, m) if lane_zero else range(n_checks)
+    for root in roots:
         depth = {root: 0}
         parent = {root: -1}
         frontier = [root]
@@ -322,14 +330,29 @@ def selftest():
             expect(girth(table, period, m, j=J_MIN) == girth_lifted(table, period, m, j=J_MIN),
                    f"lifted graph disagrees at J = 3, T = {period}, M = {m}, table {table.ravel().tolist()}")
 
+    # Roots at lane 0 alone find the same girth on the lifted graph
+    for j in (DL, J_MIN):
+        for period, m in ((1, 8), (2, 8), (3, 8), (3, 16), (4, 16)):
+            table = rng.integers(0, m, size=(period, DL, COLS))
+            expect(girth_lifted(table, period, m, j=j) == girth_lifted(table, period, m, j=j, lane_zero=True),
+                   f"lane 0 roots disagree, J = {j}, T = {period}, M = {m}, table {table.ravel().tolist()}")
+        for period in (1, 2, 3, 4):
+            table = rng.integers(0, 256, size=(period, DL, COLS))
+            expect(girth(table, period, 256, j=j) == girth_lifted(table, period, 256, j=j, lane_zero=True),
+                   f"lifted graph disagrees, J = {j}, T = {period}, M = 256, table {table.ravel().tolist()}")
+    for m in (8, 32, 256):
+        table, period = dmg_code.load_shipped(m)
+        for j in (DL, J_MIN):
+            expect(girth(table, period, m, j=j) == girth_lifted(table, period, m, j=j, lane_zero=True),
+                   f"lifted graph disagrees on the shipped table, J = {j}, M = {m}")
+
     # Recommended (3,6) tables, as written and as the generator writes them now
     girths = {}
     for m in (8, 32, 256):
         table, period = dmg_code.load_recommended(m)
         girths[m] = girth(table, period, m, j=J_MIN)
         expect(period == RECOMMENDED_J3_T, f"recommended table, M = {m}: T = {period}")
-        if m <= 32:
-            expect(girths[m] == girth_lifted(table, period, m, j=J_MIN), f"lifted graph disagrees on the recommended table, M = {m}")
+        expect(girths[m] == girth_lifted(table, period, m, j=J_MIN, lane_zero=True), f"lifted graph disagrees on the recommended table, M = {m}")
     expect(girths[256] == 0 or girths[256] >= RECOMMENDED_J3_LEAST, f"recommended table, M = 256: girth {girth_text(girths[256])} below 8")
     with tempfile.TemporaryDirectory() as folder:
         fresh = pathlib.Path(folder) / "recommended.svh"
