@@ -48,6 +48,11 @@ class dmg_tb_line_driver;
   bit               dec_enabled = 1;
   dmg_tb_record     slot_record[longint];
 
+  // Last accepted frame, for J changes across a frame boundary
+  bit               accepted_any;
+  int               accepted_j;
+  longint           accepted_end;
+
   // Counter values expected since the last clear
   longint           cadence_expected;
   longint           recon_expected;
@@ -143,6 +148,13 @@ class dmg_tb_line_driver;
     decide(frame, start);
 
     if (frame.fate == FATE_ACCEPTED) begin
+      if (coverage != null) begin
+        coverage.cg_j.sample(frame.set.J, frame.set.T);
+        if (accepted_any) coverage.sample_change(0, accepted_j, frame.set.J, start == accepted_end);
+      end
+      accepted_any  = 1;
+      accepted_j    = frame.set.J;
+      accepted_end  = start + longint'(L) * P;
       first_slot    = (start - base) / grid_p;
       frame.records = new[L];
       for (int t = 0; t < L; t++) begin
@@ -152,7 +164,8 @@ class dmg_tb_line_driver;
         position.L         = L;
         position.W         = frame.set.W;
         position.P         = P;
-        position.tail      = t >= L - TAILS;
+        position.J         = frame.set.J;
+        position.tail      = frame.set.is_tail(t);
         position.reference = start + longint'(t) * P + (position.tail ? TAIL_START : 0);
         frame.records[t]   = position;
         slot_record[first_slot + t] = position;
@@ -184,7 +197,7 @@ class dmg_tb_line_driver;
 
     // Cadence
     for (int t = 0; t < L; t++) begin
-      for (int k = (t >= L - TAILS) ? TAIL_START : 0; k < SLOT_BEATS; k++) begin
+      for (int k = frame.set.is_tail(t) ? TAIL_START : 0; k < SLOT_BEATS; k++) begin
         dmg_tb_beat_t beat;
         beat.extra   = 0;
         beat.junk    = 0;
@@ -267,7 +280,7 @@ class dmg_tb_line_driver;
     int L = frame.L();
     int P = frame.P();
     for (int t = 0; t < L; t++) begin
-      for (int k = (t >= L - TAILS) ? TAIL_START : 0; k < SLOT_BEATS; k++) begin
+      for (int k = frame.set.is_tail(t) ? TAIL_START : 0; k < SLOT_BEATS; k++) begin
         longint cycle = start + longint'(t) * P + k;
         bit     wrong;
         if (!plan.exists(cycle) || plan[cycle].extra) wrong = 1;
@@ -289,6 +302,7 @@ class dmg_tb_line_driver;
   // the queue are abandoned, otherwise the line carries on into the reset.
   function void on_reset(bit keep_line);
     busy             = 0;
+    accepted_any     = 0;
     recon_wait       = 0;
     cadence_expected = 0;
     recon_expected   = 0;

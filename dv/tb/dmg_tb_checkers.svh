@@ -6,6 +6,16 @@
 // Coverage
 // -----------------------------------------------------------------------------
 class dmg_tb_coverage;
+  // Frame edges and J changes
+  localparam int EDGE_BLOCK_0    = 0;
+  localparam int EDGE_BLOCK_1    = 1;
+  localparam int EDGE_BLOCK_2    = 2;
+  localparam int EDGE_LAST_INFO  = 3;
+  localparam int EDGE_FIRST_TAIL = 4;
+  localparam int EDGE_LAST_TAIL  = 5;
+  localparam int CHANGE_DOWN     = 43;
+  localparam int CHANGE_UP       = 34;
+
   covergroup cg_set with function sample(int t, int w, int i, int p, int l, int kind);
     cp_t: coverpoint t {
       bins one   = {1};
@@ -92,7 +102,7 @@ class dmg_tb_coverage;
 
   covergroup cg_code with function sample(int code);
     cp_code: coverpoint code {
-      bins values[] = {[0:7]};
+      bins values[] = {[0:8]};
       bins none     = {15};
     }
   endgroup
@@ -120,7 +130,59 @@ class dmg_tb_coverage;
     cp_new_set:   coverpoint new_set;
   endgroup
 
+  // Protograph of every frame the decoder accepts, and its period
+  covergroup cg_j with function sample(int j, int t);
+    cp_j: coverpoint j {
+      bins three = {3};
+      bins four  = {4};
+    }
+    cp_t: coverpoint t {
+      bins values[] = {[1:4]};
+    }
+    j_by_t: cross cp_j, cp_t;
+  endgroup
+
+  // Output positions at the frame edges: the first row blocks, the last
+  // information position L-J and the first and last tail positions
+  covergroup cg_j_edge with function sample(int j, int edge_kind);
+    cp_j: coverpoint j {
+      bins three = {3};
+      bins four  = {4};
+    }
+    cp_edge: coverpoint edge_kind {
+      bins block_0    = {EDGE_BLOCK_0};
+      bins block_1    = {EDGE_BLOCK_1};
+      bins block_2    = {EDGE_BLOCK_2};
+      bins last_info  = {EDGE_LAST_INFO};
+      bins first_tail = {EDGE_FIRST_TAIL};
+      bins last_tail  = {EDGE_LAST_TAIL};
+    }
+    j_by_edge: cross cp_j, cp_edge;
+  endgroup
+
+  // A J change between two frames of the decoder (line) or the encoder
+  // (coded output), back to back or with a gap
+  covergroup cg_j_change with function sample(int side, int change, bit back_to_back);
+    cp_side: coverpoint side {
+      bins decoder = {0};
+      bins encoder = {1};
+    }
+    cp_change: coverpoint change {
+      bins down = {CHANGE_DOWN};
+      bins up   = {CHANGE_UP};
+    }
+    cp_adjacent: coverpoint back_to_back {
+      bins gap          = {0};
+      bins back_to_back = {1};
+    }
+    side_by_change:     cross cp_side, cp_change;
+    change_by_adjacent: cross cp_change, cp_adjacent;
+  endgroup
+
   function new();
+    cg_j        = new();
+    cg_j_edge   = new();
+    cg_j_change = new();
     cg_pause  = new();
     cg_info   = new();
     cg_set    = new();
@@ -137,6 +199,20 @@ class dmg_tb_coverage;
 
   function void sample_frame(dmg_tb_frame frame);
     cg_frame.sample(int'(frame.data), int'(frame.fate), frame.new_set);
+  endfunction
+
+  // Frame edge of position t of a frame of length L at protograph j
+  function void sample_edge(int j, int t, int L);
+    int edge_kind = -1;
+    if (t <= 2) edge_kind = t;
+    else if (t == L - j) edge_kind = EDGE_LAST_INFO;
+    else if (t == L - j + 1) edge_kind = EDGE_FIRST_TAIL;
+    else if (t == L - 1) edge_kind = EDGE_LAST_TAIL;
+    if (edge_kind >= 0) cg_j_edge.sample(j, edge_kind);
+  endfunction
+
+  function void sample_change(int side, int from, int to, bit back_to_back);
+    if (from != to) cg_j_change.sample(side, 10 * from + to, back_to_back);
   endfunction
 
   function void sample_error(error_kind_e kind);
@@ -156,6 +232,8 @@ class dmg_tb_coverage;
     $display("coverage: sets %0.1f%%, frames %0.1f%%, errors %0.1f%%, outputs %0.1f%%, resets %0.1f%%, codes %0.1f%%",
              cg_set.get_coverage(), cg_frame.get_coverage(), cg_error.get_coverage(),
              cg_output.get_coverage(), cg_reset.get_coverage(), cg_code.get_coverage());
+    $display("coverage: protographs %0.1f%%, frame edges %0.1f%%, protograph changes %0.1f%%",
+             cg_j.get_coverage(), cg_j_edge.get_coverage(), cg_j_change.get_coverage());
     if (VARIANT_A)
       $display("coverage: information pauses %0.1f%%, information frames %0.1f%%", cg_pause.get_coverage(),
                cg_info.get_coverage());
@@ -258,7 +336,10 @@ class dmg_tb_latency;
       dmg_tb_log::check(user[0] == (running.t == 0) && user[1] == running.tail && user[3] == running.flag,
                         $sformatf("%s: TUSER %4b, expected SOF %0b TAIL %0b CADENCE %0b",
                                   running.describe(), user, running.t == 0, running.tail, running.flag));
-      if (coverage != null) coverage.cg_output.sample(running.tail, user[2], user[3], running.t == 0);
+      if (coverage != null) begin
+        coverage.cg_output.sample(running.tail, user[2], user[3], running.t == 0);
+        coverage.sample_edge(running.J, running.t, running.L);
+      end
       if (length == 1) running = null;
       return;
     end

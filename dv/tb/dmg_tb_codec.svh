@@ -45,8 +45,8 @@ class dmg_tb_info_frame;
   function new(dmg_tb_set set, info_kind_e kind = INFO_RANDOM, int offset = 0);
     this.set  = set.copy();
     this.kind = kind;
-    info      = new[set.L - TAILS];
-    accepted  = new[set.L - TAILS];
+    info      = new[set.L - set.tails()];
+    accepted  = new[set.L - set.tails()];
     word      = new[set.L];
     foreach (accepted[p, b]) accepted[p][b] = -1;
     foreach (word[t]) word[t] = '0;
@@ -61,7 +61,7 @@ class dmg_tb_info_frame;
   endfunction
 
   function int info_positions();
-    return set.L - TAILS;
+    return set.L - set.tails();
   endfunction
 
   function bit ends_early(int p, int b);
@@ -100,7 +100,7 @@ class dmg_tb_info_frame;
   endfunction
 
   function int beats_due();
-    return (set.L - TAILS) * SLOT_BEATS + TAILS * (SLOT_BEATS - TAIL_START);
+    return (set.L - set.tails()) * SLOT_BEATS + set.tails() * (SLOT_BEATS - TAIL_START);
   endfunction
 
   function string describe();
@@ -387,7 +387,7 @@ class dmg_tb_coded_monitor;
     relative = cycle - running.sof;
     t        = int'(relative / running.set.P);
     k        = int'(relative % running.set.P);
-    if (t >= running.set.L || k >= SLOT_BEATS || (t >= running.set.L - TAILS && k < TAIL_START)) begin
+    if (t >= running.set.L || k >= SLOT_BEATS || (running.set.is_tail(t) && k < TAIL_START)) begin
       dmg_tb_log::fail($sformatf("%s: coded beat off the cadence at position %0d cycle %0d of its slot",
                                  running.describe(), t, k));
       return;
@@ -437,6 +437,8 @@ class dmg_tb_coded_monitor;
     end else begin
       gap    = frame.sof - previous.sof;
       period = previous.set.P;
+      if (coverage != null)
+        coverage.sample_change(1, previous.set.J, frame.set.J, gap == longint'(previous.set.L) * period);
       least  = longint'(previous.set.L) * period;
       if (!frame.set.same_grid(previous.set)) least = longint'(previous.set.L - 1 + W_MAX + 4) * period;
     end

@@ -141,6 +141,7 @@ class dmg_tb_env;
     write(REG_CFG_P, 32'(set.P));
     write(REG_CFG_L, 32'(set.L));
     write(REG_CFG_T, 32'(set.T));
+    write(REG_CFG_J, 32'(set.J));
     for (int n = 0; n < TABLE_ENTRIES; n++) write(REG_TABLE + 12'(4 * n), 32'(set.entry(n)));
     if (apply) begin
       apply_dec();

@@ -39,6 +39,7 @@ class dmg_tb_set;
   rand int          P;
   rand int          L;
   rand int          T;
+  rand int          J;
   table_kind_e      kind;
   bit               draw_kind = 1;
   int               shift[T_MAX][DL][COLS];
@@ -49,6 +50,7 @@ class dmg_tb_set;
     P inside {[16:255]};
     L inside {[16:512]};
     T inside {[1:T_MAX]};
+    J inside {[J_LEAST:DL]};
   }
 
   constraint c_fit {
@@ -62,6 +64,7 @@ class dmg_tb_set;
     P = 16;
     L = 64;
     T = SHIPPED_T;
+    J = DL;
     fill(TABLE_SHIPPED);
   endfunction
 
@@ -82,6 +85,7 @@ class dmg_tb_set;
         TABLE_TOP:     shift[e][j][c] = M - 1;
         TABLE_EQUAL:   shift[e][j][c] = same;
         TABLE_SHIPPED: shift[e][j][c] = int'(SHIPPED_TABLE[e][j][c]);
+        TABLE_RECOMMENDED: shift[e][j][c] = int'(RECOMMENDED_J3_TABLE[e][j][c]);
         default:       shift[e][j][c] = pick(0, M - 1);
       endcase
     end
@@ -94,6 +98,7 @@ class dmg_tb_set;
     other.P     = P;
     other.L     = L;
     other.T     = T;
+    other.J     = J;
     other.kind  = kind;
     other.shift = shift;
     return other;
@@ -113,7 +118,24 @@ class dmg_tb_set;
     if (T < 1 || T > 4) return STATUS_T_RANGE;
     if ((I - 1) * spacing + W > P) return STATUS_FIT_SLOT;
     if ((I - 1) * spacing + D > P - 1) return STATUS_FIT_WB;
+    if (J < J_LEAST || J > DL) return STATUS_J_RANGE;
     return STATUS_OK;
+  endfunction
+
+  // Last J - 1 positions, whose information column is zero
+  function int tails();
+    return J - 1;
+  endfunction
+
+  function bit is_tail(int t);
+    return t >= L - tails();
+  endfunction
+
+  // Recommended (3,6) table of the build's M and its period
+  function void recommended_j3();
+    J = J_LEAST;
+    T = int'(RECOMMENDED_J3_T);
+    fill(TABLE_RECOMMENDED);
   endfunction
 
   function int entry(int n);
@@ -126,6 +148,7 @@ class dmg_tb_set;
     word[3:0]   = 4'(W);
     word[7:4]   = 4'(I);
     word[10:8]  = 3'(T);
+    word[14:12] = 3'(J);
     word[23:16] = 8'(P);
     return word;
   endfunction
@@ -141,12 +164,13 @@ class dmg_tb_set;
     cfg.P     = P;
     cfg.L     = L;
     cfg.T     = T;
+    cfg.J     = J;
     cfg.shift = shift;
     return cfg;
   endfunction
 
   function string describe();
-    return $sformatf("W=%0d I=%0d P=%0d L=%0d T=%0d table=%s", W, I, P, L, T, kind.name());
+    return $sformatf("W=%0d I=%0d P=%0d L=%0d T=%0d J=%0d table=%s", W, I, P, L, T, J, kind.name());
   endfunction
 endclass
 
@@ -176,6 +200,7 @@ class dmg_tb_record;
   int     L;
   int     W;
   int     P;
+  int     J;
   bit     tail;
   bit     flag;
   longint reference;
@@ -185,8 +210,8 @@ class dmg_tb_record;
   endfunction
 
   function string describe();
-    return $sformatf("frame %0d position %0d of %0d (W=%0d P=%0d, reference cycle %0d)",
-                     frame, t, L, W, P, reference);
+    return $sformatf("frame %0d position %0d of %0d (W=%0d P=%0d J=%0d, reference cycle %0d)",
+                     frame, t, L, W, P, J, reference);
   endfunction
 endclass
 
@@ -376,7 +401,7 @@ class dmg_tb_stimulus;
 
   // Random codeword of the frame's set
   function void codeword(dmg_tb_set set, output position_t word[]);
-    column_t info[] = new[set.L - TAILS];
+    column_t info[] = new[set.L - set.tails()];
     foreach (info[t]) begin
       for (int k = 0; k < M; k += 32) begin
         bit [31:0] bits = $urandom();

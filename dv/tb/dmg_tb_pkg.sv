@@ -23,6 +23,13 @@ package dmg_tb_pkg;
   localparam int SOFT_WIDTH  = 8 * LANES;
   localparam int LINE_WIDTH  = 6 * LANES;
 
+  // ---------------------------------------------------------------------------
+  // Protographs
+  // ---------------------------------------------------------------------------
+  // J = 4 is the (4,8) protograph of release 1.0, J = 3 the (3,6) protograph
+  localparam int J_LEAST     = 3;
+  localparam int J_REGISTER  = 7;
+
 `ifdef DMG_VARIANT_A
   localparam bit VARIANT_A   = 1'b1;
   localparam int OUT_WIDTH   = HARD_LANES;
@@ -65,9 +72,14 @@ package dmg_tb_pkg;
   localparam bit [11:0] REG_CNT_ENC_LAST    = 12'h09C;
   localparam bit [11:0] REG_TABLE           = 12'h100;
 
+  localparam bit [11:0] REG_CFG_J           = 12'h034;
+
   localparam int        TABLE_ENTRIES       = 32;
   localparam bit [31:0] ID_EXPECTED         = 32'h444D_4701;
-  localparam bit [31:0] VERSION_EXPECTED    = 32'h0000_0100;
+  localparam bit [31:0] VERSION_EXPECTED    = 32'h0000_0101;
+
+  // DEC_ACTIVE and ENC_ACTIVE fields
+  localparam bit [31:0] ACTIVE_MASK         = 32'h00FF_77FF;
 
   // STATUS fields
   localparam int        STATUS_DEC_PENDING  = 8;
@@ -92,6 +104,7 @@ package dmg_tb_pkg;
   localparam int        STATUS_T_RANGE      = 5;
   localparam int        STATUS_FIT_SLOT     = 6;
   localparam int        STATUS_FIT_WB       = 7;
+  localparam int        STATUS_J_RANGE      = 8;
   localparam int        STATUS_NONE         = 15;
 
   // ---------------------------------------------------------------------------
@@ -102,7 +115,8 @@ package dmg_tb_pkg;
     TABLE_ZERO,
     TABLE_TOP,
     TABLE_EQUAL,
-    TABLE_SHIPPED
+    TABLE_SHIPPED,
+    TABLE_RECOMMENDED
   } table_kind_e;
 
   typedef enum int {
@@ -168,6 +182,11 @@ package dmg_tb_pkg;
   function automatic int pick(int low, int high);
     return low + int'($urandom_range(high - low));
   endfunction
+
+  // ---------------------------------------------------------------------------
+  // Recommended (3,6) table
+  // ---------------------------------------------------------------------------
+  `include "dmg_recommended_j3.svh"
 
   // ---------------------------------------------------------------------------
   // Classes

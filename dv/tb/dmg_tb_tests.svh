@@ -104,7 +104,7 @@ class dmg_t1_smoke extends dmg_tb_test;
     env.send(frame(set, env.stimulus.has_noise() ? DATA_NOISY : DATA_CODEWORD));
     env.took(set);
     env.wait_quiet();
-    env.expect_reg(REG_DEC_ACTIVE, set.active_word(), 32'h00FF_07FF, "applied set");
+    env.expect_reg(REG_DEC_ACTIVE, set.active_word(), ACTIVE_MASK, "applied set");
     env.expect_reg(REG_DEC_ACTIVE_L, set.active_length(), 32'h0000_03FF, "applied length");
     env.check_counters("smoke");
   endtask
@@ -349,12 +349,12 @@ class dmg_t_cadence extends dmg_tb_test;
 
     // One error per frame, frames back to back
     env.send(frame(set, DATA_CODEWORD, 0, 1));
-    env.send(faulty(set, ERR_MISSING_BEAT, pick(1, L - 4), pick(0, 15)));
+    env.send(faulty(set, ERR_MISSING_BEAT, pick(1, L - set.tails() - 1), pick(0, 15)));
     env.send(faulty(set, ERR_MISSING_BEAT, 0, pick(1, 15)));
     env.send(faulty(set, ERR_MISSING_BEAT, L - 1, pick(8, 15)));
     env.send(faulty(set, ERR_EXTRA_BEAT, pick(0, L - 1), pick(16, 23)));
-    env.send(faulty(set, ERR_TAIL_EARLY, L - pick(1, 3), pick(0, 7)));
-    env.send(faulty(set, ERR_SOF_INSIDE, pick(1, L - 4), pick(0, 15)));
+    env.send(faulty(set, ERR_TAIL_EARLY, L - pick(1, set.tails()), pick(0, 7)));
+    env.send(faulty(set, ERR_SOF_INSIDE, pick(1, L - set.tails() - 1), pick(0, 15)));
     env.send(faulty(set, ERR_SOF_INSIDE, 0, pick(1, 15)));
     env.send(faulty(set, ERR_TLAST_EARLY, pick(0, L - 2), pick(8, 15)));
     env.send(faulty(set, ERR_TLAST_MISSING, L - 1, 15));
@@ -541,7 +541,7 @@ class dmg_t_reconfig extends dmg_tb_test;
     env.send(frame(next, DATA_CODEWORD));
     env.took(next);
     env.wait_quiet();
-    env.expect_reg(REG_DEC_ACTIVE, next.active_word(), 32'h00FF_07FF, "replaced pending set");
+    env.expect_reg(REG_DEC_ACTIVE, next.active_word(), ACTIVE_MASK, "replaced pending set");
     env.check_counters("APPLY while pending");
   endtask
 endclass
@@ -594,7 +594,7 @@ class dmg_t_reset extends dmg_tb_test;
     dmg_tb_log::check(env.apb.last_access == cut + hold,
                       $sformatf("access phase at cycle %0d, reset released at %0d", env.apb.last_access,
                                 cut + hold));
-    env.expect_reg(REG_DEC_ACTIVE, shipped.active_word(), 32'h00FF_07FF, "set after reset");
+    env.expect_reg(REG_DEC_ACTIVE, shipped.active_word(), ACTIVE_MASK, "set after reset");
     env.configure(other);
     env.send(frame(other, DATA_CODEWORD));
     env.send(frame(other, DATA_CODEWORD));
@@ -677,7 +677,8 @@ class dmg_t_regs extends dmg_tb_test;
     env.expect_reg(REG_CFG_P, 16, '1, "CFG_P");
     env.expect_reg(REG_CFG_L, 64, '1, "CFG_L");
     env.expect_reg(REG_CFG_T, 3, '1, "CFG_T");
-    env.expect_reg(REG_DEC_ACTIVE, 32'h0010_0328, '1, "DEC_ACTIVE");
+    env.expect_reg(REG_CFG_J, 4, '1, "CFG_J");
+    env.expect_reg(REG_DEC_ACTIVE, 32'h0010_4328, '1, "DEC_ACTIVE");
     env.expect_reg(REG_DEC_ACTIVE_L, 64, '1, "DEC_ACTIVE_L");
     for (int k = 0; k < 8; k++) env.expect_reg(REG_CNT_POSITIONS + 12'(4 * k), 0, '1, "counter");
     for (int n = 0; n < TABLE_ENTRIES; n++)
@@ -685,8 +686,9 @@ class dmg_t_regs extends dmg_tb_test;
   endtask
 
   task read_write();
-    bit [11:0] addr[6]  = '{REG_CFG_W, REG_CFG_I, REG_CFG_P, REG_CFG_L, REG_CFG_T, REG_IRQ_ENABLE};
-    bit [31:0] width[6] = '{32'hF, 32'hF, 32'hFF, 32'h3FF, 32'h7, 32'h3F};
+    bit [11:0] addr[7]  = '{REG_CFG_W, REG_CFG_I, REG_CFG_P, REG_CFG_L, REG_CFG_T, REG_CFG_J,
+                            REG_IRQ_ENABLE};
+    bit [31:0] width[7] = '{32'hF, 32'hF, 32'hFF, 32'h3FF, 32'h7, 32'h7, 32'h3F};
     for (int round = 0; round < 3; round++) begin
       foreach (addr[k]) begin
         bit [31:0] value = round == 0 ? '1 : $urandom();
@@ -727,7 +729,7 @@ class dmg_t_regs extends dmg_tb_test;
   endtask
 
   task errors();
-    bit [11:0] unmapped[10] = '{12'h038, 12'h034, 12'h03C, 12'h050, 12'h07C, 12'h0A0, 12'h0FC,
+    bit [11:0] unmapped[10] = '{12'h038, 12'h0E0, 12'h03C, 12'h050, 12'h07C, 12'h0A0, 12'h0FC,
                                 12'h180, 12'h200, 12'hFFC};
     bit [11:0] readonly[8]  = '{REG_ID, REG_PARAM, REG_STATUS, REG_VERSION, REG_DEC_ACTIVE,
                                 REG_DEC_ACTIVE_L, REG_ENC_ACTIVE, REG_ENC_ACTIVE_L};

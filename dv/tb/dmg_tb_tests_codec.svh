@@ -171,7 +171,7 @@ class dmg_t_codec_tlast extends dmg_tb_codec_test;
     start_codec();
     codec.coded.loop = 1;
     apply_encoder(set, 1);
-    last_position = set.L - TAILS - 1;
+    last_position = set.L - set.tails() - 1;
 
     // A late beat inside the frame, and one in the last position
     one = info_frame(set);
@@ -293,7 +293,7 @@ class dmg_t_codec_reset extends dmg_tb_codec_test;
 
     // Reset in the middle of a late beat's wait and with a missing TLAST dropping
     one = info_frame(env.applied);
-    one.late_position = pick(2, env.applied.L - TAILS - 1);
+    one.late_position = pick(2, env.applied.L - env.applied.tails() - 1);
     one.late_beat     = pick(0, INFO_BEATS - 1);
     codec.driver.send(one);
     while (one.sof < 0 || now() <= one.cutoff(one.late_position)) env.cycles(1);
@@ -326,7 +326,7 @@ class dmg_t_codec_random extends dmg_tb_codec_test;
     dmg_tb_info_frame one  = info_frame(set, pick(0, 3) == 0 ? INFO_WALKING : INFO_RANDOM, pick(0, M - 1),
                                         pick(0, 60));
     int               draw = pick(0, 9);
-    int               last_position = set.L - TAILS - 1;
+    int               last_position = set.L - set.tails() - 1;
     if (draw == 0) begin
       one.late_position = pick(1, last_position);
       one.late_beat     = pick(0, INFO_BEATS - 1);

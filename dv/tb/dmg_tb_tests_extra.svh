@@ -201,7 +201,7 @@ class dmg_t_dec_enable extends dmg_tb_extra_test;
     one = frame(set, DATA_CODEWORD, 0, 1);
     env.send(one);
     two = frame(set, DATA_CODEWORD);
-    two.errors.push_back(error(ERR_MISSING_BEAT, pick(set.L / 2, set.L - 4), pick(0, 15)));
+    two.errors.push_back(error(ERR_MISSING_BEAT, pick(set.L / 2, set.L - set.tails() - 1), pick(0, 15)));
     env.send(two);
     env.took(set);
     env.wait_started(two);
