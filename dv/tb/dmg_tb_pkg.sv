@@ -28,7 +28,6 @@ package dmg_tb_pkg;
   // ---------------------------------------------------------------------------
   // J = 4 is the (4,8) protograph of release 1.0, J = 3 the (3,6) protograph
   localparam int J_LEAST     = 3;
-  localparam int J_REGISTER  = 7;
 
 `ifdef DMG_VARIANT_A
   localparam bit VARIANT_A   = 1'b1;
@@ -201,5 +200,6 @@ package dmg_tb_pkg;
   `include "dmg_tb_tests_counters.svh"
   `include "dmg_tb_tests_codec.svh"
   `include "dmg_tb_tests_tables.svh"
+  `include "dmg_tb_tests_j.svh"
 
 endpackage

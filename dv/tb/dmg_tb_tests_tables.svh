@@ -123,6 +123,6 @@ function automatic dmg_tb_test make_tables_test(string name, dmg_tb_env env);
   dmg_t_tables tables;
   case (name)
     "t_tables": begin tables = new(env); return tables; end
-    default:    return null;
+    default:    return make_j_test(name, env);
   endcase
 endfunction
