@@ -62,77 +62,112 @@ The tests below run from ``dv/tests.list`` on fixed seeds, mostly at
 M = 32, with smoke and target runs at M = 256, and random runs and t_regs
 at M = 8.
 
-=============== ===================================================================== ==================
-Test            Stimulus                                                              Specification
-=============== ===================================================================== ==================
-t1_smoke        reset set with T = 1, two codeword frames                             5, 6, 7
-t_all_t         T = 1 to 4 with random tables and fitting W, I, P, L                  3, 5
-t_tables        T = 1 to 4, each on its own grid against the shipped, random, zero,   3, 8.1, 8.2
-                M−1 and all-equal table, switched back to back at frame
-                boundaries, then one frame of L = 128 to 511
-t_random        random fitting sets, noisy frames at several Eb/N0, gaps              5, 6, 8
-t_corners       first row blocks and tails, shifts 0 and M−1, equal tables,           5, 6, 7
-                saturated and zero LLRs, P = 16 and 17, W = 4 with I = 1,
-                L = 16 with W = 8, W = 8 with I = 8, a start of frame while the
-                previous frame is in the window
-t_target        64 back-to-back frames of L = 64 at W = 6, I = 2, P = 16 and again    5.3
-                at the reset set, no slot dropped, latency min and max reported
-t_cadence       every cadence error of 9.1, also next to a frame boundary             9.1
-t_reconfig      APPLY in mid-frame changing the table, I, W or P, gap-free and        8
-                with a gap, APPLY in the cycle of a start of frame
-t_reset         reset in mid-traffic at the reset set and at a restored set, an       8.4, 10
-                ignored access phase, a setup phase and a start of frame in the
-                first cycle after reset
-t_regs          every register (VERSION included), PSTRB, PSLVERR on unlisted         Interface 3, 4
-                addresses and on writes to every read-only register, W1C,
-                counter clears against increments, every refusal code, APPLY
-                while pending
-t_counters      counters, STATUS and IRQ_STATUS read back to back through cadence     Interface 3, 4.6
-                errors, UNSAT positions and reconfiguration drops, clearing and
-                W1C writes one cycle before, with and after an event, a start of
-                frame in the idle cycle, a drop in the last cycle before idle
-t_random_init   the design starts from random flop values                             10
-t_sync_set      SYNC_SET with and without the new-set bit, W or P changes             8.2, 8.3
-t_dec_enable    DEC_EN cleared with a frame in flight and set again                   Interface 4.5
-t_apply_race    APPLY_DEC one cycle before, in and after the start-of-frame cycle,    Interface 4.1, 4.2
-                with and without a pending set
-t_m8            random fitting sets at M = 8                                          5, 6
-=============== ===================================================================== ==================
+================ ===================================================================== ==================
+Test             Stimulus                                                              Specification
+================ ===================================================================== ==================
+t1_smoke         reset set with T = 1, two codeword frames                             5, 6, 7
+t_all_t          T = 1 to 4 with random tables and fitting W, I, P, L and J            3, 5
+t_tables         T = 1 to 4, each on its own grid against the shipped, random, zero,   3, 8.1, 8.2
+                 M−1 and all-equal table, switched back to back at frame
+                 boundaries, then one frame of L = 128 to 511
+t_random         random fitting sets with J drawn, noisy frames at several Eb/N0,      5, 6, 8
+                 gaps
+t_corners        first row blocks and tails, shifts 0 and M−1, equal tables,           5, 6, 7
+                 saturated and zero LLRs, P = 16 and 17, W = 4 with I = 1,
+                 L = 16 with W = 8, W = 8 with I = 8, a start of frame while the
+                 previous frame is in the window
+t_target         64 back-to-back frames of L = 64 at W = 6, I = 2, P = 16 and again    5.3
+                 at the reset set, no slot dropped, latency min and max reported
+t_cadence        every cadence error of 9.1, also next to a frame boundary             9.1
+t_reconfig       APPLY in mid-frame changing the table, I, W or P, gap-free and        8
+                 with a gap, APPLY in the cycle of a start of frame
+t_reset          reset in mid-traffic at the reset set and at a restored set, an       8.4, 10
+                 ignored access phase, a setup phase and a start of frame in the
+                 first cycle after reset
+t_regs           every register (VERSION and CFG_J included), PSTRB, PSLVERR on        Interface 3, 4
+                 unlisted addresses and on writes to every read-only register, W1C,
+                 counter clears against increments, every refusal code, APPLY
+                 while pending
+t_counters       counters, STATUS and IRQ_STATUS read back to back through cadence     Interface 3, 4.6
+                 errors, UNSAT positions and reconfiguration drops, clearing and
+                 W1C writes one cycle before, with and after an event, a start of
+                 frame in the idle cycle, a drop in the last cycle before idle
+t_random_init    the design starts from random flop values                             10
+t_sync_set       SYNC_SET with and without the new-set bit, W or P changes             8.2, 8.3
+t_dec_enable     DEC_EN cleared with a frame in flight and set again                   Interface 4.5
+t_apply_race     APPLY_DEC one cycle before, in and after the start-of-frame cycle,    Interface 4.1, 4.2
+                 with and without a pending set
+t_m8             random fitting sets with J drawn at M = 8                             5, 6
+t_j_change       APPLY_DEC of another J at a random cycle inside a frame, J 4 to 3     3, 8.1, 8.2
+                 and 3 to 4 back to back and after one or two empty slots, J alone
+                 and J with L, I and T, DEC_ACTIVE read inside the frame and after
+                 the next start of frame
+t_j_back_to_back frames of J = 4, 3, 4, 3 and 4 back to back at L = 16, W = 8,         3, 8.1
+                 P = 16, each set applied inside the frame before, every start and
+                 APPLY cycle checked
+t_j_tails        (3,6) frames at L = 16 and 512 on the recommended table, a missing    3, 4, 9.1
+                 beat of position L−3 and early tail beats of positions L−2 and
+                 L−1, early TLAST in a tail, L = 512 taken back to back
+t_j_first_blocks (3,6) frames whose positions 0 to 2 carry flipped, weak, random or    3, 7.2
+                 zero values, on the recommended and random tables with I = 1 and
+                 2, clean codewords with CNT_UNSAT and CNT_UNSAT_POS read as zero
+t_j_shifts       J = 3 with shifts all 0, all M−1 and all equal (also at T = 1),       3
+                 codeword, saturated, random and zero frames back to back
+t_j_llr          J = 3 with saturated codewords, every value +31, −32 or 0, zero       6, 7
+                 values in the first and tail positions only, and saturated values
+                 against the codeword's sign, at L = 16 and 64
+t_j_reset        reset inside a (3,6) frame, a CFG_J read set up in the first cycle    8.4, 10,
+                 after it, (3,6) frames at exact latency after it, then a reset-set    Interface 5
+                 start of frame and a CFG_J write in the first cycle after a reset
+t_j_regs         CFG_J reset value 4, read and write of every value, bits above 2:0    Interface 3,
+                 and byte strobes, APPLY_DEC refusing J = 0, 1, 2, 5, 6 and 7 with     Codec 9.2
+                 J_RANGE (8), each earlier code winning over a bad J, a pending set
+                 kept by a J_RANGE refusal, DEC_ACTIVE and on variant A ENC_ACTIVE
+                 bits 14:12, APPLY_ENC refusing J, VERSION 0x00000101
+================ ===================================================================== ==================
 
 The variant A tests below run on the variant A build (the word ``codec`` in
 ``dv/tests.list``), mostly at M = 32, with one run at M = 256 and two at
-M = 8. t1_smoke and t_regs also run on that build, t_regs at M = 32 and 8. Every information beat
+M = 8. t1_smoke, t_regs, t_j_regs and t_j_reset also run on that build, t_regs and t_j_regs at
+M = 32 and 8. Every information beat
 is held until TREADY takes it, with random pauses between and inside
 frames.
 
-=============== ===================================================================== ==================
-Test            Stimulus                                                              Specification
-=============== ===================================================================== ==================
-t_codec_walk    a random set on both sides, walking-one frames and one random         3, 4, 7.4, 11
-                frame looped into the decoder, every decision compared
-t_codec_tlast   late beats inside a frame and in its last information position,       11.6, 11.7
-                early TLAST also on the first beat, missing TLAST with 1 to 12
-                excess beats, an early and a due TLAST on a late beat
-t_codec_reset   reset with the encoder, the buffer and the decoder busy, with a       10, 11.8,
-                full buffer, after a late beat and while excess beats are dropped,    Interface 5
-                then an APB read set up, an information beat and a line start of
-                frame in the first cycle after it
-t_codec_random  random sets drawn for APPLY_ENC and APPLY_DEC (together or apart),    8.3, 11.4,
-                applied at a frame boundary or inside the last frame of the set       11.8
-                before, random, walking and faulty frames looped with SYNC_SET
-                through a constant magnitude or a noise case, ENC_EN low for a
-                while between frames
-t_codec_regs    encoder registers after reset, every refusal code of APPLY_ENC and    11.4, 11.8,
-                of both APPLY bits, APPLY_ENC while pending, ENC_EN = 0 holding       Interface 3, 4.7
-                the first beat and releasing it one cycle after the write,
-                APPLY_ENC in and one cycle before the cycle of a first beat
-=============== ===================================================================== ==================
+================ ===================================================================== ==================
+Test             Stimulus                                                              Specification
+================ ===================================================================== ==================
+t_codec_walk     a random set on both sides, walking-one frames and one random         3, 4, 7.4, 11
+                 frame looped into the decoder, every decision compared
+t_codec_tlast    late beats inside a frame and in its last information position,       11.6, 11.7
+                 early TLAST also on the first beat, missing TLAST with 1 to 12
+                 excess beats, an early and a due TLAST on a late beat
+t_codec_reset    reset with the encoder, the buffer and the decoder busy, with a       10, 11.8,
+                 full buffer, after a late beat and while excess beats are dropped,    Interface 5
+                 then an APB read set up, an information beat and a line start of
+                 frame in the first cycle after it
+t_codec_random   random sets with J drawn for APPLY_ENC and APPLY_DEC (together or      8.3, 11.4,
+                 apart), applied at a frame boundary or inside the last frame of the   11.8
+                 set before, random, walking and faulty frames looped with SYNC_SET
+                 through a constant magnitude or a noise case, ENC_EN low for a
+                 while between frames
+t_codec_regs     encoder registers after reset, every refusal code of APPLY_ENC and    11.4, 11.8,
+                 of both APPLY bits, APPLY_ENC while pending, ENC_EN = 0 holding       Interface 3, 4.7
+                 the first beat and releasing it one cycle after the write,
+                 APPLY_ENC in and one cycle before the cycle of a first beat
+t_codec_j_change J = 4, 3, 4, 3 and 4 applied with APPLY_ENC and APPLY_DEC inside the  3, 8.3, 11.4,
+                 last frame of the set before (the last change at a frame boundary     11.5
+                 after the coded output went quiet), frames looped with SYNC_SET,
+                 ENC_ACTIVE read inside the frame and after the take
+t_codec_j_tails  (3,6) frames at L = 16 and 512 with TLAST due on beat 3 of position   4, 11.5,
+                 L−3, early inside the frame and one beat before the due beat,         11.7
+                 missing with 1 to 8 excess beats, and a late beat on position L−3
+================ ===================================================================== ==================
 
 3 Cover Points
 ==============
 
-The top-level testbench samples the eight covergroups listed below, and
-``make coverage`` requires every one of their 112 bins to be hit in the
+The top-level testbench samples the eleven covergroups listed below, and
+``make coverage`` requires every one of their 161 bins to be hit in the
 merged data of its runs, unless an exclusion with its reason leaves the bin
 out. Verilator returns 0 from ``get_coverage()``, so the figures that a run
 prints at its end are not used, and the bins are read from the merged
@@ -149,11 +184,19 @@ cg_frame    data kind (codeword, noisy, zero, saturated, random), fate          
 cg_error    every cadence error kind                                             10
 cg_output   tail, UNSAT and CADENCE flags, first position, tail by UNSAT         12
 cg_reset    reset while idle and under traffic                                   2
-cg_code     every APPLY status code and the code before the first APPLY          9
+cg_code     every APPLY status code (J_RANGE included) and the code before the   10
+            first APPLY
 cg_pause    information beat after a pause or at once, at a frame start and      8
             inside a frame, place by pause
 cg_info     TLAST due, early or missing, late beat or none, a TLAST honoured     8
             on a late beat, new-set mark of the coded frame
+cg_j        J of every frame the decoder accepts (3 and 4), T (1 to 4), J by T  14
+cg_j_edge   J by frame edge of every output position: row blocks 0, 1 and 2,    20
+            the last information position L−J, the first tail position L−J+1
+            and the last position L−1
+cg_j_change a J change between two frames, 4 to 3 and 3 to 4, at the decoder    14
+            (accepted line frames) and the encoder (coded frames), back to back
+            or with a gap, change by side and change by adjacency
 =========== ==================================================================== ====
 
 4 Encoder Cases
