@@ -128,10 +128,9 @@ t_j_regs         CFG_J reset value 4, read and write of every value, bits above 
 
 The variant A tests below run on the variant A build (the word ``codec`` in
 ``dv/tests.list``), mostly at M = 32, with one run at M = 256 and two at
-M = 8. t1_smoke, t_regs, t_j_regs and t_j_reset also run on that build, t_regs and t_j_regs at
-M = 32 and 8. Every information beat
-is held until TREADY takes it, with random pauses between and inside
-frames.
+M = 8. t1_smoke, t_regs, t_j_regs and t_j_reset also run on that build,
+t_regs and t_j_regs at M = 32 and 8. Every information beat is held until
+TREADY takes it, with random pauses between and inside frames.
 
 ================ ===================================================================== ==================
 Test             Stimulus                                                              Specification
@@ -145,7 +144,7 @@ t_codec_reset    reset with the encoder, the buffer and the decoder busy, with a
                  full buffer, after a late beat and while excess beats are dropped,    Interface 5
                  then an APB read set up, an information beat and a line start of
                  frame in the first cycle after it
-t_codec_random   random sets with J drawn for APPLY_ENC and APPLY_DEC (together or      8.3, 11.4,
+t_codec_random   random sets with J drawn for APPLY_ENC and APPLY_DEC (together or     8.3, 11.4,
                  apart), applied at a frame boundary or inside the last frame of the   11.8
                  set before, random, walking and faulty frames looped with SYNC_SET
                  through a constant magnitude or a noise case, ENC_EN low for a
@@ -173,31 +172,31 @@ out. Verilator returns 0 from ``get_coverage()``, so the figures that a run
 prints at its end are not used, and the bins are read from the merged
 coverage data instead (Deming-LDPC Coverage Results, section 1).
 
-=========== ==================================================================== ====
-Group       Points                                                               Bins
-=========== ==================================================================== ====
-cg_set      T, W and I values, P and L classes, table kind (shipped, random,     52
-            zero and M−1 shifts, all equal), T by table kind
-cg_frame    data kind (codeword, noisy, zero, saturated, random), fate           11
-            (accepted, dropped for a cadence error or for reconfiguration,
-            ignored), new-set bit
-cg_error    every cadence error kind                                             10
-cg_output   tail, UNSAT and CADENCE flags, first position, tail by UNSAT         12
-cg_reset    reset while idle and under traffic                                   2
-cg_code     every APPLY status code (J_RANGE included) and the code before the   10
-            first APPLY
-cg_pause    information beat after a pause or at once, at a frame start and      8
-            inside a frame, place by pause
-cg_info     TLAST due, early or missing, late beat or none, a TLAST honoured     8
-            on a late beat, new-set mark of the coded frame
-cg_j        J of every frame the decoder accepts (3 and 4), T (1 to 4), J by T  14
-cg_j_edge   J by frame edge of every output position: row blocks 0, 1 and 2,    20
-            the last information position L−J, the first tail position L−J+1
-            and the last position L−1
-cg_j_change a J change between two frames, 4 to 3 and 3 to 4, at the decoder    14
-            (accepted line frames) and the encoder (coded frames), back to back
-            or with a gap, change by side and change by adjacency
-=========== ==================================================================== ====
+============ ==================================================================== ====
+Group        Points                                                               Bins
+============ ==================================================================== ====
+cg_set       T, W and I values, P and L classes, table kind (shipped, random,     52
+             zero and M−1 shifts, all equal), T by table kind
+cg_frame     data kind (codeword, noisy, zero, saturated, random), fate           11
+             (accepted, dropped for a cadence error or for reconfiguration,
+             ignored), new-set bit
+cg_error     every cadence error kind                                             10
+cg_output    tail, UNSAT and CADENCE flags, first position, tail by UNSAT         12
+cg_reset     reset while idle and under traffic                                   2
+cg_code      every APPLY status code (J_RANGE included) and the code before the   10
+             first APPLY
+cg_pause     information beat after a pause or at once, at a frame start and      8
+             inside a frame, place by pause
+cg_info      TLAST due, early or missing, late beat or none, a TLAST honoured     8
+             on a late beat, new-set mark of the coded frame
+cg_j         J of every frame the decoder accepts (3 and 4), T (1 to 4), J by T   14
+cg_j_edge    J by frame edge of every output position: row blocks 0, 1 and 2,     20
+             the last information position L−J, the first tail position L−J+1
+             and the last position L−1
+cg_j_change  a J change between two frames, 4 to 3 and 3 to 4, at the decoder     14
+             (accepted line frames) and the encoder (coded frames), back to back
+             or with a gap, change by side and change by adjacency
+============ ==================================================================== ====
 
 4 Encoder Cases
 ===============
