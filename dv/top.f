@@ -1,7 +1,6 @@
 -f rtl/dmg_rx.f
 -f dv/model/model.f
 +incdir+dv/tb
-+incdir+dv/tests/cases
 dv/tb/dmg_tb_if.sv
 dv/tb/dmg_tb_pkg.sv
 dv/tb/dmg_tb_stream_check.sv

@@ -2,7 +2,6 @@
 -f dv/model/model.f
 +define+DMG_VARIANT_A
 +incdir+dv/tb
-+incdir+dv/tests/cases
 dv/tb/dmg_tb_if.sv
 dv/tb/dmg_tb_pkg.sv
 dv/tb/dmg_tb_stream_check.sv

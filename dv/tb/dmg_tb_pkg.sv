@@ -185,7 +185,8 @@ package dmg_tb_pkg;
   // ---------------------------------------------------------------------------
   // Recommended (3,6) table
   // ---------------------------------------------------------------------------
-  `include "dmg_recommended_j3.svh"
+  // Named from dv/tb, so that every file list that builds this package finds it
+  `include "../tests/cases/dmg_recommended_j3.svh"
 
   // ---------------------------------------------------------------------------
   // Classes
