@@ -103,16 +103,17 @@ t_j_change       APPLY_DEC of another J at a random cycle inside a frame, J 4 to
                  and J with L, I and T, DEC_ACTIVE read inside the frame and after
                  the next start of frame
 t_j_back_to_back frames of J = 4, 3, 4, 3 and 4 back to back at L = 16, W = 8,         3, 8.1
-                 P = 16, each set applied inside the frame before, every start and
-                 APPLY cycle checked
+                 P = 16 and T = 3, 3, 1, 4 and 2, each set applied inside the frame
+                 before, every start and APPLY cycle checked
 t_j_tails        (3,6) frames at L = 16 and 512 on the recommended table, a missing    3, 4, 9.1
                  beat of position L−3 and early tail beats of positions L−2 and
                  L−1, early TLAST in a tail, L = 512 taken back to back
 t_j_first_blocks (3,6) frames whose positions 0 to 2 carry flipped, weak, random or    3, 7.2
                  zero values, on the recommended and random tables with I = 1 and
                  2, clean codewords with CNT_UNSAT and CNT_UNSAT_POS read as zero
-t_j_shifts       J = 3 with shifts all 0, all M−1 and all equal (also at T = 1),       3
-                 codeword, saturated, random and zero frames back to back
+t_j_shifts       J = 3 with shifts all 0 (T = 1), all M−1 (T = 2) and all equal        3
+                 (T = 3 and 4), codeword, saturated, random and zero frames back
+                 to back
 t_j_llr          J = 3 with saturated codewords, every value +31, −32 or 0, zero       6, 7
                  values in the first and tail positions only, and saturated values
                  against the codeword's sign, at L = 16 and 64

@@ -124,6 +124,11 @@ class dmg_t_j_change extends dmg_tb_j_test;
     next.I = 1;
     next.T = pick(1, T_MAX);
     change(four, next, 0, "J, L, I and T 4 to 3");
+    four   = with_j(next, 4);
+    four.L = 24;
+    four.I = 2;
+    four.T = 4;
+    change(next, four, 0, "J, L, I and T 3 to 4");
   endtask
 endclass
 
@@ -149,8 +154,13 @@ class dmg_t_j_back_to_back extends dmg_tb_j_test;
     foreach (sets[k]) begin
       if (k % 2 == 1) sets[k] = three(8, 2, 16, 16);
       else sets[k] = k == 0 ? four : with_j(four, 4);
-      if (k == 3) sets[k].fill(TABLE_RANDOM);
     end
+
+    // Every T at one J or the other, the (3,6) frame of T = 4 on a random table
+    sets[2].T = 1;
+    sets[3].fill(TABLE_RANDOM);
+    sets[3].T = 4;
+    sets[4].T = 2;
 
     // The first set applied while idle, each next one inside the frame before
     env.configure(sets[0]);
@@ -311,7 +321,7 @@ class dmg_t_j_first_blocks extends dmg_tb_j_test;
 endclass
 
 // -----------------------------------------------------------------------------
-// t_j_shifts: shifts 0 and M-1 and all-equal tables at J = 3
+// t_j_shifts: shifts 0 and M-1 and all-equal tables at J = 3, T = 1 to 4
 // -----------------------------------------------------------------------------
 class dmg_t_j_shifts extends dmg_tb_j_test;
   function new(dmg_tb_env env);
@@ -319,7 +329,7 @@ class dmg_t_j_shifts extends dmg_tb_j_test;
   endfunction
 
   task body();
-    table_kind_e kinds[4] = '{TABLE_ZERO, TABLE_TOP, TABLE_EQUAL, TABLE_EQUAL};
+    table_kind_e kinds[T_MAX] = '{TABLE_ZERO, TABLE_TOP, TABLE_EQUAL, TABLE_EQUAL};
     dmg_tb_set   base     = three(5, 2, 20, 16);
     dmg_tb_set   set;
     dmg_tb_frame last;
@@ -327,7 +337,7 @@ class dmg_t_j_shifts extends dmg_tb_j_test;
     env.reset();
     foreach (kinds[k]) begin
       set   = with_j(base, 3, kinds[k]);
-      set.T = k == 3 ? 1 : pick(1, T_MAX);
+      set.T = k + 1;
       set.L = pick(16, 24);
       if (last != null) env.wait_started(last);
       env.configure(set);
