@@ -19,6 +19,9 @@ module dmg_tb_stream_check #(
   // ---------------------------------------------------------------------------
   // Position tracking
   // ---------------------------------------------------------------------------
+  localparam int LEAST_TAILS = 2;
+  localparam int MOST_TAILS  = 3;
+
   int         beat;
   int         length;
   int         tails;
@@ -72,13 +75,18 @@ module dmg_tb_stream_check #(
   a_sof_frame: assert property (@(posedge clk) disable iff (!rst_n) first |-> tuser[0] == expect_sof)
     else begin failures++; $error("SOF %0b on a position whose frame start is %0b", tuser[0], expect_sof); end
 
-  // Tails come in threes and the third ends the frame with TLAST on its last beat
+  // A frame ends with J-1 tail positions, two or three, and TLAST on the last
+  // beat of the last. J is not seen here, so the latency checker and the
+  // model check which of the two counts is due.
   a_tails: assert property (@(posedge clk) disable iff (!rst_n) first && tails != 0 |-> tuser[1])
     else begin failures++; $error("a frame ends after %0d tail positions", tails); end
 
+  a_tail_count: assert property (@(posedge clk) disable iff (!rst_n) first && tuser[1] |-> tails < MOST_TAILS)
+    else begin failures++; $error("tail position after %0d tails", tails); end
+
   a_tlast: assert property (@(posedge clk) disable iff (!rst_n)
-                            tvalid |-> tlast == (final_beat && tail_now && tails == 2))
-    else begin failures++; $error("TLAST %0b on beat %0d after %0d tails", tlast, beat, tails); end
+                            tvalid && tlast |-> final_beat && tail_now && tails >= LEAST_TAILS - 1)
+    else begin failures++; $error("TLAST on beat %0d after %0d tails", beat, tails); end
 
   // Quiet in reset and in the first cycle after it
   a_reset_quiet: assert property (@(posedge clk) !rst_n |-> !tvalid && !irq)
