@@ -491,6 +491,12 @@ class dmg_t_j_reset extends dmg_tb_j_test;
                                 two.fate.name(), cut + hold));
     env.expect_reg(REG_DEC_ACTIVE, j3.active_word(), '1, "(3,6) set after the reset-set frame");
     env.check_counters("start of frame in the first cycle after reset");
+
+    // On variant A, one whole frame of the background encoder traffic for the H check
+    if (env.codec != null) begin
+      longint checked = env.codec.coded.frames_checked;
+      while (env.codec.coded.frames_checked == checked) env.cycles(1);
+    end
   endtask
 endclass
 
