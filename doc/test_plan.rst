@@ -248,13 +248,14 @@ output
 set of every frame the far decoder accepts      the set the frame was coded with
 every position of every coded frame at the far  due (W+2)·P cycles after its first beat reached the far
 output                                          line, and a missing beat is a lost frame
-hard decisions of positions 0 to L−4, beat by   the information coded, on frames not cut off by a reset
+hard decisions of positions 0 to L−J, beat by   the information coded, on frames not cut off by a reset
 beat                                            whose channel values so far have no wrong sign, which
                                                 must also show UNSAT and CADENCE clear
-hard decisions of positions 0 to L−4 of every   the information coded, when no position of the frame
+hard decisions of positions 0 to L−J of every   the information coded, when no position of the frame
 whole frame at the far output                   carried UNSAT (frames through a noise case included)
-UNSAT of every position of a whole frame at a   the syndrome of row block t (Codec Specification, section
-far decoder of variant B                        7.2) over the decisions seen at the far output
+UNSAT of every position of a whole frame at a   the syndrome of row block t at the frame's J (Codec
+far decoder of variant B                        Specification, section 7.2) over the decisions seen at the
+                                                far output, recomputed by the bench
 count of whole frames compared bit for bit      at least one, and with ``+CASES`` at least ``+COMPARED``
                                                 frames sent through the noise case (1 without it)
 far CNT_RECON_DROP, and CNT_CADENCE where no    zero at the end of the test
@@ -345,6 +346,45 @@ information sent fails. Frames cut off by a transmitter reset or shortened
 by a far reset are not compared with the information. Walking-one
 information (case R3) is not driven here, and the transmitter's own line
 input stays idle.
+
+5.5 Both Protographs
+--------------------
+
+Every loopback test draws J from 3 and 4 with the rest of each random set,
+for APPLY_ENC and APPLY_DEC alike, so the lines of section 5.3 run frames
+of both protographs. The bench takes the tail positions, the information
+positions 0 to L−J, the cadence of the coded and far output and the due
+beat of TLAST from the J of each frame's set. It writes CFG_J with the
+other shadow fields. The syndrome of the UNSAT check and the codeword check
+of every coded frame are computed by the bench from the Codec
+Specification, section 3, apart from the model, and every coded dump
+carries its J for ``dmg_code.py``.
+
+The plusargs ``+J`` and ``+L`` hold every drawn set of a test to that J and
+L, and ``+J_CHANGE=1`` makes both set changes of lb_sync_set change J. In
+lb_tx_reset, ``+J=3`` applies the reset set with J = 3 on both sides, and
+after the transmitter reset the bench holds its source until the set is
+restored with APPLY_ENC (Codec Specification, section 8.4). The lines
+below are those of ``dv/tests.list`` for J, all at M = 32 unless stated.
+
+=============== ================================================================ ==========================
+Test            Stimulus                                                         Covers
+=============== ================================================================ ==========================
+lb_j_change     J = 4, 3 and 4 on one grid, then J = 3 with another W or P,      Specification 3, 8.1,
+                then J = 4 on that grid, two frames or more each, gap-free,      8.3, 11.4
+                APPLY_ENC in mid-traffic and APPLY_DEC of the same set once
+                the last frame of the old set has reached the far line. A
+                change of J alone must start the new set in the slot after
+                the old set's last position, and no frame may be dropped.
+                Both far variants, and once each at M = 256 and M = 8.
+lb_pauses       ``+J=3`` at L = 16, and at L = 512 with far variant A            Specification 3, 4, 11.3
+lb_info_errors  ``+J=3`` at L = 16 with both far variants and at L = 512, with   Specification 11.6, 11.7
+                early and missing TLAST around beat 3 of position L−J
+lb_sync_set     ``+J_CHANGE=1`` at line delays of 1,500 and 200 cycles, the      Specification 8.2, 8.3
+                second with far variant A
+lb_tx_reset     ``+J=3``, transmitter reset while the far decoder is inside a    Specification 8.4, 10
+                (3,6) frame, both far variants
+=============== ================================================================ ==========================
 
 6 Gate-Level Tests
 ==================

@@ -64,7 +64,7 @@ class dmg_lb_far_check;
     int L = frame.L();
     by_far_sof[frame.far_sof] = frame;
     for (int t = 0; t < L; t++) begin
-      bit     tail  = t >= L - TAILS;
+      bit     tail  = frame.tail(t);
       longint first = frame.far_sof + longint'(t + W + 2) * P + (tail ? BEATS / 2 : 0);
       int     count = beats_of(tail);
       for (int b = 0; b < count; b++) begin
@@ -140,7 +140,7 @@ class dmg_lb_far_check;
   function void compare(due_t entry, logic [SOFT_WIDTH-1:0] data, logic [3:0] user, bit last);
     dmg_lb_frame frame    = entry.frame;
     int          L        = frame.L();
-    bit          tail     = entry.t >= L - TAILS;
+    bit          tail     = frame.tail(entry.t);
     int          count    = beats_of(tail);
     column_t     coded;
     bit          whole    = !frame.truncated;
@@ -206,7 +206,7 @@ class dmg_lb_far_check;
   // information bits of a tail position are pinned to zero.
   function void record(due_t entry, logic [SOFT_WIDTH-1:0] data, logic unsat);
     dmg_lb_frame frame = entry.frame;
-    bit          tail  = entry.t >= frame.L() - TAILS;
+    bit          tail  = frame.tail(entry.t);
     int          base;
 
     if (frame.far_word.size() == 0) begin
@@ -230,7 +230,7 @@ class dmg_lb_far_check;
   // a far reset is left out.
   function void close_frame(dmg_lb_frame frame);
     int L         = frame.L();
-    int total     = (L - TAILS) * beats_of(0) + TAILS * beats_of(1);
+    int total     = frame.info_positions() * beats_of(0) + (L - frame.info_positions()) * beats_of(1);
     bit any_unsat = 0;
     int wrong     = 0;
     int first     = -1;
@@ -243,7 +243,7 @@ class dmg_lb_far_check;
     // of every output beat, TUSER included, stands for this check.
     if (!variant_a) begin
       for (int t = 0; t < L; t++) begin
-        bit expected = dmg_code::row_unsatisfied(frame.set, frame.far_word, t) != 0;
+        bit expected = dmg_lb_code::row_unsatisfied(frame.set, frame.far_word, t) != 0;
         if (frame.far_unsat[t] != expected) begin
           wrong++;
           if (first < 0) first = t;
@@ -264,7 +264,7 @@ class dmg_lb_far_check;
     // No unsatisfied check, so every information bit must be the one sent
     wrong = 0;
     first = -1;
-    for (int t = 0; t < L - TAILS; t++) begin
+    for (int t = 0; t < frame.info_positions(); t++) begin
       if (frame.far_word[t][M-1:0] != frame.coded_column(t)) begin
         wrong++;
         if (first < 0) first = t;

@@ -43,13 +43,22 @@ class dmg_lb_frame;
   function new(int id, int magnitude);
     this.id        = id;
     this.magnitude = magnitude;
-    info           = new[L_MAX - TAILS];
-    accept_cycle   = new[(L_MAX - TAILS) * INFO_BEATS];
+    info           = new[L_MAX];
+    accept_cycle   = new[L_MAX * INFO_BEATS];
     foreach (accept_cycle[k]) accept_cycle[k] = -1;
   endfunction
 
   function int L();
     return set.L;
+  endfunction
+
+  // Positions 0 to L-J carry information, the J-1 after them are tails
+  function int info_positions();
+    return set.L - set.J + 1;
+  endfunction
+
+  function bit tail(int t);
+    return t >= info_positions();
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -75,25 +84,25 @@ class dmg_lb_frame;
 
   function column_t coded_column(int t);
     column_t column = '0;
-    if (t >= set.L - TAILS) return column;
+    if (tail(t)) return column;
     for (int b = 0; b < INFO_BEATS; b++)
       if (used(t, b)) column[b * INFO_LANES +: INFO_LANES] = info[t][b * INFO_LANES +: INFO_LANES];
     return column;
   endfunction
 
   function void coded_info(output column_t columns[]);
-    columns = new[set.L - TAILS];
+    columns = new[info_positions()];
     foreach (columns[t]) columns[t] = coded_column(t);
   endfunction
 
   function int late_beats();
     int count = 0;
-    for (int p = 0; p < set.L - TAILS; p++)
+    for (int p = 0; p < info_positions(); p++)
       for (int b = 0; b < INFO_BEATS; b++) count += late(p, b);
     return count;
   endfunction
 
-  // Beats of positions 0 to L-4 that were sent
+  // Beats of positions 0 to L-J that were sent
   function int sent_beats();
     int count = 0;
     foreach (accept_cycle[k]) count += accept_cycle[k] >= 0;

@@ -164,7 +164,7 @@ class dmg_lb_monitor;
     int          p      = int'(offset / frame.set.P);
     int          k      = int'(offset % frame.set.P);
     int          L      = frame.L();
-    bit          due    = p < L && k < BEATS && (p < L - TAILS || k >= BEATS / 2);
+    bit          due    = p < L && k < BEATS && (!frame.tail(p) || k >= BEATS / 2);
     bit          first  = p == 0 && k == 0;
 
     if (valid != due) begin
@@ -212,8 +212,8 @@ class dmg_lb_monitor;
     end else begin
       dmg_tb_log::passed++;
     end
-    dmg_tb_log::check(dmg_code::is_codeword(frame.set, frame.word),
-                      $sformatf("%s: the coded frame is not a codeword", frame.describe()));
+    dmg_tb_log::check(dmg_lb_code::is_codeword(frame.set, frame.word),
+                      $sformatf("%s: the coded frame is not a codeword of its J", frame.describe()));
 
     if (out_dir.len() == 0) return;
     path = $sformatf("%s/coded_%03d.txt", out_dir, dumped);

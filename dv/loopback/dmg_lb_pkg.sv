@@ -26,6 +26,7 @@ package dmg_lb_pkg;
   // ---------------------------------------------------------------------------
   // Classes
   // ---------------------------------------------------------------------------
+  `include "dmg_lb_code.svh"
   `include "dmg_lb_items.svh"
   `include "dmg_lb_source.svh"
   `include "dmg_lb_monitor.svh"

@@ -28,6 +28,7 @@ class dmg_lb_source;
   last_plan_e                       last_plans[$];
   bit                               random_last;
   longint                           first_beat_at = -1;
+  bit                               hold;
 
   // Frames whose first beat was accepted, in order, for the coded monitor
   dmg_lb_frame                      accepted[$];
@@ -140,7 +141,6 @@ class dmg_lb_source;
 
   function void accept(longint cycle);
     dmg_lb_frame frame = current;
-    int          L;
     int          index;
 
     // Beats after a missing TLAST, up to the one that carries it
@@ -158,9 +158,8 @@ class dmg_lb_source;
       open               = 1;
       accepted.push_back(frame);
       if (last_plan == LAST_EARLY && early_index < 0)
-        early_index = pick(1, (frame.L() - TAILS) * INFO_BEATS - 2);
+        early_index = pick(1, frame.info_positions() * INFO_BEATS - 2);
     end
-    L     = frame.L();
     index = position * INFO_BEATS + beat;
     frame.accept_cycle[index] = cycle;
     if (position == 0 && beat == INFO_BEATS - 1) frame.position0_done = cycle;
@@ -175,8 +174,8 @@ class dmg_lb_source;
       return;
     end
 
-    // Beat 3 of position L-4, with TLAST or followed by excess beats
-    if (position == L - 4 && beat == INFO_BEATS - 1) begin
+    // Beat 3 of position L-J, with TLAST or followed by excess beats
+    if (position == frame.info_positions() - 1 && beat == INFO_BEATS - 1) begin
       if (last_plan == LAST_MISSING) begin
         frame.missing_last = 1;
         last_errors++;
@@ -208,9 +207,10 @@ class dmg_lb_source;
   // ---------------------------------------------------------------------------
   // Plan of the next cycle
   // ---------------------------------------------------------------------------
-  // With first_beat_at the next frame's first beat is valid from that cycle
+  // With first_beat_at the next frame's first beat is valid from that cycle.
+  // With hold no new frame is begun.
   function void plan(longint cycle);
-    if (current == null && to_send > 0) begin
+    if (current == null && to_send > 0 && !hold) begin
       current     = new(frames++, magnitude < 0 ? pick(4, 31) : magnitude);
       all.push_back(current);
       if (last_plans.size() > 0) last_plan = last_plans.pop_front();
@@ -244,7 +244,8 @@ class dmg_lb_source;
     end
     next_data = current.info[position][beat * INFO_LANES +: INFO_LANES];
     next_last = position * INFO_BEATS + beat == early_index ||
-                (open && last_plan == LAST_ON_TIME && position == current.L() - 4 && beat == INFO_BEATS - 1);
+                (open && last_plan == LAST_ON_TIME && position == current.info_positions() - 1 &&
+                 beat == INFO_BEATS - 1);
   endfunction
 
   function void new_column();

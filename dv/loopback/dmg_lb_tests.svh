@@ -28,11 +28,24 @@ virtual class dmg_lb_test;
     join
   endtask
 
-  // A fitting set with a random table, P and L kept small for run time
+  // A fitting set with a random table and J, P and L kept small for run
+  // time. +J and +L hold every drawn set to that protograph and length.
   function dmg_cfg draw(int p_most = 40, int l_most = 40);
     dmg_cfg set = new();
     set.draw(p_most, 16, l_most);
+    set.L = dmg_tb_test::plusarg("L", set.L);
+    if (dmg_tb_test::plusarg("J", 0) != 0) protograph(set, dmg_tb_test::plusarg("J", 0));
     return set;
+  endfunction
+
+  // J chosen by the test
+  function void protograph(dmg_cfg set, int J);
+    set.J = J;
+  endfunction
+
+  // The other protograph than that of base
+  function void other_j(dmg_cfg set, dmg_cfg base);
+    protograph(set, base.J == 3 ? 4 : 3);
   endfunction
 
   // The same W and P with another table, I, T and L
@@ -170,6 +183,10 @@ class dmg_lb_sync_set extends dmg_lb_test;
     sets.push_back(draw(32, l_most));
     sets.push_back(same_grid(sets[0], l_most));
     sets.push_back(other_grid(sets[1], 32, l_most));
+
+    // +J_CHANGE=1 flips J at both changes
+    if (dmg_tb_test::plusarg("J_CHANGE", 0) != 0)
+      for (int k = 1; k < sets.size(); k++) other_j(sets[k], sets[k - 1]);
     foreach (sets[k]) env.budget += dmg_lb_env::cost(sets[k], per_set + 1, env.delay) + env.delay;
 
     env.reset_both();
@@ -211,15 +228,28 @@ class dmg_lb_tx_reset extends dmg_lb_test;
 
   task body();
     dmg_cfg      set = new();
+    dmg_cfg      reset_set = new();
     dmg_lb_frame frame;
 
+    if (dmg_tb_test::plusarg("J", 0) != 0) protograph(set, dmg_tb_test::plusarg("J", 0));
     env.budget += dmg_lb_env::cost(set, 6, env.delay);
     env.reset_both();
+    if (!set.equals(reset_set)) both(set);
     env.send(3, set.P);
     wait_coded(1);
     frame = coded(1);
     env.wait_cycle(max_long(frame.far_sof, now()) + pick(1, set.L * set.P / 3));
+
+    // Another set is restored before the source sends its next first beat
+    // (Codec Specification 8.4), because the encoder leaves reset on the
+    // reset set while the far decoder keeps the one it has.
+    if (!set.equals(reset_set)) env.source.hold = 1;
     env.reset_tx(pick(1, 6));
+    if (!set.equals(reset_set)) begin
+      env.apply_enc(set);
+      env.cycles(2);
+      env.source.hold = 0;
+    end
     env.send(3, set.P);
     env.wait_quiet();
     env.check_encoder_counts();
@@ -399,6 +429,73 @@ class dmg_lb_enc_enable extends dmg_lb_test;
 endclass
 
 // -----------------------------------------------------------------------------
+// Protograph changes on a gap-free link
+// -----------------------------------------------------------------------------
+// J flips at every change: J = 4, 3 and 4 on one grid, then J = 3 with
+// another W or P, then J = 4 on that grid again. APPLY_ENC comes in
+// mid-traffic and APPLY_DEC of the same set once the last frame of the old
+// set has reached the far line. A change of J alone needs no idle decoder,
+// so the first frame of such a set must follow the last frame of the old
+// set in the next slot, and no frame may be dropped.
+class dmg_lb_j_change extends dmg_lb_test;
+  function new(dmg_lb_env env);
+    super.new("lb_j_change", env);
+  endfunction
+
+  task body();
+    dmg_cfg      sets[$];
+    dmg_lb_frame first_new;
+    dmg_lb_frame last_old;
+    int          per_set = 2;
+    int          l_least = 24;
+    int          joined  = 0;
+    int          alone   = 0;
+
+    sets.push_back(draw());
+    protograph(sets[0], 4);
+    sets.push_back(same_grid(sets[0]));
+    sets.push_back(same_grid(sets[1]));
+    sets.push_back(other_grid(sets[2]));
+    sets.push_back(same_grid(sets[3]));
+    foreach (sets[k]) begin
+      if (sets[k].L < l_least) sets[k].L = l_least;
+      if (k > 0) other_j(sets[k], sets[k - 1]);
+      env.budget += dmg_lb_env::cost(sets[k], per_set + 1, env.delay);
+    end
+
+    env.reset_both();
+    both(sets[0]);
+    env.send(per_set * sets.size(), 0);
+    for (int k = 1; k < sets.size(); k++) begin
+      while (env.source.all.size() < per_set * k ||
+             env.source.all[per_set * k - 1].first_accept < 0) @(env.tx_ctl.drv_cb);
+      env.apply_enc(sets[k]);
+      wait_new_set_frame(per_set * k, first_new, last_old);
+      while (last_old.far_sof < 0 || now() <= last_old.far_sof) @(env.tx_ctl.drv_cb);
+      env.apply_dec(sets[k]);
+      if (first_new.far_sof >= 0)
+        dmg_tb_log::check(env.far_apb.last_access < first_new.far_sof,
+                          $sformatf("stimulus: APPLY_DEC of %s ended in cycle %0d, after its first frame reached the far line",
+                                    sets[k].describe(), env.far_apb.last_access));
+
+      // A change of J alone starts the new set in the slot after the old one
+      while (!first_new.started) @(env.tx_ctl.drv_cb);
+      if (sets[k].same_grid(sets[k - 1])) begin
+        alone++;
+        if (first_new.start_slot == last_old.start_slot + last_old.L()) joined++;
+        else
+          dmg_tb_log::fail($sformatf("%s starts in encoder slot %0d, %s ended in slot %0d",
+                                     first_new.describe(), first_new.start_slot, last_old.describe(),
+                                     last_old.start_slot + last_old.L() - 1));
+      end
+    end
+    env.wait_quiet();
+    dmg_tb_log::note($sformatf("%0d changes of J alone, %0d of them back to back", alone, joined));
+    env.finish();
+  endtask
+endclass
+
+// -----------------------------------------------------------------------------
 // Registry
 // -----------------------------------------------------------------------------
 function automatic dmg_lb_test make_lb_test(string name, dmg_lb_env env);
@@ -409,6 +506,7 @@ function automatic dmg_lb_test make_lb_test(string name, dmg_lb_env env);
   dmg_lb_resets    resets;
   dmg_lb_info_errors info_errors;
   dmg_lb_enc_enable  enc_enable;
+  dmg_lb_j_change    j_change;
   case (name)
     "lb_wp_change": begin wp_change = new(env); return wp_change; end
     "lb_pauses":    begin pauses    = new(env); return pauses;    end
@@ -417,6 +515,7 @@ function automatic dmg_lb_test make_lb_test(string name, dmg_lb_env env);
     "lb_resets":    begin resets    = new(env); return resets;    end
     "lb_info_errors": begin info_errors = new(env); return info_errors; end
     "lb_enc_enable":  begin enc_enable  = new(env); return enc_enable;  end
+    "lb_j_change":    begin j_change    = new(env); return j_change;    end
     default:        return null;
   endcase
 endfunction
