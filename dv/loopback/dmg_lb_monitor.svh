@@ -217,9 +217,25 @@ class dmg_lb_monitor;
 
     if (out_dir.len() == 0) return;
     path = $sformatf("%s/coded_%03d.txt", out_dir, dumped);
-    if (dmg_code::dump_word(path, frame.set, frame.word) != 0)
+    if (dmg_code::dump_word(path, frame.set, frame.word) != 0) begin
       dmg_tb_log::fail($sformatf("cannot write %s", path));
-    else dumped++;
+      return;
+    end
+    dumped++;
+    dmg_tb_log::check(header_j(path) == frame.set.J,
+                      $sformatf("%s: %s has no header line // J = %0d", frame.describe(), path, frame.set.J));
+  endfunction
+
+  // J of a dump's header, -1 without a J line
+  function int header_j(string path);
+    int    fd = $fopen(path, "r");
+    int    J  = -1;
+    string line;
+    if (fd == 0) return -1;
+    while ($fgets(line, fd) > 0 && line.substr(0, 1) == "//")
+      if (line.substr(0, 6) == "// J = ") J = line.substr(7, line.len() - 1).atoi();
+    $fclose(fd);
+    return J;
   endfunction
 
   // Reset ends the frame on the output and every frame not yet started
