@@ -361,7 +361,10 @@ Specification, section 3, apart from the model, and every coded dump
 carries its J for ``dmg_code.py``.
 
 The plusargs ``+J`` and ``+L`` hold every drawn set of a test to that J and
-L, and ``+J_CHANGE=1`` makes both set changes of lb_sync_set change J. In
+L, and ``+J_CHANGE=1`` makes both set changes of lb_sync_set change J. A
+set that a test holds or changes to J = 3 takes the recommended (3,6) table
+of the Codec Specification, section 3.1, at the M of the build, while a set
+that draws J = 3 at random keeps its random table. In
 lb_tx_reset, ``+J=3`` applies the reset set with J = 3 on both sides, and
 after the transmitter reset the bench holds its source until the set is
 restored with APPLY_ENC (Codec Specification, section 8.4). The lines

@@ -38,9 +38,12 @@ virtual class dmg_lb_test;
     return set;
   endfunction
 
-  // J chosen by the test
+  // J chosen by the test. A (3,6) set takes the recommended J = 3 table.
   function void protograph(dmg_cfg set, int J);
     set.J = J;
+    if (J != 3) return;
+    set.T = int'(RECOMMENDED_J3_T);
+    foreach (set.shift[e, j, c]) set.shift[e][j][c] = int'(RECOMMENDED_J3_TABLE[e][j][c]);
   endfunction
 
   // The other protograph than that of base
