@@ -357,18 +357,20 @@ positions 0 to L−J, the cadence of the coded and far output and the due
 beat of TLAST from the J of each frame's set. It writes CFG_J with the
 other shadow fields. The syndrome of the UNSAT check and the codeword check
 of every coded frame are computed by the bench from the Codec
-Specification, section 3, apart from the model, and every coded dump
-carries its J for ``dmg_code.py``.
+Specification, section 3, apart from the model. The monitor checks that
+every coded dump holds the header line of its J, which ``dmg_code.py``
+reads for its H check.
 
 The plusargs ``+J`` and ``+L`` hold every drawn set of a test to that J and
 L, and ``+J_CHANGE=1`` makes both set changes of lb_sync_set change J. A
 set that a test holds or changes to J = 3 takes the recommended (3,6) table
 of the Codec Specification, section 3.1, at the M of the build, while a set
-that draws J = 3 at random keeps its random table. In
-lb_tx_reset, ``+J=3`` applies the reset set with J = 3 on both sides, and
-after the transmitter reset the bench holds its source until the set is
-restored with APPLY_ENC (Codec Specification, section 8.4). The lines
-below are those of ``dv/tests.list`` for J, all at M = 32 unless stated.
+that draws J = 3 at random keeps its random table. In lb_tx_reset,
+``+J=3`` applies the W, I, P and L of the reset set with J = 3 on both
+sides, and after the transmitter reset the bench holds its source until
+the set is restored with APPLY_ENC (Codec Specification, section 8.4). The
+lines of ``dv/tests.list`` for J are listed below, all at M = 32 unless
+stated.
 
 =============== ================================================================ ==========================
 Test            Stimulus                                                         Covers
