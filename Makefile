@@ -88,7 +88,9 @@ MODEL_SOURCES := $(MODEL_LIST) $(if $(shell grep -s $(notdir $(MODEL_TEST)) $(MO
 # A line of dv/tests.list reads NAME SEED M [ARG ...], where an ARG is a
 # plusarg, the word random-init (a random start state of every flop of the
 # design), the word codec (the variant A testbench around dmg_codec_top) or
-# the word loopback (a variant A transmitter feeding a far decoder). Every
+# the word loopback (a variant A transmitter feeding a far decoder) or
+# known:ID (a run that fails for the reason given in known issue ID, whose
+# failure is reported as KNOWN and does not fail the target). Every
 # run gets its own folder as +OUT, and a codec or loopback run passes only
 # when its testbench dumped coded frames there (coded_*.txt) and every one of
 # them passes the H check of dv/scripts/dmg_code.py. Blank lines and text from # on are skipped, and any other line fails
@@ -213,22 +215,25 @@ $(BUILD)/elab/%.ok: FORCE
 # Tests
 # -----------------------------------------------------------------------------
 # Every run leaves a result file, and the count below treats a missing or
-# failed result as a failure.
+# failed result as a failure. A run listed as a known issue is counted apart.
 test:
 	@rm -rf $(TEST_DIR)
 	@mkdir -p $(TEST_DIR)
 	@$(MAKE) --no-print-directory -k -j$(JOBS) test-runs || true
-	@passed=0; failed=0; \
+	@passed=0; failed=0; known=0; \
 	for run in $(RUNS); do \
 	  result=$(TEST_DIR)/$$run.result; \
 	  if [ -f $$result ] && grep -q '^PASS' $$result; then \
 	    passed=$$((passed + 1)); \
+	  elif [ -f $$result ] && grep -q '^KNOWN' $$result; then \
+	    known=$$((known + 1)); \
+	    echo "known issue: $$run ($$(cat $$result))"; \
 	  else \
 	    failed=$$((failed + 1)); \
 	    echo "failed: $$run ($$(cat $$result 2>/dev/null || echo no result))"; \
 	  fi; \
 	done; \
-	echo "$$passed passed, $$failed failed"; \
+	echo "$$passed passed, $$failed failed, $$known known issues"; \
 	test $$failed -eq 0
 
 .PHONY: test-runs
@@ -284,7 +289,7 @@ $(TEST_DIR)/list-%.result:
 	@line=$(word 1,$(subst -, ,$*)); log=$(TEST_DIR)/list-$*.log; out=$(TEST_DIR)/list-$*; rc=0; \
 	set -- $$(sed -n "$${line}p" $(TESTS_LIST) | sed 's/#.*//'); \
 	name=$$1; seed=$$2; m=$$3; shift 3; \
-	args=""; init=""; list=$(TB_LIST); top=$(TB_TOP); dut=$(TB_DUT); coded=0; \
+	args=""; init=""; known=""; list=$(TB_LIST); top=$(TB_TOP); dut=$(TB_DUT); coded=0; \
 	case " $$* " in \
 	  *" codec "*)    list=$(TB_LIST_codec); dut=$(TB_DUT_codec); coded=1 ;; \
 	  *" loopback "*) list=$(TB_LIST_loopback); top=$(TB_TOP_loopback); coded=1 ;; \
@@ -293,6 +298,7 @@ $(TEST_DIR)/list-%.result:
 	  case $$arg in \
 	    random-init)    init="$(call sim_random_init,$$dut,$$seed)" ;; \
 	    codec|loopback) ;; \
+	    known:?*)       known=$${arg#known:} ;; \
 	    +*)             args="$$args $$arg" ;; \
 	    *)              verdict="FAIL bad word $$arg"; $(report); exit 0 ;; \
 	  esac; \
@@ -307,6 +313,7 @@ $(TEST_DIR)/list-%.result:
 	  elif ! $(PYTHON) dv/scripts/dmg_code.py $$dumps >> $$log 2>&1; then verdict="FAIL H check of the coded frames"; \
 	  else verdict="$$verdict, $$(echo $$dumps | wc -w) coded dumps H-checked"; fi; \
 	fi; \
+	if [ -n "$$known" ] && [ "$${verdict%% *}" = FAIL ]; then verdict="KNOWN $$known, $$verdict"; fi; \
 	$(report)
 
 # A file that the regression needs and that is missing fails as a run.
@@ -384,7 +391,7 @@ mutant-test:
 	if [ "$$kind" = unit ]; then \
 	  command="$(call sim_run,dv/unit/$$name.f,$$(echo $(call unit_top,@@) | sed "s/@@/$$name/"),1,+define+DMG_M=32)"; \
 	else \
-	  set -- $$(sed 's/#.*//' $(TESTS_LIST) | awk -v t=$$name '$$1 == t && $$3 == 32 { print; exit }'); \
+	  set -- $$(sed 's/#.*//' $(TESTS_LIST) | awk -v t=$$name '$$1 == t && $$3 == 32 && !/ known:/ { print; exit }'); \
 	  [ -n "$$1" ] || { echo "no line of $(TESTS_LIST) runs $$name at M = 32"; echo MUTANT-NO-BUILD; exit 0; }; \
 	  seed=$$2; shift 3; list=$(TB_LIST); top=$(TB_TOP); args="+OUT=$(BUILD)/mutant-out"; mkdir -p $(BUILD)/mutant-out; \
 	  for arg in "$$@"; do case $$arg in \

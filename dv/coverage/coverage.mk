@@ -131,7 +131,11 @@ coverage-report:
 	for run in $(COV_RUNS); do \
 	  result=$$(cat $(COV_RUN_DIR)/$$run.result 2>/dev/null || echo FAIL no result); \
 	  echo "run $$run: $$result" >> $$report; \
-	  case $$result in PASS*) inputs="$$inputs $(COV_RUN_DIR)/$$run.dat" ;; *) failed=$$((failed + 1)) ;; esac; \
+	  case $$result in \
+	    PASS*)  inputs="$$inputs $(COV_RUN_DIR)/$$run.dat" ;; \
+	    KNOWN*) test -f $(COV_RUN_DIR)/$$run.dat && inputs="$$inputs $(COV_RUN_DIR)/$$run.dat" ;; \
+	    *)      failed=$$((failed + 1)) ;; \
+	  esac; \
 	done; \
 	echo >> $$report; \
 	if [ -z "$$inputs" ]; then \
@@ -162,16 +166,18 @@ $(COV_BUILD_DIR)/%.result:
 $(COV_RUN_DIR)/list-%.result: $(addprefix $(COV_BUILD_DIR)/,$(addsuffix .result,$(COV_TOP_BUILDS)))
 	@mkdir -p $(@D); line=$(word 1,$(subst -, ,$*)); log=$(@D)/list-$*.log; data=$(@D)/list-$*.dat; out=$(@D)/list-$*; rc=0; \
 	set -- $$(sed -n "$${line}p" $(TESTS_LIST) | sed 's/#.*//'); \
-	name=$$1; seed=$$2; shift 3; build=top; args=""; \
+	name=$$1; seed=$$2; shift 3; build=top; args=""; known=""; \
 	for arg in "$$@"; do \
 	  case $$arg in \
 	    random-init)    args="$$args $(COV_RANDOM_INIT)" ;; \
 	    codec|loopback) build=$$arg ;; \
+	    known:?*)       known=$${arg#known:} ;; \
 	    +*)             args="$$args $$arg" ;; \
 	    *)              verdict="FAIL bad word $$arg"; $(report); exit 0 ;; \
 	  esac; \
 	done; \
 	$(call cov_simulate,$$build,$$seed,+TEST=$$name $$args); \
+	if [ -n "$$known" ] && [ "$${verdict%% *}" = FAIL ]; then verdict="KNOWN $$known, $$verdict"; fi; \
 	$(report)
 
 $(COV_RUN_DIR)/unit-%.result: $(COV_BUILD_DIR)/unit-%.result
