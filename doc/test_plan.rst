@@ -382,7 +382,9 @@ lb_j_change     J = 4, 3 and 4 on one grid, then J = 3 with another W or P,     
                 change of J alone must start the new set in the slot after
                 the old set's last position, and no frame may be dropped.
                 Both far variants, and once each at M = 256 and M = 8.
-lb_pauses       ``+J=3`` at L = 16, and at L = 512 with far variant A            Specification 3, 4, 11.3
+lb_pauses       ``+J=3`` at L = 16, at L = 512 with far variant A, and through   Specification 3, 4, 7.2,
+                the 2.5 dB case, so that set UNSAT flags are also checked       11.3
+                against the syndrome at J = 3
 lb_info_errors  ``+J=3`` at L = 16 with both far variants and at L = 512, with   Specification 11.6, 11.7
                 early and missing TLAST around beat 3 of position L−J
 lb_sync_set     ``+J_CHANGE=1`` at line delays of 1,500 and 200 cycles, the      Specification 8.2, 8.3

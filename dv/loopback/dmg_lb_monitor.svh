@@ -68,7 +68,7 @@ class dmg_lb_monitor;
       origin_slot   = 0;
       period        = RESET_PERIOD;
       previous_last = -1;
-      previous_set.set_reset();
+      previous_set  = new();
       dmg_tb_log::check(!valid, "m_coded_tvalid is high in the first cycle after reset");
     end
 
@@ -141,7 +141,7 @@ class dmg_lb_monitor;
       period       = frame.set.P;
     end
     previous_last    = slot + frame.L() - 1;
-    previous_set     = frame.set;
+    previous_set     = frame.set.copy();
     frame.started    = 1;
     frame.sof_cycle  = cycle;
     frame.start_slot = slot;
