@@ -174,6 +174,8 @@ module dmg_exit_tb
     f          = frames++;
     frame_t[f] = $urandom_range(T_MAX, 1);
     frame_j[f] = j;
+    $display("dmg_exit_tb: frame %0d at slot %0d, L %0d T %0d J %0d context %0d", f, start, len,
+             frame_t[f], j, ctx);
     for (int e = 0; e < T_MAX; e++) begin
       for (int j = 0; j < DL; j++) begin
         for (int c = 0; c < COLS; c++) begin
