@@ -361,7 +361,8 @@ class Point:
 
 
 class Config:
-    def __init__(self, kind, window=WINDOW, iterations=ITERATIONS, delay=DELAY, beta=BETA, scale=dmg_channel.SCALE, j=J_MAX):
+    def __init__(self, kind, window=WINDOW, iterations=ITERATIONS, delay=DELAY, beta=BETA, scale=dmg_channel.SCALE, j=J_MAX,
+                 table_file=None):
         self.kind = kind
         self.window = window
         self.iterations = iterations
@@ -369,6 +370,7 @@ class Config:
         self.beta = beta
         self.scale = scale
         self.j = j
+        self.table_file = table_file
 
     @property
     def name(self):
@@ -386,12 +388,12 @@ class Config:
         return lambda llr: (windowed.decode(dmg_channel.quantize(llr, self.scale)) < 0).astype(np.uint8)
 
 
-def study_code(j=J_MAX):
-    """The shipped table at J = 4, the recommended (3,6) table at J = 3."""
+def study_code(j=J_MAX, table_file=None):
+    """The shipped table at J = 4, the recommended (3,6) table or a candidate include of its form at J = 3."""
     if j == J_MAX:
         table, period = dmg_code.load_shipped(STUDY_M)
     else:
-        table, period = dmg_code.load_recommended(STUDY_M)
+        table, period = dmg_code.load_recommended(STUDY_M, table_file or dmg_code.RECOMMENDED_FILE)
     return dmg_code.Code(table, period, STUDY_L, STUDY_M, j)
 
 
@@ -445,7 +447,7 @@ def interval_text(low, high):
 def study_curve(job):
     """Coarse steps from the start until the target is bracketed, then two bisections."""
     config, start, step = job
-    code = study_code(config.j)
+    code = study_code(config.j, config.table_file)
     decode = config.decoder(code)
     curve = {}
 
@@ -487,7 +489,7 @@ def chunk_worker(job):
     """Run one chunk (config, Eb/N0, first batch, batches) and return its point."""
     config, ebn0_db, first_batch, batches = job
     if config.name not in _decoders:
-        code = study_code(config.j)
+        code = study_code(config.j, config.table_file)
         _decoders[config.name] = (code, config.decoder(code))
     code, decode = _decoders[config.name]
     return measure(code, decode, ebn0_db, first_batch, batches)
@@ -528,7 +530,7 @@ def settle_crossings(results, run_chunks, per_round=MAX_CHUNKS_PER_ROUND):
                 target.add(point)
 
 
-def study_configs():
+def study_configs(only_j=None, table_file=None):
     base = dict(window=WINDOW, iterations=ITERATIONS, delay=DELAY, beta=BETA, scale=dmg_channel.SCALE)
     configs = [Config("spa"), Config("fixed", **base)]
     for delay in STUDY_DELAYS:
@@ -541,16 +543,16 @@ def study_configs():
         configs.append(Config("fixed", **{**base, "window": window, "iterations": iterations}))
 
     # The (3,6) code at the reset set, against its own reference
-    configs.append(Config("spa", j=J_MIN))
-    configs.append(Config("fixed", **base, j=J_MIN))
-    return configs
+    configs.append(Config("spa", j=J_MIN, table_file=table_file))
+    configs.append(Config("fixed", **base, j=J_MIN, table_file=table_file))
+    return [c for c in configs if only_j is None or c.j == only_j]
 
 
 def run_study(args):
     import multiprocessing
 
     started = time.time()
-    configs = study_configs()
+    configs = study_configs(args.only_j, args.j3_table)
     jobs = [(c, args.start_spa if c.kind == "spa" else args.start, args.step) for c in configs]
     with multiprocessing.Pool(args.jobs) as pool:
         results = pool.map(study_curve, jobs, chunksize=1)
@@ -1021,6 +1023,8 @@ def main():
     parser.add_argument("--dump", help="posterior dump of the testbench model")
     parser.add_argument("--llr", help="channel file the model decoded")
     parser.add_argument("--table-file", default=str(dmg_code.SHIPPED_FILE))
+    parser.add_argument("--only-j", type=int, choices=(J_MIN, J_MAX), help="run the study rows of this J alone")
+    parser.add_argument("--j3-table", help="include of the recommended (3,6) table form to study at J = 3")
     parser.add_argument("--timing", action="store_true", help="time one frame of the windowed decoder")
     parser.add_argument("--selftest", action="store_true", help="check the models, exit 1 on failure")
     args = parser.parse_args()
@@ -1044,6 +1048,8 @@ def main():
         print(f"windowed min-sum, one frame: {time.time() - started:.2f} s")
         return 0
     if args.study:
+        if args.report and (args.only_j or args.j3_table):
+            parser.error("--report writes the whole study on the recommended table, without --only-j or --j3-table")
         return run_study(args)
     parser.error("give --study, --timing or --dump with --llr")
 
