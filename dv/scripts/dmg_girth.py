@@ -25,6 +25,8 @@ POLISH_SWEEPS = 4
 TARGETS = (8, 6, 4)   # a table of girth 10 was not found at M = 256
 RECOMMENDED_J3_T = 3
 RECOMMENDED_J3_LEAST = 8
+CANDIDATE_TARGETS = (12, 10, 8, 6)
+CANDIDATE_LONGEST = 12  # a table of girth 12 is polished too
 
 HEADER = """\
 // =============================================================================
@@ -445,23 +447,23 @@ def search(period, m, target, rng, sweeps=SEARCH_ROUNDS, offsets=DL):
     return table, False
 
 
-def polish(table, period, m, reached, rng, sweeps=POLISH_SWEEPS):
+def polish(table, period, m, reached, rng, sweeps=POLISH_SWEEPS, offsets=DL):
     """Fewer cycles of length reached, never a shorter one.
 
     Each step changes one entry, so only cycles through it change, and the
     value with the fewest of them is taken. Returns the table and the walk
     count of that length summed over the entries, before and after.
     """
-    order = [(e, j, c) for e in range(period) for j in range(DL) for c in range(COLS)]
+    order = [(e, j, c) for e in range(period) for j in range(offsets) for c in range(COLS)]
 
     def total():
-        return int(sum(conflicts(table, period, m, entry, reached + 2)[-1][table[entry]] for entry in order))
+        return int(sum(conflicts(table, period, m, entry, reached + 2, offsets)[-1][table[entry]] for entry in order))
 
     before = total()
     for _ in range(sweeps):
         for k in rng.permutation(len(order)):
             entry = order[k]
-            cost = conflicts(table, period, m, entry, reached + 2)
+            cost = conflicts(table, period, m, entry, reached + 2, offsets)
             allowed = cost[:-1].sum(axis=0) == 0
             score = np.where(allowed, cost[-1], np.iinfo(np.int64).max)
             if score[table[entry]] > score.min():
@@ -469,16 +471,20 @@ def polish(table, period, m, reached, rng, sweeps=POLISH_SWEEPS):
     return table, before, total()
 
 
-def best_table(period, m, rng, targets):
-    """Table of the highest target that a search meets, then polished."""
+def best_table(period, m, rng, targets, offsets=DL, longest=LONGEST, sweeps=POLISH_SWEEPS):
+    """Table of the highest target that a search meets, then polished.
+
+    Cycles up to longest are counted, so a table that reaches girth longest
+    is polished too. With sweeps 0 the table is not polished.
+    """
     for target in targets:
-        table, clean = search(period, m, target, rng)
-        if clean and girth(table, period, m, at_least=target) == 0:
-            reached = girth(table, period, m)
-            if reached:
-                table, before, after = polish(table, period, m, reached, rng)
+        table, clean = search(period, m, target, rng, offsets=offsets)
+        if clean and girth(table, period, m, longest, at_least=target, j=offsets) == 0:
+            reached = girth(table, period, m, longest, j=offsets)
+            if reached and sweeps:
+                table, before, after = polish(table, period, m, reached, rng, sweeps, offsets)
                 print(f"M = {m:3d}: cycles of length {reached}, summed walks through every entry {before} before polishing, {after} after")
-            return table, girth(table, period, m)
+            return table, girth(table, period, m, j=offsets)
     raise RuntimeError(f"no table found for M = {m}")
 
 
@@ -511,10 +517,15 @@ def recommended_tables():
     return tables
 
 
-def write_recommended(path, tables, girths):
+SHIPPED_NOTE = (
+    "// Entries j = 3 are the shipped ones. They are unused at J = 3, and they let",
+    "// the same table serve a J = 4 frame.",
+)
+
+
+def write_recommended(path, tables, girths, note=SHIPPED_NOTE):
     lines = [RECOMMENDED_HEADER, f"localparam int unsigned RECOMMENDED_J3_T = {RECOMMENDED_J3_T};", ""]
-    lines.append("// Entries j = 3 are the shipped ones. They are unused at J = 3, and they let")
-    lines.append("// the same table serve a J = 4 frame.")
+    lines.extend(note)
     lines.append("")
     lines.append("// Girth at J = 3")
     for m in (8, 32, 256):
@@ -554,6 +565,8 @@ def main():
     parser.add_argument("--shipped", action="store_true", help="report the girth of the shipped and recommended tables")
     parser.add_argument("--search", action="store_true", help="search the shipped tables and write the include")
     parser.add_argument("--recommend", action="store_true", help="write the recommended (3,6) table include")
+    parser.add_argument("--candidate", action="store_true", help="search a (3,6) candidate table and write it in the recommended form")
+    parser.add_argument("--polish", action="store_true", help="polish the candidate's shortest cycles")
     parser.add_argument("--seed", type=int, default=SEED_SEARCH)
     parser.add_argument("--output", help="include to write, the shipped or recommended one by default")
     args = parser.parse_args()
@@ -596,6 +609,22 @@ def main():
         print(spec_table(tables[256]))
         return 0
 
+    if args.candidate:
+        if not args.output:
+            parser.error("--candidate needs --output")
+        rng = np.random.default_rng(args.seed)
+        sweeps = POLISH_SWEEPS if args.polish else 0
+        tables, girths = {}, {}
+        for m in (256, 32, 8):
+            started = time.time()
+            tables[m], girths[m] = best_table(RECOMMENDED_J3_T, m, rng, CANDIDATE_TARGETS, J_MIN, CANDIDATE_LONGEST, sweeps)
+            print(f"M = {m:3d}: girth {girth_text(girths[m])} at J = 3, entries j = 0 to 2 "
+                  f"{tables[m][:, :J_MIN].ravel().tolist()} ({time.time() - started:.1f} s)")
+        note = (f"// Searched with seed {args.seed}{', polished' if args.polish else ''}. Entries j = 3 are 0 and unused.",)
+        write_recommended(pathlib.Path(args.output), tables, girths, note)
+        print(f"wrote {args.output}")
+        return 0
+
     if args.search:
         rng = np.random.default_rng(args.seed)
         tables, girths = {}, {}
@@ -610,7 +639,7 @@ def main():
         print(f"wrote {args.output}")
         return 0
 
-    parser.error("give --selftest, --table, --shipped or --search")
+    parser.error("give --selftest, --table, --shipped, --search, --recommend or --candidate")
 
 
 if __name__ == "__main__":
