@@ -65,7 +65,8 @@ every feature and no known data corruption or hang.
        the block. The frame is a codeword of the reset set and ENC_ACTIVE
        shows that set. A far decoder on another set decodes it with the
        wrong table, and nothing at the far end marks that frame, so
-       software that breaks the rule can lose one frame silently. No state
+       software that breaks the rule can lose one frame silently. The same
+       holds for J, which is part of the set (J = 4 after reset). No state
        hangs.
      - ``make test`` (t_codec_reset)
    * - K12
@@ -144,10 +145,14 @@ every feature and no known data corruption or hang.
      - Two timing rearrangements rest on simulation assertions, not on a
        proof: the code table's per-context lookup registers, loaded a clock
        after their context, and the slotter's step to the next slot, which
-       assumes no beat is accepted in the last cycle of a slot.
+       assumes no beat is accepted in the last cycle of a slot. Since
+       release 1.1 the lookup registers also hold the offsets that a row
+       block of the frame's J joins, and the exit unit's syndrome query
+       reads them too.
      - A context loads at a start of frame and its first issue comes a slot
        later, and P is at least 16. ``a_issue_tables_current``,
-       ``a_issue_edges``, ``a_slot_end_no_accept`` and ``a_next_slot`` check
+       ``a_issue_edges``, ``a_query_tables_current``, ``a_query_edges``,
+       ``a_slot_end_no_accept`` and ``a_next_slot`` check
        both in every simulation, and every output is compared with the
        model. The formal proofs hold only their own properties and do not
        prove the RTL's concurrent assertions.
@@ -167,3 +172,18 @@ every feature and no known data corruption or hang.
        random draw. It stays in the list, marked ``known:K22``, so its
        failure is reported as KNOWN and does not fail ``make test``.
      - ``make test``
+   * - K23
+     - The BER target is missed at J = 3 with the reset set and the
+       recommended (3,6) table.
+     - At W = 8, I = 2, P = 16, D = 5 and L = 64 the windowed decoder
+       reaches a BER of 1e-4 at 2.16 dB and the flooding sum-product decoder
+       on the same code at 1.56 dB, a gap of 0.60 dB against the required
+       0.5 dB. A second attempt measured three searched T = 3 tables of
+       girth 12 or more at M = 256 (``dmg_ber.py --only-j 3 --j3-table``,
+       not ``make ber``): gaps of 0.64, 0.59 and 0.71 dB. The windowed
+       crossing stayed between 2.15 and 2.19 dB, and the gap moved with the
+       sum-product reference. A rerun of the recommended table with another
+       noise seed gave 0.59 dB, so the 0.01 dB of the best candidate is
+       within the spread of the method, and the recommended table was kept.
+       The offset β and D are constants of the RTL, chosen for degree 8.
+     - ``make ber``
