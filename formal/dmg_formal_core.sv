@@ -11,7 +11,8 @@ module dmg_formal_core
     parameter int unsigned SET_I      = 2,
     parameter int unsigned SET_P      = 16,
     parameter int unsigned SET_L      = 16,
-    parameter int unsigned SET_T      = 1
+    parameter int unsigned SET_T      = 1,
+    parameter int unsigned SET_J      = J_MAX
 ) (
     input logic clk,
     input logic rst_n,
@@ -35,6 +36,7 @@ module dmg_formal_core
 
   localparam cfg_t SET = '{
       shifts: CFG_RESET.shifts,
+      j     : J_W'(SET_J),
       t     : T_W'(SET_T),
       l     : L_W'(SET_L),
       p     : P_W'(SET_P),
@@ -44,7 +46,7 @@ module dmg_formal_core
 
   if ((SET_W < W_MIN) || (SET_W > W_MAX) || (SET_I < 1) || (SET_I > I_MAX) ||
       (SET_P < P_MIN) || (SET_P > P_MAX) || (SET_L < L_MIN) || (SET_L > L_MAX) ||
-      (SET_T < 1) || (SET_T > T_MAX)) begin : g_range_check
+      (SET_T < 1) || (SET_T > T_MAX) || (SET_J < J_MIN) || (SET_J > J_MAX)) begin : g_range_check
     $error("set out of range");
   end
 
@@ -174,20 +176,9 @@ module dmg_formal_core
   // ---------------------------------------------------------------------------
   // Proof start
   // ---------------------------------------------------------------------------
-`ifdef FORMAL
-  // Registers start from any value, so the proof starts in reset. The reset
-  // may fall again at any later cycle.
-  logic started_q = 1'b0;
-
-  always_ff @(posedge clk) begin
-    started_q <= 1'b1;
-  end
-
-  always_comb begin
-    if (!started_q) begin
-      assume (!rst_n);
-    end
-  end
-`endif
+  dmg_formal_start u_start (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
 
 endmodule
