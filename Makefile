@@ -151,7 +151,7 @@ help:
 	@echo "make test      unit, model, script and top-level tests"
 	@echo "make coverage  line, branch and cover point coverage at M = 32"
 	@echo "make formal    SymbiYosys proofs at M = 8"
-	@echo "make formal-encoder  SymbiYosys proof of the encoder at M = 8, not in make formal"
+	@echo "make formal-encoder  SymbiYosys proof of the encoder at M = 8 alone"
 	@echo "make mutants   deliberate one-line RTL faults against their tests"
 	@echo "make ber       BER study of the model"
 	@echo "make synth     synthesis of every shipped top at M = $(SYNTH_M), slow corner, 96 MHz"
@@ -335,7 +335,7 @@ include dv/coverage/coverage.mk
 # Formal
 # -----------------------------------------------------------------------------
 SBY           ?= sby
-FORMAL_PROOFS := exit_order writeback
+FORMAL_PROOFS := exit_order writeback encoder
 
 # Proofs behind the mutant table: 20 is equivalent, and 4 and 6 differ only
 # in tag bits that no unit reads (their full task fails by design)
@@ -346,8 +346,7 @@ formal: $(foreach p,$(FORMAL_PROOFS),$(BUILD)/formal/$(p).ok) \
         $(foreach p,$(MUTANT_PROOFS),$(BUILD)/formal/$(word 1,$(subst :, ,$(p))).proof)
 	@echo "formal passed: $(FORMAL_PROOFS) $(MUTANT_PROOFS)"
 
-# The encoder proof was still undecided after 50 minutes, so make formal
-# leaves it out. It stops as a failure after two hours.
+# The encoder proof alone, also part of make formal
 .PHONY: formal-encoder
 formal-encoder: $(BUILD)/formal/encoder.ok
 

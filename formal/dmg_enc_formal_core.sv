@@ -9,13 +9,18 @@ module dmg_enc_formal_core
     parameter int unsigned SET_I = 2,
     parameter int unsigned SET_P = 20,
     parameter int unsigned SET_L = 16,
-    parameter int unsigned SET_T = 3
+    parameter int unsigned SET_T = 3,
+    parameter int unsigned SET_J = J_MAX,
+
+    // Each frame takes the J on frame_j at its first beat, not SET_J
+    parameter bit SWITCH_J = 1'b0
 ) (
     input logic clk,
     input logic rst_n,
 
-    // CTRL.ENC_EN
-    input logic enable,
+    // CTRL.ENC_EN and the J of the pending set, 3 or 4
+    input logic           enable,
+    input logic [J_W-1:0] frame_j,
 
     // Information input
     input  logic              s_info_tvalid,
@@ -37,6 +42,7 @@ module dmg_enc_formal_core
 
   localparam cfg_t SET = '{
       shifts: CFG_RESET.shifts,
+      j     : J_W'(SET_J),
       t     : T_W'(SET_T),
       l     : L_W'(SET_L),
       p     : P_W'(SET_P),
@@ -46,7 +52,7 @@ module dmg_enc_formal_core
 
   if ((SET_W < W_MIN) || (SET_W > W_MAX) || (SET_I < 1) || (SET_I > I_MAX) ||
       (SET_P < P_MIN) || (SET_P > P_MAX) || (SET_L < L_MIN) || (SET_L > L_MAX) ||
-      (SET_T < 1) || (SET_T > T_MAX)) begin : g_range_check
+      (SET_T < 1) || (SET_T > T_MAX) || (SET_J < J_MIN) || (SET_J > J_MAX)) begin : g_range_check
     $error("set out of range");
   end
 
@@ -57,6 +63,7 @@ module dmg_enc_formal_core
   enc_ctrl_t      ctrl;
   enc_table_req_t table_req;
   enc_table_rsp_t table_rsp;
+  logic [J_W-1:0] pending_j;
 
   // Status and the decoder side of the code table are not checked here
   /* verilator lint_off UNUSEDSIGNAL */
@@ -69,10 +76,18 @@ module dmg_enc_formal_core
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
+    pending_j          = SWITCH_J ? frame_j : J_W'(SET_J);
     ctrl.pending_valid = 1'b1;
     ctrl.pending       = SET;
+    ctrl.pending.j     = pending_j;
     ctrl.enable        = enable;
   end
+
+`ifdef FORMAL
+  always_comb begin
+    assume ((pending_j == J_W'(J_MIN)) || (pending_j == J_W'(J_MAX)));
+  end
+`endif
 
   // ---------------------------------------------------------------------------
   // Encoder and its code table context
@@ -144,6 +159,7 @@ module dmg_enc_formal_core
       .s_info_tready (s_info_tready),
       .s_info_tdata  (s_info_tdata),
       .s_info_tlast  (s_info_tlast),
+      .pending_j     (pending_j),
       .track         (track),
       .track_pos     (track_pos),
       .track_beat    (track_beat),
@@ -153,23 +169,23 @@ module dmg_enc_formal_core
       .m_coded_tlast (m_coded_tlast)
   );
 
+  dmg_encoder_invariants #(
+      .SET_W(SET_W),
+      .SET_P(SET_P),
+      .SET_L(SET_L),
+      .SET_T(SET_T),
+      .SET  (SET)
+  ) u_encoder_invariants (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
   // ---------------------------------------------------------------------------
   // Proof start
   // ---------------------------------------------------------------------------
-`ifdef FORMAL
-  // Registers start from any value, so the proof starts in reset. The reset
-  // may fall again at any later cycle.
-  logic started_q = 1'b0;
-
-  always_ff @(posedge clk) begin
-    started_q <= 1'b1;
-  end
-
-  always_comb begin
-    if (!started_q) begin
-      assume (!rst_n);
-    end
-  end
-`endif
+  dmg_formal_start u_start (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
 
 endmodule

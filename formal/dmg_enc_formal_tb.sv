@@ -11,7 +11,6 @@ module dmg_enc_formal_tb;
   localparam int SET_P = 20;
   localparam int SET_L = 16;
   localparam int SET_T = 3;
-  localparam int INFO_BEATS = (SET_L - 3) * HD_BEATS;
   localparam int RUN_CYCLES = 40000;
   localparam int RESET_CYCLE = 7000;
 
@@ -21,6 +20,7 @@ module dmg_enc_formal_tb;
   logic                   clk;
   logic                   rst_n;
   logic                   enable;
+  logic [        J_W-1:0] frame_j;
   logic                   s_info_tvalid;
   logic                   s_info_tready;
   logic [     INFO_W-1:0] s_info_tdata;
@@ -38,11 +38,13 @@ module dmg_enc_formal_tb;
       .SET_I(SET_I),
       .SET_P(SET_P),
       .SET_L(SET_L),
-      .SET_T(SET_T)
+      .SET_T   (SET_T),
+      .SWITCH_J(1'b1)
   ) u_formal_core (
       .clk           (clk),
       .rst_n         (rst_n),
       .enable        (enable),
+      .frame_j       (frame_j),
       .s_info_tvalid (s_info_tvalid),
       .s_info_tready (s_info_tready),
       .s_info_tdata  (s_info_tdata),
@@ -64,8 +66,9 @@ module dmg_enc_formal_tb;
   // ---------------------------------------------------------------------------
   // Information source
   // ---------------------------------------------------------------------------
-  // Frames end on time, early or late, and a few beats wait long enough to
-  // miss the cutoff of their slot.
+  // Frames of either J end on time, early or late, and a few beats wait long
+  // enough to miss the cutoff of their slot. A frame's J is presented from
+  // before its first beat until its last beat is accepted.
   typedef struct {
     logic [INFO_W-1:0] data;
     logic              last;
@@ -95,12 +98,15 @@ module dmg_enc_formal_tb;
     int mode;
     int count;
     int extra;
+    int info_beats;
 
-    mode  = $urandom_range(9);
-    count = INFO_BEATS;
+    frame_j    = $urandom_range(1) ? J_W'(J_MIN) : J_W'(J_MAX);
+    info_beats = (SET_L - int'(frame_j) + 1) * HD_BEATS;
+    mode       = $urandom_range(9);
+    count      = info_beats;
     extra = 0;
     if (mode < 2) begin
-      count = $urandom_range(INFO_BEATS - 1, 1);
+      count = $urandom_range(info_beats - 1, 1);
       early_frames++;
     end else if (mode < 4) begin
       extra = $urandom_range(6, 1);
@@ -167,6 +173,8 @@ module dmg_enc_formal_tb;
   int checked_late = 0;
   int checked_filled = 0;
   int frames = 0;
+  int frames_j3 = 0;
+  int frames_j4 = 0;
 
   always @(posedge clk) begin
     if (rst_n && u_formal_core.u_encoder_props.check) begin
@@ -179,6 +187,12 @@ module dmg_enc_formal_tb;
     end
     if (rst_n && m_coded_tvalid && m_coded_tuser[USER_SOF]) begin
       frames <= frames + 1;
+      if (u_formal_core.u_encoder_props.frame_j_q[u_formal_core.u_encoder_props.out_frame_q] ==
+          J_W'(J_MIN)) begin
+        frames_j3 <= frames_j3 + 1;
+      end else begin
+        frames_j4 <= frames_j4 + 1;
+      end
     end
   end
 
@@ -204,6 +218,7 @@ module dmg_enc_formal_tb;
     late_frames    = 0;
     rst_n          = 1'b0;
     enable         = 1'b1;
+    frame_j        = J_W'(J_MAX);
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
 
@@ -222,11 +237,13 @@ module dmg_enc_formal_tb;
       end
     end
 
-    $display("dmg_enc_formal_tb: %0d frames sent, %0d places checked, %0d late, %0d zero filled",
-             frames, checked, checked_late, checked_filled);
+    $display("dmg_enc_formal_tb: %0d frames sent (%0d at J = 3, %0d at J = 4), %0d places checked, %0d late, %0d zero filled",
+             frames, frames_j3, frames_j4, checked, checked_late, checked_filled);
     $display("dmg_enc_formal_tb: %0d frames ended early, %0d ended late", early_frames,
              late_frames);
     check_seen("coded frame", frames);
+    check_seen("coded frame at J = 3", frames_j3);
+    check_seen("coded frame at J = 4", frames_j4);
     check_seen("place checked", checked);
     check_seen("late beat checked", checked_late);
     check_seen("zero filled place checked", checked_filled);

@@ -4,18 +4,23 @@
 
 [tasks]
 p20
+p20_j3
 p16
+p20_jx
 
 [options]
 mode prove
-timeout 7200
+timeout 1800
+depth 3
 
 [engines]
-abc pdr
+smtbmc yices
 
 [script]
 p20: read_slang -DDMG_M=8 -DFORMAL -f formal/dmg_enc_formal.f --top dmg_enc_formal_core -G SET_W=4 -G SET_P=20 -G SET_L=16
+p20_j3: read_slang -DDMG_M=8 -DFORMAL -f formal/dmg_enc_formal.f --top dmg_enc_formal_core -G SET_W=4 -G SET_P=20 -G SET_L=16 -G SET_J=3
 p16: read_slang -DDMG_M=8 -DFORMAL -f formal/dmg_enc_formal.f --top dmg_enc_formal_core -G SET_W=8 -G SET_P=16 -G SET_L=16
+p20_jx: read_slang -DDMG_M=8 -DFORMAL -f formal/dmg_enc_formal.f --top dmg_enc_formal_core -G SET_W=4 -G SET_P=20 -G SET_L=16 -G SWITCH_J=1
 prep -top dmg_enc_formal_core
 flatten
 delete -output

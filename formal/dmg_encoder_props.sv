@@ -17,6 +17,9 @@ module dmg_encoder_props
     input logic [INFO_W-1:0] s_info_tdata,
     input logic              s_info_tlast,
 
+    // J of the pending set, which a frame takes at its first beat
+    input logic [J_W-1:0] pending_j,
+
     // Choice of the tracked beat, read when a frame's first beat is accepted
     input logic              track,
     input logic [ POS_W-1:0] track_pos,
@@ -30,11 +33,11 @@ module dmg_encoder_props
 );
 
   localparam int unsigned FRAME_W = 2;
+  localparam int unsigned FRAMES = 1 << FRAME_W;
   localparam int unsigned BEAT_W = $clog2(HD_BEATS);
   localparam int unsigned SLOT_W = $clog2(RESET_GAP + 1);
   localparam int unsigned AGE_W = 5;
   localparam int unsigned CUTOFF_LEAD = 2;
-  localparam int unsigned INFO_LAST = SET_L - 4;
   localparam int unsigned HALVES = INFO_W / CODED_W;
 
   if ((HALVES != 2) || (HD_BEATS * HALVES != TAIL_BEAT)) begin : g_width_check
@@ -65,6 +68,12 @@ module dmg_encoder_props
   // ---------------------------------------------------------------------------
   // Information beat numbers
   // ---------------------------------------------------------------------------
+  // J of each frame by frame number, and the last information position L - J
+  // of the frame on the input
+  logic [ FRAMES-1:0][J_W-1:0] frame_j_q;
+  logic [  POS_W-1:0]          in_info_last;
+  logic [  POS_W-1:0]          pending_info_last;
+
   logic [FRAME_W-1:0] in_frame_q;
   logic [  POS_W-1:0] in_pos_q;
   logic [ BEAT_W-1:0] in_beat_q;
@@ -77,9 +86,12 @@ module dmg_encoder_props
   logic [  POS_W-1:0] in_pos_next;
 
   always_comb begin
+    in_info_last      = POS_W'(SET_L) - POS_W'(frame_j_q[in_frame_q]);
+    pending_info_last = POS_W'(SET_L) - POS_W'(pending_j);
+
     accept        = s_info_tvalid && s_info_tready;
     numbered      = accept && !dropping_q;
-    last_beat_due = (in_pos_q == POS_W'(INFO_LAST)) && (in_beat_q == BEAT_W'(HD_BEATS - 1));
+    last_beat_due = (in_pos_q == in_info_last) && (in_beat_q == BEAT_W'(HD_BEATS - 1));
     frame_end     = numbered && (s_info_tlast || last_beat_due);
 
     in_frame_next = in_frame_q;
@@ -98,7 +110,11 @@ module dmg_encoder_props
       in_pos_q   <= '0;
       in_beat_q  <= '0;
       dropping_q <= 1'b0;
+      frame_j_q  <= {FRAMES{CFG_RESET.j}};
     end else begin
+      if (numbered && (in_pos_q == '0) && (in_beat_q == '0)) begin
+        frame_j_q[in_frame_q] <= pending_j;
+      end
       in_frame_q <= in_frame_next;
       in_pos_q   <= in_pos_next;
       if (frame_end) begin
@@ -177,13 +193,15 @@ module dmg_encoder_props
   // ---------------------------------------------------------------------------
   // Coded beats due
   // ---------------------------------------------------------------------------
-  logic beat_due;
-  logic first_due;
-  logic last_due;
+  logic             beat_due;
+  logic             first_due;
+  logic             last_due;
+  logic [POS_W-1:0] out_info_last;
 
   always_comb begin
+    out_info_last = POS_W'(SET_L) - POS_W'(frame_j_q[out_frame_q]);
     beat_due = holds_q && (cycle_q < CYCLE_W'(BEATS)) &&
-               ((out_pos_q <= POS_W'(INFO_LAST)) || (cycle_q >= CYCLE_W'(TAIL_BEAT)));
+               ((out_pos_q <= out_info_last) || (cycle_q >= CYCLE_W'(TAIL_BEAT)));
     first_due = holds_q && (out_pos_q == '0) && (cycle_q == '0);
     last_due = holds_q && (out_pos_q == POS_W'(SET_L - 1)) && (cycle_q == CYCLE_W'(BEATS - 1));
   end
@@ -215,7 +233,7 @@ module dmg_encoder_props
 
   always_comb begin
     arm = !armed_q && numbered && (in_pos_q == '0) && (in_beat_q == '0) && track &&
-          (track_pos <= POS_W'(INFO_LAST));
+          (track_pos <= pending_info_last);
     in_tracked   = armed_q && numbered && (in_frame_q == t_frame_q);
     at_place     = in_tracked && ({in_pos_q, in_beat_q} == {t_pos_q, t_beat_q});
     before_place = in_tracked && ({in_pos_q, in_beat_q} < {t_pos_q, t_beat_q});

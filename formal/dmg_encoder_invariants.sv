@@ -1,0 +1,460 @@
+// =============================================================================
+// dmg_encoder_invariants.sv : induction invariants of the encoder proof
+// =============================================================================
+
+// Names of the design and of the model are reached by upward reference from
+// the proof harness.
+module dmg_encoder_invariants
+  import dmg_pkg::*;
+#(
+    parameter int unsigned SET_W = 4,
+    parameter int unsigned SET_P = 20,
+    parameter int unsigned SET_L = 16,
+    parameter int unsigned SET_T = 3,
+    parameter cfg_t        SET   = CFG_RESET
+) (
+    input logic clk,
+    input logic rst_n
+);
+
+  // verilog_format: off
+  localparam int unsigned SLOTS       = INFO_BUFFER;
+  localparam int unsigned SLOT_W      = $clog2(SLOTS);
+  localparam int unsigned FILL_W      = $clog2(SLOTS + 1);
+  localparam int unsigned BEAT_W      = $clog2(HD_BEATS);
+  localparam int unsigned INDEX_W     = POS_W + BEAT_W;
+  localparam int unsigned FRAME_W     = 2;
+  localparam int unsigned FRAMES      = 1 << FRAME_W;
+  localparam int unsigned SLOT_NUM_W  = $clog2(RESET_GAP + 1);
+  localparam int unsigned GAP_W       = $clog2(RESET_GAP);
+  localparam int unsigned SINCE_W     = $clog2(CHANGE_GAP);
+  localparam int unsigned AGE_W       = 5;
+  localparam int unsigned CUTOFF_LEAD = 2;
+  localparam int unsigned CHECKS      = 13;
+
+  // Destination code of the encoder's sum three row blocks ahead
+  localparam logic [2:0] DST_NEXT3 = 3'd4;
+
+  localparam logic [1:0] IN_FIRST = 2'd0;
+  localparam logic [1:0] IN_FRAME = 2'd1;
+  localparam logic [1:0] IN_DROP  = 2'd2;
+  // verilog_format: on
+
+  // A frame that has started is told from reset by its L
+  if (SET_L == int'(CFG_RESET.l)) begin : g_length_check
+    $error("the invariants need an L that differs from the reset L");
+  end
+
+  // Place of a buffered beat, as the information input keeps it
+  typedef struct packed {
+    logic              frame;
+    logic [POS_W-1:0]  pos;
+    logic [BEAT_W-1:0] beat;
+  } place_t;
+
+  function automatic logic [INDEX_W-1:0] index_of(input place_t place);
+    return {place.pos, place.beat};
+  endfunction
+
+  // Index of the last information beat of a frame
+  function automatic logic [INDEX_W-1:0] last_index(input logic [J_W-1:0] j);
+    return {POS_W'(SET_L) - POS_W'(j), BEAT_W'(HD_BEATS - 1)};
+  endfunction
+
+  function automatic logic [POS_W-1:0] info_last(input logic [J_W-1:0] j);
+    return POS_W'(SET_L) - POS_W'(j);
+  endfunction
+
+  function automatic logic j_legal(input logic [J_W-1:0] j);
+    return (j == J_W'(J_MIN)) || (j == J_W'(J_MAX));
+  endfunction
+
+  function automatic place_t place_of(input logic frame, input logic [INDEX_W-1:0] index);
+    return '{frame: frame, pos: index[INDEX_W-1:BEAT_W], beat: index[BEAT_W-1:0]};
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Model state
+  // ---------------------------------------------------------------------------
+  logic [   CYCLE_W-1:0]          cycle;
+  logic [   CYCLE_W-1:0]          period;
+  logic [SLOT_NUM_W-1:0]          slot;
+  logic [   FRAME_W-1:0]          in_frame;
+  logic [     POS_W-1:0]          in_pos;
+  logic [    BEAT_W-1:0]          in_beat;
+  logic                           dropping;
+  logic [   FRAME_W-1:0]          started;
+  logic                           start_q;
+  logic [   FRAME_W-1:0]          start_frame;
+  logic                           holds;
+  logic [     POS_W-1:0]          out_pos;
+  logic [   FRAME_W-1:0]          out_frame;
+  logic                           armed;
+  logic                           seen;
+  logic [   FRAME_W-1:0]          t_frame;
+  logic [     POS_W-1:0]          t_pos;
+  logic [    BEAT_W-1:0]          t_beat;
+  logic [    INFO_W-1:0]          t_data;
+  logic [     AGE_W-1:0]          t_age;
+  logic [    FRAMES-1:0][J_W-1:0] frame_j;
+
+  always_comb begin
+    cycle       = u_encoder_props.cycle_q;
+    period      = u_encoder_props.period_q;
+    slot        = u_encoder_props.slot_q;
+    in_frame    = u_encoder_props.in_frame_q;
+    in_pos      = u_encoder_props.in_pos_q;
+    in_beat     = u_encoder_props.in_beat_q;
+    dropping    = u_encoder_props.dropping_q;
+    started     = u_encoder_props.started_q;
+    start_q     = u_encoder_props.start_q;
+    start_frame = u_encoder_props.start_frame_q;
+    holds       = u_encoder_props.holds_q;
+    out_pos     = u_encoder_props.out_pos_q;
+    out_frame   = u_encoder_props.out_frame_q;
+    armed       = u_encoder_props.armed_q;
+    seen        = u_encoder_props.seen_q;
+    t_frame     = u_encoder_props.t_frame_q;
+    t_pos       = u_encoder_props.t_pos_q;
+    t_beat      = u_encoder_props.t_beat_q;
+    t_data      = u_encoder_props.t_data_q;
+    t_age       = u_encoder_props.t_age_q;
+    frame_j     = u_encoder_props.frame_j_q;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Design state
+  // ---------------------------------------------------------------------------
+  logic   [CYCLE_W-1:0]             grid_cycle;
+  logic   [    P_W-1:0]             grid_period;
+  logic   [  GAP_W-1:0]             gap;
+  logic   [SINCE_W-1:0]             since_end;
+  logic                             active;
+  logic   [  POS_W-1:0]             pos;
+  logic   [    L_W-1:0]             send_l;
+  logic   [        1:0]             in_state;
+  logic   [  POS_W-1:0]             input_pos;
+  logic   [ BEAT_W-1:0]             input_beat;
+  logic                             frame_bit;
+  logic                             waiting;
+  logic                             took;
+  logic                             send_frame;
+  logic   [  POS_W-1:0]             last_cut;
+  logic   [ SLOT_W-1:0]             head;
+  logic   [ FILL_W-1:0]             count;
+  logic   [  SLOTS-1:0]             write;
+  place_t [  SLOTS-1:0]             entry;
+  logic   [  SLOTS-1:0][INFO_W-1:0] entry_data;
+  cfg_t                             newest;
+
+  always_comb begin
+    grid_cycle  = u_encoder.cycle_q;
+    grid_period = u_encoder.period_q;
+    gap         = u_encoder.gap_q;
+    since_end   = u_encoder.since_end_q;
+    active      = u_encoder.active_q;
+    pos         = u_encoder.pos_q;
+    send_l      = u_encoder.send_l_q;
+    in_state    = u_encoder.u_input.state_q;
+    input_pos   = u_encoder.u_input.pos_q;
+    input_beat  = u_encoder.u_input.beat_q;
+    frame_bit   = u_encoder.u_input.frame_q;
+    waiting     = !u_encoder.u_input.started_q;
+    took        = u_encoder.u_input.took_q;
+    send_frame  = u_encoder.u_input.send_frame_q;
+    last_cut    = u_encoder.u_input.last_cut_q;
+    head        = u_encoder.u_input.head_q;
+    count       = u_encoder.u_input.count_q;
+    write       = u_encoder.u_input.write_q;
+    newest      = u_code_table.g_encoder.newest_q;
+
+    // Entry b is the b-th oldest beat in the buffer
+    for (int b = 0; b < SLOTS; b++) begin
+      entry[b]      = u_encoder.u_input.slot_place[SLOT_W'(head+SLOT_W'(b))];
+      entry_data[b] = u_encoder.u_input.slot_data[SLOT_W'(head+SLOT_W'(b))];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Derived values
+  // ---------------------------------------------------------------------------
+  logic                 ever;
+  logic                 in_frame_state;
+  logic   [INDEX_W-1:0] in_index;
+  logic   [FRAME_W-1:0] begun;
+  logic   [FRAME_W-1:0] taken_frames;
+  logic   [INDEX_W+1:0] base;
+  logic                 t_bit;
+  place_t               t_place;
+  logic                 t_sending;
+  logic                 t_waiting;
+  logic                 not_cut;
+  logic                 on_time;
+  logic   [    J_W-1:0] newest_j;
+  logic   [    J_W-1:0] send_j;
+  logic   [    J_W-1:0] t_j;
+
+  always_comb begin
+    // A frame has started since reset
+    ever           = (send_l == L_W'(SET_L));
+
+    in_frame_state = (in_state == IN_FRAME);
+    in_index       = {in_pos, in_beat};
+    begun          = in_frame + FRAME_W'(!dropping && (in_index != '0));
+
+    // The model counts a start at the cutoff, the design one clock later
+    taken_frames   = started - FRAME_W'(start_q);
+
+    // First beat of the sending frame that is still buffered
+    base           = (INDEX_W + 2)'({last_cut, BEAT_W'(0)}) + (INDEX_W + 2)'(HD_BEATS);
+
+    // Frame n is frame bit !n[0] in the design
+    t_bit          = !t_frame[0];
+    t_place        = place_of(t_bit, {t_pos, t_beat});
+    t_waiting      = waiting && (t_frame == taken_frames);
+    t_sending      = holds && (out_frame == t_frame);
+    not_cut        = t_waiting || (t_sending && (out_pos < t_pos));
+    on_time        = seen && (t_age >= AGE_W'(cycle) + AGE_W'(CUTOFF_LEAD));
+
+    // J of the newest frame on the input, of the frame being sent and of the
+    // tracked frame
+    newest_j       = frame_j[begun-FRAME_W'(1)];
+    send_j         = frame_j[taken_frames-FRAME_W'(1)];
+    t_j            = frame_j[t_frame];
+  end
+
+  // ---------------------------------------------------------------------------
+  // Checks
+  // ---------------------------------------------------------------------------
+  logic [CHECKS-1:0] ok;
+
+  // Grid and reset gap
+  always_comb begin
+    ok[0] = (grid_cycle == cycle) && (grid_period == period) && (cycle < period) &&
+            (u_encoder.cutoff == (cycle == period - CYCLE_W'(2))) &&
+            (u_encoder.wrap == (cycle == period - CYCLE_W'(1))) &&
+            (slot <= SLOT_NUM_W'(RESET_GAP)) &&
+            ((slot == SLOT_NUM_W'(RESET_GAP)) ? (gap == GAP_W'(RESET_GAP - 1))
+                                              : (SLOT_NUM_W'(gap) == slot));
+  end
+
+  // Sets of the newest and the sending frame
+  always_comb begin
+    cfg_t newest_set;
+
+    newest_set = SET;
+    newest_set.j = newest_j;
+    ok[1] = (newest == (took ? newest_set : CFG_RESET)) && (!took || j_legal(newest_j)) &&
+        (u_encoder.changes_q ==
+         ((newest.w != u_encoder.send_w_q) || (newest.p != u_encoder.send_p_q))) &&
+        (u_encoder.u_input.due_pos_q >= L_W'(L_MIN - J_MAX));
+    if ((in_state == IN_FRAME) && (input_pos != '0)) begin
+      ok[1] = ok[1] && (u_encoder.u_input.due_pos_q == L_W'(info_last(newest_j)));
+    end
+    if (ever) begin
+      ok[1] = ok[1] && took && (u_encoder.send_w_q == W_W'(SET_W)) &&
+              (u_encoder.send_p_q == P_W'(SET_P)) && (period == CYCLE_W'(SET_P)) &&
+              (u_code_table.g_encoder.send_t_q == T_W'(SET_T)) && j_legal(send_j) &&
+          (u_encoder.send_j_q == send_j) && (u_encoder.send_info_end_q == info_last(send_j));
+    end else begin
+      ok[1] = ok[1] && !active && (last_cut == '0) && (u_encoder.send_w_q == CFG_RESET.w) &&
+              (u_encoder.send_p_q == CFG_RESET.p) && (period == CFG_RESET.p) &&
+              (send_l == CFG_RESET.l) && (u_code_table.g_encoder.send_t_q == CFG_RESET.t) &&
+              (u_encoder.send_j_q == CFG_RESET.j) &&
+              (u_encoder.send_info_end_q == POS_W'(CFG_RESET.l - L_W'(CFG_RESET.j))) &&
+              (since_end == ((gap >= GAP_W'(CHANGE_GAP - 2)) ? SINCE_W'(CHANGE_GAP - 1)
+                                                              : SINCE_W'(gap) + SINCE_W'(1)));
+    end
+  end
+
+  // Position of the slot
+  always_comb begin
+    ok[2] = (holds == active);
+    if (active) begin
+      ok[2] = ok[2] && ever && (pos == out_pos) && (out_pos < POS_W'(SET_L)) &&
+              (u_encoder.first_q == (pos == '0)) &&
+              (u_encoder.last_q == (pos == POS_W'(SET_L - 1))) &&
+              (u_encoder.tail_q == (pos > info_last(send_j))) && (last_cut == pos) &&
+          (u_encoder.phase_q < u_code_table.g_encoder.send_t_q);
+    end else if (ever) begin
+      ok[2] = ok[2] && (last_cut == POS_W'(SET_L - 1));
+    end
+  end
+
+  // Frame start, one clock after the model's
+  always_comb begin
+    ok[3] = (!start_q || ((cycle == period - CYCLE_W'(1)) && (start_frame == started - FRAME_W'(1)))) &&
+            (!u_encoder.wrap || (u_encoder.start == start_q));
+  end
+
+  // Beat numbers of the information input
+  always_comb begin
+    ok[4] = ((in_state == IN_FIRST) || in_frame_state || (in_state == IN_DROP)) &&
+            (dropping == (in_state == IN_DROP)) &&
+            ((in_state == IN_FIRST) == (!dropping && (in_index == '0))) &&
+            (!dropping || (in_index == '0)) && (!in_frame_state || (in_pos <= info_last(newest_j)))
+        && (frame_bit == (in_frame_state ? !in_frame[0] : in_frame[0])) &&
+        ((in_state == IN_FIRST) || took);
+    if (in_frame_state) begin
+      ok[4] = ok[4] && (input_pos == in_pos) && (input_beat == in_beat);
+    end
+  end
+
+  // Waiting and sending frames
+  always_comb begin
+    ok[5] = 1'b1;
+    if (waiting) begin
+      ok[5] = (taken_frames == begun - FRAME_W'(1)) && took && (send_frame != frame_bit);
+    end else begin
+      ok[5] = (taken_frames == begun) && (!in_frame_state || (ever && (send_frame == frame_bit)));
+    end
+    if (holds) begin
+      ok[5] = ok[5] && (out_frame == taken_frames - FRAME_W'(1));
+    end
+    if (ever) begin
+      ok[5] = ok[5] && (send_frame == taken_frames[0]);
+    end else begin
+      ok[5] = ok[5] && (taken_frames == '0) && !send_frame;
+    end
+  end
+
+  // Beat buffer, the stage write lands in the newest entry
+  always_comb begin
+    ok[6] = (count <= FILL_W'(SLOTS)) && ((write & (write - SLOTS'(1))) == '0) &&
+            ((write == '0) ||
+             ((count != '0) &&
+              (write == (SLOTS'(1) << SLOT_W'(head + SLOT_W'(count - FILL_W'(1)))))));
+  end
+
+  // Beats of the sending frame above the cut, then those of the waiting frame
+  always_comb begin
+    ok[7] = 1'b1;
+    if (count != '0) begin
+      ok[7] = (active && (entry[0] == place_of(send_frame, base[INDEX_W-1:0])) &&
+               (base <= (INDEX_W + 2)'(last_index(send_j)))) ||
+          (waiting && (entry[0] == place_of(frame_bit, '0)));
+    end
+    for (int b = 0; b < SLOTS; b++) begin
+      if (FILL_W'(b) < count) begin
+        if (index_of(
+                entry[b]
+            ) > last_index(
+                (entry[b].frame == send_frame) ? send_j : newest_j
+            )) begin
+          ok[7] = 1'b0;
+        end
+      end
+      if (FILL_W'(b + 1) < count) begin
+        if (!(((entry[b+1].frame == entry[b].frame) && (index_of(
+                entry[b+1]
+            ) == index_of(
+                entry[b]
+            ) + INDEX_W'(1))) ||
+                (waiting && (entry[b].frame == send_frame) && (entry[b+1] == place_of(
+                frame_bit, '0
+            ))))) begin
+          ok[7] = 1'b0;
+        end
+      end
+    end
+  end
+
+  // Every beat of an input frame that is not cut is buffered
+  always_comb begin
+    logic [INDEX_W+1:0] above;
+
+    above = ((INDEX_W + 2)'(in_index) > base) ? (INDEX_W + 2)'(in_index) - base : '0;
+    ok[8] = 1'b1;
+    if (in_frame_state && waiting) begin
+      ok[8] = (count != '0) &&
+          (entry[SLOT_W'(count-FILL_W'(1))] == place_of(frame_bit, in_index - INDEX_W'(1)));
+    end else if (in_frame_state) begin
+      ok[8] = ((INDEX_W + 2)'(count) == above);
+    end
+  end
+
+  // Tracked place in the model and in the buffer
+  always_comb begin
+    logic found;
+    logic stray;
+    logic place_ok;
+    logic input_ok;
+
+    found = 1'b0;
+    stray = 1'b0;
+    for (int b = 0; b < SLOTS; b++) begin
+      if ((FILL_W'(b) < count) && (entry[b] == t_place)) begin
+        stray = 1'b1;
+        if (entry_data[b] == t_data) begin
+          found = 1'b1;
+        end
+      end
+    end
+
+    // The tracked frame waits, or is sent and its place not yet checked
+    if (t_waiting) begin
+      place_ok = (t_frame == begun - FRAME_W'(1));
+    end else begin
+      place_ok = t_sending &&
+                 ((out_pos < t_pos) ||
+                  ((out_pos == t_pos) && (cycle <= CYCLE_W'({t_beat, 1'b1}))));
+    end
+
+    // While its input runs, the place is seen once the input has passed it
+    input_ok = (t_frame != in_frame) ||
+               ((in_index != '0) && !dropping && (seen == (in_index > {t_pos, t_beat})));
+
+    ok[9] = !seen || (t_age != '0);
+    if (armed) begin
+      ok[9] = ok[9] && (t_pos <= info_last(t_j)) && place_ok && input_ok && (seen || !stray) &&
+          (!(seen && not_cut) || found);
+    end
+  end
+
+  // Information column of the tracked position
+  always_comb begin
+    ok[10] = 1'b1;
+    if (armed && t_sending && (out_pos == t_pos)) begin
+      ok[10] = (u_encoder.info_q[t_beat*INFO_W+:INFO_W] == (on_time ? t_data : '0));
+    end
+  end
+
+  // No offset-3 contribution in a (3,6) frame, whose far sum stays clear
+  always_comb begin
+    ok[11] = !(u_encoder.exec_q.valid && (u_encoder.exec_q.dst == DST_NEXT3)) ||
+             (active && (send_j == J_W'(J_MAX)));
+    ok[12] = !(active && (send_j != J_W'(J_MAX)) &&
+               (!u_encoder.first_q || (cycle > CYCLE_W'(2)))) ||
+             (u_encoder.ahead_q[2] == '0);
+  end
+
+`ifdef FORMAL
+  always_comb begin
+    if (rst_n) begin
+      a_invariant_grid : assert (ok[0]);
+      a_invariant_sets : assert (ok[1]);
+      a_invariant_slot : assert (ok[2]);
+      a_invariant_start : assert (ok[3]);
+      a_invariant_input : assert (ok[4]);
+      a_invariant_frames : assert (ok[5]);
+      a_invariant_stage : assert (ok[6]);
+      a_invariant_order : assert (ok[7]);
+      a_invariant_buffered : assert (ok[8]);
+      a_invariant_tracked : assert (ok[9]);
+      a_invariant_taken : assert (ok[10]);
+      a_offset3_only_j4 : assert (ok[11]);
+      a_far_sum_clear_j3 : assert (ok[12]);
+    end
+  end
+`else
+  // Lint takes disable iff for a synchronous use of the reset.
+  // verilator lint_off SYNCASYNCNET
+  for (genvar n = 0; n < CHECKS; n++) begin : g_check
+    a_invariant :
+    assert property (@(posedge clk) disable iff (!rst_n) ok[n])
+    else $error("encoder invariant %0d broken", n);
+  end
+  // verilator lint_on SYNCASYNCNET
+`endif
+
+endmodule
