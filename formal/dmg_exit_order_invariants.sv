@@ -87,10 +87,14 @@ module dmg_exit_order_invariants
     logic                 busy;
     logic [    POS_W-1:0] position;
     logic [(L_W + 1)-1:0] reach;
+    logic [      J_W-1:0] frame_j;
+    logic [      J_W-1:0] applied_j;
 
     busy = g_exit_order.u_exit_order_props.busy_q;
     position = g_exit_order.u_exit_order_props.position_q;
-    reach = (L_W + 1)'(position) + (L_W + 1)'(TAILS);
+    frame_j = g_exit_order.u_exit_order_props.frame_j;
+    applied_j = g_exit_order.u_exit_order_props.frame_j_q;
+    reach = (L_W + 1)'(position) + (L_W + 1)'(tails(frame_j));
 
     // The grid registers of the slotter already hold a realign
     ok[0] = (u_core.u_slotter.realign_q == g_exit_order.u_exit_order_props.realign) &&
@@ -119,7 +123,10 @@ module dmg_exit_order_invariants
 
     ok[4] = idle || ((u_core.u_code_table.applied_q.w == W_W'(SET_W)) &&
                      (u_core.u_code_table.applied_q.l == L_W'(SET_L)) &&
-                     (u_core.u_slotter.frame_l_q == L_W'(SET_L)));
+                     (u_core.u_slotter.frame_l_q == L_W'(SET_L)) &&
+                     (u_core.u_code_table.applied_q.j == applied_j) &&
+                     (u_core.u_slotter.frame_tail_q == L_W'(SET_L) - L_W'(tails(applied_j))) &&
+                     ((applied_j == J_W'(J_MIN)) || (applied_j == J_W'(J_MAX))));
 
     ok[5] = same(flags_of_tag(u_core.u_slotter.tag_q), record[0]);
   end

@@ -14,6 +14,9 @@ module dmg_exit_order_props
     input logic [L_W-1:0] set_l,
     input logic           enable,
 
+    // J of the pending set, which a start of frame takes
+    input logic [J_W-1:0] pending_j,
+
     // Line input
     input logic                   line_valid,
     input logic [LINE_USER_W-1:0] line_user,
@@ -85,6 +88,7 @@ module dmg_exit_order_props
   logic  [   POS_W-1:0] position_q;
   logic  [  LEFT_W-1:0] left_q;
   logic  [NUMBER_W-1:0] accepted_q;
+  logic  [     J_W-1:0] frame_j_q;
   slot_t [ HISTORY-1:0] history_q;
 
   logic                 realign;
@@ -95,6 +99,8 @@ module dmg_exit_order_props
   logic  [   POS_W-1:0] position;
   logic                 slot_end;
   logic                 position_last;
+  logic  [     J_W-1:0] frame_j;
+  logic  [     L_W-1:0] first_tail;
   slot_t                current;
 
   always_comb begin
@@ -106,11 +112,13 @@ module dmg_exit_order_props
     position       = accept ? '0 : position_q;
     slot_end       = cycle == set_p - P_W'(1);
     position_last  = busy && (position == set_l - L_W'(1));
+    frame_j        = accept ? pending_j : frame_j_q;
+    first_tail     = set_l - L_W'(tails(frame_j));
 
     current.valid  = busy;
     current.first  = busy && (position == '0);
     current.last   = position_last;
-    current.tail   = busy && ((L_W + 1)'(position) + (L_W + 1)'(TAILS) >= (L_W + 1)'(set_l));
+    current.tail   = busy && (position >= first_tail);
     current.number = accepted_q;
   end
 
@@ -122,6 +130,7 @@ module dmg_exit_order_props
       position_q <= '0;
       left_q     <= '0;
       accepted_q <= '0;
+      frame_j_q  <= CFG_RESET.j;
       for (int d = 0; d < HISTORY; d++) begin
         history_q[d] <= '0;
       end
@@ -136,6 +145,7 @@ module dmg_exit_order_props
         busy_q     <= 1'b1;
         position_q <= '0;
         left_q     <= '0;
+        frame_j_q  <= pending_j;
       end
 
       if (slot_end) begin

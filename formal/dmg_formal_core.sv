@@ -12,13 +12,18 @@ module dmg_formal_core
     parameter int unsigned SET_P      = 16,
     parameter int unsigned SET_L      = 16,
     parameter int unsigned SET_T      = 1,
-    parameter int unsigned SET_J      = J_MAX
+    parameter int unsigned SET_J      = J_MAX,
+
+    // Each start of frame takes the J on frame_j, not SET_J
+    parameter bit          SWITCH_J   = 1'b0
 ) (
     input logic clk,
     input logic rst_n,
 
-    // CTRL.DEC_EN as left by a write completing in this cycle
-    input logic enable,
+    // CTRL.DEC_EN as left by a write completing in this cycle, and the J of
+    // the pending set, 3 or 4
+    input logic           enable,
+    input logic [J_W-1:0] frame_j,
 
     // Line input
     input logic                   line_valid,
@@ -62,6 +67,7 @@ module dmg_formal_core
   // later one takes it again, which leaves the applied set unchanged.
   dec_ctrl_t                ctrl;
   logic                     enable_q;
+  logic        [   J_W-1:0] pending_j;
 
   // Status, counts and output data are not checked here
   /* verilator lint_off UNUSEDSIGNAL */
@@ -81,12 +87,20 @@ module dmg_formal_core
   end
 
   always_comb begin
+    pending_j          = SWITCH_J ? frame_j : J_W'(SET_J);
     ctrl.pending_valid = 1'b1;
     ctrl.pending       = SET;
+    ctrl.pending.j     = pending_j;
     ctrl.enable        = enable_q;
     ctrl.enable_next   = enable;
     ctrl.sync_set      = 1'b0;
   end
+
+`ifdef FORMAL
+  always_comb begin
+    assume ((pending_j == J_W'(J_MIN)) || (pending_j == J_W'(J_MAX)));
+  end
+`endif
 
   // ---------------------------------------------------------------------------
   // Decoder
@@ -125,6 +139,7 @@ module dmg_formal_core
         .set_w     (SET.w),
         .set_p     (SET.p),
         .set_l     (SET.l),
+        .pending_j (pending_j),
         .enable    (enable),
         .line_valid(line_valid),
         .line_user (line_user),

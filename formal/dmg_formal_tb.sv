@@ -20,6 +20,7 @@ module dmg_formal_tb;
   logic                   clk;
   logic                   rst_n;
   logic                   enable;
+  logic [        J_W-1:0] frame_j;
   logic                   line_valid;
   logic [     LINE_W-1:0] line_data;
   logic [LINE_USER_W-1:0] line_user;
@@ -35,11 +36,13 @@ module dmg_formal_tb;
       .SET_I     (SET_I),
       .SET_P     (SET_P),
       .SET_L     (SET_L),
-      .SET_T     (SET_T)
+      .SET_T     (SET_T),
+      .SWITCH_J  (1'b1)
   ) u_formal_core (
       .clk       (clk),
       .rst_n     (rst_n),
       .enable    (enable),
+      .frame_j   (frame_j),
       .line_valid(line_valid),
       .line_data (line_data),
       .line_user (line_user),
@@ -74,13 +77,15 @@ module dmg_formal_tb;
     end
   endtask
 
-  task automatic send_frame(input faults_t faults);
+  // The frame's J is pending from its start of frame to the next frame
+  task automatic send_frame(input int j, input faults_t faults);
     for (int position = 0; position < SET_L; position++) begin
       for (int cycle = 0; cycle < SET_P; cycle++) begin
         logic tail;
 
-        tail = position >= SET_L - TAILS;
+        tail = position >= SET_L - j + 1;
         @(negedge clk);
+        frame_j = J_W'(j);
         line_valid = (cycle < BEATS) && (!tail || (cycle >= TAIL_BEAT)) &&
                      !((position == faults.drop_position) && (cycle == faults.drop_beat));
         line_user = '0;
@@ -101,6 +106,7 @@ module dmg_formal_tb;
   int                positions;
   int                frames;
   int                lasts;
+  int                tails_seen;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -108,9 +114,13 @@ module dmg_formal_tb;
       positions  <= 0;
       frames     <= 0;
       lasts      <= 0;
+      tails_seen <= 0;
     end else if (m_tvalid) begin
       if (out_beat_q == '0) begin
         positions <= positions + 1;
+        if (m_tuser[OUT_TAIL]) begin
+          tails_seen <= tails_seen + 1;
+        end
       end
       if (m_tuser[OUT_SOF]) begin
         frames <= frames + 1;
@@ -148,6 +158,7 @@ module dmg_formal_tb;
     failed     = 0;
     rst_n      = 1'b0;
     enable     = 1'b1;
+    frame_j    = J_W'(J_MAX);
     line_valid = 1'b0;
     line_data  = '0;
     line_user  = '0;
@@ -156,27 +167,28 @@ module dmg_formal_tb;
     rst_n = 1'b1;
     idle_cycles(7);
 
-    // Two frames back to back
-    send_frame(CLEAN);
-    send_frame(CLEAN);
+    // Two frames back to back, J = 3 then J = 4
+    send_frame(3, CLEAN);
+    send_frame(4, CLEAN);
     idle_cycles(3 * SET_P + 5);
 
     // Missing beat and a start of frame inside the frame
     faults = '{drop_position: 5, drop_beat: 3, stray_sof_position: 7};
-    send_frame(faults);
+    send_frame(3, faults);
     idle_cycles(DRAIN_SLOTS * SET_P);
 
     // Ignored while DEC_EN is 0, then taken
     enable = 1'b0;
-    send_frame(CLEAN);
+    send_frame(4, CLEAN);
     enable = 1'b1;
     idle_cycles(11);
-    send_frame(CLEAN);
+    send_frame(3, CLEAN);
     idle_cycles(DRAIN_SLOTS * SET_P);
 
     check("positions emitted", positions, 4 * SET_L);
     check("frames emitted", frames, 4);
     check("TLAST beats", lasts, 4);
+    check("tail positions", tails_seen, 2 + 3 + 2 + 2);
     $display("dmg_formal_tb: %0d passed, %0d failed", passed, failed);
     $finish;
   end

@@ -6,9 +6,12 @@
 w4_i3
 w5_i3
 w8_i2
+w4_i3_j3
+w8_i2_jx
 
 [options]
 mode prove
+timeout 1800
 depth 8
 
 [engines]
@@ -18,6 +21,8 @@ smtbmc yices
 w4_i3: read_slang -DDMG_M=8 -DFORMAL -f formal/dmg_formal.f --top dmg_formal_core -G EXIT_ORDER=0 -G SET_W=4 -G SET_I=3 -G SET_T=3
 w5_i3: read_slang -DDMG_M=8 -DFORMAL -f formal/dmg_formal.f --top dmg_formal_core -G EXIT_ORDER=0 -G SET_W=5 -G SET_I=3 -G SET_T=3
 w8_i2: read_slang -DDMG_M=8 -DFORMAL -f formal/dmg_formal.f --top dmg_formal_core -G EXIT_ORDER=0 -G SET_W=8 -G SET_I=2 -G SET_T=3
+w4_i3_j3: read_slang -DDMG_M=8 -DFORMAL -f formal/dmg_formal.f --top dmg_formal_core -G EXIT_ORDER=0 -G SET_W=4 -G SET_I=3 -G SET_T=3 -G SET_J=3
+w8_i2_jx: read_slang -DDMG_M=8 -DFORMAL -f formal/dmg_formal.f --top dmg_formal_core -G EXIT_ORDER=0 -G SET_W=8 -G SET_I=2 -G SET_T=3 -G SWITCH_J=1
 prep -top dmg_formal_core
 flatten
 delete -output
