@@ -267,14 +267,14 @@ $(TEST_DIR)/xcheck-m%.result:
 	$(report)
 
 $(TEST_DIR)/formal-sim-m8.result:
-	@log=$(TEST_DIR)/formal-sim-m8.log; rc=0; \
+	@mkdir -p $(@D); log=$(TEST_DIR)/formal-sim-m8.log; rc=0; \
 	timeout $(TEST_TIMEOUT) $(call sim_run,formal/dmg_formal.f formal/dmg_formal_tb.sv,dmg_formal_tb,$(UNIT_SEED),+define+DMG_M=8) \
 	  > $$log 2>&1 || rc=$$?; \
 	verdict=$$($(call sim_verdict,$$rc,$$log)); \
 	$(report)
 
 $(TEST_DIR)/formal-enc-sim-m8.result:
-	@log=$(TEST_DIR)/formal-enc-sim-m8.log; rc=0; \
+	@mkdir -p $(@D); log=$(TEST_DIR)/formal-enc-sim-m8.log; rc=0; \
 	timeout $(TEST_TIMEOUT) $(call sim_run,formal/dmg_enc_formal.f formal/dmg_enc_formal_tb.sv,dmg_enc_formal_tb,$(UNIT_SEED),+define+DMG_M=8) \
 	  > $$log 2>&1 || rc=$$?; \
 	verdict=$$($(call sim_verdict,$$rc,$$log)); \
