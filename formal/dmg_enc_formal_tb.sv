@@ -100,7 +100,7 @@ module dmg_enc_formal_tb;
     int extra;
     int info_beats;
 
-    frame_j    = $urandom_range(1) ? J_W'(J_MIN) : J_W'(J_MAX);
+    frame_j    = ($urandom_range(1) == 1) ? J_W'(J_MIN) : J_W'(J_MAX);
     info_beats = (SET_L - int'(frame_j) + 1) * HD_BEATS;
     mode       = $urandom_range(9);
     count      = info_beats;

@@ -275,7 +275,7 @@ module dmg_encoder_invariants
               (u_encoder.first_q == (pos == '0)) &&
               (u_encoder.last_q == (pos == POS_W'(SET_L - 1))) &&
               (u_encoder.tail_q == (pos > info_last(send_j))) && (last_cut == pos) &&
-          (u_encoder.phase_q < u_code_table.g_encoder.send_t_q);
+          (T_W'(u_encoder.phase_q) < u_code_table.g_encoder.send_t_q);
     end else if (ever) begin
       ok[2] = ok[2] && (last_cut == POS_W'(SET_L - 1));
     end
