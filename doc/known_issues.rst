@@ -95,23 +95,6 @@ every feature and no known data corruption or hang.
        file of ``rtl/`` with logic must have points in the merged data. Every
        other file with logic has points and counts in the figures.
      - ``make coverage``
-   * - K17
-     - The encoder proof is undecided. Its checks hold in simulation only.
-     - ``make formal-encoder`` proves at M = 8 that every accepted
-       information beat leaves on ``m_coded`` once, in order and in its
-       place, and that coded beats keep the slot grid, from the ports of the
-       encoder units (formal/README.rst). After reset the encoder leaves
-       L_R + W_MAX + 3 = 75 empty slots, so no frame starts before cycle
-       1,200. In two runs of 50 and 54 minutes the PDR engine proved 2 of
-       its 7 checks and decided none of the others, and a bounded run with
-       the bmc3 engine reached a depth of 474 cycles without a failure in
-       18 minutes, short of the first frame. It is left out of
-       ``make formal``. The same checks run as
-       concurrent assertions in ``formal-enc-sim-m8`` of ``make test``. Of
-       five faults planted at the encoder ports, the proof found three, was
-       stopped without a verdict on one and was not run on one, and the
-       simulation run found all five.
-     - ``make formal-encoder``, ``make test``
    * - K18
      - Two loopback checks depend on the random draw. ``t_codec_random``
        expects no decoded noisy frame unless ``+COMPARED`` asks for some,

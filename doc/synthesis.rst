@@ -58,31 +58,29 @@ hold is timed.
 3.1 Summary
 -----------
 
-The figures below were measured by ``make synth`` on the sources of this
-release, twice for each top. Both runs of a top gave the same netlist and
-the same figures, and so did a third run of each top after the synthesis
-script began to keep its stages for the equivalence check. Two timing figures are given. The layout estimate adds
-the wires of a rough placement, the clock tree, the buffers at the ports
-and the repair of large fan-out nets, and the run is judged by it. The
-static figure times the netlist with ideal clocks and wire loads by fan-out
-alone, before any repair, so it is pessimistic where a net drives many
-pins.
+The figures below were measured by ``make synth`` on the sources of release
+1.1, once for each top. Two timing figures are given. The layout estimate
+adds the wires of a rough placement, the clock tree, the buffers at the
+ports and the repair of large fan-out nets, and the run is judged by it.
+The static figure times the netlist with ideal clocks and wire loads by
+fan-out alone, before any repair, so it is pessimistic where a net drives
+many pins.
 
 =============================== =========================================== ===========================================
 Figure                          Variant B (``dmg_rx_top``)                  Variant A (``dmg_codec_top``)
 =============================== =========================================== ===========================================
-cells                           1,821,461                                   1,772,771
-flops                           191,267                                     187,538
-area                            24.97 mm²                                   24.28 mm²
-worst setup slack, estimate     +0.33 ns, clock met                         +0.53 ns, clock met
-worst path, estimate            check-unit ``update_state`` to              encoder ``gap_q`` to ``s_info_tready``
-                                row-processor ``result_delta``
-worst setup slack, static       +1.23 ns (total 0 ns)                       +0.31 ns (total 0 ns)
+cells                           1,821,696                                   1,777,631
+flops                           191,312                                     187,612
+area                            24.99 mm²                                   24.29 mm²
+worst setup slack, estimate     +0.43 ns, clock met                         +0.68 ns, clock met
+worst path, estimate            row-processor ``result_hot`` to LLR bank    check-unit ``update_idx`` to
+                                flops (``column_q``)                        row-processor ``result_delta``
+worst setup slack, static       +1.25 ns (total 0 ns)                       +1.17 ns (total 0 ns)
 worst path, static              check-unit ``update_state`` to              encoder input ``last_cut_q`` to
-                                row-processor ``result_delta``              ``m_coded_tdata``
+                                row-processor ``result_delta``              ``count_q``
 inferred memories               0                                           0
 memory or macro cells           0                                           0
-run time, each run              462 s and 466 s CPU                         429 s and 437 s CPU
+run time                        414 s CPU                                   403 s CPU
 =============================== =========================================== ===========================================
 
 Both tops meet the clock at M = 256 by the layout estimate, and neither has
@@ -96,17 +94,24 @@ and tail flag the same way. The slotter takes the realign of an idle grid
 from the line port a clock early and steps the next slot from registers,
 the sequencer reads W, W−1 and S−1 from its own copies and selects between
 its slot-start and hold issues last, and the code table rearranges each
-context into per-row shift registers a clock after it loads. The encoder's
-information input holds an accepted beat in a register stage with a
-registered one-hot slot select before the buffer write, and compares the
-input position with every cut ahead of time. Each event counter adds its
-low 12 bits in the clock of the increment and takes the carry into its
-high part a clock later, and a read in between sees the high part plus
-one from a register of its own. D, the capture cycle and every cycle at
-the ports are unchanged.
+context into per-row shift, present-offset and tail registers a clock after
+it loads. The encoder's information input holds an accepted beat in a
+register stage with a registered one-hot slot select before the buffer
+write, and compares the input position with every cut ahead of time. Each
+event counter adds its low 12 bits in the clock of the increment and takes
+the carry into its high part a clock later, and a read in between sees the
+high part plus one from a register of its own. D, the capture cycle and
+every cycle at the ports are unchanged.
 
-Runs on intermediate sources of this release moved the estimate of the
-same nets by up to 0.5 ns, so the margins of 0.33 ns and 0.53 ns are small.
+J adds no compare to a timed path of release 1.0. The slotter holds the
+first tail position L−J+1 of its frame, the code table folds J into its
+per-context registers, and the encoder and its information input hold the
+last information position L−J in registers. The static slack of variant A
+grew from +0.31 ns in release 1.0 to +1.17 ns, because the encoder's tail
+decision is now one compare of two registers.
+
+Runs on intermediate sources of release 1.0 moved the estimate of the same
+nets by up to 0.5 ns, so margins of 0.43 ns and 0.68 ns are still small.
 
 3.2 Row pipeline
 ----------------
@@ -121,11 +126,11 @@ slack into each stage is listed below.
 ====================== ================================== ==================================== =========== ===========
 Stage                  Start (variant B)                  End                                  Variant B   Variant A
 ====================== ================================== ==================================== =========== ===========
-issue read, rotation   code table ``issue_q``             row-processor ``load_state``         +5.36 ns    +5.30 ns
-load step              row-processor ``load_first``       check-unit ``sort_q``                +2.30 ns    +2.24 ns
+issue read, rotation   code table ``issue_q``             row-processor ``load_post``          +5.23 ns    +4.82 ns
+load step              row-processor ``load_first``       check-unit ``sort_q``                +2.70 ns    +2.14 ns
 sort step              check-unit ``sort_q``              check-unit ``update_min2``           +2.97 ns    +2.97 ns
-update, inverse shift  check-unit ``update_state``        row-processor ``result_delta``       +1.23 ns    +1.19 ns
-write-back             row-processor ``result_hot``       LLR bank flops (``column_q``)        +2.26 ns    +2.46 ns
+update, inverse shift  check-unit ``update_state``        row-processor ``result_delta``       +1.25 ns    +1.18 ns
+write-back             row-processor ``result_hot``       LLR bank flops (``column_q``)        +2.41 ns    +2.36 ns
 ====================== ================================== ==================================== =========== ===========
 
 3.3 Other units
@@ -137,22 +142,23 @@ outputs, is listed below for both tops.
 =============== ====================================== ========================================== =========== ===========
 Unit            Start (variant B / variant A)          End                                        Variant B   Variant A
 =============== ====================================== ========================================== =========== ===========
-encoder         encoder input ``last_cut_q``           encoder ``m_coded_tdata``                  none        +0.31 ns
-register file   ``shadow_q`` / encoder input           ``shadow_code`` / events ``irq_q``         +1.81 ns    +0.39 ns
-                ``last_cut_q``
-code table      sequencer ``issue_q`` / encoder        ``issue_q`` / encoder ``newest_q``         +1.85 ns    +1.57 ns
-                ``gap_q``
-exit            exit ``newest_q``                      exit ``edges_q``                           +1.53 ns    +1.86 ns
-outputs         APB read select / encoder ``gap_q``    ``apb_prdata`` / ``s_info_tready``         +2.49 ns    +1.83 ns
-sequencer       sequencer ``window_w_q``               sequencer ``issue_q``                      +2.91 ns    +2.47 ns
-slotter         slotter ``first_q`` / code table       stage data ``data_q``                      +2.60 ns    +3.50 ns
+encoder         encoder input ``last_cut_q``           encoder input ``count_q``                  none        +1.17 ns
+register file   ``shadow_q``                           ``shadow_code``                            +1.33 ns    +1.53 ns
+code table      sequencer ``issue_q`` / encoder        ``issue_q`` / encoder ``newest_q``         +3.19 ns    +2.48 ns
+                ``since_end_q``
+exit            exit ``corr_super_q`` /                ``corrected_q`` / ``syndrome_q``           +4.00 ns    +3.68 ns
+                ``newest_copy_q``
+outputs         APB ``table_index_q`` / encoder        ``apb_prdata`` / ``s_info_tready``         +2.86 ns    +2.15 ns
+                input ``pos_q``
+sequencer       sequencer ``newest_index_q`` /         sequencer ``issue_q``                      +2.41 ns    +2.38 ns
+                ``window_w_q``
+slotter         slotter ``in_valid_q`` / code table    stage data ``data_q``                      +3.56 ns    +3.19 ns
                 ``applied_q``
-message store   row processor ``result_valid``         entry flops (``state_q``)                  +6.26 ns    +6.78 ns
+message store   row processor ``result_valid``         entry flops (``state_q``)                  +6.49 ns    +6.44 ns
 =============== ====================================== ========================================== =========== ===========
 
-The paths of variant A with the least slack all start in the encoder:
-its output register, the late-beat event into the interrupt, and the
-encoder's set lookup in the code table.
+The paths of variant A with the least static slack start in the encoder's
+information input and in the row processor's update step.
 
 4 Results at M = 32
 ===================

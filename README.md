@@ -3,7 +3,8 @@
 <!-- README.md : overview, build and test of the codec -->
 
 Deming-LDPC is a streaming codec for a terminated, periodic time-variant
-quasi-cyclic spatially coupled LDPC code on the (4,8)-regular protograph.
+quasi-cyclic spatially coupled LDPC code on the (4,8)-regular or, chosen
+for each frame, the (3,6)-regular protograph.
 The decoder is a windowed layered offset min-sum decoder whose schedule is
 the same in every slot, so every position leaves exactly (W+2)·P cycles
 after its first beat was due. The encoder codes each parity column inside
@@ -51,9 +52,15 @@ rotator computes the parity of a position inside its slot.
 
 - Code tables of period T = 1 to 4, held in flops and applied at a frame
   boundary, with circulant size M = 256 (32 for layout, 8 for proofs).
+- Run-time protograph J = 4 (4,8) or J = 3 (3,6), part of the frame context
+  like the table, so frames of both run back to back in both directions
+  with no idle decoder. The tail positions, the encoder's last information
+  position and its TLAST follow J, and the rate is (L−J+1)/(2L). The
+  Codec Specification recommends a (3,6) table.
 - Run-time window W = 4 to 8, iterations I = 1 to 8, slot period P = 16 to
   255 and frame length L = 16 to 512, checked against the schedule on APPLY.
-  The reset set is W = 8, I = 2, P = 16, L = 64 and the shipped T = 3 table.
+  The reset set is W = 8, I = 2, P = 16, L = 64, J = 4 and the shipped
+  T = 3 table.
 - Line input of 32 six-bit LLRs per cycle without backpressure, with cadence
   errors flagged, counted and kept out of the window.
 - Fixed latency of (W+2)·P cycles through noise, missing beats and
@@ -68,7 +75,7 @@ rotator computes the parity of a position inside its slot.
   frame whatever the line delay.
 - Window LLR store and check-message store built from flops, with no SRAM
   macro.
-- APB4 register file with the release in its VERSION register (1.0),
+- APB4 register file with the release in its VERSION register (1.1),
   counters for positions, corrected bits,
   unsatisfied checks, cadence errors, reconfiguration drops and encoder
   errors, each changing in a stated cycle, and one level interrupt.
@@ -88,11 +95,11 @@ The checks run from the repository root and write only into `build/`.
 | `make elab` | synthesis lint: no latch, combinational loop, undriven or multiply driven net, and the ports of the interface |
 | `make test` | unit testbenches, model self-test, script self-tests and `dv/tests.list` (variant B, variant A and loopback runs, every coded frame H-checked) |
 | `make coverage` | Verilator coverage at M = 32: at least 90 % of the lines and branches of `rtl/`, and every cover point bin of the test plan |
-| `make formal` | SymbiYosys proofs of exit order, exactly-once write-back and the sequencer's copy of W at M = 8 |
+| `make formal` | SymbiYosys proofs of exit order, exactly-once write-back, the sequencer's copy of W and the encoder's beat order and coded grid at M = 8 |
 | `make mutants` | the 35 deliberate one-line RTL faults of `dv/mutants`, each against its test |
 | `make synth` | synthesis of both tops at M = 256, slow corner, 96 MHz, outside CI    |
 | `make ber`  | BER study of the model against a floating-point sum-product decoder, outside CI |
-| `make formal-encoder` | SymbiYosys proof of the encoder's beat order and coded grid at M = 8, outside CI (undecided, see the known issues) |
+| `make formal-encoder` | the encoder proof of `make formal` alone |
 | `make gls`  | top-level tests on the synthesized netlists of both tops at M = 32, from X, outside CI |
 | `make pnr`  | layout of both tops at M = 32 to a routed, filled GDS, slow and fast corners, outside CI |
 | `make eqcheck` | equivalence of each routed netlist with its RTL, after `make pnr`, outside CI |
@@ -102,7 +109,8 @@ CI runs `.ci/run`, which installs the Python packages and then runs
 refuses package installs, or `DMG_CI_VENV=1` is set, it installs NumPy and
 galois into a virtual environment under `build/` and runs with that. Every test run
 leaves its log under `build/test/`, and `make test` ends with one line that
-counts the runs that passed and failed.
+counts the runs that passed, failed and failed as listed known issues (a
+line of `dv/tests.list` marked `known:ID`, which does not fail the target).
 
 The window LLR store and the check-message store are built from flops, not
 from IHP SRAM macros, because every issue reads four whole banks while the
