@@ -85,8 +85,8 @@ counted.
 
 The C++ of every build is compiled without optimization
 (``OPT_FAST=-O0``), which shortens the builds more than it slows the runs.
-In the last measurement, by ``make coverage COV_JOBS=2`` on a machine
-shared with other jobs, the twelve builds and 53 runs took 788 s. The
+In the last measurement, by ``make coverage`` with four jobs on a machine
+shared with other jobs, the twelve builds and 77 runs took about 12 minutes. The
 loopback testbench is the longest build.
 
 2 Exclusions
@@ -101,7 +101,7 @@ below were in force, and no bin was excluded.
 =============================================== ====== ===========================================
 Entry                                           Points Reason
 =============================================== ====== ===========================================
-every ```ifndef SYNTHESIS`` region of ``rtl/``  120    assertions and the checker logic that feeds
+every ```ifndef SYNTHESIS`` region of ``rtl/``  155    assertions and the checker logic that feeds
                                                        only them, outside the netlist
 ``else`` of the corrected-count group guard in  1      at M = 32 the groups fill every partial
 ``dmg_exit``                                           sum, so the constant guard never fails
@@ -110,39 +110,38 @@ every ```ifndef SYNTHESIS`` region of ``rtl/``  120    assertions and the checke
 3 Results at M = 32
 ===================
 
-The figures below were measured by ``make coverage COV_JOBS=3`` on the
-sources of this release, with the ``codec`` lines of ``dv/tests.list``
-included. Every build and every run passed, the line and the branch figures
-are 100 % after the exclusions, every file with logic has points, and every
-bin is hit, so the target is met. A dash stands for a file without points
-of that type.
+The figures below were measured by ``make coverage`` on the sources of
+release 1.1, with the ``codec`` lines of ``dv/tests.list`` included. Every
+build and every run passed, the line and the branch figures are 100 % after
+the exclusions, every file with logic has points, and every bin is hit, so
+the target is met. A dash stands for a file without points of that type.
 
 ============================= ================= ================= ========
 File                          Line              Branch            Excluded
 ============================= ================= ================= ========
-``dmg_check_unit.sv``         21/21, 100.0 %    16/16, 100.0 %    4
-``dmg_code_table.sv``         27/27, 100.0 %    20/20, 100.0 %    4
-``dmg_codec_top.sv``          0/0, −            0/0, −            0
-``dmg_cyclic_shifter.sv``     0/0, −            2/2, 100.0 %      6
-``dmg_decoder_core.sv``       0/0, −            0/0, −            5
-``dmg_delta_writeback.sv``    10/10, 100.0 %    0/0, −            12
-``dmg_enc_input.sv``          31/31, 100.0 %    56/56, 100.0 %    0
-``dmg_encoder.sv``            27/27, 100.0 %    44/44, 100.0 %    0
-``dmg_exit.sv``               9/9, 100.0 %      16/16, 100.0 %    11
-``dmg_exit_syndrome.sv``      56/56, 100.0 %    43/43, 100.0 %    9
-``dmg_llr_store.sv``          9/9, 100.0 %      4/4, 100.0 %      15
-``dmg_msg_store.sv``          3/3, 100.0 %      6/6, 100.0 %      4
-``dmg_pkg.sv``                0/0, −            0/0, −            0
-``dmg_reg_events.sv``         10/10, 100.0 %    16/16, 100.0 %    7
-``dmg_reg_pkg.sv``            0/0, −            0/0, −            0
-``dmg_regfile.sv``            47/47, 100.0 %    40/40, 100.0 %    0
-``dmg_row_processor.sv``      13/13, 100.0 %    16/16, 100.0 %    32
-``dmg_rx_top.sv``             0/0, −            0/0, −            0
-``dmg_sequencer.sv``          23/23, 100.0 %    32/32, 100.0 %    45
-``dmg_shipped_table.svh``     0/0, −            0/0, −            0
-``dmg_slotter.sv``            41/41, 100.0 %    50/50, 100.0 %    5
-**total**                     327/327, 100.0 %  361/361, 100.0 %  159
-total without exclusions      393/393, 100.0 %  448/454, 98.7 %
+``dmg_check_unit.sv``         21/21, 100.0 %    16/16, 100.0 %    4       
+``dmg_code_table.sv``         29/29, 100.0 %    20/20, 100.0 %    7       
+``dmg_codec_top.sv``          0/0, −            0/0, −            0       
+``dmg_cyclic_shifter.sv``     0/0, −            2/2, 100.0 %      6       
+``dmg_decoder_core.sv``       0/0, −            0/0, −            5       
+``dmg_delta_writeback.sv``    10/10, 100.0 %    0/0, −            12      
+``dmg_enc_input.sv``          32/32, 100.0 %    58/58, 100.0 %    0       
+``dmg_encoder.sv``            27/27, 100.0 %    44/44, 100.0 %    0       
+``dmg_exit.sv``               9/9, 100.0 %      16/16, 100.0 %    11      
+``dmg_exit_syndrome.sv``      56/56, 100.0 %    43/43, 100.0 %    9       
+``dmg_llr_store.sv``          9/9, 100.0 %      4/4, 100.0 %      15      
+``dmg_msg_store.sv``          3/3, 100.0 %      6/6, 100.0 %      4       
+``dmg_pkg.sv``                0/0, −            0/0, −            0       
+``dmg_reg_events.sv``         10/10, 100.0 %    16/16, 100.0 %    7       
+``dmg_reg_pkg.sv``            0/0, −            0/0, −            0       
+``dmg_regfile.sv``            49/49, 100.0 %    42/42, 100.0 %    0       
+``dmg_row_processor.sv``      13/13, 100.0 %    16/16, 100.0 %    32      
+``dmg_rx_top.sv``             0/0, −            0/0, −            0       
+``dmg_sequencer.sv``          25/25, 100.0 %    26/26, 100.0 %    33      
+``dmg_shipped_table.svh``     0/0, −            0/0, −            0       
+``dmg_slotter.sv``            41/41, 100.0 %    52/52, 100.0 %    11      
+**total**                     334/334, 100.0 %  361/361, 100.0 %  156     
+total without exclusions      405/405, 100.0 %  440/446, 98.7 %
 ============================= ================= ================= ========
 
 The encoder's files (``dmg_enc_input.sv`` and ``dmg_encoder.sv``) count
@@ -151,20 +150,25 @@ in the totals. ``dmg_codec_top.sv``, ``dmg_rx_top.sv`` and
 functions of the packages (``dmg_pkg.sv`` and ``dmg_reg_pkg.sv``) are not
 counted, and every point of ``dmg_decoder_core.sv`` is excluded.
 
-The bins of the covergroups are counted in the table below.
+The bins of the covergroups are counted in the table below. The groups
+``cg_j``, ``cg_j_edge`` and ``cg_j_change`` and the bin of status code 8
+in ``cg_code`` are new in release 1.1.
 
 =========== =========== ========
 Group       Bins hit    Excluded
 =========== =========== ========
-cg_set      52/52       0
-cg_frame    11/11       0
-cg_error    10/10       0
-cg_output   12/12       0
-cg_reset    2/2         0
-cg_code     9/9         0
-cg_pause    8/8         0
-cg_info     8/8         0
-**total**   112/112     0
+cg_code     10/10       0       
+cg_error    10/10       0       
+cg_frame    11/11       0       
+cg_info     8/8         0       
+cg_j        14/14       0       
+cg_j_change 14/14       0       
+cg_j_edge   20/20       0       
+cg_output   12/12       0       
+cg_pause    8/8         0       
+cg_reset    2/2         0       
+cg_set      52/52       0       
+**total**   161/161     0       
 =========== =========== ========
 
 Nine bins of ``cg_set`` were once left to random draws: the frame length
@@ -177,61 +181,87 @@ of L = 128 to 511. The data of its own run holds all 20 bins of
 4 Runs
 ======
 
-The runs below fed the figures, and all 53 passed. A failed run adds
+The runs below fed the figures, and all 77 passed. A failed run adds
 no data, and it fails the target even when the figures are met. The unit
 benches are control, cyclic shifter, delta write-back, encoder, events,
-exit, message store, register file and row processor.
+exit, message store, register file and row processor. Verilator draws other
+random values than the simulator, so ``t_codec_random`` with seed 38, which
+fails in ``make test`` (known issue K22), passed here.
 
-==================== ==== ============================== ========
-Run                  Seed Testbench                      Result
-==================== ==== ============================== ========
-``t1_smoke``         1    variant B                      passed
-``t_all_t``          2    variant B                      passed
-``t_random``         3    variant B                      passed
-``t_random``         13   variant B                      passed
-``t_corners``        6    variant B                      passed
-``t_tables``         44   variant B                      passed
-``t_target``         4    variant B                      passed
-``t_cadence``        7    variant B                      passed
-``t_reconfig``       8    variant B                      passed
-``t_reset``          9    variant B                      passed
-``t_regs``           10   variant B                      passed
-``t_counters``       28   variant B                      passed
-``t_random_init``    12   variant B                      passed
-``t_sync_set``       21   variant B                      passed
-``t_dec_enable``     22   variant B                      passed
-``t_apply_race``     23   variant B                      passed
-``lb_wp_change``     31   loopback                       passed
-``lb_wp_change``     47   loopback, far A                passed
-``lb_wp_change``     56   loopback, far A, info errors   passed
-``lb_pauses``        32   loopback                       passed
-``lb_pauses``        36   loopback                       passed
-``lb_pauses``        44   loopback, far A                passed
-``lb_sync_set``      33   loopback                       passed
-``lb_sync_set``      34   loopback                       passed
-``lb_sync_set``      48   loopback, far A                passed
-``lb_tx_reset``      35   loopback                       passed
-``lb_tx_reset``      49   loopback, far A                passed
-``lb_tx_reset``      55   loopback, info errors          passed
-``lb_resets``        37   loopback                       passed
-``lb_resets``        50   loopback, far A                passed
-``lb_info_errors``   45   loopback                       passed
-``lb_info_errors``   51   loopback, far A                passed
-``lb_enc_enable``    46   loopback, far A                passed
-``lb_enc_enable``    52   loopback                       passed
-``t1_smoke``         31   variant A                      passed
-``t_regs``           32   variant A                      passed
-``t_codec_regs``     42   variant A                      passed
-``t_codec_walk``     33   variant A                      passed
-``t_codec_tlast``    35   variant A                      passed
-``t_codec_tlast``    36   variant A                      passed
-``t_codec_reset``    37   variant A                      passed
-``t_codec_random``   38   variant A                      passed
-``t_codec_random``   39   variant A                      passed
-``t_codec_random``   40   variant A                      passed
-nine unit benches    1    their own                      passed
-==================== ==== ============================== ========
+======================== ==== ================================== ========
+Run                      Seed Testbench                          Result  
+======================== ==== ================================== ========
+``t1_smoke``             1    variant B                          passed  
+``t_all_t``              2    variant B                          passed  
+``t_random``             3    variant B                          passed  
+``t_random``             13   variant B                          passed  
+``t_corners``            6    variant B                          passed  
+``t_tables``             44   variant B                          passed  
+``t_target``             4    variant B                          passed  
+``t_cadence``            7    variant B                          passed  
+``t_reconfig``           8    variant B                          passed  
+``t_reset``              9    variant B                          passed  
+``t_regs``               10   variant B                          passed  
+``t_counters``           28   variant B                          passed  
+``t_random_init``        12   variant B, random start            passed  
+``t_sync_set``           21   variant B                          passed  
+``t_dec_enable``         22   variant B                          passed  
+``t_apply_race``         23   variant B                          passed  
+``t_j_change``           61   variant B                          passed  
+``t_j_back_to_back``     62   variant B                          passed  
+``t_j_tails``            63   variant B                          passed  
+``t_j_first_blocks``     64   variant B                          passed  
+``t_j_shifts``           65   variant B                          passed  
+``t_j_llr``              66   variant B                          passed  
+``t_j_reset``            67   variant B                          passed  
+``t_j_regs``             68   variant B                          passed  
+``lb_wp_change``         31   loopback                           passed  
+``lb_wp_change``         47   loopback, far A                    passed  
+``lb_wp_change``         56   loopback, far A, info errors       passed  
+``lb_pauses``            32   loopback                           passed  
+``lb_pauses``            36   loopback                           passed  
+``lb_pauses``            44   loopback, far A                    passed  
+``lb_sync_set``          33   loopback                           passed  
+``lb_sync_set``          34   loopback                           passed  
+``lb_sync_set``          48   loopback, far A                    passed  
+``lb_tx_reset``          35   loopback                           passed  
+``lb_tx_reset``          49   loopback, far A                    passed  
+``lb_tx_reset``          55   loopback, info errors              passed  
+``lb_resets``            37   loopback                           passed  
+``lb_resets``            50   loopback, far A                    passed  
+``lb_info_errors``       45   loopback                           passed  
+``lb_info_errors``       51   loopback, far A                    passed  
+``lb_enc_enable``        46   loopback, far A                    passed  
+``lb_enc_enable``        52   loopback                           passed  
+``lb_j_change``          60   loopback                           passed  
+``lb_j_change``          61   loopback, far A                    passed  
+``lb_pauses``            64   loopback, J = 3                    passed  
+``lb_pauses``            65   loopback, J = 3, far A             passed  
+``lb_info_errors``       66   loopback, J = 3                    passed  
+``lb_info_errors``       67   loopback, J = 3                    passed  
+``lb_info_errors``       68   loopback, J = 3, far A             passed  
+``lb_sync_set``          69   loopback, J change                 passed  
+``lb_sync_set``          70   loopback, J change, far A          passed  
+``lb_tx_reset``          71   loopback, J = 3                    passed  
+``lb_tx_reset``          72   loopback, J = 3, far A             passed  
+``lb_pauses``            73   loopback, J = 3                    passed  
+``t1_smoke``             31   variant A                          passed  
+``t_regs``               32   variant A                          passed  
+``t_codec_regs``         42   variant A                          passed  
+``t_codec_walk``         33   variant A                          passed  
+``t_codec_tlast``        35   variant A                          passed  
+``t_codec_tlast``        36   variant A                          passed  
+``t_codec_reset``        37   variant A                          passed  
+``t_codec_random``       38   variant A                          passed  
+``t_codec_random``       39   variant A                          passed  
+``t_codec_random``       40   variant A                          passed  
+``t_j_regs``             72   variant A                          passed  
+``t_j_reset``            76   variant A                          passed  
+``t_codec_j_change``     73   variant A                          passed  
+``t_codec_j_tails``      74   variant A                          passed  
+nine unit benches        1    their own                          passed  
+======================== ==== ================================== ========
 
 The M = 256 and M = 8 lines of ``dv/tests.list`` run in ``make test`` but
 are not measured here. The loopback runs sample no covergroup, so the bins
-come from the other 26 top-level runs.
+come from the other 41 top-level runs.
