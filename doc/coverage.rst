@@ -264,4 +264,4 @@ nine unit benches        1    their own                          passed
 
 The M = 256 and M = 8 lines of ``dv/tests.list`` run in ``make test`` but
 are not measured here. The loopback runs sample no covergroup, so the bins
-come from the other 41 top-level runs.
+come from the other 38 top-level runs.
