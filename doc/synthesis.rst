@@ -163,28 +163,27 @@ information input and in the row processor's update step.
 4 Results at M = 32
 ===================
 
-The reduced size used for layout was synthesized with
-``make synth SYNTH_M=32`` on the sources of this release. Its figures are
-listed below.
+The reduced size used for layout was synthesized by ``make pnr`` (the
+synthesis of ``make synth SYNTH_M=32``) on the sources of release 1.1. Its
+figures are listed below.
 
 =============================== =========================================== ===========================================
 Figure                          Variant B (``dmg_rx_top``)                  Variant A (``dmg_codec_top``)
 =============================== =========================================== ===========================================
-cells                           212,828                                     210,212
-flops                           25,924                                      26,222
-area                            3.06 mm²                                    3.03 mm²
-worst setup slack, estimate     +0.64 ns, clock met                         +0.02 ns, clock met
-worst path, estimate            code table ``applied_q`` to ``context_q``   encoder ``active_q`` to the code table's
-                                                                            encoder ``newest_q``
-worst setup slack, static       +0.35 ns (total 0 ns)                       +0.80 ns (total 0 ns)
+cells                           213,458                                     210,268
+flops                           25,969                                      26,297
+area                            3.06 mm²                                    3.04 mm²
+worst setup slack, estimate     +0.80 ns, clock met                         +1.30 ns, clock met
+worst path, estimate            code table ``applied_q`` to ``context_q``   encoder input ``pos_q`` to ``s_info_tready``
+worst setup slack, static       +0.64 ns (total 0 ns)                       +1.17 ns (total 0 ns)
 inferred memories               0                                           0
-run time                        53 s CPU                                    53 s CPU
+run time                        40 s CPU                                    42 s CPU
 =============================== =========================================== ===========================================
 
 Both tops meet the clock at M = 32 by the layout estimate and infer no
-memory. The margin of variant A by the estimate is 0.02 ns. The routed
-layouts of both tops meet setup and hold at both corners by a wider margin
-(Deming-LDPC Layout Results).
+memory. The margin of variant A by the estimate grew from 0.02 ns in release
+1.0 to 1.30 ns, because the encoder's tail decision and the last
+information position of its input are now held in registers.
 
 5 Memory Check
 ==============
