@@ -2,23 +2,58 @@
 Deming-LDPC Release Notes
 ==========================================
 
-.. Ruled banner: release_notes.rst : contents, figures and limits of release 1.0
+.. Ruled banner: release_notes.rst : contents, figures and limits of release 1.1
 
 1 Release
 =========
 
-This is release 1.0 of Deming-LDPC, a streaming codec for a terminated,
+This is release 1.1 of Deming-LDPC, a streaming codec for a terminated,
 periodic time-variant quasi-cyclic spatially coupled LDPC code on the
-(4,8)-regular protograph, with circulants of M = 256. The decoder is a
-windowed layered offset min-sum decoder that takes 32 six-bit LLRs per
-cycle, never stalls, and emits every position exactly (W+2)·P cycles after
-its first beat was due. The encoder codes each parity column inside the
-slot that sends it. The block runs on one 96 MHz clock in IHP SG13G2.
+(4,8)-regular or, chosen for each frame, the (3,6)-regular protograph, with
+circulants of M = 256. The decoder is a windowed layered offset min-sum
+decoder that takes 32 six-bit LLRs per cycle, never stalls, and emits every
+position exactly (W+2)·P cycles after its first beat was due. The encoder
+codes each parity column inside the slot that sends it. The block runs on
+one 96 MHz clock in IHP SG13G2.
 
 Software reads the release from the VERSION register at offset 0x01C,
-which holds 0x00000100 (major 1, minor 0) in both variants
+which holds 0x00000101 (major 1, minor 1) in both variants
 (Deming-LDPC Interface, section 3.2). ``sw/dmg_regs.h`` names it
 ``DMG_VERSION``.
+
+1.1 Changes from release 1.0
+----------------------------
+
+The configuration set gains the field J, which selects the protograph of a
+frame: 4 for (4,8), the reset value, and 3 for (3,6). The changes are
+listed below.
+
+- Row block t joins positions t−J+1 to t, so its degree is 2J, and table
+  entries with j ≥ J are ignored (Codec Specification, section 3).
+- The last J−1 positions of a frame are tail positions. Their information
+  columns are zero, not sent and pinned, and the tail flag, the tail
+  cadence, the latency reference, the encoder's last information position
+  L−J and its information TLAST follow J. The rate is (L−J+1)/(2L).
+- The exit syndrome of row block t covers positions t−J+1 to t, and the
+  encoder's σ takes the 2J−1 other contributions of the row block.
+- J belongs to the frame context with T, L, I and the table. Both sides
+  take it at a frame boundary, no idle decoder is needed, and frames of
+  both protographs run back to back in both directions.
+- CFG_J (0x034, reset 4) joins the shadow set, DEC_ACTIVE and ENC_ACTIVE
+  show J in bits 14:12, and APPLY_DEC and APPLY_ENC refuse any J other than
+  3 or 4 with status code 8 (J_RANGE), checked after the codes of release
+  1.0, so every set that release 1.0 refused keeps its code.
+- The Codec Specification, section 3.1, recommends a (3,6) table: the
+  shipped T = 3 table with its entries j = 3 unused, of girth 10 at
+  M = 256.
+
+With J = 4 every output of release 1.0 is unchanged. A comparison of the
+release 1.0 model with the release 1.1 model at J = 4 over a million cycles
+per variant found no difference outside the J field of the ACTIVE
+registers. The encoder proof, undecided in release 1.0, is now proved by
+complete k-induction and runs in ``make formal``. The sequencer registers
+its issue request once, the gate-level check is bound once for both tops,
+and the two proof harnesses share their reset start.
 
 2 Contents
 ==========
@@ -48,7 +83,7 @@ register file               APB4 access, shadow set, counters, interrupt     ``d
                                                                              ``dmg_reg_events.sv``
 =========================== ================================================ =======================================
 
-The RTL is about 6,700 lines of SystemVerilog in ``rtl/``. Both stores are
+The RTL is about 6,900 lines of SystemVerilog in ``rtl/``. Both stores are
 built from flops, not from SRAM macros, because every issue reads four
 whole banks while the write-back rewrites four others in the same cycle.
 

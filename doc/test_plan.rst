@@ -25,7 +25,9 @@ windowed decoder against the NumPy port in ``dv/scripts/dmg_ber.py``, bit
 for bit on the exited posteriors (``xcheck`` runs of ``make test``). The
 model self-test runs the cycle model of the streaming encoder at T = 1 to
 4 with paused information, late beats and TLAST errors, and checks every
-frame it codes for H·c = 0 and against the offline encoder.
+frame it codes for H·c = 0 and against the offline encoder. It runs frames
+of J = 3 and J = 4 back to back and checks them against a column-by-column
+H and syndrome of its own, built apart from the model's encoder.
 
 On the variant A build three checkers work without the model. The coded
 monitor checks that every frame starts on the grid and no earlier than the
