@@ -88,6 +88,18 @@ def candidates(path):
     return lines
 
 
+def changed_lines(path, revision):
+    """Lines of the working copy of path added or changed since revision,
+    whitespace-only edits left out."""
+    result = subprocess.run(["git", "-C", ROOT, "diff", "-w", "-U0", revision, "--", path],
+                            capture_output=True, text=True, check=True)
+    lines = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", result.stdout, re.MULTILINE):
+        first = int(match.group(1))
+        lines.update(range(first, first + int(match.group(2) or 1)))
+    return lines
+
+
 def mutate(code):
     for pattern, replacement in OPERATORS:
         if re.search(pattern, code):
@@ -131,6 +143,9 @@ def draw(args):
         path, _, pattern = unit.partition(":")
         chosen[path] = re.compile(pattern) if pattern else None
 
+    # A unit given as PATH=TEST runs the rows of this draw against TEST
+    tests = dict(item.split("=", 1) for item in args.tests)
+
     # Rows are matched by their text, because edits above a line move it
     taken = {(row["file"], row["old"]) for row in rows}
     next_id = max([int(row["id"]) for row in rows] + [0]) + 1
@@ -144,8 +159,11 @@ def draw(args):
                 continue
             with open(os.path.join(ROOT, path)) as handle:
                 text = handle.read().splitlines()
+            changed = changed_lines(path, args.changed) if args.changed else None
             for number, code in candidates(path):
                 if chosen[path] is not None and not chosen[path].search(code):
+                    continue
+                if changed is not None and number not in changed:
                     continue
                 if (path, text[number - 1].strip()) not in taken:
                     pool.append(f"{path}:{number}")
@@ -155,6 +173,7 @@ def draw(args):
                 old = handle.read().splitlines()[int(number) - 1]
             new = mutate(old.split("//")[0].rstrip()) or ""
             test = VARIANT_A_TESTS[path] if chosen[path] is not None else UNITS[path][1]
+            test = tests.get(path, test)
             rows.append({"id": str(next_id), "class": unit_class, "file": path, "line": number,
                          "old": old.strip(), "new": new.strip(), "test": test})
             next_id += 1
@@ -163,13 +182,29 @@ def draw(args):
 
 
 def locate(lines, row):
-    """Index of the drawn line: at its number, else the nearest line with its
-    text, since edits above it move it. None when the line is gone."""
+    """Index of the drawn line, only at its number. Another line with the same
+    text may be the nearer one after an edit, so a moved row is not guessed
+    at: its number is updated in the table by hand."""
     index = int(row["line"]) - 1
-    matches = [n for n, text in enumerate(lines) if text.strip() == row["old"]]
-    if not matches:
-        return None
-    return min(matches, key=lambda n: abs(n - index))
+    if index < len(lines) and lines[index].strip() == row["old"]:
+        return index
+    return None
+
+
+def check(args):
+    """Rows whose text is not at their line, with the lines that hold it."""
+    moved = 0
+    for row in read_table():
+        with open(os.path.join(ROOT, row["file"])) as handle:
+            lines = handle.read().splitlines()
+        if locate(lines, row) is not None:
+            continue
+        moved += 1
+        matches = [str(n + 1) for n, text in enumerate(lines) if text.strip() == row["old"]]
+        where = "text at lines " + ", ".join(matches) if matches else "text gone"
+        print(f"mutant {row['id']:>3} {row['file']}:{row['line']} moved, {where}")
+    print(f"{moved} rows not at their line")
+    return 1 if moved else 0
 
 
 def apply(row, tree):
@@ -223,7 +258,7 @@ def run_one(row, work):
     shutil.rmtree(tree, ignore_errors=True)
     shutil.copytree(ROOT, tree, ignore=shutil.ignore_patterns("build", ".git"))
     if not apply(row, tree):
-        return row, "line gone", ""
+        return row, "line moved or gone", ""
     result = subprocess.run(["make", "-s", "--no-print-directory", "-C", tree, "mutant-test",
                              f"MUTANT_TEST={row['test']}"], capture_output=True, text=True)
     shutil.rmtree(tree, ignore_errors=True)
@@ -250,7 +285,7 @@ def run(args):
             handle.write(log)
         if verdict == "killed":
             killed += 1
-        elif verdict in ("line gone", "no build"):
+        elif verdict in ("line moved or gone", "no build"):
             broken += 1
         elif row["id"] in proofs and prove(proofs[row["id"]], args.work):
             verdict += f", proved equivalent by {proofs[row['id']]}"
@@ -274,6 +309,11 @@ def main():
     parser_draw.add_argument("--units", nargs="+", default=list(UNITS))
     parser_draw.add_argument("--shares", nargs=2, type=int, metavar=("CONTROL", "DATA"),
                              help="rows of each class, instead of half of --count each")
+    parser_draw.add_argument("--changed", metavar="REVISION",
+                             help="draw only lines added or changed since REVISION")
+    parser_draw.add_argument("--tests", nargs="+", default=[], metavar="PATH=TEST",
+                             help="test of the rows drawn from PATH, instead of its usual one")
+    sub.add_parser("check")
     parser_run = sub.add_parser("run")
     parser_run.add_argument("--work", default=os.path.join(ROOT, "build", "mutants"))
     parser_run.add_argument("--only", nargs="*")
@@ -282,6 +322,8 @@ def main():
     if args.command == "draw":
         draw(args)
         return 0
+    if args.command == "check":
+        return check(args)
     os.makedirs(args.work, exist_ok=True)
     return run(args)
 
