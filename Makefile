@@ -344,9 +344,9 @@ include dv/coverage/coverage.mk
 SBY           ?= sby
 FORMAL_PROOFS := exit_order writeback
 
-# Proofs behind the mutant table: 20 is equivalent, and 4 and 6 differ only
-# in tag bits that no unit reads (their full task fails by design)
-MUTANT_PROOFS := mutant_20: mutant_4:valid_tag mutant_6:valid_tag
+# Proofs behind the mutant table: 20 and 47 are equivalent, and 4 and 6
+# differ only in tag bits that no unit reads (their full task fails by design)
+MUTANT_PROOFS := mutant_20: mutant_47: mutant_4:valid_tag mutant_6:valid_tag
 
 .PHONY: formal
 formal: $(foreach p,$(FORMAL_PROOFS),$(BUILD)/formal/$(p).ok) \
