@@ -88,40 +88,39 @@ from its report and from its metrics, and both must be zero.
 4 Results
 =========
 
-The figures below were measured by ``make pnr`` on the RTL of commit
-``9846100`` for variant A and of commit ``48cf48f`` for variant B, whose
-RTL is the same in both commits. Slacks are those of the routed and extracted layout, at
-96 MHz, with the port delays of the constraint file.
+The figures below were measured by ``make pnr`` on the sources of release
+1.1 (commit ``dcbb269``). Slacks are those of the routed and extracted
+layout, at 96 MHz, with the port delays of the constraint file.
 
 =============================== =========================== ===========================
 Figure                          Variant B (``dmg_rx_top``)  Variant A (``dmg_codec_top``)
 =============================== =========================== ===========================
-cells (without fillers)         254,251                     247,248
-cell area                       3.414 mm²                   3.388 mm²
-utilization                     52.2 %                      51.8 %
-hold buffers of the clock step  19,566                      19,569
-setup, slow, worst              +2.788 ns                   +2.677 ns
+cells (without fillers)         255,036                     247,518
+cell area                       3.428 mm²                   3.392 mm²
+utilization                     52.4 %                      51.9 %
+hold buffers of the clock step  19,804                      19,703
+setup, slow, worst              +2.459 ns                   +2.355 ns
 setup, slow, total negative     0 ns                        0 ns
-hold, slow, worst               +0.462 ns                   +0.411 ns
-setup, fast, worst              +5.333 ns                   +3.483 ns
+hold, slow, worst               +0.268 ns                   +0.292 ns
+setup, fast, worst              +5.472 ns                   +3.247 ns
 setup, fast, total negative     0 ns                        0 ns
-hold, fast, worst               +0.175 ns                   +0.148 ns
+hold, fast, worst               +0.158 ns                   +0.180 ns
 router DRC violations           0                           0
-nets without wires              0 of 254,301                0 of 247,312
-antenna violations              0                           0
+nets without wires              0 of 255,088                0 of 247,573
+antenna violations              0 after repair              0 after repair
 slew, capacitance and fan-out   0                           0
 violations
-wire length                     16.79 m                     15.21 m
-worst IR drop, VDD and VSS      1.5 mV, 2.0 mV              1.8 mV, 1.7 mV
-run time, floorplan to GDS      410 s                       465 s
+wire length                     16.74 m                     15.20 m
+worst IR drop, VDD and VSS      2.0 mV, 2.3 mV              1.3 mV, 1.6 mV
+run time, floorplan to GDS      348 s                       324 s
 verdict                         pass                        pass
 =============================== =========================== ===========================
 
 The IR drop is the flow's static analysis with its vectorless power
 estimate, which moved by a factor of three between runs of variant A on
-two sources of this release. It shows that the platform grid has margin,
+two sources of release 1.0. It shows that the platform grid has margin,
 and it is no power figure. The run time is the wall time of the flow on
-four threads of a machine shared with other work, and synthesis adds
+two threads of a machine shared with other work, and synthesis adds
 about 45 s.
 
 The worst path of each check is listed below, as start and end point.
@@ -129,33 +128,32 @@ The worst path of each check is listed below, as start and end point.
 ======== ====== ========================================= =========================================
 Top      Check  Start                                     End
 ======== ====== ========================================= =========================================
-B        setup, code table ``issue_hot_q[9]``             row processor ``load_post[260]``
+B        setup, code table ``issue_hot_q[2]``             row processor ``load_post[193]``
          slow
-B        hold,  ``s_line_tdata[10]``                      slotter ``in_data_q[10]``
+B        hold,  ``s_line_tuser[0]``                       slotter ``in_user_q[0]``
          slow
-B        setup, register file ``table_index_q[2]``        ``apb_prdata[2]``
+B        setup, ``rst_n``                                 row processor ``load_valid``
          fast
-B        hold,  row processor ``result_state[92]``        message store ``state_q[92]`` of
-         fast                                             entry 1
-A        setup, code table ``issue_hot_q[15]``            row processor ``load_post[683]``
+B        hold,  row processor ``result_state[548]``       message store ``state_q[548]`` of
+         fast                                             entry 2
+A        setup, ``rst_n``                                 ``s_info_tready`` (its reset term)
          slow
-A        hold,  ``s_line_tdata[14]``                      slotter ``in_data_q[14]``
+A        hold,  ``s_info_tdata[5]``                       encoder input ``stage_data_q[5]``
          slow
 A        setup, ``rst_n``                                 ``s_info_tready`` (its reset term)
          fast
-A        hold,  row processor ``load_edges[37]``          row processor ``sort_edges[37]``
-         fast
+A        hold,  message store ``state_q[145]`` of entry   row processor ``load_state[145]``
+         fast   3
 ======== ====== ========================================= =========================================
 
 The fast hold slack of both tops lies under the margin of 0.2 ns that the
 repair aims at, but above zero. The reset net reaches the registers through
-chains of up to about 40 buffers, and recovery still meets with more than
-2 ns to spare at the slow corner.
+chains of buffers, and recovery still meets with more than 2 ns to spare at
+the slow corner.
 
-Earlier runs on the RTL of commits ``8dbb9d3`` and ``11c36e2``, and of
-``48cf48f`` for variant A, also passed, with worst slow setup slacks from
-+2.099 ns to +2.495 ns and worst fast hold slacks from +0.140 ns to
-+0.180 ns.
+The layouts of release 1.0 (RTL of commits ``9846100`` and ``48cf48f``)
+passed as well, with worst slow setup slacks of +2.788 ns (B) and
++2.677 ns (A) and worst fast hold slacks of +0.175 ns and +0.148 ns.
 
 5 Equivalence
 =============
@@ -176,12 +174,11 @@ The results on the layouts of section 4 are listed below.
 Figure                          Variant B (``dmg_rx_top``)  Variant A (``dmg_codec_top``)
 =============================== =========================== ===========================
 verdict                         equivalent (exit 0)         equivalent (exit 0)
-compare points of the netlist   77,845                      78,724
-wall time                       127 s on 2 threads          105 s on 4 threads
+compare points of the netlist   77,980                      78,949
+wall time                       46 s on 4 threads           44 s on 4 threads
 =============================== =========================== ===========================
 
-The layouts of the earlier runs of section 4 were proved equivalent as
-well.
+The layouts of release 1.0 were proved equivalent as well.
 
 To show that the job can fail, a copy of the routed netlist of variant B
 of the run on commit ``8dbb9d3``, with one ``sg13g2_nand2_1`` replaced by an
