@@ -117,31 +117,34 @@ names the make target that measured it.
 ======================================== ======================================= ====================================== ========================
 Figure                                   Setting                                 Result                                 Target
 ======================================== ======================================= ====================================== ========================
-regression                               unit, model, script and 63 top-level    89 runs passed, 0 failed               ``make test``
-                                         runs at M = 8, 32 and 256
+regression                               unit, model, script, proof-check and    119 runs passed, 0 failed, 1 run       ``make test``
+                                         94 top-level runs at M = 8, 32 and 256  failing as known issue K22
 latency of every position                every run of ``dv/tests.list``          exactly (W+2)·P, variation 0 cycles    ``make test``
 slot-drop target                         W = 6, I = 2, P = 16, L = 64, M = 256   64 frames, no slot dropped, latency    ``make test`` (t_target)
                                                                                  128 cycles min and max
-bit-exact against the model              every top-level run                     every output beat and its cycle,       ``make test``
+bit-exact against the model              every top-level run, J = 3 and 4        every output beat and its cycle,       ``make test``
                                                                                  TUSER, TLAST, TREADY, ``irq`` and
                                                                                  every APB read
-H·c = 0 of every coded frame             every variant A and loopback run        every frame checked                    ``make test``
-BER gap to flooding sum-product at 1e-4  reset set, L = 64                       0.22 dB (required 0.5 dB)              ``make ber``
-BER gap to flooding sum-product at 1e-4  W = 6, I = 2, P = 16, L = 64            0.75 dB, missed (known issue K2)       ``make ber``
-line and branch coverage                 M = 32, 44 top-level and 9 unit runs    100 % and 100 % after exclusions       ``make coverage``
-cover point bins                         same runs                               112 of 112                             ``make coverage``
-exit order, write-back, copy of W        M = 8, three sets each                  proved (complete k-induction)          ``make formal``
-encoder beat order and grid              M = 8                                   undecided (known issue K17)            ``make formal-encoder``
-mutants                                  35 one-line faults                      32 killed, 1 proved equivalent,        ``make mutants``
+H·c = 0 of every coded frame             every variant A and loopback run        every frame checked at its J           ``make test``
+BER gap to flooding sum-product at 1e-4  reset set, L = 64, J = 4                0.22 dB (required 0.5 dB)              ``make ber``
+BER gap to flooding sum-product at 1e-4  reset set, L = 64, J = 3, recommended   0.60 dB, missed (known issue K23)      ``make ber``
+                                         (3,6) table
+BER gap to flooding sum-product at 1e-4  W = 6, I = 2, P = 16, L = 64, J = 4     0.75 dB, missed (known issue K2)       ``make ber``
+girth of the recommended (3,6) table     M = 256, J = 3                          10                                     ``dmg_girth.py --shipped``
+line and branch coverage                 M = 32, 68 top-level and 9 unit runs    100 % and 100 % after exclusions       ``make coverage``
+cover point bins                         same runs                               161 of 161                             ``make coverage``
+exit order, write-back, copy of W        M = 8, sets at J = 3, 4 and changing    proved (complete k-induction)          ``make formal``
+encoder beat order and grid              M = 8, J = 3, 4 and changing            proved (complete k-induction)          ``make formal``
+mutants                                  45 one-line faults                      41 killed, 2 proved equivalent,        ``make mutants``
                                                                                  2 waived
-synthesis, variant B                     M = 256, slow corner, 96 MHz            1.82 M cells, 25.0 mm², met by 0.33    ``make synth``
-                                                                                 ns (layout estimate), static +1.23 ns
-synthesis, variant A                     M = 256, slow corner, 96 MHz            1.77 M cells, 24.3 mm², met by 0.53    ``make synth``
-                                                                                 ns (layout estimate), static +0.31 ns
+synthesis, variant B                     M = 256, slow corner, 96 MHz            1.82 M cells, 25.0 mm², met by 0.43    ``make synth``
+                                                                                 ns (layout estimate), static +1.25 ns
+synthesis, variant A                     M = 256, slow corner, 96 MHz            1.78 M cells, 24.3 mm², met by 0.68    ``make synth``
+                                                                                 ns (layout estimate), static +1.17 ns
 layout, variant B                        M = 32, slow and fast corners           every net routed, 0 DRC, setup         ``make pnr``
-                                                                                 +2.79 ns, hold +0.18 ns (fast)
+                                                                                 +2.46 ns, hold +0.16 ns (fast)
 layout, variant A                        M = 32, slow and fast corners           every net routed, 0 DRC, setup         ``make pnr``
-                                                                                 +2.68 ns, hold +0.15 ns (fast)
+                                                                                 +2.36 ns, hold +0.18 ns (fast)
 routed netlist against RTL               both tops, M = 32                       equivalent                             ``make eqcheck``
 gate-level tests                         both tops, M = 32, from X               6 runs passed, control outputs known   ``make gls``
                                                                                  after reset
@@ -173,13 +176,16 @@ K12  one pending set under SYNC_SET                 a rule of use stated in the 
 K14  coded monitor takes frame starts from the      a test limit; the model compares every coded beat
      output
 K15  package functions have no coverage points      a limit of the coverage tool
-K17  encoder proof undecided                        its checks pass as assertions in simulation
 K18  two loopback checks depend on random draws     a test limit; every beat is compared with the model
 K19  variant A far decoder's UNSAT checked by the   a test limit
      model only
 K20  ``$past`` in generate loops under Verilator    no assertion of the release uses the pattern
 K21  two timing rearrangements checked by          every simulation checks them, and every output is
      assertions, not proved                         compared with the model
+K22  one random loopback run decodes a weight-2     the code of that drawn set has weight-2 codewords; the
+     codeword of a degenerate drawn code            RTL matches the model on every beat
+K23  BER target missed at J = 3                     a decoding margin of the (3,6) code with the offset and
+                                                    D chosen for (4,8); J = 4 meets it
 ==== ============================================== ==========================================================
 
 No listed issue corrupts data or hangs the block when the rules of use in
@@ -196,6 +202,9 @@ The following checks were not run for this release:
 - KLayout DRC and LVS with the kit's decks. The router's DRC and antenna
   checks are the only physical checks.
 - Gate-level runs with timing (SDF), of the routed netlist, of the
-  loopback bench, and at M = 8 and 256.
-- A complete proof of the encoder (K17).
+  loopback bench, and at M = 8 and 256. No gate-level run draws J = 3.
+- A proof of the encoder's parity values. The encoder proof covers beat
+  order, the coded grid and that no offset-3 contribution enters a J = 3
+  frame.
+- The BER study at J = 3 at any setting other than the reset set.
 - A measured power figure. The layout gives the flow's estimate only.
