@@ -202,7 +202,8 @@ The following checks were not run for this release:
 - KLayout DRC and LVS with the kit's decks. The router's DRC and antenna
   checks are the only physical checks.
 - Gate-level runs with timing (SDF), of the routed netlist, of the
-  loopback bench, and at M = 8 and 256. No gate-level run draws J = 3.
+  loopback bench, and at M = 8 and 256. No gate-level run was chosen to
+  decode frames at J = 3.
 - A proof of the encoder's parity values. The encoder proof covers beat
   order, the coded grid and that no offset-3 contribution enters a J = 3
   frame.
