@@ -170,3 +170,30 @@ every feature and no known data corruption or hang.
        within the spread of the method, and the recommended table was kept.
        The offset β and D are constants of the RTL, chosen for degree 8.
      - ``make ber``
+   * - K24
+     - Some checks of the (3,6) work rest on the model alone or on design
+       assertions.
+     - The output stream checker of the top-level bench does not know J,
+       so it accepts two or three tail positions; the exact count is
+       checked by the latency checker and the model. ``t_j_first_blocks``
+       and ``t_j_llr`` compare data with the model only, besides
+       CNT_UNSAT reading 0 on clean codewords. The loopback runs at
+       constant magnitude check only UNSAT = 0, and the UNSAT flags of a
+       noisy (3,6) frame are checked against the bench's own syndrome in
+       one run (``lb_pauses`` seed 73, far variant B). The exit unit's
+       ``a_query_present`` cannot see J, and the code table's assertion of
+       the same name checks the rule. Mutant rows 1, 44, 45 and 50 are
+       killed by design assertions while the bench's own checks pass. The
+       exit query computes a pinned flag per edge that the syndrome does
+       not read, and synthesis removes it.
+     - ``make test``, ``make mutants``, by reading
+   * - K25
+     - The encoder proof leaves parts of the encoder to simulation.
+     - The proof covers beat order, the coded grid and that no offset-3
+       contribution enters a J = 3 frame, not the parity values, which
+       the model and the H check cover in every variant A and loopback
+       run. Its tracked beat counts its age in 5 bits, so its on-time rule
+       holds for P up to 29, and the tasks run P = 16 and 20. In the
+       tasks where J changes, W, P, L, I and T stay fixed and every frame
+       takes a set.
+     - ``make formal``
