@@ -488,16 +488,25 @@ def best_table(period, m, rng, targets, offsets=DL, longest=LONGEST, sweeps=POLI
     raise RuntimeError(f"no table found for M = {m}")
 
 
-def write_include(path, tables, girths):
-    lines = [HEADER, f"localparam int unsigned SHIPPED_T = {SHIPPED_T};", ""]
-    for m in (8, 32, 256):
-        lines.append(f"// M = {m:3d}: girth {girth_text(girths[m])}")
-    lines.append("")
-    lines.append("// Literals run from phase T_MAX-1 down to 0, offset 3 down to 0, column 1 then 0")
+def girth_lines(girths):
+    return [f"// M = {m:3d}: girth {girth_text(girths[m])}" for m in (8, 32, 256)]
+
+
+def table_lines(name, tables):
+    """Literals of the tables at M = 8, 32 and 256, and the one selected by M."""
+    lines = ["// Literals run from phase T_MAX-1 down to 0, offset 3 down to 0, column 1 then 0"]
     for m in (8, 32, 256):
         literal = dmg_code.table_literal(dmg_code.padded(tables[m]))
-        lines.append(f"localparam table_t TABLE_M{m} = {literal};")
+        lines.append(f"localparam table_t {name}_M{m} = {literal};")
         lines.append("")
+    return lines
+
+
+def write_include(path, tables, girths):
+    lines = [HEADER, f"localparam int unsigned SHIPPED_T = {SHIPPED_T};", ""]
+    lines.extend(girth_lines(girths))
+    lines.append("")
+    lines.extend(table_lines("TABLE", tables))
     lines.append("localparam table_t SHIPPED_TABLE = (M == 8) ? TABLE_M8 : (M == 32) ? TABLE_M32 : TABLE_M256;")
     path.write_text("\n".join(lines) + "\n")
 
@@ -528,14 +537,9 @@ def write_recommended(path, tables, girths, note=SHIPPED_NOTE):
     lines.extend(note)
     lines.append("")
     lines.append("// Girth at J = 3")
-    for m in (8, 32, 256):
-        lines.append(f"// M = {m:3d}: girth {girth_text(girths[m])}")
+    lines.extend(girth_lines(girths))
     lines.append("")
-    lines.append("// Literals run from phase T_MAX-1 down to 0, offset 3 down to 0, column 1 then 0")
-    for m in (8, 32, 256):
-        literal = dmg_code.table_literal(dmg_code.padded(tables[m]))
-        lines.append(f"localparam table_t RECOMMENDED_J3_M{m} = {literal};")
-        lines.append("")
+    lines.extend(table_lines("RECOMMENDED_J3", tables))
     lines.append(
         "localparam table_t RECOMMENDED_J3_TABLE = (M == 8) ? RECOMMENDED_J3_M8 : "
         "(M == 32) ? RECOMMENDED_J3_M32 : RECOMMENDED_J3_M256;"
