@@ -195,19 +195,32 @@ module dmg_code_table
     end
   end
 
+  // Column c of position pos - offset in the row block of position pos, from
+  // the lookup registers of context x
+  function automatic edge_t table_edge(input logic x, input logic [POS_W-1:0] pos,
+                                       input logic [PHASE_W-1:0] phase,
+                                       input logic [OFFSET_W-1:0] offset,
+                                       input int unsigned column);
+    edge_t              result;
+    logic [REACH_W-1:0] reach;
+
+    reach          = REACH_W'(pos) + REACH_W'(DL - 1);
+    result.present = (pos >= POS_W'(offset)) && present_q[x][offset];
+    result.pinned  = (column == 0) && result.present && (reach >= tail_start_q[x][offset]);
+    result.shift   = row_shifts_q[x][phase][offset][column];
+    return result;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Issue edges
   // ---------------------------------------------------------------------------
   logic   [  GROUPS-1:0][OFFSET_W-1:0] group_offset;
   logic   [  GROUPS-1:0][  BANK_W-1:0] group_bank;
-  logic   [ REACH_W-1:0]               issue_reach;
   edge_t  [CONTEXTS-1:0]               context_edge;
   issue_t                              issue_next;
   issue_t                              issue_q;
 
   always_comb begin
-    issue_reach      = REACH_W'(issue_req.pos) + REACH_W'(DL - 1);
-
     issue_next       = '0;
     issue_next.valid = issue_req.valid;
     issue_next.first = issue_req.first;
@@ -230,11 +243,7 @@ module dmg_code_table
       // Both contexts are looked up and the context of the issue selects last
       for (int c = 0; c < COLS; c++) begin
         for (int x = 0; x < CONTEXTS; x++) begin
-          context_edge[x].present = (issue_req.pos >= POS_W'(group_offset[k])) &&
-                                    present_q[x][group_offset[k]];
-          context_edge[x].pinned  = (c == 0) && context_edge[x].present &&
-                                    (issue_reach >= tail_start_q[x][group_offset[k]]);
-          context_edge[x].shift   = row_shifts_q[x][issue_req.phase][group_offset[k]][c];
+          context_edge[x] = table_edge(1'(x), issue_req.pos, issue_req.phase, group_offset[k], c);
         end
         issue_next.edges[k][c] = context_edge[issue_req.ctx];
       end
@@ -266,16 +275,11 @@ module dmg_code_table
   // ---------------------------------------------------------------------------
   // The query reads the issue lookup tables, whose row of the exiting
   // position's phase holds the shifts of its row block.
-  logic [REACH_W-1:0] query_reach;
-
   always_comb begin
-    query_reach = REACH_W'(query_req.pos) + REACH_W'(DL - 1);
     for (int j = 0; j < DL; j++) begin
       for (int c = 0; c < COLS; c++) begin
-        query_edges[j][c].present = (query_req.pos >= POS_W'(j)) && present_q[query_req.ctx][j];
-        query_edges[j][c].pinned  = (c == 0) && query_edges[j][c].present &&
-                                    (query_reach >= tail_start_q[query_req.ctx][j]);
-        query_edges[j][c].shift   = row_shifts_q[query_req.ctx][query_req.phase][j][c];
+        query_edges[j][c] =
+            table_edge(query_req.ctx, query_req.pos, query_req.phase, OFFSET_W'(j), c);
       end
     end
   end
