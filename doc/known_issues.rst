@@ -182,10 +182,11 @@ every feature and no known data corruption or hang.
        noisy (3,6) frame are checked against the bench's own syndrome in
        one run (``lb_pauses`` seed 73, far variant B). The exit unit's
        ``a_query_present`` cannot see J, and the code table's assertion of
-       the same name checks the rule. Mutant rows 1, 44, 45 and 50 are
-       killed by design assertions while the bench's own checks pass. The
-       exit query computes a pinned flag per edge that the syndrome does
-       not read, and synthesis removes it.
+       the same name checks the rule. Mutant rows 1, 50 and 54 are killed
+       by design assertions while the bench's own checks pass. Row 54 lies
+       in the code table's edge function, whose pinned flag only the
+       assertions' reference reads. The exit query computes a pinned flag
+       per edge that the syndrome does not read, and synthesis removes it.
      - ``make test``, ``make mutants``, by reading
    * - K25
      - The encoder proof leaves parts of the encoder to simulation.
