@@ -59,7 +59,9 @@ hold is timed.
 -----------
 
 The figures below were measured by ``make synth`` on the sources of release
-1.1, once for each top. Two timing figures are given. The layout estimate
+1.1, twice for each top: before and after the code table's issue and query
+lookups were merged into one function. Both runs of a top gave the same
+cells, area and slacks. Two timing figures are given. The layout estimate
 adds the wires of a rough placement, the clock tree, the buffers at the
 ports and the repair of large fan-out nets, and the run is judged by it.
 The static figure times the netlist with ideal clocks and wire loads by
@@ -80,7 +82,7 @@ worst path, static              check-unit ``update_state`` to              enco
                                 row-processor ``result_delta``              ``count_q``
 inferred memories               0                                           0
 memory or macro cells           0                                           0
-run time                        414 s CPU                                   403 s CPU
+run time, each run              414 s and 423 s CPU                         403 s and 420 s CPU
 =============================== =========================================== ===========================================
 
 Both tops meet the clock at M = 256 by the layout estimate, and neither has
