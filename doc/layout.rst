@@ -89,7 +89,9 @@ from its report and from its metrics, and both must be zero.
 =========
 
 The figures below were measured by ``make pnr`` on the sources of release
-1.1 (commit ``dcbb269``). Slacks are those of the routed and extracted
+1.1 (commit ``365aa33``). A run on commit ``dcbb269``, before the code
+table's issue and query lookups were merged into one function, gave the
+same figures but for the run times. Slacks are those of the routed and extracted
 layout, at 96 MHz, with the port delays of the constraint file.
 
 =============================== =========================== ===========================
@@ -112,7 +114,7 @@ slew, capacitance and fan-out   0                           0
 violations
 wire length                     16.74 m                     15.20 m
 worst IR drop, VDD and VSS      2.0 mV, 2.3 mV              1.3 mV, 1.6 mV
-run time, floorplan to GDS      348 s                       324 s
+run time, floorplan to GDS      329 s                       304 s
 verdict                         pass                        pass
 =============================== =========================== ===========================
 
@@ -175,7 +177,7 @@ Figure                          Variant B (``dmg_rx_top``)  Variant A (``dmg_cod
 =============================== =========================== ===========================
 verdict                         equivalent (exit 0)         equivalent (exit 0)
 compare points of the netlist   77,980                      78,949
-wall time                       46 s on 4 threads           44 s on 4 threads
+wall time                       40 s on 4 threads           42 s on 4 threads
 =============================== =========================== ===========================
 
 The layouts of release 1.0 were proved equivalent as well.
