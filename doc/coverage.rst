@@ -110,8 +110,8 @@ every ```ifndef SYNTHESIS`` region of ``rtl/``  155    assertions and the checke
 3 Results at M = 32
 ===================
 
-The figures below were measured by ``make coverage`` on the sources of
-release 1.1, with the ``codec`` lines of ``dv/tests.list`` included. Every
+The figures below were measured by ``make coverage`` on the final sources of
+release 1.1 (commit ``2065654``), with the ``codec`` lines of ``dv/tests.list`` included. Every
 build and every run passed, the line and the branch figures are 100 % after
 the exclusions, every file with logic has points, and every bin is hit, so
 the target is met. A dash stands for a file without points of that type.
@@ -120,7 +120,7 @@ the target is met. A dash stands for a file without points of that type.
 File                          Line              Branch            Excluded
 ============================= ================= ================= ========
 ``dmg_check_unit.sv``         21/21, 100.0 %    16/16, 100.0 %    4       
-``dmg_code_table.sv``         29/29, 100.0 %    20/20, 100.0 %    7       
+``dmg_code_table.sv``         30/30, 100.0 %    20/20, 100.0 %    7       
 ``dmg_codec_top.sv``          0/0, −            0/0, −            0       
 ``dmg_cyclic_shifter.sv``     0/0, −            2/2, 100.0 %      6       
 ``dmg_decoder_core.sv``       0/0, −            0/0, −            5       
@@ -140,8 +140,8 @@ File                          Line              Branch            Excluded
 ``dmg_sequencer.sv``          25/25, 100.0 %    26/26, 100.0 %    33      
 ``dmg_shipped_table.svh``     0/0, −            0/0, −            0       
 ``dmg_slotter.sv``            41/41, 100.0 %    52/52, 100.0 %    11      
-**total**                     334/334, 100.0 %  361/361, 100.0 %  156     
-total without exclusions      405/405, 100.0 %  440/446, 98.7 %
+**total**                     335/335, 100.0 %  361/361, 100.0 %  156     
+total without exclusions      406/406, 100.0 %  440/446, 98.7 %
 ============================= ================= ================= ========
 
 The encoder's files (``dmg_enc_input.sv`` and ``dmg_encoder.sv``) count
