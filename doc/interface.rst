@@ -11,7 +11,8 @@ This document gives what is seen at the ports and registers of both shipped
 tops. The code, the slot timing and the exact decoder rules are in the
 Deming-LDPC Codec Specification, which this document cites by section. All
 ports are synchronous to ``clk``. Widths are given at M = 256 and scale with
-M as shown.
+M as shown. Q = 4Z/M is the number of quarters of the circulant size Z of a
+frame (Codec Specification, section 2).
 
 2 Ports
 =======
@@ -30,7 +31,7 @@ rst_n               in    1               asynchronous reset, active low
 s_line_tvalid       in    1               line beat valid
 s_line_tdata        in    6·LANES (192)   LANES LLRs, lane i in bits 6i+5 to 6i
 s_line_tuser        in    2               bit 0 start of frame, bit 1 new set
-s_line_tlast        in    1               beat 15 of position L−1
+s_line_tlast        in    1               beat 4Q−1 of position L−1
 apb_psel            in    1               APB4 select
 apb_penable         in    1               APB4 enable
 apb_pwrite          in    1               APB4 write
@@ -77,11 +78,11 @@ m_hard_tlast        out   1               last beat of position L−1
 s_info_tvalid       in    1               information beat valid
 s_info_tready       out   1               information beat accepted when both are high
 s_info_tdata        in    M/4 (64)        information bits, lane i in bit i
-s_info_tlast        in    1               beat 3 of position L−J
+s_info_tlast        in    1               beat Q−1 of position L−J
 m_coded_tvalid      out   1               coded beat valid
 m_coded_tdata       out   LANES (32)      coded bits, lane i in bit i
 m_coded_tuser       out   2               bit 0 start of frame, bit 1 new set
-m_coded_tlast       out   1               beat 15 of position L−1
+m_coded_tlast       out   1               beat 4Q−1 of position L−1
 =================== ===== =============== ==============================================
 
 The decoder outputs and the coded output have no TREADY. Their cadence is
@@ -115,15 +116,16 @@ Offset  Name            Access Fields
 0x010   STATUS          RO     see 3.3
 0x014   IRQ_STATUS      W1C    see 3.4
 0x018   IRQ_ENABLE      RW     same bits as IRQ_STATUS, reset 0
-0x01C   VERSION         RO     bits 7:0 minor, 15:8 major, reads 0x00000101 (1.1)
+0x01C   VERSION         RO     bits 7:0 minor, 15:8 major, reads 0x00000102 (1.2)
 0x020   CFG_W           RW     bits 3:0, reset 8
 0x024   CFG_I           RW     bits 3:0, reset 2
 0x028   CFG_P           RW     bits 7:0, reset 16
 0x02C   CFG_L           RW     bits 9:0, reset 64
 0x030   CFG_T           RW     bits 2:0, reset 3
 0x034   CFG_J           RW     bits 2:0, reset 4
+0x038   CFG_Z           RW     bits log2(M):0, reset M
 0x040   DEC_ACTIVE      RO     applied decoder set: 3:0 W, 7:4 I, 10:8 T, 14:12 J, 23:16 P
-0x044   DEC_ACTIVE_L    RO     applied decoder set: 9:0 L
+0x044   DEC_ACTIVE_L    RO     applied decoder set: 9:0 L, 16+log2(M):16 Z
 0x048   ENC_ACTIVE      RO     set of the newest encoder frame, as DEC_ACTIVE (variant A)
 0x04C   ENC_ACTIVE_L    RO     set of the newest encoder frame, as DEC_ACTIVE_L (variant A)
 0x080   CNT_POSITIONS   RC     positions emitted by the decoder
@@ -138,7 +140,7 @@ Offset  Name            Access Fields
 ======= =============== ====== ===========================================================
 
 VERSION gives the release of the block, major and minor, and reads the same
-in both variants. This release is 1.1.
+in both variants. This release is 1.2.
 
 TABLE holds the shadow shift table S[e][j][c] and resets to the shipped
 table. The CFG registers and TABLE are the shadow set, and software changes
@@ -264,7 +266,7 @@ The reference cycles are these:
   missing beat, the cycle in which that beat was due. Slot cycles are counted
   at the line input (Codec Specification, section 5.1).
 - output: the cycle in which the first beat of the position is on the
-  decoder output (cycle 0 of its slot, or 8 for a tail position).
+  decoder output (cycle 0 of its slot, or 2Q for a tail position).
 - access: the cycle in which the APB access completes (3.1).
 - encoder: the cycle of the cause as the Codec Specification gives it, that
   is the cutoff cycle for late beats (section 11.6), the cycle in which the

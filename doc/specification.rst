@@ -9,8 +9,8 @@ Deming-LDPC Codec Specification
 
 Deming-LDPC encodes and decodes a terminated, periodic time-variant
 quasi-cyclic spatially coupled LDPC code built on the (4,8)-regular or,
-selected at run time for each frame, the (3,6)-regular protograph. The
-decoder is a windowed layered offset min-sum decoder whose
+selected at run time for each frame, the (3,6)-regular protograph, with a
+circulant size Z that is also chosen for each frame. The decoder is a windowed layered offset min-sum decoder whose
 schedule is the same in every slot, so every position leaves exactly
 (W+2)·P cycles after its first beat was due. The block runs on one clock
 (``clk``, 96 MHz) with one active-low asynchronous reset (``rst_n``).
@@ -26,7 +26,8 @@ document (Deming-LDPC Interface, sections 2 and 3).
 
 The design-time parameters below are fixed in ``dmg_pkg``. M is chosen at
 build time (256 shipped, 32 for layout, 8 for proofs). Every bus width
-scales with M, but beat counts do not.
+scales with M. Beat counts scale with the circulant size Z of the frame and
+not with M.
 
 ======== ============================================== =========
 Name     Meaning                                        Value
@@ -39,7 +40,7 @@ I_MAX    largest iteration count                        8
 T_MAX    largest period                                 4
 D        issue read to visible write-back, in cycles    5
 A        cycle of the first issue of a slot             2
-C        commit at cycle 15 + C of the slot             2
+C        commit at cycle C−1 of the next slot           2
 X        exit capture cycle                             5
 β        min-sum offset                                 1
 ======== ============================================== =========
@@ -57,21 +58,27 @@ Field        Range        Reset value
 ============ ============ ==================================
 W            4 to 8       8
 I            1 to 8       2
-P            16 to 255    16
+P            8 to 255     16
 L            16 to 512    64
 T            1 to 4       3
 J            3 or 4       4
-S[e][j][c]   0 to M−1     the shipped T = 3 table
+Z            Q·M/4        M
+S[e][j][c]   0 to Z−1     the shipped T = 3 table
 ============ ============ ==================================
 
 J selects the protograph of a frame, 4 for the (4,8) protograph and 3 for
-the (3,6) protograph. With J = 4 every rule below is that of release 1.0.
+the (3,6) protograph. Z is the circulant size of a frame, Q·M/4 with Q = 1
+to 4 (64, 128, 192 or 256 at M = 256, 8 to 32 at M = 32 and 2 to 8 at
+M = 8). Q is used below as the number of quarters, Q = 4Z/M. Only the
+entries in use (e < T and j < J) must be below Z. With J = 4 and Z = M every
+rule below is that of release 1.0, except the encoder cutoff (section 11.2).
 
-A set fits when both of the following hold, with S = max(W, D):
+A set fits when all of the following hold, with S = max(W, D):
 
 - (I−1)·S + W ≤ P, so every issue of a slot starts inside the slot.
 - (I−1)·S + D ≤ P − 1, so the last issue of a row block in one slot and its
   first issue in the next are at least D cycles apart.
+- 4Q ≤ P, so the line beats of a position fit in its slot.
 
 A set that is out of range or does not fit is refused (section 9.2).
 
@@ -79,13 +86,13 @@ A set that is out of range or does not fit is refused (section 9.2).
 ==========
 
 A frame holds positions t = 0 to L−1. Position t has an information column
-(c = 0) and a parity column (c = 1) of M bits each. Bit b of a position
-(b = 0 to 2M−1) is information bit b when b < M and parity bit b−M
+(c = 0) and a parity column (c = 1) of Z bits each. Bit b of a position
+(b = 0 to 2Z−1) is information bit b when b < Z and parity bit b−Z
 otherwise.
 
-Row block t (t = 0 to L−1) holds M checks. Check r of row block t joins,
-for j = 0 to J−1 and c = 0 to 1 with t−j ≥ 0, bit (r + p) mod M of column
-c of position t−j, where p = S[(t−j) mod T][j][c]. The phase e = (t−j) mod
+Row block t (t = 0 to L−1) holds Z checks. Check r (r = 0 to Z−1) of row
+block t joins, for j = 0 to J−1 and c = 0 to 1 with t−j ≥ 0, bit
+(r + p) mod Z of column c of position t−j, where p = S[(t−j) mod T][j][c]. The phase e = (t−j) mod
 T is the frame-relative position of the column modulo T, as in the reuse-T
 construction of Memory Efficient Quasi-Cyclic Spatially Coupled LDPC Codes
 (Section II). A row block has degree 2J. Edges with t−j < 0 are absent, so
@@ -101,7 +108,7 @@ decoder. The last information position is L−J, and the rate is
 The encoder solves row block t for the parity column of position t. With σ
 the XOR of the 2J−1 other present contributions of row block t (the
 information column of t through its circulant and both columns of t−1 to
-t−J+1), parity bit k is σ[(k − S[t mod T][0][1]) mod M]. The encoder history
+t−J+1), parity bit k is σ[(k − S[t mod T][0][1]) mod Z]. The encoder history
 holds J−1 positions and clears at each frame start.
 
 The shipped table has T = 3 and girth 8 or more at M = 256, as found by the
@@ -135,35 +142,37 @@ Phase e S[e][0][0] S[e][0][1] S[e][1][0] S[e][1][1] S[e][2][0] S[e][2][1]
 4 Stream Formats
 ================
 
-All streams are AXI4-Stream on ``clk``. A positive LLR means bit 0. Beat
-counts per position are fixed and listed below at M = 256.
+All streams are AXI4-Stream on ``clk``. A positive LLR means bit 0. The beat
+counts of a position depend on Q = 4Z/M of its frame and are listed below
+with their values at Z = M.
 
 =================== ======== ======= ============================ ==========================================
 Stream              Variant  TREADY  Beat                         Beats per position
 =================== ======== ======= ============================ ==========================================
-line input          A, B     no      LANES LLRs of 6 bits          16, beat k at cycle k of its slot
-soft output         B        no      LANES posteriors of 8 bits    16, at cycles 0 to 15 of a slot
-hard-decision out   A        no      M/4 information bits          4, at cycles 0 to 3 of a slot
-information input   A        yes     M/4 information bits          4, positions 0 to L−J only
-coded output        A        no      LANES coded bits              16, beat k at cycle k of its slot
+line input          A, B     no      LANES LLRs of 6 bits          4Q (16), beat n at cycle n of its slot
+soft output         B        no      LANES posteriors of 8 bits    4Q (16), at cycles 0 to 4Q−1 of a slot
+hard-decision out   A        no      M/4 information bits          Q (4), at cycles 0 to Q−1 of a slot
+information input   A        yes     M/4 information bits          Q (4), positions 0 to L−J only
+coded output        A        no      LANES coded bits              4Q (16), beat n at cycle n of its slot
 =================== ======== ======= ============================ ==========================================
 
-On the line, soft and coded streams, lane i of beat k carries bit
-k·LANES + i of the position, so beats 0 to 7 carry the information column
-and beats 8 to 15 the parity column. On the information and hard-decision
-streams, lane i of beat k carries information bit k·(M/4) + i.
+On the line, soft and coded streams, beats 0 to 2Q−1 carry the information
+column and beats 2Q to 4Q−1 the parity column, and lane i of beat n carries
+bit n·LANES + i of the position, so parity bit m is on beat 2Q + m div LANES.
+On the information and hard-decision streams, lane i of beat n carries
+information bit n·(M/4) + i. Lanes Z and above of a column are not sent.
 
-A tail position sends beats 8 to 15 only, at cycles 8 to 15 of its slot, and
-cycles 0 to 7 of its slot stay idle. The decoder outputs of a tail position
-also start 8 cycles into the slot: variant B sends its 8 parity beats at
-cycles 8 to 15, and variant A sends 4 all-zero beats at cycles 8 to 11.
+A tail position sends beats 2Q to 4Q−1 only, at cycles 2Q to 4Q−1 of its
+slot, and cycles 0 to 2Q−1 of its slot stay idle. The decoder outputs of a
+tail position also start at cycle 2Q: variant B sends its 2Q parity beats at
+cycles 2Q to 4Q−1, and variant A sends Q all-zero beats at cycles 2Q to
+3Q−1. At Z = M these are cycles 8 to 15 and 8 to 11.
 
 Line-input TUSER bit 0 marks the start of frame on beat 0 of position 0, and
 bit 1 marks a start of frame that begins a new configuration set (section
-8.3). TLAST marks beat 15 of position L−1, which is a tail position at
-either J. The coded output uses exactly the
-line input's cadence, TUSER and TLAST, so an encoder output mapped to LLRs is
-a valid decoder input.
+8.3). TLAST marks beat 4Q−1 of position L−1, which is a tail position at
+either J. The coded output uses exactly the line input's cadence, TUSER and
+TLAST, so an encoder output mapped to LLRs is a valid decoder input.
 
 Decoder output TUSER holds four bits, each valid on every beat of the
 position:
@@ -177,8 +186,8 @@ Bit   Name      Meaning
 3     CADENCE   a cadence error was found in the position's input slot
 ===== ========= ===========================================================
 
-Output TLAST is set on the last beat of position L−1 (beat 15 in variant B,
-beat 3 or, for a tail position, the fourth beat in variant A).
+Output TLAST is set on the last beat of position L−1 (beat 4Q−1 in variant
+B, the Q-th beat in variant A).
 
 5 Slot Timing
 =============
@@ -198,17 +207,30 @@ g−W. The events of slot g are listed below.
 =============================================================== =============================
 Event                                                           Cycle of slot g
 =============================================================== =============================
-beat k of position g arrives                                    k, for k = 0 to 15
-position g is committed to bank g mod NB                        15 + C (17, in slot g+1 at P = 16)
+beat n of position g arrives                                    n, for n = 0 to 4Q−1
+position g−1 is committed to bank (g−1) mod NB                  C−1
 pass i issues window index k                                    A + i·S + k, S = max(W, D)
 exit capture of target g−W−1                                    X
-first output beat of position g−W−2                             0, or 8 for a tail position
+first output beat of position g−W−2                             0, or 2Q for a tail position
 =============================================================== =============================
 
 An issue at cycle c reads the stores as left by every write-back of issues
 at cycles c−D and earlier, and by none later. An issue of the last pass may
 fall into cycles 0 to A−1 of the next slot, which is allowed because that
-slot's first issue is at cycle A.
+slot's first issue is at cycle A. A, C−1 and X are below 8, the smallest P,
+so they are cycles of every slot.
+
+The commit of position g at cycle C−1 of slot g+1 is cycle 15+C of slot g
+at P = 16, the cycle of release 1.0. Every beat of position g is due by
+cycle 4Q−1 ≤ P−1 of slot g, so the commit takes the whole position for every
+P. The slotter stages positions in two buffers used in turn, so position g+1
+fills the other buffer and the buffer of g is filled again from slot g+2.
+Row block g is first read at cycle A+W−1 of slot g+1, after the commit,
+because C−1 < A. Bank g mod NB last held position g−NB, whose last
+write-back comes from row block g−NB+3 at index 0 of slot g−NB+W+3 and is
+visible before cycle A of the next slot by the second fit rule, which is
+slot g or earlier because NB ≥ W+4. No issue reads a bank before the commit
+of its position, and the design carries an assertion of it.
 
 5.2 Bubbles and passes
 ----------------------
@@ -226,10 +248,10 @@ W·I times in all.
 -----------
 
 The latency reference of a position is the cycle at which its first beat is
-due: cycle 0 of its slot, or cycle 8 for a tail position. The first output
+due: cycle 0 of its slot, or cycle 2Q for a tail position. The first output
 beat of position t comes exactly (W+2)·P cycles after that reference, at
-cycle 0 (or 8) of slot t+W+2, whatever the noise, whether beats were
-missing, and through reconfiguration.
+cycle 0 (or 2Q) of slot t+W+2, whatever the noise, whether beats were
+missing, and through reconfiguration. Q is that of the position's frame.
 
 The target t = g−W is final after the last write-back of slot g and before
 the first write-back of slot g+1 to it. Cycle X lies between the two for
@@ -272,18 +294,22 @@ delta δ         7-bit two's complement           −62 to 62
 6.2 Commit
 ----------
 
-A committed position holds, for every bit, the channel LLR sign-extended to
-8 bits, with −32 replaced by −31. A missing beat enters its 32 LLRs as 0.
-The information column of a tail position is +127.
+A committed position holds, for every bit below Z of each column, the
+channel LLR sign-extended to 8 bits, with −32 replaced by −31. A missing
+beat enters its LANES LLRs as 0. The information column of a tail position
+is +127 in lanes 0 to Z−1. Lanes Z to M−1 of both columns are committed as
+0. No check, output, syndrome or count reads them, so their later value is
+not specified.
 
 6.3 Row update
 --------------
 
 An issue of row block t at cycle c does the following for every present
-edge e (one per position t−j and column c) and every check lane r. The edge
-index is e = 2·(position mod 4) + c.
+edge e (one per position t−j and column c) and every check lane r below
+the Z of the row block's frame. The edge index is e = 2·(position mod 4) + c.
+Check lanes Z and above are masked and write no delta.
 
-1. λe is the posterior of bit (r + pe) mod M of that column, as seen at
+1. λe is the posterior of bit (r + pe) mod Z of that column, as seen at
    cycle c under the rule of section 5.1.
 2. r_old is rebuilt from the message state: magnitude min2 when e = idx and
    min1 otherwise, and the stored sign of e. On a first visit r_old is 0.
@@ -296,7 +322,7 @@ index is e = 2·(position mod 4) + c.
 6. The message state receives max(min1 − β, 0), max(min2 − β, 0), idx and
    the signs of r_new.
 7. δ = r_new − r_old is inverse-shifted back to bit order, so it applies to
-   bit (r + pe) mod M. The new message state is written no later than the
+   bit (r + pe) mod Z. The new message state is written no later than the
    write-back, so it is visible to every issue at cycle c + D or later.
 8. The write-back adds δ to the posterior with saturation to ±127, on the
    value stored when it lands, and the result is visible at cycle c + D.
@@ -341,24 +367,25 @@ t = g−W. The hard decision of a bit is 1 when its posterior is negative.
 
 The syndrome of the exiting row block t is computed from the hard decisions
 emitted for positions t−J+1 to t−1 of the same frame and the hard decisions
-of t, over the present edges of row block t, with J of the frame of t. The count of
-unsatisfied checks (0 to M) is reported to the counters, and the UNSAT flag
+of t, over the present edges of row block t, with J and Z of the frame of t.
+It covers the Z checks of the row block. The count of
+unsatisfied checks (0 to Z) is reported to the counters, and the UNSAT flag
 is set on the position's output beats when the count is not zero.
 
 7.3 Corrected bits
 ------------------
 
-The corrected-bit count of a position is the number of its 2M bits whose
+The corrected-bit count of a position is the number of its 2Z bits whose
 hard decision differs from the sign of its committed channel value (bit 1
 when the committed value is negative). Pinned bits never count.
 
 7.4 Output
 ----------
 
-Variant B sends the 2M posteriors of the position as 16 beats of LANES
-8-bit values. Variant A sends the M information hard decisions as 4 beats
-of M/4 bits. A tail position sends only its parity beats in variant B and
-four all-zero beats in variant A, starting at cycle 8.
+Variant B sends the 2Z posteriors of the position as 4Q beats of LANES
+8-bit values. Variant A sends the Z information hard decisions as Q beats
+of M/4 bits. A tail position sends only its 2Q parity beats in variant B and
+Q all-zero beats in variant A, starting at cycle 2Q.
 
 8 Frames, Contexts and Reconfiguration
 ======================================
@@ -366,10 +393,10 @@ four all-zero beats in variant A, starting at cycle 8.
 8.1 Frame contexts
 ------------------
 
-A frame context holds the table, T, J, L and I. The decoder keeps two, because
+A frame context holds the table, T, J, Z, L and I. The decoder keeps two, because
 the window can hold the end of one frame and the start of the next. Every
 position and issue carries its context tag. A row block never mixes frames,
-because edges into the previous frame are absent. Frames of either J run
+because edges into the previous frame are absent. Frames of either J and of any Z run
 back to back, and the window then holds row blocks of both. W and P are the same for
 every position in flight, because they set the latency and the grid.
 
@@ -430,18 +457,20 @@ increments CNT_CADENCE and sets IRQ_STATUS.CADENCE. The cases are these.
 Case                                                            Action
 =============================================================== =================================================================
 expected cycle of a position without a beat                     LLRs enter as 0, error, position flagged
-beat at a cycle its slot does not expect (cycles 16 to P−1,     beat dropped, error, the position of that slot flagged when the
-cycles 0 to 7 of a tail position, a slot without a frame)       slot holds one
+beat at a cycle its slot does not expect (cycles 4Q to P−1,     beat dropped, error, the position of that slot flagged when the
+cycles 0 to 2Q−1 of a tail position, a slot without a frame)    slot holds one
 start of frame off the grid or inside a frame                   beat dropped (its LLRs enter as 0), error, the position flagged,
                                                                 the frame in progress continues
-TLAST on an expected beat other than beat 15 of position L−1,   error, position flagged, data kept, framing follows L
+TLAST on an expected beat other than beat 4Q−1 of position L−1, error, position flagged, data kept, framing follows L
 or missing on that beat
 beats while idle before a start of frame                        ignored, not counted
 start of frame while a W or P change waits for idle             frame dropped and ignored, CNT_RECON_DROP counted (section 8.3)
 =============================================================== =================================================================
 
 The cadence flag of a position (output TUSER bit 3) is set when any error
-above was counted in its slot.
+above was counted in its slot. Q is that of the frame that holds the slot's
+position, and a start of frame accepted at cycle 0 of a slot sets the Q of
+that slot.
 
 9.2 Refused sets
 ----------------
@@ -456,12 +485,15 @@ Code  Name        Rule that failed
 0     OK          none, the set is accepted
 1     W_RANGE     4 ≤ W ≤ 8
 2     I_RANGE     1 ≤ I ≤ 8
-3     P_RANGE     16 ≤ P ≤ 255
+3     P_RANGE     8 ≤ P ≤ 255
 4     L_RANGE     16 ≤ L ≤ 512
 5     T_RANGE     1 ≤ T ≤ 4
 6     FIT_SLOT    (I−1)·S + W ≤ P
 7     FIT_WB      (I−1)·S + D ≤ P − 1
 8     J_RANGE     J = 3 or J = 4
+9     Z_RANGE     Z = Q·M/4 with Q = 1 to 4
+10    SHIFT_RANGE S[e][j][c] < Z for every e < T, j < J and c
+11    FIT_BEATS   4Q ≤ P
 15    NONE        no APPLY since reset
 ===== =========== =================================================
 
@@ -487,12 +519,14 @@ same latency.
 11.1 Overview
 -------------
 
-The encoder of variant A takes information beats (M/4 bits each, four per
+The encoder of variant A takes information beats (M/4 bits each, Q per
 position, for positions 0 to L−J) with backpressure and drives the coded
 output at exactly the line cadence of section 4. It runs on its own slot
-grid, holds the information of up to two positions ahead of the position
-being sent, and computes each parity column inside the slot that sends it.
-Every cycle number in this section is counted at the coded output port.
+grid, holds up to 8 information beats ahead of the positions it has taken,
+and computes each parity column in the slot before the slot that sends it,
+because the parity beats start at cycle 2Q, which is too early for the
+rotations at Q below 4. Every cycle number in this section is counted at the
+coded output port.
 
 11.2 Slot grid
 --------------
@@ -503,7 +537,8 @@ reset is cycle 0 of encoder slot 0. The grid runs free whether or not a
 frame is being sent, and P_E changes only at cycle 0 of the first slot of a
 frame whose set has another P.
 
-The cutoff of slot s is cycle P_E−2 of slot s−1. Every decision that
+The cutoff of slot s is cycle P_E−2 of slot s−2, with the P_E of slot
+s−2. Every decision that
 concerns slot s (whether a frame starts there, and which information beats
 of its position are present) is taken from the state at the end of that
 cycle, so a beat accepted in the cutoff cycle counts as present and a beat
@@ -514,9 +549,9 @@ accepted one cycle later does not.
 
 An information beat is accepted in every cycle in which ``s_info_tvalid``
 and ``s_info_tready`` are both high. The encoder numbers the accepted beats
-of a frame in order as beat b (0 to 3) of position p (0 to L−J), so each
-beat keeps its place in the frame, and information bit k·(M/4) + i of the
-position is lane i of beat k.
+of a frame in order as beat b (0 to Q−1) of position p (0 to L−J), with the
+Q of the frame's set, so each beat keeps its place in the frame, and
+information bit n·(M/4) + i of the position is lane i of beat n.
 
 Accepted beats are either stored or discarded. Stored beats wait in a
 buffer of 8 beats until the cutoff of their position's slot takes them.
@@ -546,8 +581,8 @@ A frame takes its configuration set when its first information beat (beat
 takes it, STATUS.ENC_PENDING clears and ENC_ACTIVE shows the new set;
 otherwise the frame keeps the set of the previous frame, which after reset
 is the reset set. An APPLY_ENC that completes in cycle n itself stays
-pending for the next frame. The frame's L and J fix where its TLAST is due,
-and its table, T and J fix its parity.
+pending for the next frame. The frame's L, J and Z fix where its TLAST is
+due, and its table, T, J and Z fix its parity and its beats.
 
 Slot s starts a frame when all of the following hold at its cutoff:
 
@@ -574,7 +609,9 @@ ends with position L−1 in slot s+L−1. Frames may run back to back.
 ----------------------------
 
 At the cutoff of its slot, position p (p ≤ L−J) takes its present beats,
-and every beat that is neither stored nor zero filled enters as zero. The
+and every beat that is neither stored nor zero filled enters as zero. Its
+parity is computed in the slot between the cutoff and the slot that sends
+it. The
 information column of a tail position (p ≥ L−J+1) is zero. The parity
 column of position p follows section 3, with σ the XOR of the 2J−1 other
 present contributions of row block p and the history of positions p−1 to
@@ -585,13 +622,13 @@ The coded beats of a slot that holds position p are the following.
 ========================== =========== =================================================
 Beat                       Cycle       Content
 ========================== =========== =================================================
-k = 0 to 7, p ≤ L−J        k           information bits k·LANES to k·LANES+LANES−1
-k = 8 to 15                k           parity bits (k−8)·LANES to (k−8)·LANES+LANES−1
+n = 0 to 2Q−1, p ≤ L−J     n           information bits n·LANES to n·LANES+LANES−1
+n = 2Q to 4Q−1             n           parity bits (n−2Q)·LANES to (n−2Q)·LANES+LANES−1
 ========================== =========== =================================================
 
-A tail position sends beats 8 to 15 only. TUSER bit 0 is set on beat 0 of
+A tail position sends beats 2Q to 4Q−1 only. TUSER bit 0 is set on beat 0 of
 position 0, and bit 1 on the same beat when the frame took a pending set.
-TLAST is set on beat 15 of position L−1. ``m_coded_tvalid`` is low in every
+TLAST is set on beat 4Q−1 of position L−1. ``m_coded_tvalid`` is low in every
 other cycle, and TDATA, TUSER and TLAST are zero while it is low.
 
 11.6 Late beats
@@ -607,19 +644,19 @@ is never late, because a frame starts only once its position 0 is present.
 11.7 TLAST
 ----------
 
-TLAST is due on beat 3 of position L−J and ends the frame's input there.
+TLAST is due on beat Q−1 of position L−J and ends the frame's input there.
 The rules below apply to every accepted beat, whether it is stored or
 discarded as late.
 
 - TLAST on an earlier beat ends the frame's input early. The beat itself is
   used as usual, every later beat of the frame is zero filled (present as
   zero, not late), and the next accepted beat is beat 0 of the next frame.
-- Beat 3 of position L−J without TLAST is used as usual, and every beat
+- Beat Q−1 of position L−J without TLAST is used as usual, and every beat
   after it is accepted and dropped up to and including the next beat with
   TLAST. The beat after that is beat 0 of the next frame.
 
 Each case counts once in CNT_ENC_LAST, in the cycle in which the beat
-carrying the early TLAST, or beat 3 of position L−J without it, is
+carrying the early TLAST, or beat Q−1 of position L−J without it, is
 accepted, and sets IRQ_STATUS.ENC_ERR. The frame is coded with all its L
 positions in both cases, so it stays a codeword.
 

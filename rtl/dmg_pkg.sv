@@ -14,9 +14,11 @@ package dmg_pkg;
   localparam int unsigned M          = `DMG_M;        // circulant size
   localparam int unsigned SHIFT_W    = $clog2(M);
   localparam int unsigned LANES      = M / 8;         // LLRs per line beat
-  localparam int unsigned BEATS      = 16;            // line, soft and coded beats per position
-  localparam int unsigned TAIL_BEAT  = 8;             // first beat of a tail position
-  localparam int unsigned HD_BEATS   = 4;             // hard-decision and information beats
+  localparam int unsigned BEATS      = 16;            // line, soft and coded beats per position at Z = M
+  localparam int unsigned TAIL_BEAT  = 8;             // first beat of a tail position at Z = M
+  localparam int unsigned HD_BEATS   = 4;             // hard-decision and information beats at Z = M
+  localparam int unsigned QUARTERS   = 4;             // Z is a whole number of quarters of M
+  localparam int unsigned QUARTER    = M / QUARTERS;  // lanes per quarter
   localparam int unsigned HD_W       = M / 4;         // bits per hard-decision beat
   localparam int unsigned COLS       = 2;             // information and parity column
   localparam int unsigned DL         = 4;             // positions per row block
@@ -33,7 +35,7 @@ package dmg_pkg;
   localparam int unsigned I_MAX      = 8;
   localparam int unsigned T_MAX      = 4;
   localparam int unsigned PHASE_W    = $clog2(T_MAX);
-  localparam int unsigned P_MIN      = 16;
+  localparam int unsigned P_MIN      = 8;
   localparam int unsigned P_MAX      = 255;
   localparam int unsigned L_MIN      = 16;
   localparam int unsigned L_MAX      = 512;
@@ -44,7 +46,7 @@ package dmg_pkg;
   // Slot timing, in slot cycles of the line port
   localparam int unsigned D          = 5;             // read to visible write-back
   localparam int unsigned ISSUE_A    = 2;             // pass 0, index 0
-  localparam int unsigned COMMIT_C   = 2;             // commit at cycle 15 + C
+  localparam int unsigned COMMIT_C   = 2;             // commit at cycle C - 1 of the next slot
   localparam int unsigned CAPTURE_X  = 5;             // exit capture of the target
 
   // Number formats
@@ -66,6 +68,8 @@ package dmg_pkg;
   localparam int unsigned L_W        = 10;
   localparam int unsigned T_W        = 3;
   localparam int unsigned J_W        = 3;
+  localparam int unsigned Z_W        = SHIFT_W + 1;   // Z up to M
+  localparam int unsigned QUARTER_W  = $clog2(QUARTERS);
   localparam int unsigned POS_W      = L_W;
   localparam int unsigned CYCLE_W    = P_W;
   localparam int unsigned COUNT_W    = 32;
@@ -95,11 +99,16 @@ package dmg_pkg;
   // ---------------------------------------------------------------------------
   typedef logic [SHIFT_W-1:0] shift_t;
 
+  // Last quarter of M in use, Z / (M/4) - 1, so lanes 0 to Z - 1 are quarters
+  // 0 to this value and a position takes 4 (quarter + 1) line beats
+  typedef logic [QUARTER_W-1:0] quarter_t;
+
   // table[e][j][c]: phase e, row-block offset j, column c
   typedef shift_t [T_MAX-1:0][DL-1:0][COLS-1:0] table_t;
 
   typedef struct packed {
     table_t           shifts;
+    logic [Z_W-1:0]   z;
     logic [J_W-1:0]   j;
     logic [T_W-1:0]   t;
     logic [L_W-1:0]   l;
@@ -111,6 +120,7 @@ package dmg_pkg;
   // Frame context: what may differ between two frames in flight
   typedef struct packed {
     table_t           shifts;
+    logic [Z_W-1:0]   z;
     logic [J_W-1:0]   j;
     logic [T_W-1:0]   t;
     logic [L_W-1:0]   l;
@@ -122,6 +132,7 @@ package dmg_pkg;
 
   localparam cfg_t CFG_RESET = '{
     shifts: SHIPPED_TABLE,
+    z     : Z_W'(M),
     j     : J_W'(J_MAX),
     t     : T_W'(SHIPPED_T),
     l     : L_W'(64),
@@ -141,6 +152,9 @@ package dmg_pkg;
     ST_FIT_SLOT = 4'd6,
     ST_FIT_WB   = 4'd7,
     ST_J_RANGE  = 4'd8,
+    ST_Z_RANGE  = 4'd9,
+    ST_SHIFT_RANGE = 4'd10,
+    ST_FIT_BEATS = 4'd11,
     ST_NONE     = 4'd15
   } apply_status_e;
 
@@ -165,6 +179,7 @@ package dmg_pkg;
     logic               first;    // pos == 0
     logic               last;     // pos == L - 1
     logic               tail;     // pos >= L - J + 1
+    quarter_t           quarter;  // Z of the frame
     logic               cadence;  // cadence error in the slot
     logic [BANK_W-1:0]  bank;     // slot index mod NB
   } slot_tag_t;
@@ -232,6 +247,7 @@ package dmg_pkg;
     logic               valid;
     logic               first;
     logic [ENTRY_W-1:0] entry;
+    quarter_t           quarter;  // Z of the row block's frame
     group_sel_t         sel;
     issue_edges_t       edges;
   } issue_t;
@@ -283,6 +299,7 @@ package dmg_pkg;
     logic               first;
     logic               last;
     logic               tail;
+    quarter_t           quarter;
     logic               cadence;
     logic [BANK_W-1:0]  bank;
   } exit_req_t;
@@ -418,6 +435,38 @@ package dmg_pkg;
   // Tail positions of a frame, J - 1, whose information column is zero
   function automatic logic [J_W-1:0] tails(input logic [J_W-1:0] j);
     return j - J_W'(1);
+  endfunction
+
+  // Circulant size Z = (quarter + 1) M/4 of a set, and its checks
+  function automatic quarter_t last_quarter(input logic [Z_W-1:0] z);
+    return quarter_t'((z - Z_W'(1)) >> (SHIFT_W - QUARTER_W));
+  endfunction
+
+  function automatic logic [Z_W-1:0] size_of(input quarter_t quarter);
+    return Z_W'({quarter, {(SHIFT_W - QUARTER_W) {1'b0}}}) + Z_W'(QUARTER);
+  endfunction
+
+  function automatic logic z_valid(input logic [Z_W-1:0] z);
+    return (z != '0) && (z <= Z_W'(M)) && (z[SHIFT_W-QUARTER_W-1:0] == '0);
+  endfunction
+
+  // Quarters of the lanes in use, bit n for lanes n M/4 to (n + 1) M/4 - 1
+  function automatic logic [QUARTERS-1:0] quarter_mask(input quarter_t quarter);
+    logic [QUARTERS-1:0] mask;
+    for (int n = 0; n < QUARTERS; n++) begin
+      mask[n] = (QUARTER_W'(n) <= quarter);
+    end
+    return mask;
+  endfunction
+
+  // Line, soft and coded beats of a position, 4 (quarter + 1), and the first
+  // beat of its parity column, which is also the first beat of a tail position
+  function automatic logic [CYCLE_W-1:0] line_beats(input quarter_t quarter);
+    return CYCLE_W'({quarter, 2'b00}) + CYCLE_W'(4);
+  endfunction
+
+  function automatic logic [CYCLE_W-1:0] parity_beat(input quarter_t quarter);
+    return CYCLE_W'({quarter, 1'b0}) + CYCLE_W'(2);
   endfunction
 
   function automatic group_hot_t group_hot(input group_sel_t sel);

@@ -24,6 +24,7 @@
 #define DMG_CFG_L               0x02Cu
 #define DMG_CFG_T               0x030u
 #define DMG_CFG_J               0x034u
+#define DMG_CFG_Z               0x038u
 #define DMG_DEC_ACTIVE          0x040u
 #define DMG_DEC_ACTIVE_L        0x044u
 #define DMG_ENC_ACTIVE          0x048u
@@ -54,7 +55,7 @@
 #define DMG_VERSION_MINOR_MASK  0x000000FFu
 #define DMG_VERSION_MAJOR_SHIFT 8u
 #define DMG_VERSION_MAJOR_MASK  0x0000FF00u
-#define DMG_VERSION_VALUE       0x00000101u
+#define DMG_VERSION_VALUE       0x00000102u
 
 #define DMG_PARAM_M_SHIFT       0u
 #define DMG_PARAM_M_MASK        0x0000FFFFu
@@ -108,6 +109,9 @@
 #define DMG_CODE_FIT_SLOT       6u
 #define DMG_CODE_FIT_WB         7u
 #define DMG_CODE_J_RANGE        8u
+#define DMG_CODE_Z_RANGE        9u
+#define DMG_CODE_SHIFT_RANGE    10u
+#define DMG_CODE_FIT_BEATS      11u
 #define DMG_CODE_NONE           15u
 
 /* -----------------------------------------------------------------------------
@@ -144,6 +148,8 @@
 #define DMG_CFG_T_MASK          0x00000007u
 #define DMG_CFG_J_SHIFT         0u
 #define DMG_CFG_J_MASK          0x00000007u
+#define DMG_CFG_Z_SHIFT         0u
+#define DMG_CFG_Z_MASK(m)       ((2u * (unsigned)(m)) - 1u)
 
 #define DMG_CFG_W_RESET         8u
 #define DMG_CFG_I_RESET         2u
@@ -151,6 +157,13 @@
 #define DMG_CFG_L_RESET         64u
 #define DMG_CFG_T_RESET         3u
 #define DMG_CFG_J_RESET         4u
+#define DMG_CFG_Z_RESET(m)      ((unsigned)(m))
+
+/* Z = Q M/4 with Q = 1 to 4, and a position takes 4Q line beats */
+#define DMG_Z_OF(q, m)          ((unsigned)(q) * ((unsigned)(m) / 4u))
+#define DMG_Q_OF(z, m)          (4u * (unsigned)(z) / (unsigned)(m))
+#define DMG_LINE_BEATS(z, m)    (4u * DMG_Q_OF(z, m))
+#define DMG_P_MIN               8u
 
 /* -----------------------------------------------------------------------------
  * Applied sets
@@ -168,14 +181,18 @@
 #define DMG_ACTIVE_P_MASK       0x00FF0000u
 #define DMG_ACTIVE_L_SHIFT      0u
 #define DMG_ACTIVE_L_MASK       0x000003FFu
+#define DMG_ACTIVE_Z_SHIFT      16u
+#define DMG_ACTIVE_Z_MASK(m)    (DMG_CFG_Z_MASK(m) << DMG_ACTIVE_Z_SHIFT)
 
 /* -----------------------------------------------------------------------------
  * Encoder, variant A
  * -----------------------------------------------------------------------------
  */
 /* ENC_ACTIVE and ENC_ACTIVE_L use the DMG_ACTIVE fields */
-#define DMG_ENC_BEATS_PER_POSITION 4u
+/* Information beats of a position, Q, at most 4 */
+#define DMG_ENC_BEATS_PER_POSITION(z, m) DMG_Q_OF(z, m)
 #define DMG_ENC_LATE_PER_CUTOFF    4u
+#define DMG_ENC_BUFFER_BEATS       8u
 
 /* Empty encoder slots before the first frame after reset, and after a frame
  * whose set changes W or P */
