@@ -2,6 +2,7 @@
 rtl/dmg_pkg.sv
 rtl/dmg_reg_pkg.sv
 rtl/dmg_cyclic_shifter.sv
+rtl/dmg_qsn_network.sv
 rtl/dmg_qsn_shifter.sv
 rtl/dmg_check_unit.sv
 rtl/dmg_row_processor.sv

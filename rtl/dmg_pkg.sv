@@ -469,6 +469,31 @@ package dmg_pkg;
     return CYCLE_W'({quarter, 1'b0}) + CYCLE_W'(2);
   endfunction
 
+  // Amounts of a QSN rotation of M lanes, as dmg_qsn_shifter makes them, for
+  // users that register them ahead of the shift networks
+  typedef struct packed {
+    shift_t         up;
+    shift_t         down;
+    logic [Z_W-1:0] split;
+  } qsn_amount_t;
+
+  function automatic qsn_amount_t qsn_amount(input shift_t shift, input quarter_t quarter,
+                                             input logic inverse);
+    qsn_amount_t    amount;
+    logic [Z_W-1:0] rest;
+    rest = size_of(quarter) - Z_W'(shift);
+    if (inverse) begin
+      amount.up    = rest[SHIFT_W-1:0];
+      amount.down  = shift;
+      amount.split = Z_W'(shift);
+    end else begin
+      amount.up    = shift;
+      amount.down  = rest[SHIFT_W-1:0];
+      amount.split = rest;
+    end
+    return amount;
+  endfunction
+
   function automatic group_hot_t group_hot(input group_sel_t sel);
     group_hot_t hot;
     for (int k = 0; k < GROUPS; k++) begin
