@@ -46,6 +46,10 @@ module dmg_sequencer
     $error("issue cycle A must equal the sequencer lead");
   end
 
+  if ((ISSUE_A >= P_MIN) || (CAPTURE_X >= P_MIN)) begin : g_cycle_check
+    $error("the first issue and the exit capture must fall inside the smallest slot");
+  end
+
   if ((W_MAX & (W_MAX - 1)) != 0) begin : g_entry_check
     $error("message entries wrap by truncation, W_MAX must be a power of two");
   end
@@ -242,6 +246,7 @@ module dmg_sequencer
       exit_q.first   <= target.first;
       exit_q.last    <= target.last;
       exit_q.tail    <= target.tail;
+      exit_q.quarter <= target.quarter;
       exit_q.cadence <= target.cadence;
       exit_q.bank    <= target.bank;
     end else begin

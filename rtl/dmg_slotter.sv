@@ -39,14 +39,15 @@ module dmg_slotter
   localparam int unsigned BEAT_W = $clog2(BEATS);
   localparam int unsigned LEFT_W = W_W;
   localparam int unsigned STAGES = 2;
-  localparam int unsigned LAST_BEAT = BEATS - 1;
   localparam int unsigned COL_BEATS = BEATS / COLS;
+  localparam int unsigned COL_BEAT_W = $clog2(COL_BEATS);
 
   typedef struct packed {
     logic              valid;
     logic [BANK_W-1:0] bank;
     logic              stage;
     logic              tail;
+    quarter_t          quarter;
   } commit_step_t;
 
   // ---------------------------------------------------------------------------
@@ -93,6 +94,7 @@ module dmg_slotter
   logic [    L_W-1:0] frame_l_q;
   logic [    L_W-1:0] frame_tail_q;
   logic [    T_W-1:0] frame_t_q;
+  quarter_t           frame_quarter_q;
   logic [ BANK_W-1:0] bank_q;
   logic               stage_q;
   logic               flag_q;
@@ -219,6 +221,7 @@ module dmg_slotter
       frame_l_q    <= CFG_RESET.l;
       frame_tail_q <= CFG_RESET.l - L_W'(tails(CFG_RESET.j));
       frame_t_q    <= CFG_RESET.t;
+      frame_quarter_q <= last_quarter(CFG_RESET.z);
       ctx_next_q   <= 1'b0;
       bank_q       <= '0;
       stage_q      <= 1'b0;
@@ -242,16 +245,35 @@ module dmg_slotter
       frame_l_q    <= take ? ctrl.pending.l : applied.l;
       frame_tail_q <= take ? pending_tail : applied_tail;
       frame_t_q    <= take ? ctrl.pending.t : applied.t;
+      frame_quarter_q <= take ? last_quarter(ctrl.pending.z) : last_quarter(applied.z);
       ctx_next_q   <= !ctx_next_q;
       bank_q       <= cur_bank;
     end
   end
 
   // ---------------------------------------------------------------------------
+  // Beat of the slot cycle
+  // ---------------------------------------------------------------------------
+  // The quarter register of the frame decides from the accept on. In the
+  // accept cycle itself the old value is read, which is harmless because
+  // cycles 0 and 1 are information beats 0 and 1 at every Q.
+  quarter_t              slot_quarter;
+  logic                  in_beats;
+  logic                  parity;
+  logic [CYCLE_W-1:0]    column_cycle;
+  logic [ BEAT_W-1:0]    beat;
+
+  always_comb begin
+    slot_quarter = frame_quarter_q;
+    in_beats     = (grid.cycle < line_beats(slot_quarter));
+    parity       = (grid.cycle >= parity_beat(slot_quarter));
+    column_cycle = parity ? grid.cycle - parity_beat(slot_quarter) : grid.cycle;
+    beat         = {parity, column_cycle[COL_BEAT_W-1:0]};
+  end
+
+  // ---------------------------------------------------------------------------
   // Cadence checks
   // ---------------------------------------------------------------------------
-  logic              in_beats;
-  logic [BEAT_W-1:0] beat;
   logic              expected;
   logic              last_due;
   logic              sof_bad;
@@ -261,10 +283,8 @@ module dmg_slotter
   logic              cadence_err;
 
   always_comb begin
-    in_beats = (grid.cycle < CYCLE_W'(BEATS));
-    beat = grid.cycle[BEAT_W-1:0];
-    expected = cur_valid && in_beats && (!cur_tail || (beat >= BEAT_W'(TAIL_BEAT)));
-    last_due = cur_last && (beat == BEAT_W'(LAST_BEAT));
+    expected = cur_valid && in_beats && (!cur_tail || parity);
+    last_due = cur_last && (grid.cycle == line_beats(slot_quarter) - CYCLE_W'(1));
     sof_bad = sof_beat && !accept;
     staged = expected && in_valid_q && !sof_bad;
 
@@ -347,6 +367,7 @@ module dmg_slotter
       tag_q.first   <= cur_first;
       tag_q.last    <= cur_last;
       tag_q.tail    <= cur_tail;
+      tag_q.quarter <= slot_quarter;
       tag_q.cadence <= cur_valid && (flag_q || cadence_err);
       tag_q.bank    <= cur_bank;
     end
@@ -378,17 +399,20 @@ module dmg_slotter
     end
   end
 
-  // Every beat flag of the current buffer is rewritten during its slot
+  // The flags of the current buffer are cleared at cycle 0, so beats that a
+  // smaller Z leaves out read as missing and commit lanes Z and above as 0.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       received_q <= '0;
+    end else if (grid.first) begin
+      received_q[stage_q] <= BEATS'(staged);
     end else if (in_beats) begin
       received_q[stage_q][beat] <= staged;
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Commit, C cycles after beat 15
+  // Commit at cycle C - 1 of the next slot
   // ---------------------------------------------------------------------------
   commit_step_t commit_step_q[COMMIT_C];
 
@@ -398,10 +422,11 @@ module dmg_slotter
         commit_step_q[d] <= '0;
       end
     end else begin
-      commit_step_q[0].valid <= cur_valid && (grid.cycle == CYCLE_W'(LAST_BEAT));
-      commit_step_q[0].bank  <= cur_bank;
-      commit_step_q[0].stage <= stage_q;
-      commit_step_q[0].tail  <= cur_tail;
+      commit_step_q[0].valid   <= cur_valid && grid.last;
+      commit_step_q[0].bank    <= cur_bank;
+      commit_step_q[0].stage   <= stage_q;
+      commit_step_q[0].tail    <= cur_tail;
+      commit_step_q[0].quarter <= slot_quarter;
       for (int d = 1; d < COMMIT_C; d++) begin
         commit_step_q[d] <= commit_step_q[d-1];
       end
@@ -409,8 +434,8 @@ module dmg_slotter
   end
 
   // The bank is decoded a stage ahead, one copy per column and lane run
-  if (COMMIT_C < 2) begin : g_commit_check
-    $error("the commit bank is decoded one stage before the commit");
+  if (COMMIT_C != 2) begin : g_commit_check
+    $error("the commit bank is decoded one stage before the commit, at cycle C - 1");
   end
 
   (* keep *)
@@ -423,6 +448,19 @@ module dmg_slotter
       commit_hot_q <= bank_hot(commit_step_q[COMMIT_C-2].bank);
     end else begin
       commit_hot_q <= '0;
+    end
+  end
+
+  // Tail fill of the information column, one flag per quarter of the lanes
+  logic [QUARTERS-1:0] commit_fill_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      commit_fill_q <= '0;
+    end else if (commit_step_q[COMMIT_C-2].valid && commit_step_q[COMMIT_C-2].tail) begin
+      commit_fill_q <= quarter_mask(commit_step_q[COMMIT_C-2].quarter);
+    end else begin
+      commit_fill_q <= '0;
     end
   end
 
@@ -455,7 +493,7 @@ module dmg_slotter
         lane = n % LANES;
         llr  = commit_beats[k][lane*LLR_W+:LLR_W];
 
-        if ((c == 0) && commit_step_q[COMMIT_C-1].tail) begin
+        if ((c == 0) && commit_fill_q[n/QUARTER]) begin
           commit.post[c][n] = post_t'(POST_MAX);
         end else if (!commit_received[k]) begin
           commit.post[c][n] = '0;
@@ -578,10 +616,19 @@ module dmg_slotter
   else $error("next slot unlike the step from position %0d", cur_pos);
 
   a_commit_cycle :
-  assert property (@(posedge clk) disable iff (!rst_n) commit.valid |-> ($past(
-      grid.cycle, 2
-  ) == CYCLE_W'(LAST_BEAT)))
-  else $error("commit not two cycles after beat 15");
+  assert property (@(posedge clk) disable iff (!rst_n)
+    commit.valid |-> (grid.cycle == CYCLE_W'(COMMIT_C - 1)))
+  else $error("commit at cycle %0d", grid.cycle);
+
+  a_beats_fit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    slot_valid_q |-> (line_beats(frame_quarter_q) <= applied.p))
+  else $error("%0d beats of a position do not fit P %0d", line_beats(frame_quarter_q), applied.p);
+
+  a_commit_fill :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (commit_fill_q != '0) |-> commit.valid && commit_fill_q[0])
+  else $error("tail fill without a commit");
 
   a_commit_hot :
   assert property (@(posedge clk) disable iff (!rst_n)

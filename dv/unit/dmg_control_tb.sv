@@ -97,6 +97,7 @@ module dmg_control_tb;
     int     l;
     int     t;
     int     j;
+    int     q;        // quarters of M in Z
     int     sf;       // grid slot of position 0
     int     ctx;
     int     stop;     // no event expected from this clock on
@@ -168,29 +169,43 @@ module dmg_control_tb;
     return ((value % modulus) + modulus) % modulus;
   endfunction
 
-  function automatic table_t random_table();
+  function automatic table_t random_table(int q);
     table_t result;
 
     for (int e = 0; e < T_MAX; e++) begin
       for (int j = 0; j < DL; j++) begin
         for (int c = 0; c < COLS; c++) begin
-          result[e][j][c] = shift_t'($urandom_range(M - 1));
+          result[e][j][c] = shift_t'($urandom_range(q * QUARTER - 1));
         end
       end
     end
     return result;
   endfunction
 
-  function automatic cfg_t make_set(int w, int i, int p, int l, int t, int j, table_t shifts);
+  // Largest I up to i_max that fits W and P
+  function automatic int fit_i(int w, int p, int i_max);
+    int spacing_m;
+
+    spacing_m = (w > D) ? w : D;
+    for (int i = i_max; i > 1; i--) begin
+      if (((i - 1) * spacing_m + w <= p) && ((i - 1) * spacing_m + D <= p - 1)) begin
+        return i;
+      end
+    end
+    return 1;
+  endfunction
+
+  function automatic cfg_t make_set(int w, int i, int p, int l, int t, int j, int q);
     cfg_t set;
 
+    set.z      = Z_W'(q * QUARTER);
     set.j      = J_W'(j);
     set.w      = W_W'(w);
     set.i      = I_W'(i);
     set.p      = P_W'(p);
     set.l      = L_W'(l);
     set.t      = T_W'(t);
-    set.shifts = shifts;
+    set.shifts = random_table(q);
     return set;
   endfunction
 
@@ -205,6 +220,7 @@ module dmg_control_tb;
     frame.l       = int'(set.l);
     frame.t       = int'(set.t);
     frame.j       = int'(set.j);
+    frame.q       = int'(set.z) / QUARTER;
     frame.sf      = sf;
     frame.ctx     = ctx;
     frame.stop    = CHECK_END;
@@ -305,13 +321,15 @@ module dmg_control_tb;
     flagged  = 1'b0;
     post     = '0;
 
-    for (int k = 0; k < BEATS; k++) begin
+    for (int k = 0; k < 4 * frame.q; k++) begin
       int         clock;
       logic [1:0] user;
       bit         last;
+      int         column;
 
-      clock = base + k;
-      if ((tail && (k < TAIL_BEAT)) || (clock >= frame.stop)) begin
+      clock  = base + k;
+      column = (k >= 2 * frame.q);
+      if ((tail && !column) || (clock >= frame.stop)) begin
         continue;
       end
       if (k == missing) begin
@@ -322,7 +340,7 @@ module dmg_control_tb;
 
       user = '0;
       user[USER_SOF] = ((pos == 0) && (k == 0)) || (k == bad_sof);
-      last = (last_pos && (k == BEATS - 1)) ^ (k == last_flip);
+      last = (last_pos && (k == 4 * frame.q - 1)) ^ (k == last_flip);
       put_beat(clock, user, last);
 
       if (k == bad_sof) begin
@@ -337,8 +355,8 @@ module dmg_control_tb;
       for (int lane = 0; lane < LANES; lane++) begin
         int b;
 
-        b = k * LANES + lane;
-        post[b/M][b%M] = committed(beat_data[clock][lane*LLR_W+:LLR_W]);
+        b = (k - column * 2 * frame.q) * LANES + lane;
+        post[column][b] = committed(beat_data[clock][lane*LLR_W+:LLR_W]);
       end
     end
 
@@ -348,15 +366,16 @@ module dmg_control_tb;
       flagged = 1'b1;
     end
 
+    // Lanes Z and above stay 0
     if (tail) begin
-      for (int n = 0; n < M; n++) begin
+      for (int n = 0; n < frame.q * QUARTER; n++) begin
         post[0][n] = post_t'(POST_MAX);
       end
     end
 
-    // Commit at cycle 15 + C of the slot
-    if (base + BEATS - 1 + COMMIT_C + 1 < frame.stop) begin
-      exp_commit[base+BEATS-1+COMMIT_C+1] = '{
+    // Commit at cycle C - 1 of the next slot
+    if (slot_clock(frame, slot + 1) + COMMIT_C < frame.stop) begin
+      exp_commit[slot_clock(frame, slot+1)+COMMIT_C] = '{
           valid: 1'b1,
           bank: BANK_W'(slot % NB),
           hot: bank_hot(BANK_W'(slot % NB)),
@@ -372,6 +391,7 @@ module dmg_control_tb;
     tag_m.first   = (pos == 0);
     tag_m.last    = last_pos;
     tag_m.tail    = tail;
+    tag_m.quarter = quarter_t'(frame.q - 1);
     tag_m.cadence = flagged;
     tag_m.bank    = BANK_W'(slot % NB);
     if (slot_clock(frame, slot + 1) + 1 < frame.stop) begin
@@ -391,6 +411,7 @@ module dmg_control_tb;
           first  : tag_m.first,
           last   : tag_m.last,
           tail   : tag_m.tail,
+          quarter: tag_m.quarter,
           cadence: tag_m.cadence,
           bank   : tag_m.bank
       };
@@ -458,6 +479,16 @@ module dmg_control_tb;
   cfg_t set_d;
   cfg_t set_e;
 
+  function automatic void schedule_apply(int clock, cfg_t set, bit sync);
+    apply_clock.push_back(clock);
+    apply_set.push_back(set);
+    apply_sync.push_back(sync);
+  endfunction
+
+  int quarters[4];
+  int p_ab;
+  int p_c;
+
   function automatic void build();
     int g1;
     int g2;
@@ -465,34 +496,32 @@ module dmg_control_tb;
     int restart;
     int g4;
     int j_first;
+    int q_ab;
 
-    // Frames 0 and 1 run back to back, one of each protograph
+    // Every Q once over sets a, b, c and e, and P from 8 where the beats allow
+    quarters = '{1, 2, 3, 4};
+    quarters.shuffle();
+    q_ab = (quarters[0] > quarters[1]) ? quarters[0] : quarters[1];
+    p_ab = ((4 * q_ab > P_MIN) ? 4 * q_ab : P_MIN) + $urandom_range(3);
+    p_c  = ((4 * quarters[2] > P_MIN) ? 4 * quarters[2] : P_MIN) +
+           ($urandom_range(1) ? 0 : $urandom_range(6, 1));
+
+    // Frames 0 and 1 run back to back, one of each protograph and of two sizes
     j_first = $urandom_range(J_MAX, J_MIN);
-    set_a = make_set(4, 2, 16, 16, 3, j_first, random_table());
-    set_b = make_set(4, 3, 16, 20, 2, J_MIN + J_MAX - j_first, random_table());
-    set_c = make_set(8, 2, 17, 16, 3, $urandom_range(J_MAX, J_MIN), random_table());
-    set_d = make_set(5, 1, 17, 18, 1, $urandom_range(J_MAX, J_MIN), random_table());
+    set_a = make_set(4, fit_i(4, p_ab, 2), p_ab, 16, 3, j_first, quarters[0]);
+    set_b = make_set(4, fit_i(4, p_ab, 3), p_ab, 20, 2, J_MIN + J_MAX - j_first, quarters[1]);
+    set_c = make_set(8, fit_i(8, p_c, 2), p_c, 16, 3, $urandom_range(J_MAX, J_MIN), quarters[2]);
+    set_d = make_set(5, 1, 17, 18, 1, $urandom_range(J_MAX, J_MIN), $urandom_range(4, 1));
 
-    apply_clock.push_back(0);
-    apply_set.push_back(set_a);
-    apply_sync.push_back(1'b0);
-    apply_clock.push_back(100);
-    apply_set.push_back(set_b);
-    apply_sync.push_back(1'b0);
-    apply_clock.push_back(300);
-    apply_set.push_back(set_c);
-    apply_sync.push_back(1'b0);
-    apply_clock.push_back(1000);
-    apply_set.push_back(set_d);
-    apply_sync.push_back(1'b1);
-
-    // Frame 0: start of frame in the first clock after reset, P = 16
+    // Frame 0: start of frame in the first clock after reset
     g1 = 0;
     frames[0] = make_frame(0, g1, set_a, 0, 0);
+    schedule_apply(0, set_a, 1'b0);
+    schedule_apply(slot_clock(frames[0], 2), set_b, 1'b0);
     expect_start(g1, 0, 1'b1);
     for (int pos = 0; pos < frames[0].l; pos++) begin
-      send_position(0, pos, (pos == 2) ? 5 : -1, (pos == 4) ? 0 : -1, (pos == 7) ? 9 : -1,
-                    (pos == 14) ? 2 : -1);
+      send_position(0, pos, (pos == 2) ? 4 * frames[0].q - 3 : -1, (pos == 4) ? 0 : -1,
+                    (pos == 7) ? 2 * frames[0].q + 1 : -1, (pos == 14) ? 2 * frames[0].q - 1 : -1);
     end
     expect_issues(0);
 
@@ -500,42 +529,47 @@ module dmg_control_tb;
     frames[1] = make_frame(0, g1, set_b, 16, 1);
     expect_start(slot_clock(frames[1], 16), 1, 1'b1);
     for (int pos = 0; pos < frames[1].l; pos++) begin
-      send_position(1, pos, -1, -1, (pos == frames[1].l - 1) ? 15 : -1, -1);
+      send_position(1, pos, -1, -1, (pos == frames[1].l - 1) ? 4 * frames[1].q - 1 : -1,
+                    ((pos == 3) && (4 * frames[1].q < p_ab)) ? 4 * frames[1].q : -1);
     end
     expect_issues(1);
     busy_first.push_back(g1 + 2);
     busy_end.push_back(idle_clock(frames[1]));
+    schedule_apply(slot_clock(frames[1], 18), set_c, 1'b0);
 
     // A W and P change while busy drops the next frame and one more start
     dropped = slot_clock(frames[1], 36);
     exp_recon[dropped+1] = 1'b1;
-    for (int slot = 0; slot < 6; slot++) begin
-      for (int k = 0; k < BEATS; k++) begin
-        put_beat(dropped + slot * 16 + k, ((slot == 0) && (k == 0)) ? 2'b01 : 2'b00, 1'b0);
+    for (int slot = 0; slot < 4; slot++) begin
+      for (int k = 0; k < 4 * quarters[2]; k++) begin
+        put_beat(dropped + slot * p_ab + k, ((slot == 0) && (k == 0)) ? 2'b01 : 2'b00, 1'b0);
       end
     end
-    beat_user[dropped+40] = 2'b01;
-    exp_recon[dropped+41] = 1'b1;
+    beat_user[dropped+p_ab+1] = 2'b01;
+    exp_recon[dropped+p_ab+2] = 1'b1;
     wait_first.push_back(dropped + 2);
     wait_end.push_back(idle_clock(frames[1]));
 
     span_first[0]  = g1 + 1;
     span_origin[0] = g1;
-    span_p[0]      = 16;
+    span_p[0]      = p_ab;
 
-    // Frame 2: realign to P = 17 and W = 8 in the first idle clock, where
+    // Frame 2: realign to a new P and W = 8 in the first idle clock, where
     // tags of the old window are still in the history
     g2             = idle_clock(frames[1]) - 1;
     span_end[0]    = g2 + 1;
     span_first[1]  = g2 + 1;
     span_origin[1] = g2;
-    span_p[1]      = 17;
+    span_p[1]      = p_c;
     frames[2]      = make_frame(1, g2, set_c, 0, 0);
     expect_start(g2, 0, 1'b1);
     for (int pos = 0; pos < frames[2].l; pos++) begin
-      send_position(2, pos, (pos == 5) ? 15 : -1, -1, (pos == 15) ? 15 : -1, (pos == 3) ? 16 : -1);
+      send_position(2, pos, (pos == 5) ? 4 * frames[2].q - 1 : -1, -1,
+                    (pos == 15) ? 4 * frames[2].q - 1 : -1,
+                    ((pos == 3) && (4 * frames[2].q < p_c)) ? p_c - 1 : -1);
     end
     expect_issues(2);
+    schedule_apply(slot_clock(frames[2], 2), set_d, 1'b1);
 
     // Start of frame off the grid between frames
     put_beat(slot_clock(frames[2], 16) + 3, 2'b01, 1'b0);
@@ -543,7 +577,7 @@ module dmg_control_tb;
 
     // Frame 3: SYNC_SET holds set D back, so the applied set runs again, and
     // a reset in the middle of it drops everything in flight
-    reset_clock = slot_clock(frames[2], 18) + 8 * 17 + 5;
+    reset_clock = slot_clock(frames[2], 18) + 8 * p_c + 5;
     release_clock = reset_clock + 3;
     frames[3] = make_frame(1, g2, set_c, 18, 1);
     frames[3].stop = reset_clock;
@@ -577,10 +611,8 @@ module dmg_control_tb;
     enable_clock = disable_clock + 60;
 
     // Frame 5: SYNC_SET takes a long-slot set at a start of frame marked new set
-    set_e = make_set(6, 3, 40, 16, 4, $urandom_range(J_MAX, J_MIN), random_table());
-    apply_clock.push_back(enable_clock + 5);
-    apply_set.push_back(set_e);
-    apply_sync.push_back(1'b1);
+    set_e = make_set(6, 3, 40, 16, 4, $urandom_range(J_MAX, J_MIN), quarters[3]);
+    schedule_apply(enable_clock + 5, set_e, 1'b1);
     g4 = enable_clock + 20;
     span_end[2] = g4 + 1;
     frames[5] = make_frame(3, g4, set_e, 0, 1);
@@ -833,6 +865,8 @@ module dmg_control_tb;
 
     $display("dmg_control_tb: M=%0d, J of sets a to e %0d %0d %0d %0d %0d", M, set_a.j, set_b.j,
              set_c.j, set_d.j, set_e.j);
+    $display("dmg_control_tb: M=%0d, Z of sets a, b, c and e %0d %0d %0d %0d, P %0d %0d %0d %0d", M,
+             set_a.z, set_b.z, set_c.z, set_e.z, set_a.p, set_b.p, set_c.p, set_e.p);
     $display("dmg_control_tb: M=%0d, %0d issues and %0d commits expected", M, exp_issue.size(),
              exp_commit.size());
     if (failed != 0) begin
