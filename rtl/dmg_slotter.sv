@@ -257,18 +257,18 @@ module dmg_slotter
   // The quarter register of the frame decides from the accept on. In the
   // accept cycle itself the old value is read, which is harmless because
   // cycles 0 and 1 are information beats 0 and 1 at every Q.
-  quarter_t              slot_quarter;
-  logic                  in_beats;
-  logic                  parity;
-  logic [CYCLE_W-1:0]    column_cycle;
-  logic [ BEAT_W-1:0]    beat;
+  quarter_t                slot_quarter;
+  logic                    in_beats;
+  logic                    parity;
+  logic [COL_BEAT_W-1:0]   column_beat;
+  logic [    BEAT_W-1:0]   beat;
 
   always_comb begin
     slot_quarter = frame_quarter_q;
     in_beats     = (grid.cycle < line_beats(slot_quarter));
     parity       = (grid.cycle >= parity_beat(slot_quarter));
-    column_cycle = parity ? grid.cycle - parity_beat(slot_quarter) : grid.cycle;
-    beat         = {parity, column_cycle[COL_BEAT_W-1:0]};
+    column_beat  = COL_BEAT_W'(parity ? grid.cycle - parity_beat(slot_quarter) : grid.cycle);
+    beat         = {parity, column_beat};
   end
 
   // ---------------------------------------------------------------------------
