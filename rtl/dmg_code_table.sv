@@ -62,6 +62,7 @@ module dmg_code_table
     ctx_t result;
 
     result.shifts = set.shifts;
+    result.z      = set.z;
     result.j      = set.j;
     result.t      = set.t;
     result.l      = set.l;
@@ -178,6 +179,7 @@ module dmg_code_table
   table_t                       row_shifts_q[CONTEXTS];
   logic   [DL-1:0]              present_q   [CONTEXTS];
   logic   [DL-1:0][REACH_W-1:0] tail_start_q[CONTEXTS];
+  quarter_t                     quarter_q   [CONTEXTS];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -185,12 +187,14 @@ module dmg_code_table
         row_shifts_q[x] <= row_shifts(context_of(CFG_RESET));
         present_q[x]    <= present_offsets(context_of(CFG_RESET));
         tail_start_q[x] <= tail_starts(context_of(CFG_RESET));
+        quarter_q[x]    <= last_quarter(CFG_RESET.z);
       end
     end else begin
       for (int x = 0; x < CONTEXTS; x++) begin
         row_shifts_q[x] <= row_shifts(context_q[x]);
         present_q[x]    <= present_offsets(context_q[x]);
         tail_start_q[x] <= tail_starts(context_q[x]);
+        quarter_q[x]    <= last_quarter(context_q[x].z);
       end
     end
   end
@@ -225,6 +229,7 @@ module dmg_code_table
     issue_next.valid = issue_req.valid;
     issue_next.first = issue_req.first;
     issue_next.entry = issue_req.entry;
+    issue_next.quarter = quarter_q[issue_req.ctx];
 
     context_edge     = '0;
 
@@ -335,6 +340,25 @@ module dmg_code_table
 
   assign pending_spacing = spacing(pending.w);
 
+  // Entries in use, e < T and j < J, are below Z
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic shifts_below(input cfg_t set);
+    logic result;
+
+    result = 1'b1;
+    for (int e = 0; e < T_MAX; e++) begin
+      for (int j = 0; j < DL; j++) begin
+        for (int c = 0; c < COLS; c++) begin
+          if ((T_W'(e) < set.t) && (J_W'(j) < set.j) &&
+              ((Z_W'(set.shifts[e][j][c])) >= set.z)) begin
+            result = 1'b0;
+          end
+        end
+      end
+    end
+    return result;
+  endfunction
+
   always_ff @(posedge clk) begin
     group_of_newest_q <= issue_req.bank[GROUP_W-1:0];
   end
@@ -347,14 +371,16 @@ module dmg_code_table
       (pending.p >= P_W'(P_MIN)) &&
       (pending.l >= L_W'(L_MIN)) && (pending.l <= L_W'(L_MAX)) &&
       (pending.t >= T_W'(1)) && (pending.t <= T_W'(T_MAX)) &&
-      (pending.j >= J_W'(J_MIN)) && (pending.j <= J_W'(J_MAX)))
+      (pending.j >= J_W'(J_MIN)) && (pending.j <= J_W'(J_MAX)) &&
+      z_valid(pending.z) && shifts_below(pending))
   else $error("taken set out of range");
 
   a_take_fits :
   assert property (@(posedge clk) disable iff (!rst_n)
     (frame_start.strobe && frame_start.take) |->
       ((int'(pending.i) - 1) * int'(pending_spacing) + int'(pending.w) <= int'(pending.p)) &&
-      ((int'(pending.i) - 1) * int'(pending_spacing) + int'(D) <= int'(pending.p) - 1))
+      ((int'(pending.i) - 1) * int'(pending_spacing) + int'(D) <= int'(pending.p) - 1) &&
+      (int'(line_beats(last_quarter(pending.z))) <= int'(pending.p)))
   else $error("taken set does not fit the slot");
 
   a_issue_bank_range :
@@ -382,7 +408,8 @@ module dmg_code_table
     issue_req.valid |->
       (row_shifts_q[issue_req.ctx] == row_shifts(issue_ctx)) &&
       (present_q[issue_req.ctx] == present_offsets(issue_ctx)) &&
-      (tail_start_q[issue_req.ctx] == tail_starts(issue_ctx)))
+      (tail_start_q[issue_req.ctx] == tail_starts(issue_ctx)) &&
+      (quarter_q[issue_req.ctx] == last_quarter(issue_ctx.z)))
   else $error("issue lookup tables of context %0d not current", issue_req.ctx);
 
   a_issue_edges :
@@ -394,6 +421,23 @@ module dmg_code_table
   assert property (@(posedge clk) disable iff (!rst_n)
     issue_req.valid |-> (T_W'(issue_req.phase) < issue_ctx.t))
   else $error("issue phase %0d not below T %0d", issue_req.phase, issue_ctx.t);
+
+  a_issue_quarter :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    issue_req.valid |->
+      z_valid(issue_ctx.z) && (issue_next.quarter == last_quarter(issue_ctx.z)))
+  else $error("issue quarter %0d unlike Z %0d of context %0d", issue_next.quarter, issue_ctx.z,
+              issue_req.ctx);
+
+  for (genvar k = 0; k < GROUPS; k++) begin : g_check_issue_shift
+    for (genvar c = 0; c < COLS; c++) begin : g_check_col
+      a_issue_shift_below_z :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        issue_req.valid && issue_next.edges[k][c].present |->
+          (Z_W'(issue_next.edges[k][c].shift) < issue_ctx.z))
+      else $error("issue shift %0d not below Z %0d", issue_next.edges[k][c].shift, issue_ctx.z);
+    end
+  end
 
   a_issue_newest_present :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -418,7 +462,8 @@ module dmg_code_table
     query_req.valid |->
       (row_shifts_q[query_req.ctx] == row_shifts(query_ctx)) &&
       (present_q[query_req.ctx] == present_offsets(query_ctx)) &&
-      (tail_start_q[query_req.ctx] == tail_starts(query_ctx)))
+      (tail_start_q[query_req.ctx] == tail_starts(query_ctx)) &&
+      (quarter_q[query_req.ctx] == last_quarter(query_ctx.z)))
   else $error("query lookup tables of context %0d not current", query_req.ctx);
 
   a_query_edges :
@@ -446,6 +491,16 @@ module dmg_code_table
     end
   end
 
+  for (genvar j = 0; j < DL; j++) begin : g_check_query_shift
+    for (genvar c = 0; c < COLS; c++) begin : g_check_col
+      a_query_shift_below_z :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        query_req.valid && query_edges[j][c].present |->
+          z_valid(query_ctx.z) && (Z_W'(query_edges[j][c].shift) < query_ctx.z))
+      else $error("query shift %0d not below Z %0d", query_edges[j][c].shift, query_ctx.z);
+    end
+  end
+
   a_query_j_range :
   assert property (@(posedge clk) disable iff (!rst_n)
     query_req.valid |-> (query_ctx.j >= J_W'(J_MIN)) && (query_ctx.j <= J_W'(J_MAX)))
@@ -461,7 +516,10 @@ module dmg_code_table
     assert property (@(posedge clk) disable iff (!rst_n)
       enc_req.take |-> (enc_req.pending.t >= T_W'(1)) && (enc_req.pending.t <= T_W'(T_MAX)) &&
         (enc_req.pending.l >= L_W'(L_MIN)) && (enc_req.pending.l <= L_W'(L_MAX)) &&
-        (enc_req.pending.j >= J_W'(J_MIN)) && (enc_req.pending.j <= J_W'(J_MAX)))
+        (enc_req.pending.j >= J_W'(J_MIN)) && (enc_req.pending.j <= J_W'(J_MAX)) &&
+        (enc_req.pending.p >= P_W'(P_MIN)) && z_valid(enc_req.pending.z) &&
+        shifts_below(enc_req.pending) &&
+        (int'(line_beats(last_quarter(enc_req.pending.z))) <= int'(enc_req.pending.p)))
     else $error("encoder took a set out of range");
   end
   // verilator lint_on SYNCASYNCNET
