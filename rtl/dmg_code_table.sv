@@ -294,7 +294,8 @@ module dmg_code_table
   // ---------------------------------------------------------------------------
   // A frame starts no earlier than the clock after its take, and a take in
   // the clock of a start belongs to the next frame, so a start loads the
-  // newest set as it was before that clock.
+  // newest set as it was before that clock. The row of a start comes from
+  // that set too, because the first rotation of the frame follows at once.
   if (ENCODER) begin : g_encoder
     cfg_t           newest_q;
     table_t         send_shifts_q;
@@ -315,7 +316,7 @@ module dmg_code_table
           send_shifts_q <= newest_q.shifts;
           send_t_q      <= newest_q.t;
         end
-        row_q <= send_shifts_q[enc_req.phase];
+        row_q <= enc_req.start ? newest_q.shifts[enc_req.phase] : send_shifts_q[enc_req.phase];
       end
     end
 

@@ -23,11 +23,12 @@ module dmg_enc_input
     input  logic [INFO_W-1:0] s_info_tdata,
     input  logic              s_info_tlast,
 
-    // Enable, pending set and the L and J of the newest frame
+    // Enable, pending set, and the L, J and Z that a first beat takes
     input logic           enable,
     input logic           pending_valid,
-    input logic [L_W-1:0] frame_l,
-    input logic [J_W-1:0] frame_j,
+    input logic [L_W-1:0] set_l,
+    input logic [J_W-1:0] set_j,
+    input logic [Z_W-1:0] set_z,
 
     // Late check in the cutoff cycle, take in the clock after it
     input  enc_check_t check,
@@ -43,11 +44,9 @@ module dmg_enc_input
   localparam int unsigned SLOTS   = INFO_BUFFER;
   localparam int unsigned SLOT_W  = $clog2(SLOTS);
   localparam int unsigned FILL_W  = $clog2(SLOTS + 1);
-  localparam int unsigned BEAT_W  = $clog2(HD_BEATS);
+  localparam int unsigned BEAT_W  = QUARTER_W;
   localparam int unsigned WINDOW  = HD_BEATS;
   localparam int unsigned STATE_W = 2;
-
-  localparam logic [BEAT_W-1:0] LAST_BEAT = BEAT_W'(HD_BEATS - 1);
   // verilog_format: on
 
   typedef enum logic [STATE_W-1:0] {
@@ -78,6 +77,9 @@ module dmg_enc_input
   logic                               took_q;
   logic                               send_frame_q;
   logic      [ POS_W-1:0]             last_cut_q;
+  quarter_t                           quarter_q;
+  quarter_t                           set_quarter;
+  logic                               last_beat;
 
   logic      [SLOT_W-1:0]             head_q;
   logic      [FILL_W-1:0]             count_q;
@@ -137,14 +139,19 @@ module dmg_enc_input
   // ---------------------------------------------------------------------------
   // Beat numbering
   // ---------------------------------------------------------------------------
-  // The last information position L-J is registered. The newest set changes
-  // only in the clock after a first beat, when the input is at position 0 and
-  // the stale value, like the new one, is at least L_MIN - J_MAX.
+  // The last information position L-J and the last beat Q-1 of a position
+  // are registered with the first beat of a frame. Position 0 is never the
+  // last information position, and the first beat finds its own Q from the
+  // set it takes.
+  assign set_quarter = last_quarter(set_z);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       due_pos_q <= CFG_RESET.l - L_W'(CFG_RESET.j);
-    end else begin
-      due_pos_q <= frame_l - L_W'(frame_j);
+      quarter_q <= last_quarter(CFG_RESET.z);
+    end else if (first) begin
+      due_pos_q <= set_l - L_W'(set_j);
+      quarter_q <= set_quarter;
     end
   end
 
@@ -152,7 +159,7 @@ module dmg_enc_input
   // selects, which keeps the comparator off the start path
   always_comb begin
     first       = accept && (state_q == IN_FIRST);
-    due         = (state_q == IN_FRAME) && (pos_q == POS_W'(due_pos_q)) && (beat_q == LAST_BEAT);
+    due         = (state_q == IN_FRAME) && (pos_q == POS_W'(due_pos_q)) && last_beat;
     behind      = cut.start ? (pos_q == '0) : (pos_q <= cut.pos);
     late        = (state_q == IN_FRAME) && started && (cut.valid ? behind : (pos_q <= last_cut_q));
     store       = accept && (state_q != IN_DROP) && !late;
@@ -180,8 +187,13 @@ module dmg_enc_input
         state_d = IN_DROP;
       end else begin
         state_d = IN_FRAME;
-        beat_d  = first ? BEAT_W'(1) : next_beat;
-        pos_d   = first ? '0 : next_pos;
+        if (first) begin
+          beat_d = (set_quarter == '0) ? '0 : BEAT_W'(1);
+          pos_d  = (set_quarter == '0) ? POS_W'(1) : '0;
+        end else begin
+          beat_d = next_beat;
+          pos_d  = next_pos;
+        end
       end
     end
   end
@@ -323,22 +335,24 @@ module dmg_enc_input
   // of the cutoff cycle. Both counts come from flops, and the beat of this
   // clock only selects between them.
   function automatic logic [LATE_W-1:0] missing(
-      input logic [POS_W-1:0] pos, input logic [BEAT_W-1:0] beat, input logic [POS_W-1:0] checked);
+      input logic [POS_W-1:0] pos, input logic [BEAT_W-1:0] beat, input logic [POS_W-1:0] checked,
+      input quarter_t quarter);
     logic [LATE_W-1:0] result;
     if (pos == checked) begin
-      result = LATE_W'(HD_BEATS) - LATE_W'(beat);
+      result = LATE_W'(quarter) + LATE_W'(1) - LATE_W'(beat);
     end else if (pos < checked) begin
-      result = LATE_W'(HD_BEATS);
+      result = LATE_W'(quarter) + LATE_W'(1);
     end else begin
       result = '0;
     end
     return result;
   endfunction
 
-  assign next_beat    = beat_q + BEAT_W'(1);
-  assign next_pos     = (beat_q == LAST_BEAT) ? pos_q + POS_W'(1) : pos_q;
-  assign missing_now  = missing(pos_q, beat_q, check.pos);
-  assign missing_next = missing(next_pos, next_beat, check.pos);
+  assign last_beat    = (beat_q == quarter_q);
+  assign next_beat    = last_beat ? '0 : beat_q + BEAT_W'(1);
+  assign next_pos     = last_beat ? pos_q + POS_W'(1) : pos_q;
+  assign missing_now  = missing(pos_q, beat_q, check.pos, quarter_q);
+  assign missing_next = missing(next_pos, next_beat, check.pos, quarter_q);
 
   // ---------------------------------------------------------------------------
   // Take
@@ -503,10 +517,18 @@ module dmg_enc_input
     else $error("take of window slot %0d differs from the buffer", b);
   end
 
-  a_due_pos_current :
+  a_frame_terms_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (state_q == IN_FRAME) && (pos_q != '0) |-> (due_pos_q == frame_l - L_W'(frame_j)))
-  else $error("last information position %0d behind L %0d and J %0d", due_pos_q, frame_l, frame_j);
+    !first |=> $stable(due_pos_q) && $stable(quarter_q))
+  else $error("last information position or Q changed inside a frame");
+
+  a_beat_in_position :
+  assert property (@(posedge clk) disable iff (!rst_n) (state_q == IN_FRAME) |-> beat_q <= quarter_q)
+  else $error("beat %0d of a position of %0d beats", beat_q, quarter_q + 1);
+
+  a_set_z_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) first |-> z_valid(set_z))
+  else $error("first beat takes Z %0d", set_z);
 
   a_due_pos_range :
   assert property (@(posedge clk) disable iff (!rst_n) due_pos_q >= L_W'(L_MIN - J_MAX))
@@ -535,10 +557,8 @@ module dmg_enc_input
   a_late_and_taken :
   assert property (@(posedge clk) disable iff (!rst_n)
     check.valid && (taken.late != '0) |=>
-      cut.valid && (take_count + FILL_W'($past(
-      taken.late
-  )) == FILL_W'(HD_BEATS)))
-  else $error("late and taken beats of a position do not add up to four");
+      cut.valid && (take_count + FILL_W'($past(taken.late)) == FILL_W'($past(quarter_q)) + FILL_W'(1)))
+  else $error("late and taken beats of a position do not add up to Q");
 
   a_start_has_frame :
   assert property (@(posedge clk) disable iff (!rst_n)

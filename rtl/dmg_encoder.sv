@@ -52,20 +52,23 @@ module dmg_encoder
   // verilog_format: off
   localparam int unsigned GAP_W      = $clog2(RESET_GAP);
   localparam int unsigned SINCE_W    = $clog2(CHANGE_GAP);
-  localparam int unsigned OPS        = TAIL_BEAT;         // rotations per slot
+  localparam int unsigned OPS        = 2 * DL;            // rotations per slot
   localparam int unsigned OP_W       = $clog2(OPS);
   localparam int unsigned OFFSET_W   = $clog2(DL);
-  localparam int unsigned INFO_BEATS = BEATS - TAIL_BEAT;
-  localparam int unsigned BEAT_SEL_W = $clog2(INFO_BEATS);
+  localparam int unsigned COL_BEATS  = M / CODED_W;       // coded beats of a column at Z = M
   localparam int unsigned SPAN_W     = L_W + 1;
   localparam int unsigned SRC_W      = 2;
   localparam int unsigned DST_W      = 3;
 
-  localparam logic [GAP_W-1:0]   GAP_DONE    = GAP_W'(RESET_GAP - 1);
+  // The cutoff decides the slot two ahead of the one that holds it, so the
+  // reset gap is done two slots before the first slot it allows.
+  localparam logic [GAP_W-1:0]   GAP_DONE    = GAP_W'(RESET_GAP - 2);
   localparam logic [SINCE_W-1:0] CHANGE_DONE = SINCE_W'(CHANGE_GAP - 1);
+  localparam logic [SINCE_W-1:0] SINCE_RESET = SINCE_W'(2);
   // verilog_format: on
 
   typedef logic [M-1:0] column_t;
+  typedef logic [BEATS-1:0][CODED_W-1:0] beats_t;
 
   // Operand and destination of one rotation
   typedef enum logic [SRC_W-1:0] {
@@ -91,9 +94,12 @@ module dmg_encoder
   } op_t;
 
   typedef struct packed {
-    logic   valid;
-    dst_e   dst;
-    shift_t shift;
+    logic            valid;
+    logic            first;  // first position of a frame
+    logic [OP_W-1:0] index;
+    dst_e            dst;
+    quarter_t        quarter;
+    shift_t          shift;
   } exec_t;
 
   // The eight rotations of a slot, in the order of slot cycles 0 to 7. The
@@ -130,32 +136,48 @@ module dmg_encoder
   logic                     gap_done;
   logic                     change_done;
 
-  // Position of the slot
+  // Position whose parity is worked out in this slot, sent in the next
   logic                     active_q;
   logic       [  POS_W-1:0] pos_q;
   logic       [PHASE_W-1:0] phase_q;
   logic                     first_q;
   logic                     tail_q;
   logic                     last_q;
+  logic                     new_set_q;
 
-  // Frame being sent
+  // Frame started last, which the position above belongs to
   logic       [    L_W-1:0] send_l_q;
   logic       [    J_W-1:0] send_j_q;
+  quarter_t                 send_quarter_q;
   logic       [  POS_W-1:0] send_info_end_q;
   logic       [    W_W-1:0] send_w_q;
   logic       [    P_W-1:0] send_p_q;
+
+  // Position sent in this slot
+  logic                     out_active_q;
+  logic                     out_first_q;
+  logic                     out_tail_q;
+  logic                     out_last_q;
+  logic       [CYCLE_W-1:0] out_beats_q;
+  logic       [CYCLE_W-1:0] out_parity_q;
+  beats_t                   out_beat_q;
 
   logic       [    W_W-1:0] set_w;
   logic       [    P_W-1:0] set_p;
   logic       [    L_W-1:0] set_l;
   logic       [    J_W-1:0] set_j;
+  quarter_t                 set_quarter;
   logic                     cont;
   logic                     start;
   logic                     changes_q;
   logic       [    W_W-1:0] next_w;
   logic       [    P_W-1:0] next_p;
+  logic       [    L_W-1:0] input_l;
+  logic       [    J_W-1:0] input_j;
+  logic       [    Z_W-1:0] input_z;
   logic       [  POS_W-1:0] cont_pos;
   logic       [PHASE_W-1:0] phase_step;
+  logic       [PHASE_W-1:0] next_phase;
   logic                     cont_tail;
   logic                     cont_last;
   logic                     next_active;
@@ -168,12 +190,14 @@ module dmg_encoder
   op_t                      op;
   logic                     op_issue;
   logic                     op_used;
+  shift_t                   op_shift;
+  logic       [    Z_W-1:0] op_size;
   exec_t                    exec_q;
   column_t                  operand_q;
   column_t                  rotated;
+  beats_t                   arranged;
 
   logic                     emit;
-  logic       [CODED_W-1:0] beat_data;
   logic       [CODED_W-1:0] out_data;
   logic                     out_sof;
   logic                     out_new_set;
@@ -181,6 +205,12 @@ module dmg_encoder
   // ---------------------------------------------------------------------------
   // Information input
   // ---------------------------------------------------------------------------
+  // A first beat takes the pending set when there is one, so its L, J and Z
+  // number the beats of the frame from that beat on.
+  assign input_l = ctrl.pending_valid ? ctrl.pending.l : table_rsp.newest.l;
+  assign input_j = ctrl.pending_valid ? ctrl.pending.j : table_rsp.newest.j;
+  assign input_z = ctrl.pending_valid ? ctrl.pending.z : table_rsp.newest.z;
+
   dmg_enc_input #(
       .enc_check_t(enc_check_t),
       .enc_cut_t  (enc_cut_t),
@@ -195,8 +225,9 @@ module dmg_encoder
       .s_info_tlast (s_info_tlast),
       .enable       (ctrl.enable),
       .pending_valid(ctrl.pending_valid),
-      .frame_l      (table_rsp.newest.l),
-      .frame_j      (table_rsp.newest.j),
+      .set_l        (input_l),
+      .set_j        (input_j),
+      .set_z        (input_z),
       .check        (check),
       .cut          (cut),
       .taken        (taken),
@@ -207,7 +238,7 @@ module dmg_encoder
   // Slot grid
   // ---------------------------------------------------------------------------
   // The cutoff and the last cycle are flags decoded a clock ahead, because
-  // the frame start and TREADY hang off them. P is at least 16, so neither
+  // the frame start and TREADY hang off them. P is at least 8, so neither
   // falls on cycle 0 and a new P never changes them.
   assign next_cycle = wrap ? '0 : cycle_q + CYCLE_W'(1);
 
@@ -221,8 +252,9 @@ module dmg_encoder
     end
   end
 
-  // The empty-slot counts belong to the slot that the cutoff decides, one
-  // ahead of the slot that holds them.
+  // The empty-slot counts belong to the slot that the cutoff decides, two
+  // ahead of the slot that holds them. P changes with the slot that sends
+  // position 0 of a frame.
   assign gap_done    = (gap_q == GAP_DONE);
   assign change_done = (since_end_q == CHANGE_DONE);
 
@@ -231,11 +263,11 @@ module dmg_encoder
       cycle_q     <= '0;
       period_q    <= CFG_RESET.p;
       gap_q       <= '0;
-      since_end_q <= SINCE_W'(1);
+      since_end_q <= SINCE_RESET;
     end else if (wrap) begin
       cycle_q <= '0;
-      if (start) begin
-        period_q <= set_p;
+      if (active_q && first_q) begin
+        period_q <= send_p_q;
       end
       if (gap_q != GAP_DONE) begin
         gap_q <= gap_q + GAP_W'(1);
@@ -257,15 +289,16 @@ module dmg_encoder
   // decides is worked out in cycle P-1 from the state that the cutoff cycle
   // left, which keeps the information handshake off these paths, and takes
   // effect at the slot boundary.
-  assign set_w  = table_rsp.newest.w;
-  assign set_p  = table_rsp.newest.p;
-  assign set_l  = table_rsp.newest.l;
-  assign set_j  = table_rsp.newest.j;
+  assign set_w       = table_rsp.newest.w;
+  assign set_p       = table_rsp.newest.p;
+  assign set_l       = table_rsp.newest.l;
+  assign set_j       = table_rsp.newest.j;
+  assign set_quarter = last_quarter(table_rsp.newest.z);
 
   // Whether the waiting frame changes W or P, kept in a flop from the take
   // and the start that change its terms
-  assign next_w = input_status.take ? ctrl.pending.w : set_w;
-  assign next_p = input_status.take ? ctrl.pending.p : set_p;
+  assign next_w      = input_status.take ? ctrl.pending.w : set_w;
+  assign next_p      = input_status.take ? ctrl.pending.p : set_p;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -275,10 +308,10 @@ module dmg_encoder
     end
   end
 
-  // The position that continues the frame being sent comes from flops, and
-  // a start only selects position 0, which is never a tail position. The
-  // last information position L-J is latched with the frame, so the tail
-  // compare adds nothing to the cutoff path.
+  // The position that continues the frame comes from flops, and a start only
+  // selects position 0, which is never a tail position. The last information
+  // position L-J is latched with the frame, so the tail compare adds nothing
+  // to the cutoff path.
   always_comb begin
     cont = active_q && !last_q;
     start = wrap && !cont && input_status.waiting && input_status.ready && gap_done &&
@@ -309,8 +342,10 @@ module dmg_encoder
       first_q         <= 1'b0;
       tail_q          <= 1'b0;
       last_q          <= 1'b0;
+      new_set_q       <= 1'b0;
       send_l_q        <= CFG_RESET.l;
       send_j_q        <= CFG_RESET.j;
+      send_quarter_q  <= last_quarter(CFG_RESET.z);
       send_info_end_q <= POS_W'(CFG_RESET.l - L_W'(CFG_RESET.j));
       send_w_q        <= CFG_RESET.w;
       send_p_q        <= CFG_RESET.p;
@@ -322,58 +357,78 @@ module dmg_encoder
         first_q         <= 1'b1;
         tail_q          <= 1'b0;
         last_q          <= 1'b0;
+        new_set_q       <= input_status.took;
         send_l_q        <= set_l;
         send_j_q        <= set_j;
+        send_quarter_q  <= set_quarter;
         send_info_end_q <= POS_W'(set_l - L_W'(set_j));
         send_w_q        <= set_w;
         send_p_q        <= set_p;
       end else if (cont) begin
-        pos_q   <= cont_pos;
-        phase_q <= phase_step;
-        first_q <= 1'b0;
-        tail_q  <= cont_tail;
-        last_q  <= cont_last;
+        pos_q     <= cont_pos;
+        phase_q   <= phase_step;
+        first_q   <= 1'b0;
+        tail_q    <= cont_tail;
+        last_q    <= cont_last;
+        new_set_q <= 1'b0;
       end
     end
   end
+
+  // The shifts of the next position's phase are looked up in the last cycle
+  // of a slot, so they are in place for its first rotation in cycle 0.
+  assign next_phase = start ? '0 : cont ? phase_step : phase_q;
 
   always_comb begin
     table_req         = '0;
     table_req.take    = input_status.take;
     table_req.start   = start;
-    table_req.phase   = phase_q;
+    table_req.phase   = wrap ? next_phase : phase_q;
     table_req.pending = ctrl.pending;
   end
 
   // ---------------------------------------------------------------------------
   // Parity
   // ---------------------------------------------------------------------------
-  // One rotator serves the slot. Cycles 1 to 8 pick an operand and a shift,
-  // since the shifts of the slot's phase arrive in cycle 1. The next clock
-  // rotates it and adds it to its row-block sum, so the parity is ready
-  // after cycle 4 and the sums of the next three row blocks after cycle 9,
-  // well before the next take at cycle P-1.
+  // One rotator serves the slot before the one that sends the position.
+  // Cycles 0 to 7 pick an operand and a shift, and the next clock rotates it
+  // and adds it to its row-block sum. The parity is ready after cycle 3, and
+  // the last sum three row blocks ahead is written in cycle 8, which at P = 8
+  // is cycle 0 of the next slot, one clock ahead of the first sum that
+  // reads it.
   always_ff @(posedge clk) begin
     if (cut.valid) begin
       info_q <= taken.info;
     end
   end
 
-  assign op       = OP_TABLE[OP_W'(cycle_q-CYCLE_W'(1))];
-  assign op_issue = active_q && (cycle_q >= CYCLE_W'(1)) && (cycle_q <= CYCLE_W'(OPS));
+  assign op       = OP_TABLE[cycle_q[OP_W-1:0]];
+  assign op_issue = active_q && (cycle_q < CYCLE_W'(OPS));
 
   // A rotation at a row-block offset of J or more keeps its cycle but writes
   // nothing, so at J = 3 the sum three row blocks ahead stays clear.
   assign op_used  = (J_W'(op.offset) < send_j_q);
 
+  // The one forward rotator also serves the inverse shift, which becomes
+  // (Z - shift) mod Z when it is registered
+  assign op_size  = size_of(send_quarter_q);
+  always_comb begin
+    op_shift = table_rsp.row[op.offset][op.column];
+    if (op.inverse && (op_shift != '0)) begin
+      op_shift = shift_t'(op_size - Z_W'(op_shift));
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       exec_q <= '0;
     end else begin
-      exec_q.valid <= op_issue && op_used;
-      exec_q.dst <= op.dst;
-      exec_q.shift <= op.inverse ? shift_t'(-table_rsp.row[op.offset][op.column])
-                                 : table_rsp.row[op.offset][op.column];
+      exec_q.valid   <= op_issue && op_used;
+      exec_q.first   <= first_q;
+      exec_q.index   <= cycle_q[OP_W-1:0];
+      exec_q.dst     <= op.dst;
+      exec_q.quarter <= send_quarter_q;
+      exec_q.shift   <= op_shift;
     end
   end
 
@@ -387,28 +442,28 @@ module dmg_encoder
     end
   end
 
-  // The one forward rotator also serves the inverse shift, which is negated
-  // when it is registered
-  dmg_cyclic_shifter #(
+  dmg_qsn_shifter #(
       .LANES  (M),
       .LANE_W (1),
       .INVERSE(1'b0),
       .COPIES (1)
   ) u_rotator (
       .shift   (exec_q.shift),
+      .quarter (exec_q.quarter),
       .data_in (operand_q),
       .data_out(rotated)
   );
 
   // The sum of a frame's first row block starts from zero, and the sums
   // ahead are cleared with it, because they still hold the previous frame.
+  // Lanes Z and above hold values that no rotation modulo Z reads.
   always_ff @(posedge clk) begin
     if (exec_q.valid) begin
       case (exec_q.dst)
         DST_SIGMA: begin
-          sigma_q    <= (first_q ? '0 : ahead_q[0]) ^ rotated;
-          ahead_q[0] <= first_q ? '0 : ahead_q[1];
-          ahead_q[1] <= first_q ? '0 : ahead_q[2];
+          sigma_q    <= (exec_q.first ? '0 : ahead_q[0]) ^ rotated;
+          ahead_q[0] <= exec_q.first ? '0 : ahead_q[1];
+          ahead_q[1] <= exec_q.first ? '0 : ahead_q[2];
           ahead_q[2] <= '0;
         end
         DST_PARITY: parity_q <= rotated;
@@ -422,24 +477,62 @@ module dmg_encoder
   // ---------------------------------------------------------------------------
   // Coded output
   // ---------------------------------------------------------------------------
-  // The registers load the beat of the next cycle. Beat 0 is loaded in the
-  // clock that takes its position, so it comes from the take itself.
+  // The beats of a position are laid out in send order when it moves to the
+  // output, information beats 0 to 2Q-1 and then parity beats 2Q to 4Q-1,
+  // and move down one beat a cycle.
   always_comb begin
-    if (next_cycle < CYCLE_W'(INFO_BEATS)) begin
-      beat_data = info_q[next_cycle[BEAT_SEL_W-1:0]*CODED_W+:CODED_W];
-    end else begin
-      beat_data = parity_q[next_cycle[BEAT_SEL_W-1:0]*CODED_W+:CODED_W];
+    for (int n = 0; n < BEATS; n++) begin
+      arranged[n] = '0;
+      for (int q = 0; q < QUARTERS; q++) begin
+        if (send_quarter_q == QUARTER_W'(q)) begin
+          if (n < 2 * (q + 1)) begin
+            arranged[n] = info_q[(n%COL_BEATS)*CODED_W+:CODED_W];
+          end else if (n < 4 * (q + 1)) begin
+            arranged[n] = parity_q[((n-2*(q+1))%COL_BEATS)*CODED_W+:CODED_W];
+          end
+        end
+      end
     end
+  end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_active_q <= 1'b0;
+      out_first_q  <= 1'b0;
+      out_tail_q   <= 1'b0;
+      out_last_q   <= 1'b0;
+      out_beats_q  <= line_beats(last_quarter(CFG_RESET.z));
+      out_parity_q <= parity_beat(last_quarter(CFG_RESET.z));
+    end else if (wrap) begin
+      out_active_q <= active_q;
+      out_first_q  <= first_q;
+      out_tail_q   <= tail_q;
+      out_last_q   <= last_q;
+      out_beats_q  <= line_beats(send_quarter_q);
+      out_parity_q <= parity_beat(send_quarter_q);
+    end
+  end
+
+  always_ff @(posedge clk) begin
     if (wrap) begin
-      emit        = start || (cont && !cont_tail);
-      out_data    = taken.info[CODED_W-1:0];
-      out_sof     = start;
-      out_new_set = start && input_status.took;
+      out_beat_q <= arranged;
     end else begin
-      emit = active_q && (next_cycle < CYCLE_W'(BEATS)) &&
-             (!tail_q || (next_cycle >= CYCLE_W'(TAIL_BEAT)));
-      out_data = beat_data;
+      out_beat_q <= out_beat_q >> CODED_W;
+    end
+  end
+
+  // The registers load the beat of the next cycle. Beat 0 is loaded in the
+  // last cycle of the slot before, from the position that moves to the output.
+  always_comb begin
+    if (wrap) begin
+      emit        = active_q && !tail_q;
+      out_data    = info_q[CODED_W-1:0];
+      out_sof     = first_q;
+      out_new_set = first_q && new_set_q;
+    end else begin
+      emit = out_active_q && (next_cycle < out_beats_q) &&
+             (!out_tail_q || (next_cycle >= out_parity_q));
+      out_data = out_beat_q[1];
       out_sof = 1'b0;
       out_new_set = 1'b0;
     end
@@ -456,7 +549,7 @@ module dmg_encoder
       m_coded_tdata              <= emit ? out_data : '0;
       m_coded_tuser[USER_SOF]    <= emit && out_sof;
       m_coded_tuser[USER_NEWSET] <= emit && out_new_set;
-      m_coded_tlast              <= emit && !wrap && last_q && (next_cycle == CYCLE_W'(BEATS - 1));
+      m_coded_tlast <= emit && !wrap && out_last_q && (next_cycle == out_beats_q - CYCLE_W'(1));
     end
   end
 
@@ -476,6 +569,18 @@ module dmg_encoder
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  logic parity_done_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      parity_done_q <= 1'b0;
+    end else if (wrap) begin
+      parity_done_q <= 1'b0;
+    end else if (exec_q.valid && (exec_q.dst == DST_PARITY)) begin
+      parity_done_q <= 1'b1;
+    end
+  end
+
   a_quiet_in_reset :
   assert property (@(posedge clk) !rst_n |-> !m_coded_tvalid)
   else $error("coded output valid during reset");
@@ -491,8 +596,8 @@ module dmg_encoder
 
   a_beat_in_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
-    m_coded_tvalid |-> (cycle_q < CYCLE_W'(BEATS)))
-  else $error("coded beat at slot cycle %0d", cycle_q);
+    m_coded_tvalid |-> (cycle_q < out_beats_q) && (out_beats_q <= CYCLE_W'(period_q)))
+  else $error("coded beat at slot cycle %0d of %0d beats", cycle_q, out_beats_q);
 
   a_grid_flags :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -509,10 +614,26 @@ module dmg_encoder
   assert property (@(posedge clk) disable iff (!rst_n) period_q >= P_W'(P_MIN))
   else $error("encoder period %0d below the minimum", period_q);
 
+  a_frame_fits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    active_q |-> (line_beats(send_quarter_q) <= CYCLE_W'(send_p_q)))
+  else $error("frame of %0d beats a position at P %0d", line_beats(send_quarter_q), send_p_q);
+
+  // Rotations issue in cycles 0 to 7 and land one clock later, so only the
+  // last of a slot at P = 8 lands in cycle 0 of the next
   a_rotations_in_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
-    exec_q.valid |-> !cutoff && !wrap && (cycle_q >= CYCLE_W'(2)) && (cycle_q <= CYCLE_W'(OPS + 1)))
-  else $error("parity rotation outside cycles 2 to 9 of its slot");
+    exec_q.valid |-> (cycle_q == CYCLE_W'(exec_q.index) + CYCLE_W'(1)) ||
+      ((cycle_q == '0) && (exec_q.index == OP_W'(OPS - 1))))
+  else $error("parity rotation %0d landed in cycle %0d", exec_q.index, cycle_q);
+
+  a_parity_before_output :
+  assert property (@(posedge clk) disable iff (!rst_n) wrap && active_q |-> parity_done_q)
+  else $error("position %0d moves to the output before its parity", pos_q);
+
+  a_period_holds_ops :
+  assert property (@(posedge clk) disable iff (!rst_n) period_q >= P_W'(OPS))
+  else $error("slot of %0d cycles cannot hold the rotations", period_q);
 
   a_start_in_free_slot :
   assert property (@(posedge clk) disable iff (!rst_n) start |-> !cont)
@@ -523,8 +644,9 @@ module dmg_encoder
   else $error("late beats counted outside the cutoff of an information position");
 
   a_late_range :
-  assert property (@(posedge clk) disable iff (!rst_n) taken.late <= LATE_W'(HD_BEATS))
-  else $error("more than four late beats at one cutoff");
+  assert property (@(posedge clk) disable iff (!rst_n)
+    taken.late <= LATE_W'(send_quarter_q) + LATE_W'(1))
+  else $error("%0d late beats at one cutoff, more than Q", taken.late);
 
   a_send_j_range :
   assert property (@(posedge clk) disable iff (!rst_n) send_j_q inside {J_W'(J_MIN), J_W'(J_MAX)})
@@ -542,20 +664,25 @@ module dmg_encoder
 
   a_far_sum_only_j4 :
   assert property (@(posedge clk) disable iff (!rst_n)
-    exec_q.valid && (exec_q.dst == DST_NEXT3) |-> (send_j_q == J_W'(J_MAX)))
-  else $error("rotation into the sum three row blocks ahead at J %0d", send_j_q);
+    exec_q.valid && (exec_q.dst == DST_NEXT3) |-> ($past(send_j_q) == J_W'(J_MAX)))
+  else $error("rotation into the sum three row blocks ahead at J %0d", $past(send_j_q));
 
   // At J = 3 the sum three row blocks ahead is cleared by the first row-block
   // sum of the frame and never written after it
   a_far_sum_clear_j3 :
   assert property (@(posedge clk) disable iff (!rst_n)
-    active_q && (send_j_q != J_W'(J_MAX)) && (!first_q || (cycle_q > CYCLE_W'(2))) |->
+    active_q && (send_j_q != J_W'(J_MAX)) && (!first_q || (cycle_q > CYCLE_W'(1))) |->
       (ahead_q[2] == '0))
   else $error("sum three row blocks ahead not clear at J %0d", send_j_q);
 
   a_tail_after_info :
   assert property (@(posedge clk) disable iff (!rst_n) active_q && first_q |-> !tail_q && !last_q)
   else $error("first position of a frame flagged as tail or last");
+
+  a_output_after_parity :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wrap |=> (out_active_q == $past(active_q)) && (out_first_q == $past(first_q)))
+  else $error("output position not the one whose parity was worked out");
 `endif
 
 endmodule

@@ -129,6 +129,10 @@ module dmg_encoder_tb
   int start_with_first;
   int frames_of_j[J_MAX+1];
   int j_switches;
+  int frames_of_q[QUARTERS+1];
+  int z_switches;
+  int shortest_slots;
+  int edge_shift_frames;
 
   function automatic void check(input bit ok, input string what);
     if (ok) begin
@@ -144,13 +148,23 @@ module dmg_encoder_tb
   // ---------------------------------------------------------------------------
   // Code, from the Codec Specification sections 3 and 11.5
   // ---------------------------------------------------------------------------
-  // Bit r of the result is bit (r + shift) mod M of the value
-  function automatic column_t rotate(input column_t value, input int shift);
+  // Bit r of the result is bit (r + shift) mod Z of the value, for r below Z
+  function automatic column_t rotate(input column_t value, input int shift, input int size);
     column_t result;
-    for (int r = 0; r < M; r++) begin
-      result[r] = value[(r+shift)%M];
+    result = '0;
+    for (int r = 0; r < size; r++) begin
+      result[r] = value[(r+shift)%size];
     end
     return result;
+  endfunction
+
+  function automatic int size_of_set(input cfg_t set);
+    return int'(set.z);
+  endfunction
+
+  // Quarters Q = 4Z/M, coded beats 4Q, information beats Q
+  function automatic int quarters_of(input cfg_t set);
+    return 4 * int'(set.z) / M;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -159,11 +173,11 @@ module dmg_encoder_tb
   // Grid
   int        cyc;
   int        period;
-  int        period_next;
   int        slot;
   int        last_slot;  // slot of the newest frame's last position
-  slot_t     cur;
-  slot_t     nxt;
+  slot_t     cur;         // position sent in this slot
+  slot_t     cmp;         // position of the next slot, its parity worked out now
+  slot_t     nxt;         // position decided at the cutoff of this slot
 
   // Sets
   cfg_t      newest;
@@ -202,10 +216,10 @@ module dmg_encoder_tb
   function automatic void model_reset();
     cyc         = 0;
     period      = int'(CFG_RESET.p);
-    period_next = period;
     slot        = 0;
     last_slot   = -1;
     cur         = '{default: 0};
+    cmp         = '{default: 0};
     nxt         = '{default: 0};
     newest      = CFG_RESET;
     send_set    = CFG_RESET;
@@ -236,40 +250,49 @@ module dmg_encoder_tb
     column_t result;
     int      e;
 
+    int      z;
+
     set   = frame_set[ring(frame)];
+    z     = size_of_set(set);
     e     = pos % int'(set.t);
-    sigma = rotate(info, int'(set.shifts[e][0][0]));
+    sigma = rotate(info, int'(set.shifts[e][0][0]), z);
     for (int j = 1; j < int'(set.j); j++) begin
       if (pos - j >= 0) begin
         for (int c = 0; c < COLS; c++) begin
           sigma ^= rotate(model_col[ring(frame)][pos-j][c],
-                          int'(set.shifts[(pos-j)%int'(set.t)][j][c]));
+                          int'(set.shifts[(pos-j)%int'(set.t)][j][c]), z);
         end
       end
     end
-    for (int k = 0; k < M; k++) begin
-      result[k] = sigma[(k-int'(set.shifts[e][0][1])+M)%M];
+    result = '0;
+    for (int k = 0; k < z; k++) begin
+      result[k] = sigma[(k-int'(set.shifts[e][0][1])+z)%z];
     end
     return result;
   endfunction
 
-  // H·c of a frame as sent at the port, every check of every row block
-  function automatic int unsat_checks(input int frame);
-    cfg_t set;
-    int   l;
-    int   count;
-    bit   bit_sum;
+  // H·c of a frame as sent at the port, or of the model's own columns,
+  // every check of every row block
+  function automatic int unsat_checks(input int frame, input bit of_model = 1'b0);
+    cfg_t    set;
+    int      l;
+    int      z;
+    int      count;
+    bit      bit_sum;
+    column_t column;
 
     set   = frame_set[ring(frame)];
     l     = int'(set.l);
+    z     = size_of_set(set);
     count = 0;
     for (int t = 0; t < l; t++) begin
-      for (int r = 0; r < M; r++) begin
+      for (int r = 0; r < z; r++) begin
         bit_sum = 1'b0;
         for (int j = 0; j < int'(set.j); j++) begin
           if (t - j >= 0) begin
             for (int c = 0; c < COLS; c++) begin
-              bit_sum ^= port_col[ring(frame)][t-j][c][(r+int'(set.shifts[(t-j)%int'(set.t)][j][c]))%M];
+              column = of_model ? model_col[ring(frame)][t-j][c] : port_col[ring(frame)][t-j][c];
+              bit_sum ^= column[(r+int'(set.shifts[(t-j)%int'(set.t)][j][c]))%z];
             end
           end
         end
@@ -309,22 +332,24 @@ module dmg_encoder_tb
     bit                exp_last_err;
     int                exp_late;
     int                f;
+    int                q_cur;
 
     // The set of the newest frame shows one clock after its take
     check(status.applied === newest, "applied set of the newest frame");
 
-    // Coded beat of this cycle
-    exp_valid = cur.active && (cyc < BEATS) && (!cur.tail || (cyc >= TAIL_BEAT));
+    // Coded beat of this cycle, 4Q beats with the parity from beat 2Q
+    q_cur     = cur.active ? quarters_of(frame_set[ring(cur.frame)]) : 4;
+    exp_valid = cur.active && (cyc < 4 * q_cur) && (!cur.tail || (cyc >= 2 * q_cur));
     exp_data  = '0;
     exp_user  = '0;
     exp_last  = 1'b0;
     if (exp_valid) begin
       f        = ring(cur.frame);
-      exp_data = (cyc < TAIL_BEAT) ? model_col[f][cur.pos][0][cyc*CODED_W+:CODED_W]
-                                   : model_col[f][cur.pos][1][(cyc-TAIL_BEAT)*CODED_W+:CODED_W];
+      exp_data = (cyc < 2 * q_cur) ? model_col[f][cur.pos][0][cyc*CODED_W+:CODED_W]
+                                   : model_col[f][cur.pos][1][(cyc-2*q_cur)*CODED_W+:CODED_W];
       exp_user[USER_SOF]    = cur.first && (cyc == 0);
       exp_user[USER_NEWSET] = cur.first && cur.new_set && (cyc == 0);
-      exp_last              = cur.last && (cyc == BEATS - 1);
+      exp_last              = cur.last && (cyc == 4 * q_cur - 1);
     end
     check(m_coded_tvalid === exp_valid,
           $sformatf("coded TVALID %b, expected %b at slot %0d cycle %0d", m_coded_tvalid,
@@ -333,12 +358,12 @@ module dmg_encoder_tb
           $sformatf("coded beat %h/%b/%b, expected %h/%b/%b at slot %0d cycle %0d",
                     m_coded_tdata, m_coded_tuser, m_coded_tlast, exp_data, exp_user, exp_last,
                     slot, cyc));
-    if (m_coded_tvalid && cur.active) begin
+    if (m_coded_tvalid && cur.active && (cyc < 4 * q_cur)) begin
       f = ring(cur.frame);
-      if (cyc < TAIL_BEAT) begin
+      if (cyc < 2 * q_cur) begin
         port_col[f][cur.pos][0][cyc*CODED_W+:CODED_W] = m_coded_tdata;
       end else begin
-        port_col[f][cur.pos][1][(cyc-TAIL_BEAT)*CODED_W+:CODED_W] = m_coded_tdata;
+        port_col[f][cur.pos][1][(cyc-2*q_cur)*CODED_W+:CODED_W] = m_coded_tdata;
       end
       port_beats[f]++;
       if (exp_last) begin
@@ -346,14 +371,25 @@ module dmg_encoder_tb
              p++) begin
           port_col[f][p][0] = '0;
         end
-        check(port_beats[f] == BEATS * int'(frame_set[f].l) - TAIL_BEAT * tail_count(frame_set[f]),
-              $sformatf("frame %0d sent %0d beats at J = %0d", cur.frame, port_beats[f],
-                        frame_set[f].j));
+        check(port_beats[f] == 4 * q_cur * int'(frame_set[f].l) -
+                               2 * q_cur * tail_count(frame_set[f]),
+              $sformatf("frame %0d sent %0d beats at J = %0d, Z = %0d", cur.frame, port_beats[f],
+                        frame_set[f].j, frame_set[f].z));
+        check(unsat_checks(cur.frame, 1'b1) == 0,
+              $sformatf("model frame %0d fails H·c = 0 in %0d checks", cur.frame,
+                        unsat_checks(cur.frame, 1'b1)));
         check(unsat_checks(cur.frame) == 0,
               $sformatf("frame %0d fails H·c = 0 in %0d checks", cur.frame,
                         unsat_checks(cur.frame)));
         frames_checked++;
         frames_of_j[frame_set[f].j]++;
+        frames_of_q[q_cur]++;
+        if (frame_set[f].p == P_W'(P_MIN)) begin
+          shortest_slots++;
+        end
+        if (has_edge_shift(frame_set[f])) begin
+          edge_shift_frames++;
+        end
       end
     end
 
@@ -400,7 +436,7 @@ module dmg_encoder_tb
         end
         f    = ring(in_frame);
         due  = (in_pos == int'(frame_set[f].l) - int'(frame_set[f].j)) &&
-               (in_beat == HD_BEATS - 1);
+               (in_beat == quarters_of(frame_set[f]) - 1);
         late = frame_started[f] && (in_pos <= frame_cut[f]);
         if (late && s_info_tlast) begin
           late_tlasts++;
@@ -415,7 +451,7 @@ module dmg_encoder_tb
           in_state = IN_DROP;
         end else begin
           in_beat++;
-          if (in_beat == HD_BEATS) begin
+          if (in_beat == quarters_of(frame_set[f])) begin
             in_beat = 0;
             in_pos++;
           end
@@ -423,7 +459,7 @@ module dmg_encoder_tb
       end
     end
 
-    // Cutoff of the next slot
+    // Cutoff of the slot after the next
     exp_late = 0;
     if (cyc == period - 2) begin
       bit cont;
@@ -433,35 +469,37 @@ module dmg_encoder_tb
       bit start;
 
       f       = ring(in_frame);
-      cont    = cur.active && !cur.last;
+      cont    = cmp.active && !cmp.last;
       waiting = (in_frame != 0) && !frame_started[f];
       present = waiting && ((in_state != IN_FRAME) || (in_pos > 0));
       changes = (frame_set[f].w != send_set.w) || (frame_set[f].p != send_set.p);
-      start   = !cont && present && (slot + 1 >= GRID_WAIT) &&
-                (!changes || (slot + 1 >= last_slot + CHANGE_GAP));
+      start   = !cont && present && (slot + 2 >= GRID_WAIT) &&
+                (!changes || (slot + 2 >= last_slot + CHANGE_GAP));
       if (start && changes) begin
         change_gaps++;
       end
       if (start && exp_first) begin
         start_with_first++;
       end
-      if (start && cur.active && cur.last && (frame_set[f].j != send_set.j)) begin
+      if (start && cmp.active && cmp.last && (frame_set[f].j != send_set.j)) begin
         j_switches++;
+      end
+      if (start && cmp.active && cmp.last && (frame_set[f].z != send_set.z)) begin
+        z_switches++;
       end
 
       nxt = '{default: 0};
       if (cont) begin
         nxt.active = 1'b1;
-        nxt.frame  = cur.frame;
-        nxt.pos    = cur.pos + 1;
+        nxt.frame  = cmp.frame;
+        nxt.pos    = cmp.pos + 1;
       end else if (start) begin
         nxt.active       = 1'b1;
         nxt.frame        = in_frame;
         nxt.pos          = 0;
         frame_started[f] = 1'b1;
         send_set         = frame_set[f];
-        period_next      = int'(send_set.p);
-        if (period_next > 24) begin
+        if (int'(send_set.p) > 24) begin
           long_periods++;
         end
       end
@@ -478,6 +516,9 @@ module dmg_encoder_tb
         nxt.tail    = (nxt.pos >= l - tail_count(frame_set[g]));
         nxt.last    = (nxt.pos == l - 1);
         nxt.new_set = frame_took[g];
+        if (nxt.last) begin
+          last_slot = slot + 2;
+        end
         info        = '0;
         if (!nxt.tail) begin
           foreach (buffer[n]) begin
@@ -492,7 +533,7 @@ module dmg_encoder_tb
           end
           buffer = kept;
           if ((in_frame == nxt.frame) && (in_state == IN_FRAME)) begin
-            for (int b = 0; b < HD_BEATS; b++) begin
+            for (int b = 0; b < quarters_of(frame_set[g]); b++) begin
               if ((nxt.pos > in_pos) || ((nxt.pos == in_pos) && (b >= in_beat))) begin
                 exp_late++;
               end
@@ -513,14 +554,15 @@ module dmg_encoder_tb
     late_seen += exp_late;
     last_err_seen += int'(exp_last_err);
 
-    // Grid
+    // Grid, P follows the slot that sends position 0 of a frame
     if (cyc == period - 1) begin
-      cyc    = 0;
+      cyc = 0;
       slot++;
-      period = period_next;
-      cur    = nxt;
-      if (cur.active && cur.last) begin
-        last_slot = slot;
+      cur = cmp;
+      cmp = nxt;
+      nxt = '{default: 0};
+      if (cur.active && cur.first) begin
+        period = int'(frame_set[ring(cur.frame)].p);
       end
       if (cur.active && cur.first && cur.new_set) begin
         new_set_seen++;
@@ -570,7 +612,7 @@ module dmg_encoder_tb
       return (kind == KIND_EARLY) && (early_at == 0);
     end
     due = (in_pos == int'(frame_set[ring(in_frame)].l) - int'(frame_set[ring(in_frame)].j)) &&
-          (in_beat == HD_BEATS - 1);
+          (in_beat == quarters_of(frame_set[ring(in_frame)]) - 1);
     case (kind)
       KIND_EARLY:   return beats_sent == early_at;
       KIND_MISSING: return 1'b0;
@@ -607,7 +649,7 @@ module dmg_encoder_tb
           (!s_info_tvalid || accepted_q)) begin
         // A one-beat frame in the cutoff clock of a free slot, so that it
         // takes its set and starts in the same clock
-        if ((cyc == period - 2) && (slot + 1 >= GRID_WAIT) && (!cur.active || cur.last)) begin
+        if ((cyc == period - 2) && (slot + 2 >= GRID_WAIT) && (!cmp.active || cmp.last)) begin
           s_info_tvalid <= 1'b1;
           s_info_tdata  <= INFO_W'($urandom);
           s_info_tlast  <= 1'b1;
@@ -636,14 +678,48 @@ module dmg_encoder_tb
   // ---------------------------------------------------------------------------
   // Control
   // ---------------------------------------------------------------------------
-  function automatic cfg_t random_set(input bit keep_grid, input bit long_period = 1'b0);
+  // Whether an entry in use is 0 or Z-1
+  function automatic bit has_edge_shift(input cfg_t set);
+    bit found;
+    found = 1'b0;
+    for (int e = 0; e < int'(set.t); e++) begin
+      for (int j = 0; j < int'(set.j); j++) begin
+        for (int c = 0; c < COLS; c++) begin
+          if ((set.shifts[e][j][c] == '0) || (int'(set.shifts[e][j][c]) == int'(set.z) - 1)) begin
+            found = 1'b1;
+          end
+        end
+      end
+    end
+    return found;
+  endfunction
+
+  // A set of Q quarters (0 draws one) at P of at least 4Q. A shortest slot
+  // P = 8 is drawn often, since it leaves the rotator no idle cycle.
+  function automatic cfg_t random_set(input bit keep_grid, input bit long_period = 1'b0,
+                                      input int quarters = 0);
     cfg_t set;
+    int   q;
+    int   z;
     set.i = I_W'($urandom_range(I_MAX, 1));
     set.t = T_W'($urandom_range(T_MAX, 1));
     set.j = J_W'($urandom_range(J_MAX, J_MIN));
     set.w = keep_grid ? newest.w : W_W'($urandom_range(W_MAX, W_MIN));
-    set.p = keep_grid ? newest.p : P_W'((long_period || ($urandom_range(4) == 0)) ?
-                                        $urandom_range(P_MAX, 25) : $urandom_range(24, P_MIN));
+    if (keep_grid) begin
+      set.p = newest.p;
+    end else if (long_period || ($urandom_range(4) == 0)) begin
+      set.p = P_W'($urandom_range(P_MAX, 25));
+    end else if ($urandom_range(2) == 0) begin
+      set.p = P_W'(P_MIN);
+    end else begin
+      set.p = P_W'($urandom_range(24, P_MIN));
+    end
+    q = (quarters != 0) ? quarters : $urandom_range(QUARTERS, 1);
+    while (4 * q > int'(set.p)) begin
+      q--;
+    end
+    z     = q * M / QUARTERS;
+    set.z = Z_W'(z);
     // Long frames only at short slots, to bound the run
     if ((set.p <= P_W'(24)) && ($urandom_range(4) == 0)) begin
       set.l = L_W'($urandom_range(L_MAX, 41));
@@ -653,7 +729,11 @@ module dmg_encoder_tb
     for (int e = 0; e < T_MAX; e++) begin
       for (int j = 0; j < DL; j++) begin
         for (int c = 0; c < COLS; c++) begin
-          set.shifts[e][j][c] = shift_t'($urandom_range(M - 1));
+          case ($urandom_range(5))
+            0:       set.shifts[e][j][c] = '0;
+            1:       set.shifts[e][j][c] = shift_t'(z - 1);
+            default: set.shifts[e][j][c] = shift_t'($urandom_range(z - 1));
+          endcase
         end
       end
     end
@@ -732,6 +812,24 @@ module dmg_encoder_tb
     end
     pause_percent = 20;
 
+    // Every Z in turn at the same W and P, frames back to back
+    pause_percent = 0;
+    for (int n = 0; n < 6; n++) begin
+      apply(random_set(1'b1, 1'b0, (n % QUARTERS) + 1));
+      wait_frames(1);
+    end
+
+    // The shortest slot, then frames of Z = M/4 and M/2 back to back in it
+    apply(random_set(1'b0, 1'b0, 2));
+    for (int n = 0; n < 4; n++) begin
+      cfg_t set;
+      set   = random_set(1'b1, 1'b0, (n % 2) + 1);
+      set.p = P_W'(P_MIN);
+      apply(set);
+      wait_frames(1);
+    end
+    pause_percent = 20;
+
     // W or P changes, with the empty slots before the frame that changes
     for (int n = 0; n < 3; n++) begin
       apply(random_set(1'b0, n == 0));
@@ -741,6 +839,19 @@ module dmg_encoder_tb
     // A slow source: late beats, TLAST on late beats
     pause_percent = 85;
     wait_frames(4);
+
+    // A slow source at the shortest slot, where 2Q beats are due every P
+    // cycles and the cutoff lies two slots ahead
+    for (int n = 0; n < 2; n++) begin
+      cfg_t set;
+      set   = random_set(1'b0, 1'b0, 2 - n);
+      set.p = P_W'(P_MIN);
+      apply(set);
+      pause_percent = 0;
+      wait_frames(1);
+      pause_percent = 90 - 30 * n;
+      wait_frames(3);
+    end
 
     // Encoder disabled between frames and enabled again
     pause_percent = 30;
@@ -784,6 +895,7 @@ module dmg_encoder_tb
 
     check(frames_checked >= FRAMES, "frames H-checked");
     check(late_seen > 0, "late beats were encoded as zero");
+    check(late_tlasts > 0, "TLAST was honoured on a late beat");
     check(last_err_seen > 0, "TLAST errors were seen");
     check(new_set_seen > 0, "frames marked as a new set");
     check(held_seen > 0, "TREADY held a beat back");
@@ -793,12 +905,21 @@ module dmg_encoder_tb
     check(start_with_first > 0, "a frame started in the clock of its first beat");
     check(frames_of_j[J_MIN] > 0 && frames_of_j[J_MAX] > 0, "frames of both J were H-checked");
     check(j_switches > 0, "frames of another J ran back to back");
+    check(z_switches > 0, "frames of another Z ran back to back");
+    for (int q = 1; q <= QUARTERS; q++) begin
+      check(frames_of_q[q] > 0, $sformatf("frames of Q = %0d were H-checked", q));
+    end
+    check(shortest_slots > 0, "frames at P = 8 were H-checked");
+    check(edge_shift_frames > 0, "frames with shifts 0 and Z-1 were H-checked");
     $display("dmg_encoder_tb M=%0d: %0d frames H-checked, %0d late beats, %0d TLAST errors, %0d resets",
              M, frames_checked, late_seen, last_err_seen, resets_done);
     $display("dmg_encoder_tb M=%0d: %0d beats taken in their own cutoff clock, %0d TLAST on late beats, %0d frames at P above 24, %0d starts with the first beat",
              M, same_clock_takes, late_tlasts, long_periods, start_with_first);
     $display("dmg_encoder_tb M=%0d: %0d frames at J = 3, %0d at J = 4, %0d back-to-back changes of J",
              M, frames_of_j[J_MIN], frames_of_j[J_MAX], j_switches);
+    $display("dmg_encoder_tb M=%0d: frames at Q = 1 to 4: %0d %0d %0d %0d, %0d back-to-back changes of Z, %0d at P = 8, %0d with shifts 0 or Z-1",
+             M, frames_of_q[1], frames_of_q[2], frames_of_q[3], frames_of_q[4], z_switches,
+             shortest_slots, edge_shift_frames);
     $display("dmg_encoder_tb M=%0d: %0d passed, %0d failed", M, passed, failed);
     $finish;
   end

@@ -1,6 +1,5 @@
 +incdir+rtl
 rtl/dmg_pkg.sv rtl/dmg_qsn_shifter.sv
-rtl/dmg_cyclic_shifter.sv
 rtl/dmg_code_table.sv
 rtl/dmg_enc_input.sv
 rtl/dmg_encoder.sv
