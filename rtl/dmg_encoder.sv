@@ -193,6 +193,10 @@ module dmg_encoder
   shift_t                   op_shift;
   logic       [    Z_W-1:0] op_size;
   exec_t                    exec_q;
+  (* keep *)
+  shift_t     [ COPIES-1:0] rotate_shift_q;
+  (* keep *)
+  quarter_t   [ COPIES-1:0] rotate_quarter_q;
   column_t                  operand_q;
   column_t                  rotated;
   beats_t                   arranged;
@@ -442,14 +446,26 @@ module dmg_encoder
     end
   end
 
+  // Each lane run of the rotator reads its own copy of the shift and size,
+  // which keeps their buffer trees off the rotation path
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rotate_shift_q   <= '0;
+      rotate_quarter_q <= '0;
+    end else begin
+      rotate_shift_q   <= {COPIES{op_shift}};
+      rotate_quarter_q <= {COPIES{send_quarter_q}};
+    end
+  end
+
   dmg_qsn_shifter #(
       .LANES  (M),
       .LANE_W (1),
       .INVERSE(1'b0),
-      .COPIES (1)
+      .COPIES (COPIES)
   ) u_rotator (
-      .shift   (exec_q.shift),
-      .quarter (exec_q.quarter),
+      .shift   (rotate_shift_q),
+      .quarter (rotate_quarter_q),
       .data_in (operand_q),
       .data_out(rotated)
   );
@@ -678,6 +694,12 @@ module dmg_encoder
   a_tail_after_info :
   assert property (@(posedge clk) disable iff (!rst_n) active_q && first_q |-> !tail_q && !last_q)
   else $error("first position of a frame flagged as tail or last");
+
+  a_rotate_copies :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    exec_q.valid |-> (rotate_shift_q == {COPIES{exec_q.shift}}) &&
+      (rotate_quarter_q == {COPIES{exec_q.quarter}}))
+  else $error("rotator copies differ from the rotation they serve");
 
   a_output_after_parity :
   assert property (@(posedge clk) disable iff (!rst_n)
