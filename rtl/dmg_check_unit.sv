@@ -159,34 +159,48 @@ module dmg_check_unit
   end
 
   // One-hot selects of the two smallest
-  mag_t        sort_min1;
-  mag_t        sort_min2;
-  edge_index_t sort_idx;
+  mag_t sort_min1;
+  mag_t sort_min2;
 
   always_comb begin
     sort_min1 = '0;
     sort_min2 = '0;
-    sort_idx  = '0;
     for (int e = 0; e < EDGES; e++) begin
       sort_min1 |= offset[e] & {MAG_W{rank_first[e]}};
       sort_min2 |= offset[e] & {MAG_W{rank_second[e]}};
-      sort_idx |= edge_index_t'(e) & {EDGE_W{rank_first[e]}};
     end
   end
 
-  mag_t                    update_min1;
-  mag_t                    update_min2;
-  edge_index_t             update_idx;
-  logic        [EDGES-1:0] update_sign;
-  state_t                  update_state;
+  // The update step takes both idx fields one-hot, so a register bit
+  // selects each magnitude. An index compare there would sit in series with
+  // the merge of the inverse shift, on the tightest path of the pipeline.
+  logic [EDGES-1:0] sort_old_hot;
+
+  always_comb begin
+    for (int e = 0; e < EDGES; e++) begin
+      sort_old_hot[e] = (sort_state.idx == edge_index_t'(e));
+    end
+  end
+
+  mag_t             update_min1;
+  mag_t             update_min2;
+  logic [EDGES-1:0] update_first;
+  logic [EDGES-1:0] update_sign;
+  mag_t             update_old_min1;
+  mag_t             update_old_min2;
+  logic [EDGES-1:0] update_old_hot;
+  logic [EDGES-1:0] update_old_sign;
 
   always_ff @(posedge clk) begin
     if (sort_enable) begin
-      update_min1  <= sort_min1;
-      update_min2  <= sort_min2;
-      update_idx   <= sort_idx;
-      update_sign  <= sort_sign;
-      update_state <= sort_state;
+      update_min1     <= sort_min1;
+      update_min2     <= sort_min2;
+      update_first    <= rank_first;
+      update_sign     <= sort_sign;
+      update_old_min1 <= sort_state.min1;
+      update_old_min2 <= sort_state.min2;
+      update_old_hot  <= sort_old_hot;
+      update_old_sign <= sort_state.sign;
     end
   end
 
@@ -197,18 +211,30 @@ module dmg_check_unit
   // with a carry of one, and both carries go into the lowest bit.
   always_comb begin
     for (int e = 0; e < EDGES; e++) begin
-      mag_t            magnitude;
-      sign_magnitude_t old;
-      delta_t          new_term;
-      delta_t          old_term;
-      delta_t          difference;
+      mag_t   magnitude;
+      mag_t   old_magnitude;
+      logic   old_negative;
+      delta_t new_term;
+      delta_t old_term;
+      delta_t difference;
 
-      magnitude  = (update_idx == edge_index_t'(e)) ? update_min2 : update_min1;
-      old        = old_message(update_state, edge_index_t'(e));
-      new_term   = delta_t'(magnitude) ^ {DELTA_W{update_sign[e]}};
-      old_term   = delta_t'(old.magnitude) ^ {DELTA_W{!old.negative}};
-      difference = new_term + old_term + delta_t'(update_sign[e]) + delta_t'(!old.negative);
-      delta[e]   = update_present[e] ? difference : '0;
+      magnitude     = update_first[e] ? update_min2 : update_min1;
+      old_magnitude = update_old_hot[e] ? update_old_min2 : update_old_min1;
+      old_negative  = update_old_sign[e];
+      new_term      = delta_t'(magnitude) ^ {DELTA_W{update_sign[e]}};
+      old_term      = delta_t'(old_magnitude) ^ {DELTA_W{!old_negative}};
+      difference    = new_term + old_term + delta_t'(update_sign[e]) + delta_t'(!old_negative);
+      delta[e]      = update_present[e] ? difference : '0;
+    end
+  end
+
+  // idx back from its one-hot flag
+  edge_index_t update_idx;
+
+  always_comb begin
+    update_idx = '0;
+    for (int e = 0; e < EDGES; e++) begin
+      update_idx |= edge_index_t'(e) & {EDGE_W{update_first[e]}};
     end
   end
 
@@ -242,6 +268,10 @@ module dmg_check_unit
   assert property (@(posedge clk) disable iff (!rst_n)
     sort_enable |-> (rank_second & sort_present) != '0)
   else $error("check unit sorted fewer than two present edges");
+
+  a_update_first :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(sort_enable) |-> $onehot(update_first))
+  else $error("check unit first edge %b not one-hot", update_first);
 
   a_sort_order :
   assert property (@(posedge clk) disable iff (!rst_n) sort_enable |-> sort_min1 <= sort_min2)

@@ -26,12 +26,19 @@ module dmg_row_processor
   // Issue to result registers, the write-back adds the last cycle of D
   localparam int unsigned LATENCY = 4;
 
-  // The first flag, the present flags, the inverse shift amounts and the
-  // write-back select steer every lane, so each run of COPY_LANES lanes reads
+  // Check lanes at and above Z are masked a quarter at a time, so the mask
+  // runs are no longer than a quarter.
+  localparam int unsigned MASK_LANES = (QUARTER < COPY_LANES) ? QUARTER : COPY_LANES;
+  localparam int unsigned MASK_RUNS = M / MASK_LANES;
+
+  // The first flag, the present flags, the inverse shift amounts and sizes
+  // and the write-back select steer every lane, so each run of lanes reads
   // its own register copy.
   typedef delta_t [M-1:0] delta_lanes_t;
   typedef shift_t [GROUPS-1:0][COLS-1:0][COPIES-1:0] inverse_shift_t;
+  typedef quarter_t [GROUPS-1:0][COLS-1:0][COPIES-1:0] inverse_quarter_t;
   typedef logic [COPIES-1:0][EDGES-1:0] present_copies_t;
+  typedef logic [MASK_RUNS-1:0][EDGES-1:0] live_copies_t;
 
   function automatic logic [EDGES-1:0] present_edges(input issue_edges_t edges);
     logic [EDGES-1:0] present;
@@ -41,6 +48,18 @@ module dmg_row_processor
       end
     end
     return present;
+  endfunction
+
+  // Present edges of each mask run, none in a run at or above Z
+  function automatic live_copies_t live_edges(input issue_edges_t edges, input quarter_t quarter);
+    live_copies_t        live;
+    logic [QUARTERS-1:0] used;
+
+    used = quarter_mask(quarter);
+    for (int n = 0; n < MASK_RUNS; n++) begin
+      live[n] = present_edges(edges) & {EDGES{used[n*MASK_LANES/QUARTER]}};
+    end
+    return live;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -69,17 +88,19 @@ module dmg_row_processor
   // Forward shift
   // ---------------------------------------------------------------------------
   // The rotation runs in the issue cycle behind the store read, which has the
-  // time to spare, and leaves the load step the subtraction and the clip.
+  // time to spare for the merge of the two networks, and leaves the load step
+  // the subtraction and the clip.
   post_t [GROUPS-1:0][COLS-1:0][M-1:0] issue_lambda;
 
   for (genvar k = 0; k < GROUPS; k++) begin : g_forward_group
     for (genvar c = 0; c < COLS; c++) begin : g_forward_col
-      dmg_cyclic_shifter #(
+      dmg_qsn_shifter #(
           .LANES  (M),
           .LANE_W (POST_W),
           .INVERSE(1'b0)
       ) u_forward (
           .shift   (issue.edges[k][c].shift),
+          .quarter (issue.quarter),
           .data_in (issue_post[k][c]),
           .data_out(issue_lambda[k][c])
       );
@@ -93,6 +114,7 @@ module dmg_row_processor
   // qualified by the valid bit of its stage. load_post holds the posteriors
   // already in check-lane order.
   logic         [ENTRY_W-1:0]                  load_entry;
+  quarter_t                                    load_quarter;
   group_sel_t                                  load_sel;
   issue_edges_t                                load_edges;
   post_t        [ GROUPS-1:0][COLS-1:0][M-1:0] load_post;
@@ -100,11 +122,12 @@ module dmg_row_processor
 
   always_ff @(posedge clk) begin
     if (issue.valid) begin
-      load_entry <= issue.entry;
-      load_sel   <= issue.sel;
-      load_edges <= issue.edges;
-      load_post  <= issue_lambda;
-      load_state <= issue_state;
+      load_entry   <= issue.entry;
+      load_quarter <= issue.quarter;
+      load_sel     <= issue.sel;
+      load_edges   <= issue.edges;
+      load_post    <= issue_lambda;
+      load_state   <= issue_state;
     end
   end
 
@@ -112,6 +135,7 @@ module dmg_row_processor
   // Issue pipeline
   // ---------------------------------------------------------------------------
   logic         [ENTRY_W-1:0] sort_entry;
+  quarter_t                   sort_quarter;
   group_sel_t                 sort_sel;
   issue_edges_t               sort_edges;
   logic         [ENTRY_W-1:0] update_entry;
@@ -120,9 +144,10 @@ module dmg_row_processor
 
   always_ff @(posedge clk) begin
     if (load_valid) begin
-      sort_entry <= load_entry;
-      sort_sel   <= load_sel;
-      sort_edges <= load_edges;
+      sort_entry   <= load_entry;
+      sort_quarter <= load_quarter;
+      sort_sel     <= load_sel;
+      sort_edges   <= load_edges;
     end
     if (sort_valid) begin
       update_entry <= sort_entry;
@@ -134,12 +159,14 @@ module dmg_row_processor
   // ---------------------------------------------------------------------------
   // Lane copies
   // ---------------------------------------------------------------------------
-  inverse_shift_t sort_shift;
+  inverse_shift_t   sort_shift;
+  inverse_quarter_t sort_size;
 
   always_comb begin
     for (int k = 0; k < GROUPS; k++) begin
       for (int c = 0; c < COLS; c++) begin
         sort_shift[k][c] = {COPIES{sort_edges[k][c].shift}};
+        sort_size[k][c]  = {COPIES{sort_quarter}};
       end
     end
   end
@@ -152,7 +179,9 @@ module dmg_row_processor
   (* keep *)
   inverse_shift_t               update_shift;
   (* keep *)
-  present_copies_t              update_present;
+  inverse_quarter_t             update_quarter;
+  (* keep *)
+  live_copies_t                 update_present;
 
   always_ff @(posedge clk) begin
     if (issue.valid) begin
@@ -163,7 +192,8 @@ module dmg_row_processor
     end
     if (sort_valid) begin
       update_shift   <= sort_shift;
-      update_present <= {COPIES{present_edges(sort_edges)}};
+      update_quarter <= sort_size;
+      update_present <= live_edges(sort_edges, sort_quarter);
     end
   end
 
@@ -191,7 +221,7 @@ module dmg_row_processor
         .lambda        (lane_lambda),
         .sort_enable   (sort_valid),
         .sort_present  (sort_present[r/COPY_LANES]),
-        .update_present(update_present[r/COPY_LANES]),
+        .update_present(update_present[r/MASK_LANES]),
         .delta         (lane_delta),
         .state_new     (check_state[r])
     );
@@ -200,17 +230,20 @@ module dmg_row_processor
   // ---------------------------------------------------------------------------
   // Inverse shift
   // ---------------------------------------------------------------------------
+  // Output lanes at and above Z carry whatever the lower network holds. The
+  // store takes them, and nothing reads those lanes of a position.
   delta_row_t update_delta;
 
   for (genvar k = 0; k < GROUPS; k++) begin : g_inverse_group
     for (genvar c = 0; c < COLS; c++) begin : g_inverse_col
-      dmg_cyclic_shifter #(
+      dmg_qsn_shifter #(
           .LANES  (M),
           .LANE_W (DELTA_W),
           .INVERSE(1'b1),
           .COPIES (COPIES)
       ) u_inverse (
           .shift   (update_shift[k][c]),
+          .quarter (update_quarter[k][c]),
           .data_in (check_delta[COLS*k+c]),
           .data_out(update_delta[k][c])
       );
@@ -283,6 +316,8 @@ module dmg_row_processor
   logic        load_copies_ok;
   logic        sort_copies_ok;
   logic        update_copies_ok;
+  logic        shift_ok;
+  logic        masked_quiet;
 
   assign issue_degree = $countones(present_edges(issue.edges));
 
@@ -356,7 +391,8 @@ module dmg_row_processor
     for (int k = 0; k < GROUPS; k++) begin
       for (int c = 0; c < COLS; c++) begin
         for (int n = 0; n < COPIES; n++) begin
-          if (update_shift[k][c][n] !== update_edges[k][c].shift) begin
+          if ((update_shift[k][c][n] !== update_edges[k][c].shift) ||
+              (update_quarter[k][c][n] !== update_quarter[0][0][0])) begin
             update_copies_ok = 1'b0;
           end
         end
@@ -366,8 +402,36 @@ module dmg_row_processor
       if (sort_present[n] !== present_edges(sort_edges)) begin
         sort_copies_ok = 1'b0;
       end
-      if (update_present[n] !== present_edges(update_edges)) begin
-        update_copies_ok = 1'b0;
+    end
+    if (update_present !== live_edges(update_edges, update_quarter[0][0][0])) begin
+      update_copies_ok = 1'b0;
+    end
+  end
+
+  // A present edge shifts by less than Z
+  always_comb begin
+    shift_ok = !$isunknown(issue.quarter);
+    for (int k = 0; k < GROUPS; k++) begin
+      for (int c = 0; c < COLS; c++) begin
+        if (issue.edges[k][c].present &&
+            (Z_W'(issue.edges[k][c].shift) >= size_of(issue.quarter))) begin
+          shift_ok = 1'b0;
+        end
+      end
+    end
+  end
+
+  // Check lanes at and above Z hand the inverse shift no delta
+  always_comb begin
+    logic [Z_W-1:0] size;
+
+    size         = size_of(update_quarter[0][0][0]);
+    masked_quiet = 1'b1;
+    for (int e = 0; e < EDGES; e++) begin
+      for (int r = 0; r < M; r++) begin
+        if ((Z_W'(r) >= size) && (check_delta[e][r] !== '0)) begin
+          masked_quiet = 1'b0;
+        end
       end
     end
   end
@@ -375,6 +439,10 @@ module dmg_row_processor
   a_issue_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(issue.valid))
   else $error("issue valid unknown");
+
+  a_issue_shift :
+  assert property (@(posedge clk) disable iff (!rst_n) issue.valid |-> shift_ok)
+  else $error("issue shift at or above Z = %0d", size_of(issue.quarter));
 
   a_issue_degree :
   assert property (@(posedge clk) disable iff (!rst_n) issue.valid |-> issue_degree >= 2)
@@ -401,6 +469,10 @@ module dmg_row_processor
     (load_valid |-> load_copies_ok) and (sort_valid |-> sort_copies_ok) and
     (update_valid |-> update_copies_ok) and (result_valid |-> (result_hot == group_hot(result_sel))))
   else $error("lane copies of a control field differ in a valid stage");
+
+  a_masked_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) update_valid |-> masked_quiet)
+  else $error("check lane at or above Z = %0d wrote a delta", size_of(update_quarter[0][0][0]));
 
   a_state_consistent :
   assert property (@(posedge clk) disable iff (!rst_n) msg_write.valid |-> state_ok)

@@ -61,10 +61,12 @@ module dmg_row_processor_tb;
     shape_e      shape;
     int unsigned degree;
     bit          pin;
+    quarter_t    quarter;
   } scenario_t;
 
   typedef struct {
     int unsigned                        due;
+    int unsigned                        size;
     group_sel_t                         sel;
     issue_edges_t                       edges;
     logic [ENTRY_W-1:0]                 entry;
@@ -114,6 +116,10 @@ module dmg_row_processor_tb;
   int unsigned tie_lanes = 0;
   int unsigned clipped_lanes = 0;
   int unsigned degree_seen[EDGES+1];
+  int unsigned size_seen[QUARTERS];
+  int unsigned zero_shift_seen[QUARTERS];
+  int unsigned last_shift_seen[QUARTERS];
+  int unsigned masked_checked = 0;
 
   expect_t expected[$];
 
@@ -130,10 +136,15 @@ module dmg_row_processor_tb;
   // ---------------------------------------------------------------------------
   // Model
   // ---------------------------------------------------------------------------
-  // One check at a time, straight from the row update rules.
+  // One check at a time, straight from the row update rules. Only checks
+  // and bits below Z are modelled, because the rest are not used.
   function automatic void model_row(input issue_t in, input post_row_t post, input msg_row_t state,
                                     output expect_t want);
+    int size;
+
+    size          = QUARTER * (int'(in.quarter) + 1);
     want.due      = 0;
+    want.size     = size;
     want.sel      = in.sel;
     want.edges    = in.edges;
     want.entry    = in.entry;
@@ -145,7 +156,7 @@ module dmg_row_processor_tb;
       end
     end
 
-    for (int r = 0; r < M; r++) begin
+    for (int r = 0; r < size; r++) begin
       bit live[EDGES];
       int bit_index[EDGES];
       int old_value[EDGES];
@@ -163,7 +174,7 @@ module dmg_row_processor_tb;
 
         link         = in.edges[e/COLS][e%COLS];
         live[e]      = link.present;
-        bit_index[e] = (r + int'(link.shift)) % M;
+        bit_index[e] = (r + int'(link.shift)) % size;
         old_value[e] = 0;
         sign_q[e]    = 1'b0;
         magnitude[e] = 0;
@@ -248,6 +259,7 @@ module dmg_row_processor_tb;
     scenario.shape      = shape_e'($urandom_range(SHAPE_MODES - 1));
     scenario.degree     = COLS * (1 + $urandom_range(GROUPS - 1));
     scenario.pin        = ($urandom_range(3) == 0);
+    scenario.quarter    = quarter_t'($urandom_range(QUARTERS - 1));
     return scenario;
   endfunction
 
@@ -256,6 +268,7 @@ module dmg_row_processor_tb;
     logic         [EDGES-1:0] present;
     int                       order   [EDGES];
     int                       newest;
+    int                       size;
     shift_t                   common;
 
     present = '0;
@@ -286,7 +299,9 @@ module dmg_row_processor_tb;
       end
     end
 
-    common = shift_t'($urandom);
+    // Shifts stay below Z, the size of the issue
+    size   = QUARTER * (int'(scenario.quarter) + 1);
+    common = shift_t'($urandom_range(size - 1));
     for (int k = 0; k < GROUPS; k++) begin
       for (int c = 0; c < COLS; c++) begin
         edges[k][c].present = present[COLS*k+c];
@@ -294,9 +309,9 @@ module dmg_row_processor_tb;
             ($urandom_range(1) == 1);
         case (scenario.shift_mode)
           SHIFT_ZERO:  edges[k][c].shift = '0;
-          SHIFT_LAST:  edges[k][c].shift = shift_t'(M - 1);
+          SHIFT_LAST:  edges[k][c].shift = shift_t'(size - 1);
           SHIFT_EQUAL: edges[k][c].shift = common;
-          default:     edges[k][c].shift = shift_t'($urandom);
+          default:     edges[k][c].shift = shift_t'($urandom_range(size - 1));
         endcase
       end
     end
@@ -406,6 +421,7 @@ module dmg_row_processor_tb;
     request.valid = 1'b1;
     request.first = (scenario.state_mode == STATE_FIRST) || (scenario.state_mode == STATE_FIRST_STALE);
     request.entry = ENTRY_W'($urandom);
+    request.quarter = scenario.quarter;
     request.sel = group_sel_t'($urandom);
     request.edges = make_edges(scenario);
 
@@ -419,6 +435,13 @@ module dmg_row_processor_tb;
       expected.push_back(want);
       issued++;
       degree_seen[scenario.degree]++;
+      size_seen[scenario.quarter]++;
+      if (scenario.shift_mode == SHIFT_ZERO) begin
+        zero_shift_seen[scenario.quarter]++;
+      end
+      if (scenario.shift_mode == SHIFT_LAST) begin
+        last_shift_seen[scenario.quarter]++;
+      end
     end
   endtask
 
@@ -449,8 +472,16 @@ module dmg_row_processor_tb;
 
     for (int k = 0; k < GROUPS; k++) begin
       for (int c = 0; c < COLS; c++) begin
-        if (tally(wb_req.delta[k][c] === want.delta[k][c])) begin
-          for (int n = 0; n < M; n++) begin
+        bit column_ok;
+
+        column_ok = 1'b1;
+        for (int n = 0; n < int'(want.size); n++) begin
+          if (wb_req.delta[k][c][n] !== want.delta[k][c][n]) begin
+            column_ok = 1'b0;
+          end
+        end
+        if (tally(column_ok)) begin
+          for (int n = 0; n < int'(want.size); n++) begin
             if (wb_req.delta[k][c][n] !== want.delta[k][c][n]) begin
               $display(
                   "MISMATCH cycle %0d: delta group %0d column %0d bit %0d is %0d, expected %0d",
@@ -462,7 +493,7 @@ module dmg_row_processor_tb;
       end
     end
 
-    for (int r = 0; r < M; r++) begin
+    for (int r = 0; r < int'(want.size); r++) begin
       msg_state_t got;
       msg_state_t model;
       bit         ok;
@@ -481,7 +512,35 @@ module dmg_row_processor_tb;
     end
   endtask
 
+  // Check lanes at and above Z must hand no delta to the inverse shift. Their
+  // effect cannot be seen below Z at the outputs, so the deltas of the issue
+  // in the update step are read inside the design.
+  task automatic check_masked();
+    foreach (expected[n]) begin
+      if (expected[n].due == cycle + 1) begin
+        bit quiet;
+
+        quiet = 1'b1;
+        for (int e = 0; e < EDGES; e++) begin
+          for (int r = int'(expected[n].size); r < M; r++) begin
+            if (u_dut.check_delta[e][r] !== '0) begin
+              quiet = 1'b0;
+            end
+          end
+        end
+        if (expected[n].size < M) begin
+          masked_checked++;
+          if (tally(quiet)) begin
+            $display("MISMATCH cycle %0d: a check lane at or above Z = %0d wrote a delta", cycle,
+                     expected[n].size);
+          end
+        end
+      end
+    end
+  endtask
+
   task automatic check_outputs();
+    check_masked();
     if ((expected.size() != 0) && (expected[0].due < cycle)) begin
       if (tally(1'b0)) begin
         $display("MISMATCH cycle %0d: result due at %0d was skipped", cycle, expected[0].due);
@@ -520,6 +579,7 @@ module dmg_row_processor_tb;
           scenario.shape      = shape_e'(count % SHAPE_MODES);
           scenario.degree     = COLS * (1 + (count / SHAPE_MODES) % GROUPS);
           scenario.pin        = (count % 3 == 0);
+          scenario.quarter    = quarter_t'(count % QUARTERS);
           next_cycle();
           drive_issue(scenario, 1'b1);
           count++;
@@ -630,7 +690,19 @@ module dmg_row_processor_tb;
       end
     end
 
+    for (int q = 0; q < QUARTERS; q++) begin
+      if (tally((size_seen[q] != 0) && (zero_shift_seen[q] != 0) && (last_shift_seen[q] != 0))) begin
+        $display("MISMATCH: Z = %0d had %0d issues, %0d with shift 0 and %0d with shift Z-1",
+                 QUARTER * (q + 1), size_seen[q], zero_shift_seen[q], last_shift_seen[q]);
+      end
+    end
+    if (tally(masked_checked != 0)) begin
+      $display("MISMATCH: no issue below Z = M had its masked lanes checked");
+    end
+
     $display("dmg_row_processor_tb M=%0d: %0d issues, %0d dropped by reset", M, issued, dropped);
+    $display("dmg_row_processor_tb M=%0d: issues at Q = 1/2/3/4 %0d/%0d/%0d/%0d, %0d masked checks",
+             M, size_seen[0], size_seen[1], size_seen[2], size_seen[3], masked_checked);
     $display("dmg_row_processor_tb M=%0d: degrees 2/4/6/8 %0d/%0d/%0d/%0d", M, degree_seen[2],
              degree_seen[4], degree_seen[6], degree_seen[8]);
     $display("dmg_row_processor_tb M=%0d: %0d tie lanes, %0d clipped lanes", M, tie_lanes,
