@@ -62,6 +62,7 @@ module dmg_code_table
     ctx_t result;
 
     result.shifts = set.shifts;
+    result.z      = set.z;
     result.j      = set.j;
     result.t      = set.t;
     result.l      = set.l;
@@ -225,6 +226,7 @@ module dmg_code_table
     issue_next.valid = issue_req.valid;
     issue_next.first = issue_req.first;
     issue_next.entry = issue_req.entry;
+    issue_next.quarter = last_quarter(context_q[issue_req.ctx].z);
 
     context_edge     = '0;
 
