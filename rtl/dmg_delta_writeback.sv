@@ -88,7 +88,12 @@ module dmg_delta_writeback
           if (wb_data[k][c][n] == POST_FLOOR) begin
             read_bad[k][c] = 1'b1;
           end
-          if (wb_data[k][c][n] != post_t'(POST_MAX)) begin
+          // A pinned column holds +127 below Z and 0 from Z up. The first
+          // quarter is below every Z, and each other quarter is all +127 or
+          // all 0.
+          if ((wb_data[k][c][n] != wb_data[k][c][n-n%QUARTER]) ||
+              ((wb_data[k][c][n] != post_t'(POST_MAX)) &&
+               ((n < QUARTER) || (wb_data[k][c][n] != '0)))) begin
             read_unpinned[k][c] = 1'b1;
           end
           if (wb_wdata[k][c][n] == POST_FLOOR) begin
@@ -119,7 +124,7 @@ module dmg_delta_writeback
 
       a_pinned_hold :
       assert property (@(posedge clk) disable iff (!rst_n) pinned_edge |-> !read_unpinned[k][c])
-      else $error("pinned column of group %0d column %0d is not +127", k, c);
+      else $error("pinned column of group %0d column %0d is not +127 below Z and 0 above", k, c);
 
       a_delta_range :
       assert property (@(posedge clk) disable iff (!rst_n) wb_we[k][c] |-> !delta_bad[k][c])

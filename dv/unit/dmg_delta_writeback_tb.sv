@@ -76,6 +76,7 @@ module dmg_delta_writeback_tb;
   int expect_data    [GROUPS] [COLS] [M];
   int expect_bank    [GROUPS];
   bit commit_due;
+  bit commit_tail;
   int commit_bank;
   int commit_data    [  COLS] [   M];
 
@@ -92,6 +93,7 @@ module dmg_delta_writeback_tb;
   int hits_absent;
   int hits_same_bank;
   int hits_idle;
+  int hits_tail_small;
 
   function automatic int saturate(int value);
     if (value > LIMIT) begin
@@ -256,10 +258,21 @@ module dmg_delta_writeback_tb;
       end
     end
 
-    // Tail position, information column held at +127
-    if ($urandom_range(5) == 0) begin
+    // Tail position of a frame of Z = Q M/4, information column held at +127
+    // below Z, and both columns committed as 0 from Z up
+    commit_tail = ($urandom_range(5) == 0);
+    if (commit_tail) begin
+      int size;
+
+      size = QUARTER * pick(1, QUARTERS);
+      if (size < M) begin
+        hits_tail_small++;
+      end
       for (int n = 0; n < M; n++) begin
-        commit_data[0][n] = LIMIT;
+        commit_data[0][n] = (n < size) ? LIMIT : 0;
+        if (n >= size) begin
+          commit_data[1][n] = 0;
+        end
       end
     end
 
@@ -370,13 +383,10 @@ module dmg_delta_writeback_tb;
 
     if (commit_due) begin
       committed[commit_bank] = 1'b1;
-      tail[commit_bank]      = 1'b1;
+      tail[commit_bank]      = commit_tail;
       for (int c = 0; c < COLS; c++) begin
         for (int n = 0; n < M; n++) begin
           model[commit_bank][c][n] = commit_data[c][n];
-          if (c == 0 && commit_data[c][n] != LIMIT) begin
-            tail[commit_bank] = 1'b0;
-          end
         end
       end
     end
@@ -445,6 +455,8 @@ module dmg_delta_writeback_tb;
     hits_absent    = 0;
     hits_same_bank = 0;
     hits_idle      = 0;
+    hits_tail_small = 0;
+    commit_tail    = 1'b0;
     for (int b = 0; b < NB; b++) begin
       committed[b] = 1'b0;
       tail[b]      = 1'b0;
@@ -470,6 +482,7 @@ module dmg_delta_writeback_tb;
       drive_idle();
       drive_reads();
       commit_due   = 1'b1;
+      commit_tail  = 1'b0;
       commit_bank  = b;
       commit.valid = 1'b1;
       commit.bank  = BANK_W'(b);
@@ -510,9 +523,10 @@ module dmg_delta_writeback_tb;
     sweep_banks();
 
     $display(
-        "coverage: %0d saturated high, %0d saturated low, %0d pinned, %0d absent, %0d same bank, %0d idle",
-        hits_high, hits_low, hits_pinned, hits_absent, hits_same_bank, hits_idle);
-    if (hits_high == 0 || hits_low == 0 || hits_pinned == 0 || hits_absent == 0) begin
+        "coverage: %0d saturated high, %0d saturated low, %0d pinned, %0d absent, %0d same bank, %0d idle, %0d tails below Z = M",
+        hits_high, hits_low, hits_pinned, hits_absent, hits_same_bank, hits_idle, hits_tail_small);
+    if (hits_high == 0 || hits_low == 0 || hits_pinned == 0 || hits_absent == 0 ||
+        hits_tail_small == 0) begin
       failed++;
       $error("a required case was never reached");
     end
