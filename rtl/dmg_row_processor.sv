@@ -52,8 +52,8 @@ module dmg_row_processor
 
   // Present edges of each mask run, none in a run at or above Z
   function automatic live_copies_t live_edges(input issue_edges_t edges, input quarter_t quarter);
-    live_copies_t        live;
-    logic [QUARTERS-1:0] used;
+    live_copies_t                live;
+    logic         [QUARTERS-1:0] used;
 
     used = quarter_mask(quarter);
     for (int n = 0; n < MASK_RUNS; n++) begin
@@ -160,28 +160,28 @@ module dmg_row_processor
   // Lane copies
   // ---------------------------------------------------------------------------
   inverse_shift_t   sort_shift;
-  inverse_quarter_t sort_size;
+  inverse_quarter_t sort_quarters;
 
   always_comb begin
     for (int k = 0; k < GROUPS; k++) begin
       for (int c = 0; c < COLS; c++) begin
-        sort_shift[k][c] = {COPIES{sort_edges[k][c].shift}};
-        sort_size[k][c]  = {COPIES{sort_quarter}};
+        sort_shift[k][c]    = {COPIES{sort_edges[k][c].shift}};
+        sort_quarters[k][c] = {COPIES{sort_quarter}};
       end
     end
   end
 
   // Synthesis would join the equal copies, keep holds them apart
   (* keep *)
-  logic            [COPIES-1:0] load_first;
+  logic             [COPIES-1:0] load_first;
   (* keep *)
-  present_copies_t              sort_present;
+  present_copies_t               sort_present;
   (* keep *)
-  inverse_shift_t               update_shift;
+  inverse_shift_t                update_shift;
   (* keep *)
-  inverse_quarter_t             update_quarter;
+  inverse_quarter_t              update_quarter;
   (* keep *)
-  live_copies_t                 update_present;
+  live_copies_t                  update_present;
 
   always_ff @(posedge clk) begin
     if (issue.valid) begin
@@ -192,7 +192,7 @@ module dmg_row_processor
     end
     if (sort_valid) begin
       update_shift   <= sort_shift;
-      update_quarter <= sort_size;
+      update_quarter <= sort_quarters;
       update_present <= live_edges(sort_edges, sort_quarter);
     end
   end
@@ -413,8 +413,9 @@ module dmg_row_processor
     shift_ok = !$isunknown(issue.quarter);
     for (int k = 0; k < GROUPS; k++) begin
       for (int c = 0; c < COLS; c++) begin
-        if (issue.edges[k][c].present &&
-            (Z_W'(issue.edges[k][c].shift) >= size_of(issue.quarter))) begin
+        if (issue.edges[k][c].present && (Z_W'(issue.edges[k][c].shift) >= size_of(
+                issue.quarter
+            ))) begin
           shift_ok = 1'b0;
         end
       end
@@ -467,7 +468,9 @@ module dmg_row_processor
   a_copies :
   assert property (@(posedge clk) disable iff (!rst_n)
     (load_valid |-> load_copies_ok) and (sort_valid |-> sort_copies_ok) and
-    (update_valid |-> update_copies_ok) and (result_valid |-> (result_hot == group_hot(result_sel))))
+    (update_valid |-> update_copies_ok) and (result_valid |-> (result_hot == group_hot(
+      result_sel
+  ))))
   else $error("lane copies of a control field differ in a valid stage");
 
   a_masked_quiet :

@@ -67,20 +67,20 @@ module dmg_delta_writeback_tb;
   // ---------------------------------------------------------------------------
   // Bank b holds position columns model[b][c][n]. A tail bank keeps its
   // information column at +127 and every edge into it is pinned.
-  int model          [    NB] [COLS] [M];
-  bit committed      [    NB];
-  bit tail           [    NB];
+  int model           [    NB] [COLS] [M];
+  bit committed       [    NB];
+  bit tail            [    NB];
 
   // Writes of the cycle being driven
-  bit expect_we      [GROUPS] [COLS];
-  int expect_data    [GROUPS] [COLS] [M];
-  int expect_bank    [GROUPS];
+  bit expect_we       [GROUPS] [COLS];
+  int expect_data     [GROUPS] [COLS] [M];
+  int expect_bank     [GROUPS];
   bit commit_due;
   bit commit_tail;
   int commit_bank;
-  int commit_data    [  COLS] [   M];
+  int commit_data     [  COLS] [   M];
 
-  int previous_sel   [GROUPS];
+  int previous_sel    [GROUPS];
 
   int passed;
   int failed;
@@ -446,17 +446,17 @@ module dmg_delta_writeback_tb;
   initial begin
     int total;
 
-    passed         = 0;
-    failed         = 0;
-    cycles         = 0;
-    hits_high      = 0;
-    hits_low       = 0;
-    hits_pinned    = 0;
-    hits_absent    = 0;
-    hits_same_bank = 0;
-    hits_idle      = 0;
+    passed          = 0;
+    failed          = 0;
+    cycles          = 0;
+    hits_high       = 0;
+    hits_low        = 0;
+    hits_pinned     = 0;
+    hits_absent     = 0;
+    hits_same_bank  = 0;
+    hits_idle       = 0;
     hits_tail_small = 0;
-    commit_tail    = 1'b0;
+    commit_tail     = 1'b0;
     for (int b = 0; b < NB; b++) begin
       committed[b] = 1'b0;
       tail[b]      = 1'b0;

@@ -691,7 +691,9 @@ module dmg_row_processor_tb;
     end
 
     for (int q = 0; q < QUARTERS; q++) begin
-      if (tally((size_seen[q] != 0) && (zero_shift_seen[q] != 0) && (last_shift_seen[q] != 0))) begin
+      if (tally(
+              (size_seen[q] != 0) && (zero_shift_seen[q] != 0) && (last_shift_seen[q] != 0)
+          )) begin
         $display("MISMATCH: Z = %0d had %0d issues, %0d with shift 0 and %0d with shift Z-1",
                  QUARTER * (q + 1), size_seen[q], zero_shift_seen[q], last_shift_seen[q]);
       end
