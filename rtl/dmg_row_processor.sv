@@ -35,8 +35,7 @@ module dmg_row_processor
   // and the write-back select steer every lane, so each run of lanes reads
   // its own register copy.
   typedef delta_t [M-1:0] delta_lanes_t;
-  typedef shift_t [GROUPS-1:0][COLS-1:0][COPIES-1:0] inverse_shift_t;
-  typedef quarter_t [GROUPS-1:0][COLS-1:0][COPIES-1:0] inverse_quarter_t;
+  typedef qsn_amount_t [GROUPS-1:0][COLS-1:0][COPIES-1:0] inverse_amount_t;
   typedef logic [COPIES-1:0][EDGES-1:0] present_copies_t;
   typedef logic [MASK_RUNS-1:0][EDGES-1:0] live_copies_t;
 
@@ -159,14 +158,14 @@ module dmg_row_processor
   // ---------------------------------------------------------------------------
   // Lane copies
   // ---------------------------------------------------------------------------
-  inverse_shift_t   sort_shift;
-  inverse_quarter_t sort_quarters;
+  // The inverse amounts, Z - s among them, are worked out a step ahead so
+  // that the update step starts its shift networks from flops.
+  inverse_amount_t sort_amount;
 
   always_comb begin
     for (int k = 0; k < GROUPS; k++) begin
       for (int c = 0; c < COLS; c++) begin
-        sort_shift[k][c]    = {COPIES{sort_edges[k][c].shift}};
-        sort_quarters[k][c] = {COPIES{sort_quarter}};
+        sort_amount[k][c] = {COPIES{qsn_amount(sort_edges[k][c].shift, sort_quarter, 1'b1)}};
       end
     end
   end
@@ -177,11 +176,10 @@ module dmg_row_processor
   (* keep *)
   present_copies_t               sort_present;
   (* keep *)
-  inverse_shift_t                update_shift;
-  (* keep *)
-  inverse_quarter_t              update_quarter;
+  inverse_amount_t               update_amount;
   (* keep *)
   live_copies_t                  update_present;
+  quarter_t                      update_quarter;
 
   always_ff @(posedge clk) begin
     if (issue.valid) begin
@@ -191,8 +189,8 @@ module dmg_row_processor
       sort_present <= {COPIES{present_edges(load_edges)}};
     end
     if (sort_valid) begin
-      update_shift   <= sort_shift;
-      update_quarter <= sort_quarters;
+      update_amount  <= sort_amount;
+      update_quarter <= sort_quarter;
       update_present <= live_edges(sort_edges, sort_quarter);
     end
   end
@@ -236,14 +234,24 @@ module dmg_row_processor
 
   for (genvar k = 0; k < GROUPS; k++) begin : g_inverse_group
     for (genvar c = 0; c < COLS; c++) begin : g_inverse_col
-      dmg_qsn_shifter #(
-          .LANES  (M),
-          .LANE_W (DELTA_W),
-          .INVERSE(1'b1),
-          .COPIES (COPIES)
+      shift_t   [COPIES-1:0] up;
+      shift_t   [COPIES-1:0] down;
+      logic     [COPIES-1:0][Z_W-1:0] split;
+
+      for (genvar n = 0; n < COPIES; n++) begin : g_copy
+        assign up[n]    = update_amount[k][c][n].up;
+        assign down[n]  = update_amount[k][c][n].down;
+        assign split[n] = update_amount[k][c][n].split;
+      end
+
+      dmg_qsn_network #(
+          .LANES (M),
+          .LANE_W(DELTA_W),
+          .COPIES(COPIES)
       ) u_inverse (
-          .shift   (update_shift[k][c]),
-          .quarter (update_quarter[k][c]),
+          .up      (up),
+          .down    (down),
+          .split   (split),
           .data_in (check_delta[COLS*k+c]),
           .data_out(update_delta[k][c])
       );
@@ -391,8 +399,7 @@ module dmg_row_processor
     for (int k = 0; k < GROUPS; k++) begin
       for (int c = 0; c < COLS; c++) begin
         for (int n = 0; n < COPIES; n++) begin
-          if ((update_shift[k][c][n] !== update_edges[k][c].shift) ||
-              (update_quarter[k][c][n] !== update_quarter[0][0][0])) begin
+          if (update_amount[k][c][n] !== qsn_amount(update_edges[k][c].shift, update_quarter, 1'b1)) begin
             update_copies_ok = 1'b0;
           end
         end
@@ -403,7 +410,7 @@ module dmg_row_processor
         sort_copies_ok = 1'b0;
       end
     end
-    if (update_present !== live_edges(update_edges, update_quarter[0][0][0])) begin
+    if (update_present !== live_edges(update_edges, update_quarter)) begin
       update_copies_ok = 1'b0;
     end
   end
@@ -426,7 +433,7 @@ module dmg_row_processor
   always_comb begin
     logic [Z_W-1:0] size;
 
-    size         = size_of(update_quarter[0][0][0]);
+    size         = size_of(update_quarter);
     masked_quiet = 1'b1;
     for (int e = 0; e < EDGES; e++) begin
       for (int r = 0; r < M; r++) begin
@@ -475,7 +482,7 @@ module dmg_row_processor
 
   a_masked_quiet :
   assert property (@(posedge clk) disable iff (!rst_n) update_valid |-> masked_quiet)
-  else $error("check lane at or above Z = %0d wrote a delta", size_of(update_quarter[0][0][0]));
+  else $error("check lane at or above Z = %0d wrote a delta", size_of(update_quarter));
 
   a_state_consistent :
   assert property (@(posedge clk) disable iff (!rst_n) msg_write.valid |-> state_ok)
