@@ -1,7 +1,6 @@
 +incdir+rtl
 rtl/dmg_pkg.sv
 rtl/dmg_reg_pkg.sv
-rtl/dmg_cyclic_shifter.sv
 rtl/dmg_qsn_network.sv
 rtl/dmg_qsn_shifter.sv
 rtl/dmg_check_unit.sv
