@@ -10,6 +10,7 @@ class dmg_cfg;
   int L;
   int T;
   int J;
+  int Z;
   int shift[T_MAX][DL][COLS];
 
   function new();
@@ -26,6 +27,7 @@ class dmg_cfg;
     L = 64;
     T = int'(SHIPPED_T);
     J = DL;
+    Z = M;
     foreach (shift[e, j, c]) shift[e][j][c] = int'(SHIPPED_TABLE[e][j][c]);
   endfunction
 
@@ -37,6 +39,7 @@ class dmg_cfg;
     other.L = L;
     other.T = T;
     other.J = J;
+    other.Z = Z;
     other.shift = shift;
     return other;
   endfunction
@@ -47,19 +50,35 @@ class dmg_cfg;
 
   function bit equals(dmg_cfg other);
     return other.W == W && other.I == I && other.P == P && other.L == L && other.T == T &&
-           other.J == J && other.shift == shift;
+           other.J == J && other.Z == Z && other.shift == shift;
   endfunction
 
   // ---------------------------------------------------------------------------
   // Checks
   // ---------------------------------------------------------------------------
+  // Quarters of M in the circulant, Q = 4Z/M
+  function int Q();
+    return 4 * Z / M;
+  endfunction
+
+  function bit z_valid();
+    return Z >= M / 4 && Z <= M && Z % (M / 4) == 0;
+  endfunction
+
+  function bit shifts_below_z();
+    for (int e = 0; e < T; e++)
+      for (int j = 0; j < J; j++)
+        for (int c = 0; c < COLS; c++) if (shift[e][j][c] >= Z) return 0;
+    return 1;
+  endfunction
+
   function int spacing(int delay = D);
     return max_int(W, delay);
   endfunction
 
   function bit fits(int delay = D);
     int s = spacing(delay);
-    return (I - 1) * s + W <= P && (I - 1) * s + delay <= P - 1;
+    return (I - 1) * s + W <= P && (I - 1) * s + delay <= P - 1 && 4 * Q() <= P;
   endfunction
 
   // Rules in the order of the status codes, first failure wins
@@ -67,12 +86,15 @@ class dmg_cfg;
     int s = spacing(delay);
     if (W < 4 || W > W_MAX) return CODE_W_RANGE;
     if (I < 1 || I > I_MAX) return CODE_I_RANGE;
-    if (P < 16 || P > 255) return CODE_P_RANGE;
+    if (P < P_MIN || P > 255) return CODE_P_RANGE;
     if (L < 16 || L > 512) return CODE_L_RANGE;
     if (T < 1 || T > T_MAX) return CODE_T_RANGE;
     if ((I - 1) * s + W > P) return CODE_FIT_SLOT;
     if ((I - 1) * s + delay > P - 1) return CODE_FIT_WB;
     if (J < 3 || J > DL) return CODE_J_RANGE;
+    if (!z_valid()) return CODE_Z_RANGE;
+    if (!shifts_below_z()) return CODE_SHIFT_RANGE;
+    if (4 * Q() > P) return CODE_FIT_BEATS;
     return CODE_OK;
   endfunction
 
@@ -95,20 +117,22 @@ class dmg_cfg;
   // ---------------------------------------------------------------------------
   // Random fitting set, parameters drawn with $urandom
   // ---------------------------------------------------------------------------
-  function void draw(int p_max = 64, int l_min = 16, int l_max = 64);
+  // Z is drawn first so that P can meet the beat rule; q = 0 draws every Q
+  function void draw(int p_max = 64, int l_min = 16, int l_max = 64, int q = 0);
+    Z = (q > 0 ? q : 1 + $urandom_range(3)) * M / 4;
     do begin
       W = 4 + $urandom_range(W_MAX - 4);
       I = 1 + $urandom_range(I_MAX - 1);
-      P = 16 + $urandom_range(p_max - 16);
+      P = P_MIN + $urandom_range(max_int(p_max, P_MIN) - P_MIN);
     end while (!fits());
     L = l_min + $urandom_range(l_max - l_min);
     T = 1 + $urandom_range(T_MAX - 1);
     J = 3 + $urandom_range(DL - 3);
-    foreach (shift[e, j, c]) shift[e][j][c] = $urandom_range(M - 1);
+    foreach (shift[e, j, c]) shift[e][j][c] = $urandom_range(Z - 1);
   endfunction
 
   function string describe();
-    return $sformatf("W=%0d I=%0d P=%0d L=%0d T=%0d J=%0d", W, I, P, L, T, J);
+    return $sformatf("W=%0d I=%0d P=%0d L=%0d T=%0d J=%0d Z=%0d", W, I, P, L, T, J, Z);
   endfunction
 
   // Dump header lines, table entries in phase, offset, column order
@@ -122,6 +146,7 @@ class dmg_cfg;
     $fdisplay(fd, "// L = %0d", L);
     $fdisplay(fd, "// T = %0d", T);
     $fdisplay(fd, "// J = %0d", J);
+    $fdisplay(fd, "// Z = %0d", Z);
     for (int e = 0; e < T; e++)
       for (int j = 0; j < DL; j++)
         for (int c = 0; c < COLS; c++) entries = {entries, $sformatf(" %0d", shift[e][j][c])};

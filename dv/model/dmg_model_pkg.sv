@@ -34,6 +34,7 @@ package dmg_model_pkg;
   localparam int INFO_LANES = M / 4;
   localparam int COMMIT_AT  = 15 + C;
   localparam int L_MAX      = 512;
+  localparam int P_MIN      = 8;
 
   localparam int LLR_MAX    = 127;
   localparam int CHAN_MAX   = 31;
@@ -87,16 +88,19 @@ package dmg_model_pkg;
   // ---------------------------------------------------------------------------
   // Status codes
   // ---------------------------------------------------------------------------
-  localparam int CODE_OK       = 0;
-  localparam int CODE_W_RANGE  = 1;
-  localparam int CODE_I_RANGE  = 2;
-  localparam int CODE_P_RANGE  = 3;
-  localparam int CODE_L_RANGE  = 4;
-  localparam int CODE_T_RANGE  = 5;
-  localparam int CODE_FIT_SLOT = 6;
-  localparam int CODE_FIT_WB   = 7;
-  localparam int CODE_J_RANGE  = 8;
-  localparam int CODE_NONE     = 15;
+  localparam int CODE_OK          = 0;
+  localparam int CODE_W_RANGE     = 1;
+  localparam int CODE_I_RANGE     = 2;
+  localparam int CODE_P_RANGE     = 3;
+  localparam int CODE_L_RANGE     = 4;
+  localparam int CODE_T_RANGE     = 5;
+  localparam int CODE_FIT_SLOT    = 6;
+  localparam int CODE_FIT_WB      = 7;
+  localparam int CODE_J_RANGE     = 8;
+  localparam int CODE_Z_RANGE     = 9;
+  localparam int CODE_SHIFT_RANGE = 10;
+  localparam int CODE_FIT_BEATS   = 11;
+  localparam int CODE_NONE        = 15;
 
   // ---------------------------------------------------------------------------
   // Shipped table
