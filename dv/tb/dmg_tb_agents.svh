@@ -51,6 +51,7 @@ class dmg_tb_line_driver;
   // Last accepted frame, for J changes across a frame boundary
   bit               accepted_any;
   int               accepted_j;
+  int               accepted_z;
   longint           accepted_end;
 
   // Counter values expected since the last clear
@@ -103,7 +104,7 @@ class dmg_tb_line_driver;
     place = int'(offset % grid_p);
     if (slot_record.exists(slot)) begin
       dmg_tb_record position = slot_record[slot];
-      if (place < SLOT_BEATS && !(position.tail && place < TAIL_START)) begin
+      if (place < line_beats(position.Q) && !(position.tail && place < tail_beat(position.Q))) begin
         dmg_tb_log::fail($sformatf("test plan puts an extra beat on the cadence, cycle %0d", cycle));
         return 0;
       end
@@ -150,10 +151,15 @@ class dmg_tb_line_driver;
     if (frame.fate == FATE_ACCEPTED) begin
       if (coverage != null) begin
         coverage.cg_j.sample(frame.set.J, frame.set.T);
-        if (accepted_any) coverage.sample_change(0, accepted_j, frame.set.J, start == accepted_end);
+        coverage.cg_z.sample(frame.set.quarters(), frame.set.P);
+        if (accepted_any) begin
+          coverage.sample_change(0, accepted_j, frame.set.J, start == accepted_end);
+          coverage.sample_z_change(0, accepted_z, frame.set.Z, start == accepted_end);
+        end
       end
       accepted_any  = 1;
       accepted_j    = frame.set.J;
+      accepted_z    = frame.set.Z;
       accepted_end  = start + longint'(L) * P;
       first_slot    = (start - base) / grid_p;
       frame.records = new[L];
@@ -165,8 +171,9 @@ class dmg_tb_line_driver;
         position.W         = frame.set.W;
         position.P         = P;
         position.J         = frame.set.J;
+        position.Q         = frame.set.quarters();
         position.tail      = frame.set.is_tail(t);
-        position.reference = start + longint'(t) * P + (position.tail ? TAIL_START : 0);
+        position.reference = start + longint'(t) * P + (position.tail ? tail_beat(position.Q) : 0);
         frame.records[t]   = position;
         slot_record[first_slot + t] = position;
         due_at[position.reference]  = position;
@@ -189,21 +196,23 @@ class dmg_tb_line_driver;
   endfunction
 
   function void build_plan(dmg_tb_frame frame, longint start);
-    int L = frame.L();
-    int P = frame.P();
+    int L     = frame.L();
+    int P     = frame.P();
+    int q     = frame.set.quarters();
+    int beats = line_beats(q);
     plan.delete();
     due_at.delete();
-    plan_end = start + longint'(L - 1) * P + SLOT_BEATS - 1;
+    plan_end = start + longint'(L - 1) * P + beats - 1;
 
     // Cadence
     for (int t = 0; t < L; t++) begin
-      for (int k = frame.set.is_tail(t) ? TAIL_START : 0; k < SLOT_BEATS; k++) begin
+      for (int k = frame.set.is_tail(t) ? tail_beat(q) : 0; k < beats; k++) begin
         dmg_tb_beat_t beat;
         beat.extra   = 0;
         beat.junk    = 0;
         beat.sof     = t == 0 && k == 0;
         beat.new_set = beat.sof && frame.new_set;
-        beat.last    = t == L - 1 && k == SLOT_BEATS - 1;
+        beat.last    = t == L - 1 && k == beats - 1;
         beat.t       = t;
         beat.k       = k;
         plan[start + longint'(t) * P + k] = beat;
@@ -229,9 +238,9 @@ class dmg_tb_line_driver;
         ERR_TAIL_EARLY:     plan[cycle] = beat;
         ERR_SOF_INSIDE:     if (plan.exists(cycle)) plan[cycle].sof = 1;
         ERR_TLAST_EARLY:    if (plan.exists(cycle)) plan[cycle].last = 1;
-        ERR_TLAST_MISSING:  plan[start + longint'(L - 1) * P + SLOT_BEATS - 1].last = 0;
+        ERR_TLAST_MISSING:  plan[start + longint'(L - 1) * P + beats - 1].last = 0;
         ERR_LATE_LAST_BEAT: begin
-          longint from = start + longint'(L - 1) * P + SLOT_BEATS - 1;
+          longint from = start + longint'(L - 1) * P + beats - 1;
           longint to   = start + longint'(L - 1) * P + error.beat;
           beat       = plan[from];
           beat.extra = 1;
@@ -277,15 +286,17 @@ class dmg_tb_line_driver;
 
   // Errors on the cadence of an accepted frame, one per cycle at most
   function void count_accepted(dmg_tb_frame frame, longint start);
-    int L = frame.L();
-    int P = frame.P();
+    int L     = frame.L();
+    int P     = frame.P();
+    int q     = frame.set.quarters();
+    int beats = line_beats(q);
     for (int t = 0; t < L; t++) begin
-      for (int k = frame.set.is_tail(t) ? TAIL_START : 0; k < SLOT_BEATS; k++) begin
+      for (int k = frame.set.is_tail(t) ? tail_beat(q) : 0; k < beats; k++) begin
         longint cycle = start + longint'(t) * P + k;
         bit     wrong;
         if (!plan.exists(cycle) || plan[cycle].extra) wrong = 1;
         else wrong = plan[cycle].sof != (t == 0 && k == 0) ||
-                     plan[cycle].last != (t == L - 1 && k == SLOT_BEATS - 1);
+                     plan[cycle].last != (t == L - 1 && k == beats - 1);
         if (wrong) begin
           frame.cadence++;
           frame.records[t].flag = 1;
@@ -354,8 +365,9 @@ class dmg_tb_line_driver;
     if (beat.junk) begin
       data = junk();
     end else begin
-      int first = beat.t * BITS + beat.k * LANES;
-      for (int i = 0; i < LANES; i++) data[6 * i +: 6] = 6'(current.llr[first + i]);
+      int first = beat.t * BITS;
+      int q     = current.set.quarters();
+      for (int i = 0; i < LANES; i++) data[6 * i +: 6] = 6'(current.llr[first + beat_bit(beat.k, q, i)]);
     end
     vif.drv_cb.tvalid <= 1'b1;
     vif.drv_cb.tdata  <= data;

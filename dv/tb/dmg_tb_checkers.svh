@@ -102,7 +102,7 @@ class dmg_tb_coverage;
 
   covergroup cg_code with function sample(int code);
     cp_code: coverpoint code {
-      bins values[] = {[0:8]};
+      bins values[] = {[0:11]};
       bins none     = {15};
     }
   endgroup
@@ -179,7 +179,41 @@ class dmg_tb_coverage;
     change_by_adjacent: cross cp_change, cp_adjacent;
   endgroup
 
+  // Circulant size of every frame the decoder accepts, by period
+  covergroup cg_z with function sample(int q, int p);
+    cp_q: coverpoint q {
+      bins values[] = {[1:4]};
+    }
+    cp_p: coverpoint p {
+      bins least  = {8};
+      bins short_ = {[9:15]};
+      bins full   = {16};
+      bins long_  = {[17:255]};
+    }
+    q_by_p: cross cp_q, cp_p;
+  endgroup
+
+  // A Z change between two frames of the decoder or the encoder
+  covergroup cg_z_change with function sample(int side, bit up, bit back_to_back);
+    cp_side: coverpoint side {
+      bins decoder = {0};
+      bins encoder = {1};
+    }
+    cp_up: coverpoint up {
+      bins down = {0};
+      bins up   = {1};
+    }
+    cp_adjacent: coverpoint back_to_back {
+      bins gap          = {0};
+      bins back_to_back = {1};
+    }
+    side_by_up:     cross cp_side, cp_up;
+    up_by_adjacent: cross cp_up, cp_adjacent;
+  endgroup
+
   function new();
+    cg_z        = new();
+    cg_z_change = new();
     cg_j        = new();
     cg_j_edge   = new();
     cg_j_change = new();
@@ -215,6 +249,10 @@ class dmg_tb_coverage;
     if (from != to) cg_j_change.sample(side, 10 * from + to, back_to_back);
   endfunction
 
+  function void sample_z_change(int side, int from, int to, bit back_to_back);
+    if (from != to) cg_z_change.sample(side, to > from, back_to_back);
+  endfunction
+
   function void sample_error(error_kind_e kind);
     cg_error.sample(int'(kind));
   endfunction
@@ -234,6 +272,8 @@ class dmg_tb_coverage;
              cg_output.get_coverage(), cg_reset.get_coverage(), cg_code.get_coverage());
     $display("coverage: protographs %0.1f%%, frame edges %0.1f%%, protograph changes %0.1f%%",
              cg_j.get_coverage(), cg_j_edge.get_coverage(), cg_j_change.get_coverage());
+    $display("coverage: circulant sizes %0.1f%%, circulant size changes %0.1f%%", cg_z.get_coverage(),
+             cg_z_change.get_coverage());
     if (VARIANT_A)
       $display("coverage: information pauses %0.1f%%, information frames %0.1f%%", cg_pause.get_coverage(),
                cg_info.get_coverage());
@@ -325,7 +365,8 @@ class dmg_tb_latency;
       emitted++;
       emitted_since_clear++;
       beat   = 0;
-      length = running.tail ? OUT_TAIL : OUT_BEATS;
+      length = running.tail ? out_tail_beats(running.Q) : out_beats(running.Q);
+      out.quarters = 3'(running.Q);
       delay  = cycle - running.reference;
       if (latency_min < 0 || delay < latency_min) latency_min = delay;
       if (delay > latency_max) latency_max = delay;

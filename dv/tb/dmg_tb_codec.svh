@@ -53,11 +53,16 @@ class dmg_tb_info_frame;
     foreach (info[p]) begin
       info[p] = '0;
       case (kind)
-        INFO_WALKING: info[p][(p + offset) % M] = 1'b1;
-        INFO_RANDOM:  for (int k = 0; k < M; k += 32) info[p][k +: 32] = $urandom();
+        INFO_WALKING: info[p][(p + offset) % set.Z] = 1'b1;
+        INFO_RANDOM:  for (int k = 0; k < set.Z; k++) info[p][k] = 1'($urandom());
         default: ;
       endcase
     end
+  endfunction
+
+  // Information beats of a position, Q of the frame's set
+  function int beats();
+    return set.quarters();
   endfunction
 
   function int info_positions();
@@ -68,15 +73,19 @@ class dmg_tb_info_frame;
     return early_position >= 0 && (p > early_position || (p == early_position && b > early_beat));
   endfunction
 
-  // Cutoff of position p, from the start seen on the coded output
+  // Cutoff of position p in slot s, cycle P - 2 of slot s - 2, from the start
+  // seen on the coded output. Slot s - 2 of position 1 lies before the start,
+  // on the previous frame's grid, and its cycle P - 2 is still two cycles
+  // before the start whatever that P was. Position 0 is present by the start.
   function longint cutoff(int p);
-    return sof + longint'(p) * set.P - 2;
+    if (p == 0) return sof - 2;
+    return sof + longint'(p - 1) * set.P - 2;
   endfunction
 
   // Beats accepted by their cutoff keep their place, the rest are zero
   function column_t used(int p);
     column_t column = '0;
-    for (int b = 0; b < INFO_BEATS; b++)
+    for (int b = 0; b < beats(); b++)
       if (accepted[p][b] >= 0 && accepted[p][b] <= cutoff(p))
         column[b * HARD_LANES +: HARD_LANES] = info[p][b * HARD_LANES +: HARD_LANES];
     return column;
@@ -87,8 +96,11 @@ class dmg_tb_info_frame;
   function int late_beats();
     int count = 0;
     foreach (accepted[p, b]) begin
-      bit taken  = accepted[p][b] >= 0 && accepted[p][b] <= cutoff(p);
-      bit filled = ends_early(p, b) && accepted[early_position][early_beat] >= 0 &&
+      bit taken;
+      bit filled;
+      if (b >= beats()) continue;
+      taken  = accepted[p][b] >= 0 && accepted[p][b] <= cutoff(p);
+      filled = ends_early(p, b) && accepted[early_position][early_beat] >= 0 &&
                    accepted[early_position][early_beat] <= cutoff(p);
       if (!taken && !filled) count++;
     end
@@ -100,7 +112,8 @@ class dmg_tb_info_frame;
   endfunction
 
   function int beats_due();
-    return (set.L - set.tails()) * SLOT_BEATS + set.tails() * (SLOT_BEATS - TAIL_START);
+    int q = set.quarters();
+    return (set.L - set.tails()) * line_beats(q) + set.tails() * (line_beats(q) - tail_beat(q));
   endfunction
 
   function string describe();
@@ -247,7 +260,7 @@ class dmg_tb_info_driver;
     end else begin
       data = current.info[position][beat * HARD_LANES +: HARD_LANES];
       last = (current.early_position == position && current.early_beat == beat) ||
-             (current.extra_beats < 0 && position == current.info_positions() - 1 && beat == INFO_BEATS - 1);
+             (current.extra_beats < 0 && position == current.info_positions() - 1 && beat == current.beats() - 1);
     end
     valid = 1;
     vif.drv_cb.tvalid <= 1'b1;
@@ -283,13 +296,13 @@ class dmg_tb_info_driver;
       finish_frame();
       return;
     end
-    if (position == current.info_positions() - 1 && beat == INFO_BEATS - 1) begin
+    if (position == current.info_positions() - 1 && beat == current.beats() - 1) begin
       if (current.extra_beats > 0) extra = current.extra_beats;
       else finish_frame();
       return;
     end
     beat++;
-    if (beat == INFO_BEATS) begin
+    if (beat == current.beats()) begin
       beat = 0;
       position++;
     end
@@ -376,6 +389,7 @@ class dmg_tb_coded_monitor;
     longint         relative;
     int             t;
     int             k;
+    int             q;
 
     if (!valid) return;
     if (user[0]) start(cycle, user[1]);
@@ -387,19 +401,20 @@ class dmg_tb_coded_monitor;
     relative = cycle - running.sof;
     t        = int'(relative / running.set.P);
     k        = int'(relative % running.set.P);
-    if (t >= running.set.L || k >= SLOT_BEATS || (running.set.is_tail(t) && k < TAIL_START)) begin
+    q        = running.set.quarters();
+    if (t >= running.set.L || k >= line_beats(q) || (running.set.is_tail(t) && k < tail_beat(q))) begin
       dmg_tb_log::fail($sformatf("%s: coded beat off the cadence at position %0d cycle %0d of its slot",
                                  running.describe(), t, k));
       return;
     end
-    dmg_tb_log::check(last == (t == running.set.L - 1 && k == SLOT_BEATS - 1),
+    dmg_tb_log::check(last == (t == running.set.L - 1 && k == line_beats(q) - 1),
                       $sformatf("%s: coded TLAST %0b on position %0d beat %0d", running.describe(), last, t, k));
     dmg_tb_log::check(user[1] == 1'b0 || user[0],
                       $sformatf("%s: new-set bit without start of frame", running.describe()));
-    running.word[t][k * LANES +: LANES] = data;
+    running.word[t][beat_bit(k, q, 0) +: LANES] = data;
     running.beats_seen++;
     if (loop && running.line != null) feed(running, t, k, data);
-    if (t == running.set.L - 1 && k == SLOT_BEATS - 1) finish(running);
+    if (t == running.set.L - 1 && k == line_beats(q) - 1) finish(running);
   endfunction
 
   function void start(longint cycle, bit new_set);
@@ -437,8 +452,10 @@ class dmg_tb_coded_monitor;
     end else begin
       gap    = frame.sof - previous.sof;
       period = previous.set.P;
-      if (coverage != null)
+      if (coverage != null) begin
         coverage.sample_change(1, previous.set.J, frame.set.J, gap == longint'(previous.set.L) * period);
+        coverage.sample_z_change(1, previous.set.Z, frame.set.Z, gap == longint'(previous.set.L) * period);
+      end
       least  = longint'(previous.set.L) * period;
       if (!frame.set.same_grid(previous.set)) least = longint'(previous.set.L - 1 + W_MAX + 4) * period;
     end
@@ -511,7 +528,7 @@ class dmg_tb_coded_monitor;
   endfunction
 
   function void feed(dmg_tb_info_frame frame, int t, int k, bit [LANES-1:0] data);
-    int first = t * BITS + k * LANES;
+    int first = t * BITS + beat_bit(k, frame.set.quarters(), 0);
     for (int i = 0; i < LANES; i++)
       frame.line.llr[first + i] = dmg_tb_stimulus::signed_value(magnitude[first + i], data[i]);
   endfunction
@@ -569,7 +586,12 @@ class dmg_tb_hard_monitor;
   function void step();
     bit [OUT_WIDTH-1:0] data = vif.tdata;
     bit [3:0]           user = vif.tuser;
-    if (vif.tvalid !== 1'b1) return;
+
+    // Positions are apart by at least 3Q idle cycles, so an idle cycle ends one
+    if (vif.tvalid !== 1'b1) begin
+      beat = 0;
+      return;
+    end
     if (user[0] && beat == 0) begin
       running  = null;
       position = 0;
@@ -588,7 +610,7 @@ class dmg_tb_hard_monitor;
       if (!user[1] && position < running.info_positions()) compare(data);
     end
     beat++;
-    if (beat == OUT_BEATS) begin
+    if (beat == (running != null ? out_beats(running.set.quarters()) : out_beats(vif.quarters))) begin
       beat = 0;
       position++;
       if (running != null && position == running.set.L) begin

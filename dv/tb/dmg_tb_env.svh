@@ -21,6 +21,7 @@ class dmg_tb_env;
   dmg_tb_set                       applied;
   dmg_tb_set                       shadow;
   int                              dec_code = STATUS_NONE;
+  int                              shadow_z = M;
 
   function new(virtual dmg_ctl_if ctl, virtual dmg_line_if #(LANES) line_if,
                virtual dmg_apb_if apb_if, virtual dmg_out_if #(OUT_WIDTH) out_if);
@@ -89,6 +90,7 @@ class dmg_tb_env;
     applied            = new();
     shadow             = new();
     dec_code           = STATUS_NONE;
+    shadow_z           = M;
     dmg_tb_log::setting = applied.describe();
     repeat (count) @(ctl.drv_cb);
     ctl.rst_n <= 1'b1;
@@ -142,6 +144,10 @@ class dmg_tb_env;
     write(REG_CFG_L, 32'(set.L));
     write(REG_CFG_T, 32'(set.T));
     write(REG_CFG_J, 32'(set.J));
+    // CFG_Z is written only when it changes, so that sets at Z = M make exactly
+    // the accesses of a build without it
+    if (set.Z != shadow_z) write(REG_CFG_Z, 32'(set.Z));
+    shadow_z = set.Z;
     for (int n = 0; n < TABLE_ENTRIES; n++) write(REG_TABLE + 12'(4 * n), 32'(set.entry(n)));
     if (apply) begin
       apply_dec();

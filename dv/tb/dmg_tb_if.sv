@@ -72,6 +72,9 @@ interface dmg_out_if #(
   logic [WIDTH-1:0] tdata;
   logic [3:0]       tuser;
   logic             tlast;
+
+  // Quarters of the position being sent, written by the latency checker
+  logic [2:0]       quarters = 3'd4;
 endinterface
 
 // -----------------------------------------------------------------------------

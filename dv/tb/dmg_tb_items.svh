@@ -34,12 +34,18 @@ endclass
 // Configuration set
 // -----------------------------------------------------------------------------
 class dmg_tb_set;
+  // Random tests set z_random to draw Z, every other set runs at Z = M
+  static bit        z_random;
+
   rand int          W;
   rand int          I;
   rand int          P;
   rand int          L;
   rand int          T;
   rand int          J;
+  rand int          Q;
+  int               Z;
+  bit               draw_z;
   table_kind_e      kind;
   bit               draw_kind = 1;
   int               shift[T_MAX][DL][COLS];
@@ -47,60 +53,86 @@ class dmg_tb_set;
   constraint c_range {
     W inside {[4:W_MAX]};
     I inside {[1:I_MAX]};
-    P inside {[16:255]};
+    P inside {[P_LEAST:255]};
     L inside {[16:512]};
     T inside {[1:T_MAX]};
     J inside {[J_LEAST:DL]};
+    Q inside {[1:QUARTERS]};
   }
 
   constraint c_fit {
     (I - 1) * ((W > D) ? W : D) + W <= P;
     (I - 1) * ((W > D) ? W : D) + D <= P - 1;
+    4 * Q <= P;
+  }
+
+  constraint c_z {
+    !draw_z -> Q == QUARTERS;
   }
 
   function new();
-    W = 8;
-    I = 2;
-    P = 16;
-    L = 64;
-    T = SHIPPED_T;
-    J = DL;
+    W      = 8;
+    I      = 2;
+    P      = 16;
+    L      = 64;
+    T      = SHIPPED_T;
+    J      = DL;
+    Q      = QUARTERS;
+    Z      = M;
+    draw_z = z_random;
     fill(TABLE_SHIPPED);
   endfunction
 
   // Table kind drawn outside the solver, six random tables to one of each corner
   function void post_randomize();
     int draw = pick(0, 9);
+    Z = Q * QUARTER;
     if (draw_kind) kind = draw < 6 ? TABLE_RANDOM : table_kind_e'(draw - 5);
     fill(kind);
   endfunction
 
-  // Table corners
+  // Circulant size, the table refilled below it
+  function void set_z(int z);
+    Z = z;
+    Q = z / QUARTER;
+    fill(kind);
+  endfunction
+
+  function bit in_use(int e, int j);
+    return e < T && j < J;
+  endfunction
+
+  // Table corners. Entries in use stay below Z. Below Z = M the shipped and
+  // recommended tables are taken modulo Z, and a random table leaves its
+  // unused entries anywhere below M.
   function void fill(table_kind_e table_kind);
-    int same = pick(0, M - 1);
+    int same = pick(0, Z - 1);
     kind = table_kind;
     foreach (shift[e, j, c]) begin
       case (table_kind)
-        TABLE_ZERO:    shift[e][j][c] = 0;
-        TABLE_TOP:     shift[e][j][c] = M - 1;
-        TABLE_EQUAL:   shift[e][j][c] = same;
-        TABLE_SHIPPED: shift[e][j][c] = int'(SHIPPED_TABLE[e][j][c]);
-        TABLE_RECOMMENDED: shift[e][j][c] = int'(RECOMMENDED_J3_TABLE[e][j][c]);
-        default:       shift[e][j][c] = pick(0, M - 1);
+        TABLE_ZERO:        shift[e][j][c] = 0;
+        TABLE_TOP:         shift[e][j][c] = Z - 1;
+        TABLE_EQUAL:       shift[e][j][c] = same;
+        TABLE_SHIPPED:     shift[e][j][c] = int'(SHIPPED_TABLE[e][j][c]) % Z;
+        TABLE_RECOMMENDED: shift[e][j][c] = int'(RECOMMENDED_J3_TABLE[e][j][c]) % Z;
+        default:           shift[e][j][c] = in_use(e, j) ? pick(0, Z - 1) : pick(0, M - 1);
       endcase
     end
   endfunction
 
   function dmg_tb_set copy();
     dmg_tb_set other = new();
-    other.W     = W;
-    other.I     = I;
-    other.P     = P;
-    other.L     = L;
-    other.T     = T;
-    other.J     = J;
-    other.kind  = kind;
-    other.shift = shift;
+    other.W      = W;
+    other.I      = I;
+    other.P      = P;
+    other.L      = L;
+    other.T      = T;
+    other.J      = J;
+    other.Q      = Q;
+    other.Z      = Z;
+    other.draw_z = draw_z;
+    other.kind   = kind;
+    other.shift  = shift;
     return other;
   endfunction
 
@@ -113,12 +145,18 @@ class dmg_tb_set;
     int spacing = W > D ? W : D;
     if (W < 4 || W > 8) return STATUS_W_RANGE;
     if (I < 1 || I > 8) return STATUS_I_RANGE;
-    if (P < 16 || P > 255) return STATUS_P_RANGE;
+    if (P < P_LEAST || P > 255) return STATUS_P_RANGE;
     if (L < 16 || L > 512) return STATUS_L_RANGE;
     if (T < 1 || T > 4) return STATUS_T_RANGE;
     if ((I - 1) * spacing + W > P) return STATUS_FIT_SLOT;
     if ((I - 1) * spacing + D > P - 1) return STATUS_FIT_WB;
     if (J < J_LEAST || J > DL) return STATUS_J_RANGE;
+    if (Z < QUARTER || Z > M || Z % QUARTER != 0) return STATUS_Z_RANGE;
+    for (int e = 0; e < T; e++)
+      for (int j = 0; j < J; j++)
+        for (int c = 0; c < COLS; c++)
+          if (shift[e][j][c] >= Z) return STATUS_SHIFT_RANGE;
+    if (4 * (Z / QUARTER) > P) return STATUS_FIT_BEATS;
     return STATUS_OK;
   endfunction
 
@@ -129,6 +167,11 @@ class dmg_tb_set;
 
   function bit is_tail(int t);
     return t >= L - tails();
+  endfunction
+
+  // Quarters of the circulant, Q = 4Z/M
+  function int quarters();
+    return Z / QUARTER;
   endfunction
 
   // Recommended (3,6) table of the build's M and its period
@@ -154,7 +197,7 @@ class dmg_tb_set;
   endfunction
 
   function bit [31:0] active_length();
-    return 32'(L & 'h3FF);
+    return 32'(L & 'h3FF) | ((32'(Z) & CFG_Z_MASK) << 16);
   endfunction
 
   function dmg_cfg model_cfg();
@@ -165,12 +208,14 @@ class dmg_tb_set;
     cfg.L     = L;
     cfg.T     = T;
     cfg.J     = J;
+    cfg.Z     = Z;
     cfg.shift = shift;
     return cfg;
   endfunction
 
   function string describe();
-    return $sformatf("W=%0d I=%0d P=%0d L=%0d T=%0d J=%0d table=%s", W, I, P, L, T, J, kind.name());
+    return $sformatf("W=%0d I=%0d P=%0d L=%0d T=%0d J=%0d Z=%0d table=%s", W, I, P, L, T, J, Z,
+                     kind.name());
   endfunction
 endclass
 
@@ -201,6 +246,7 @@ class dmg_tb_record;
   int     W;
   int     P;
   int     J;
+  int     Q;
   bit     tail;
   bit     flag;
   longint reference;
@@ -210,8 +256,8 @@ class dmg_tb_record;
   endfunction
 
   function string describe();
-    return $sformatf("frame %0d position %0d of %0d (W=%0d P=%0d J=%0d, reference cycle %0d)",
-                     frame, t, L, W, P, J, reference);
+    return $sformatf("frame %0d position %0d of %0d (W=%0d P=%0d J=%0d Z=%0d, reference cycle %0d)",
+                     frame, t, L, W, P, J, Q * QUARTER, reference);
   endfunction
 endclass
 
@@ -403,9 +449,10 @@ class dmg_tb_stimulus;
   function void codeword(dmg_tb_set set, output position_t word[]);
     column_t info[] = new[set.L - set.tails()];
     foreach (info[t]) begin
-      for (int k = 0; k < M; k += 32) begin
+      info[t] = '0;
+      for (int k = 0; k < set.Z; k += 32) begin
         bit [31:0] bits = $urandom();
-        for (int b = 0; b < 32 && k + b < M; b++) info[t][k + b] = bits[b];
+        for (int b = 0; b < 32 && k + b < set.Z; b++) info[t][k + b] = bits[b];
       end
     end
     dmg_code::encode(set.model_cfg(), info, word);

@@ -17,8 +17,13 @@ package dmg_tb_pkg;
   // ---------------------------------------------------------------------------
   // Streams
   // ---------------------------------------------------------------------------
+  // Beat counts at Z = M. A frame of Q quarters (Q = 4Z/M) takes 4Q line
+  // beats per position, and a tail position starts at beat 2Q.
   localparam int SLOT_BEATS  = 16;
   localparam int TAIL_START  = 8;
+  localparam int QUARTERS    = 4;
+  localparam int QUARTER     = M / 4;
+  localparam int P_LEAST     = 8;
   localparam int HARD_LANES  = M / 4;
   localparam int SOFT_WIDTH  = 8 * LANES;
   localparam int LINE_WIDTH  = 6 * LANES;
@@ -40,6 +45,30 @@ package dmg_tb_pkg;
   localparam int OUT_BEATS   = 16;
   localparam int OUT_TAIL    = 8;
 `endif
+
+  // Beats of a position at Q quarters
+  function automatic int line_beats(int q);
+    return 4 * q;
+  endfunction
+
+  function automatic int tail_beat(int q);
+    return 2 * q;
+  endfunction
+
+  function automatic int out_beats(int q);
+    return VARIANT_A ? q : 4 * q;
+  endfunction
+
+  function automatic int out_tail_beats(int q);
+    return VARIANT_A ? q : 2 * q;
+  endfunction
+
+  // Bit of a position word (column c at c * M) carried by lane i of line
+  // beat k, the information column on beats 0 to 2Q-1
+  function automatic int beat_bit(int k, int q, int i);
+    int column = k >= 2 * q ? 1 : 0;
+    return column * M + (k - column * 2 * q) * LANES + i;
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Register map
@@ -72,10 +101,12 @@ package dmg_tb_pkg;
   localparam bit [11:0] REG_TABLE           = 12'h100;
 
   localparam bit [11:0] REG_CFG_J           = 12'h034;
+  localparam bit [11:0] REG_CFG_Z           = 12'h038;
+  localparam bit [31:0] CFG_Z_MASK          = 32'((2 * M) - 1);
 
   localparam int        TABLE_ENTRIES       = 32;
   localparam bit [31:0] ID_EXPECTED         = 32'h444D_4701;
-  localparam bit [31:0] VERSION_EXPECTED    = 32'h0000_0101;
+  localparam bit [31:0] VERSION_EXPECTED    = 32'h0000_0102;
 
   // DEC_ACTIVE and ENC_ACTIVE fields
   localparam bit [31:0] ACTIVE_MASK         = 32'h00FF_77FF;
@@ -104,6 +135,9 @@ package dmg_tb_pkg;
   localparam int        STATUS_FIT_SLOT     = 6;
   localparam int        STATUS_FIT_WB       = 7;
   localparam int        STATUS_J_RANGE      = 8;
+  localparam int        STATUS_Z_RANGE      = 9;
+  localparam int        STATUS_SHIFT_RANGE  = 10;
+  localparam int        STATUS_FIT_BEATS    = 11;
   localparam int        STATUS_NONE         = 15;
 
   // ---------------------------------------------------------------------------
@@ -202,5 +236,6 @@ package dmg_tb_pkg;
   `include "dmg_tb_tests_codec.svh"
   `include "dmg_tb_tests_tables.svh"
   `include "dmg_tb_tests_j.svh"
+  `include "dmg_tb_tests_z.svh"
 
 endpackage

@@ -176,17 +176,17 @@ class dmg_t_codec_tlast extends dmg_tb_codec_test;
     // A late beat inside the frame, and one in the last position
     one = info_frame(set);
     one.late_position = pick(1, last_position - 1);
-    one.late_beat     = pick(0, INFO_BEATS - 1);
+    one.late_beat     = pick(0, one.beats() - 1);
     codec.driver.send(one);
     one = info_frame(set, INFO_WALKING, 3);
     one.late_position = last_position;
-    one.late_beat     = pick(0, INFO_BEATS - 1);
+    one.late_beat     = pick(0, one.beats() - 1);
     codec.driver.send(one);
 
     // Early TLAST, on the first beat of a frame too
     one = info_frame(set);
     one.early_position = pick(1, last_position - 1);
-    one.early_beat     = pick(0, INFO_BEATS - 1);
+    one.early_beat     = pick(0, one.beats() - 1);
     codec.driver.send(one);
     one = info_frame(set, INFO_WALKING, 5);
     one.early_position = 0;
@@ -204,7 +204,7 @@ class dmg_t_codec_tlast extends dmg_tb_codec_test;
     // An early TLAST on a late beat is still honoured
     one = info_frame(set);
     one.late_position  = pick(1, last_position - 1);
-    one.late_beat      = pick(0, INFO_BEATS - 2);
+    one.late_beat      = pick(0, one.beats() - 2);
     one.early_position = one.late_position;
     one.early_beat     = one.late_beat;
     codec.driver.send(one);
@@ -212,7 +212,7 @@ class dmg_t_codec_tlast extends dmg_tb_codec_test;
     // The due TLAST on a late beat
     one = info_frame(set);
     one.late_position = last_position;
-    one.late_beat     = INFO_BEATS - 1;
+    one.late_beat     = one.beats() - 1;
     codec.driver.send(one);
 
     codec.driver.send(info_frame(set, INFO_WALKING, 7));
@@ -294,7 +294,7 @@ class dmg_t_codec_reset extends dmg_tb_codec_test;
     // Reset in the middle of a late beat's wait and with a missing TLAST dropping
     one = info_frame(env.applied);
     one.late_position = pick(2, env.applied.L - env.applied.tails() - 1);
-    one.late_beat     = pick(0, INFO_BEATS - 1);
+    one.late_beat     = pick(0, one.beats() - 1);
     codec.driver.send(one);
     while (one.sof < 0 || now() <= one.cutoff(one.late_position)) env.cycles(1);
     env.cycles(pick(1, 30));
@@ -329,10 +329,10 @@ class dmg_t_codec_random extends dmg_tb_codec_test;
     int               last_position = set.L - set.tails() - 1;
     if (draw == 0) begin
       one.late_position = pick(1, last_position);
-      one.late_beat     = pick(0, INFO_BEATS - 1);
+      one.late_beat     = pick(0, one.beats() - 1);
     end else if (draw == 1) begin
       one.early_position = pick(0, last_position - 1);
-      one.early_beat     = pick(0, INFO_BEATS - 1);
+      one.early_beat     = pick(0, one.beats() - 1);
     end else if (draw == 2) begin
       one.extra_beats = pick(1, 8);
     end
@@ -444,7 +444,7 @@ class dmg_t_codec_regs extends dmg_tb_codec_test;
     dmg_tb_info_frame after     = info_frame(next, INFO_RANDOM, 0, 0);
     longint           take_at;
     truncated.early_position = 0;
-    truncated.early_beat     = INFO_BEATS - 1;
+    truncated.early_beat     = truncated.beats() - 1;
     first.lead_most          = 0;
     truncated.lead_most      = 0;
     racer.lead_most          = 0;
@@ -501,7 +501,7 @@ class dmg_t_codec_regs extends dmg_tb_codec_test;
       case (codes[k])
         STATUS_W_RANGE:  bad.W = pick(0, 1) ? 3 : 9;
         STATUS_I_RANGE:  bad.I = pick(0, 1) ? 0 : 9;
-        STATUS_P_RANGE:  bad.P = 15;
+        STATUS_P_RANGE:  bad.P = pick(0, 1) ? 7 : 0;
         STATUS_L_RANGE:  bad.L = pick(0, 1) ? 15 : 513;
         STATUS_T_RANGE:  bad.T = pick(0, 1) ? 0 : 5;
         STATUS_FIT_SLOT: begin bad.W = 8; bad.I = 3; bad.P = 16; end

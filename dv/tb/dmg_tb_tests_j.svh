@@ -253,7 +253,7 @@ class dmg_t_j_tails extends dmg_tb_j_test;
     env.send(frame(long_set, env.any_data()));
     env.took(long_set);
     env.wait_quiet();
-    env.expect_reg(REG_DEC_ACTIVE_L, 512, '1, "L = 512 taken");
+    env.expect_reg(REG_DEC_ACTIVE_L, long_set.active_length(), '1, "L = 512 taken");
     env.check_counters("(3,6) tails at L = 512");
   endtask
 endclass
@@ -538,7 +538,7 @@ class dmg_t_j_regs extends dmg_tb_codec_test;
       case (rules[k])
         STATUS_W_RANGE:  bad.W = pick(0, 1) ? 3 : 9;
         STATUS_I_RANGE:  bad.I = pick(0, 1) ? 0 : 9;
-        STATUS_P_RANGE:  bad.P = 15;
+        STATUS_P_RANGE:  bad.P = pick(0, 1) ? 7 : 0;
         STATUS_L_RANGE:  bad.L = pick(0, 1) ? 15 : 513;
         STATUS_T_RANGE:  bad.T = pick(0, 1) ? 0 : 5;
         STATUS_FIT_SLOT: begin bad.W = 8; bad.I = 3; bad.P = 16; end
@@ -738,7 +738,7 @@ class dmg_t_codec_j_tails extends dmg_tb_codec_test;
     codec.driver.send(info_frame(set, INFO_WALKING, pick(0, M - 1), 10));
     one = info_frame(set);
     one.early_position = pick(1, last_position - 1);
-    one.early_beat     = pick(0, INFO_BEATS - 1);
+    one.early_beat     = pick(0, one.beats() - 1);
     codec.driver.send(one);
     one = info_frame(set);
     one.extra_beats = pick(1, 8);
@@ -746,11 +746,11 @@ class dmg_t_codec_j_tails extends dmg_tb_codec_test;
     if (!every_case) return;
     one = info_frame(set);
     one.early_position = last_position;
-    one.early_beat     = INFO_BEATS - 2;
+    one.early_beat     = one.beats() - 2;
     codec.driver.send(one);
     one = info_frame(set);
     one.late_position = last_position;
-    one.late_beat     = pick(0, INFO_BEATS - 1);
+    one.late_beat     = pick(0, one.beats() - 1);
     codec.driver.send(one);
     codec.driver.send(info_frame(set, INFO_RANDOM, 0, 25));
   endtask
@@ -806,6 +806,6 @@ function automatic dmg_tb_test make_j_test(string name, dmg_tb_env env);
     "t_j_regs":         begin regs         = new(env); return regs;         end
     "t_codec_j_change": begin codec_change = new(env); return codec_change; end
     "t_codec_j_tails":  begin codec_tails  = new(env); return codec_tails;  end
-    default:            return null;
+    default:            return make_z_test(name, env);
   endcase
 endfunction

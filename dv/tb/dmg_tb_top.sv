@@ -94,12 +94,13 @@ module dmg_tb_top;
     .BEATS      (OUT_BEATS),
     .TAIL_BEATS (OUT_TAIL)
   ) u_stream_check (
-    .clk    (clk),
-    .rst_n  (ctl_if.rst_n),
-    .tvalid (out_if.tvalid),
-    .tuser  (out_if.tuser),
-    .tlast  (out_if.tlast),
-    .irq    (ctl_if.irq)
+    .clk     (clk),
+    .rst_n   (ctl_if.rst_n),
+    .tvalid  (out_if.tvalid),
+    .tuser   (out_if.tuser),
+    .tlast   (out_if.tlast),
+    .irq     (ctl_if.irq),
+    .quarters(out_if.quarters)
   );
 
   // ---------------------------------------------------------------------------
@@ -115,6 +116,7 @@ module dmg_tb_top;
     if (!$value$plusargs("TEST=%s", name)) name = "t1_smoke";
     dmg_tb_log::test_name  = name;
     dmg_tb_log::fail_limit = dmg_tb_test::plusarg("MAX_FAILS", 1);
+    dmg_tb_set::z_random   = dmg_tb_test::plusarg("ZRANDOM", 0) != 0;
 
     env = new(ctl_if, line_if, apb_if, out_if);
 `ifdef DMG_VARIANT_A
