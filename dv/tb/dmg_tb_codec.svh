@@ -469,6 +469,13 @@ class dmg_tb_coded_monitor;
   // ---------------------------------------------------------------------------
   // Frame checks and dump
   // ---------------------------------------------------------------------------
+  // Information column of a coded position, bits 0 to Z - 1
+  static function column_t information(dmg_tb_info_frame frame, int p);
+    column_t column = '0;
+    for (int b = 0; b < frame.set.Z; b++) column[b] = frame.word[p][b];
+    return column;
+  endfunction
+
   function void finish(dmg_tb_info_frame frame);
     int        wrong = 0;
     string     first = "";
@@ -481,9 +488,9 @@ class dmg_tb_coded_monitor;
     // Information at its own place, late and zero-filled beats zero
     for (int p = 0; p < frame.info_positions(); p++) begin
       column_t expected = frame.used(p);
-      if (frame.word[p][M-1:0] != expected) begin
+      if (information(frame, p) != expected) begin
         if (wrong == 0)
-          for (int i = 0; i < M && first == ""; i++)
+          for (int i = 0; i < frame.set.Z && first == ""; i++)
             if (frame.word[p][i] != expected[i])
               first = $sformatf("position %0d bit %0d (information beat %0d lane %0d) expected %0d",
                                 p, i, i / HARD_LANES, i % HARD_LANES, expected[i]);
@@ -491,7 +498,7 @@ class dmg_tb_coded_monitor;
       end
     end
     for (int p = frame.info_positions(); p < frame.set.L; p++)
-      if (frame.word[p][M-1:0] != '0) wrong++;
+      if (information(frame, p) != '0) wrong++;
     info_errors += wrong;
     dmg_tb_log::check(wrong == 0, $sformatf("%s: %0d coded information columns differ from the information sent, first %s",
                                             frame.describe(), wrong, first));

@@ -63,11 +63,11 @@ package dmg_tb_pkg;
     return VARIANT_A ? q : 2 * q;
   endfunction
 
-  // Bit of a position word (column c at c * M) carried by lane i of line
-  // beat k, the information column on beats 0 to 2Q-1
+  // Bit of a position carried by lane i of line beat k. Bit b of a position
+  // is information bit b below Z and parity bit b - Z above, so the parity
+  // column starts on beat 2Q whatever Q is.
   function automatic int beat_bit(int k, int q, int i);
-    int column = k >= 2 * q ? 1 : 0;
-    return column * M + (k - column * 2 * q) * LANES + i;
+    return k * LANES + i;
   endfunction
 
   // ---------------------------------------------------------------------------
