@@ -182,9 +182,9 @@ class dmg_lb_env;
   endtask
 
   task shadow(bit tx, dmg_cfg set);
-    bit [11:0] addr[6] = '{REG_CFG_W, REG_CFG_I, REG_CFG_P, REG_CFG_L, REG_CFG_T, 12'(ADDR_CFG_J)};
-    int        value[6] = '{set.W, set.I, set.P, set.L, set.T, set.J};
-    for (int k = 0; k < 6; k++)
+    bit [11:0] addr[7] = '{REG_CFG_W, REG_CFG_I, REG_CFG_P, REG_CFG_L, REG_CFG_T, REG_CFG_J, REG_CFG_Z};
+    int        value[7] = '{set.W, set.I, set.P, set.L, set.T, set.J, set.Z};
+    for (int k = 0; k < 7; k++)
       if (tx) tx_write(addr[k], 32'(value[k]));
       else far_write(addr[k], 32'(value[k]));
     for (int n = 0; n < TABLE_ENTRIES; n++)

@@ -49,10 +49,17 @@ class dmg_lb_far_check;
     this.model     = model;
   endfunction
 
-  // Beats of one position at the far output
-  function int beats_of(bit tail);
-    if (variant_a) return INFO_BEATS;
-    return tail ? BEATS / 2 : BEATS;
+  // Beats of one position at the far output: Q hard-decision beats, or 4Q
+  // soft beats and 2Q for a tail position
+  function int beats_of(dmg_lb_frame frame, bit tail);
+    if (variant_a) return frame.Q();
+    return tail ? 2 * frame.Q() : 4 * frame.Q();
+  endfunction
+
+  // Quarters of the frame whose output beat is due in cycle, 0 without one
+  function int quarters_at(longint cycle);
+    if (!due.exists(cycle)) return 0;
+    return due[cycle].frame.Q();
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -65,8 +72,8 @@ class dmg_lb_far_check;
     by_far_sof[frame.far_sof] = frame;
     for (int t = 0; t < L; t++) begin
       bit     tail  = frame.tail(t);
-      longint first = frame.far_sof + longint'(t + W + 2) * P + (tail ? BEATS / 2 : 0);
-      int     count = beats_of(tail);
+      longint first = frame.far_sof + longint'(t + W + 2) * P + (tail ? 2 * frame.Q() : 0);
+      int     count = beats_of(frame, tail);
       for (int b = 0; b < count; b++) begin
         due_t entry;
         entry.frame = frame;
@@ -141,7 +148,7 @@ class dmg_lb_far_check;
     dmg_lb_frame frame    = entry.frame;
     int          L        = frame.L();
     bit          tail     = frame.tail(entry.t);
-    int          count    = beats_of(tail);
+    int          count    = beats_of(frame, tail);
     column_t     coded;
     bit          whole    = !frame.truncated;
     bit          exact    = whole && frame.clean;
@@ -177,7 +184,7 @@ class dmg_lb_far_check;
         bits++;
       end
     end else begin
-      if (entry.beat >= BEATS / 2) return;
+      if (entry.beat >= 2 * frame.Q()) return;
       for (int i = 0; i < LANES; i++) begin
         bit sent = coded[entry.beat * LANES + i];
         bit decision = data[8 * i + 7];
@@ -190,7 +197,7 @@ class dmg_lb_far_check;
     end
     if (wrong == 0) begin
       dmg_tb_log::passed++;
-      if ((variant_a && entry.beat == INFO_BEATS - 1) || (!variant_a && entry.beat == BEATS / 2 - 1))
+      if ((variant_a && entry.beat == frame.Q() - 1) || (!variant_a && entry.beat == 2 * frame.Q() - 1))
         frame.positions_compared++;
     end else begin
       dmg_tb_log::fail($sformatf("%s: %0d hard decisions differ from the information coded, first bit %0d",
@@ -201,9 +208,10 @@ class dmg_lb_far_check;
   // ---------------------------------------------------------------------------
   // Decisions of the whole frame
   // ---------------------------------------------------------------------------
-  // Variant B sends the information column in beats 0 to 7 and the parity
-  // column in beats 8 to 15, a tail position its parity beats alone. The
-  // information bits of a tail position are pinned to zero.
+  // Variant B sends the information column in beats 0 to 2Q-1 and the parity
+  // column in beats 2Q to 4Q-1, a tail position its parity beats alone. The
+  // information bits of a tail position are pinned to zero. A word holds the
+  // Z information bits and then the Z parity bits.
   function void record(due_t entry, logic [SOFT_WIDTH-1:0] data, logic unsat);
     dmg_lb_frame frame = entry.frame;
     bit          tail  = frame.tail(entry.t);
@@ -221,8 +229,8 @@ class dmg_lb_far_check;
       for (int i = 0; i < INFO_LANES; i++) frame.far_word[entry.t][entry.beat * INFO_LANES + i] = data[i] === 1'b1;
       return;
     end
-    base = tail ? M + entry.beat * LANES :
-           entry.beat < BEATS / 2 ? entry.beat * LANES : M + (entry.beat - BEATS / 2) * LANES;
+    base = tail ? frame.set.Z + entry.beat * LANES :
+           entry.beat < 2 * frame.Q() ? entry.beat * LANES : frame.set.Z + (entry.beat - 2 * frame.Q()) * LANES;
     for (int i = 0; i < LANES; i++) frame.far_word[entry.t][base + i] = data[8 * i + 7] === 1'b1;
   endfunction
 
@@ -230,7 +238,7 @@ class dmg_lb_far_check;
   // a far reset is left out.
   function void close_frame(dmg_lb_frame frame);
     int L         = frame.L();
-    int total     = frame.info_positions() * beats_of(0) + (L - frame.info_positions()) * beats_of(1);
+    int total     = frame.info_positions() * beats_of(frame, 0) + (L - frame.info_positions()) * beats_of(frame, 1);
     bit any_unsat = 0;
     int wrong     = 0;
     int first     = -1;
@@ -265,7 +273,7 @@ class dmg_lb_far_check;
     wrong = 0;
     first = -1;
     for (int t = 0; t < frame.info_positions(); t++) begin
-      if (frame.far_word[t][M-1:0] != frame.coded_column(t)) begin
+      if (!same_information(frame.far_word[t], frame.coded_column(t), frame.set.Z)) begin
         wrong++;
         if (first < 0) first = t;
       end
@@ -278,6 +286,13 @@ class dmg_lb_far_check;
     dmg_tb_log::passed++;
     frames_compared++;
     if (frame.magnitude <= 0) noise_compared++;
+  endfunction
+
+  // Bits 0 to Z-1 of a word against a column
+  function bit same_information(position_t word, column_t column, int z);
+    for (int b = 0; b < z; b++)
+      if (word[b] != column[b]) return 0;
+    return 1;
   endfunction
 
   // ---------------------------------------------------------------------------

@@ -25,6 +25,7 @@ class dmg_lb_frame;
   bit        started;
   bit        start_overdue;
   longint    sof_cycle      = -1;
+  longint    cutoff_zero    = -1;
   int        start_slot;
   position_t word[];
   bit        complete;
@@ -52,6 +53,16 @@ class dmg_lb_frame;
     return set.L;
   endfunction
 
+  // Information beats of a position, Q = 4Z/M of the frame's set
+  function int Q();
+    return set.Q();
+  endfunction
+
+  // Beats are numbered in frame order, Q to a position
+  function int index(int p, int b);
+    return p * Q() + b;
+  endfunction
+
   // Positions 0 to L-J carry information, the J-1 after them are tails
   function int info_positions();
     return set.L - set.J + 1;
@@ -64,28 +75,30 @@ class dmg_lb_frame;
   // ---------------------------------------------------------------------------
   // Information as the encoder must code it
   // ---------------------------------------------------------------------------
-  // Position p of a frame started at sof_cycle is cut off in cycle P - 2 of
-  // the slot before its own (Codec Specification 11.2).
+  // The cutoff of slot s is cycle P - 2 of slot s - 2 (Codec Specification
+  // 11.2). Position 0 is cut off on the grid before the frame's start, whose
+  // period the monitor records in cutoff_zero.
   function longint cutoff(int p);
-    return sof_cycle + longint'(p) * set.P - 2;
+    if (p == 0) return cutoff_zero;
+    return sof_cycle + longint'(p - 1) * set.P - 2;
   endfunction
 
   // A beat is used when it was accepted by its cutoff
   function bit used(int p, int b);
-    longint at = accept_cycle[p * INFO_BEATS + b];
+    longint at = accept_cycle[index(p, b)];
     return at >= 0 && at <= cutoff(p);
   endfunction
 
   // A beat that is neither used nor zero filled by an early TLAST before its cutoff
   function bit late(int p, int b);
     if (used(p, b)) return 0;
-    return !(last_index >= 0 && p * INFO_BEATS + b > last_index && fill_cycle <= cutoff(p));
+    return !(last_index >= 0 && index(p, b) > last_index && fill_cycle <= cutoff(p));
   endfunction
 
   function column_t coded_column(int t);
     column_t column = '0;
     if (tail(t)) return column;
-    for (int b = 0; b < INFO_BEATS; b++)
+    for (int b = 0; b < Q(); b++)
       if (used(t, b)) column[b * INFO_LANES +: INFO_LANES] = info[t][b * INFO_LANES +: INFO_LANES];
     return column;
   endfunction
@@ -98,7 +111,7 @@ class dmg_lb_frame;
   function int late_beats();
     int count = 0;
     for (int p = 0; p < info_positions(); p++)
-      for (int b = 0; b < INFO_BEATS; b++) count += late(p, b);
+      for (int b = 0; b < Q(); b++) count += late(p, b);
     return count;
   endfunction
 

@@ -43,7 +43,7 @@ class dmg_lb_monitor;
   endfunction
 
   function longint last_beat(dmg_lb_frame frame);
-    return frame.sof_cycle + longint'(frame.L() - 1) * frame.set.P + BEATS - 1;
+    return frame.sof_cycle + longint'(frame.L() - 1) * frame.set.P + 4 * frame.Q() - 1;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -89,10 +89,11 @@ class dmg_lb_monitor;
   // ---------------------------------------------------------------------------
   // Frame start
   // ---------------------------------------------------------------------------
-  // Position 0 must be present at the cutoff, two cycles before the slot
+  // Position 0 must be present at the cutoff of the slot, cycle P_E - 2 of
+  // the slot two before it, so P_E + 2 cycles before the slot starts
   function int earliest_slot(dmg_lb_frame frame);
     int     earliest = max_int(previous_last + 1, RESET_SLOTS);
-    longint need     = frame.position0_done + 2 - origin_cycle;
+    longint need     = frame.position0_done + period + 2 - origin_cycle;
     if (!frame.set.same_grid(previous_set)) earliest = max_int(earliest, previous_last + W_MAX + 4);
     if (need > 0) earliest = max_int(earliest, origin_slot + int'((need + period - 1) / period));
     return earliest;
@@ -135,6 +136,7 @@ class dmg_lb_monitor;
                       $sformatf("%s: start of frame TUSER bit 1 is %0b, expected %0b", frame.describe(),
                                 user[1], frame.new_set));
 
+    frame.cutoff_zero = cycle - period - 2;
     if (frame.set.P != period) begin
       origin_cycle = cycle;
       origin_slot  = slot;
@@ -164,7 +166,8 @@ class dmg_lb_monitor;
     int          p      = int'(offset / frame.set.P);
     int          k      = int'(offset % frame.set.P);
     int          L      = frame.L();
-    bit          due    = p < L && k < BEATS && (!frame.tail(p) || k >= BEATS / 2);
+    int          Q      = frame.Q();
+    bit          due    = p < L && k < 4 * Q && (!frame.tail(p) || k >= 2 * Q);
     bit          first  = p == 0 && k == 0;
 
     if (valid != due) begin
@@ -175,7 +178,7 @@ class dmg_lb_monitor;
     if (!valid) return;
     beats++;
     frame.word[p][k * LANES +: LANES] = data;
-    if (user != {frame.new_set && first, first} || last != (p == L - 1 && k == BEATS - 1))
+    if (user != {frame.new_set && first, first} || last != (p == L - 1 && k == 4 * Q - 1))
       dmg_tb_log::fail($sformatf("%s: position %0d beat %0d has TUSER %b TLAST %0b", frame.describe(),
                                  p, k, user, last));
   endfunction

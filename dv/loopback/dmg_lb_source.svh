@@ -5,8 +5,10 @@
 // By default the pauses inside a frame add up to at most P - 5 cycles per
 // position, so that no beat reaches the encoder late. With late_percent a
 // pause of P to 3P cycles may come before any beat after position 0, and the
-// TLAST plan of a frame may end it early or leave TLAST off. The coded
-// information then follows from the accept cycle of every beat (dmg_lb_frame).
+// TLAST plan of a frame may end it early or leave TLAST off. With
+// cutoff_percent the last beat of a position may be held back until one
+// cycle before, at or one cycle after its cutoff. The coded information then
+// follows from the accept cycle of every beat (dmg_lb_frame).
 class dmg_lb_source;
   typedef enum int {
     LAST_ON_TIME,
@@ -24,6 +26,7 @@ class dmg_lb_source;
   int                               gap_zero_percent = 30;
   int                               pause_percent    = 25;
   int                               late_percent     = 0;
+  int                               cutoff_percent   = 0;
   int                               magnitude        = -1;
   last_plan_e                       last_plans[$];
   bit                               random_last;
@@ -52,6 +55,13 @@ class dmg_lb_source;
   bit                               enc_en = 1;
   bit                               enc_en_next[$];
   longint                           enc_en_from[$];
+
+  // Beats held for their cutoff, and those accepted one cycle before, at and
+  // one cycle after it
+  bit                               aimed;
+  int                               aim_offset;
+  int                               aims;
+  int                               near_cutoff[3];
 
   // TLAST errors since the last transmitter reset
   int                               last_errors;
@@ -158,11 +168,16 @@ class dmg_lb_source;
       open               = 1;
       accepted.push_back(frame);
       if (last_plan == LAST_EARLY && early_index < 0)
-        early_index = pick(1, frame.info_positions() * INFO_BEATS - 2);
+        early_index = pick(1, frame.info_positions() * frame.Q() - 2);
     end
-    index = position * INFO_BEATS + beat;
+    index = frame.index(position, beat);
     frame.accept_cycle[index] = cycle;
-    if (position == 0 && beat == INFO_BEATS - 1) frame.position0_done = cycle;
+    if (position == 0 && beat == frame.Q() - 1) frame.position0_done = cycle;
+    if (aimed && beat == frame.Q() - 1 && frame.sof_cycle >= 0) begin
+      longint offset = cycle - frame.cutoff(position);
+      if (offset >= -1 && offset <= 1) near_cutoff[offset + 1]++;
+      aimed = 0;
+    end
 
     // Early TLAST: every later beat of the frame is zero filled
     if (index == early_index) begin
@@ -174,8 +189,8 @@ class dmg_lb_source;
       return;
     end
 
-    // Beat 3 of position L-J, with TLAST or followed by excess beats
-    if (position == frame.info_positions() - 1 && beat == INFO_BEATS - 1) begin
+    // Beat Q-1 of position L-J, with TLAST or followed by excess beats
+    if (position == frame.info_positions() - 1 && beat == frame.Q() - 1) begin
       if (last_plan == LAST_MISSING) begin
         frame.missing_last = 1;
         last_errors++;
@@ -187,7 +202,7 @@ class dmg_lb_source;
       return;
     end
 
-    if (beat == INFO_BEATS - 1) begin
+    if (beat == frame.Q() - 1) begin
       beat = 0;
       position++;
       new_column();
@@ -242,10 +257,26 @@ class dmg_lb_source;
       next_last = excess_left == 1;
       return;
     end
+    if (aim(cycle)) begin
+      next_valid = 0;
+      return;
+    end
     next_data = current.info[position][beat * INFO_LANES +: INFO_LANES];
-    next_last = position * INFO_BEATS + beat == early_index ||
-                (open && last_plan == LAST_ON_TIME && position == current.info_positions() - 1 &&
-                 beat == INFO_BEATS - 1);
+    next_last = open && (current.index(position, beat) == early_index ||
+                         (last_plan == LAST_ON_TIME && position == current.info_positions() - 1 &&
+                          beat == current.Q() - 1));
+    if (!open) next_last = early_index == 0;
+  endfunction
+
+  // Holds the last beat of an aimed position so that it is valid in the
+  // cycle its cutoff plus aim_offset, once the frame's grid is known
+  function bit aim(longint cycle);
+    longint target;
+    if (!aimed || !open || current.sof_cycle < 0 || position < 2 || beat != current.Q() - 1) return 0;
+    target = current.cutoff(position) + aim_offset;
+    if (target <= cycle + 1) return 0;
+    pause_left = int'(target - cycle - 2);
+    return 1;
   endfunction
 
   function void new_column();
@@ -254,6 +285,12 @@ class dmg_lb_source;
       for (int b = 0; b < 32 && k + b < M; b++) current.info[position][k + b] = bits[b];
     end
     budget = (current.set == null ? RESET_PERIOD : current.set.P) - 5;
+    aimed  = 0;
+    if (cutoff_percent > 0 && position >= 2 && pick(0, 99) < cutoff_percent) begin
+      aimed      = 1;
+      aim_offset = aims % 3 - 1;
+      aims++;
+    end
   endfunction
 
   function int pause();

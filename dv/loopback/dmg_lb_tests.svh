@@ -28,11 +28,13 @@ virtual class dmg_lb_test;
     join
   endtask
 
-  // A fitting set with a random table and J, P and L kept small for run
-  // time. +J and +L hold every drawn set to that protograph and length.
-  function dmg_cfg draw(int p_most = 40, int l_most = 40);
+  // A fitting set with a random table, Z and J, P and L kept small for run
+  // time. +J, +L and +Q hold every drawn set to that protograph, length and
+  // circulant size, and q does so for one draw.
+  function dmg_cfg draw(int p_most = 40, int l_most = 40, int q = 0);
     dmg_cfg set = new();
-    set.draw(p_most, 16, l_most);
+    if (q == 0) q = dmg_tb_test::plusarg("Q", 0);
+    set.draw(p_most, 16, l_most, q);
     set.L = dmg_tb_test::plusarg("L", set.L);
     if (dmg_tb_test::plusarg("J", 0) != 0) protograph(set, dmg_tb_test::plusarg("J", 0));
     return set;
@@ -499,6 +501,200 @@ class dmg_lb_j_change extends dmg_lb_test;
 endclass
 
 // -----------------------------------------------------------------------------
+// Set sequences on a gap-free link
+// -----------------------------------------------------------------------------
+// Both shadow sets are written ahead, APPLY_ENC follows the first beat of the
+// last frame of the old set, and APPLY_DEC follows that frame's start of
+// frame on the far line. A change that keeps W and P needs no idle decoder,
+// so its first frame must follow the last frame of the old set in the next
+// slot.
+virtual class dmg_lb_sequence_test extends dmg_lb_test;
+  int joined;
+  int alone;
+
+  function new(string name, dmg_lb_env env);
+    super.new(name, env);
+  endfunction
+
+  task run_sets(dmg_cfg sets[$], int per_set);
+    dmg_lb_frame first_new;
+    dmg_lb_frame last_old;
+
+    foreach (sets[k]) begin
+      dmg_tb_log::check(sets[k].code() == CODE_OK,
+                        $sformatf("stimulus: %s is refused with code %0d", sets[k].describe(), sets[k].code()));
+      env.budget += dmg_lb_env::cost(sets[k], per_set + 1, env.delay);
+    end
+    env.reset_both();
+    both(sets[0]);
+    env.send(per_set, 0);
+    if (sets.size() > 1) shadow_both(sets[1]);
+    for (int k = 1; k < sets.size(); k++) begin
+      while (env.source.all.size() < per_set * k ||
+             env.source.all[per_set * k - 1].first_accept < 0) @(env.tx_ctl.drv_cb);
+      env.tx_write(REG_COMMAND, 32'h2);
+      env.tx_sets.record(sets[k], env.tx_apb.last_access);
+      dmg_tb_log::note($sformatf("APPLY_ENC %s in cycle %0d", sets[k].describe(), env.tx_apb.last_access));
+      env.send(per_set, 0);
+      wait_new_set_frame(per_set * k, first_new, last_old);
+      while (last_old.far_sof < 0 || now() <= last_old.far_sof) @(env.tx_ctl.drv_cb);
+      env.far_write(REG_COMMAND, 32'h1);
+      dmg_tb_log::note($sformatf("APPLY_DEC %s in cycle %0d", sets[k].describe(), env.far_apb.last_access));
+      if (first_new.far_sof >= 0)
+        dmg_tb_log::check(env.far_apb.last_access <= first_new.far_sof,
+                          $sformatf("stimulus: APPLY_DEC of %s ended in cycle %0d, after its first frame reached the far line",
+                                    sets[k].describe(), env.far_apb.last_access));
+
+      while (!first_new.started) @(env.tx_ctl.drv_cb);
+      if (sets[k].same_grid(sets[k - 1])) begin
+        alone++;
+        if (first_new.start_slot == last_old.start_slot + last_old.L()) joined++;
+        else
+          dmg_tb_log::fail($sformatf("%s starts in encoder slot %0d, %s ended in slot %0d",
+                                     first_new.describe(), first_new.start_slot, last_old.describe(),
+                                     last_old.start_slot + last_old.L() - 1));
+      end
+      if (k + 1 < sets.size()) shadow_both(sets[k + 1]);
+    end
+    env.wait_quiet();
+    dmg_tb_log::note($sformatf("%0d changes that keep W and P, %0d of them back to back", alone, joined));
+  endtask
+
+  // Both shadow sets at once, each on its own bus
+  task shadow_both(dmg_cfg set);
+    fork
+      env.shadow(1, set);
+      env.shadow(0, set);
+    join
+  endtask
+
+  // A set of Q quarters with the fitting W and I of base and a new table, T, J and L
+  function dmg_cfg other_z(dmg_cfg base, int q, int l_most = 32);
+    dmg_cfg set = base.copy();
+    set.Z = q * M / 4;
+    set.L = pick(16, l_most);
+    set.L = dmg_tb_test::plusarg("L", set.L);
+    set.T = pick(1, T_MAX);
+    protograph(set, dmg_tb_test::plusarg("J", pick(3, 4)));
+    if (set.J == 4 || set.Z != M) foreach (set.shift[e, j, c]) set.shift[e][j][c] = pick(0, set.Z - 1);
+    return set;
+  endfunction
+
+  // Smallest P that fits W, I and Q
+  static function int least_p(dmg_cfg set);
+    int s = set.spacing();
+    return max_int(max_int(P_MIN, 4 * set.Q()), max_int((set.I - 1) * s + set.W, (set.I - 1) * s + D + 1));
+  endfunction
+endclass
+
+// -----------------------------------------------------------------------------
+// Every circulant size at P = 16 and at its smallest P
+// -----------------------------------------------------------------------------
+// Two sets for each Q = 1 to 4 in a random order: one at P = 16 and one at
+// the smallest P that fits its W, I and Q, that is max(8, 4Q) or the fit
+// rules. Frames of each set are checked against the model, the H check and
+// the information sent.
+class dmg_lb_z_sweep extends dmg_lb_sequence_test;
+  function new(dmg_lb_env env);
+    super.new("lb_z_sweep", env);
+  endfunction
+
+  task body();
+    dmg_cfg sets[$];
+    int     per_set = dmg_tb_test::plusarg("FRAMES", 2);
+
+    for (int q = 1; q <= 4; q++) begin
+      dmg_cfg set;
+      do set = draw(16, 24, q);
+      while (set.P != 16);
+      sets.push_back(set);
+      // An odd Q takes I = 1, so that P = max(8, 4Q) is met at least twice
+      set = draw(24, 24, q);
+      if (q % 2 == 1) set.I = 1;
+      set.P = least_p(set);
+      sets.push_back(set);
+    end
+    sets.shuffle();
+    foreach (sets[k]) dmg_tb_log::note($sformatf("set %0d: %s", k, sets[k].describe()));
+    run_sets(sets, per_set);
+    env.finish();
+  endtask
+endclass
+
+// -----------------------------------------------------------------------------
+// Frames of different Z back to back
+// -----------------------------------------------------------------------------
+// One W and P that fits Q = 4, and a new Z at every change, so that the far
+// window holds row blocks of two sizes. Every change must start in the slot
+// after the old set's last position, and no frame may be dropped.
+class dmg_lb_z_back_to_back extends dmg_lb_sequence_test;
+  function new(dmg_lb_env env);
+    super.new("lb_z_back_to_back", env);
+  endfunction
+
+  task body();
+    dmg_cfg sets[$];
+    dmg_cfg base;
+    int     changes = dmg_tb_test::plusarg("CHANGES", 7);
+    int     per_set = dmg_tb_test::plusarg("FRAMES", 1);
+    int     q = 4;
+
+    do base = draw(24, 24, 4);
+    while (base.P < 16);
+    sets.push_back(other_z(base, 4));
+    for (int k = 0; k < changes; k++) begin
+      int next;
+      do next = pick(1, 4);
+      while (next == q);
+      q = next;
+      sets.push_back(other_z(base, q));
+    end
+    run_sets(sets, per_set);
+    dmg_tb_log::check(joined == changes,
+                      $sformatf("%0d of %0d changes of Z alone were back to back", joined, changes));
+    env.finish();
+  endtask
+endclass
+
+// -----------------------------------------------------------------------------
+// Information beats at the encoder cutoff
+// -----------------------------------------------------------------------------
+// Random pauses, and the last beat of some positions held back until one
+// cycle before, at or one cycle after its cutoff, cycle P - 2 of the slot two
+// before its own. A beat at the cutoff is coded and one a cycle later is
+// late. The coded frames, CNT_ENC_LATE and the far decisions follow from the
+// accept cycles.
+class dmg_lb_cutoff extends dmg_lb_test;
+  function new(dmg_lb_env env);
+    super.new("lb_cutoff", env);
+  endfunction
+
+  task body();
+    dmg_cfg set    = draw(32, 32);
+    int     frames = dmg_tb_test::plusarg("FRAMES", 6);
+
+    env.budget += 2 * dmg_lb_env::cost(set, frames, env.delay);
+    env.reset_both();
+    both(set);
+    env.source.pause_percent  = 40;
+    env.source.cutoff_percent = 30;
+    env.send(frames, 2 * set.P);
+    env.wait_quiet();
+
+    dmg_tb_log::note($sformatf("%0d positions held for their cutoff, %0d last beats one cycle before, %0d at and %0d one cycle after it",
+                               env.source.aims, env.source.near_cutoff[0], env.source.near_cutoff[1],
+                               env.source.near_cutoff[2]));
+    dmg_tb_log::check(env.source.near_cutoff[1] > 0 && env.source.near_cutoff[2] > 0,
+                      "stimulus: no beat was accepted at its cutoff or one cycle after it");
+    dmg_tb_log::check(env.monitor.late_beats >= env.source.near_cutoff[2],
+                      $sformatf("%0d beats missed their cutoff, at least the %0d held past it", env.monitor.late_beats,
+                                env.source.near_cutoff[2]));
+    env.check_encoder_counts();
+    env.finish();
+  endtask
+endclass
+
+// -----------------------------------------------------------------------------
 // Registry
 // -----------------------------------------------------------------------------
 function automatic dmg_lb_test make_lb_test(string name, dmg_lb_env env);
@@ -510,6 +706,9 @@ function automatic dmg_lb_test make_lb_test(string name, dmg_lb_env env);
   dmg_lb_info_errors info_errors;
   dmg_lb_enc_enable  enc_enable;
   dmg_lb_j_change    j_change;
+  dmg_lb_z_sweep     z_sweep;
+  dmg_lb_z_back_to_back z_back_to_back;
+  dmg_lb_cutoff      cutoff;
   case (name)
     "lb_wp_change": begin wp_change = new(env); return wp_change; end
     "lb_pauses":    begin pauses    = new(env); return pauses;    end
@@ -519,6 +718,9 @@ function automatic dmg_lb_test make_lb_test(string name, dmg_lb_env env);
     "lb_info_errors": begin info_errors = new(env); return info_errors; end
     "lb_enc_enable":  begin enc_enable  = new(env); return enc_enable;  end
     "lb_j_change":    begin j_change    = new(env); return j_change;    end
+    "lb_z_sweep":     begin z_sweep     = new(env); return z_sweep;     end
+    "lb_z_back_to_back": begin z_back_to_back = new(env); return z_back_to_back; end
+    "lb_cutoff":      begin cutoff      = new(env); return cutoff;      end
     default:        return null;
   endcase
 endfunction

@@ -20,6 +20,12 @@ module dmg_lb_top;
   // with an idle line, so that one build serves every loopback line.
   bit far_a = far_variant_a();
 
+  // Quarters of the position due at the far output, for the stream checks
+  dmg_lb_env  env;
+  logic [2:0] far_quarters = '0;
+
+  always @(negedge clk) far_quarters <= (env == null) ? 3'd0 : 3'(env.far.quarters_at(now()));
+
   initial begin
     #1;
     tx_ctl.rst_n  <= 1'b0;
@@ -169,31 +175,32 @@ module dmg_lb_top;
     .BEATS      (INFO_BEATS),
     .TAIL_BEATS (INFO_BEATS)
   ) u_stream_check_a (
-    .clk    (clk),
-    .rst_n  (far_a_rst_n),
-    .tvalid (far_hard_if.tvalid),
-    .tuser  (far_hard_if.tuser),
-    .tlast  (far_hard_if.tlast),
-    .irq    (far_a_irq)
+    .clk      (clk),
+    .rst_n    (far_a_rst_n),
+    .tvalid   (far_hard_if.tvalid),
+    .tuser    (far_hard_if.tuser),
+    .tlast    (far_hard_if.tlast),
+    .irq      (far_a_irq),
+    .quarters (far_quarters)
   );
 
   dmg_tb_stream_check #(
     .BEATS      (BEATS),
     .TAIL_BEATS (BEATS / 2)
   ) u_stream_check_b (
-    .clk    (clk),
-    .rst_n  (far_b_rst_n),
-    .tvalid (far_soft_if.tvalid),
-    .tuser  (far_soft_if.tuser),
-    .tlast  (far_soft_if.tlast),
-    .irq    (far_b_irq)
+    .clk      (clk),
+    .rst_n    (far_b_rst_n),
+    .tvalid   (far_soft_if.tvalid),
+    .tuser    (far_soft_if.tuser),
+    .tlast    (far_soft_if.tlast),
+    .irq      (far_b_irq),
+    .quarters (far_quarters)
   );
 
   // ---------------------------------------------------------------------------
   // Test
   // ---------------------------------------------------------------------------
   initial begin
-    dmg_lb_env  env;
     dmg_lb_test test;
     string      name;
     int         failed;
