@@ -40,12 +40,13 @@ virtual class dmg_lb_test;
     return set;
   endfunction
 
-  // J chosen by the test. A (3,6) set takes the recommended J = 3 table.
+  // J chosen by the test. A (3,6) set takes the recommended J = 3 table,
+  // reduced modulo Z below Z = M, where no table is recommended.
   function void protograph(dmg_cfg set, int J);
     set.J = J;
     if (J != 3) return;
     set.T = int'(RECOMMENDED_J3_T);
-    foreach (set.shift[e, j, c]) set.shift[e][j][c] = int'(RECOMMENDED_J3_TABLE[e][j][c]);
+    foreach (set.shift[e, j, c]) set.shift[e][j][c] = int'(RECOMMENDED_J3_TABLE[e][j][c]) % set.Z;
   endfunction
 
   // The other protograph than that of base
@@ -53,10 +54,12 @@ virtual class dmg_lb_test;
     protograph(set, base.J == 3 ? 4 : 3);
   endfunction
 
-  // The same W and P with another table, I, T and L
+  // The same W and P with another table, I, T, L and Z. Z is drawn among the
+  // sizes that fit P, because a draw with none that fits would never end.
   function dmg_cfg same_grid(dmg_cfg base, int l_most = 40);
     dmg_cfg set;
-    do set = draw(base.P, l_most);
+    int     q_most = base.P / 4 < 4 ? base.P / 4 : 4;
+    do set = draw(base.P, l_most, dmg_tb_test::plusarg("Q", pick(1, q_most)));
     while (!(set.P == base.P && set.W == base.W));
     return set;
   endfunction
@@ -639,8 +642,7 @@ class dmg_lb_z_back_to_back extends dmg_lb_sequence_test;
     int     per_set = dmg_tb_test::plusarg("FRAMES", 1);
     int     q = 4;
 
-    do base = draw(24, 24, 4);
-    while (base.P < 16);
+    base = draw(24, 24, 4);
     sets.push_back(other_z(base, 4));
     for (int k = 0; k < changes; k++) begin
       int next;
