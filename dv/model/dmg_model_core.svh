@@ -140,6 +140,7 @@ class dmg_model;
   bit                  exit_cadence[2];
   int                  exit_unsat[2];
   int                  exit_corrected[2];
+  int                  exit_quarters[2];
   longint              exit_reference[2];
 
   function new(bit variant_a);
@@ -317,10 +318,11 @@ class dmg_model;
       ADDR_CFG_L:        return 32'(shadow.L);
       ADDR_CFG_T:        return 32'(shadow.T);
       ADDR_CFG_J:        return 32'(shadow.J);
+      ADDR_CFG_Z:        return 32'(shadow.Z);
       ADDR_DEC_ACTIVE:   return active_value(shown_active);
-      ADDR_DEC_ACTIVE_L: return 32'(shown_active.L);
+      ADDR_DEC_ACTIVE_L: return active_l_value(shown_active);
       ADDR_ENC_ACTIVE:   return variant_a ? active_value(enc_applied) : '0;
-      ADDR_ENC_ACTIVE_L: return variant_a ? 32'(enc_applied.L) : '0;
+      ADDR_ENC_ACTIVE_L: return variant_a ? active_l_value(enc_applied) : '0;
       default: begin
         error = 1;
         return '0;
@@ -330,6 +332,10 @@ class dmg_model;
 
   function bit [31:0] active_value(dmg_cfg set);
     return 32'(set.W) | (32'(set.I) << 4) | (32'(set.T) << 8) | (32'(set.J) << 12) | (32'(set.P) << 16);
+  endfunction
+
+  function bit [31:0] active_l_value(dmg_cfg set);
+    return 32'(set.L) | (32'(set.Z) << 16);
   endfunction
 
   // An idle variant B keeps ENC_CODE at NONE, as after reset
@@ -427,6 +433,7 @@ class dmg_model;
       ADDR_CFG_L: shadow.L = int'(merge(32'(shadow.L), write_data, write_strb) & 32'h3FF);
       ADDR_CFG_T: shadow.T = int'(merge(32'(shadow.T), write_data, write_strb) & 32'h7);
       ADDR_CFG_J: shadow.J = int'(merge(32'(shadow.J), write_data, write_strb) & 32'h7);
+      ADDR_CFG_Z: shadow.Z = int'(merge(32'(shadow.Z), write_data, write_strb) & ((32'd1 << Z_W) - 1));
       default: ;
     endcase
   endfunction
@@ -443,6 +450,11 @@ class dmg_model;
 
   function bit is_tail(int f, int position);
     return position - frame_start[f] >= frame_cfg[f].L - frame_cfg[f].tails();
+  endfunction
+
+  // Line beats of a position of frame f, 4Q
+  function int beats_of(int f);
+    return 4 * frame_cfg[f].Q();
   endfunction
 
   function void open_frame(int start);
@@ -507,7 +519,7 @@ class dmg_model;
   endfunction
 
   function void take_beat(int f, longint now, bit [LANES*6-1:0] data, bit last);
-    bit due_last = slot - frame_start[f] == frame_cfg[f].L - 1 && phase == BEATS - 1;
+    bit due_last = slot - frame_start[f] == frame_cfg[f].L - 1 && phase == beats_of(f) - 1;
     store_beat(data);
     if (last != due_last) cadence(f, now);
   endfunction
@@ -541,7 +553,7 @@ class dmg_model;
     end
 
     f        = frame_of(slot);
-    expected = f >= 0 && phase < BEATS && (!is_tail(f, slot) || phase >= BEATS / 2);
+    expected = f >= 0 && phase < beats_of(f) && (!is_tail(f, slot) || phase >= beats_of(f) / 2);
 
     if (sof) begin
       if (phase == 0 && slot > last_position) begin
@@ -575,7 +587,6 @@ class dmg_model;
   // Decoder datapath
   // ---------------------------------------------------------------------------
   function void datapath_step(longint now);
-    longint relative = now - origin;
     int     period   = applied.P;
     int     spacing  = applied.spacing();
     int     source;
@@ -583,8 +594,7 @@ class dmg_model;
 
     engine.land(now);
 
-    if (relative >= longint'(COMMIT_AT) && (relative - longint'(COMMIT_AT)) % longint'(period) == 0)
-      commit(int'((relative - longint'(COMMIT_AT)) / longint'(period)));
+    if (phase == C - 1 && slot >= 1) commit(slot - 1);
 
     // The last pass of the previous slot may spill into cycles 0 to A-1
     source = phase >= A ? slot : slot - 1;
@@ -595,15 +605,19 @@ class dmg_model;
     if (phase == X) exit_capture(now, slot - 1 - applied.W);
   endfunction
 
+  // Bank bit b is bit b of the position, as on the line. Bits 2Z and above
+  // stand for lanes Z to M-1 of both columns and are committed as 0.
   function void commit(int position);
     int f = frame_of(position);
     int half = (position % 2) * BITS;
     int bank = (position % NB) * BITS;
+    int z;
     bit tail;
     if (f < 0) return;
     tail = is_tail(f, position);
+    z    = frame_cfg[f].Z;
     for (int b = 0; b < BITS; b++) begin
-      byte value = (tail && b < M) ? byte'(LLR_MAX) : line_llr[half + b];
+      byte value = (tail && b < z) ? byte'(LLR_MAX) : (b < 2 * z) ? line_llr[half + b] : 8'sd0;
       engine.lam[bank + b] = value;
       channel[bank + b]    = value;
     end
@@ -623,6 +637,7 @@ class dmg_model;
     t = rb - frame_start[f];
 
     engine.clear_edges();
+    engine.z = set.Z;
     for (int j = 0; j < set.J; j++) begin
       int position = rb - j;
       if (t - j < 0) continue;
@@ -630,7 +645,7 @@ class dmg_model;
         int e = 2 * (position % DL) + c;
         engine.present[e]  = 1;
         engine.writable[e] = !(c == 0 && t - j >= set.L - set.tails());
-        engine.base[e]     = (position % NB) * BITS + c * M;
+        engine.base[e]     = (position % NB) * BITS + c * set.Z;
         engine.shift[e]    = set.shift[(t - j) % set.T][j][c];
       end
     end
@@ -648,6 +663,7 @@ class dmg_model;
     int     ring;
     int     unsat;
     int     corrected;
+    int     z;
     bit     tail;
     dmg_cfg set;
 
@@ -655,30 +671,31 @@ class dmg_model;
     f = frame_of(position);
     if (f < 0) return;
     set    = frame_cfg[f];
+    z      = set.Z;
     t      = position - frame_start[f];
     tail   = t >= set.L - set.tails();
     buffer = position % 2;
     bank   = (position % NB) * BITS;
     ring   = (position % DL) * BITS;
 
-    // Hard decisions and corrected bits
+    // Hard decisions and corrected bits over the 2Z bits of the position
     corrected = 0;
     for (int b = 0; b < BITS; b++) begin
-      byte value = engine.lam[bank + b];
+      byte value = b < 2 * z ? engine.lam[bank + b] : 8'sd0;
       exit_post[buffer * BITS + b] = value;
       hard[ring + b] = byte'(value < 0);
-      if (tail && b < M) continue;
+      if (b >= 2 * z || (tail && b < z)) continue;
       if ((value < 0) != (channel[bank + b] < 0)) corrected++;
     end
 
     // Syndrome of row block t from the emitted decisions of t-J+1 to t
     unsat = 0;
-    for (int r = 0; r < M; r++) begin
+    for (int r = 0; r < z; r++) begin
       int sum = 0;
       for (int j = 0; j < set.J; j++) begin
         if (t - j < 0) continue;
         for (int c = 0; c < COLS; c++)
-          sum ^= int'(hard[((position - j) % DL) * BITS + c * M + ((r + set.shift[(t - j) % set.T][j][c]) & MASK)]);
+          sum ^= int'(hard[((position - j) % DL) * BITS + c * z + (r + set.shift[(t - j) % set.T][j][c]) % z]);
       end
       unsat += sum;
     end
@@ -692,7 +709,8 @@ class dmg_model;
     exit_cadence[buffer]   = position_cadence[position % NB];
     exit_unsat[buffer]     = unsat;
     exit_corrected[buffer] = corrected;
-    exit_reference[buffer] = origin + wide(position * applied.P + (tail ? BEATS / 2 : 0));
+    exit_quarters[buffer]  = set.Q();
+    exit_reference[buffer] = origin + wide(position * applied.P + (tail ? 2 * set.Q() : 0));
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -786,6 +804,7 @@ class dmg_model;
     int buffer;
     int beat;
     int first;
+    int quarters;
 
     clear_outputs();
     exp_irq = |(irq_status & irq_enable);
@@ -796,22 +815,23 @@ class dmg_model;
     buffer = position % 2;
     if (!exit_valid[buffer] || exit_position[buffer] != position) return;
 
-    first = exit_tail[buffer] ? BEATS / 2 : 0;
+    quarters = exit_quarters[buffer];
+    first    = exit_tail[buffer] ? 2 * quarters : 0;
     if (variant_a) begin
-      if (phase < first || phase >= first + INFO_BEATS) return;
+      if (phase < first || phase >= first + quarters) return;
       beat           = phase - first;
       exp_hard_valid = 1;
       exp_hard_user  = user_bits(buffer, beat == 0);
-      exp_hard_last  = exit_last[buffer] && beat == INFO_BEATS - 1;
+      exp_hard_last  = exit_last[buffer] && beat == quarters - 1;
       if (!exit_tail[buffer])
         for (int i = 0; i < INFO_LANES; i++)
           exp_hard_data[i] = exit_post[buffer * BITS + beat * INFO_LANES + i] < 0;
     end else begin
-      if (phase < first || phase >= BEATS) return;
+      if (phase < first || phase >= 4 * quarters) return;
       beat           = phase;
       exp_soft_valid = 1;
       exp_soft_user  = user_bits(buffer, beat == 0);
-      exp_soft_last  = exit_last[buffer] && beat == BEATS - 1;
+      exp_soft_last  = exit_last[buffer] && beat == 4 * quarters - 1;
       for (int i = 0; i < LANES; i++)
         exp_soft_data[8 * i +: 8] = exit_post[buffer * BITS + beat * LANES + i];
     end

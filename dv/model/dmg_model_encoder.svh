@@ -35,8 +35,13 @@ class dmg_enc_frame;
     return cfg.L - cfg.tails();
   endfunction
 
+  // Information beats of a position, Q
+  function int info_beats();
+    return cfg.Q();
+  endfunction
+
   function bit position_ready(int p);
-    for (int b = 0; b < INFO_BEATS; b++)
+    for (int b = 0; b < info_beats(); b++)
       if (!present[p][b]) return 0;
     return 1;
   endfunction
@@ -54,6 +59,7 @@ endclass
 // next one after the register file has ended the cycle.
 class dmg_encoder;
   localparam int BUFFER = 8;
+  localparam int AHEAD  = 3;
 
   // Grid
   longint        first_slot;
@@ -61,6 +67,7 @@ class dmg_encoder;
   int            phase;
   int            period;
   int            next_period;
+  longint        period_slot;
 
   // Input side
   bit            ready;
@@ -76,13 +83,14 @@ class dmg_encoder;
   dmg_cfg        previous_cfg;
   longint        previous_last;
 
-  // Coded content of the running slot and of the next one
-  bit            slot_valid[2];
-  position_t     slot_word[2];
-  bit            slot_tail[2];
-  bit            slot_first[2];
-  bit            slot_last[2];
-  bit            slot_new_set[2];
+  // Coded content of the running slot and of the two after it
+  bit            slot_valid[AHEAD];
+  position_t     slot_word[AHEAD];
+  int            slot_quarters[AHEAD];
+  bit            slot_tail[AHEAD];
+  bit            slot_first[AHEAD];
+  bit            slot_last[AHEAD];
+  bit            slot_new_set[AHEAD];
 
   function new();
     previous_cfg = new();
@@ -99,6 +107,7 @@ class dmg_encoder;
     phase          = 0;
     period         = previous_cfg.P;
     next_period    = period;
+    period_slot    = -1;
     ready          = 0;
     input_frame    = null;
     input_position = 0;
@@ -164,13 +173,13 @@ class dmg_encoder;
 
     // A beat whose cutoff has passed is late and dropped
     if (!frame.taken[input_position]) begin
-      frame.info[input_position][input_beat * INFO_LANES +: INFO_LANES] = data;
+      for (int i = 0; i < INFO_LANES; i++) frame.info[input_position][input_beat * INFO_LANES + i] = data[i];
       frame.present[input_position][input_beat] = 1;
       frame.stored[input_position][input_beat]  = 1;
       buffered++;
     end
 
-    due_last = input_position == frame.info_positions() - 1 && input_beat == INFO_BEATS - 1;
+    due_last = input_position == frame.info_positions() - 1 && input_beat == frame.info_beats() - 1;
     if (last && !due_last) begin
       last_error++;
       zero_fill(frame);
@@ -183,7 +192,7 @@ class dmg_encoder;
       input_frame = null;
     end else begin
       input_beat++;
-      if (input_beat == INFO_BEATS) begin
+      if (input_beat == frame.info_beats()) begin
         input_beat = 0;
         input_position++;
       end
@@ -194,18 +203,20 @@ class dmg_encoder;
   function void zero_fill(dmg_enc_frame frame);
     for (int p = input_position; p < frame.info_positions(); p++) begin
       if (frame.taken[p]) continue;
-      for (int b = (p == input_position) ? input_beat + 1 : 0; b < INFO_BEATS; b++)
+      for (int b = (p == input_position) ? input_beat + 1 : 0; b < frame.info_beats(); b++)
         frame.present[p][b] = 1;
     end
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Cutoff of the next slot
+  // Cutoff of the slot after the next
   // ---------------------------------------------------------------------------
+  // The cutoff of slot s is cycle P_E-2 of slot s-2, and the parity of s is
+  // formed in slot s-1. A new P holds from cycle 0 of the frame's first slot.
   function void cutoff(inout int late);
-    longint next = slot + 1;
+    longint next = slot + 2;
 
-    slot_valid[1] = 0;
+    slot_valid[2] = 0;
     if (running != null && next > longint'(running.last_slot())) running = null;
 
     if (running != null) begin
@@ -222,6 +233,7 @@ class dmg_encoder;
     waiting       = null;
     running.start = next;
     next_period   = running.cfg.P;
+    period_slot   = next;
     previous_cfg  = running.cfg.copy();
     previous_last = longint'(running.last_slot());
     take(running, 0, late);
@@ -231,48 +243,58 @@ class dmg_encoder;
   function void take(dmg_enc_frame frame, int p, inout int late);
     bit tail = p >= frame.info_positions();
 
+    int  z    = frame.cfg.Z;
+    column_t check;
+
     if (!tail) begin
-      for (int b = 0; b < INFO_BEATS; b++) begin
+      for (int b = 0; b < frame.info_beats(); b++) begin
         if (frame.stored[p][b]) buffered--;
         if (!frame.present[p][b]) late++;
       end
-      frame.word[p][M-1:0] = frame.info[p];
+      for (int r = 0; r < z; r++) frame.word[p][r] = frame.info[p][r];
     end
     frame.taken[p] = 1;
-    frame.word[p][BITS-1:M] = parity(frame, p);
+    check = parity(frame, p);
+    for (int k = 0; k < z; k++) frame.word[p][z + k] = check[k];
 
-    slot_valid[1]   = 1;
-    slot_word[1]    = frame.word[p];
-    slot_tail[1]    = tail;
-    slot_first[1]   = p == 0;
-    slot_last[1]    = p == frame.cfg.L - 1;
-    slot_new_set[1] = frame.new_set;
+    slot_valid[2]    = 1;
+    slot_word[2]     = frame.word[p];
+    slot_quarters[2] = frame.cfg.Q();
+    slot_tail[2]     = tail;
+    slot_first[2]    = p == 0;
+    slot_last[2]     = p == frame.cfg.L - 1;
+    slot_new_set[2]  = frame.new_set;
   endfunction
 
-  // Row block p solved for the parity column of position p
+  // Row block p solved for the parity column of position p, modulo Z
   static function column_t parity(dmg_enc_frame frame, int p);
-    column_t sigma = '0;
+    int      z       = frame.cfg.Z;
     int      phase_p = p % frame.cfg.T;
+    column_t sigma   = '0;
     for (int j = 0; j < frame.cfg.J; j++) begin
       if (p - j < 0) break;
       for (int c = 0; c < COLS; c++) begin
-        column_t column;
+        column_t column = '0;
         if (j == 0 && c == 1) continue;
-        column = frame.word[p - j][c * M +: M];
-        sigma ^= rotate_down(column, frame.cfg.shift[(p - j) % frame.cfg.T][j][c]);
+        for (int r = 0; r < z; r++) column[r] = frame.word[p - j][c * z + r];
+        sigma ^= rotate_down(column, frame.cfg.shift[(p - j) % frame.cfg.T][j][c], z);
       end
     end
-    return rotate_up(sigma, frame.cfg.shift[phase_p][0][1]);
+    return rotate_up(sigma, frame.cfg.shift[phase_p][0][1], z);
   endfunction
 
-  // Lane r of the result is lane (r + s) mod M of the column
-  static function column_t rotate_down(column_t column, int s);
-    return (column >> s) | (column << (M - s));
+  // Lane r of the result is lane (r + s) mod Z of the column
+  static function column_t rotate_down(column_t column, int s, int z);
+    column_t result = '0;
+    for (int r = 0; r < z; r++) result[r] = column[(r + s) % z];
+    return result;
   endfunction
 
-  // Lane k of the result is lane (k - s) mod M of the column
-  static function column_t rotate_up(column_t column, int s);
-    return (column << s) | (column >> (M - s));
+  // Lane k of the result is lane (k - s) mod Z of the column
+  static function column_t rotate_up(column_t column, int s, int z);
+    column_t result = '0;
+    for (int k = 0; k < z; k++) result[k] = column[(k + z - s % z) % z];
+    return result;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -281,16 +303,19 @@ class dmg_encoder;
   function void advance();
     phase++;
     if (phase < period) return;
-    phase         = 0;
+    phase = 0;
     slot++;
-    period        = next_period;
-    slot_valid[0] = slot_valid[1];
-    slot_word[0]  = slot_word[1];
-    slot_tail[0]  = slot_tail[1];
-    slot_first[0] = slot_first[1];
-    slot_last[0]  = slot_last[1];
-    slot_new_set[0] = slot_new_set[1];
-    slot_valid[1] = 0;
+    if (slot == period_slot) period = next_period;
+    for (int k = 0; k < AHEAD - 1; k++) begin
+      slot_valid[k]    = slot_valid[k + 1];
+      slot_word[k]     = slot_word[k + 1];
+      slot_quarters[k] = slot_quarters[k + 1];
+      slot_tail[k]     = slot_tail[k + 1];
+      slot_first[k]    = slot_first[k + 1];
+      slot_last[k]     = slot_last[k + 1];
+      slot_new_set[k]  = slot_new_set[k + 1];
+    end
+    slot_valid[AHEAD-1] = 0;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -306,10 +331,11 @@ class dmg_encoder;
     model.exp_coded_user  = '0;
     model.exp_coded_last  = 0;
 
-    if (!slot_valid[0] || phase >= BEATS || (slot_tail[0] && phase < BEATS / 2)) return;
+    if (!slot_valid[0] || phase >= 4 * slot_quarters[0] || (slot_tail[0] && phase < 2 * slot_quarters[0]))
+      return;
     model.exp_coded_valid = 1;
     model.exp_coded_data  = slot_word[0][phase * LANES +: LANES];
     model.exp_coded_user  = {slot_first[0] && slot_new_set[0] && phase == 0, slot_first[0] && phase == 0};
-    model.exp_coded_last  = slot_last[0] && phase == BEATS - 1;
+    model.exp_coded_last  = slot_last[0] && phase == 4 * slot_quarters[0] - 1;
   endfunction
 endclass

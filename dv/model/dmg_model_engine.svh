@@ -16,7 +16,8 @@ class dmg_engine;
   byte signs[W_MAX * M];
   int  delay;
 
-  // Edges of the next issue, staged by the caller
+  // Edges of the next issue and the Z of its frame, staged by the caller
+  int  z;
   bit  present[EDGES];
   bit  writable[EDGES];
   int  base[EDGES];
@@ -27,6 +28,7 @@ class dmg_engine;
   bit     wb_write[RING][EDGES];
   int     wb_base[RING][EDGES];
   int     wb_shift[RING][EDGES];
+  int     wb_z[RING];
   byte    wb_delta[RING * EDGES * M];
   int     wb_head;
   int     wb_count;
@@ -42,6 +44,7 @@ class dmg_engine;
   endfunction
 
   function void clear_edges();
+    z = M;
     foreach (present[e]) begin
       present[e]  = 0;
       writable[e] = 0;
@@ -77,8 +80,8 @@ class dmg_engine;
       if (!wb_write[slot][e]) continue;
       from = (slot * EDGES + e) * M;
       to   = wb_base[slot][e];
-      for (int r = 0; r < M; r++) begin
-        int address = to + ((r + wb_shift[slot][e]) & MASK);
+      for (int r = 0; r < wb_z[slot]; r++) begin
+        int address = to + (r + wb_shift[slot][e]) % wb_z[slot];
         int value   = int'(lam[address]) + int'(wb_delta[from + r]);
         if (value > LLR_MAX) value = LLR_MAX;
         if (value < -LLR_MAX) value = -LLR_MAX;
@@ -103,7 +106,8 @@ class dmg_engine;
     if (wb_count == RING) $fatal(1, "write-back queue overflow");
     slot = (wb_head + wb_count) % RING;
 
-    for (int r = 0; r < M; r++) begin
+    // Check lanes Z and above are masked
+    for (int r = 0; r < z; r++) begin
       int lowest   = MSG_MAX + 1;
       int second   = MSG_MAX + 1;
       int holder   = 0;
@@ -125,7 +129,7 @@ class dmg_engine;
         int q;
         int mag;
         if (!present[e]) continue;
-        value = int'(lam[base[e] + ((r + shift[e]) & MASK)]);
+        value = int'(lam[base[e] + (r + shift[e]) % z]);
         if (first) r_old[e] = 0;
         else begin
           mag      = (e == old_idx) ? old_min2 : old_min1;
@@ -166,6 +170,7 @@ class dmg_engine;
     end
 
     wb_land[slot] = now + longint'(delay);
+    wb_z[slot]    = z;
     for (int e = 0; e < EDGES; e++) begin
       wb_write[slot][e] = present[e] && writable[e];
       wb_base[slot][e]  = base[e];
@@ -202,7 +207,8 @@ class dmg_engine;
         int value = int'(llr[t * BITS + b]);
         if (value < -CHAN_MAX) value = -CHAN_MAX;
         if (value > CHAN_MAX) value = CHAN_MAX;
-        if (b < M && t >= cfg.L - cfg.tails()) value = LLR_MAX;
+        if (b < cfg.Z && t >= cfg.L - cfg.tails()) value = LLR_MAX;
+        if (b >= 2 * cfg.Z) value = 0;
         engine.lam[t * BITS + b] = byte'(value);
       end
 
@@ -233,6 +239,7 @@ class dmg_engine;
 
   function void stage_frame_row(dmg_cfg cfg, int rb);
     clear_edges();
+    z = cfg.Z;
     for (int j = 0; j < cfg.J; j++) begin
       int pos = rb - j;
       if (pos < 0) continue;
@@ -240,7 +247,7 @@ class dmg_engine;
         int e = 2 * (pos % DL) + c;
         present[e]  = 1;
         writable[e] = !(c == 0 && pos >= cfg.L - cfg.tails());
-        base[e]     = pos * BITS + c * M;
+        base[e]     = pos * BITS + c * cfg.Z;
         shift[e]    = cfg.shift[pos % cfg.T][j][c];
       end
     end
@@ -252,7 +259,7 @@ class dmg_engine;
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Dumps, one decimal per line, position then bit
+  // Dumps, one decimal per line, position then bit, 2Z bits a position
   // ---------------------------------------------------------------------------
   static function int dump_values(string path, dmg_cfg cfg, string what, const ref byte values[],
                                   input int delay = D);
@@ -261,7 +268,8 @@ class dmg_engine;
     cfg.write_header(fd, delay);
     $fdisplay(fd, "// values = %s", what);
     $fdisplay(fd, "// positions = %0d", cfg.L);
-    foreach (values[k]) $fdisplay(fd, "%0d", values[k]);
+    for (int t = 0; t < values.size() / BITS; t++)
+      for (int b = 0; b < 2 * cfg.Z; b++) $fdisplay(fd, "%0d", values[t * BITS + b]);
     $fclose(fd);
     return 0;
   endfunction

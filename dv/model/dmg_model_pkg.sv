@@ -31,6 +31,7 @@ package dmg_model_pkg;
   localparam int BITS       = 2 * M;
   localparam int BEATS      = 16;
   localparam int INFO_BEATS = 4;
+  localparam int Z_W        = SHIFT_W + 1;
   localparam int INFO_LANES = M / 4;
   localparam int COMMIT_AT  = 15 + C;
   localparam int L_MAX      = 512;
@@ -57,6 +58,7 @@ package dmg_model_pkg;
   localparam int        ADDR_CFG_L        = 'h02C;
   localparam int        ADDR_CFG_T        = 'h030;
   localparam int        ADDR_CFG_J        = 'h034;
+  localparam int        ADDR_CFG_Z        = 'h038;
   localparam int        ADDR_DEC_ACTIVE   = 'h040;
   localparam int        ADDR_DEC_ACTIVE_L = 'h044;
   localparam int        ADDR_ENC_ACTIVE   = 'h048;
@@ -65,7 +67,7 @@ package dmg_model_pkg;
   localparam int        ADDR_TABLE        = 'h100;
 
   localparam bit [31:0] ID_VALUE          = 32'h444D_4701;
-  localparam bit [31:0] VERSION_VALUE     = 32'h0000_0101;
+  localparam bit [31:0] VERSION_VALUE     = 32'h0000_0102;
 
   localparam int CNT_POSITIONS  = 0;
   localparam int CNT_CORRECTED  = 1;

@@ -32,23 +32,25 @@ module dmg_model_selftest;
       return 2 * (t + 1 < j ? t + 1 : j);
     endfunction
 
-    // Each bit set toggles the checks of the J row blocks that it joins
+    // Each bit set toggles the checks of the J row blocks that it joins. Bit b
+    // of a position is lane b mod Z of column b div Z, and b runs to 2Z - 1.
     static function void syndrome(dmg_cfg cfg, const ref position_t word[], output int counts[]);
+      int z        = cfg.Z;
       bit checks[] = new[cfg.L * M];
       counts = new[cfg.L];
       foreach (checks[k]) checks[k] = 0;
       for (int u = 0; u < cfg.L && u < word.size(); u++)
-        for (int b = 0; b < BITS; b++) begin
+        for (int b = 0; b < 2 * z; b++) begin
           if (!word[u][b]) continue;
           for (int j = 0; j < cfg.J && u + j < cfg.L; j++) begin
-            int column = b / M;
-            int r      = (b % M - cfg.shift[u % cfg.T][j][column] + M) % M;
+            int column = b / z;
+            int r      = (b % z - cfg.shift[u % cfg.T][j][column] % z + z) % z;
             checks[(u + j) * M + r] ^= 1;
           end
         end
       foreach (counts[t]) begin
         counts[t] = 0;
-        for (int r = 0; r < M; r++) counts[t] += checks[t * M + r];
+        for (int r = 0; r < z; r++) counts[t] += checks[t * M + r];
       end
     endfunction
 
@@ -60,11 +62,13 @@ module dmg_model_selftest;
       return total;
     endfunction
 
-    // Every check met, L positions, and no information in the tail positions
+    // Every check met, L positions, no information in the tail positions and
+    // nothing past bit 2Z - 1
     static function bit is_codeword(dmg_cfg cfg, const ref position_t word[]);
       if (word.size() != cfg.L) return 0;
-      for (int t = info_count(cfg); t < cfg.L; t++)
-        if (word[t][M-1:0] != '0) return 0;
+      foreach (word[t])
+        for (int b = 0; b < BITS; b++)
+          if (word[t][b] && (b >= 2 * cfg.Z || (t >= info_count(cfg) && b < cfg.Z))) return 0;
       return unsatisfied(cfg, word) == 0;
     endfunction
   endclass
@@ -103,8 +107,13 @@ module dmg_model_selftest;
       return wide(cfg.L * cfg.P);
     endfunction
 
+    // Line and soft beats of a position, 4Q
+    function int beats();
+      return 4 * cfg.Q();
+    endfunction
+
     function int beats_due(bit variant_a);
-      return variant_a ? cfg.L * INFO_BEATS : code_check::info_count(cfg) * BEATS + (cfg.J - 1) * BEATS / 2;
+      return variant_a ? cfg.L * cfg.Q() : code_check::info_count(cfg) * beats() + (cfg.J - 1) * beats() / 2;
     endfunction
 
     function bit is_tail(int t);
@@ -112,11 +121,11 @@ module dmg_model_selftest;
     endfunction
 
     function bit due(int t, int k);
-      return k < BEATS && !(is_tail(t) && k < BEATS / 2);
+      return k < beats() && !(is_tail(t) && k < beats() / 2);
     endfunction
 
     function int first_beat(int t);
-      return is_tail(t) ? BEATS / 2 : 0;
+      return is_tail(t) ? beats() / 2 : 0;
     endfunction
 
     // Random information, encoded, then channel values around the codeword
@@ -159,17 +168,17 @@ module dmg_model_selftest;
       int t;
       for (int kind = FAULT_MISSING; kind <= FAULT_EXTRA; kind++) begin
         int k;
-        if (kind == FAULT_EXTRA && cfg.P == BEATS) t = cfg.L - 1 - $urandom_range(cfg.J - 2);
+        if (kind == FAULT_EXTRA && cfg.P == beats()) t = cfg.L - 1 - $urandom_range(cfg.J - 2);
         else t = 1 + $urandom_range(cfg.L - 2);
         if (t inside {taken}) begin
           kind--;
           continue;
         end
         if (kind == FAULT_EXTRA)
-          k = is_tail(t) ? $urandom_range(BEATS / 2 - 1) : BEATS + $urandom_range(cfg.P - BEATS - 1);
-        else if (is_tail(t)) k = BEATS / 2 + $urandom_range(BEATS / 2 - 1);
-        else k = $urandom_range(BEATS - 1);
-        if (kind == FAULT_EXTRA && !is_tail(t) && cfg.P == BEATS) begin
+          k = is_tail(t) ? $urandom_range(beats() / 2 - 1) : beats() + $urandom_range(cfg.P - beats() - 1);
+        else if (is_tail(t)) k = beats() / 2 + $urandom_range(beats() / 2 - 1);
+        else k = $urandom_range(beats() - 1);
+        if (kind == FAULT_EXTRA && !is_tail(t) && cfg.P == beats()) begin
           kind--;
           continue;
         end
@@ -260,6 +269,7 @@ module dmg_model_selftest;
       write(ADDR_CFG_L, cfg.L);
       write(ADDR_CFG_T, cfg.T);
       write(ADDR_CFG_J, cfg.J);
+      write(ADDR_CFG_Z, cfg.Z);
       for (int n = 0; n < 32; n++) write(ADDR_TABLE + 4 * n, cfg.entry(n));
     endfunction
 
@@ -304,7 +314,7 @@ module dmg_model_selftest;
         if (!f.due(t, k)) begin
           if (kind == FAULT_EXTRA || kind == FAULT_STRAY) begin
             valid = 1;
-            data  = dmg_code::line_beat(f.llr, t, BEATS - 1);
+            data  = dmg_code::line_beat(f.llr, t, f.beats() - 1);
             user  = {1'b0, kind == FAULT_STRAY};
           end
           continue;
@@ -313,7 +323,7 @@ module dmg_model_selftest;
         valid = 1;
         data  = dmg_code::line_beat(f.llr, t, k);
         user  = {f.new_set && t == 0 && k == 0, (t == 0 && k == 0) || kind == FAULT_SOF};
-        last  = (t == f.cfg.L - 1 && k == BEATS - 1) != (kind == FAULT_LAST);
+        last  = (t == f.cfg.L - 1 && k == f.beats() - 1) != (kind == FAULT_LAST);
       end
 
       if (ops.size() > 0) begin
@@ -356,7 +366,7 @@ module dmg_model_selftest;
         t    = int'(relative / longint'(f.cfg.P));
         k    = int'(relative % longint'(f.cfg.P));
         beat = k - f.first_beat(t);
-        if (model.variant_a ? (beat < 0 || beat >= INFO_BEATS) : !f.due(t, k)) continue;
+        if (model.variant_a ? (beat < 0 || beat >= f.cfg.Q()) : !f.due(t, k)) continue;
         due = 1;
         if (!valid) begin
           fault($sformatf("cycle %0d: no beat %0d of position %0d", at, k, t));
@@ -365,7 +375,7 @@ module dmg_model_selftest;
         user = model.variant_a ? model.exp_hard_user : model.exp_soft_user;
         last = model.variant_a ? model.exp_hard_last : model.exp_soft_last;
         if (user[0] != (t == 0 && k == 0) || user[1] != f.is_tail(t) ||
-            last != (t == f.cfg.L - 1 && (model.variant_a ? beat == INFO_BEATS - 1 : k == BEATS - 1)))
+            last != (t == f.cfg.L - 1 && (model.variant_a ? beat == f.cfg.Q() - 1 : k == f.beats() - 1)))
           fault($sformatf("cycle %0d: framing of beat %0d of position %0d", at, k, t));
         if (model.variant_a) begin
           if (f.is_tail(t) && model.exp_hard_data != '0) fault($sformatf("cycle %0d: tail data not zero", at));
@@ -402,7 +412,7 @@ module dmg_model_selftest;
     function int posterior_mismatches(sent_frame f);
       int wrong = 0;
       for (int t = 0; t < f.cfg.L; t++)
-        for (int b = f.is_tail(t) ? M : 0; b < BITS; b++)
+        for (int b = f.is_tail(t) ? f.cfg.Z : 0; b < 2 * f.cfg.Z; b++)
           if (f.received[t * BITS + b] != f.expected[t * BITS + b]) wrong++;
       return wrong;
     endfunction
@@ -410,7 +420,7 @@ module dmg_model_selftest;
     function int hard_mismatches(sent_frame f);
       int wrong = 0;
       for (int t = 0; t < code_check::info_count(f.cfg); t++)
-        for (int b = 0; b < M; b++)
+        for (int b = 0; b < f.cfg.Z; b++)
           if (f.hard[t * M + b] != (f.expected[t * BITS + b] < 0)) wrong++;
       return wrong;
     endfunction
@@ -419,12 +429,12 @@ module dmg_model_selftest;
       int wrong = 0;
       if (model.variant_a) begin
         for (int t = 0; t < code_check::info_count(f.cfg); t++)
-          for (int b = 0; b < M; b++)
+          for (int b = 0; b < f.cfg.Z; b++)
             if (f.hard[t * M + b] != f.word[t][b]) wrong++;
         return wrong;
       end
       for (int t = 0; t < f.cfg.L; t++)
-        for (int b = f.is_tail(t) ? M : 0; b < BITS; b++)
+        for (int b = f.is_tail(t) ? f.cfg.Z : 0; b < 2 * f.cfg.Z; b++)
           if ((f.received[t * BITS + b] < 0) != f.word[t][b]) wrong++;
       return wrong;
     endfunction
@@ -446,7 +456,7 @@ module dmg_model_selftest;
           continue;
         end
         f   = out[record.frame - first_record_frame()];
-        due = f.start + wide(record.position * f.cfg.P + (f.is_tail(record.position) ? BEATS / 2 : 0));
+        due = f.start + wide(record.position * f.cfg.P + f.first_beat(record.position));
         if (record.reference_cycle != due) wrong++;
         if (record.output_cycle - record.reference_cycle != wide((f.cfg.W + 2) * f.cfg.P)) wrong++;
       end
@@ -476,7 +486,7 @@ module dmg_model_selftest;
       int        seen  = 0;
       foreach (decided[t])
         for (int b = 0; b < BITS; b++)
-          decided[t][b] = (b >= M || !f.is_tail(t)) && f.received[t * BITS + b] < 0;
+          decided[t][b] = b < 2 * f.cfg.Z && (b >= f.cfg.Z || !f.is_tail(t)) && f.received[t * BITS + b] < 0;
       code_check::syndrome(f.cfg, decided, counts);
       for (int k = 0; k < model.num_records(); k++) begin
         dmg_position_record record = model.get_record(k);
@@ -508,18 +518,44 @@ module dmg_model_selftest;
     check(b.beat_errors == 0, $sformatf("%s: %0d beat faults, first: %s", name, b.beat_errors, b.first_error));
   endfunction
 
-  function automatic dmg_cfg small_set(int w, int i, int p, int l);
+  function automatic dmg_cfg small_set(int w, int i, int p, int l, int q = 4);
     dmg_cfg set = new();
     set.W = w;
     set.I = i;
     set.P = p;
     set.L = l;
+    set.Z = q * M / 4;
+    fold(set);
     return set;
+  endfunction
+
+  // Entries reduced below Z, as the set needs them
+  function automatic void fold(dmg_cfg set);
+    foreach (set.shift[e, j, c]) set.shift[e][j][c] = set.shift[e][j][c] % set.Z;
+  endfunction
+
+  // W and P of the grid of another set; Z falls back to the other set's when
+  // its beats do not fit, and I drops until the set fits
+  function automatic void share_grid(dmg_cfg set, dmg_cfg grid);
+    set.W = grid.W;
+    set.P = grid.P;
+    if (4 * set.Q() > set.P) begin
+      set.Z = grid.Z;
+      fold(set);
+    end
+    while (set.code() != 0 && set.I > 1) set.I--;
+    if (set.code() != 0) $fatal(1, "share_grid: %s does not fit", set.describe());
   endfunction
 
   // ---------------------------------------------------------------------------
   // Encoder and syndrome
   // ---------------------------------------------------------------------------
+  function automatic bit info_kept(dmg_cfg cfg, position_t word, column_t info);
+    for (int r = 0; r < cfg.Z; r++)
+      if (word[r] != info[r]) return 0;
+    return 1;
+  endfunction
+
   function automatic void test_encoder(int rounds);
     for (int n = 0; n < rounds; n++) begin
       dmg_cfg    cfg = new();
@@ -530,8 +566,8 @@ module dmg_model_selftest;
       int        t;
       int        b;
       int        tail_info = 0;
-      cfg.draw(64, 16, 40);
-      cfg.J = 3 + n % 2;
+      cfg.draw(64, 16, 40, 1 + n % 4);
+      cfg.J = 3 + n / 4 % 2;
       check(cfg.tails() == cfg.J - 1, $sformatf("%0d tail positions, %s", cfg.tails(), cfg.describe()));
       info = new[code_check::info_count(cfg)];
       foreach (info[k])
@@ -542,10 +578,11 @@ module dmg_model_selftest;
 
       // Information kept in place, up to position L-J, and none after it
       t = $urandom_range(code_check::info_count(cfg) - 1);
-      check(word[t][M-1:0] == info[t], $sformatf("information column kept, %s", cfg.describe()));
-      check(word[cfg.L - cfg.J][M-1:0] == info[cfg.L - cfg.J], $sformatf("last information position L-J, %s",
-                                                                       cfg.describe()));
-      for (int p = cfg.L - cfg.J + 1; p < cfg.L; p++) tail_info += word[p][M-1:0] != '0;
+      check(info_kept(cfg, word[t], info[t]), $sformatf("information column kept, %s", cfg.describe()));
+      check(info_kept(cfg, word[cfg.L - cfg.J], info[cfg.L - cfg.J]), $sformatf("last information position L-J, %s",
+                                                                              cfg.describe()));
+      for (int p = cfg.L - cfg.J + 1; p < cfg.L; p++)
+        for (int r = 0; r < cfg.Z; r++) tail_info += word[p][r];
       check(tail_info == 0, $sformatf("%0d tail positions hold information, %s", tail_info, cfg.describe()));
 
       // Row block degrees 2, 4, 6 and then 2J
@@ -563,6 +600,10 @@ module dmg_model_selftest;
       for (int e = 0; e < T_MAX; e++)
         for (int j = cfg.J; j < DL; j++)
           for (int c = 0; c < COLS; c++) other.shift[e][j][c] = $urandom_range(M - 1);
+      for (int e = cfg.T; e < T_MAX; e++)
+        for (int j = 0; j < DL; j++)
+          for (int c = 0; c < COLS; c++) other.shift[e][j][c] = $urandom_range(M - 1);
+      check(other.code() == CODE_OK, $sformatf("unused entries at or above Z accepted, %s", cfg.describe()));
       dmg_code::encode(other, info, again);
       check(again == word, $sformatf("entries j >= J change the codeword, %s", cfg.describe()));
 
@@ -576,7 +617,7 @@ module dmg_model_selftest;
 
       // One flipped bit shows
       t = $urandom_range(cfg.L - 1);
-      b = (t >= code_check::info_count(cfg)) ? M + $urandom_range(M - 1) : $urandom_range(BITS - 1);
+      b = (t >= code_check::info_count(cfg)) ? cfg.Z + $urandom_range(cfg.Z - 1) : $urandom_range(2 * cfg.Z - 1);
       word[t][b] = !word[t][b];
       check(dmg_code::unsatisfied(cfg, word) > 0, $sformatf("single error seen at %0d.%0d, %s", t, b, cfg.describe()));
       check(dmg_code::unsatisfied(cfg, word) == code_check::unsatisfied(cfg, word),
@@ -598,33 +639,35 @@ module dmg_model_selftest;
     b.read(ADDR_DEC_ACTIVE);
     b.read(ADDR_DEC_ACTIVE_L);
     b.read(ADDR_CFG_W);
-    b.read('h038);
+    b.read('h03C);
     b.read(ADDR_TABLE + 4 * 9);
     b.read(ADDR_COMMAND);
     b.read(ADDR_ENC_ACTIVE);
     b.read(ADDR_VERSION);
     b.read(ADDR_CFG_J);
+    b.read(ADDR_CFG_Z);
     b.run_bus();
     check(b.reads[0] == 32'h444D_4701 && !b.read_errors[0], "ID");
     check(b.reads[1] == (32'(M) | 32'h0085_0000), $sformatf("PARAM reads %h", b.reads[1]));
     check(b.reads[2] == 32'h1, $sformatf("CTRL reads %h", b.reads[2]));
     check(b.reads[3] == 32'h4FF, $sformatf("STATUS after reset reads %h", b.reads[3]));
     check(b.reads[4] == (32'h0010_4028 | (32'(SHIPPED_T) << 8)), $sformatf("DEC_ACTIVE reads %h", b.reads[4]));
-    check(b.reads[5] == 64, "DEC_ACTIVE_L");
+    check(b.reads[5] == (32'd64 | 32'(M) << 16), $sformatf("DEC_ACTIVE_L reads %h", b.reads[5]));
     check(b.reads[6] == 8, "CFG_W reset, the write during reset ignored");
     check(b.reads[7] == 0 && b.read_errors[7], "unlisted read errors");
     check(b.reads[8] == 32'(set.entry(9)), "TABLE[9] holds the shipped entry");
     check(b.reads[9] == 0 && !b.read_errors[9], "COMMAND reads 0");
     check(b.reads[10] == 0 && !b.read_errors[10], "ENC_ACTIVE reads 0 in variant B");
-    check(b.reads[11] == 32'h0000_0101 && !b.read_errors[11], $sformatf("VERSION reads %h", b.reads[11]));
+    check(b.reads[11] == 32'h0000_0102 && !b.read_errors[11], $sformatf("VERSION reads %h", b.reads[11]));
     check(b.reads[12] == 4 && !b.read_errors[12], $sformatf("CFG_J reads %h after reset", b.reads[12]));
+    check(b.reads[13] == M && !b.read_errors[13], $sformatf("CFG_Z reads %h after reset", b.reads[13]));
 
     // Read-only and unlisted writes
     void'(b.access_now(1, ADDR_ID, 0));
     check(b.model.exp_pslverr == 1, "write to ID errors");
     void'(b.access_now(1, ADDR_VERSION, 32'hFFFF_FFFF));
     check(b.model.exp_pslverr == 1, "write to VERSION errors");
-    check(b.access_now(0, ADDR_VERSION) == 32'h0000_0101, "VERSION after a write");
+    check(b.access_now(0, ADDR_VERSION) == 32'h0000_0102, "VERSION after a write");
     void'(b.access_now(1, 'h17C + 4, 0));
     check(b.model.exp_pslverr == 1, "write past TABLE errors");
     void'(b.access_now(1, ADDR_COUNTERS + 4 * CNT_CADENCE, 0));
@@ -640,6 +683,13 @@ module dmg_model_selftest;
     check(b.access_now(0, ADDR_CFG_J) == 32'h0000_0003, "CFG_J drops bits above its field");
     check(b.model.exp_pslverr == 0, "CFG_J is listed");
     void'(b.access_now(1, ADDR_CFG_J, 32'h0000_0004));
+    void'(b.access_now(1, ADDR_CFG_Z, 32'hFFFF_FFFF));
+    check(b.access_now(0, ADDR_CFG_Z) == (32'd2 * M - 1), "CFG_Z holds bits log2(M) to 0");
+    check(b.model.exp_pslverr == 0, "CFG_Z is listed");
+    void'(b.access_now(1, ADDR_CFG_Z, 32'(M / 4)));
+    check(b.access_now(0, ADDR_CFG_Z) == M / 4, "CFG_Z written");
+    check(b.access_now(0, ADDR_DEC_ACTIVE_L) == (32'd64 | 32'(M) << 16), "DEC_ACTIVE_L keeps Z until an APPLY");
+    void'(b.access_now(1, ADDR_CFG_Z, 32'(M)));
 
     // W1C and enable
     void'(b.access_now(1, ADDR_CFG_W, 3));
@@ -664,39 +714,86 @@ module dmg_model_selftest;
     int t;
     int j;
     int code;
+    int q;
+    int entries;
   } refusal_t;
+
+  // q = 0 keeps Z = M, q = 1 to 4 sets Z = qM/4, and q below 0 sets an illegal
+  // Z (0, a value off the quarters, M + M/4). entries 0 keeps the shipped
+  // entries, 1 folds every entry below Z, 2 folds only the entries in use
+  // (e < T and j < J), and 3 folds them all and puts Z into the last entry in
+  // use.
+  function automatic void set_z(dmg_cfg set, int q, int entries);
+    dmg_cfg shipped = new();
+    set.shift = shipped.shift;
+    case (q)
+      0:       set.Z = M;
+      -1:      set.Z = 0;
+      -2:      set.Z = M / 4 + 1;
+      -3:      set.Z = M + M / 4;
+      default: set.Z = q * M / 4;
+    endcase
+    if (q <= 0 || entries == 0) return;
+    for (int e = 0; e < T_MAX; e++)
+      for (int j = 0; j < DL; j++)
+        for (int c = 0; c < COLS; c++)
+          if (entries != 2 || (e < set.T && j < set.J)) set.shift[e][j][c] = set.shift[e][j][c] % set.Z;
+    if (entries == 3) set.shift[set.T - 1][set.J - 1][1] = set.Z;
+  endfunction
 
   function automatic void test_refused();
     refusal_t cases[] = '{
-      '{ 6, 2,  16,  64, 3, 4, 0},
-      '{ 3, 2,  16,  64, 3, 4, 1},
-      '{ 9, 0,  10,   5, 0, 4, 1},
-      '{ 6, 0,  16,  64, 3, 4, 2},
-      '{ 6, 9,  16,  64, 3, 4, 2},
-      '{ 6, 2,  15,  64, 3, 4, 3},
-      '{ 6, 2,  16,  15, 3, 4, 4},
-      '{ 6, 2,  16, 513, 0, 4, 4},
-      '{ 6, 2,  16, 512, 0, 4, 5},
-      '{ 6, 2,  16,  64, 5, 4, 5},
-      '{ 8, 3,  16,  64, 3, 4, 6},
-      '{ 8, 2,  16,  16, 4, 4, 0},
-      '{ 4, 4,  20,  64, 1, 4, 7},
-      '{ 5, 4,  20,  64, 1, 4, 7},
-      '{ 5, 4,  21,  64, 1, 4, 0},
-      '{ 8, 8,  63, 512, 4, 4, 6},
-      '{ 8, 8,  64, 512, 4, 4, 0},
-      '{ 6, 2,  16,  64, 3, 3, 0},
-      '{ 8, 8,  64,  16, 1, 3, 0},
-      '{ 6, 2,  16,  64, 3, 2, 8},
-      '{ 6, 2,  16,  64, 3, 5, 8},
-      '{ 6, 2,  16,  64, 3, 0, 8},
-      '{ 6, 2,  16,  64, 3, 7, 8},
-      '{ 6, 2,  16,  64, 3, 1, 8},
-      '{ 3, 2,  16,  64, 3, 5, 1},
-      '{ 6, 2,  16, 513, 3, 2, 4},
-      '{ 8, 3,  16,  64, 3, 0, 6},
-      '{ 5, 4,  20,  64, 1, 2, 7},
-      '{ 5, 4,  21,  64, 1, 6, 8}
+      '{ 6, 2,  16,  64, 3, 4, 0, 0, 0},
+      '{ 3, 2,  16,  64, 3, 4, 1, 0, 0},
+      '{ 9, 0,  10,   5, 0, 4, 1, 0, 0},
+      '{ 6, 0,  16,  64, 3, 4, 2, 0, 0},
+      '{ 6, 9,  16,  64, 3, 4, 2, 0, 0},
+      '{ 6, 2,  15,  64, 3, 4, 11, 0, 0},
+      '{ 6, 2,   7,  64, 3, 4, 3, 0, 0},
+      '{ 6, 2,  16,  15, 3, 4, 4, 0, 0},
+      '{ 6, 2,  16, 513, 0, 4, 4, 0, 0},
+      '{ 6, 2,  16, 512, 0, 4, 5, 0, 0},
+      '{ 6, 2,  16,  64, 5, 4, 5, 0, 0},
+      '{ 8, 3,  16,  64, 3, 4, 6, 0, 0},
+      '{ 8, 2,  16,  16, 4, 4, 0, 0, 0},
+      '{ 4, 4,  20,  64, 1, 4, 7, 0, 0},
+      '{ 5, 4,  20,  64, 1, 4, 7, 0, 0},
+      '{ 5, 4,  21,  64, 1, 4, 0, 0, 0},
+      '{ 8, 8,  63, 512, 4, 4, 6, 0, 0},
+      '{ 8, 8,  64, 512, 4, 4, 0, 0, 0},
+      '{ 6, 2,  16,  64, 3, 3, 0, 0, 0},
+      '{ 8, 8,  64,  16, 1, 3, 0, 0, 0},
+      '{ 6, 2,  16,  64, 3, 2, 8, 0, 0},
+      '{ 6, 2,  16,  64, 3, 5, 8, 0, 0},
+      '{ 6, 2,  16,  64, 3, 0, 8, 0, 0},
+      '{ 6, 2,  16,  64, 3, 7, 8, 0, 0},
+      '{ 6, 2,  16,  64, 3, 1, 8, 0, 0},
+      '{ 3, 2,  16,  64, 3, 5, 1, 0, 0},
+      '{ 6, 2,  16, 513, 3, 2, 4, 0, 0},
+      '{ 8, 3,  16,  64, 3, 0, 6, 0, 0},
+      '{ 5, 4,  20,  64, 1, 2, 7, 0, 0},
+      '{ 5, 4,  21,  64, 1, 6, 8, 0, 0},
+      '{ 6, 2,  16,  64, 3, 4, 0, 1, 1},
+      '{ 6, 2,  16,  64, 3, 4, 0, 2, 1},
+      '{ 6, 2,  16,  64, 3, 4, 0, 3, 1},
+      '{ 6, 2,  16,  64, 3, 3, 0, 1, 2},
+      '{ 6, 2,  16,  64, 3, 4, 10, 1, 0},
+      '{ 6, 2,  16,  64, 3, 4, 10, 3, 3},
+      '{ 6, 2,  16,  64, 2, 3, 10, 2, 3},
+      '{ 6, 2,  16,  64, 3, 4, 9, -1, 1},
+      '{ 6, 2,  16,  64, 3, 4, 9, -2, 1},
+      '{ 6, 2,  16,  64, 3, 4, 9, -3, 1},
+      '{ 6, 2,  16,  64, 3, 2, 8, -1, 1},
+      '{ 9, 2,  16,  64, 3, 4, 1, -1, 3},
+      '{ 4, 1,   8,  64, 3, 4, 0, 2, 1},
+      '{ 4, 1,   8,  64, 3, 3, 0, 1, 1},
+      '{ 4, 1,   8,  64, 3, 4, 11, 3, 1},
+      '{ 4, 1,   8,  64, 3, 4, 11, 4, 1},
+      '{ 4, 1,   7,  64, 3, 4, 3, 1, 1},
+      '{ 4, 1,  12,  64, 3, 4, 0, 3, 1},
+      '{ 4, 1,  12,  64, 3, 4, 11, 4, 1},
+      '{ 4, 1,   8,  64, 3, 4, 10, 3, 3},
+      '{ 5, 4,  21,  64, 1, 4, 10, 1, 3}
     };
     bench   b   = new();
     dmg_cfg set = new();
@@ -709,6 +806,7 @@ module dmg_model_selftest;
       set.L = cases[k].l;
       set.T = cases[k].t;
       set.J = cases[k].j;
+      set_z(set, cases[k].q, cases[k].entries);
       check(set.code() == cases[k].code, $sformatf("code of %s is %0d", set.describe(), set.code()));
       b.write(ADDR_IRQ_STATUS, 32'h3F);
       b.apply(set);
@@ -791,11 +889,9 @@ module dmg_model_selftest;
 
     first.draw(48, 16, 40);
     second.draw(48, 16, 40);
-    second.W = first.W;
-    second.P = first.P;
     first.J  = round == 2 ? 4 : 3;
     second.J = round == 0 ? 4 : 3;
-    while (second.code() != 0) second.I--;
+    share_grid(second, first);
 
     b.reset();
     b.apply(first);
@@ -850,7 +946,7 @@ module dmg_model_selftest;
     first.draw(32, 16, 24);
     other.draw(32, 16, 24);
     other.W = first.W == 4 ? 5 : 4;
-    while (other.code() != 0) other.I--;
+    while (other.code() != 0 && other.I > 1) other.I--;
 
     b.reset();
     b.apply(first);
@@ -1086,12 +1182,8 @@ module dmg_model_selftest;
     foreach (sets[n]) begin
       sets[n] = new();
       sets[n].draw(40, 16, 28);
-      if (n > 0) begin
-        sets[n].W = sets[0].W;
-        sets[n].P = sets[0].P;
-        while (sets[n].code() != 0) sets[n].I--;
-      end
       sets[n].J = (n % 4 == 0 || n % 4 == 3) ? 4 : 3;
+      if (n > 0) share_grid(sets[n], sets[0]);
       positions += sets[n].L;
     end
 

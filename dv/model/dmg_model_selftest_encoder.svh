@@ -14,6 +14,7 @@ class enc_plan;
   int        extra_beats = -1;
   int        late_position = -1;
   int        late_beat;
+  int        late_offset = -1;
 
   longint    accepted[][INFO_BEATS];
   longint    sof = -1;
@@ -40,16 +41,25 @@ class enc_plan;
   function void walking_one(int offset);
     foreach (info[p]) begin
       info[p] = '0;
-      info[p][(p + offset) % M] = 1;
+      info[p][(p + offset) % cfg.Z] = 1;
     end
+  endfunction
+
+  // Information beats of a position, Q
+  function int info_beats();
+    return cfg.Q();
   endfunction
 
   function bit ends_early(int p, int b);
     return early_position >= 0 && (p > early_position || (p == early_position && b > early_beat));
   endfunction
 
+  // Cycle P-2 of the slot two before the position's own. Every beat of
+  // position 0 is present at the frame start, which is all the bench needs of
+  // it, and the slot before the first one may run at another P.
   function longint cutoff(int p);
-    return sof + longint'(p) * cfg.P - 2;
+    if (p == 0) return sof - 1;
+    return sof + longint'(p - 1) * cfg.P - 2;
   endfunction
 
   // Information the encoder must use: beats accepted by their cutoff, the
@@ -58,7 +68,7 @@ class enc_plan;
     used = new[info.size()];
     foreach (used[p]) begin
       used[p] = '0;
-      for (int b = 0; b < INFO_BEATS; b++)
+      for (int b = 0; b < info_beats(); b++)
         if (accepted[p][b] >= 0 && accepted[p][b] <= cutoff(p))
           used[p][b * INFO_LANES +: INFO_LANES] = info[p][b * INFO_LANES +: INFO_LANES];
     end
@@ -71,7 +81,7 @@ class enc_plan;
       bit taken  = accepted[p][b] >= 0 && accepted[p][b] <= cutoff(p);
       bit filled = ends_early(p, b) && accepted[early_position][early_beat] >= 0 &&
                    accepted[early_position][early_beat] <= cutoff(p);
-      if (!taken && !filled) count++;
+      if (b < info_beats() && !taken && !filled) count++;
     end
     return count;
   endfunction
@@ -81,7 +91,7 @@ class enc_plan;
   endfunction
 
   function int beats_due();
-    return code_check::info_count(cfg) * BEATS + (cfg.J - 1) * BEATS / 2;
+    return code_check::info_count(cfg) * 4 * cfg.Q() + (cfg.J - 1) * 2 * cfg.Q();
   endfunction
 
   function int beats_accepted();
@@ -164,6 +174,7 @@ class enc_bench;
     write(ADDR_CFG_L, cfg.L);
     write(ADDR_CFG_T, cfg.T);
     write(ADDR_CFG_J, cfg.J);
+    write(ADDR_CFG_Z, cfg.Z);
     for (int n = 0; n < 32; n++) write(ADDR_TABLE + 4 * n, cfg.entry(n));
     write(ADDR_COMMAND, 2);
   endfunction
@@ -171,8 +182,11 @@ class enc_bench;
   // ---------------------------------------------------------------------------
   // Source: TVALID held until TREADY, random pauses between beats
   // ---------------------------------------------------------------------------
+  // A late beat waits past its cutoff, or with late_offset until exactly
+  // that many cycles after it
   function bit held_back(enc_plan plan);
     if (extra > 0 || plan.late_position != position || plan.late_beat != beat) return 0;
+    if (plan.late_offset >= 0) return plan.sof < 0 || cycle < plan.cutoff(position) + plan.late_offset;
     return plan.sof < 0 || cycle <= plan.cutoff(position);
   endfunction
 
@@ -195,7 +209,7 @@ class enc_bench;
     end
     data = plan.info[position][beat * INFO_LANES +: INFO_LANES];
     last = (plan.early_position == position && plan.early_beat == beat) ||
-           (plan.extra_beats < 0 && position == plan.cfg.L - plan.cfg.J && beat == INFO_BEATS - 1);
+           (plan.extra_beats < 0 && position == plan.cfg.L - plan.cfg.J && beat == plan.info_beats() - 1);
   endfunction
 
   function void source_accepted();
@@ -211,13 +225,13 @@ class enc_bench;
       next_frame();
       return;
     end
-    if (position == plan.cfg.L - plan.cfg.J && beat == INFO_BEATS - 1) begin
+    if (position == plan.cfg.L - plan.cfg.J && beat == plan.info_beats() - 1) begin
       if (plan.extra_beats > 0) extra = plan.extra_beats;
       else next_frame();
       return;
     end
     beat++;
-    if (beat == INFO_BEATS) begin
+    if (beat == plan.info_beats()) begin
       beat = 0;
       position++;
     end
@@ -291,12 +305,12 @@ class enc_bench;
     relative = cycle - plan.sof;
     t        = int'(relative / plan.cfg.P);
     k        = int'(relative % plan.cfg.P);
-    if (t >= plan.cfg.L || k >= BEATS || (t > plan.cfg.L - plan.cfg.J && k < BEATS / 2)) begin
+    if (t >= plan.cfg.L || k >= 4 * plan.cfg.Q() || (t > plan.cfg.L - plan.cfg.J && k < 2 * plan.cfg.Q())) begin
       fault($sformatf("cycle %0d: coded beat off the cadence, position %0d beat %0d", cycle, t, k));
       return;
     end
     if (model.exp_coded_user[1] && !model.exp_coded_user[0]) fault($sformatf("cycle %0d: new-set bit alone", cycle));
-    if (model.exp_coded_last != (t == plan.cfg.L - 1 && k == BEATS - 1))
+    if (model.exp_coded_last != (t == plan.cfg.L - 1 && k == 4 * plan.cfg.Q() - 1))
       fault($sformatf("cycle %0d: TLAST %0d on position %0d beat %0d", cycle, model.exp_coded_last, t, k));
     plan.seen[t][k * LANES +: LANES] = model.exp_coded_data;
     plan.beats_seen++;
@@ -386,7 +400,7 @@ function automatic void test_encoder_sets();
     b.read(ADDR_ENC_ACTIVE_L);
     b.read(ADDR_STATUS);
     b.run_bus();
-    check(b.reads[first_read] == active_fields(sets[k]) && b.reads[first_read + 1] == sets[k].L,
+    check(b.reads[first_read] == active_fields(sets[k]) && b.reads[first_read + 1] == (sets[k].L | sets[k].Z << 16),
           $sformatf("ENC_ACTIVE %h and ENC_ACTIVE_L %0d for %s", b.reads[first_read], b.reads[first_read + 1],
                     sets[k].describe()));
     check(!b.reads[first_read + 2][9], "ENC_PENDING cleared by the take");
@@ -447,10 +461,10 @@ function automatic void test_encoder_errors();
   b.run_bus();
   late  = b.add(set, 1);
   late.late_position = 2 + $urandom_range(set.L - set.J - 2);
-  late.late_beat     = $urandom_range(INFO_BEATS - 1);
+  late.late_beat     = $urandom_range(set.Q() - 1);
   early = b.add(set, 0);
   early.early_position = 1 + $urandom_range(set.L - set.J - 2);
-  early.early_beat     = $urandom_range(INFO_BEATS - 1);
+  early.early_beat     = $urandom_range(set.Q() - 1);
   missing = b.add(set, 0);
   missing.extra_beats = 1 + $urandom_range(9);
   clean = b.add(set, 0);
@@ -525,12 +539,8 @@ function automatic void test_encoder_protographs();
 
   foreach (sets[n]) begin
     sets[n] = enc_set(pick_period(), 32, 40);
-    if (n > 0) begin
-      sets[n].W = sets[0].W;
-      sets[n].P = sets[0].P;
-      while (sets[n].code() != 0) sets[n].I--;
-    end
     sets[n].J = (n % 2 == 0) ? 4 : 3;
+    if (n > 0) share_grid(sets[n], sets[0]);
   end
 
   b.reset();
@@ -541,9 +551,9 @@ function automatic void test_encoder_protographs();
     plans.push_back(plan);
     if (n == 3) begin
       plan.early_position = sets[n].L - 4;
-      plan.early_beat     = INFO_BEATS - 1;
+      plan.early_beat     = sets[n].Q() - 1;
     end
-    if (n == 4) plan.extra_beats = INFO_BEATS;
+    if (n == 4) plan.extra_beats = sets[n].Q();
     last_due += plan.last_errors();
     while (plan.accepted[0][0] < 0) b.step();
     if (n + 1 < $size(sets)) begin
@@ -571,10 +581,10 @@ function automatic void test_encoder_protographs();
       check(plan.sof == plans[n - 1].sof + longint'(plans[n - 1].cfg.L * plans[n - 1].cfg.P),
             $sformatf("%s starts %0d cycles after the frame before it", name, plan.sof - plans[n - 1].sof));
 
-    // Information bits over the L * BITS of the frame against the rate (L-J+1)/(2L)
+    // Information bits over the 2ZL bits of the frame against the rate (L-J+1)/(2L)
     if (plan.last_errors() == 0)
       check(longint'(plan.beats_accepted() * INFO_LANES) * (2 * plan.cfg.L) ==
-            longint'(plan.cfg.L - plan.cfg.J + 1) * (plan.cfg.L * BITS),
+            longint'(plan.cfg.L - plan.cfg.J + 1) * (plan.cfg.L * 2 * plan.cfg.Z),
             $sformatf("%s: %0d information beats for %s", name, plan.beats_accepted(), plan.cfg.describe()));
   end
   check_enc_bench(b, "encoder protographs");
