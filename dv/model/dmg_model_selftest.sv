@@ -851,29 +851,31 @@ module dmg_model_selftest;
   endfunction
 
   // A noiseless codeword frame decodes to itself, checked through the counters
-  function automatic void test_noiseless(int j);
-    bench      b   = new();
+  function automatic void test_noiseless(int j, int q = 0, bit variant_a = 0);
+    bench      b   = new(variant_a);
     dmg_cfg    set = new();
     sent_frame f;
-    set.draw(40, 16, 32);
+    string     name;
+    set.draw(40, 16, 32, q);
     set.J = j;
+    name  = $sformatf("noiseless, J = %0d, Z = %0d, variant %s", j, set.Z, variant_a ? "A" : "B");
     b.reset();
     b.apply(set);
     b.run_bus();
     f = b.send(set, b.cycle + 3, 0);
     b.run_quiet();
-    check_frame(b, f, $sformatf("noiseless, J = %0d", j), 1);
+    check_frame(b, f, name, 1);
     b.read(ADDR_COUNTERS + 4 * CNT_POSITIONS);
     b.read(ADDR_COUNTERS + 4 * CNT_CORRECTED);
     b.read(ADDR_COUNTERS + 4 * CNT_UNSAT);
     b.read(ADDR_COUNTERS + 4 * CNT_CADENCE);
     b.read(ADDR_COUNTERS + 4 * CNT_UNSAT_POS);
     b.run_bus();
-    check(b.reads[0] == set.L, $sformatf("CNT_POSITIONS %0d", b.reads[0]));
-    check(b.reads[1] == 0, $sformatf("CNT_CORRECTED %0d", b.reads[1]));
-    check(b.reads[2] == 0, $sformatf("CNT_UNSAT %0d", b.reads[2]));
-    check(b.reads[3] == 0 && b.reads[4] == 0, "no cadence error, no UNSAT position");
-    check_bench(b, $sformatf("noiseless, J = %0d", j));
+    check(b.reads[0] == set.L, $sformatf("%s: CNT_POSITIONS %0d", name, b.reads[0]));
+    check(b.reads[1] == 0, $sformatf("%s: CNT_CORRECTED %0d", name, b.reads[1]));
+    check(b.reads[2] == 0, $sformatf("%s: CNT_UNSAT %0d", name, b.reads[2]));
+    check(b.reads[3] == 0 && b.reads[4] == 0, $sformatf("%s: no cadence error, no UNSAT position", name));
+    check_bench(b, name);
   endfunction
 
   // Two frames back to back with two contexts of one grid; line faults in the first
@@ -914,7 +916,9 @@ module dmg_model_selftest;
     b.read(ADDR_DEC_ACTIVE);
     b.read(ADDR_COUNTERS + 4 * CNT_UNSAT);
     b.read(ADDR_COUNTERS + 4 * CNT_UNSAT_POS);
+    b.read(ADDR_DEC_ACTIVE_L);
     b.run_bus();
+    check(b.reads[6] == (second.L | second.Z << 16), $sformatf("%s: DEC_ACTIVE_L %h", name, b.reads[6]));
     check(b.reads[0] == f0.faults.size(), $sformatf("%s: CNT_CADENCE %0d for %0d faults", name, b.reads[0], f0.faults.size()));
     check(b.reads[1] == first.L + second.L, $sformatf("%s: CNT_POSITIONS %0d", name, b.reads[1]));
     check(b.reads[2][1] && b.reads[2][5], $sformatf("%s: IRQ_STATUS %h", name, b.reads[2]));
@@ -1212,6 +1216,53 @@ module dmg_model_selftest;
   endfunction
 
   // ---------------------------------------------------------------------------
+  // P = 8: frames of Q = 1 and Q = 2 back to back on one grid
+  // ---------------------------------------------------------------------------
+  // Each Z has its own beats and tail cycles while W and P stay, so the window
+  // holds row blocks of two sizes at each boundary and no frame is dropped
+  function automatic void test_small_period(bit variant_a);
+    bench      b = new(variant_a);
+    dmg_cfg    sets[4];
+    sent_frame sent[$];
+    string     name = $sformatf("P = 8, Q = 1 and 2, variant %s", variant_a ? "A" : "B");
+    int        positions = 0;
+
+    foreach (sets[n]) begin
+      sets[n] = small_set(4, 1, 8, 16 + $urandom_range(12), 1 + n % 2);
+      sets[n].T = 1 + $urandom_range(T_MAX - 1);
+      sets[n].J = 3 + n / 2;
+      foreach (sets[n].shift[e, j, c]) sets[n].shift[e][j][c] = $urandom_range(sets[n].Z - 1);
+      check(sets[n].code() == CODE_OK, $sformatf("%s: %s fits", name, sets[n].describe()));
+      positions += sets[n].L;
+    end
+
+    b.reset();
+    b.apply(sets[0]);
+    b.run_bus();
+    sent.push_back(b.send(sets[0], b.cycle + 2, 1));
+    sent[0].add_faults();
+    for (int n = 1; n < $size(sets); n++) begin
+      sent.push_back(b.send(sets[n], sent[n - 1].stop, n % 2 ? 0 : 2));
+      if (n == 2) sent[n].add_faults();
+      b.run_until(sent[n - 1].start + 2 * sets[n - 1].P);
+      b.apply(sets[n]);
+      b.run_bus();
+      check(b.cycle < sent[n].start, $sformatf("%s: set %0d applied before its frame", name, n));
+    end
+    b.run_quiet();
+
+    foreach (sent[n]) check_frame(b, sent[n], $sformatf("%s, frame %0d, Z = %0d", name, n, sets[n].Z), n % 2 == 1);
+    b.read(ADDR_COUNTERS + 4 * CNT_POSITIONS);
+    b.read(ADDR_COUNTERS + 4 * CNT_RECON_DROP);
+    b.read(ADDR_DEC_ACTIVE_L);
+    b.run_bus();
+    check(b.reads[0] == positions, $sformatf("%s: CNT_POSITIONS %0d of %0d", name, b.reads[0], positions));
+    check(b.reads[1] == 0, $sformatf("%s: CNT_RECON_DROP %0d for a change of Z alone", name, b.reads[1]));
+    check(b.reads[2] == (sets[3].L | sets[3].Z << 16), $sformatf("%s: DEC_ACTIVE_L %h", name, b.reads[2]));
+    check_bench(b, name);
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Throughput: back-to-back frames at the densest schedule
   // ---------------------------------------------------------------------------
   function automatic void test_speed(int count);
@@ -1268,8 +1319,12 @@ module dmg_model_selftest;
       test_encoder(6);
       test_registers();
       test_refused();
-      test_noiseless(4);
-      test_noiseless(3);
+      for (int q = 1; q <= 4; q++) begin
+        test_noiseless(3 + q % 2, q, 0);
+        test_noiseless(4 - q % 2, q, 1);
+      end
+      test_small_period(0);
+      test_small_period(1);
       for (int round = 0; round < 3; round++) test_contexts(round);
       test_protographs(0, 5);
       test_protographs(1, 4);
@@ -1286,6 +1341,7 @@ module dmg_model_selftest;
       test_encoder_errors();
       test_encoder_protographs();
       test_encoder_enable_reset();
+      test_encoder_small_period();
       if ($value$plusargs("dump=%s", stem)) write_dumps(stem);
     end
 

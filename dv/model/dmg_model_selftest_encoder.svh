@@ -589,3 +589,61 @@ function automatic void test_encoder_protographs();
   end
   check_enc_bench(b, "encoder protographs");
 endfunction
+
+// P = 8 at Q = 1 and 2, frames of both sizes back to back; a beat taken in
+// the cycle of its cutoff is used, and one taken a cycle later is late
+function automatic void test_encoder_small_period();
+  enc_bench b = new(0);
+  dmg_cfg   sets[2];
+  enc_plan  plans[4];
+  int       first_read;
+  b.reset();
+  foreach (sets[q]) begin
+    sets[q] = small_set(4, 1, 8, 20 + $urandom_range(8), q + 1);
+    sets[q].J = 4 - q;
+    foreach (sets[q].shift[e, j, c]) sets[q].shift[e][j][c] = $urandom_range(sets[q].Z - 1);
+  end
+  b.apply_enc(sets[0]);
+  b.run_bus();
+  // The held beat is the last of its position, so the beats after it belong
+  // to the next cutoff. Each set is applied once the frame before it has
+  // taken its own.
+  foreach (plans[n]) begin
+    plans[n] = b.add(sets[n % 2], 1);
+    plans[n].late_position = 2 + $urandom_range(sets[n % 2].L - sets[n % 2].J - 2);
+    plans[n].late_beat     = sets[n % 2].Q() - 1;
+    plans[n].late_offset   = n / 2;
+    while (plans[n].accepted[0][0] < 0) b.step();
+    if (n + 1 < $size(plans)) begin
+      b.apply_enc(sets[(n + 1) % 2]);
+      b.run_bus();
+    end
+  end
+  b.write(ADDR_IRQ_STATUS, 32'h3F);
+  b.run_out();
+
+  first_read = b.reads.size();
+  b.read(ADDR_COUNTERS + 4 * CNT_ENC_LATE);
+  b.read(ADDR_ENC_ACTIVE_L);
+  b.run_bus();
+  check(plans[0].late_beats() == 0 && plans[1].late_beats() == 0,
+        "P = 8: beats taken in their cutoff cycle are present");
+  check(plans[2].late_beats() == 1 && plans[3].late_beats() == 1,
+        "P = 8: beats taken one cycle after their cutoff are late");
+  check(b.reads[first_read] == 2, $sformatf("P = 8: CNT_ENC_LATE %0d, 2 expected", b.reads[first_read]));
+  check(b.reads[first_read + 1] == (sets[1].L | sets[1].Z << 16),
+        $sformatf("P = 8: ENC_ACTIVE_L %h", b.reads[first_read + 1]));
+  foreach (plans[n]) begin
+    check_coded(plans[n], $sformatf("P = 8 frame %0d", n));
+    if (n > 0)
+      check(plans[n].sof == plans[n - 1].sof + longint'(plans[n - 1].cfg.L * 8),
+            $sformatf("P = 8 frame %0d starts %0d cycles after the frame before it", n,
+                      plans[n].sof - plans[n - 1].sof));
+    check(plans[n].accepted[plans[n].late_position][plans[n].late_beat] ==
+          plans[n].cutoff(plans[n].late_position) + n / 2,
+          $sformatf("P = 8 frame %0d: held beat taken %0d cycles after its cutoff", n,
+                    plans[n].accepted[plans[n].late_position][plans[n].late_beat] -
+                    plans[n].cutoff(plans[n].late_position)));
+  end
+  check_enc_bench(b, "encoder at P = 8");
+endfunction
