@@ -4,12 +4,15 @@
 
 // By default the pauses inside a frame add up to at most P - 5 cycles per
 // position, so that no beat reaches the encoder late. With late_percent a
-// pause of P to 3P cycles may come before any beat after position 0, and the
-// TLAST plan of a frame may end it early or leave TLAST off. With
+// pause from P cycles up to (8/Q + 2) slots, past the reach of the 8-beat
+// buffer, may come before any beat after position 0, and the TLAST plan of a
+// frame may end it early or leave TLAST off. With
 // cutoff_percent the last beat of a position may be held back until one
 // cycle before, at or one cycle after its cutoff. The coded information then
 // follows from the accept cycle of every beat (dmg_lb_frame).
 class dmg_lb_source;
+  localparam int BUFFER_BEATS = 8;
+
   typedef enum int {
     LAST_ON_TIME,
     LAST_EARLY,
@@ -295,7 +298,8 @@ class dmg_lb_source;
 
   function int pause();
     int length;
-    if (late_percent > 0 && position > 0 && pick(0, 99) < late_percent) return pick(current.set.P, 3 * current.set.P);
+    if (late_percent > 0 && position > 0 && pick(0, 99) < late_percent)
+      return pick(current.set.P, (BUFFER_BEATS / current.Q() + 2) * current.set.P);
     if (pick(0, 99) >= pause_percent || budget <= 0) return 0;
     length  = pick(1, budget);
     budget -= length;

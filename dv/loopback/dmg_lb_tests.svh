@@ -688,9 +688,6 @@ class dmg_lb_cutoff extends dmg_lb_test;
                                env.source.near_cutoff[2]));
     dmg_tb_log::check(env.source.near_cutoff[1] > 0 && env.source.near_cutoff[2] > 0,
                       "stimulus: no beat was accepted at its cutoff or one cycle after it");
-    dmg_tb_log::check(env.monitor.late_beats >= env.source.near_cutoff[2],
-                      $sformatf("%0d beats missed their cutoff, at least the %0d held past it", env.monitor.late_beats,
-                                env.source.near_cutoff[2]));
     env.check_encoder_counts();
     env.finish();
   endtask

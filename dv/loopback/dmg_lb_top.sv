@@ -20,11 +20,13 @@ module dmg_lb_top;
   // with an idle line, so that one build serves every loopback line.
   bit far_a = far_variant_a();
 
-  // Quarters of the position due at the far output, for the stream checks
+  // Quarters of the position due at the far output, for the stream checks.
+  // They are set at the start of the cycle, because the far check drops the
+  // cycle's entry once it has compared the beat.
   dmg_lb_env  env;
   logic [2:0] far_quarters = '0;
 
-  always @(negedge clk) far_quarters <= (env == null) ? 3'd0 : 3'(env.far.quarters_at(now()));
+  always @(posedge clk) far_quarters <= (env == null) ? 3'd0 : 3'(env.far.quarters_at(now()));
 
   initial begin
     #1;
