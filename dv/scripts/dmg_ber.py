@@ -817,23 +817,25 @@ def check_model_dump(args):
     header, values = dmg_code.read_dump(args.dump, parse_post)
     _, llr = dmg_channel.read_frames(args.llr)
     m = dmg_code.header_int(header, "M", args.dump)
+    z = dmg_code.header_z(header, m, args.dump)
     length = dmg_code.header_int(header, "L", args.dump)
     frames = dmg_code.header_int(header, "frames", args.dump)
-    if llr.shape != (frames, length, COLS * m):
+    if llr.shape != (frames, length, COLS * z):
         raise ValueError(f"{args.llr}: shape {llr.shape} does not match the dump")
-    if len(values) != frames * length * COLS * m:
-        raise ValueError(f"{args.dump}: {len(values)} values, header promises {frames * length * COLS * m}")
+    if len(values) != frames * length * COLS * z:
+        raise ValueError(f"{args.dump}: {len(values)} values, header promises {frames * length * COLS * z}")
 
     j = dmg_code.header_j(header, args.dump)
-    table, period = dmg_code.header_table(header, m, args.dump, args.table_file)
+    table, period = dmg_code.header_table(header, m, args.dump, args.table_file, z, j)
     setting = {}
     for key, default in (("W", WINDOW), ("I", ITERATIONS), ("P", SLOT), ("D", DELAY), ("beta", BETA)):
         setting[key] = dmg_code.header_int(header, key, args.dump) if key in header else default
 
-    code = dmg_code.Code(table, period, length, m, j)
+    # The port runs on the code of circulant size Z, 2Z values a position
+    code = dmg_code.Code(table, period, length, z, j)
     decoder = WindowedDecoder(code, setting["W"], setting["I"], setting["P"], setting["D"], setting["beta"])
     expected = decoder.decode(llr)
-    got = np.array(values, dtype=np.int64).reshape(frames, length, COLS * m)
+    got = np.array(values, dtype=np.int64).reshape(frames, length, COLS * z)
     failed = 0
     for f in range(frames):
         wrong = np.argwhere(got[f] != expected[f])
@@ -841,7 +843,7 @@ def check_model_dump(args):
             failed += 1
             t, b = wrong[0]
             print(f"frame {f}: FAIL, {len(wrong)} posteriors differ, first at position {t} bit {b}: model {got[f, t, b]}, port {expected[f, t, b]}")
-    print(f"{args.dump}: M = {m}, L = {length}, T = {period}, J = {j}, {setting}, {frames} frames, {frames - failed} passed, {failed} failed")
+    print(f"{args.dump}: M = {m}, Z = {z}, L = {length}, T = {period}, J = {j}, {setting}, {frames} frames, {frames - failed} passed, {failed} failed")
     return 1 if failed else 0
 
 
@@ -974,6 +976,38 @@ def selftest():
                 except ValueError:
                     result = False
                 expect(result == good, f"dump check, J = {j}, {what} change")
+
+    # Dump check at Z = M/2 and M/4: channel files and dumps of 2Z values a
+    # position, and the slot of 8 cycles that Q = 2 allows
+    with tempfile.TemporaryDirectory() as folder:
+        llr_path = pathlib.Path(folder) / "llr_z.hex"
+        dump_path = pathlib.Path(folder) / "post_z.txt"
+        arguments = argparse.Namespace(dump=str(dump_path), llr=str(llr_path), table_file=str(dmg_code.SHIPPED_FILE))
+        for z, window, iterations, slot in ((16, 4, 1, 8), (8, 6, 2, 16)):
+            period = 2
+            table = rng.integers(0, z, size=(period, DL, COLS))
+            entries = " ".join(str(v) for v in table.reshape(-1))
+            llr = dmg_channel.frames_llr(32, 16, 2, 2.0, SEED_SELFTEST + z, z=z)
+            dmg_channel.write_frames(llr_path, llr, 32, 16, 2.0, SEED_SELFTEST + z, dmg_channel.SCALE, z)
+            code = dmg_code.Code(table, period, 16, z, J_MAX)
+            posteriors = WindowedDecoder(code, window, iterations, slot).decode(llr)
+            expected = np.array([reference_decode(code, f, window, iterations, slot, DELAY, BETA) for f in llr])
+            expect(np.array_equal(posteriors, expected), f"windowed decoder at Z = {z}, P = {slot}")
+            header = f"// M = 32\n// Z = {z}\n// W = {window}\n// I = {iterations}\n// P = {slot}\n// L = 16\n"
+            header += f"// T = {period}\n// S = {entries}\n// J = {J_MAX}\n// frames = 2\n"
+            cases = (
+                ("no", header, posteriors.reshape(-1), True),
+                ("no Z line", header.replace(f"// Z = {z}\n", ""), posteriors.reshape(-1), False),
+                ("other Z", header.replace(f"// Z = {z}\n", f"// Z = {2 * z}\n"), posteriors.reshape(-1), False),
+                ("value", header, np.where(np.arange(posteriors.size) == 37, posteriors.reshape(-1) + 1, posteriors.reshape(-1)), False),
+            )
+            for what, text, values, good in cases:
+                dump_path.write_text(text + "\n".join(str(v) for v in values) + "\n")
+                try:
+                    result = check_model_dump(arguments) == 0
+                except ValueError:
+                    result = False
+                expect(result == good, f"dump check at Z = {z}, {what} change")
 
     # Frame-error rule on hard decisions of the channel alone, which cross 1e-4
     # near 12 dB at this rate

@@ -102,8 +102,9 @@ def padded(table):
 class Code:
     """H of one frame as index arrays.
 
-    Bit index of bit b of position t is t * 2M + b, check index of check r of
-    row block t is t * M + r. check_bits[n, 2 * j + c] is the bit that check n
+    m is the circulant size of the frame, Z of the specification, which is
+    M or a quarter multiple of it. Bit index of bit b of position t is
+    t * 2m + b, check index of check r of row block t is t * m + r. check_bits[n, 2 * j + c] is the bit that check n
     joins through offset j and column c, or -1 when the edge is absent. Edges
     with j >= J are absent, so every code keeps EDGES slots per check.
     """
@@ -260,17 +261,41 @@ def header_j(header, path):
     return j
 
 
-def header_table(header, m, path, table_file):
-    """Shift table and T of a dump, from its S line or the shipped include."""
+def check_z(z, m):
+    """Z = Q * M / 4 with Q = 1 to 4."""
+    if m % 4 or z not in [q * m // 4 for q in range(1, 5)]:
+        raise ValueError(f"Z = {z} is not Q * M / 4 with Q = 1 to 4 at M = {m}")
+    return z
+
+
+def header_z(header, m, path):
+    """Circulant size of a dump, M when the header has no Z line."""
+    z = header_int(header, "Z", path) if "Z" in header else m
+    try:
+        return check_z(z, m)
+    except ValueError as error:
+        raise ValueError(f"{path}: {error}") from error
+
+
+def header_table(header, m, path, table_file, z=None, j=J_MAX):
+    """Shift table and T of a dump, from its S line or the shipped include.
+
+    Entries in use (j below J) must be below Z; the dump's own S line may hold
+    larger values in unused entries, as the register file allows.
+    """
+    z = m if z is None else z
     if "S" in header:
         period = header_int(header, "T", path)
         entries = [int(v) for v in header["S"].split()]
         if len(entries) != period * DL * COLS or any(not 0 <= v < m for v in entries):
             raise ValueError(f"{path}: S holds {len(entries)} entries, T = {period} needs {period * DL * COLS}")
-        return np.array(entries, dtype=np.int64).reshape(period, DL, COLS), period
-    table, period = load_shipped(m, table_file)
-    if "T" in header and header_int(header, "T", path) != period:
-        raise ValueError(f"{path}: T given without S differs from the shipped T")
+        table = np.array(entries, dtype=np.int64).reshape(period, DL, COLS)
+    else:
+        table, period = load_shipped(m, table_file)
+        if "T" in header and header_int(header, "T", path) != period:
+            raise ValueError(f"{path}: T given without S differs from the shipped T")
+    if (table[:, :j, :] >= z).any():
+        raise ValueError(f"{path}: an entry in use is not below Z = {z}")
     return table, period
 
 
@@ -284,19 +309,21 @@ def check_encoder_dump(path, table_file):
     """Check every frame of an encoder dump; return the number of failed frames."""
     header, bits = read_dump(path, parse_bit)
     m = header_int(header, "M", path)
+    z = header_z(header, m, path)
     length = header_int(header, "L", path)
     frames = header_int(header, "frames", path)
     j = header_j(header, path)
-    table, period = header_table(header, m, path, table_file)
+    table, period = header_table(header, m, path, table_file, z, j)
     last = length - tails(j)
 
-    expected = frames * length * COLS * m
+    # A position holds 2Z bits, information bits first
+    expected = frames * length * COLS * z
     if len(bits) != expected:
         raise ValueError(f"{path}: {len(bits)} bits, header promises {expected}")
-    words = np.array(bits, dtype=np.uint8).reshape(frames, length, COLS, m)
+    words = np.array(bits, dtype=np.uint8).reshape(frames, length, COLS, z)
 
     failed = 0
-    reference = encode(table, period, length, m, words[:, :last, 0, :], j)
+    reference = encode(table, period, length, z, words[:, :last, 0, :], j)
     for f in range(frames):
         problems = []
         unsatisfied = int(syndrome_gf2(table, period, words[f], j).sum())
@@ -308,11 +335,11 @@ def check_encoder_dump(path, table_file):
         wrong = np.argwhere(words[f] != reference[f])
         if len(wrong):
             t, c, b = wrong[0]
-            problems.append(f"{len(wrong)} bits differ from the reference encoder, first at position {t} bit {c * m + b}")
+            problems.append(f"{len(wrong)} bits differ from the reference encoder, first at position {t} bit {c * z + b}")
         if problems:
             failed += 1
             print(f"frame {f}: FAIL, " + ", ".join(problems))
-    print(f"{path}: M = {m}, L = {length}, T = {period}, J = {j}, {frames} frames, {frames - failed} passed, {failed} failed")
+    print(f"{path}: M = {m}, Z = {z}, L = {length}, T = {period}, J = {j}, {frames} frames, {frames - failed} passed, {failed} failed")
     return failed
 
 
@@ -421,6 +448,58 @@ def selftest():
                 except ValueError:
                     result = False
                 expect(result == good, f"encoder dump check, J = {j}, {what}")
+
+    # Circulant sizes below M: codewords, Z lines in the dump header, and
+    # dumps whose Z, bit count or entries do not agree
+    with tempfile.TemporaryDirectory() as folder:
+        path = pathlib.Path(folder) / "encoder_z.txt"
+        for q, j in ((1, J_MAX), (2, J_MIN), (3, J_MAX), (2, J_MAX)):
+            m, z, period, length = 32, 8 * q, 1 + q % 3, 18
+            table = rng.integers(0, z, size=(period, DL, COLS))
+            code = Code(table, period, length, z, j)
+            h = code.h_gf2()
+            info = rng.integers(0, 2, size=(2, length - tails(j), z))
+            words = encode(table, period, length, z, info, j)
+            name = f"Z = {z}, J = {j}, T = {period}"
+            expect(np.linalg.matrix_rank(h) == code.n_checks, f"rank of H, {name}")
+            expect(not np.any(h @ galois.GF2(words.reshape(2, -1).T)), f"dense H c = 0, {name}")
+            expect(not any(syndrome_gf2(table, period, w, j).any() for w in words), f"circulant H c = 0, {name}")
+
+            # A codeword at Z, padded with zero lanes, is no codeword at Z = M
+            if z < m:
+                padded_words = np.zeros((2, length, COLS, m), dtype=np.uint8)
+                padded_words[..., :z] = words
+                full = Code(table, period, length, m, j)
+                expect(full.syndrome_index(padded_words.reshape(2, -1)).any(axis=1).all(),
+                       f"padded codeword fails H at Z = M, {name}")
+
+            bits = [str(v) for v in words.reshape(-1)]
+            entries = " ".join(str(v) for v in table.reshape(-1))
+            base = f"// M = {m}\n// L = {length}\n// T = {period}\n// S = {entries}\n// J = {j}\n// frames = 2\n"
+            big = table.copy()
+            big[0, 0, 0] = z
+            big_entries = " ".join(str(v) for v in big.reshape(-1))
+            unused = table.copy()
+            if j == J_MIN:
+                unused[:, 3, :] = m - 1
+            unused_entries = " ".join(str(v) for v in unused.reshape(-1))
+            damage = (
+                ("none", base + f"// Z = {z}\n", bits, True),
+                ("no Z line", base, bits, z == m),
+                ("Z off the quarters", base + f"// Z = {z + 1}\n", bits, False),
+                ("Z above M", base + f"// Z = {m + 8}\n", bits, False),
+                ("entry in use at Z", base.replace(entries, big_entries) + f"// Z = {z}\n", bits, False),
+                ("unused entries at or above Z", base.replace(entries, unused_entries) + f"// Z = {z}\n", bits, True),
+                ("2M bits a position", base + f"// Z = {z}\n", bits + ["0"] * (2 * length * 2 * (m - z)), z == m),
+                ("flipped parity bit", base + f"// Z = {z}\n", bits[:z + 1] + [str(1 - int(bits[z + 1]))] + bits[z + 2 :], False),
+            )
+            for what, header, body, good in damage:
+                path.write_text(header + "\n".join(body) + "\n")
+                try:
+                    result = check_encoder_dump(path, SHIPPED_FILE) == 0
+                except ValueError:
+                    result = False
+                expect(result == good, f"encoder dump check, {name}, {what}")
 
     # Round trip through the shipped table include
     for m in (8, 32, 256):

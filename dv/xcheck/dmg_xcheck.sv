@@ -136,26 +136,43 @@ program dmg_xcheck;
   // ---------------------------------------------------------------------------
   // Sets
   // ---------------------------------------------------------------------------
-  // The shipped set, the most issues per row block at J = 3, the fewest at
-  // J = 4, then random sets with J = 3 and J = 4 in turn
+  // Sets 0 to 4 keep Z = M: the shipped set, the most issues per row block at
+  // J = 3, the fewest at J = 4, then random sets with J = 3 and J = 4 in turn.
+  // Sets 5 to 8 are below M: Q = 1, 2 and 3 at random, then Q = 2 at P = 8.
+  // Further sets are random at every Q.
   function automatic dmg_cfg make_set(int index, dmg_xcheck_cfg_t cfg);
     dmg_cfg set = new();
     case (index)
       0: ;
       1: begin
-        set.draw(cfg.p_max, 16, cfg.l_max);
+        set.draw(cfg.p_max, 16, cfg.l_max, 4);
         set.W = W_MAX;
         set.I = I_MAX;
         set.P = (I_MAX - 1) * W_MAX + W_MAX;
         set.J = 3;
       end
       2: begin
-        set.draw(cfg.p_max, 16, cfg.l_max);
+        set.draw(cfg.p_max, 16, cfg.l_max, 4);
         set.W = 4;
         set.I = 1;
         set.P = 16;
         set.T = 1;
         set.J = 4;
+      end
+      3, 4: begin
+        set.draw(cfg.p_max, 16, cfg.l_max, 4);
+        set.J = index % 2 == 1 ? 3 : 4;
+      end
+      5, 6, 7: begin
+        set.draw(cfg.p_max, 16, cfg.l_max, index - 4);
+        set.J = index % 2 == 1 ? 3 : 4;
+      end
+      8: begin
+        set.draw(cfg.p_max, 16, cfg.l_max, 2);
+        set.W = 4;
+        set.I = 1;
+        set.P = P_MIN;
+        set.J = 3;
       end
       default: begin
         set.draw(cfg.p_max, 16, cfg.l_max);
@@ -168,6 +185,7 @@ program dmg_xcheck;
   // ---------------------------------------------------------------------------
   // Frames
   // ---------------------------------------------------------------------------
+  // Information lanes Z and above are drawn too, and the encoder must drop them
   function automatic void random_word(dmg_cfg set, output position_t word[]);
     column_t info[] = new[set.L - set.tails()];
     foreach (info[t])
@@ -192,26 +210,30 @@ program dmg_xcheck;
   // ---------------------------------------------------------------------------
   // Dumps
   // ---------------------------------------------------------------------------
-  // Encoder dump: the model's header, frames, then one bit per line
+  // Encoder dump: the model's header, frames, then one bit per line, 2Z bits a
+  // position
   function automatic bit write_words(string path, dmg_cfg set, const ref position_t words[$][]);
     int fd = $fopen(path, "w");
     if (fd == 0) return 0;
     set.write_header(fd);
     $fdisplay(fd, "// frames = %0d", words.size());
     foreach (words[f, t])
-      for (int b = 0; b < BITS; b++) $fdisplay(fd, "%0d", words[f][t][b]);
+      for (int b = 0; b < 2 * set.Z; b++) $fdisplay(fd, "%0d", words[f][t][b]);
     $fclose(fd);
     return 1;
   endfunction
 
-  // Channel file: one 6-bit two's complement value per line, two hex digits
+  // Channel file: one 6-bit two's complement value per line, two hex digits,
+  // 2Z values a position
   function automatic bit write_channel(string path, dmg_cfg set, const ref byte frames[$][]);
     int fd = $fopen(path, "w");
     if (fd == 0) return 0;
     $fdisplay(fd, "// M %0d", M);
+    if (set.Z != M) $fdisplay(fd, "// Z %0d", set.Z);
     $fdisplay(fd, "// L %0d", set.L);
     $fdisplay(fd, "// frames %0d", frames.size());
-    foreach (frames[f, k]) $fdisplay(fd, "%02h", 6'(frames[f][k]));
+    foreach (frames[f, k])
+      if (k % BITS < 2 * set.Z) $fdisplay(fd, "%02h", 6'(frames[f][k]));
     $fclose(fd);
     return 1;
   endfunction
@@ -226,6 +248,7 @@ program dmg_xcheck;
       for (int j = 0; j < DL; j++)
         for (int c = 0; c < COLS; c++) entries = {entries, $sformatf(" %0d", set.shift[e][j][c])};
     $fdisplay(fd, "// M = %0d", M);
+    $fdisplay(fd, "// Z = %0d", set.Z);
     $fdisplay(fd, "// W = %0d", set.W);
     $fdisplay(fd, "// I = %0d", set.I);
     $fdisplay(fd, "// P = %0d", set.P);
@@ -234,7 +257,8 @@ program dmg_xcheck;
     $fdisplay(fd, "// J = %0d", set.J);
     $fdisplay(fd, "// S =%s", entries);
     $fdisplay(fd, "// frames = %0d", frames.size());
-    foreach (frames[f, k]) $fdisplay(fd, "%0d", frames[f][k]);
+    foreach (frames[f, k])
+      if (k % BITS < 2 * set.Z) $fdisplay(fd, "%0d", frames[f][k]);
     $fclose(fd);
     return 1;
   endfunction
