@@ -352,8 +352,9 @@ class dmg_lb_info_errors extends dmg_lb_test;
     env.budget += 2 * dmg_lb_env::cost(set, frames, env.delay);
     env.reset_both();
     both(set);
+    // Late pauses per position as at Z = M, where a position has 4 beats
     env.source.pause_percent = 30;
-    env.source.late_percent  = 5;
+    env.source.late_percent  = 20 / set.Q();
     for (int k = 0; k < frames; k++)
       env.source.last_plans.push_back(k % 3 == 0 ? dmg_lb_source::LAST_ON_TIME :
                                       k % 3 == 1 ? dmg_lb_source::LAST_EARLY : dmg_lb_source::LAST_MISSING);
