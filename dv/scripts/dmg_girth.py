@@ -282,6 +282,15 @@ def selftest():
         if m <= 32:
             expect(girth(table, period, m) == girth_lifted(table, period, m), f"lifted graph disagrees on the shipped table, M = {m}")
 
+    # Circulant sizes Z below M, including Z = 24 that is no power of two: the
+    # shipped M = 32 table folded below Z, at both J
+    table, period = dmg_code.load_shipped(32)
+    for z in (8, 16, 24):
+        folded = table % z
+        for j in (DL, J_MIN):
+            found = girth(folded, period, z, j=j)
+            expect(found == girth_lifted(folded, period, z, j=j), f"lifted graph disagrees at Z = {z}, J = {j}: girth {girth_text(found)}")
+
     # J = 3, T = 1: every table free of 4-cycles has girth 6
     counts = {}
     for m, tables in ((256, 300), (32, 300), (8, 100)):
@@ -564,7 +573,8 @@ def main():
     parser.add_argument("--selftest", action="store_true", help="check the checker, exit 1 on failure")
     parser.add_argument("--table", help="T*8 comma-separated entries in e, j, c order")
     parser.add_argument("--period", type=int, default=SHIPPED_T, help="T of --table")
-    parser.add_argument("-M", type=int, default=256, help="circulant size")
+    parser.add_argument("-M", type=int, default=256, help="circulant size of the build")
+    parser.add_argument("-Z", type=int, help="circulant size of the frame for --table, Q * M / 4, M when left out")
     parser.add_argument("--j", type=int, default=DL, choices=(J_MIN, DL), help="J, 4 for (4,8) and 3 for (3,6)")
     parser.add_argument("--shipped", action="store_true", help="report the girth of the shipped and recommended tables")
     parser.add_argument("--search", action="store_true", help="search the shipped tables and write the include")
@@ -579,11 +589,16 @@ def main():
         return 1 if selftest() else 0
 
     if args.table:
+        z = args.M if args.Z is None else args.Z
+        try:
+            dmg_code.check_z(z, args.M)
+        except ValueError as error:
+            parser.error(str(error))
         entries = [int(v) for v in args.table.split(",")]
-        if len(entries) != args.period * DL * COLS or any(not 0 <= v < args.M for v in entries):
-            parser.error(f"--table needs {args.period * DL * COLS} entries below M")
+        if len(entries) != args.period * DL * COLS or any(not 0 <= v < z for v in entries):
+            parser.error(f"--table needs {args.period * DL * COLS} entries below Z = {z}")
         table = np.array(entries).reshape(args.period, DL, COLS)
-        print(f"J = {args.j}: girth {girth_text(girth(table, args.period, args.M, j=args.j))}")
+        print(f"J = {args.j}, Z = {z}: girth {girth_text(girth(table, args.period, z, j=args.j))}")
         return 0
 
     if args.shipped:
