@@ -240,6 +240,12 @@ class dmg_lb_tx_reset extends dmg_lb_test;
     dmg_lb_frame frame;
 
     if (dmg_tb_test::plusarg("J", 0) != 0) protograph(set, dmg_tb_test::plusarg("J", 0));
+
+    // +Q runs the reset set's grid at another circulant size
+    if (dmg_tb_test::plusarg("Q", 0) != 0) begin
+      set.Z = dmg_tb_test::plusarg("Q", 0) * M / 4;
+      foreach (set.shift[e, j, c]) set.shift[e][j][c] %= set.Z;
+    end
     env.budget += dmg_lb_env::cost(set, 6, env.delay);
     env.reset_both();
     if (!set.equals(reset_set)) both(set);
