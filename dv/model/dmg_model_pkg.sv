@@ -14,7 +14,6 @@ package dmg_model_pkg;
   localparam int M          = `DMG_M;
   localparam int LANES      = M / 8;
   localparam int SHIFT_W    = $clog2(M);
-  localparam int MASK       = M - 1;
   localparam int W_MAX      = 8;
   localparam int NB         = W_MAX + 4;
   localparam int I_MAX      = 8;
@@ -29,11 +28,13 @@ package dmg_model_pkg;
   localparam int COLS       = 2;
   localparam int EDGES      = DL * COLS;
   localparam int BITS       = 2 * M;
+  localparam int INFO_LANES = M / 4;
+  localparam int Z_W        = SHIFT_W + 1;
+
+  // Beats of a position at Z = M, the most that any Z takes
   localparam int BEATS      = 16;
   localparam int INFO_BEATS = 4;
-  localparam int Z_W        = SHIFT_W + 1;
-  localparam int INFO_LANES = M / 4;
-  localparam int COMMIT_AT  = 15 + C;
+
   localparam int L_MAX      = 512;
   localparam int P_MIN      = 8;
 
