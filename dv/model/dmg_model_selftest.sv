@@ -187,12 +187,18 @@ module dmg_model_selftest;
       end
     endfunction
 
-    // Offline decode of what the decoder keeps
-    function int decode();
-      byte heard[] = llr;
+    // Channel values as the decoder keeps them, missing beats as 0
+    function void heard_values(output byte heard[]);
+      heard = llr;
       foreach (faults[n])
         if (faults[n].kind == FAULT_MISSING || faults[n].kind == FAULT_SOF)
           for (int i = 0; i < LANES; i++) heard[faults[n].t * BITS + faults[n].k * LANES + i] = 0;
+    endfunction
+
+    // Offline decode of what the decoder keeps
+    function int decode();
+      byte heard[];
+      heard_values(heard);
       return dmg_engine::decode_frame(cfg, heard, expected);
     endfunction
   endclass
@@ -498,6 +504,27 @@ module dmg_model_selftest;
       return wrong + (seen != f.cfg.L);
     endfunction
   endclass
+
+  // ---------------------------------------------------------------------------
+  // Corrected bits of the records against the posteriors sent out, over the
+  // 2Z bits of each position less the pinned ones
+  // ---------------------------------------------------------------------------
+  function automatic int corrected_faults(bench b, sent_frame f);
+    byte heard[];
+    int  index = b.emitted_index(f);
+    int  wrong = 0;
+    f.heard_values(heard);
+    for (int k = 0; k < b.model.num_records(); k++) begin
+      dmg_position_record record = b.model.get_record(k);
+      int                 t      = record.position;
+      int                 count  = 0;
+      if (record.frame - b.first_record_frame() != index) continue;
+      for (int bit_index = f.is_tail(t) ? f.cfg.Z : 0; bit_index < 2 * f.cfg.Z; bit_index++)
+        count += (f.received[t * BITS + bit_index] < 0) != (heard[t * BITS + bit_index] < 0);
+      wrong += record.corrected != count;
+    end
+    return wrong;
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Tally
@@ -834,9 +861,12 @@ module dmg_model_selftest;
     else
       check(b.posterior_mismatches(f) == 0,
             $sformatf("%s: %0d posteriors differ from the offline decoder, %s", name, b.posterior_mismatches(f), f.cfg.describe()));
-    if (!b.model.variant_a)
+    if (!b.model.variant_a) begin
       check(b.syndrome_faults(f) == 0, $sformatf("%s: %0d exit syndromes differ from the decisions sent, %s", name,
                                                  b.syndrome_faults(f), f.cfg.describe()));
+      check(corrected_faults(b, f) == 0, $sformatf("%s: %0d corrected-bit counts differ from the posteriors sent, %s",
+                                                   name, corrected_faults(b, f), f.cfg.describe()));
+    end
     for (int t = 0; t < f.cfg.L; t++)
       if (f.user[t][3] != f.flagged(t)) begin
         check(0, $sformatf("%s: CADENCE flag %0d on position %0d", name, f.user[t][3], t));
