@@ -14,7 +14,6 @@ package dmg_model_pkg;
   localparam int M          = `DMG_M;
   localparam int LANES      = M / 8;
   localparam int SHIFT_W    = $clog2(M);
-  localparam int MASK       = M - 1;
   localparam int W_MAX      = 8;
   localparam int NB         = W_MAX + 4;
   localparam int I_MAX      = 8;
@@ -29,11 +28,15 @@ package dmg_model_pkg;
   localparam int COLS       = 2;
   localparam int EDGES      = DL * COLS;
   localparam int BITS       = 2 * M;
+  localparam int INFO_LANES = M / 4;
+  localparam int Z_W        = SHIFT_W + 1;
+
+  // Beats of a position at Z = M, the most that any Z takes
   localparam int BEATS      = 16;
   localparam int INFO_BEATS = 4;
-  localparam int INFO_LANES = M / 4;
-  localparam int COMMIT_AT  = 15 + C;
+
   localparam int L_MAX      = 512;
+  localparam int P_MIN      = 8;
 
   localparam int LLR_MAX    = 127;
   localparam int CHAN_MAX   = 31;
@@ -56,6 +59,7 @@ package dmg_model_pkg;
   localparam int        ADDR_CFG_L        = 'h02C;
   localparam int        ADDR_CFG_T        = 'h030;
   localparam int        ADDR_CFG_J        = 'h034;
+  localparam int        ADDR_CFG_Z        = 'h038;
   localparam int        ADDR_DEC_ACTIVE   = 'h040;
   localparam int        ADDR_DEC_ACTIVE_L = 'h044;
   localparam int        ADDR_ENC_ACTIVE   = 'h048;
@@ -64,7 +68,7 @@ package dmg_model_pkg;
   localparam int        ADDR_TABLE        = 'h100;
 
   localparam bit [31:0] ID_VALUE          = 32'h444D_4701;
-  localparam bit [31:0] VERSION_VALUE     = 32'h0000_0101;
+  localparam bit [31:0] VERSION_VALUE     = 32'h0000_0102;
 
   localparam int CNT_POSITIONS  = 0;
   localparam int CNT_CORRECTED  = 1;
@@ -87,16 +91,19 @@ package dmg_model_pkg;
   // ---------------------------------------------------------------------------
   // Status codes
   // ---------------------------------------------------------------------------
-  localparam int CODE_OK       = 0;
-  localparam int CODE_W_RANGE  = 1;
-  localparam int CODE_I_RANGE  = 2;
-  localparam int CODE_P_RANGE  = 3;
-  localparam int CODE_L_RANGE  = 4;
-  localparam int CODE_T_RANGE  = 5;
-  localparam int CODE_FIT_SLOT = 6;
-  localparam int CODE_FIT_WB   = 7;
-  localparam int CODE_J_RANGE  = 8;
-  localparam int CODE_NONE     = 15;
+  localparam int CODE_OK          = 0;
+  localparam int CODE_W_RANGE     = 1;
+  localparam int CODE_I_RANGE     = 2;
+  localparam int CODE_P_RANGE     = 3;
+  localparam int CODE_L_RANGE     = 4;
+  localparam int CODE_T_RANGE     = 5;
+  localparam int CODE_FIT_SLOT    = 6;
+  localparam int CODE_FIT_WB      = 7;
+  localparam int CODE_J_RANGE     = 8;
+  localparam int CODE_Z_RANGE     = 9;
+  localparam int CODE_SHIFT_RANGE = 10;
+  localparam int CODE_FIT_BEATS   = 11;
+  localparam int CODE_NONE        = 15;
 
   // ---------------------------------------------------------------------------
   // Shipped table
