@@ -251,6 +251,10 @@ module dmg_code_table
           context_edge[x] = table_edge(1'(x), issue_req.pos, issue_req.phase, group_offset[k], c);
         end
         issue_next.edges[k][c] = context_edge[issue_req.ctx];
+
+        // The row processor's forward networks start from these flops
+        issue_next.forward[k][c] = qsn_amount(issue_next.edges[k][c].shift, issue_next.quarter,
+                                              1'b0);
       end
     end
   end
@@ -400,6 +404,8 @@ module dmg_code_table
       for (int c = 0; c < COLS; c++) begin
         issue_ref.edges[k][c] =
             edge_of(issue_ctx, issue_req.pos, issue_req.phase, group_offset[k], c);
+        issue_ref.forward[k][c] = qsn_amount(issue_ref.edges[k][c].shift,
+                                             last_quarter(issue_ctx.z), 1'b0);
       end
     end
   end

@@ -99,6 +99,14 @@ package dmg_pkg;
   // ---------------------------------------------------------------------------
   typedef logic [SHIFT_W-1:0] shift_t;
 
+  // Amounts of a QSN rotation of M lanes, as dmg_qsn_shifter makes them, for
+  // users that register them ahead of the shift networks
+  typedef struct packed {
+    shift_t         up;
+    shift_t         down;
+    logic [Z_W-1:0] split;
+  } qsn_amount_t;
+
   // Last quarter of M in use, Z / (M/4) - 1, so lanes 0 to Z - 1 are quarters
   // 0 to this value and a position takes 4 (quarter + 1) line beats
   typedef logic [QUARTER_W-1:0] quarter_t;
@@ -243,6 +251,9 @@ package dmg_pkg;
   // Edges of an issue are ordered by bank group, edge index = 2 * group + column
   typedef edge_t [GROUPS-1:0][COLS-1:0] issue_edges_t;
 
+  // Forward QSN amounts of every edge, worked out from its shift and Z
+  typedef qsn_amount_t [GROUPS-1:0][COLS-1:0] issue_amounts_t;
+
   typedef struct packed {
     logic               valid;
     logic               first;
@@ -250,6 +261,7 @@ package dmg_pkg;
     quarter_t           quarter;  // Z of the row block's frame
     group_sel_t         sel;
     issue_edges_t       edges;
+    issue_amounts_t     forward;
   } issue_t;
 
   // Syndrome query, edges ordered by row-block offset j
@@ -468,14 +480,6 @@ package dmg_pkg;
   function automatic logic [CYCLE_W-1:0] parity_beat(input quarter_t quarter);
     return CYCLE_W'({quarter, 1'b0}) + CYCLE_W'(2);
   endfunction
-
-  // Amounts of a QSN rotation of M lanes, as dmg_qsn_shifter makes them, for
-  // users that register them ahead of the shift networks
-  typedef struct packed {
-    shift_t         up;
-    shift_t         down;
-    logic [Z_W-1:0] split;
-  } qsn_amount_t;
 
   function automatic qsn_amount_t qsn_amount(input shift_t shift, input quarter_t quarter,
                                              input logic inverse);

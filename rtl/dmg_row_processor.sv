@@ -86,20 +86,21 @@ module dmg_row_processor
   // ---------------------------------------------------------------------------
   // Forward shift
   // ---------------------------------------------------------------------------
-  // The rotation runs in the issue cycle behind the store read, which has the
-  // time to spare for the merge of the two networks, and leaves the load step
-  // the subtraction and the clip.
+  // The rotation runs in the issue cycle behind the store read, from amounts
+  // that the code table registers, and leaves the load step the subtraction
+  // and the clip.
   post_t [GROUPS-1:0][COLS-1:0][M-1:0] issue_lambda;
 
   for (genvar k = 0; k < GROUPS; k++) begin : g_forward_group
     for (genvar c = 0; c < COLS; c++) begin : g_forward_col
-      dmg_qsn_shifter #(
-          .LANES  (M),
-          .LANE_W (POST_W),
-          .INVERSE(1'b0)
+      dmg_qsn_network #(
+          .LANES (M),
+          .LANE_W(POST_W),
+          .COPIES(1)
       ) u_forward (
-          .shift   (issue.edges[k][c].shift),
-          .quarter (issue.quarter),
+          .up      (issue.forward[k][c].up),
+          .down    (issue.forward[k][c].down),
+          .split   (issue.forward[k][c].split),
           .data_in (issue_post[k][c]),
           .data_out(issue_lambda[k][c])
       );
@@ -415,7 +416,7 @@ module dmg_row_processor
     end
   end
 
-  // A present edge shifts by less than Z
+  // A present edge shifts by less than Z, with the forward amounts of its shift
   always_comb begin
     shift_ok = !$isunknown(issue.quarter);
     for (int k = 0; k < GROUPS; k++) begin
@@ -423,6 +424,10 @@ module dmg_row_processor
         if (issue.edges[k][c].present && (Z_W'(issue.edges[k][c].shift) >= size_of(
                 issue.quarter
             ))) begin
+          shift_ok = 1'b0;
+        end
+        if (issue.edges[k][c].present &&
+            (issue.forward[k][c] !== qsn_amount(issue.edges[k][c].shift, issue.quarter, 1'b0))) begin
           shift_ok = 1'b0;
         end
       end

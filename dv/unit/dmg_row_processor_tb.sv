@@ -424,6 +424,9 @@ module dmg_row_processor_tb;
     request.quarter = scenario.quarter;
     request.sel = group_sel_t'($urandom);
     request.edges = make_edges(scenario);
+    foreach (request.forward[k, c]) begin
+      request.forward[k][c] = qsn_amount(request.edges[k][c].shift, request.quarter, 1'b0);
+    end
 
     issue = request;
     issue_post = make_post(scenario, request.edges);
