@@ -70,6 +70,7 @@ module dmg_regfile
   localparam addr_t ADDR_CFG_L        = 12'h02C;
   localparam addr_t ADDR_CFG_T        = 12'h030;
   localparam addr_t ADDR_CFG_J        = 12'h034;
+  localparam addr_t ADDR_CFG_Z        = 12'h038;
   localparam addr_t ADDR_DEC_ACTIVE   = 12'h040;
   localparam addr_t ADDR_DEC_ACTIVE_L = 12'h044;
   localparam addr_t ADDR_ENC_ACTIVE   = 12'h048;
@@ -79,7 +80,7 @@ module dmg_regfile
 
   localparam word_t      ID_VALUE      = 32'h444D_4701;
   localparam logic [7:0] VERSION_MAJOR = 8'd1;
-  localparam logic [7:0] VERSION_MINOR = 8'd1;
+  localparam logic [7:0] VERSION_MINOR = 8'd2;
 
   // Listed registers, one select bit each, counters last
   localparam int unsigned SEL_ID           = 0;
@@ -101,7 +102,8 @@ module dmg_regfile
   localparam int unsigned SEL_TABLE        = 16;
   localparam int unsigned SEL_VERSION      = 17;
   localparam int unsigned SEL_CFG_J        = 18;
-  localparam int unsigned SEL_COUNTERS     = 19;
+  localparam int unsigned SEL_CFG_Z        = 19;
+  localparam int unsigned SEL_COUNTERS     = 20;
   localparam int unsigned SELECTS          = SEL_COUNTERS + COUNTERS;
 
   // CTRL bits
@@ -118,6 +120,7 @@ module dmg_regfile
   localparam int unsigned ENTRY_AW = $clog2(ENTRIES);
   localparam int unsigned SPAN_W   = 2 * W_W + 2;
   localparam int unsigned BYTES    = APB_DATA_W / 8;
+  localparam int unsigned ACTIVE_Z = 16;
 
   localparam logic [CTRL_W-1:0] CTRL_RESET    = {1'b0, VARIANT_A, 1'b1};
   localparam logic [CTRL_W-1:0] CTRL_WRITABLE = {1'b1, VARIANT_A, 1'b1};
@@ -141,9 +144,23 @@ module dmg_regfile
     return (current & ~mask) | (data & mask);
   endfunction
 
-  // Rules of the refused-set table, first failure wins. The shift table is
-  // not checked, so its bits are unused here.
-  /* verilator lint_off UNUSEDSIGNAL */
+  // Entries in use (e < T, j < J) at or above Z. The 32 compares run side by
+  // side and an entry out of use is masked, whatever it holds.
+  function automatic logic shift_over(input table_t shifts, input logic [T_W-1:0] t,
+                                      input logic [J_W-1:0] j_used, input logic [Z_W-1:0] z);
+    logic over;
+    over = 1'b0;
+    for (int e = 0; e < T_MAX; e++) begin
+      for (int j = 0; j < DL; j++) begin
+        for (int c = 0; c < COLS; c++) begin
+          over = over | ((T_W'(e) < t) && (J_W'(j) < j_used) && (Z_W'(shifts[e][j][c]) >= z));
+        end
+      end
+    end
+    return over;
+  endfunction
+
+  // Rules of the refused-set table, first failure wins
   function automatic apply_status_e check_set(input cfg_t set);
     logic          [SPAN_W-1:0] span;
     logic          [SPAN_W-1:0] period;
@@ -169,12 +186,17 @@ module dmg_regfile
       status = ST_FIT_WB;
     end else if ((set.j < J_W'(J_MIN)) || (set.j > J_W'(J_MAX))) begin
       status = ST_J_RANGE;
+    end else if (!z_valid(set.z)) begin
+      status = ST_Z_RANGE;
+    end else if (shift_over(set.shifts, set.t, set.j, set.z)) begin
+      status = ST_SHIFT_RANGE;
+    end else if (line_beats(last_quarter(set.z)) > set.p) begin
+      status = ST_FIT_BEATS;
     end else begin
       status = ST_OK;
     end
     return status;
   endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // ---------------------------------------------------------------------------
   // Declarations
@@ -260,6 +282,7 @@ module dmg_regfile
       ADDR_CFG_L:      select[SEL_CFG_L] = 1'b1;
       ADDR_CFG_T:      select[SEL_CFG_T] = 1'b1;
       ADDR_CFG_J:      select[SEL_CFG_J] = 1'b1;
+      ADDR_CFG_Z:      select[SEL_CFG_Z] = 1'b1;
       ADDR_DEC_ACTIVE: begin
         select[SEL_DEC_ACTIVE] = 1'b1;
         read_only              = 1'b1;
@@ -350,6 +373,9 @@ module dmg_regfile
       if (write_select_q[SEL_CFG_J]) begin
         shadow_q.j <= J_W'(merge(word_t'(shadow_q.j), apb_req.pwdata, write_mask));
       end
+      if (write_select_q[SEL_CFG_Z]) begin
+        shadow_q.z <= Z_W'(merge(word_t'(shadow_q.z), apb_req.pwdata, write_mask));
+      end
       if (write_select_q[SEL_TABLE]) begin
         shadow_q.shifts[table_phase][table_offset][table_column] <=
             SHIFT_W'(merge(word_t'(shadow_entries[table_index_q]), apb_req.pwdata, write_mask));
@@ -361,7 +387,7 @@ module dmg_regfile
   // APPLY
   // ---------------------------------------------------------------------------
   // The check of the shadow set is registered, which takes its multiply and
-  // compares off the capture of the pending set. A shadow write completes at
+  // compares, the shift compares included, off the capture of the pending set. A shadow write completes at
   // least two clocks before the next access phase, so the code is current in
   // the clock of every APPLY.
   always_ff @(posedge clk or negedge rst_n) begin
@@ -488,12 +514,14 @@ module dmg_regfile
     read_value[SEL_CFG_L][L_W-1:0]        = shadow_q.l;
     read_value[SEL_CFG_T][T_W-1:0]        = shadow_q.t;
     read_value[SEL_CFG_J][J_W-1:0]        = shadow_q.j;
+    read_value[SEL_CFG_Z][Z_W-1:0]        = shadow_q.z;
     read_value[SEL_DEC_ACTIVE][3:0]       = dec_status.applied.w;
     read_value[SEL_DEC_ACTIVE][7:4]       = dec_status.applied.i;
     read_value[SEL_DEC_ACTIVE][10:8]      = dec_status.applied.t;
     read_value[SEL_DEC_ACTIVE][14:12]     = dec_status.applied.j;
     read_value[SEL_DEC_ACTIVE][23:16]     = dec_status.applied.p;
     read_value[SEL_DEC_ACTIVE_L][L_W-1:0] = dec_status.applied.l;
+    read_value[SEL_DEC_ACTIVE_L][ACTIVE_Z+:Z_W] = dec_status.applied.z;
     if (VARIANT_A) begin
       read_value[SEL_ENC_ACTIVE][3:0]       = enc_status.applied.w;
       read_value[SEL_ENC_ACTIVE][7:4]       = enc_status.applied.i;
@@ -501,6 +529,7 @@ module dmg_regfile
       read_value[SEL_ENC_ACTIVE][14:12]     = enc_status.applied.j;
       read_value[SEL_ENC_ACTIVE][23:16]     = enc_status.applied.p;
       read_value[SEL_ENC_ACTIVE_L][L_W-1:0] = enc_status.applied.l;
+      read_value[SEL_ENC_ACTIVE_L][ACTIVE_Z+:Z_W] = enc_status.applied.z;
     end
 
     read_value[SEL_TABLE][SHIFT_W-1:0] = shadow_entries[table_index_q];
@@ -608,6 +637,11 @@ module dmg_regfile
     (dec_pending_q.j inside {J_W'(J_MIN), J_W'(J_MAX)}) &&
       (enc_pending_q.j inside {J_W'(J_MIN), J_W'(J_MAX)}))
   else $error("pending set holds J %0d and %0d", dec_pending_q.j, enc_pending_q.j);
+
+  a_pending_z_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    z_valid(dec_pending_q.z) && z_valid(enc_pending_q.z))
+  else $error("pending set holds Z %0d and %0d", dec_pending_q.z, enc_pending_q.z);
 
   a_shadow_code_current :
   assert property (@(posedge clk) disable iff (!rst_n)
