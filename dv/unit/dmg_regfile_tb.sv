@@ -37,6 +37,7 @@ module dmg_regfile_tb;
   localparam addr_t CFG_L          = 12'h02C;
   localparam addr_t CFG_T          = 12'h030;
   localparam addr_t CFG_J          = 12'h034;
+  localparam addr_t CFG_Z          = 12'h038;
   localparam addr_t DEC_ACTIVE     = 12'h040;
   localparam addr_t DEC_ACTIVE_L   = 12'h044;
   localparam addr_t ENC_ACTIVE     = 12'h048;
@@ -52,7 +53,7 @@ module dmg_regfile_tb;
   localparam addr_t TABLE          = 12'h100;
 
   localparam word_t ID_VALUE   = 32'h444D_4701;
-  localparam word_t RELEASE    = 32'h0000_0101;
+  localparam word_t RELEASE    = 32'h0000_0102;
   localparam word_t CODES_NONE = 32'h0000_00FF;
 
   localparam int unsigned IRQ_CADENCE  = 1;
@@ -62,7 +63,14 @@ module dmg_regfile_tb;
   localparam int unsigned IRQ_DEC_TAKE = 5;
 
   localparam int unsigned PERIOD = 10;
-  localparam int unsigned SETS   = 29;
+
+  // Circulant sizes Q M/4, and the field width of CFG_Z
+  localparam int Z1     = M / 4;
+  localparam int Z2     = M / 2;
+  localparam int Z3     = 3 * M / 4;
+  localparam int Z4     = M;
+  localparam int Z_BITS = $clog2(M) + 1;
+  localparam int ACTIVE_Z = 16;
   // verilog_format: on
 
   // ---------------------------------------------------------------------------
@@ -188,19 +196,31 @@ module dmg_regfile_tb;
     return word_t'(M) | (word_t'(5) << 16) | (word_t'(8) << 20) | (word_t'(variant) << 24);
   endfunction
 
-  // First failed rule of the refused-set table
+  // First failed rule of the refused-set table (Codec Specification, 9.2)
   function automatic int unsigned expected_code(input int w, input int i, input int p, input int l,
-                                                input int t, input int j);
+                                                input int t, input int j, input int z,
+                                                input table_t shifts);
     int s;
+    int q;
     s = (w > 5) ? w : 5;
     if (w < 4 || w > 8) return 1;
     if (i < 1 || i > 8) return 2;
-    if (p < 16 || p > 255) return 3;
+    if (p < 8 || p > 255) return 3;
     if (l < 16 || l > 512) return 4;
     if (t < 1 || t > 4) return 5;
     if ((i - 1) * s + w > p) return 6;
     if ((i - 1) * s + 5 > p - 1) return 7;
     if (j < 3 || j > 4) return 8;
+    if (!(z inside {Z1, Z2, Z3, Z4})) return 9;
+    for (int e = 0; e < t; e++) begin
+      for (int r = 0; r < j; r++) begin
+        for (int c = 0; c < 2; c++) begin
+          if (int'(shifts[e][r][c]) >= z) return 10;
+        end
+      end
+    end
+    q = 4 * z / M;
+    if (4 * q > p) return 11;
     return 0;
   endfunction
 
@@ -307,14 +327,44 @@ module dmg_regfile_tb;
   endfunction
 
   task automatic write_set(input int w, input int i, input int p, input int l, input int t,
-                           input int j = 4);
+                           input int j = 4, input int z = M);
     write_reg(CFG_W, word_t'(w));
     write_reg(CFG_I, word_t'(i));
     write_reg(CFG_P, word_t'(p));
     write_reg(CFG_L, word_t'(l));
     write_reg(CFG_T, word_t'(t));
     write_reg(CFG_J, word_t'(j));
+    write_reg(CFG_Z, word_t'(z));
   endtask
+
+  // Shadow table as written by this testbench, so only changed entries are
+  // written again
+  table_t shadow_table;
+
+  task automatic write_table(input table_t shifts);
+    for (int n = 0; n < 32; n++) begin
+      if (shifts[n/8][(n/2)%4][n%2] !== shadow_table[n/8][(n/2)%4][n%2]) begin
+        write_reg(TABLE + addr_t'(4 * n), word_t'(shifts[n/8][(n/2)%4][n%2]));
+        shadow_table[n/8][(n/2)%4][n%2] = shifts[n/8][(n/2)%4][n%2];
+      end
+    end
+  endtask
+
+  // The shipped table folded below Z, with entry bad (n = 8e + 2j + c, or -1
+  // for none) raised to Z or above. A Z off the quarters folds it below M/2.
+  function automatic table_t table_below(input int z, input int bad);
+    table_t shifts;
+    int     size;
+    size = (z inside {Z1, Z2, Z3, Z4}) ? z : Z2;
+    for (int n = 0; n < 32; n++) begin
+      shifts[n/8][(n/2)%4][n%2] = shift_t'(int'(SHIPPED_TABLE[n/8][(n/2)%4][n%2]) % size);
+    end
+    if (bad >= 0) begin
+      if (size >= M) $fatal(1, "no shift at or above Z = M");
+      shifts[bad/8][(bad/2)%4][bad%2] = shift_t'((bad % 2 == 0) ? size : M - 1);
+    end
+    return shifts;
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Tests
@@ -334,6 +384,8 @@ module dmg_regfile_tb;
     check_reg(CFG_L, 32'd64);
     check_reg(CFG_T, 32'd3);
     check_reg(CFG_J, 32'd4);
+    check_reg(CFG_Z, word_t'(M));
+    shadow_table = SHIPPED_TABLE;
     for (int k = 0; k < 8; k++) begin
       check_reg(CNT_POSITIONS + addr_t'(4 * k), 32'h0);
     end
@@ -426,6 +478,10 @@ module dmg_regfile_tb;
     check(error === 1'b0, "PSLVERR on a CFG_J write set up in reset");
     check_reg(CFG_J, 32'd4);
 
+    access_across_release(1'b1, CFG_Z, word_t'(Z1), 4'hF, data, error);
+    check(error === 1'b0, "PSLVERR on a CFG_Z write set up in reset");
+    check_reg(CFG_Z, word_t'(M));
+
     access_across_release(1'b0, PARAM, '0, 4'h0, data, error);
     expect_equal("read set up in reset", data, 32'h0);
     check(error === 1'b0, "PSLVERR on a read set up in reset");
@@ -460,6 +516,11 @@ module dmg_regfile_tb;
     check_reg(CFG_J, 32'd3);
     write_reg(CFG_J, 32'd4);
 
+    access_after_release(1'b1, CFG_Z, word_t'(Z2), data, error);
+    check(error === 1'b0, "first CFG_Z write after reset refused");
+    check_reg(CFG_Z, word_t'(Z2));
+    write_reg(CFG_Z, word_t'(M));
+
     access_after_release(1'b0, PARAM, '0, data, error);
     expect_equal("first read after reset", data, param_value());
     check(error === 1'b0, "PSLVERR on the first read after reset");
@@ -482,52 +543,124 @@ module dmg_regfile_tb;
     check_reg(CTRL, variant ? 32'h3 : 32'h1);
   endtask
 
+  typedef struct {
+    int w;
+    int i;
+    int p;
+    int l;
+    int t;
+    int j;
+    int z;
+    int bad;
+  } set_t;
+
   task automatic test_apply_codes();
-    int          sets     [SETS][6];
+    set_t        sets     [$];
+    set_t        set;
+    table_t      shifts;
     int unsigned code;
     cfg_t        previous;
     word_t       status;
     word_t       irq_bits;
+    int          seen     [16];
 
     // One set for every code, and sets that fail several rules. A J out of
     // range in a set that an earlier rule refuses keeps that rule's code.
     sets = '{
-      '{6, 2, 16, 64, 3, 4},
-      '{3, 2, 16, 64, 3, 4},
-      '{9, 0, 15, 15, 0, 4},
-      '{6, 0, 16, 64, 3, 4},
-      '{6, 9, 16, 64, 3, 4},
-      '{6, 2, 15, 64, 3, 4},
-      '{6, 2, 16, 15, 3, 4},
-      '{6, 2, 16, 513, 3, 4},
-      '{6, 2, 16, 64, 0, 4},
-      '{6, 2, 16, 64, 5, 4},
-      '{8, 8, 63, 64, 3, 4},
-      '{4, 4, 19, 64, 3, 4},
-      '{4, 4, 20, 64, 3, 4},
-      '{4, 4, 21, 64, 1, 4},
-      '{8, 8, 64, 512, 4, 4},
-      '{5, 3, 16, 16, 1, 4},
-      '{5, 3, 15, 16, 1, 4},
-      '{4, 1, 16, 16, 2, 4},
-      '{6, 2, 16, 64, 3, 3},
-      '{6, 2, 16, 64, 3, 0},
-      '{6, 2, 16, 64, 3, 2},
-      '{6, 2, 16, 64, 3, 5},
-      '{8, 8, 64, 512, 4, 7},
-      '{3, 2, 16, 64, 3, 0},
-      '{6, 2, 16, 64, 0, 5},
-      '{4, 4, 19, 64, 3, 2},
-      '{8, 8, 63, 64, 3, 6},
-      '{4, 1, 16, 16, 2, 3},
-      '{5, 3, 16, 16, 1, 3}
-    };
+      '{6, 2, 16, 64, 3, 4, Z4, -1},
+      '{3, 2, 16, 64, 3, 4, Z4, -1},
+      '{9, 0, 15, 15, 0, 4, Z4, -1},
+      '{6, 0, 16, 64, 3, 4, Z4, -1},
+      '{6, 9, 16, 64, 3, 4, Z4, -1},
+      '{6, 2, 15, 64, 3, 4, Z4, -1},
+      '{6, 2, 16, 15, 3, 4, Z4, -1},
+      '{6, 2, 16, 513, 3, 4, Z4, -1},
+      '{6, 2, 16, 64, 0, 4, Z4, -1},
+      '{6, 2, 16, 64, 5, 4, Z4, -1},
+      '{8, 8, 63, 64, 3, 4, Z4, -1},
+      '{4, 4, 19, 64, 3, 4, Z4, -1},
+      '{4, 4, 20, 64, 3, 4, Z4, -1},
+      '{4, 4, 21, 64, 1, 4, Z4, -1},
+      '{8, 8, 64, 512, 4, 4, Z4, -1},
+      '{5, 3, 16, 16, 1, 4, Z4, -1},
+      '{5, 3, 15, 16, 1, 4, Z4, -1},
+      '{4, 1, 16, 16, 2, 4, Z4, -1},
+      '{6, 2, 16, 64, 3, 3, Z4, -1},
+      '{6, 2, 16, 64, 3, 0, Z4, -1},
+      '{6, 2, 16, 64, 3, 2, Z4, -1},
+      '{6, 2, 16, 64, 3, 5, Z4, -1},
+      '{8, 8, 64, 512, 4, 7, Z4, -1},
+      '{3, 2, 16, 64, 3, 0, Z4, -1},
+      '{6, 2, 16, 64, 0, 5, Z4, -1},
+      '{4, 4, 19, 64, 3, 2, Z4, -1},
+      '{8, 8, 63, 64, 3, 6, Z4, -1},
+      '{4, 1, 16, 16, 2, 3, Z4, -1},
+      '{5, 3, 16, 16, 1, 3, Z4, -1},
 
-    for (int n = 0; n < SETS; n++) begin
-      code = expected_code(sets[n][0], sets[n][1], sets[n][2], sets[n][3], sets[n][4],
-                           sets[n][5]);
-      write_set(sets[n][0], sets[n][1], sets[n][2], sets[n][3], sets[n][4], sets[n][5]);
+      // P from 8, and the line beats of Z against P
+      '{4, 1, 8, 16, 1, 4, Z1, -1},
+      '{4, 1, 8, 16, 2, 4, Z2, -1},
+      '{4, 1, 8, 16, 3, 3, Z2, -1},
+      '{4, 1, 8, 16, 3, 4, Z3, -1},
+      '{4, 1, 8, 16, 3, 4, Z4, -1},
+      '{4, 1, 11, 16, 3, 3, Z3, -1},
+      '{4, 1, 12, 16, 3, 3, Z3, -1},
+      '{4, 1, 15, 16, 3, 4, Z4, -1},
+      '{4, 1, 7, 16, 1, 4, Z1, -1},
+      '{4, 1, 12, 64, 1, 4, Z3, -1},
+      '{8, 8, 255, 512, 4, 4, Z3, -1},
+      '{5, 3, 16, 16, 1, 4, Z2, -1},
+      '{6, 2, 16, 64, 3, 4, Z1, -1},
+
+      // Z off the quarters
+      '{6, 2, 16, 64, 3, 4, 0, -1},
+      '{6, 2, 16, 64, 3, 4, Z1 - 1, -1},
+      '{6, 2, 16, 64, 3, 4, Z1 + 1, -1},
+      '{6, 2, 16, 64, 3, 4, Z2 + 1, -1},
+      '{6, 2, 16, 64, 3, 4, M + Z1, -1},
+      '{6, 2, 16, 64, 3, 4, 2 * M - 1, -1},
+
+      // Shifts in use at or above Z, and entries out of use left there
+      '{6, 2, 16, 64, 3, 4, Z2, 0},
+      '{6, 2, 16, 64, 3, 4, Z2, 23},
+      '{6, 2, 16, 64, 2, 4, Z2, 23},
+      '{6, 2, 16, 64, 3, 3, Z2, 14},
+      '{6, 2, 16, 64, 3, 3, Z2, 13},
+      '{6, 2, 16, 64, 4, 4, Z1, 27},
+      '{6, 2, 16, 64, 3, 4, Z1, 27},
+      '{6, 2, 16, 64, 1, 3, Z3, 31},
+      '{6, 2, 16, 64, 1, 3, Z3, 5},
+      '{6, 2, 16, 64, 1, 4, Z3, 8},
+      '{4, 1, 8, 16, 1, 3, Z1, 30},
+
+      // Several rules fail, the first is reported
+      '{6, 2, 16, 64, 3, 5, 0, -1},
+      '{6, 2, 7, 64, 3, 4, Z1 + 1, -1},
+      '{6, 2, 16, 64, 0, 4, 0, -1},
+      '{6, 2, 16, 64, 3, 4, Z2 + 1, 0},
+      '{4, 1, 8, 16, 3, 4, Z3, 0},
+      '{4, 1, 8, 16, 3, 4, Z1 + 1, -1},
+      '{4, 1, 8, 16, 3, 5, Z3, 0},
+      '{6, 2, 8, 64, 3, 4, Z3, -1},
+      '{4, 4, 19, 64, 3, 4, Z1 + 1, 0},
+      '{4, 1, 7, 16, 3, 4, Z3, 0},
+
+      // Accepted last, so both codes read OK below
+      '{6, 2, 16, 64, 3, 4, Z4, -1}
+    };
+    foreach (seen[k]) seen[k] = 0;
+
+    foreach (sets[n]) begin
+      set    = sets[n];
+      shifts = table_below(set.z, set.bad);
+      code   = expected_code(set.w, set.i, set.p, set.l, set.t, set.j, set.z & ((1 << Z_BITS) - 1),
+                             shifts);
+      seen[code]++;
+
+      // The last shadow write completes just before the APPLY
       write_reg(IRQ_STATUS, 32'h3F);
+      write_table(shifts);
+      write_set(set.w, set.i, set.p, set.l, set.t, set.j, set.z);
       previous = dec_ctrl.pending;
 
       write_reg(COMMAND, 32'h3);
@@ -540,10 +673,11 @@ module dmg_regfile_tb;
 
       if (code == 0) begin
         check(
-          dec_ctrl.pending_valid === 1'b1 && dec_ctrl.pending.w === W_W'(sets[n][0]) &&
-              dec_ctrl.pending.i === I_W'(sets[n][1]) && dec_ctrl.pending.p === P_W'(sets[n][2]) &&
-              dec_ctrl.pending.l === L_W'(sets[n][3]) && dec_ctrl.pending.t === T_W'(sets[n][4]) &&
-              dec_ctrl.pending.j === J_W'(sets[n][5]) && dec_ctrl.pending.shifts === SHIPPED_TABLE,
+          dec_ctrl.pending_valid === 1'b1 && dec_ctrl.pending.w === W_W'(set.w) &&
+              dec_ctrl.pending.i === I_W'(set.i) && dec_ctrl.pending.p === P_W'(set.p) &&
+              dec_ctrl.pending.l === L_W'(set.l) && dec_ctrl.pending.t === T_W'(set.t) &&
+              dec_ctrl.pending.j === J_W'(set.j) && dec_ctrl.pending.z === Z_W'(set.z) &&
+              dec_ctrl.pending.shifts === shifts,
           $sformatf("set %0d accepted but not pending", n));
         expect_equal("pending bits", (status >> 8) & 32'h3, variant ? 32'h3 : 32'h1);
         check(
@@ -555,6 +689,13 @@ module dmg_regfile_tb;
       end
       check(variant || enc_ctrl.pending_valid === 1'b0, "variant B encoder set pending");
     end
+
+    // The list reaches every code
+    for (int k = 0; k <= 11; k++) begin
+      check(seen[k] > 0, $sformatf("no set gave code %0d", k));
+    end
+    write_table(SHIPPED_TABLE);
+    write_reg(CFG_Z, word_t'(M));
 
     // Refused while a set is pending leaves it pending
     write_set(6, 2, 16, 64, 3);
@@ -857,6 +998,16 @@ module dmg_regfile_tb;
     write_reg(TABLE + 12'h04, 32'h0, 4'b1110);
     check_reg(TABLE + 12'h04, word_t'(M - 1));
     write_reg(TABLE + 12'h04, word_t'(SHIPPED_TABLE[0][0][1]));
+    write_reg(CFG_Z, 32'hFFFF_FFFF ^ word_t'((1 << Z_BITS) - 1) | word_t'(Z2));
+    check_reg(CFG_Z, word_t'(Z2));
+    write_reg(CFG_Z, 32'hFFFF_FFFF);
+    check_reg(CFG_Z, word_t'((1 << Z_BITS) - 1));
+    write_reg(CFG_Z, word_t'(Z1), 4'b1110);
+    check_reg(CFG_Z, word_t'((1 << Z_BITS) - 1));
+    write_reg(CFG_Z, word_t'(Z1), 4'b0001);
+    check_reg(CFG_Z, word_t'((1 << Z_BITS) - 1) & ~32'hFF | word_t'(Z1 & 8'hFF));
+    write_reg(CFG_Z, word_t'(M));
+    check_reg(CFG_Z, word_t'(M));
 
     // CTRL bits
     write_reg(CTRL, 32'h4);
@@ -877,12 +1028,12 @@ module dmg_regfile_tb;
     write_reg(CFG_W, 32'd8);
 
     // Unlisted addresses
-    check_reg(12'h038, 32'h0, 1'b1);
+    check_reg(12'h03C, 32'h0, 1'b1);
     check_reg(12'h07C, 32'h0, 1'b1);
     check_reg(12'h0A0, 32'h0, 1'b1);
     check_reg(12'h180, 32'h0, 1'b1);
     check_reg(12'hFFC, 32'h0, 1'b1);
-    write_reg(12'h038, 32'hFFFF_FFFF, 4'hF, 1'b1);
+    write_reg(12'h03C, 32'hFFFF_FFFF, 4'hF, 1'b1);
     write_reg(12'h180, 32'hFFFF_FFFF, 4'hF, 1'b1);
 
     // Read-only registers
@@ -914,16 +1065,22 @@ module dmg_regfile_tb;
     dec_status.applied.p = P_W'(200);
     dec_status.applied.l = L_W'(500);
     dec_status.applied.j = J_W'(3);
+    dec_status.applied.z = Z_W'(Z2);
     enc_status.applied   = CFG_RESET;
+    enc_status.applied.z = Z_W'(Z3);
     enc_status.applied.w = W_W'(8);
     enc_status.applied.i = I_W'(1);
     enc_status.applied.t = T_W'(2);
     enc_status.applied.p = P_W'(255);
     enc_status.applied.l = L_W'(16);
     check_reg(DEC_ACTIVE, 32'h00C8_3457);
-    check_reg(DEC_ACTIVE_L, 32'd500);
+    check_reg(DEC_ACTIVE_L, 32'd500 | (word_t'(Z2) << ACTIVE_Z));
     check_reg(ENC_ACTIVE, variant ? 32'h00FF_4218 : 32'h0);
-    check_reg(ENC_ACTIVE_L, variant ? 32'd16 : 32'h0);
+    check_reg(ENC_ACTIVE_L, variant ? 32'd16 | (word_t'(Z3) << ACTIVE_Z) : 32'h0);
+    dec_status.applied.z = Z_W'(Z1);
+    enc_status.applied.z = Z_W'(M);
+    check_reg(DEC_ACTIVE_L, 32'd500 | (word_t'(Z1) << ACTIVE_Z));
+    check_reg(ENC_ACTIVE_L, variant ? 32'd16 | (word_t'(M) << ACTIVE_Z) : 32'h0);
     dec_status.applied.j = J_W'(4);
     enc_status.applied.j = J_W'(3);
     check_reg(DEC_ACTIVE, 32'h00C8_4457);
