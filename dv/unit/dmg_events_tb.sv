@@ -26,6 +26,7 @@ module dmg_events_tb;
   localparam addr_t ADDR_CFG_L        = 12'h02C;
   localparam addr_t ADDR_CFG_T        = 12'h030;
   localparam addr_t ADDR_CFG_J        = 12'h034;
+  localparam addr_t ADDR_CFG_Z        = 12'h038;
   localparam addr_t ADDR_DEC_ACTIVE   = 12'h040;
   localparam addr_t ADDR_DEC_ACTIVE_L = 12'h044;
   localparam addr_t ADDR_COUNTERS     = 12'h080;
@@ -42,7 +43,8 @@ module dmg_events_tb;
   localparam int R_CFG_L        = 8;
   localparam int R_CFG_T        = 9;
   localparam int R_CFG_J        = 10;
-  localparam int R_COUNTERS     = 11;
+  localparam int R_CFG_Z        = 11;
+  localparam int R_COUNTERS     = 12;
   localparam int REGS           = R_COUNTERS + 8;
 
   // Counters, in address order
@@ -107,6 +109,7 @@ module dmg_events_tb;
     int l;
     int t;
     int j;
+    int z;
   } set_t;
 
   typedef struct {
@@ -247,6 +250,7 @@ module dmg_events_tb;
 
   bit                         hit_at       [KINDS] [      REGS];
   bit                         hit_before   [KINDS] [      REGS];
+  bit                         codes_seen   [   16];
 
   // Registers that an event kind changes, and the bits that show it
   function automatic word_t affected(input int kind, input int reg_index);
@@ -310,6 +314,7 @@ module dmg_events_tb;
       R_CFG_L:        return ADDR_CFG_L;
       R_CFG_T:        return ADDR_CFG_T;
       R_CFG_J:        return ADDR_CFG_J;
+      R_CFG_Z:        return ADDR_CFG_Z;
       default:        return ADDR_COUNTERS + addr_t'(4 * (reg_index - R_COUNTERS));
     endcase
   endfunction
@@ -440,12 +445,21 @@ module dmg_events_tb;
     s = (set.w > D) ? set.w : D;
     if (set.w < 4 || set.w > 8) return 1;
     if (set.i < 1 || set.i > 8) return 2;
-    if (set.p < 16 || set.p > 255) return 3;
+    if (set.p < 8 || set.p > 255) return 3;
     if (set.l < 16 || set.l > 512) return 4;
     if (set.t < 1 || set.t > 4) return 5;
     if ((set.i - 1) * s + set.w > set.p) return 6;
     if ((set.i - 1) * s + D > set.p - 1) return 7;
     if (set.j < 3 || set.j > 4) return 8;
+    if (!(set.z inside {M / 4, M / 2, 3 * M / 4, M})) return 9;
+    for (int e = 0; e < set.t; e++) begin
+      for (int j = 0; j < set.j; j++) begin
+        for (int c = 0; c < 2; c++) begin
+          if (int'(SHIPPED_TABLE[e][j][c]) >= set.z) return 10;
+        end
+      end
+    end
+    if (16 * set.z / M > set.p) return 11;
     return 0;
   endfunction
 
@@ -544,6 +558,20 @@ module dmg_events_tb;
     must_write(start + 24, ADDR_CFG_J, 32'hFFFF_FFFD);
     must_write(start + 27, ADDR_COMMAND, 1);
     must_write(start + 30, ADDR_CFG_J, 4);
+
+    // A Z off the quarters, a Z below the shifts of the shipped table, and
+    // P = 8 at Z = M are refused, each with a read of its code
+    must_write(start + 33, ADDR_CFG_Z, M / 4 + 1);
+    must_write(start + 35, ADDR_COMMAND, 1);
+    place(start + 37, 1'b0, R_STATUS, ADDR_STATUS, '0);
+    must_write(start + 39, ADDR_CFG_Z, M / 2);
+    must_write(start + 41, ADDR_COMMAND, 1);
+    place(start + 43, 1'b0, R_STATUS, ADDR_STATUS, '0);
+    must_write(start + 45, ADDR_CFG_Z, M);
+    must_write(start + 47, ADDR_CFG_P, 8);
+    must_write(start + 49, ADDR_COMMAND, 1);
+    place(start + 51, 1'b0, R_STATUS, ADDR_STATUS, '0);
+    must_write(start + 53, ADDR_CFG_P, P1);
     must_write(frame1_start + 30, ADDR_CFG_P, P3);
     must_write(frame1_start + 34, ADDR_CFG_L, L3);
     must_write(frame1_start + 46, ADDR_COMMAND, 1);
@@ -783,7 +811,7 @@ module dmg_events_tb;
     pending     = 1'b0;
     idle        = 1'b1;
     waiting     = 1'b0;
-    shadow      = '{w: 8, i: 2, p: 16, l: 64, t: 3, j: 4};
+    shadow      = '{w: 8, i: 2, p: 16, l: 64, t: 3, j: 4, z: M};
     pending_set = shadow;
     active      = shadow;
     irq_status  = '0;
@@ -811,6 +839,7 @@ module dmg_events_tb;
                   ADDR_CFG_L:      shadow.l = merge_field(change.b, L_W);
                   ADDR_CFG_T:      shadow.t = merge_field(change.b, T_W);
                   ADDR_CFG_J:      shadow.j = merge_field(change.b, J_W);
+                  ADDR_CFG_Z:      shadow.z = merge_field(change.b, Z_W);
                   default: begin
                     for (int k = 0; k < 8; k++) begin
                       if (addr_t'(change.a) == ADDR_COUNTERS + addr_t'(4 * k)) count[k] = '0;
@@ -826,6 +855,7 @@ module dmg_events_tb;
               end
               K_APPLY: begin
                 status_code = apply_code(shadow);
+                codes_seen[status_code] = 1'b1;
                 if (status_code == 0) begin
                   pending     = 1'b1;
                   pending_set = shadow;
@@ -865,13 +895,14 @@ module dmg_events_tb;
       now[R_DEC_ACTIVE]   = word_t'(active.w) | (word_t'(active.i) << 4) |
                             (word_t'(active.t) << 8) | (word_t'(active.j) << 12) |
                             (word_t'(active.p) << 16);
-      now[R_DEC_ACTIVE_L] = word_t'(active.l);
+      now[R_DEC_ACTIVE_L] = word_t'(active.l) | (word_t'(active.z) << 16);
       now[R_CFG_W] = word_t'(shadow.w);
       now[R_CFG_I] = word_t'(shadow.i);
       now[R_CFG_P] = word_t'(shadow.p);
       now[R_CFG_L] = word_t'(shadow.l);
       now[R_CFG_T] = word_t'(shadow.t);
       now[R_CFG_J] = word_t'(shadow.j);
+      now[R_CFG_Z] = word_t'(shadow.z);
       for (int k = 0; k < 8; k++) now[R_COUNTERS+k] = count[k];
       held[c] = now;
 
@@ -936,6 +967,7 @@ module dmg_events_tb;
     apb_pwdata    = '0;
     apb_pstrb     = '0;
     apb_pprot     = '0;
+    foreach (codes_seen[k]) codes_seen[k] = 1'b0;
     for (int k = 0; k < KINDS; k++) begin
       for (int r = 0; r < REGS; r++) begin
         hit_at[k][r]     = 1'b0;
@@ -968,6 +1000,13 @@ module dmg_events_tb;
               hit_before[kind][r],
               hit_at[kind][r]
               ));
+      end
+    end
+
+    // The scenario reaches the accepted set and the refusals it aims at
+    foreach (codes_seen[k]) begin
+      if (k inside {0, 8, 9, 10, 11}) begin
+        check(codes_seen[k], $sformatf("no APPLY gave code %0d", k));
       end
     end
 
