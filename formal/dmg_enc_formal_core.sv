@@ -11,6 +11,7 @@ module dmg_enc_formal_core
     parameter int unsigned SET_L = 16,
     parameter int unsigned SET_T = 3,
     parameter int unsigned SET_J = J_MAX,
+    parameter int unsigned SET_Z = M,
 
     // Each frame takes the J on frame_j at its first beat, not SET_J
     parameter bit SWITCH_J = 1'b0
@@ -40,20 +41,14 @@ module dmg_enc_formal_core
     output logic                   m_coded_tlast
 );
 
-  localparam cfg_t SET = '{
-      shifts: CFG_RESET.shifts,
-      j     : J_W'(SET_J),
-      t     : T_W'(SET_T),
-      l     : L_W'(SET_L),
-      p     : P_W'(SET_P),
-      i     : I_W'(SET_I),
-      w     : W_W'(SET_W)
-  };
+  `include "dmg_formal_set.svh"
 
-  if ((SET_W < W_MIN) || (SET_W > W_MAX) || (SET_I < 1) || (SET_I > I_MAX) ||
-      (SET_P < P_MIN) || (SET_P > P_MAX) || (SET_L < L_MIN) || (SET_L > L_MAX) ||
-      (SET_T < 1) || (SET_T > T_MAX) || (SET_J < J_MIN) || (SET_J > J_MAX)) begin : g_range_check
-    $error("set out of range");
+  localparam cfg_t SET = formal_set(SET_W, SET_I, SET_P, SET_L, SET_T, SET_J, SET_Z);
+  localparam int unsigned SET_CODE = formal_set_code(SET_W, SET_I, SET_P, SET_L, SET_T, SET_J,
+                                                     SET_Z);
+
+  if (SET_CODE != 0) begin : g_set_check
+    $error("set refused by the rules of the specification");
   end
 
   // ---------------------------------------------------------------------------
@@ -151,7 +146,8 @@ module dmg_enc_formal_core
   // ---------------------------------------------------------------------------
   dmg_encoder_props #(
       .SET_P(SET_P),
-      .SET_L(SET_L)
+      .SET_L(SET_L),
+      .SET_Z(SET_Z)
   ) u_encoder_props (
       .clk           (clk),
       .rst_n         (rst_n),

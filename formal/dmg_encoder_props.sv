@@ -6,7 +6,8 @@ module dmg_encoder_props
   import dmg_pkg::*;
 #(
     parameter int unsigned SET_P = 20,
-    parameter int unsigned SET_L = 16
+    parameter int unsigned SET_L = 16,
+    parameter int unsigned SET_Z = M
 ) (
     input logic clk,
     input logic rst_n,
@@ -36,9 +37,19 @@ module dmg_encoder_props
   localparam int unsigned FRAMES = 1 << FRAME_W;
   localparam int unsigned BEAT_W = $clog2(HD_BEATS);
   localparam int unsigned SLOT_W = $clog2(RESET_GAP + 1);
-  localparam int unsigned AGE_W = 5;
   localparam int unsigned CUTOFF_LEAD = 2;
   localparam int unsigned HALVES = INFO_W / CODED_W;
+
+  // Beats of a position at the Z of the set: Q information beats, 4Q coded
+  // beats, and 2Q coded beats for a tail position from cycle 2Q
+  localparam int unsigned INFO_BEATS = 4 * SET_Z / M;
+  localparam int unsigned LINE_BEATS = 4 * INFO_BEATS;
+  localparam int unsigned FIRST_TAIL = 2 * INFO_BEATS;
+
+  // The age of a tracked beat reaches past the whole slot before the one
+  // that sends it, at the larger of the two periods the grid runs
+  localparam int unsigned PERIOD_MAX = (SET_P > int'(CFG_RESET.p)) ? SET_P : int'(CFG_RESET.p);
+  localparam int unsigned AGE_W = $clog2(CUTOFF_LEAD + PERIOD_MAX + BEATS / 2 + 1);
 
   if ((HALVES != 2) || (HD_BEATS * HALVES != TAIL_BEAT)) begin : g_width_check
     $error("an information beat must fill two coded beats");
@@ -54,8 +65,10 @@ module dmg_encoder_props
   // ---------------------------------------------------------------------------
   // Encoder grid
   // ---------------------------------------------------------------------------
+  // The cutoff of slot s is cycle P_E - 2 of slot s - 2.
   logic [CYCLE_W-1:0] cycle_q;
   logic [CYCLE_W-1:0] period_q;
+  logic [CYCLE_W-1:0] period_before_q;
   logic [ SLOT_W-1:0] slot_q;
   logic               slot_end;
   logic               cutoff;
@@ -91,7 +104,7 @@ module dmg_encoder_props
 
     accept        = s_info_tvalid && s_info_tready;
     numbered      = accept && !dropping_q;
-    last_beat_due = (in_pos_q == in_info_last) && (in_beat_q == BEAT_W'(HD_BEATS - 1));
+    last_beat_due = (in_pos_q == in_info_last) && (in_beat_q == BEAT_W'(INFO_BEATS - 1));
     frame_end     = numbered && (s_info_tlast || last_beat_due);
 
     in_frame_next = in_frame_q;
@@ -99,7 +112,7 @@ module dmg_encoder_props
     if (frame_end) begin
       in_frame_next = in_frame_q + FRAME_W'(1);
       in_pos_next   = '0;
-    end else if (numbered && (in_beat_q == BEAT_W'(HD_BEATS - 1))) begin
+    end else if (numbered && (in_beat_q == BEAT_W'(INFO_BEATS - 1))) begin
       in_pos_next = in_pos_q + POS_W'(1);
     end
   end
@@ -133,9 +146,13 @@ module dmg_encoder_props
   // ---------------------------------------------------------------------------
   // Frame started_q is the next to start. Its position 0 is present once its
   // input has ended or moved past position 0, counting the beat of this clock.
+  // A start decided at the cutoff waits in start_q to the end of that slot,
+  // then in start_next_q through the slot before its own.
   logic [FRAME_W-1:0] started_q;
   logic               start_q;
   logic [FRAME_W-1:0] start_frame_q;
+  logic               start_next_q;
+  logic [FRAME_W-1:0] start_next_frame_q;
   logic               holds_q;
   logic [  POS_W-1:0] out_pos_q;
   logic [FRAME_W-1:0] out_frame_q;
@@ -144,22 +161,25 @@ module dmg_encoder_props
   logic               start_now;
 
   always_comb begin
-    next_free     = !holds_q || (out_pos_q == POS_W'(SET_L - 1));
+    next_free     = !start_next_q && (!holds_q || (out_pos_q >= POS_W'(SET_L - 2)));
     first_present = (in_frame_next == started_q + FRAME_W'(1)) ||
                     ((in_frame_next == started_q) && (in_pos_next != '0));
     start_now     = cutoff && next_free && first_present &&
-                    (slot_q + SLOT_W'(1) >= SLOT_W'(RESET_GAP));
+                    ((SLOT_W + 1)'(slot_q) + (SLOT_W + 1)'(2) >= (SLOT_W + 1)'(RESET_GAP));
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cycle_q       <= '0;
-      period_q      <= CFG_RESET.p;
-      slot_q        <= '0;
-      started_q     <= '0;
-      start_q       <= 1'b0;
-      start_frame_q <= '0;
-      holds_q       <= 1'b0;
+      cycle_q            <= '0;
+      period_q           <= CFG_RESET.p;
+      period_before_q    <= CFG_RESET.p;
+      slot_q             <= '0;
+      started_q          <= '0;
+      start_q            <= 1'b0;
+      start_frame_q      <= '0;
+      start_next_q       <= 1'b0;
+      start_next_frame_q <= '0;
+      holds_q            <= 1'b0;
       out_pos_q     <= '0;
       out_frame_q   <= '0;
     end else begin
@@ -175,12 +195,15 @@ module dmg_encoder_props
         if (slot_q != SLOT_W'(RESET_GAP)) begin
           slot_q <= slot_q + SLOT_W'(1);
         end
-        start_q <= 1'b0;
-        if (start_q) begin
+        start_q            <= 1'b0;
+        start_next_q       <= start_q;
+        start_next_frame_q <= start_frame_q;
+        period_before_q    <= period_q;
+        if (start_next_q) begin
           period_q    <= P_W'(SET_P);
           holds_q     <= 1'b1;
           out_pos_q   <= '0;
-          out_frame_q <= start_frame_q;
+          out_frame_q <= start_next_frame_q;
         end else if (holds_q && (out_pos_q != POS_W'(SET_L - 1))) begin
           out_pos_q <= out_pos_q + POS_W'(1);
         end else begin
@@ -200,10 +223,11 @@ module dmg_encoder_props
 
   always_comb begin
     out_info_last = POS_W'(SET_L) - POS_W'(frame_j_q[out_frame_q]);
-    beat_due = holds_q && (cycle_q < CYCLE_W'(BEATS)) &&
-               ((out_pos_q <= out_info_last) || (cycle_q >= CYCLE_W'(TAIL_BEAT)));
+    beat_due = holds_q && (cycle_q < CYCLE_W'(LINE_BEATS)) &&
+               ((out_pos_q <= out_info_last) || (cycle_q >= CYCLE_W'(FIRST_TAIL)));
     first_due = holds_q && (out_pos_q == '0) && (cycle_q == '0);
-    last_due = holds_q && (out_pos_q == POS_W'(SET_L - 1)) && (cycle_q == CYCLE_W'(BEATS - 1));
+    last_due = holds_q && (out_pos_q == POS_W'(SET_L - 1)) &&
+               (cycle_q == CYCLE_W'(LINE_BEATS - 1));
   end
 
   // ---------------------------------------------------------------------------
@@ -233,7 +257,7 @@ module dmg_encoder_props
 
   always_comb begin
     arm = !armed_q && numbered && (in_pos_q == '0) && (in_beat_q == '0) && track &&
-          (track_pos <= pending_info_last);
+          (track_pos <= pending_info_last) && (track_beat <= BEAT_W'(INFO_BEATS - 1));
     in_tracked   = armed_q && numbered && (in_frame_q == t_frame_q);
     at_place     = in_tracked && ({in_pos_q, in_beat_q} == {t_pos_q, t_beat_q});
     before_place = in_tracked && ({in_pos_q, in_beat_q} < {t_pos_q, t_beat_q});
@@ -241,9 +265,11 @@ module dmg_encoder_props
     check = armed_q && holds_q && (out_frame_q == t_frame_q) && (out_pos_q == t_pos_q) &&
             (cycle_q[CYCLE_W-1:1] == (CYCLE_W - 1)'(t_beat_q));
 
-    // The cutoff of the slot was CUTOFF_LEAD cycles before its cycle 0. A
-    // zero fill and a late beat are both coded as zero.
-    on_time  = seen_q && (t_age_q >= AGE_W'(cycle_q) + AGE_W'(CUTOFF_LEAD));
+    // The cutoff of the slot was CUTOFF_LEAD cycles and the whole slot before
+    // it ahead of its cycle 0. A zero fill and a late beat are both coded as
+    // zero.
+    on_time  = seen_q &&
+               (t_age_q >= AGE_W'(cycle_q) + AGE_W'(CUTOFF_LEAD) + AGE_W'(period_before_q));
     expected = on_time ? t_data_q[cycle_q[0]*CODED_W+:CODED_W] : '0;
   end
 

@@ -9,7 +9,8 @@ module dmg_exit_order_invariants
 #(
     parameter int unsigned SET_W = 4,
     parameter int unsigned SET_P = 16,
-    parameter int unsigned SET_L = 16
+    parameter int unsigned SET_L = 16,
+    parameter int unsigned SET_Z = M
 ) (
     input logic clk,
     input logic rst_n,
@@ -21,14 +22,11 @@ module dmg_exit_order_invariants
   localparam int unsigned HISTORY = W_MAX + 1;
   localparam int unsigned BEAT_W = $clog2(BEATS);
   localparam int unsigned SEND_START = SET_P - 2;
-  localparam int unsigned SEND_END = BEATS - 3;
+  localparam int unsigned LINE_BEATS = 16 * SET_Z / M;
+  localparam int unsigned FIRST_TAIL = LINE_BEATS / 2;
+  localparam int unsigned SEND_END = LINE_BEATS - 3;
   localparam int unsigned NUMBER_W = 4;
   localparam int unsigned CHECKS = 13;
-
-  // The grid wraps at the applied P before the first start of frame too
-  if (SET_P != int'(CFG_RESET.p)) begin : g_period_check
-    $error("the invariants need the reset P");
-  end
 
   typedef struct packed {
     logic valid;
@@ -89,20 +87,24 @@ module dmg_exit_order_invariants
     logic [(L_W + 1)-1:0] reach;
     logic [      J_W-1:0] frame_j;
     logic [      J_W-1:0] applied_j;
+    logic [  CYCLE_W-1:0] period;
 
     busy = g_exit_order.u_exit_order_props.busy_q;
     position = g_exit_order.u_exit_order_props.position_q;
     frame_j = g_exit_order.u_exit_order_props.frame_j;
     applied_j = g_exit_order.u_exit_order_props.frame_j_q;
+    period = CYCLE_W'(g_exit_order.u_exit_order_props.period_q);
     reach = (L_W + 1)'(position) + (L_W + 1)'(tails(frame_j));
 
     // The grid registers of the slotter already hold a realign
+    // The grid wraps at the applied P, the reset P up to the first take
     ok[0] = (u_core.u_slotter.realign_q == g_exit_order.u_exit_order_props.realign) &&
             (u_core.u_slotter.cycle_q == grid_cycle) &&
             (u_core.u_slotter.first_q == (grid_cycle == '0)) &&
-            (u_core.u_slotter.last_q == (grid_cycle == CYCLE_W'(SET_P - 1))) &&
-            (cycle < CYCLE_W'(SET_P)) &&
-            (u_core.u_code_table.applied_q.p == P_W'(SET_P));
+            (u_core.u_slotter.last_q == (grid_cycle == period - CYCLE_W'(1))) &&
+            (cycle < period) && (u_core.u_code_table.applied_q.p == period) &&
+            ((period == CYCLE_W'(SET_P)) || (period == CYCLE_W'(CFG_RESET.p))) &&
+            ((period == CYCLE_W'(SET_P)) || idle);
 
     ok[1] = (u_core.u_slotter.idle_q == idle) && !u_core.u_slotter.wait_q &&
             (u_core.u_slotter.left_q == g_exit_order.u_exit_order_props.left_q) &&
@@ -182,7 +184,7 @@ module dmg_exit_order_invariants
   // Exit unit
   // ---------------------------------------------------------------------------
   // A record is captured at cycle X, armed at P - 3 and sent from P - 2 to
-  // cycle 13 of the next slot.
+  // cycle 4Q - 3 of the next slot.
   always_comb begin
     logic                read_buffer;
     logic                pending;
@@ -199,7 +201,7 @@ module dmg_exit_order_invariants
     if (cycle >= CYCLE_W'(SEND_START)) begin
       beat = BEAT_W'(cycle - CYCLE_W'(SEND_START));
     end else begin
-      beat = BEAT_W'(cycle + CYCLE_W'(BEATS - 1 - SEND_END));
+      beat = BEAT_W'(cycle + CYCLE_W'(LINE_BEATS - 1 - SEND_END));
     end
 
     ok[9] = (u_core.u_exit.u_syndrome.wr_ptr_q == (read_buffer ^ pending)) &&
@@ -225,14 +227,14 @@ module dmg_exit_order_invariants
 
     next = (cycle == CYCLE_W'(SET_P - 1)) ? held : leaving;
     beat = (cycle == CYCLE_W'(SET_P - 1)) ? '0 : BEAT_W'(cycle + CYCLE_W'(1));
-    due  = next.valid && ((cycle == CYCLE_W'(SET_P - 1)) || (cycle < CYCLE_W'(BEATS - 1))) &&
-           (!next.tail || (beat >= BEAT_W'(TAIL_BEAT)));
+    due  = next.valid && ((cycle == CYCLE_W'(SET_P - 1)) || (cycle < CYCLE_W'(LINE_BEATS - 1))) &&
+           (!next.tail || (beat >= BEAT_W'(FIRST_TAIL)));
 
     ok[11] = (u_core.u_exit.tvalid_q == due) &&
-             (u_core.u_exit.tlast_q == (due && next.last && (beat == BEAT_W'(BEATS - 1)))) &&
+             (u_core.u_exit.tlast_q == (due && next.last && (beat == BEAT_W'(LINE_BEATS - 1)))) &&
              (!due || ((u_core.u_exit.tuser_q[OUT_TAIL] == next.tail) &&
                        (u_core.u_exit.tuser_q[OUT_SOF] ==
-                        (next.first && (beat == (next.tail ? BEAT_W'(TAIL_BEAT) : '0))))));
+                        (next.first && (beat == (next.tail ? BEAT_W'(FIRST_TAIL) : '0))))));
   end
 
   // ---------------------------------------------------------------------------
@@ -257,7 +259,7 @@ module dmg_exit_order_invariants
     end
 
     // The leaving record counts as emitted after its first beat
-    first_cycle = leaving.tail ? CYCLE_W'(TAIL_BEAT) : '0;
+    first_cycle = leaving.tail ? CYCLE_W'(FIRST_TAIL) : '0;
     pending     = younger;
     if (leaving.valid && (cycle > first_cycle)) begin
       pending = pending - NUMBER_W'(1);
@@ -269,11 +271,11 @@ module dmg_exit_order_invariants
 
     // Beats of the leaving position seen before this cycle
     seen = '0;
-    if (leaving.valid && (cycle < CYCLE_W'(BEATS))) begin
+    if (leaving.valid && (cycle < CYCLE_W'(LINE_BEATS))) begin
       if (!leaving.tail) begin
         seen = (BEAT_W + 1)'(cycle);
-      end else if (cycle > CYCLE_W'(TAIL_BEAT)) begin
-        seen = (BEAT_W + 1)'(cycle - CYCLE_W'(TAIL_BEAT));
+      end else if (cycle > CYCLE_W'(FIRST_TAIL)) begin
+        seen = (BEAT_W + 1)'(cycle - CYCLE_W'(FIRST_TAIL));
       end
     end
     if ((BEAT_W + 1)'(g_exit_order.u_exit_order_props.out_beat_q) != seen) begin

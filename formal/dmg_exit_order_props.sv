@@ -12,6 +12,7 @@ module dmg_exit_order_props
     input logic [W_W-1:0] set_w,
     input logic [P_W-1:0] set_p,
     input logic [L_W-1:0] set_l,
+    input quarter_t       set_quarter,
     input logic           enable,
 
     // J of the pending set, which a start of frame takes
@@ -35,12 +36,22 @@ module dmg_exit_order_props
   localparam int unsigned FLIGHT_MAX = W_MAX + 2;
 
   localparam logic [BEAT_W-1:0] FIRST_BEAT = '0;
-  localparam logic [BEAT_W-1:0] FIRST_TAIL = BEAT_W'(TAIL_BEAT);
-  localparam logic [BEAT_W-1:0] LAST_BEAT = BEAT_W'(BEATS - 1);
-  localparam logic [BEAT_W-1:0] LAST_TAIL = BEAT_W'(BEATS - TAIL_BEAT - 1);
 
   if ((1 << NUMBER_W) <= FLIGHT_MAX) begin : g_number_check
     $error("sequence numbers must outnumber the positions in flight");
+  end
+
+  // Beats of a position at the Z of the set, 4Q, or 2Q for a tail position
+  logic [CYCLE_W-1:0] line_count;
+  logic [ BEAT_W-1:0] tail_start;
+  logic [ BEAT_W-1:0] last_beat;
+  logic [ BEAT_W-1:0] last_tail;
+
+  always_comb begin
+    line_count = line_beats(set_quarter);
+    tail_start = BEAT_W'(parity_beat(set_quarter));
+    last_beat  = BEAT_W'(line_count - CYCLE_W'(1));
+    last_tail  = BEAT_W'(parity_beat(set_quarter) - CYCLE_W'(1));
   end
 
   typedef struct packed {
@@ -81,9 +92,12 @@ module dmg_exit_order_props
   // ---------------------------------------------------------------------------
   // Slot grid
   // ---------------------------------------------------------------------------
-  // The grid also runs while idle, where it carries no position.
+  // The grid also runs while idle, where it carries no position. It runs at
+  // the P of the reset set up to the first start of frame, which takes the
+  // set under proof.
   logic                 idle_q;
   logic  [ CYCLE_W-1:0] cycle_q;
+  logic  [     P_W-1:0] period_q;
   logic                 busy_q;
   logic  [   POS_W-1:0] position_q;
   logic  [  LEFT_W-1:0] left_q;
@@ -110,7 +124,7 @@ module dmg_exit_order_props
     accept         = realign || grid_start;
     busy           = accept || busy_q;
     position       = accept ? '0 : position_q;
-    slot_end       = cycle == set_p - P_W'(1);
+    slot_end       = cycle == (accept ? set_p : period_q) - P_W'(1);
     position_last  = busy && (position == set_l - L_W'(1));
     frame_j        = accept ? pending_j : frame_j_q;
     first_tail     = set_l - L_W'(tails(frame_j));
@@ -126,6 +140,7 @@ module dmg_exit_order_props
     if (!rst_n) begin
       idle_q     <= 1'b1;
       cycle_q    <= '0;
+      period_q   <= CFG_RESET.p;
       busy_q     <= 1'b0;
       position_q <= '0;
       left_q     <= '0;
@@ -142,6 +157,7 @@ module dmg_exit_order_props
       end
 
       if (accept) begin
+        period_q   <= set_p;
         busy_q     <= 1'b1;
         position_q <= '0;
         left_q     <= '0;
@@ -195,16 +211,16 @@ module dmg_exit_order_props
     end
 
     beat      = cycle[BEAT_W-1:0];
-    beat_due  = due.valid && (cycle < CYCLE_W'(BEATS)) && (!due.tail || (beat >= FIRST_TAIL));
-    first_due = beat_due && (beat == (due.tail ? FIRST_TAIL : FIRST_BEAT));
+    beat_due  = due.valid && (cycle < line_count) && (!due.tail || (beat >= tail_start));
+    first_due = beat_due && (beat == (due.tail ? tail_start : FIRST_BEAT));
     sof_due   = first_due && due.first;
-    last_due  = beat_due && due.last && (beat == LAST_BEAT);
+    last_due  = beat_due && due.last && (beat == last_beat);
   end
 
   // ---------------------------------------------------------------------------
   // Positions seen at the output
   // ---------------------------------------------------------------------------
-  // A position is 16 beats, or 8 with TAIL set
+  // A position is 4Q beats, or 2Q with TAIL set
   logic [  BEAT_W-1:0] out_beat_q;
   logic [NUMBER_W-1:0] emitted_q;
   logic                out_first;
@@ -212,7 +228,7 @@ module dmg_exit_order_props
 
   always_comb begin
     out_first = out_valid_q && (out_beat_q == '0);
-    out_end   = out_valid_q && (out_beat_q == (out_user_q[OUT_TAIL] ? LAST_TAIL : LAST_BEAT));
+    out_end   = out_valid_q && (out_beat_q == (out_user_q[OUT_TAIL] ? last_tail : last_beat));
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -1,4 +1,5 @@
 -f rtl/dmg_rx.f
++incdir+formal
 formal/dmg_exit_order_props.sv
 formal/dmg_exit_order_invariants.sv
 formal/dmg_window_copy_props.sv

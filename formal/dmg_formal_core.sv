@@ -13,6 +13,7 @@ module dmg_formal_core
     parameter int unsigned SET_L      = 16,
     parameter int unsigned SET_T      = 1,
     parameter int unsigned SET_J      = J_MAX,
+    parameter int unsigned SET_Z      = M,
 
     // Each start of frame takes the J on frame_j, not SET_J
     parameter bit          SWITCH_J   = 1'b0
@@ -37,27 +38,14 @@ module dmg_formal_core
     output logic                  m_tlast
 );
 
-  localparam int unsigned SET_SPACING = (SET_W > D) ? SET_W : D;
+  `include "dmg_formal_set.svh"
 
-  localparam cfg_t SET = '{
-      shifts: CFG_RESET.shifts,
-      j     : J_W'(SET_J),
-      t     : T_W'(SET_T),
-      l     : L_W'(SET_L),
-      p     : P_W'(SET_P),
-      i     : I_W'(SET_I),
-      w     : W_W'(SET_W)
-  };
+  localparam cfg_t SET = formal_set(SET_W, SET_I, SET_P, SET_L, SET_T, SET_J, SET_Z);
+  localparam int unsigned SET_CODE = formal_set_code(SET_W, SET_I, SET_P, SET_L, SET_T, SET_J,
+                                                     SET_Z);
 
-  if ((SET_W < W_MIN) || (SET_W > W_MAX) || (SET_I < 1) || (SET_I > I_MAX) ||
-      (SET_P < P_MIN) || (SET_P > P_MAX) || (SET_L < L_MIN) || (SET_L > L_MAX) ||
-      (SET_T < 1) || (SET_T > T_MAX) || (SET_J < J_MIN) || (SET_J > J_MAX)) begin : g_range_check
-    $error("set out of range");
-  end
-
-  if (((SET_I - 1) * SET_SPACING + SET_W > SET_P) || ((SET_I - 1) * SET_SPACING + D > SET_P - 1))
-  begin : g_fit_check
-    $error("set does not fit the slot");
+  if (SET_CODE != 0) begin : g_set_check
+    $error("set refused by the rules of the specification");
   end
 
   // ---------------------------------------------------------------------------
@@ -139,6 +127,7 @@ module dmg_formal_core
         .set_w     (SET.w),
         .set_p     (SET.p),
         .set_l     (SET.l),
+        .set_quarter(last_quarter(SET.z)),
         .pending_j (pending_j),
         .enable    (enable),
         .line_valid(line_valid),
@@ -151,7 +140,8 @@ module dmg_formal_core
     dmg_exit_order_invariants #(
         .SET_W(SET_W),
         .SET_P(SET_P),
-        .SET_L(SET_L)
+        .SET_L(SET_L),
+        .SET_Z(SET_Z)
     ) u_exit_order_invariants (
         .clk     (clk),
         .rst_n   (rst_n),

@@ -18,10 +18,6 @@ module dmg_writeback_invariants
   localparam int unsigned HISTORY = W_MAX + 1;
   localparam int unsigned CHECKS = 6;
 
-  if (SET_P != int'(CFG_RESET.p)) begin : g_period_check
-    $error("the invariants need the reset P");
-  end
-
   // Bank of the slot that lies back slots before the current one
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [BANK_W-1:0] bank_back(input logic [BANK_W-1:0] bank,
@@ -44,6 +40,7 @@ module dmg_writeback_invariants
   logic                    busy;
   logic      [    W_W-1:0] left;
   logic      [    W_W-1:0] applied_w;
+  logic      [CYCLE_W-1:0] applied_p;
   slot_tag_t               tag;
   logic      [ CHECKS-1:0] ok;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -55,6 +52,7 @@ module dmg_writeback_invariants
     busy      = u_core.u_slotter.slot_valid_q;
     left      = u_core.u_slotter.left_q;
     applied_w = u_core.u_code_table.applied_q.w;
+    applied_p = CYCLE_W'(u_core.u_code_table.applied_q.p);
     tag       = u_core.u_slotter.tag_q;
   end
 
@@ -68,11 +66,13 @@ module dmg_writeback_invariants
     spacing_w = spacing(applied_w);
     count = int'(u_core.u_sequencer.pass_q) * int'(spacing_w) + int'(u_core.u_sequencer.index_q);
 
+    // The grid wraps at the applied P, and the reset set stays applied up
+    // to the first take
     ok[0] = (u_core.u_slotter.first_q == (cycle == '0)) &&
-            (u_core.u_slotter.last_q == (cycle == CYCLE_W'(SET_P - 1))) &&
-            (cycle < CYCLE_W'(SET_P)) && (bank < BANK_W'(NB)) && !u_core.u_slotter.wait_q &&
-            (u_core.u_code_table.applied_q.p == P_W'(SET_P)) &&
-            ((applied_w == W_W'(SET_W)) || (idle && (applied_w == CFG_RESET.w)));
+            (u_core.u_slotter.last_q == (cycle == applied_p - CYCLE_W'(1))) &&
+            (cycle < applied_p) && (bank < BANK_W'(NB)) && !u_core.u_slotter.wait_q &&
+            (((applied_p == CYCLE_W'(SET_P)) && (applied_w == W_W'(SET_W))) ||
+             (idle && (applied_p == CYCLE_W'(CFG_RESET.p)) && (applied_w == CFG_RESET.w)));
 
     // Pass and index of the clock after cycle c are the quotient and the
     // remainder of c by the spacing
