@@ -9,7 +9,11 @@ w8_i2
 w4_i2_j3
 w5_i3_jx
 w8_i2_jx
-
+z2_w4_i2
+z4_w5_i3
+z6_w8_i2_jx
+p8_z2_w4_i1
+p8_z4_w4_i1_jx
 
 [options]
 mode prove
@@ -26,7 +30,6 @@ w8_i2: read_slang -DDMG_M=8 -DFORMAL -f formal/dmg_formal.f --top dmg_formal_cor
 w4_i2_j3: read_slang -DDMG_M=8 -DFORMAL -f formal/dmg_formal.f --top dmg_formal_core -G WRITEBACK=0 -G SET_W=4 -G SET_I=2 -G SET_T=1 -G SET_J=3
 w5_i3_jx: read_slang -DDMG_M=8 -DFORMAL -f formal/dmg_formal.f --top dmg_formal_core -G WRITEBACK=0 -G SET_W=5 -G SET_I=3 -G SET_T=1 -G SWITCH_J=1
 w8_i2_jx: read_slang -DDMG_M=8 -DFORMAL -f formal/dmg_formal.f --top dmg_formal_core -G WRITEBACK=0 -G SET_W=8 -G SET_I=2 -G SET_T=1 -G SWITCH_J=1
-
 z2_w4_i2: read_slang -DDMG_M=8 -DFORMAL -f formal/dmg_formal.f --top dmg_formal_core -G WRITEBACK=0 -G SET_W=4 -G SET_I=2 -G SET_T=1 -G SET_Z=2
 z4_w5_i3: read_slang -DDMG_M=8 -DFORMAL -f formal/dmg_formal.f --top dmg_formal_core -G WRITEBACK=0 -G SET_W=5 -G SET_I=3 -G SET_T=1 -G SET_Z=4
 z6_w8_i2_jx: read_slang -DDMG_M=8 -DFORMAL -f formal/dmg_formal.f --top dmg_formal_core -G WRITEBACK=0 -G SET_W=8 -G SET_I=2 -G SET_T=1 -G SET_Z=6 -G SWITCH_J=1
