@@ -718,6 +718,61 @@ module dmg_regfile_tb;
     write_reg(TABLE + 12'h2C, word_t'(SHIPPED_TABLE[1][1][1]));
   endtask
 
+  // Random sets against the reference, with random tables whose entries in
+  // use may reach Z
+  task automatic test_apply_random(input int count);
+    table_t      shifts;
+    int          w;
+    int          i;
+    int          p;
+    int          l;
+    int          t;
+    int          j;
+    int          z;
+    int          size;
+    int unsigned code;
+    word_t       status;
+    int          seen     [16];
+
+    foreach (seen[k]) seen[k] = 0;
+    for (int n = 0; n < count; n++) begin
+      w = $urandom_range(3, 9);
+      i = ($urandom_range(0, 3) == 0) ? $urandom_range(0, 9) : $urandom_range(1, 2);
+      p = ($urandom_range(0, 7) == 0) ? 255 : $urandom_range(6, 40);
+      l = ($urandom_range(0, 7) == 0) ? 513 : $urandom_range(16, 80);
+      t = ($urandom_range(0, 7) == 0) ? $urandom_range(0, 7) : $urandom_range(1, 4);
+      j = ($urandom_range(0, 7) == 0) ? $urandom_range(0, 7) : $urandom_range(3, 4);
+      case ($urandom_range(0, 4))
+        0:       z = $urandom_range(0, 2 * M - 1);
+        default: z = $urandom_range(1, 4) * M / 4;
+      endcase
+      size = (z > 0 && z <= M) ? z : M;
+      for (int e = 0; e < T_MAX; e++) begin
+        for (int r = 0; r < DL; r++) begin
+          for (int c = 0; c < COLS; c++) begin
+            shifts[e][r][c] = shift_t'(($urandom_range(0, 15) == 0) ? $urandom_range(0, M - 1) :
+                                       $urandom_range(0, size - 1));
+          end
+        end
+      end
+      code = expected_code(w, i, p, l, t, j, z, shifts);
+      seen[code]++;
+
+      write_table(shifts);
+      write_set(w, i, p, l, t, j, z);
+      write_reg(COMMAND, 32'h1);
+      read_reg(STATUS, status);
+      expect_equal($sformatf("random set %0d (W %0d I %0d P %0d L %0d T %0d J %0d Z %0d) code", n, w,
+                             i, p, l, t, j, z), status & 32'hF, word_t'(code));
+    end
+    for (int k = 0; k <= 11; k++) begin
+      check(seen[k] > 0, $sformatf("no random set gave code %0d", k));
+    end
+    write_table(SHIPPED_TABLE);
+    write_set(8, 2, 16, 64, 3);
+    write_reg(IRQ_STATUS, 32'h3F);
+  endtask
+
   task automatic test_apply_take();
     word_t data;
     logic  error;
@@ -1284,6 +1339,7 @@ module dmg_regfile_tb;
       check_reset_values();
       test_access_in_reset();
       test_apply_codes();
+      test_apply_random(600);
       test_apply_take();
       test_counters();
       test_counter_carries();
