@@ -387,9 +387,9 @@ module dmg_regfile
   // APPLY
   // ---------------------------------------------------------------------------
   // The check of the shadow set is registered, which takes its multiply and
-  // compares, the shift compares included, off the capture of the pending set. A shadow write completes at
-  // least two clocks before the next access phase, so the code is current in
-  // the clock of every APPLY.
+  // compares, the 32 shift compares among them, off the capture of the
+  // pending set. A shadow write completes at least two clocks before the next
+  // access phase, so the code is current in the clock of every APPLY.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       shadow_code <= ST_OK;
@@ -491,44 +491,44 @@ module dmg_regfile
   // Read and response
   // ---------------------------------------------------------------------------
   always_comb begin
-    read_value                            = '0;
-    read_value[SEL_ID]                    = ID_VALUE;
-    read_value[SEL_PARAM][15:0]           = 16'(M);
-    read_value[SEL_PARAM][19:16]          = 4'(D);
-    read_value[SEL_PARAM][23:20]          = 4'(W_MAX);
-    read_value[SEL_PARAM][24]             = VARIANT_A;
-    read_value[SEL_CTRL][CTRL_W-1:0]      = ctrl_q;
-    read_value[SEL_STATUS][3:0]           = dec_code_q;
-    read_value[SEL_STATUS][7:4]           = enc_code_q;
-    read_value[SEL_STATUS][8]             = dec_pending_valid_q;
-    read_value[SEL_STATUS][9]             = enc_pending_valid_q;
-    read_value[SEL_STATUS][10]            = dec_status.idle;
-    read_value[SEL_STATUS][11]            = dec_status.wait_idle;
-    read_value[SEL_IRQ_STATUS][IRQ_W-1:0] = event_rsp.irq_status;
-    read_value[SEL_IRQ_ENABLE][IRQ_W-1:0] = event_rsp.irq_enable;
-    read_value[SEL_VERSION][15:8]         = VERSION_MAJOR;
-    read_value[SEL_VERSION][7:0]          = VERSION_MINOR;
-    read_value[SEL_CFG_W][W_W-1:0]        = shadow_q.w;
-    read_value[SEL_CFG_I][I_W-1:0]        = shadow_q.i;
-    read_value[SEL_CFG_P][P_W-1:0]        = shadow_q.p;
-    read_value[SEL_CFG_L][L_W-1:0]        = shadow_q.l;
-    read_value[SEL_CFG_T][T_W-1:0]        = shadow_q.t;
-    read_value[SEL_CFG_J][J_W-1:0]        = shadow_q.j;
-    read_value[SEL_CFG_Z][Z_W-1:0]        = shadow_q.z;
-    read_value[SEL_DEC_ACTIVE][3:0]       = dec_status.applied.w;
-    read_value[SEL_DEC_ACTIVE][7:4]       = dec_status.applied.i;
-    read_value[SEL_DEC_ACTIVE][10:8]      = dec_status.applied.t;
-    read_value[SEL_DEC_ACTIVE][14:12]     = dec_status.applied.j;
-    read_value[SEL_DEC_ACTIVE][23:16]     = dec_status.applied.p;
-    read_value[SEL_DEC_ACTIVE_L][L_W-1:0] = dec_status.applied.l;
+    read_value                                  = '0;
+    read_value[SEL_ID]                          = ID_VALUE;
+    read_value[SEL_PARAM][15:0]                 = 16'(M);
+    read_value[SEL_PARAM][19:16]                = 4'(D);
+    read_value[SEL_PARAM][23:20]                = 4'(W_MAX);
+    read_value[SEL_PARAM][24]                   = VARIANT_A;
+    read_value[SEL_CTRL][CTRL_W-1:0]            = ctrl_q;
+    read_value[SEL_STATUS][3:0]                 = dec_code_q;
+    read_value[SEL_STATUS][7:4]                 = enc_code_q;
+    read_value[SEL_STATUS][8]                   = dec_pending_valid_q;
+    read_value[SEL_STATUS][9]                   = enc_pending_valid_q;
+    read_value[SEL_STATUS][10]                  = dec_status.idle;
+    read_value[SEL_STATUS][11]                  = dec_status.wait_idle;
+    read_value[SEL_IRQ_STATUS][IRQ_W-1:0]       = event_rsp.irq_status;
+    read_value[SEL_IRQ_ENABLE][IRQ_W-1:0]       = event_rsp.irq_enable;
+    read_value[SEL_VERSION][15:8]               = VERSION_MAJOR;
+    read_value[SEL_VERSION][7:0]                = VERSION_MINOR;
+    read_value[SEL_CFG_W][W_W-1:0]              = shadow_q.w;
+    read_value[SEL_CFG_I][I_W-1:0]              = shadow_q.i;
+    read_value[SEL_CFG_P][P_W-1:0]              = shadow_q.p;
+    read_value[SEL_CFG_L][L_W-1:0]              = shadow_q.l;
+    read_value[SEL_CFG_T][T_W-1:0]              = shadow_q.t;
+    read_value[SEL_CFG_J][J_W-1:0]              = shadow_q.j;
+    read_value[SEL_CFG_Z][Z_W-1:0]              = shadow_q.z;
+    read_value[SEL_DEC_ACTIVE][3:0]             = dec_status.applied.w;
+    read_value[SEL_DEC_ACTIVE][7:4]             = dec_status.applied.i;
+    read_value[SEL_DEC_ACTIVE][10:8]            = dec_status.applied.t;
+    read_value[SEL_DEC_ACTIVE][14:12]           = dec_status.applied.j;
+    read_value[SEL_DEC_ACTIVE][23:16]           = dec_status.applied.p;
+    read_value[SEL_DEC_ACTIVE_L][L_W-1:0]       = dec_status.applied.l;
     read_value[SEL_DEC_ACTIVE_L][ACTIVE_Z+:Z_W] = dec_status.applied.z;
     if (VARIANT_A) begin
-      read_value[SEL_ENC_ACTIVE][3:0]       = enc_status.applied.w;
-      read_value[SEL_ENC_ACTIVE][7:4]       = enc_status.applied.i;
-      read_value[SEL_ENC_ACTIVE][10:8]      = enc_status.applied.t;
-      read_value[SEL_ENC_ACTIVE][14:12]     = enc_status.applied.j;
-      read_value[SEL_ENC_ACTIVE][23:16]     = enc_status.applied.p;
-      read_value[SEL_ENC_ACTIVE_L][L_W-1:0] = enc_status.applied.l;
+      read_value[SEL_ENC_ACTIVE][3:0]             = enc_status.applied.w;
+      read_value[SEL_ENC_ACTIVE][7:4]             = enc_status.applied.i;
+      read_value[SEL_ENC_ACTIVE][10:8]            = enc_status.applied.t;
+      read_value[SEL_ENC_ACTIVE][14:12]           = enc_status.applied.j;
+      read_value[SEL_ENC_ACTIVE][23:16]           = enc_status.applied.p;
+      read_value[SEL_ENC_ACTIVE_L][L_W-1:0]       = enc_status.applied.l;
       read_value[SEL_ENC_ACTIVE_L][ACTIVE_Z+:Z_W] = enc_status.applied.z;
     end
 
