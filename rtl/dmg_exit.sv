@@ -57,36 +57,51 @@ module dmg_exit
   localparam int unsigned BUFFERS   = 2;
   localparam int unsigned HELD_W    = VARIANT_A ? M : $bits(position_t);
   localparam int unsigned BEAT_W    = $clog2(BEATS);
+  localparam int unsigned CHUNK_W   = $clog2(BEATS);
   localparam int unsigned HD_SEL_W  = $clog2(HD_BEATS);
   localparam int unsigned ARM_LEAD  = 3;                  // arm at grid cycle P-3
 
-  localparam logic [BEAT_W-1:0] LAST_BEAT    = BEAT_W'(BEATS - 1);
-  localparam logic [BEAT_W-1:0] FIRST_TAIL   = BEAT_W'(TAIL_BEAT);
-  localparam logic [BEAT_W-1:0] HD_LAST      = BEAT_W'(HD_BEATS - 1);
-  localparam logic [BEAT_W-1:0] HD_TAIL_LAST = BEAT_W'(TAIL_BEAT + HD_BEATS - 1);
+  localparam logic [CHUNK_W-1:0] PARITY_CHUNK = CHUNK_W'(TAIL_BEAT);
   // verilog_format: on
+
+  typedef logic [BEAT_W-1:0] beat_t;
+
+  // ---------------------------------------------------------------------------
+  // Helpers
+  // ---------------------------------------------------------------------------
+  // Beat n of a position counts from 0, 4 (quarter + 1) beats in all
+  function automatic beat_t beat_of(input quarter_t quarter, input int unsigned per_quarter,
+                                    input int unsigned offset);
+    return BEAT_W'(per_quarter * (int'(quarter) + 1) - offset);
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Declarations
   // ---------------------------------------------------------------------------
   exit_req_t   [   BUFFERS-1:0]             held;
   logic        [   BUFFERS-1:0][HELD_W-1:0] held_data;
-  logic        [   BUFFERS-1:0]             take;
   logic        [   BUFFERS-1:0]             free;
-  exit_stats_t                              counts;
+  exit_stats_t [   BUFFERS-1:0]             counts;
+  exit_stats_t                              send_counts;
 
   logic                                     arm;
+  exit_req_t                                armed;
+  beat_t                                    arm_first;
+  beat_t                                    arm_end;
   logic                                     rd_ptr_q;
   logic                                     send_active_q;
-  logic        [    BEAT_W-1:0]             send_beat_q;
+  beat_t                                    send_beat_q;
+  logic        [   CHUNK_W-1:0]             send_chunk_q;
   logic                                     send_buf_q;
   logic                                     send_first_q;
   logic                                     send_last_q;
   logic                                     send_tail_q;
   logic                                     send_cadence_q;
-  logic                                     send_flag_q;
-  logic        [   UNSAT_W-1:0]             send_unsat_q;
-  logic        [    CORR_W-1:0]             send_corrected_q;
+  quarter_t                                 send_quarter_q;
+  beat_t                                    send_first_beat_q;
+  beat_t                                    send_end_beat_q;
+  beat_t                                    send_info_end_q;
+  beat_t                                    send_final_q;
   logic                                     release_buf;
   logic                                     emit;
   logic                                     first_beat;
@@ -121,7 +136,6 @@ module dmg_exit
       .query_edges(query_edges),
       .held       (held),
       .held_data  (held_data),
-      .take       (take),
       .free       (free),
       .counts     (counts)
   );
@@ -131,59 +145,79 @@ module dmg_exit
   // ---------------------------------------------------------------------------
   // Arm one clock before the load of beat 0, which is due at cycle 0 of the
   // next slot and so is loaded at grid cycle P-2.
-  assign arm         = (grid.cycle == (period - P_W'(ARM_LEAD))) && held[rd_ptr_q].valid;
-  assign release_buf = send_active_q && (send_beat_q == LAST_BEAT);
+  assign armed       = held[rd_ptr_q];
+  assign arm         = (grid.cycle == (period - P_W'(ARM_LEAD))) && armed.valid;
+  assign release_buf = send_active_q && (send_beat_q == send_final_q);
 
-  for (genvar b = 0; b < BUFFERS; b++) begin : g_handshake
-    assign take[b] = arm && (rd_ptr_q == 1'(b));
+  for (genvar b = 0; b < BUFFERS; b++) begin : g_release
     assign free[b] = release_buf && (send_buf_q == 1'(b));
+  end
+
+  // First and end beat sent, Q hard-decision beats or 4Q soft beats, from
+  // beat 2Q for a tail position
+  always_comb begin
+    arm_first = armed.tail ? beat_of(armed.quarter, 2, 0) : '0;
+    if (VARIANT_A) begin
+      arm_end = armed.tail ? beat_of(armed.quarter, 3, 1) : beat_of(armed.quarter, 1, 1);
+    end else begin
+      arm_end = beat_of(armed.quarter, 4, 1);
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rd_ptr_q         <= 1'b0;
-      send_active_q    <= 1'b0;
-      send_beat_q      <= '0;
-      send_buf_q       <= 1'b0;
-      send_first_q     <= 1'b0;
-      send_last_q      <= 1'b0;
-      send_tail_q      <= 1'b0;
-      send_cadence_q   <= 1'b0;
-      send_flag_q      <= 1'b0;
-      send_unsat_q     <= '0;
-      send_corrected_q <= '0;
+      rd_ptr_q          <= 1'b0;
+      send_active_q     <= 1'b0;
+      send_beat_q       <= '0;
+      send_chunk_q      <= '0;
+      send_buf_q        <= 1'b0;
+      send_first_q      <= 1'b0;
+      send_last_q       <= 1'b0;
+      send_tail_q       <= 1'b0;
+      send_cadence_q    <= 1'b0;
+      send_quarter_q    <= '0;
+      send_first_beat_q <= '0;
+      send_end_beat_q   <= '0;
+      send_info_end_q   <= '0;
+      send_final_q      <= '0;
     end else if (arm) begin
-      rd_ptr_q         <= !rd_ptr_q;
-      send_active_q    <= 1'b1;
-      send_beat_q      <= '0;
-      send_buf_q       <= rd_ptr_q;
-      send_first_q     <= held[rd_ptr_q].first;
-      send_last_q      <= held[rd_ptr_q].last;
-      send_tail_q      <= held[rd_ptr_q].tail;
-      send_cadence_q   <= held[rd_ptr_q].cadence;
-      send_flag_q      <= counts.unsat_flag;
-      send_unsat_q     <= counts.unsat;
-      send_corrected_q <= counts.corrected;
+      rd_ptr_q          <= !rd_ptr_q;
+      send_active_q     <= 1'b1;
+      send_beat_q       <= '0;
+      send_chunk_q      <= '0;
+      send_buf_q        <= rd_ptr_q;
+      send_first_q      <= armed.first;
+      send_last_q       <= armed.last;
+      send_tail_q       <= armed.tail;
+      send_cadence_q    <= armed.cadence;
+      send_quarter_q    <= armed.quarter;
+      send_first_beat_q <= arm_first;
+      send_end_beat_q   <= arm_end;
+      send_info_end_q   <= beat_of(armed.quarter, 2, 1);
+      send_final_q      <= beat_of(armed.quarter, 4, 1);
     end else if (send_active_q) begin
       send_beat_q <= send_beat_q + BEAT_W'(1);
-      if (send_beat_q == LAST_BEAT) begin
+
+      // The parity column starts at its own first chunk whatever Z is
+      if (send_beat_q == send_info_end_q) begin
+        send_chunk_q <= PARITY_CHUNK;
+      end else begin
+        send_chunk_q <= send_chunk_q + CHUNK_W'(1);
+      end
+
+      if (send_beat_q == send_final_q) begin
         send_active_q <= 1'b0;
       end
     end
   end
 
-  // Beats of this position
-  if (VARIANT_A) begin : g_hard_beats
-    always_comb begin
-      if (send_tail_q) begin
-        emit     = send_active_q && (send_beat_q >= FIRST_TAIL) && (send_beat_q <= HD_TAIL_LAST);
-        end_beat = (send_beat_q == HD_TAIL_LAST);
-      end else begin
-        emit     = send_active_q && (send_beat_q <= HD_LAST);
-        end_beat = (send_beat_q == HD_LAST);
-      end
-    end
+  assign emit = send_active_q && (send_beat_q >= send_first_beat_q) && (send_beat_q <= send_end_beat_q);
+  assign first_beat = (send_beat_q == send_first_beat_q);
+  assign end_beat = (send_beat_q == send_end_beat_q);
+  assign send_counts = counts[send_buf_q];
 
+  // Data of this beat
+  if (VARIANT_A) begin : g_hard_beats
     always_comb begin
       logic [HELD_W-1:0] info;
 
@@ -195,19 +229,12 @@ module dmg_exit
     end
   end else begin : g_soft_beats
     always_comb begin
-      emit     = send_active_q && (!send_tail_q || (send_beat_q >= FIRST_TAIL));
-      end_beat = (send_beat_q == LAST_BEAT);
-    end
-
-    always_comb begin
       logic [HELD_W-1:0] flat;
 
       flat      = held_data[send_buf_q];
-      beat_data = flat[send_beat_q*SOFT_W+:SOFT_W];
+      beat_data = flat[send_chunk_q*SOFT_W+:SOFT_W];
     end
   end
-
-  assign first_beat = (send_beat_q == (send_tail_q ? FIRST_TAIL : '0));
 
   // ---------------------------------------------------------------------------
   // Output registers
@@ -224,16 +251,16 @@ module dmg_exit
       if (emit) begin
         tuser_q[OUT_SOF]     <= send_first_q && first_beat;
         tuser_q[OUT_TAIL]    <= send_tail_q;
-        tuser_q[OUT_UNSAT]   <= send_flag_q;
+        tuser_q[OUT_UNSAT]   <= send_counts.unsat_flag;
         tuser_q[OUT_CADENCE] <= send_cadence_q;
       end else begin
         tuser_q <= '0;
       end
       stats_q.valid <= emit && first_beat;
       if (emit && first_beat) begin
-        stats_q.unsat_flag <= send_flag_q;
-        stats_q.unsat      <= send_unsat_q;
-        stats_q.corrected  <= send_corrected_q;
+        stats_q.unsat_flag <= send_counts.unsat_flag;
+        stats_q.unsat      <= send_counts.unsat;
+        stats_q.corrected  <= send_counts.corrected;
       end
     end
   end
@@ -259,6 +286,8 @@ module dmg_exit
   logic             armed_ctx_q;
   logic             armed_last_q;
   logic [POS_W-1:0] armed_pos_q;
+  quarter_t         start_quarter_q;
+  quarter_t         end_quarter_q;
   logic [ BEAT_W:0] beat_count_q;
   logic [ BEAT_W:0] beat_count;
   logic [ BEAT_W:0] beats_expected;
@@ -270,13 +299,21 @@ module dmg_exit
       armed_ctx_q   <= 1'b0;
       armed_last_q  <= 1'b0;
       armed_pos_q   <= '0;
+      start_quarter_q <= '0;
+      end_quarter_q   <= '0;
       beat_count_q  <= '0;
     end else begin
       if (arm) begin
         armed_valid_q <= 1'b1;
-        armed_ctx_q   <= held[rd_ptr_q].ctx;
-        armed_last_q  <= held[rd_ptr_q].last;
-        armed_pos_q   <= held[rd_ptr_q].pos;
+        armed_ctx_q   <= armed.ctx;
+        armed_last_q  <= armed.last;
+        armed_pos_q   <= armed.pos;
+      end
+      if (emit && first_beat) begin
+        start_quarter_q <= send_quarter_q;
+      end
+      if (emit && end_beat) begin
+        end_quarter_q <= send_quarter_q;
       end
       end_q <= emit && end_beat;
       if (m_tvalid) begin
@@ -288,9 +325,9 @@ module dmg_exit
   assign beat_count = beat_count_q + (BEAT_W + 1)'(1);
 
   if (VARIANT_A) begin : g_expect_hard
-    assign beats_expected = (BEAT_W + 1)'(HD_BEATS);
+    assign beats_expected = (BEAT_W + 1)'(int'(end_quarter_q) + 1);
   end else begin : g_expect_soft
-    assign beats_expected = m_tuser[OUT_TAIL] ? (BEAT_W + 1)'(BEATS - TAIL_BEAT) : (BEAT_W + 1)'(BEATS);
+    assign beats_expected = (BEAT_W + 1)'((m_tuser[OUT_TAIL] ? 2 : 4) * (int'(end_quarter_q) + 1));
   end
 
   a_capture_cycle :
@@ -298,26 +335,35 @@ module dmg_exit
     req.valid |-> grid.cycle == CYCLE_W'(CAPTURE_X))
   else $error("exit capture at grid cycle %0d", grid.cycle);
 
-  a_arm_result :
-  assert property (@(posedge clk) disable iff (!rst_n) arm |-> counts.valid)
-  else $error("output of position %0d started before its counts", held[rd_ptr_q].pos);
+  a_beats_fit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    arm |-> line_beats(armed.quarter) <= CYCLE_W'(period))
+  else $error("position %0d of %0d beats in a slot of %0d cycles", armed.pos,
+              line_beats(armed.quarter), period);
+
+  // The counts are ready five clocks after the capture at cycle X, so they
+  // miss the first beat when P plus its cycle (0, or 2Q for a tail) is below 12.
+  a_counts_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) emit && first_beat |-> send_counts.valid)
+  else
+    $error("first beat of position %0d due at grid cycle %0d before its counts, P %0d",
+           armed_pos_q, grid.cycle, period);
 
   a_arm_sender_free :
   assert property (@(posedge clk) disable iff (!rst_n)
-    arm |-> !send_active_q || (send_beat_q == LAST_BEAT))
-  else
-    $error("output of position %0d started while beat %0d is due", held[rd_ptr_q].pos, send_beat_q);
+    arm |-> !send_active_q || (send_beat_q == send_final_q))
+  else $error("output of position %0d started while beat %0d is due", armed.pos, send_beat_q);
 
   a_arm_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-    arm && !held[rd_ptr_q].first |->
-      armed_valid_q && !armed_last_q && (armed_ctx_q == held[rd_ptr_q].ctx) &&
-      (held[rd_ptr_q].pos == armed_pos_q + POS_W'(1)))
-  else $error("position %0d emitted after position %0d", held[rd_ptr_q].pos, armed_pos_q);
+    arm && !armed.first |->
+      armed_valid_q && !armed_last_q && (armed_ctx_q == armed.ctx) &&
+      (armed.pos == armed_pos_q + POS_W'(1)))
+  else $error("position %0d emitted after position %0d", armed.pos, armed_pos_q);
 
   a_arm_frame :
   assert property (@(posedge clk) disable iff (!rst_n)
-    arm && held[rd_ptr_q].first |-> !armed_valid_q || armed_last_q)
+    arm && armed.first |-> !armed_valid_q || armed_last_q)
   else $error("frame started after position %0d of an unfinished frame", armed_pos_q);
 
   a_beats_adjacent :
@@ -332,7 +378,8 @@ module dmg_exit
   a_first_beat_cycle :
   assert property (@(posedge clk) disable iff (!rst_n)
     stats.valid |->
-      grid.cycle == (m_tuser[OUT_TAIL] ? CYCLE_W'(TAIL_BEAT - 1) : period - CYCLE_W'(1)))
+      grid.cycle == (m_tuser[OUT_TAIL] ? parity_beat(start_quarter_q) - CYCLE_W'(1) :
+                                         period - CYCLE_W'(1)))
   else $error("first output beat at grid cycle %0d", grid.cycle);
 
   a_stats_with_beat :
@@ -350,8 +397,10 @@ module dmg_exit
 
   a_unsat_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-    stats.valid |-> (int'(stats.unsat) <= M) && (stats.unsat_flag == (stats.unsat != '0)))
-  else $error("unsatisfied count %0d", stats.unsat);
+    stats.valid |-> (stats.unsat <= UNSAT_W'(size_of(start_quarter_q))) &&
+                    (stats.corrected <= CORR_W'(2 * int'(size_of(start_quarter_q)))) &&
+                    (stats.unsat_flag == (stats.unsat != '0)))
+  else $error("counts %0d/%0d above Z", stats.unsat, stats.corrected);
 `endif
 
 endmodule

@@ -36,12 +36,11 @@ module dmg_exit_syndrome
     output exit_req_t    query,
     input  query_edges_t query_edges,
 
-    // Held positions, valid while the buffer is full
+    // Held positions, valid while the buffer is full or being captured
     output exit_req_t   [BUFFERS-1:0]             held,
     output logic        [BUFFERS-1:0][HELD_W-1:0] held_data,
-    input  logic        [BUFFERS-1:0]             take,
     input  logic        [BUFFERS-1:0]             free,
-    output exit_stats_t                           counts
+    output exit_stats_t [BUFFERS-1:0]             counts
 );
 
   // ---------------------------------------------------------------------------
@@ -57,7 +56,7 @@ module dmg_exit_syndrome
   localparam int unsigned SYN_SUPERS  = (SYN_GROUPS + SUPER_SIZE - 1) / SUPER_SIZE;
   localparam int unsigned CORR_GROUPS = COLS * M / GROUP_BITS;
   localparam int unsigned CORR_SUPERS = (CORR_GROUPS + SUPER_SIZE - 1) / SUPER_SIZE;
-  localparam int unsigned PIPE        = 5;                // capture to counts ready
+  localparam int unsigned PIPE        = 4;                // capture to counts in the buffer
   // verilog_format: on
 
   typedef logic [COLS-1:0][M-1:0] hard_t;
@@ -86,18 +85,6 @@ module dmg_exit_syndrome
     return result;
   endfunction
 
-  // Bit r of the result is bit (r + shift) mod M of the value
-  function automatic column_t rotate(input column_t value, input shift_t shift);
-    column_t result;
-    result = value;
-    for (int b = 0; b < SHIFT_W; b++) begin
-      if (shift[b]) begin
-        result = (result >> (1 << b)) | (result << (M - (1 << b)));
-      end
-    end
-    return result;
-  endfunction
-
   function automatic logic [GROUP_W-1:0] count_group(input logic [GROUP_BITS-1:0] value);
     logic [GROUP_W-1:0] result;
     result = '0;
@@ -120,13 +107,15 @@ module dmg_exit_syndrome
   hard_t                                       chan_q         [     NB];
 
   logic         [       PIPE-1:0]              pipe_q;
-  logic                                        result_valid_q;
-  exit_req_t                                   newest;
+  exit_stats_t  [    BUFFERS-1:0]              counts_q;
   hard_t                                       newest_hard;
   hard_t                                       older_hard;
   hard_t                                       chan_sign;
   query_edges_t                                edges_q;
+  quarter_t                                    quarter_q;
+  column_t                                     lane_on_q;
   hard_t                                       source         [     DL];
+  column_t                                     rotated        [     DL] [COLS];
   column_t                                     syndrome;
   column_t                                     syndrome_q;
   logic         [ SYN_GROUPS-1:0][GROUP_W-1:0] syn_group;
@@ -134,7 +123,6 @@ module dmg_exit_syndrome
   logic         [ SYN_SUPERS-1:0][SUPER_W-1:0] syn_super;
   logic         [ SYN_SUPERS-1:0][SUPER_W-1:0] syn_super_q;
   logic         [    UNSAT_W-1:0]              unsat;
-  logic         [    UNSAT_W-1:0]              unsat_q;
   hard_t                                       flipped;
   logic         [CORR_GROUPS-1:0][GROUP_W-1:0] corr_group;
   logic         [CORR_GROUPS-1:0][GROUP_W-1:0] corr_group_q;
@@ -174,9 +162,15 @@ module dmg_exit_syndrome
       end
     end
 
+    // At P = 8 the formatter arms in the clock of the capture, so the request
+    // is passed on before it reaches the buffer.
     always_comb begin
-      held[b]       = meta_q[b];
-      held[b].valid = full_q[b];
+      if (capture && (wr_ptr_q == 1'(b))) begin
+        held[b] = req;
+      end else begin
+        held[b]       = meta_q[b];
+        held[b].valid = full_q[b];
+      end
     end
   end
 
@@ -232,6 +226,31 @@ module dmg_exit_syndrome
   end
 
   // ---------------------------------------------------------------------------
+  // Row block query
+  // ---------------------------------------------------------------------------
+  // The code table answers from registers in the clock of the capture, so
+  // the shifts of row block t are held with its decisions.
+  assign query = req;
+
+  always_ff @(posedge clk) begin
+    if (capture) begin
+      edges_q   <= query_edges;
+      quarter_q <= req.quarter;
+    end
+  end
+
+  // Lanes Z and above of the newest row block
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_on_q <= '0;
+    end else if (capture) begin
+      for (int n = 0; n < M; n++) begin
+        lane_on_q[n] <= quarter_mask(req.quarter)[n/QUARTER];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Count pipeline
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk or negedge rst_n) begin
@@ -241,8 +260,6 @@ module dmg_exit_syndrome
       pipe_q <= {pipe_q[PIPE-2:0], capture};
     end
   end
-
-  assign newest = meta_q[newest_q];
 
   // The buffer and the tail flag of the newest capture each steer 512 bits
   // of the counts, so each column and lane run reads its own copy.
@@ -259,12 +276,6 @@ module dmg_exit_syndrome
       newest_copy_q <= {(COLS * COPIES) {wr_ptr_q}};
       newest_tail_q <= {COPIES{req.tail}};
     end
-  end
-
-  // Query held from the clock after a capture to the next capture
-  always_comb begin
-    query       = newest;
-    query.valid = pipe_q[0];
   end
 
   // The bank of the newest capture is decoded as it is captured, one copy
@@ -303,12 +314,46 @@ module dmg_exit_syndrome
         pinned            = (c == 0) && newest_tail_q[n/COPY_LANES];
         newest_hard[c][n] = hard[buffer][c][n];
         older_hard[c][n]  = hard[!buffer][c][n];
-        flipped[c][n]     = newest_hard[c][n] ^ (chan_sign[c][n] && !pinned);
+        flipped[c][n]     = (newest_hard[c][n] ^ (chan_sign[c][n] && !pinned)) && lane_on_q[n];
       end
     end
   end
 
-  // Stage 1: shifts of the row block and corrected-bit groups
+  // Stage 1: syndrome of the exiting row block and corrected-bit groups
+  assign source[0] = newest_hard;
+  assign source[1] = older_hard;
+
+  for (genvar j = 2; j < DL; j++) begin : g_source
+    assign source[j] = hist_q[j-2];
+  end
+
+  for (genvar j = 0; j < DL; j++) begin : g_edge
+    for (genvar c = 0; c < COLS; c++) begin : g_col
+      dmg_qsn_shifter #(
+          .LANES  (M),
+          .LANE_W (1),
+          .INVERSE(1'b0),
+          .COPIES (1)
+      ) u_rotate (
+          .shift   (edges_q[j][c].shift),
+          .quarter (quarter_q),
+          .data_in (source[j][c]),
+          .data_out(rotated[j][c])
+      );
+    end
+  end
+
+  always_comb begin
+    syndrome = '0;
+    for (int j = 0; j < DL; j++) begin
+      for (int c = 0; c < COLS; c++) begin
+        if (edges_q[j][c].present) begin
+          syndrome = syndrome ^ rotated[j][c];
+        end
+      end
+    end
+  end
+
   always_comb begin
     logic [COLS*M-1:0] flat;
 
@@ -320,31 +365,20 @@ module dmg_exit_syndrome
 
   always_ff @(posedge clk) begin
     if (pipe_q[0]) begin
-      edges_q      <= query_edges;
+      syndrome_q   <= syndrome;
       corr_group_q <= corr_group;
     end
   end
 
-  // Stage 2: syndrome of the exiting row block
-  assign source[0] = newest_hard;
-  assign source[1] = older_hard;
-
-  for (genvar j = 2; j < DL; j++) begin : g_source
-    assign source[j] = hist_q[j-2];
-  end
-
+  // Stage 2: syndrome groups below Z and corrected partial sums
   always_comb begin
-    syndrome = '0;
-    for (int j = 0; j < DL; j++) begin
-      for (int c = 0; c < COLS; c++) begin
-        if (edges_q[j][c].present) begin
-          syndrome = syndrome ^ rotate(source[j][c], edges_q[j][c].shift);
-        end
-      end
+    column_t checked;
+
+    checked = syndrome_q & lane_on_q;
+    for (int g = 0; g < SYN_GROUPS; g++) begin
+      syn_group[g] = count_group(checked[g*GROUP_BITS+:GROUP_BITS]);
     end
-  end
 
-  always_comb begin
     for (int s = 0; s < CORR_SUPERS; s++) begin
       corr_super[s] = '0;
       for (int k = 0; k < SUPER_SIZE; k++) begin
@@ -357,15 +391,20 @@ module dmg_exit_syndrome
 
   always_ff @(posedge clk) begin
     if (pipe_q[1]) begin
-      syndrome_q   <= syndrome;
+      syn_group_q  <= syn_group;
       corr_super_q <= corr_super;
     end
   end
 
-  // Stage 3: syndrome groups and corrected total
+  // Stage 3: syndrome partial sums and corrected total
   always_comb begin
-    for (int g = 0; g < SYN_GROUPS; g++) begin
-      syn_group[g] = count_group(syndrome_q[g*GROUP_BITS+:GROUP_BITS]);
+    for (int s = 0; s < SYN_SUPERS; s++) begin
+      syn_super[s] = '0;
+      for (int k = 0; k < SUPER_SIZE; k++) begin
+        if (s * SUPER_SIZE + k < SYN_GROUPS) begin
+          syn_super[s] = syn_super[s] + SUPER_W'(syn_group_q[s*SUPER_SIZE+k]);
+        end
+      end
     end
 
     corrected = '0;
@@ -376,30 +415,12 @@ module dmg_exit_syndrome
 
   always_ff @(posedge clk) begin
     if (pipe_q[2]) begin
-      syn_group_q <= syn_group;
+      syn_super_q <= syn_super;
       corrected_q <= corrected;
     end
   end
 
-  // Stage 4: syndrome partial sums
-  always_comb begin
-    for (int s = 0; s < SYN_SUPERS; s++) begin
-      syn_super[s] = '0;
-      for (int k = 0; k < SUPER_SIZE; k++) begin
-        if (s * SUPER_SIZE + k < SYN_GROUPS) begin
-          syn_super[s] = syn_super[s] + SUPER_W'(syn_group_q[s*SUPER_SIZE+k]);
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (pipe_q[3]) begin
-      syn_super_q <= syn_super;
-    end
-  end
-
-  // Stage 5: unsatisfied checks
+  // Stage 4: unsatisfied checks
   always_comb begin
     unsat = '0;
     for (int s = 0; s < SYN_SUPERS; s++) begin
@@ -407,61 +428,31 @@ module dmg_exit_syndrome
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (pipe_q[4]) begin
-      unsat_q <= unsat;
-    end
-  end
-
   // ---------------------------------------------------------------------------
   // Counts
   // ---------------------------------------------------------------------------
-  // Held from the last stage until the formatter takes them
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      result_valid_q <= 1'b0;
-    end else if (pipe_q[PIPE-1]) begin
-      result_valid_q <= 1'b1;
-    end else if (take != '0) begin
-      result_valid_q <= 1'b0;
+  // Each buffer keeps the counts of its position until its next capture
+  for (genvar b = 0; b < BUFFERS; b++) begin : g_counts
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        counts_q[b] <= '0;
+      end else if (capture && (wr_ptr_q == 1'(b))) begin
+        counts_q[b].valid <= 1'b0;
+      end else if (pipe_q[PIPE-1] && (newest_q == 1'(b))) begin
+        counts_q[b].valid      <= 1'b1;
+        counts_q[b].unsat_flag <= (syn_super_q != '0);
+        counts_q[b].unsat      <= unsat;
+        counts_q[b].corrected  <= corrected_q;
+      end
     end
   end
 
-  always_comb begin
-    counts.valid      = result_valid_q;
-    counts.unsat_flag = (unsat_q != '0);
-    counts.unsat      = unsat_q;
-    counts.corrected  = corrected_q;
-  end
+  assign counts = counts_q;
 
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  localparam int unsigned SEQ_W = 8;
-
-  logic [SEQ_W-1:0] capture_seq_q;
-  logic [SEQ_W-1:0] take_seq_q;
-  logic [SEQ_W-1:0] buf_seq_q     [BUFFERS];
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      capture_seq_q <= '0;
-      take_seq_q    <= '0;
-      for (int b = 0; b < BUFFERS; b++) begin
-        buf_seq_q[b] <= '0;
-      end
-    end else begin
-      if (capture) begin
-        capture_seq_q       <= capture_seq_q + SEQ_W'(1);
-        buf_seq_q[wr_ptr_q] <= capture_seq_q;
-      end
-      if (take != '0) begin
-        take_seq_q <= take_seq_q + SEQ_W'(1);
-      end
-    end
-  end
-
   // Checked in reset too, because the sources must hold their valids low
   a_no_input_in_reset :
   assert property (@(posedge clk) !rst_n |-> !req.valid && !commit.valid)
@@ -475,53 +466,59 @@ module dmg_exit_syndrome
 
   a_newest_copies :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (newest_copy_q == {(COLS * COPIES){newest_q}}) && (newest_tail_q == {COPIES{newest.tail}}))
+    (newest_copy_q == {(COLS * COPIES){newest_q}}) && (newest_tail_q == {COPIES{meta_q[newest_q].tail}}))
   else $error("copies of the newest buffer or its tail flag differ");
 
   a_chan_select :
-  assert property (@(posedge clk) disable iff (!rst_n) chan_hot_q == bank_hot(newest.bank))
-  else $error("channel-sign select unlike bank %0d of the newest capture", newest.bank);
+  assert property (@(posedge clk) disable iff (!rst_n) chan_hot_q == bank_hot(meta_q[newest_q].bank))
+  else $error("channel-sign select unlike bank %0d of the newest capture", meta_q[newest_q].bank);
+
+  a_lane_mask :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (pipe_q != '0) |-> (quarter_q == meta_q[newest_q].quarter) &&
+      (int'($countones(lane_on_q)) == int'(size_of(quarter_q))))
+  else $error("lane mask unlike Z of the newest capture");
 
   a_capture_free :
   assert property (@(posedge clk) disable iff (!rst_n) req.valid |-> !full_q[wr_ptr_q])
   else $error("capture of position %0d overwrites buffer %0d in use", req.pos, wr_ptr_q);
 
   a_capture_after_result :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    req.valid |-> (pipe_q == '0) && !result_valid_q)
-  else $error("capture of position %0d before the previous counts were used", req.pos);
+  assert property (@(posedge clk) disable iff (!rst_n) req.valid |-> (pipe_q == '0))
+  else $error("capture of position %0d before the previous counts were ready", req.pos);
 
-  a_capture_taken :
-  assert property (@(posedge clk) disable iff (!rst_n) req.valid |-> ##[1:P_MAX] (take != '0))
-  else $error("position %0d captured but not emitted", req.pos);
+  for (genvar b = 0; b < BUFFERS; b++) begin : g_check_buffer
+    a_capture_freed :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      req.valid && (wr_ptr_q == 1'(b)) |-> ##[1:P_MAX] free[b])
+    else $error("position %0d captured in buffer %0d but not emitted", req.pos, b);
+  end
 
-  a_take_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(take) && $onehot0(free))
-  else $error("take %b or free %b names both buffers", take, free);
+  a_free_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(free) && ((free & ~full_q) == '0))
+  else $error("free %b of an empty buffer, full %b", free, full_q);
 
-  a_take_full :
-  assert property (@(posedge clk) disable iff (!rst_n) ((take | free) & ~full_q) == '0)
-  else $error("take %b or free %b of an empty buffer, full %b", take, free, full_q);
-
-  // With two buffers the upper bit of a one-hot take is its index
-  a_take_once :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (take != '0) |-> buf_seq_q[take[1]] == take_seq_q)
-  else $error("capture %0d emitted in place of capture %0d", buf_seq_q[take[1]], take_seq_q);
-
-  // The query carries no J, so an offset of J_MIN or more is checked only for
-  // its order. The code table checks the flags against the J of the context.
+  // The rotation modulo Z needs every shift in use below Z
   for (genvar j = 0; j < DL; j++) begin : g_check_edge
     for (genvar c = 0; c < COLS; c++) begin : g_check_col
+      a_shift_range :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        pipe_q[0] && edges_q[j][c].present |->
+          (Z_W'(edges_q[j][c].shift) < size_of(quarter_q)))
+      else $error("shift %0d of edge %0d/%0d not below Z", edges_q[j][c].shift, j, c);
+
+      // The query carries no J, so an offset of J_MIN or more is checked only
+      // for its order. The code table checks the flags against the J of the
+      // context.
       if (j < J_MIN) begin : g_always
         a_query_present :
         assert property (@(posedge clk) disable iff (!rst_n)
-          pipe_q[0] |-> query_edges[j][c].present == (int'(query.pos) >= j))
+          query.valid |-> query_edges[j][c].present == (int'(query.pos) >= j))
         else $error("edge %0d/%0d of row block %0d present flag wrong", j, c, query.pos);
       end else begin : g_by_j
         a_query_present :
         assert property (@(posedge clk) disable iff (!rst_n)
-          pipe_q[0] |->
+          query.valid |->
             (!query_edges[j][c].present || ((int'(query.pos) >= j) &&
                                             query_edges[j-1][c].present)) &&
             (query_edges[j][c].present == query_edges[j][0].present))

@@ -5,50 +5,77 @@
 module dmg_exit_tb
   import dmg_pkg::*;
 #(
-  parameter bit VARIANT_A = 1'b0,
-  parameter int SEED      = 1,
-  parameter int PERIOD    = 16,
-  parameter int WINDOW    = 6
+  parameter int SEED = 1
 );
-
-  localparam int unsigned DATA_W = VARIANT_A ? HD_W : SOFT_W;
 
   typedef logic [COLS-1:0][M-1:0] hard_t;
 
-  logic         clk;
-  logic         rst_n;
-  grid_t        grid;
-  logic [P_W-1:0] period;
-  exit_req_t    req;
-  logic [BANK_W-1:0] exit_bank;
-  position_t    exit_data;
-  commit_t      commit;
-  exit_req_t    query;
-  query_edges_t query_edges;
-  logic         m_tvalid;
-  logic [DATA_W-1:0] m_tdata;
-  logic [OUT_USER_W-1:0] m_tuser;
-  logic         m_tlast;
-  exit_stats_t  stats;
+  // ---------------------------------------------------------------------------
+  // Devices, variant B and variant A on the same stimulus
+  // ---------------------------------------------------------------------------
+  logic                  clk;
+  logic                  rst_n;
+  grid_t                 grid;
+  logic [P_W-1:0]        period;
+  exit_req_t             req;
+  position_t             exit_data;
+  commit_t               commit;
+  query_edges_t          query_edges;
+
+  logic [BANK_W-1:0]     soft_bank;
+  exit_req_t             soft_query;
+  logic                  soft_tvalid;
+  logic [SOFT_W-1:0]     soft_tdata;
+  logic [OUT_USER_W-1:0] soft_tuser;
+  logic                  soft_tlast;
+  exit_stats_t           soft_stats;
+
+  logic [BANK_W-1:0]     hard_bank;
+  exit_req_t             hard_query;
+  logic                  hard_tvalid;
+  logic [HD_W-1:0]       hard_tdata;
+  logic [OUT_USER_W-1:0] hard_tuser;
+  logic                  hard_tlast;
+  exit_stats_t           hard_stats;
 
   dmg_exit #(
-    .VARIANT_A (VARIANT_A)
-  ) dut (
+    .VARIANT_A (1'b0)
+  ) u_soft (
     .clk         (clk),
     .rst_n       (rst_n),
     .grid        (grid),
     .period      (period),
     .req         (req),
-    .exit_bank   (exit_bank),
+    .exit_bank   (soft_bank),
     .exit_data   (exit_data),
     .commit      (commit),
-    .query       (query),
+    .query       (soft_query),
     .query_edges (query_edges),
-    .m_tvalid    (m_tvalid),
-    .m_tdata     (m_tdata),
-    .m_tuser     (m_tuser),
-    .m_tlast     (m_tlast),
-    .stats       (stats)
+    .m_tvalid    (soft_tvalid),
+    .m_tdata     (soft_tdata),
+    .m_tuser     (soft_tuser),
+    .m_tlast     (soft_tlast),
+    .stats       (soft_stats)
+  );
+
+  dmg_exit #(
+    .VARIANT_A (1'b1)
+  ) u_hard (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .grid        (grid),
+    .period      (period),
+    .req         (req),
+    .exit_bank   (hard_bank),
+    .exit_data   (exit_data),
+    .commit      (commit),
+    .query       (hard_query),
+    .query_edges (query_edges),
+    .m_tvalid    (hard_tvalid),
+    .m_tdata     (hard_tdata),
+    .m_tuser     (hard_tuser),
+    .m_tlast     (hard_tlast),
+    .stats       (hard_stats)
   );
 
   initial begin
@@ -59,24 +86,30 @@ module dmg_exit_tb
   // ---------------------------------------------------------------------------
   // Run state
   // ---------------------------------------------------------------------------
+  localparam int FRAMES    = 64;
+  localparam int COUNT_LAG = 12;      // least P + first beat at which the counts are ready
+
   int P;
   int W;
   int slot;
   int cycle;
   int errors;
-  int beats_seen;
-  int positions_seen;
+  int late_errors;
+  int checks;
+  int beats_seen      [2];
+  int positions_seen  [2];
   int unsat_positions;
   int zero_positions;
+  int tails_seen      [4];
+  int p_min;
 
-  // Per frame: period T, protograph J and table
-  localparam int FRAMES = 8;
-
+  // Per frame: period T, protograph J, Z and table
   int     frames;
   int     frame_t     [FRAMES];
   int     frame_j     [FRAMES];
+  int     frame_z     [FRAMES];
+  int     frame_p     [FRAMES];
   shift_t frame_table [FRAMES][T_MAX][DL][COLS];
-  int     query_g;
 
   // Per grid slot holding a position
   int        pos_of   [int];
@@ -86,41 +119,46 @@ module dmg_exit_tb
   bit        cad_of   [int];
   position_t chan_of  [int];
   position_t post_of  [int];
+  int        unsat_ref [int];
+  int        corr_ref  [int];
 
   position_t store [NB];
 
   // ---------------------------------------------------------------------------
-  // Reference model
+  // Reference model, from the specification
   // ---------------------------------------------------------------------------
+  function automatic int z_of(input int g);
+    return frame_z[frame_of[g]];
+  endfunction
+
+  function automatic int q_of(input int g);
+    return 4 * z_of(g) / M;
+  endfunction
+
   function automatic bit tail_of(input int g);
     return pos_of[g] >= len_of[g] - frame_j[frame_of[g]] + 1;
   endfunction
 
-  function automatic hard_t hard_of(input position_t value);
-    hard_t result;
-    for (int c = 0; c < COLS; c++) begin
-      for (int n = 0; n < M; n++) begin
-        result[c][n] = value[c][n][POST_W-1];
-      end
+  // Hard decision of bit n of column c, pinned bits decide to 0
+  function automatic bit hard_bit(input int g, input int c, input int n);
+    if (c == 0 && tail_of(g)) begin
+      return 1'b0;
     end
-    return result;
+    return post_of[g][c][n][POST_W-1];
   endfunction
 
-  function automatic int unsat_of(input int g);
-    int    count;
-    int    t;
-    int    f;
-    hard_t hd [DL];
+  // Section 7.2: checks r < Z of row block t over its present edges
+  function automatic int unsat_count(input int g);
+    int t;
+    int f;
+    int z;
+    int count;
 
-    t = pos_of[g];
-    f = frame_of[g];
-    for (int j = 0; j < frame_j[f]; j++) begin
-      if (t - j >= 0) begin
-        hd[j] = hard_of(post_of[g-j]);
-      end
-    end
+    t     = pos_of[g];
+    f     = frame_of[g];
+    z     = frame_z[f];
     count = 0;
-    for (int r = 0; r < M; r++) begin
+    for (int r = 0; r < z; r++) begin
       bit x;
       x = 1'b0;
       for (int j = 0; j < frame_j[f]; j++) begin
@@ -128,7 +166,7 @@ module dmg_exit_tb
           for (int c = 0; c < COLS; c++) begin
             int s;
             s = frame_table[f][(t-j)%frame_t[f]][j][c];
-            x ^= hd[j][c][(r+s)%M];
+            x ^= hard_bit(g - j, c, (r + s) % z);
           end
         end
       end
@@ -137,21 +175,42 @@ module dmg_exit_tb
     return count;
   endfunction
 
-  function automatic int corrected_of(input int g);
-    hard_t a;
-    hard_t b;
-    int    count;
-    a     = hard_of(post_of[g]);
-    b     = hard_of(chan_of[g]);
+  // Section 7.3: bits below Z of each column, pinned bits excluded
+  function automatic int corrected_count(input int g);
+    int count;
     count = 0;
     for (int c = 0; c < COLS; c++) begin
-      for (int n = 0; n < M; n++) begin
+      for (int n = 0; n < z_of(g); n++) begin
         if (!(c == 0 && tail_of(g))) begin
-          count += (a[c][n] != b[c][n]);
+          count += (hard_bit(g, c, n) != chan_of[g][c][n][POST_W-1]);
         end
       end
     end
     return count;
+  endfunction
+
+  // Sections 4 and 7.4: soft beat n carries bits n LANES to n LANES + LANES - 1
+  // of the position, information bits below Z and parity bits from Z
+  function automatic logic [SOFT_W-1:0] soft_beat(input int g, input int n);
+    logic [SOFT_W-1:0] data;
+    for (int i = 0; i < LANES; i++) begin
+      int b;
+      b = n * LANES + i;
+      if (b < z_of(g)) begin
+        data[i*POST_W+:POST_W] = post_of[g][0][b];
+      end else begin
+        data[i*POST_W+:POST_W] = post_of[g][1][b-z_of(g)];
+      end
+    end
+    return data;
+  endfunction
+
+  function automatic logic [HD_W-1:0] hard_beat(input int g, input int n);
+    logic [HD_W-1:0] data;
+    for (int i = 0; i < HD_W; i++) begin
+      data[i] = tail_of(g) ? 1'b0 : hard_bit(g, 0, n * HD_W + i);
+    end
+    return data;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -167,33 +226,49 @@ module dmg_exit_tb
     return post_t'(v);
   endfunction
 
+  // Shifts 0 and Z - 1 are placed in every table, the rest drawn below Z
   task automatic add_frame(input int start, input int len, input bit ctx, input int j,
-                           input int mode);
+                           input int q, input int mode);
     int f;
+    int z;
 
     f          = frames++;
+    z          = q * M / 4;
     frame_t[f] = $urandom_range(T_MAX, 1);
     frame_j[f] = j;
-    $display("dmg_exit_tb: frame %0d at slot %0d, L %0d T %0d J %0d context %0d", f, start, len,
-             frame_t[f], j, ctx);
+    frame_z[f] = z;
+    frame_p[f] = P;
+    $display("dmg_exit_tb: frame %0d at slot %0d, L %0d T %0d J %0d Z %0d P %0d W %0d context %0d",
+             f, start, len, frame_t[f], j, z, P, W, ctx);
     for (int e = 0; e < T_MAX; e++) begin
-      for (int j = 0; j < DL; j++) begin
+      for (int jj = 0; jj < DL; jj++) begin
         for (int c = 0; c < COLS; c++) begin
-          frame_table[f][e][j][c] = shift_t'($urandom_range(M - 1));
+          case ($urandom_range(3))
+            0:       frame_table[f][e][jj][c] = '0;
+            1:       frame_table[f][e][jj][c] = shift_t'(z - 1);
+            default: frame_table[f][e][jj][c] = shift_t'($urandom_range(z - 1));
+          endcase
         end
       end
     end
+    frame_table[f][0][0][0] = '0;
+    frame_table[f][0][1][1] = shift_t'(z - 1);
+
+    // Lanes Z and above hold noise that no output or count may read
     for (int p = 0; p < len; p++) begin
       int g;
-      g         = start + p;
-      pos_of[g] = p;
-      len_of[g] = len;
+      g           = start + p;
+      pos_of[g]   = p;
+      len_of[g]   = len;
       frame_of[g] = f;
-      ctx_of[g] = ctx;
-      cad_of[g] = ($urandom_range(7) == 0);
+      ctx_of[g]   = ctx;
+      cad_of[g]   = ($urandom_range(7) == 0);
       for (int c = 0; c < COLS; c++) begin
         for (int n = 0; n < M; n++) begin
-          if (c == 0 && p >= len - j + 1) begin
+          if (n >= z) begin
+            chan_of[g][c][n] = post_t'(int'($urandom_range(254)) - 127);
+            post_of[g][c][n] = post_t'(int'($urandom_range(254)) - 127);
+          end else if (c == 0 && p >= len - j + 1) begin
             chan_of[g][c][n] = post_t'(POST_MAX);
             post_of[g][c][n] = post_t'(POST_MAX);
           end else begin
@@ -213,6 +288,8 @@ module dmg_exit_tb
     cad_of.delete();
     chan_of.delete();
     post_of.delete();
+    unsat_ref.delete();
+    corr_ref.delete();
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -223,7 +300,7 @@ module dmg_exit_tb
     int nc;
     ns = slot;
     nc = cycle + 1;
-    if (nc == P) begin
+    if (nc >= P) begin
       nc = 0;
       ns = slot + 1;
     end
@@ -264,37 +341,32 @@ module dmg_exit_tb
       req.first   = (pos_of[g] == 0);
       req.last    = (pos_of[g] == len_of[g] - 1);
       req.tail    = tail_of(g);
+      req.quarter = quarter_t'(q_of(g) - 1);
       req.cadence = cad_of[g];
       req.bank    = BANK_W'(g % NB);
     end
   end
 
-  assign exit_data = store[exit_bank];
+  assign exit_data = store[req.bank];
 
-  // The query names the position of the latest capture
-  always @(posedge clk) begin
-    if (req.valid) begin
-      query_g <= slot - 1 - W;
-    end
-    if (rst_n && query.valid && !(frame_of.exists(query_g) && (int'(query.pos) == pos_of[query_g])))
-    begin
-      errors++;
-      $error("query of position %0d, expected the latest capture", query.pos);
-    end
-  end
-
+  // The code table answers a query combinationally from the frame context,
+  // by the phase of the row block as the real table does
   always_comb begin
+    int g;
+
     query_edges = '0;
-    if (frame_of.exists(query_g)) begin
+    g           = slot - 1 - W;
+    if (soft_query.valid && frame_of.exists(g)) begin
       int f;
 
-      f = frame_of[query_g];
+      f = frame_of[g];
       for (int j = 0; j < DL; j++) begin
         for (int c = 0; c < COLS; c++) begin
-          if (int'(query.pos) >= j && j < frame_j[f]) begin
+          if (int'(soft_query.pos) >= j && j < frame_j[f]) begin
             int e;
-            e = (int'(query.pos) - j) % frame_t[f];
+            e = (int'(soft_query.phase) - j + T_MAX * frame_t[f]) % frame_t[f];
             query_edges[j][c].present = 1'b1;
+            query_edges[j][c].pinned  = (c == 0) && (int'(soft_query.pos) - j >= len_of[g] - frame_j[f] + 1);
             query_edges[j][c].shift   = frame_table[f][e][j][c];
           end
         end
@@ -302,23 +374,122 @@ module dmg_exit_tb
     end
   end
 
+  always @(posedge clk) begin
+    if (rst_n && (soft_query !== req || hard_query !== req || soft_bank !== req.bank ||
+                  hard_bank !== req.bank)) begin
+      errors++;
+      $error("query or bank unlike the capture request");
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Output check
   // ---------------------------------------------------------------------------
-  always @(posedge clk) begin
-    int  ps;
-    int  pc;
-    int  g;
-    bit  expect_valid;
-    bit  first;
-    bit  end_beat;
-    bit  tail;
-    logic [DATA_W-1:0] expect_data;
+  function automatic void fail(input int g, input string what);
+    errors++;
+    if (pos_of.exists(g) && frame_p[frame_of[g]] + (tail_of(g) ? 2 * q_of(g) : 0) < COUNT_LAG) begin
+      late_errors++;
+    end
+    $error("%s", what);
+  endfunction
+
+  function automatic void check_port(input bit variant_a, input int ps, input int pc,
+                                     input logic tvalid, input logic [SOFT_W-1:0] tdata,
+                                     input logic [OUT_USER_W-1:0] tuser, input logic tlast,
+                                     input exit_stats_t stats);
+    int    g;
+    int    q;
+    bit    expect_valid;
+    bit    first;
+    bit    end_beat;
+    bit    tail;
+    string name;
+    logic [SOFT_W-1:0]     expect_data;
     logic [OUT_USER_W-1:0] expect_user;
-    int  unsat;
+
+    name         = variant_a ? "A" : "B";
+    g            = ps - W - 2;
+    expect_valid = 1'b0;
+    first        = 1'b0;
+    end_beat     = 1'b0;
+    tail         = 1'b0;
+    if (pos_of.exists(g)) begin
+      q    = q_of(g);
+      tail = tail_of(g);
+      if (variant_a) begin
+        expect_valid = tail ? (pc >= 2 * q && pc < 3 * q) : (pc < q);
+        end_beat     = (pc == (tail ? 3 * q - 1 : q - 1));
+      end else begin
+        expect_valid = (pc < 4 * q) && (!tail || pc >= 2 * q);
+        end_beat     = (pc == 4 * q - 1);
+      end
+      first = (pc == (tail ? 2 * q : 0));
+    end
+
+    checks++;
+    if (tvalid !== expect_valid) begin
+      fail(g, $sformatf("%s slot %0d cycle %0d: TVALID %b, expected %b", name, ps, pc, tvalid,
+                        expect_valid));
+      return;
+    end
+    if (!expect_valid) begin
+      if (stats.valid !== 1'b0) begin
+        fail(g, $sformatf("%s: stats valid without a first beat", name));
+      end
+      return;
+    end
+
+    if (!unsat_ref.exists(g)) begin
+      unsat_ref[g] = unsat_count(g);
+      corr_ref[g]  = corrected_count(g);
+    end
+    beats_seen[variant_a]++;
+    expect_data = variant_a ? SOFT_W'(hard_beat(g, pc - (tail ? 2 * q : 0))) : soft_beat(g, pc);
+    expect_user              = '0;
+    expect_user[OUT_SOF]     = first && (pos_of[g] == 0);
+    expect_user[OUT_TAIL]    = tail;
+    expect_user[OUT_UNSAT]   = (unsat_ref[g] != 0);
+    expect_user[OUT_CADENCE] = cad_of[g];
+    if (tdata !== expect_data) begin
+      fail(g, $sformatf("%s position %0d beat %0d: data %h, expected %h", name, pos_of[g], pc,
+                        tdata, expect_data));
+    end
+    if (tuser !== expect_user) begin
+      fail(g, $sformatf("%s position %0d beat %0d: TUSER %b, expected %b", name, pos_of[g], pc,
+                        tuser, expect_user));
+    end
+    if (tlast !== (end_beat && pos_of[g] == len_of[g] - 1)) begin
+      fail(g, $sformatf("%s position %0d beat %0d: TLAST %b", name, pos_of[g], pc, tlast));
+    end
+    if (stats.valid !== first) begin
+      fail(g, $sformatf("%s position %0d beat %0d: stats valid %b", name, pos_of[g], pc,
+                        stats.valid));
+    end
+    if (first) begin
+      positions_seen[variant_a]++;
+      if (!variant_a) begin
+        unsat_positions += (unsat_ref[g] != 0);
+        zero_positions  += (unsat_ref[g] == 0);
+        if (tail) begin
+          tails_seen[q-1]++;
+        end
+      end
+      if (stats.unsat !== UNSAT_W'(unsat_ref[g]) || stats.unsat_flag !== (unsat_ref[g] != 0) ||
+          stats.corrected !== CORR_W'(corr_ref[g])) begin
+        fail(g, $sformatf("%s position %0d Z %0d P %0d: counts %0d/%0d, expected %0d/%0d", name,
+                          pos_of[g], z_of(g), frame_p[frame_of[g]], stats.unsat, stats.corrected,
+                          unsat_ref[g], corr_ref[g]));
+      end
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    int ps;
+    int pc;
 
     if (!rst_n) begin
-      if (m_tvalid !== 1'b0 || stats.valid !== 1'b0) begin
+      if (soft_tvalid !== 1'b0 || soft_stats.valid !== 1'b0 || hard_tvalid !== 1'b0 ||
+          hard_stats.valid !== 1'b0) begin
         errors++;
         $error("output valid during reset");
       end
@@ -326,99 +497,73 @@ module dmg_exit_tb
       // Port time of this clock is one cycle after the grid
       ps = slot;
       pc = cycle + 1;
-      if (pc == P) begin
+      if (pc >= P) begin
         pc = 0;
         ps = slot + 1;
       end
-      g            = ps - W - 2;
-      expect_valid = 1'b0;
-      if (pos_of.exists(g) && pc < BEATS) begin
-        tail = tail_of(g);
-        if (VARIANT_A) begin
-          expect_valid = tail ? (pc >= TAIL_BEAT && pc < TAIL_BEAT + HD_BEATS) : (pc < HD_BEATS);
-          end_beat     = (pc == (tail ? TAIL_BEAT + HD_BEATS - 1 : HD_BEATS - 1));
-        end else begin
-          expect_valid = !tail || (pc >= TAIL_BEAT);
-          end_beat     = (pc == BEATS - 1);
-        end
-        first = (pc == (tail ? TAIL_BEAT : 0));
-      end
-
-      if (m_tvalid !== expect_valid) begin
-        errors++;
-        $error("slot %0d cycle %0d: TVALID %b, expected %b", ps, pc, m_tvalid, expect_valid);
-      end else if (expect_valid) begin
-        hard_t hd;
-        logic [BEATS*SOFT_W-1:0] flat;
-
-        beats_seen++;
-        hd   = hard_of(post_of[g]);
-        flat = post_of[g];
-        if (VARIANT_A) begin
-          expect_data = tail ? '0 : hd[0][(pc % HD_BEATS)*HD_W+:HD_W];
-        end else begin
-          expect_data = flat[pc*SOFT_W+:SOFT_W];
-        end
-        unsat                    = unsat_of(g);
-        expect_user              = '0;
-        expect_user[OUT_SOF]     = first && (pos_of[g] == 0);
-        expect_user[OUT_TAIL]    = tail;
-        expect_user[OUT_UNSAT]   = (unsat != 0);
-        expect_user[OUT_CADENCE] = cad_of[g];
-        if (m_tdata !== expect_data) begin
-          errors++;
-          $error("position %0d beat %0d: data %h, expected %h", pos_of[g], pc, m_tdata, expect_data);
-        end
-        if (m_tuser !== expect_user) begin
-          errors++;
-          $error("position %0d beat %0d: TUSER %b, expected %b", pos_of[g], pc, m_tuser, expect_user);
-        end
-        if (m_tlast !== (end_beat && pos_of[g] == len_of[g] - 1)) begin
-          errors++;
-          $error("position %0d beat %0d: TLAST %b", pos_of[g], pc, m_tlast);
-        end
-        if (stats.valid !== first) begin
-          errors++;
-          $error("position %0d beat %0d: stats valid %b", pos_of[g], pc, stats.valid);
-        end
-        if (first) begin
-          positions_seen++;
-          unsat_positions += (unsat != 0);
-          zero_positions  += (unsat == 0);
-          if (stats.unsat !== UNSAT_W'(unsat) || stats.unsat_flag !== (unsat != 0) ||
-              stats.corrected !== CORR_W'(corrected_of(g))) begin
-            errors++;
-            $error("position %0d: counts %0d/%0d, expected %0d/%0d", pos_of[g], stats.unsat,
-                   stats.corrected, unsat, corrected_of(g));
-          end
-        end
-      end
-      if (!expect_valid && stats.valid !== 1'b0) begin
-        errors++;
-        $error("stats valid without a first beat");
-      end
+      check_port(1'b0, ps, pc, soft_tvalid, soft_tdata, soft_tuser, soft_tlast, soft_stats);
+      check_port(1'b1, ps, pc, hard_tvalid, SOFT_W'(hard_tdata), hard_tuser, hard_tlast,
+                 hard_stats);
     end
   end
 
   // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
+  // The grid changes P and W only while no position is in flight
+  task automatic set_grid(input int new_p, input int new_w);
+    wait (cycle == 0);
+    @(negedge clk);
+    while (cycle != P - 1) @(negedge clk);
+    P = new_p;
+    W = new_w;
+  endtask
+
+  // Frames of the drawn Z back to back, so Z changes across frame boundaries
+  task automatic episode(input int new_p, input int quarters[$]);
+    int start;
+    int len;
+    bit ctx;
+
+    if (new_p < p_min) begin
+      $display("dmg_exit_tb: P %0d skipped, below +PMIN=%0d", new_p, p_min);
+      return;
+    end
+    set_grid(new_p, $urandom_range(W_MAX, W_MIN));
+    start = slot + 2;
+    ctx   = 1'($urandom_range(1));
+    foreach (quarters[n]) begin
+      len = $urandom_range(20, L_MIN);
+      add_frame(start, len, ctx, $urandom_range(J_MAX, J_MIN), quarters[n], $urandom_range(2));
+      start += len;
+      ctx = !ctx;
+    end
+    wait (slot == start + W + 4);
+  endtask
+
   initial begin
     int start;
     int len;
-    int j_first;
+    int p;
+    int q;
+    int qs[$];
+
     void'($urandom(SEED));
+    if (!$value$plusargs("PMIN=%d", p_min)) begin
+      p_min = P_MIN;
+    end
     errors          = 0;
+    late_errors     = 0;
+    checks          = 0;
     frames          = 0;
-    query_g         = -1;
-    beats_seen      = 0;
-    positions_seen  = 0;
     unsat_positions = 0;
     zero_positions  = 0;
-    P               = PERIOD;
-    W               = WINDOW;
-    $display("dmg_exit_tb: M %0d variant %s P %0d W %0d seed %0d", M, VARIANT_A ? "A" : "B", P, W,
-             SEED);
+    beats_seen      = '{0, 0};
+    positions_seen  = '{0, 0};
+    tails_seen      = '{0, 0, 0, 0};
+    P               = 16;
+    W               = 6;
+    $display("dmg_exit_tb: M %0d seed %0d", M, SEED);
     slot  = 0;
     cycle = 0;
     rst_n = 1'b1;
@@ -427,19 +572,24 @@ module dmg_exit_tb
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
 
-    // Two frames back to back, one of each protograph, then a gap, then one
-    // frame cut by reset
-    j_first = $urandom_range(J_MAX, J_MIN);
-    start   = slot + 2;
-    len     = $urandom_range(24, 16);
-    add_frame(start, len, 1'b0, j_first, 1);
-    start += len;
-    len = 16;
-    add_frame(start, len, 1'b1, J_MIN + J_MAX - j_first, 2);
-    start += len + W + 4;
-    len = $urandom_range(20, 16);
-    add_frame(start, len, 1'b0, $urandom_range(J_MAX, J_MIN), 0);
+    // Every Z at P = 16, then the tight slots P = 4Q and a drawn P
+    episode(16, '{4, 1, 2, 3});
+    episode(8, '{2, 1, 2});
+    episode(12, '{3, 1, 3});
+    episode(9, '{1, 2});
+    p = $urandom_range(40, P_MIN);
+    qs.delete();
+    repeat (3) begin
+      q = $urandom_range((p / 4 < 4) ? p / 4 : 4, 1);
+      qs.push_back(q);
+    end
+    episode(p, qs);
 
+    // Reset in the middle of a frame
+    set_grid(16, 6);
+    start = slot + 2;
+    len   = $urandom_range(20, 16);
+    add_frame(start, len, 1'b0, $urandom_range(J_MAX, J_MIN), $urandom_range(4, 1), 0);
     wait (slot == start + W + 6 && cycle == 4);
     @(negedge clk);
     rst_n = 1'b0;
@@ -447,20 +597,31 @@ module dmg_exit_tb
     repeat (2) @(negedge clk);
     rst_n = 1'b1;
 
-    // First frame after reset
+    // First frame after reset, in the slot after the release
     start = slot + 1;
     len   = 16;
-    add_frame(start, len, 1'b1, $urandom_range(J_MAX, J_MIN), 1);
+    add_frame(start, len, 1'b1, $urandom_range(J_MAX, J_MIN), $urandom_range(4, 1), 1);
     wait (slot == start + len + W + 4);
     @(negedge clk);
 
-    $display("dmg_exit_tb: %0d positions, %0d beats, %0d with UNSAT, %0d clean", positions_seen,
-             beats_seen, unsat_positions, zero_positions);
+    $display("dmg_exit_tb: %0d/%0d positions and %0d/%0d beats in variants B/A, %0d with UNSAT, %0d clean",
+             positions_seen[0], positions_seen[1], beats_seen[0], beats_seen[1], unsat_positions,
+             zero_positions);
+    $display("dmg_exit_tb: tail positions at Q = 1 to 4: %0d %0d %0d %0d", tails_seen[0],
+             tails_seen[1], tails_seen[2], tails_seen[3]);
+    $display("dmg_exit_tb: %0d of the failures at positions whose first beat is due before cycle %0d",
+             late_errors, COUNT_LAG);
+    $display("dmg_exit_tb: counted from the start of the slot before it");
     if (unsat_positions == 0 || zero_positions == 0) begin
       errors++;
       $error("run did not reach both flagged and clean positions");
     end
-    $display("dmg_exit_tb M=%0d: %0d passed, %0d failed", M, beats_seen + positions_seen, errors);
+    if (p_min <= 8 && (tails_seen[0] == 0 || tails_seen[1] == 0 || tails_seen[2] == 0 ||
+                       tails_seen[3] == 0)) begin
+      errors++;
+      $error("run did not reach tail positions at every Z");
+    end
+    $display("dmg_exit_tb M=%0d: %0d passed, %0d failed", M, checks - errors, errors);
     $finish;
   end
 
