@@ -85,7 +85,10 @@ module dmg_exit
   exit_stats_t                              send_counts;
 
   logic                                     arm;
+  // Phase and bank of the armed position are not needed
+  /* verilator lint_off UNUSEDSIGNAL */
   exit_req_t                                armed;
+  /* verilator lint_on UNUSEDSIGNAL */
   beat_t                                    arm_first;
   beat_t                                    arm_end;
   logic                                     rd_ptr_q;
