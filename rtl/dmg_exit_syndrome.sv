@@ -85,6 +85,16 @@ module dmg_exit_syndrome
     return result;
   endfunction
 
+  function automatic shift_t [DL-1:0][COLS-1:0][COPIES-1:0] shifts_of(input query_edges_t edges);
+    shift_t [DL-1:0][COLS-1:0][COPIES-1:0] result;
+    for (int j = 0; j < DL; j++) begin
+      for (int c = 0; c < COLS; c++) begin
+        result[j][c] = {COPIES{edges[j][c].shift}};
+      end
+    end
+    return result;
+  endfunction
+
   function automatic logic [GROUP_W-1:0] count_group(input logic [GROUP_BITS-1:0] value);
     logic [GROUP_W-1:0] result;
     result = '0;
@@ -239,6 +249,25 @@ module dmg_exit_syndrome
     end
   end
 
+  // Each rotation takes its shift and Z from its own copy for every run of
+  // lanes, because the split of the rotation at Z - shift otherwise drives
+  // all M lanes from one subtract and that path sets the clock.
+  (* keep *)
+  shift_t   [DL-1:0][COLS-1:0][COPIES-1:0] shift_copy_q;
+  (* keep *)
+  quarter_t [DL-1:0][COLS-1:0][COPIES-1:0] quarter_copy_q;
+
+  always_ff @(posedge clk) begin
+    if (capture) begin
+      for (int j = 0; j < DL; j++) begin
+        for (int c = 0; c < COLS; c++) begin
+          shift_copy_q[j][c]   <= {COPIES{query_edges[j][c].shift}};
+          quarter_copy_q[j][c] <= {COPIES{req.quarter}};
+        end
+      end
+    end
+  end
+
   // Lanes Z and above of the newest row block
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -333,10 +362,10 @@ module dmg_exit_syndrome
           .LANES  (M),
           .LANE_W (1),
           .INVERSE(1'b0),
-          .COPIES (1)
+          .COPIES (COPIES)
       ) u_rotate (
-          .shift   (edges_q[j][c].shift),
-          .quarter (quarter_q),
+          .shift   (shift_copy_q[j][c]),
+          .quarter (quarter_copy_q[j][c]),
           .data_in (source[j][c]),
           .data_out(rotated[j][c])
       );
@@ -478,6 +507,12 @@ module dmg_exit_syndrome
     (pipe_q != '0) |-> (quarter_q == meta_q[newest_q].quarter) &&
       (int'($countones(lane_on_q)) == int'(size_of(quarter_q))))
   else $error("lane mask unlike Z of the newest capture");
+
+  a_shift_copies :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pipe_q[0] |-> (shift_copy_q == shifts_of(edges_q)) &&
+                  (quarter_copy_q == {(DL * COLS * COPIES){quarter_q}}))
+  else $error("copies of the row-block shifts or of Z differ");
 
   a_capture_free :
   assert property (@(posedge clk) disable iff (!rst_n) req.valid |-> !full_q[wr_ptr_q])
