@@ -547,8 +547,12 @@ module dmg_exit_tb
     int p;
     int q;
     int qs[$];
+    int seed;
 
-    void'($urandom(SEED));
+    if (!$value$plusargs("SEED=%d", seed)) begin
+      seed = SEED;
+    end
+    void'($urandom(seed));
     if (!$value$plusargs("PMIN=%d", p_min)) begin
       p_min = P_MIN;
     end
@@ -563,7 +567,7 @@ module dmg_exit_tb
     tails_seen      = '{0, 0, 0, 0};
     P               = 16;
     W               = 6;
-    $display("dmg_exit_tb: M %0d seed %0d", M, SEED);
+    $display("dmg_exit_tb: M %0d seed %0d", M, seed);
     slot  = 0;
     cycle = 0;
     rst_n = 1'b1;
