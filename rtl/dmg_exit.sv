@@ -344,8 +344,8 @@ module dmg_exit
   else $error("position %0d of %0d beats in a slot of %0d cycles", armed.pos,
               line_beats(armed.quarter), period);
 
-  // The counts are ready five clocks after the capture at cycle X, so they
-  // miss the first beat when P plus its cycle (0, or 2Q for a tail) is below 12.
+  // The counts are ready three clocks after the capture at cycle X, so they
+  // miss the first beat when P plus its cycle (0, or 2Q for a tail) is below 10.
   a_counts_ready :
   assert property (@(posedge clk) disable iff (!rst_n) emit && first_beat |-> send_counts.valid)
   else

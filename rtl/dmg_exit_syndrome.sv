@@ -49,14 +49,10 @@ module dmg_exit_syndrome
   // verilog_format: off
   localparam int unsigned HISTORY     = DL - 2;           // t-2 and t-3 at J_MAX
   localparam int unsigned GROUP_BITS  = 8;
-  localparam int unsigned SUPER_SIZE  = 8;                // groups per partial sum
   localparam int unsigned GROUP_W     = $clog2(GROUP_BITS + 1);
-  localparam int unsigned SUPER_W     = $clog2(GROUP_BITS * SUPER_SIZE + 1);
   localparam int unsigned SYN_GROUPS  = M / GROUP_BITS;
-  localparam int unsigned SYN_SUPERS  = (SYN_GROUPS + SUPER_SIZE - 1) / SUPER_SIZE;
   localparam int unsigned CORR_GROUPS = COLS * M / GROUP_BITS;
-  localparam int unsigned CORR_SUPERS = (CORR_GROUPS + SUPER_SIZE - 1) / SUPER_SIZE;
-  localparam int unsigned PIPE        = 4;                // capture to counts in the buffer
+  localparam int unsigned PIPE        = 2;                // capture to counts in the buffer
   // verilog_format: on
 
   typedef logic [COLS-1:0][M-1:0] hard_t;
@@ -129,17 +125,11 @@ module dmg_exit_syndrome
   column_t                                     syndrome;
   column_t                                     syndrome_q;
   logic         [ SYN_GROUPS-1:0][GROUP_W-1:0] syn_group;
-  logic         [ SYN_GROUPS-1:0][GROUP_W-1:0] syn_group_q;
-  logic         [ SYN_SUPERS-1:0][SUPER_W-1:0] syn_super;
-  logic         [ SYN_SUPERS-1:0][SUPER_W-1:0] syn_super_q;
   logic         [    UNSAT_W-1:0]              unsat;
   hard_t                                       flipped;
   logic         [CORR_GROUPS-1:0][GROUP_W-1:0] corr_group;
   logic         [CORR_GROUPS-1:0][GROUP_W-1:0] corr_group_q;
-  logic         [CORR_SUPERS-1:0][SUPER_W-1:0] corr_super;
-  logic         [CORR_SUPERS-1:0][SUPER_W-1:0] corr_super_q;
   logic         [     CORR_W-1:0]              corrected;
-  logic         [     CORR_W-1:0]              corrected_q;
 
   // ---------------------------------------------------------------------------
   // Capture
@@ -348,7 +338,7 @@ module dmg_exit_syndrome
     end
   end
 
-  // Stage 1: syndrome of the exiting row block and corrected-bit groups
+  // Stage 1: syndrome of the exiting row block below Z and corrected-bit groups
   assign source[0] = newest_hard;
   assign source[1] = older_hard;
 
@@ -392,68 +382,28 @@ module dmg_exit_syndrome
     end
   end
 
+  // Checks Z and above are dropped here, where the count has no slack to give
   always_ff @(posedge clk) begin
     if (pipe_q[0]) begin
-      syndrome_q   <= syndrome;
+      syndrome_q   <= syndrome & lane_on_q;
       corr_group_q <= corr_group;
     end
   end
 
-  // Stage 2: syndrome groups below Z and corrected partial sums
+  // Stage 2: unsatisfied checks and corrected total
   always_comb begin
-    column_t checked;
-
-    checked = syndrome_q & lane_on_q;
     for (int g = 0; g < SYN_GROUPS; g++) begin
-      syn_group[g] = count_group(checked[g*GROUP_BITS+:GROUP_BITS]);
+      syn_group[g] = count_group(syndrome_q[g*GROUP_BITS+:GROUP_BITS]);
     end
 
-    for (int s = 0; s < CORR_SUPERS; s++) begin
-      corr_super[s] = '0;
-      for (int k = 0; k < SUPER_SIZE; k++) begin
-        if (s * SUPER_SIZE + k < CORR_GROUPS) begin
-          corr_super[s] = corr_super[s] + SUPER_W'(corr_group_q[s*SUPER_SIZE+k]);
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (pipe_q[1]) begin
-      syn_group_q  <= syn_group;
-      corr_super_q <= corr_super;
-    end
-  end
-
-  // Stage 3: syndrome partial sums and corrected total
-  always_comb begin
-    for (int s = 0; s < SYN_SUPERS; s++) begin
-      syn_super[s] = '0;
-      for (int k = 0; k < SUPER_SIZE; k++) begin
-        if (s * SUPER_SIZE + k < SYN_GROUPS) begin
-          syn_super[s] = syn_super[s] + SUPER_W'(syn_group_q[s*SUPER_SIZE+k]);
-        end
-      end
+    unsat = '0;
+    for (int g = 0; g < SYN_GROUPS; g++) begin
+      unsat = unsat + UNSAT_W'(syn_group[g]);
     end
 
     corrected = '0;
-    for (int s = 0; s < CORR_SUPERS; s++) begin
-      corrected = corrected + CORR_W'(corr_super_q[s]);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (pipe_q[2]) begin
-      syn_super_q <= syn_super;
-      corrected_q <= corrected;
-    end
-  end
-
-  // Stage 4: unsatisfied checks
-  always_comb begin
-    unsat = '0;
-    for (int s = 0; s < SYN_SUPERS; s++) begin
-      unsat = unsat + UNSAT_W'(syn_super_q[s]);
+    for (int g = 0; g < CORR_GROUPS; g++) begin
+      corrected = corrected + CORR_W'(corr_group_q[g]);
     end
   end
 
@@ -469,9 +419,9 @@ module dmg_exit_syndrome
         counts_q[b].valid <= 1'b0;
       end else if (pipe_q[PIPE-1] && (newest_q == 1'(b))) begin
         counts_q[b].valid      <= 1'b1;
-        counts_q[b].unsat_flag <= (syn_super_q != '0);
+        counts_q[b].unsat_flag <= (syndrome_q != '0);
         counts_q[b].unsat      <= unsat;
-        counts_q[b].corrected  <= corrected_q;
+        counts_q[b].corrected  <= corrected;
       end
     end
   end

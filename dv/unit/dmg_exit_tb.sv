@@ -87,7 +87,7 @@ module dmg_exit_tb
   // Run state
   // ---------------------------------------------------------------------------
   localparam int FRAMES    = 64;
-  localparam int COUNT_LAG = 12;      // least P + first beat at which the counts are ready
+  localparam int COUNT_LAG = 10;      // least P + first beat at which the counts are ready
 
   int P;
   int W;
@@ -581,6 +581,8 @@ module dmg_exit_tb
     episode(8, '{2, 1, 2});
     episode(12, '{3, 1, 3});
     episode(9, '{1, 2});
+    episode(10, '{2, 1});
+    episode(11, '{1, 2, 1});
     p = $urandom_range(40, P_MIN);
     qs.delete();
     repeat (3) begin
