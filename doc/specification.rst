@@ -41,7 +41,7 @@ T_MAX    largest period                                 4
 D        issue read to visible write-back, in cycles    5
 A        cycle of the first issue of a slot             2
 C        commit at cycle C−1 of the next slot           2
-X        exit capture cycle                             5
+X        exit capture cycle                             4
 β        min-sum offset                                 1
 ======== ============================================== =========
 

@@ -82,7 +82,6 @@ module dmg_exit
   logic        [   BUFFERS-1:0][HELD_W-1:0] held_data;
   logic        [   BUFFERS-1:0]             free;
   exit_stats_t [   BUFFERS-1:0]             counts;
-  exit_stats_t                              send_counts;
 
   logic                                     arm;
   // Phase and bank of the armed position are not needed
@@ -115,7 +114,9 @@ module dmg_exit
   logic        [    DATA_W-1:0]             tdata_q;
   logic        [OUT_USER_W-1:0]             tuser_q;
   logic                                     tlast_q;
-  exit_stats_t                              stats_q;
+  logic                                     out_buf_q;
+  logic                                     stats_valid_q;
+  exit_stats_t                              out_counts;
 
   // ---------------------------------------------------------------------------
   // Capture, hard decisions and counts
@@ -217,7 +218,6 @@ module dmg_exit
   assign emit = send_active_q && (send_beat_q >= send_first_beat_q) && (send_beat_q <= send_end_beat_q);
   assign first_beat = (send_beat_q == send_first_beat_q);
   assign end_beat = (send_beat_q == send_end_beat_q);
-  assign send_counts = counts[send_buf_q];
 
   // Data of this beat
   if (VARIANT_A) begin : g_hard_beats
@@ -242,30 +242,35 @@ module dmg_exit
   // ---------------------------------------------------------------------------
   // Output registers
   // ---------------------------------------------------------------------------
+  // The counts of a position are read from their buffer in the cycles of its
+  // beats, not a clock ahead, because at P = 8 they are ready only in the
+  // cycle of the first beat.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tvalid_q <= 1'b0;
-      tuser_q  <= '0;
-      tlast_q  <= 1'b0;
-      stats_q  <= '0;
+      tvalid_q      <= 1'b0;
+      tuser_q       <= '0;
+      tlast_q       <= 1'b0;
+      out_buf_q     <= 1'b0;
+      stats_valid_q <= 1'b0;
     end else begin
-      tvalid_q <= emit;
-      tlast_q  <= emit && end_beat && send_last_q;
+      tvalid_q      <= emit;
+      tlast_q       <= emit && end_beat && send_last_q;
+      stats_valid_q <= emit && first_beat;
       if (emit) begin
+        out_buf_q            <= send_buf_q;
         tuser_q[OUT_SOF]     <= send_first_q && first_beat;
         tuser_q[OUT_TAIL]    <= send_tail_q;
-        tuser_q[OUT_UNSAT]   <= send_counts.unsat_flag;
+        tuser_q[OUT_UNSAT]   <= 1'b0;
         tuser_q[OUT_CADENCE] <= send_cadence_q;
       end else begin
         tuser_q <= '0;
       end
-      stats_q.valid <= emit && first_beat;
-      if (emit && first_beat) begin
-        stats_q.unsat_flag <= send_counts.unsat_flag;
-        stats_q.unsat      <= send_counts.unsat;
-        stats_q.corrected  <= send_counts.corrected;
-      end
     end
+  end
+
+  always_comb begin
+    out_counts       = counts[out_buf_q];
+    out_counts.valid = stats_valid_q;
   end
 
   always_ff @(posedge clk) begin
@@ -276,9 +281,13 @@ module dmg_exit
 
   assign m_tvalid = tvalid_q;
   assign m_tdata  = tdata_q;
-  assign m_tuser  = tuser_q;
   assign m_tlast  = tlast_q;
-  assign stats    = stats_q;
+  assign stats    = out_counts;
+
+  always_comb begin
+    m_tuser            = tuser_q;
+    m_tuser[OUT_UNSAT] = tvalid_q && counts[out_buf_q].unsat_flag;
+  end
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -344,13 +353,13 @@ module dmg_exit
   else $error("position %0d of %0d beats in a slot of %0d cycles", armed.pos,
               line_beats(armed.quarter), period);
 
-  // The counts are ready three clocks after the capture at cycle X, so they
-  // miss the first beat when P plus its cycle (0, or 2Q for a tail) is below 10.
+  // The counts are ready three clocks after the capture at cycle X, which at
+  // P = 8 is the cycle of the first beat.
   a_counts_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) emit && first_beat |-> send_counts.valid)
+  assert property (@(posedge clk) disable iff (!rst_n) m_tvalid |-> counts[out_buf_q].valid)
   else
-    $error("first beat of position %0d due at grid cycle %0d before its counts, P %0d",
-           armed_pos_q, grid.cycle, period);
+    $error("beat of position %0d at grid cycle %0d before its counts, P %0d", armed_pos_q,
+           grid.cycle, period);
 
   a_arm_sender_free :
   assert property (@(posedge clk) disable iff (!rst_n)

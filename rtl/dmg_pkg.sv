@@ -47,7 +47,7 @@ package dmg_pkg;
   localparam int unsigned D          = 5;             // read to visible write-back
   localparam int unsigned ISSUE_A    = 2;             // pass 0, index 0
   localparam int unsigned COMMIT_C   = 2;             // commit at cycle C - 1 of the next slot
-  localparam int unsigned CAPTURE_X  = 5;             // exit capture of the target
+  localparam int unsigned CAPTURE_X  = 4;             // exit capture of the target
 
   // Number formats
   localparam int unsigned LLR_W      = 6;
