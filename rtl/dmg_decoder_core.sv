@@ -287,6 +287,60 @@ module dmg_decoder_core
     entry_ok  = msg_write.entry == issue_due.entry;
   end
 
+  // Read before commit. A bank is live from its commit until the commit of
+  // the bank before it in order, which comes one slot ahead of its own next
+  // commit, so a read of a bank that is not live reads the previous position.
+  // The selects of an issue are carried D - 1 clocks to the write-back of that
+  // issue, whose write enables tell which groups the issue read.
+  logic       [         NB-1:0] live_q;
+  group_sel_t [ RESULT_LAG-1:0] read_sel_q;
+  logic       [ RESULT_LAG-1:0][GROUPS-1:0] read_live_q;
+  logic       [     GROUPS-1:0] issue_live;
+  logic       [     GROUPS-1:0] wb_live;
+  logic       [     GROUPS-1:0] wb_sel_known;
+
+  always_comb begin
+    for (int k = 0; k < GROUPS; k++) begin
+      issue_live[k] = !$isunknown(issue.sel[k]) && (int'(issue.sel[k]) < GROUP_BANKS) &&
+                      live_q[int'(issue.sel[k])*GROUPS+k];
+      wb_sel_known[k] = !$isunknown(wb_sel[k]) && (int'(wb_sel[k]) < GROUP_BANKS);
+      wb_live[k] = wb_sel_known[k] && live_q[int'(wb_sel[k])*GROUPS+k];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live_q      <= '0;
+      read_sel_q  <= '0;
+      read_live_q <= '0;
+    end else begin
+      if (commit.valid && !$isunknown(commit.bank) && (int'(commit.bank) < NB)) begin
+        live_q[commit.bank] <= 1'b1;
+        live_q[(int'(commit.bank)+1)%NB] <= 1'b0;
+      end
+      read_sel_q[0]  <= issue.sel;
+      read_live_q[0] <= issue_live;
+      for (int d = 1; d < RESULT_LAG; d++) begin
+        read_sel_q[d]  <= read_sel_q[d-1];
+        read_live_q[d] <= read_live_q[d-1];
+      end
+    end
+  end
+
+  for (genvar k = 0; k < GROUPS; k++) begin : g_read_check
+    a_wb_follows_issue :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (wb_we[k] != '0) |-> (read_sel_q[RESULT_LAG-1][k] == wb_sel[k]))
+    else $error("write-back select %0d of group %0d unlike the issue %0d clocks before",
+                wb_sel[k], k, RESULT_LAG);
+
+    a_read_after_commit :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (wb_we[k] != '0) |-> read_live_q[RESULT_LAG-1][k] && wb_live[k])
+    else $error("bank %0d of group %0d read before the commit of its position",
+                wb_sel[k] * GROUPS + k, k);
+  end
+
   // Output stream
   a_quiet_in_reset :
   assert property (@(posedge clk) !rst_n |-> !m_tvalid && !stats.valid)

@@ -187,49 +187,6 @@ module dmg_llr_store
     end
   end
 
-  // Read before commit. A bank is live from its commit until the commit of
-  // the bank before it in order, which comes one slot ahead of its own next
-  // commit, so a read of a bank that is not live reads the previous position.
-  // The selects of an issue come without a valid, so the banks and their live
-  // flags are carried D - 1 clocks to the write-back of that issue, whose
-  // write enables tell which groups the issue read.
-  localparam int unsigned WB_LAG = D - 1;
-
-  logic       [NB-1:0]                          live_q;
-  group_sel_t                                   issue_sel_q  [WB_LAG];
-  logic       [GROUPS-1:0]                      issue_live_q [WB_LAG];
-  logic       [GROUPS-1:0]                      issue_live;
-  logic       [GROUPS-1:0]                      wb_live;
-
-  always_comb begin
-    for (int k = 0; k < GROUPS; k++) begin
-      issue_live[k] = !$isunknown(issue_sel[k]) && (int'(issue_sel[k]) < GROUP_BANKS) &&
-                      live_q[int'(issue_sel[k])*GROUPS+k];
-      wb_live[k]    = wb_sel_ok[k] && live_q[int'(wb_sel[k])*GROUPS+k];
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      live_q <= '0;
-      for (int d = 0; d < WB_LAG; d++) begin
-        issue_sel_q[d]  <= '0;
-        issue_live_q[d] <= '0;
-      end
-    end else begin
-      if (commit.valid && commit_bank_ok) begin
-        live_q[commit.bank] <= 1'b1;
-        live_q[(int'(commit.bank)+1)%NB] <= 1'b0;
-      end
-      issue_sel_q[0]  <= issue_sel;
-      issue_live_q[0] <= issue_live;
-      for (int d = 1; d < WB_LAG; d++) begin
-        issue_sel_q[d]  <= issue_sel_q[d-1];
-        issue_live_q[d] <= issue_live_q[d-1];
-      end
-    end
-  end
-
   // Checked in reset too, because the sources must hold their valids low
   a_no_write_in_reset :
   assert property (@(posedge clk) !rst_n |-> !commit.valid && (wb_we == '0))
@@ -275,18 +232,6 @@ module dmg_llr_store
     a_wb_hot :
     assert property (@(posedge clk) disable iff (!rst_n) (wb_we[k] != '0) |-> wb_hot_ok[k])
     else $error("one-hot write-back select of group %0d unlike select %0d", k, wb_sel[k]);
-
-    a_wb_follows_issue :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      (wb_we[k] != '0) |-> (issue_sel_q[WB_LAG-1][k] == wb_sel[k]))
-    else $error("write-back select %0d of group %0d unlike the issue %0d clocks before",
-                wb_sel[k], k, WB_LAG);
-
-    a_read_after_commit :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      (wb_we[k] != '0) |-> issue_live_q[WB_LAG-1][k] && wb_live[k])
-    else $error("bank %0d of group %0d read before the commit of its position",
-                wb_sel[k] * GROUPS + k, k);
 
     for (genvar c = 0; c < COLS; c++) begin : g_check_col
       a_wb_range :
