@@ -453,7 +453,7 @@ class dmg_t_codec_regs extends dmg_tb_codec_test;
     codec.driver.send(racer);
     env.configure(next, 0);
     while (first.sof < 0) env.cycles(1);
-    take_at = first.sof + longint'(running.L) * running.P - 1;
+    take_at = first.sof + longint'(running.L - 1) * running.P - 1;
     env.write(REG_COMMAND, 32'h2, 4'hF, take_at + offset);
     codec.driver.applied(next);
 

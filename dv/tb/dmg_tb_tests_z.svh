@@ -451,7 +451,6 @@ class dmg_t_z_reset extends dmg_tb_z_test;
     int          hold;
     env.budget = 10 * dmg_tb_env::cost(shipped, 3);
     env.reset();
-    if (VARIANT_A) codec.driver.background = 0;
 
     for (int round = 0; round < 2; round++) begin
       env.configure(set);
@@ -484,6 +483,12 @@ class dmg_t_z_reset extends dmg_tb_z_test;
                                   two.fate.name(), cut + hold));
       env.check_counters("reset at Z below M");
       set = resized(set, round == 0 ? pick(1, 2) : 3);
+    end
+
+    // On variant A, one whole frame of the background encoder traffic for the H check
+    if (env.codec != null) begin
+      longint checked = env.codec.coded.frames_checked;
+      while (env.codec.coded.frames_checked == checked) env.cycles(1);
     end
   endtask
 endclass
