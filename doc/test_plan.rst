@@ -165,6 +165,34 @@ t_codec_j_tails  (3,6) frames at L = 16 and 512 with TLAST due on beat 3 of posi
                  missing with 1 to 8 excess beats, and a late beat on position L−3
 ================ ===================================================================== ==================
 
+The circulant-size tests below run on both builds as listed in
+``dv/tests.list``, mostly at M = 32 with runs at M = 256 and 8. The random
+runs marked ``+ZRANDOM=1`` draw Z with the rest of the set, and every other
+line keeps Z = M. Tables in use are drawn below Z.
+
+================ ===================================================================== ==================
+Test             Stimulus                                                              Specification
+================ ===================================================================== ==================
+t_z_change       a Z change applied inside a frame, taken at the next frame boundary,  2, 8.1, 8.2
+                 on a gap-free link
+t_z_back_to_back frames of every Z back to back, Z going up and down with no idle      4, 5.1, 8.1
+                 gap, at P = 16 and P = 12
+t_z_shifts       shifts 0 and Z−1 in every entry in use, at each Z                     3, 6.3
+t_z_tails        tail positions at each Z and both J, on both variants                 4, 5.3, 7.4
+t_z_target       W = 8, I = 1, P = 8 at Z = M/2 and M/4, back to back, exact           2, 5.1, 5.3
+                 latency, and the slot-drop run over 64 frames at Z = M/2
+t_z_codes        Z_RANGE, SHIFT_RANGE with an entry in use at Z and an unused entry    9.2
+                 above Z accepted, FIT_BEATS, P = 8 accepted and P = 7 refused, the
+                 first failed rule of sets that fail several, on both sides
+t_z_cadence      a beat at cycle 4Q, a tail beat at cycle 2Q−1, TLAST misplaced or     9.1
+                 missing, missing beats, at Z below M
+t_z_reset        reset in mid-traffic at Z below M, an APB access and a start of      10,
+                 frame in the first cycle after it                                     Interface 5
+t_z_codec_change encoder frames of every Z back to back, APPLY_ENC inside the frame    11.2, 11.4
+t_z_codec_tlast  late information beats and TLAST errors under the cutoff of slot      11.2, 11.6,
+                 s at cycle P−2 of slot s−2, at each Z                                 11.7
+================ ===================================================================== ==================
+
 3 Cover Points
 ==============
 
@@ -437,6 +465,30 @@ lb_sync_set     ``+J_CHANGE=1`` at line delays of 1,500 and 200 cycles, the     
 lb_tx_reset     ``+J=3``, transmitter reset while the far decoder is inside a    Specification 8.4, 10
                 (3,6) frame, both far variants
 =============== ================================================================ ==========================
+
+5.6 Circulant Sizes
+-------------------
+
+Every loopback test draws Z with the rest of each random set, and the
+plusarg ``+Q`` holds every drawn set of a test to Q = 4Z/M. The bench takes
+the beats of a position, the tail cycles, the due beat of both TLASTs and
+the encoder cutoff (cycle P−2 of slot s−2) from the set of each frame. Its
+own H check and its comparison with the information sent work at the Z of
+each frame. The lines for Z are listed below, at M = 32 unless named.
+
+=================== ============================================================ ==========================
+Test                Stimulus                                                     Specification
+=================== ============================================================ ==========================
+lb_z_sweep          each Z at P = 16 and at its smallest fitting P, in random    2, 4, 11.2
+                    order (M = 32 and 8, one line through a noise case at J = 3)
+lb_z_back_to_back   one W and P, a new Z at every frame, each frame in the slot  8.1, 11.4
+                    after the last one ended (M = 32 and 256)
+lb_cutoff           random pauses, with the last beat of some positions one      11.2, 11.6
+                    cycle before, at or one cycle after its cutoff
+lb_pauses,          the tests of section 5.3 held to Q = 1, 2 or 3               as in 5.3
+lb_info_errors,
+lb_tx_reset
+=================== ============================================================ ==========================
 
 6 Gate-Level Tests
 ==================
