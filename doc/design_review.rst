@@ -202,19 +202,22 @@ built names the feature that will carry its covering tests.
      - The commit moves to a fixed cycle of slot g+1 (cycle C−1, which is
        the release 1.0 cycle at P = 16), and it must precede
        A + ⌊(W−1)/R⌋ for every W and R.
-     - not built yet: the commit cycle comes with the circulant sizes and
-       is tested again with the second row processor (R = 2 at W = 4 and
-       5, bit-exact, with an assertion that no issue reads a bank before
-       its commit)
+     - built with the circulant sizes: the commit at cycle C−1 of slot
+       g+1 for every P, and the design assertion a_read_after_commit in
+       the decoder core, which every top-level run checks. The runs at
+       R = 2, W = 4 and 5 come with the second row processor
    * - L2
      - Z = 128, P = 8, W = 8, I = 1. The commit at cycle 17 of slot g
        takes beat 0 of position g+2 from the reused staging buffer, and
        row block g issues at cycle 15, before the commit.
      - high
      - The same fixed commit cycle in slot g+1 as L1, with A and X below
-       the smallest P of 8.
-     - not built yet: circulant sizes (P = 8 at Z = 128 bit-exact with
-       back-to-back frames, and the slot-drop run at P = 8)
+       the smallest P of 8. The exit capture moved from cycle 5 to 4, the
+       first cycle at which the target is final, so that the counts of a
+       position are ready for its first beat at P = 8.
+     - t_z_target at Z = M/2 and M/4, W = 8, I = 1, P = 8, bit-exact with
+       back-to-back frames, and its slot-drop run over 64 frames at
+       Z = M/2 (``make test``)
    * - L3
      - Z = 192, P = 16. Parity beats start at cycle 6, while the eight
        steps of one rotator end at cycle 8. Z = 128 at any P is late the
@@ -223,8 +226,9 @@ built names the feature that will carry its covering tests.
      - The encoder computes the parity of every position, at every Z, in
        the slot before it is sent, with its information cutoff one slot
        earlier.
-     - not built yet: circulant sizes (loopback with H·c = 0 of every
-       frame at each Z, at P = 16 and at the smallest fitting P)
+     - lb_z_sweep, loopback with H·c = 0 of every frame at each Z, at
+       P = 16 and at the smallest fitting P, and lb_cutoff at the new
+       cutoff (``make test``)
    * - L4
      - Z = 256, J = 4, L = 64, PM[3] = 0xFF. Position 63 is a tail of
        phase 3 and sends nothing, so TLAST never comes, every frame raises
