@@ -114,7 +114,9 @@ holds J−1 positions and clears at each frame start.
 The shipped table has T = 3 and girth 8 or more at M = 256, as found by the
 girth checker (``dv/scripts/dmg_girth.py``). Its values are in
 ``rtl/dmg_shipped_table.svh``. Section 3.1 gives the table recommended for
-J = 3.
+J = 3. Both tables are for Z = M. A set with a smaller Z needs its own
+table, whose entries in use are below Z (section 9.2), and no table or
+girth is given here for Z below M.
 
 3.1 Recommended (3,6) table
 ---------------------------

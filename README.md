@@ -4,11 +4,12 @@
 
 Deming-LDPC is a streaming codec for a terminated, periodic time-variant
 quasi-cyclic spatially coupled LDPC code on the (4,8)-regular or, chosen
-for each frame, the (3,6)-regular protograph.
+for each frame, the (3,6)-regular protograph, with a circulant size Z that
+is also chosen for each frame.
 The decoder is a windowed layered offset min-sum decoder whose schedule is
 the same in every slot, so every position leaves exactly (W+2)·P cycles
-after its first beat was due. The encoder codes each parity column inside
-the slot that sends it. The block is built for one 96 MHz clock in IHP
+after its first beat was due. The encoder codes each parity column in the
+slot before the slot that sends it. The block is built for one 96 MHz clock in IHP
 SG13G2 (see the measured results for what synthesis meets).
 
 Two tops are shipped on one decoder core. Variant A (`dmg_codec_top`) is
@@ -45,22 +46,30 @@ posteriors.
  s_info ──► buffer ──► encoder ──► m_coded                        (A only)
 ```
 
-The encoder's information buffer holds 8 beats, and one time-shared
-rotator computes the parity of a position inside its slot.
+Every rotation of a circulant column, the 16 of the row processor, the 8
+of the exit syndrome and the encoder's rotator, is a QSN network: an upper
+and a lower shift network and a merge, which rotate lanes 0 to Z−1 by any
+shift below Z. The encoder's information buffer holds 8 beats, and one
+time-shared rotator computes the parity of a position in the slot before
+it is sent.
 
 ## Features
 
 - Code tables of period T = 1 to 4, held in flops and applied at a frame
-  boundary, with circulant size M = 256 (32 for layout, 8 for proofs).
+  boundary, with circulants of M = 256 lanes (32 for layout, 8 for proofs).
+- Run-time circulant size Z = Q·M/4 (64, 128, 192 or 256 at M = 256), part
+  of the frame context, so frames of every size run back to back with no
+  idle decoder. A position takes 4Q line, soft and coded beats and Q
+  information and hard-decision beats, and every shift in use is below Z.
 - Run-time protograph J = 4 (4,8) or J = 3 (3,6), part of the frame context
   like the table, so frames of both run back to back in both directions
   with no idle decoder. The tail positions, the encoder's last information
   position and its TLAST follow J, and the rate is (L−J+1)/(2L). The
   Codec Specification recommends a (3,6) table.
-- Run-time window W = 4 to 8, iterations I = 1 to 8, slot period P = 16 to
-  255 and frame length L = 16 to 512, checked against the schedule on APPLY.
-  The reset set is W = 8, I = 2, P = 16, L = 64, J = 4 and the shipped
-  T = 3 table.
+- Run-time window W = 4 to 8, iterations I = 1 to 8, slot period P = 8 to
+  255 (at least the 4Q line beats of a position) and frame length L = 16 to
+  512, checked against the schedule on APPLY. The reset set is W = 8, I = 2,
+  P = 16, L = 64, J = 4, Z = M and the shipped T = 3 table.
 - Line input of 32 six-bit LLRs per cycle without backpressure, with cadence
   errors flagged, counted and kept out of the window.
 - Fixed latency of (W+2)·P cycles through noise, missing beats and
@@ -75,7 +84,7 @@ rotator computes the parity of a position inside its slot.
   frame whatever the line delay.
 - Window LLR store and check-message store built from flops, with no SRAM
   macro.
-- APB4 register file with the release in its VERSION register (1.1),
+- APB4 register file with the release in its VERSION register (1.2),
   counters for positions, corrected bits,
   unsatisfied checks, cadence errors, reconfiguration drops and encoder
   errors, each changing in a stated cycle, and one level interrupt.
