@@ -81,11 +81,12 @@ module dmg_exit_syndrome
     return result;
   endfunction
 
-  function automatic shift_t [DL-1:0][COLS-1:0][COPIES-1:0] shifts_of(input query_edges_t edges);
-    shift_t [DL-1:0][COLS-1:0][COPIES-1:0] result;
+  function automatic qsn_amount_t [DL-1:0][COLS-1:0][COPIES-1:0] amounts_of(
+      input query_edges_t edges, input quarter_t quarter);
+    qsn_amount_t [DL-1:0][COLS-1:0][COPIES-1:0] result;
     for (int j = 0; j < DL; j++) begin
       for (int c = 0; c < COLS; c++) begin
-        result[j][c] = {COPIES{edges[j][c].shift}};
+        result[j][c] = {COPIES{qsn_amount(edges[j][c].shift, quarter, 1'b0)}};
       end
     end
     return result;
@@ -239,22 +240,15 @@ module dmg_exit_syndrome
     end
   end
 
-  // Each rotation takes its shift and Z from its own copy for every run of
-  // lanes, because the split of the rotation at Z - shift otherwise drives
-  // all M lanes from one subtract and that path sets the clock.
+  // Each rotation takes its amounts, Z - shift among them, from registers
+  // of its own for every run of lanes, because the rotation, the sum and the
+  // group counts fill the next clock.
   (* keep *)
-  shift_t   [DL-1:0][COLS-1:0][COPIES-1:0] shift_copy_q;
-  (* keep *)
-  quarter_t [DL-1:0][COLS-1:0][COPIES-1:0] quarter_copy_q;
+  qsn_amount_t [DL-1:0][COLS-1:0][COPIES-1:0] amount_copy_q;
 
   always_ff @(posedge clk) begin
     if (capture) begin
-      for (int j = 0; j < DL; j++) begin
-        for (int c = 0; c < COLS; c++) begin
-          shift_copy_q[j][c]   <= {COPIES{query_edges[j][c].shift}};
-          quarter_copy_q[j][c] <= {COPIES{req.quarter}};
-        end
-      end
+      amount_copy_q <= amounts_of(query_edges, req.quarter);
     end
   end
 
@@ -348,14 +342,24 @@ module dmg_exit_syndrome
 
   for (genvar j = 0; j < DL; j++) begin : g_edge
     for (genvar c = 0; c < COLS; c++) begin : g_col
-      dmg_qsn_shifter #(
-          .LANES  (M),
-          .LANE_W (1),
-          .INVERSE(1'b0),
-          .COPIES (COPIES)
+      shift_t [COPIES-1:0]           up;
+      shift_t [COPIES-1:0]           down;
+      logic   [COPIES-1:0][Z_W-1:0] split;
+
+      for (genvar n = 0; n < COPIES; n++) begin : g_copy
+        assign up[n]    = amount_copy_q[j][c][n].up;
+        assign down[n]  = amount_copy_q[j][c][n].down;
+        assign split[n] = amount_copy_q[j][c][n].split;
+      end
+
+      dmg_qsn_network #(
+          .LANES (M),
+          .LANE_W(1),
+          .COPIES(COPIES)
       ) u_rotate (
-          .shift   (shift_copy_q[j][c]),
-          .quarter (quarter_copy_q[j][c]),
+          .up      (up),
+          .down    (down),
+          .split   (split),
           .data_in (source[j][c]),
           .data_out(rotated[j][c])
       );
@@ -460,9 +464,8 @@ module dmg_exit_syndrome
 
   a_shift_copies :
   assert property (@(posedge clk) disable iff (!rst_n)
-    pipe_q[0] |-> (shift_copy_q == shifts_of(edges_q)) &&
-                  (quarter_copy_q == {(DL * COLS * COPIES){quarter_q}}))
-  else $error("copies of the row-block shifts or of Z differ");
+    pipe_q[0] |-> (amount_copy_q == amounts_of(edges_q, quarter_q)))
+  else $error("rotation amounts unlike the row-block shifts and Z");
 
   a_capture_free :
   assert property (@(posedge clk) disable iff (!rst_n) req.valid |-> !full_q[wr_ptr_q])
