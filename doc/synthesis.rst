@@ -59,61 +59,54 @@ hold is timed.
 -----------
 
 The figures below were measured by ``make synth`` on the sources of release
-1.1, twice for each top: before and after the code table's issue and query
-lookups were merged into one function. Both runs of a top gave the same
-cells, area and slacks. Two timing figures are given. The layout estimate
-adds the wires of a rough placement, the clock tree, the buffers at the
-ports and the repair of large fan-out nets, and the run is judged by it.
-The static figure times the netlist with ideal clocks and wire loads by
-fan-out alone, before any repair, so it is pessimistic where a net drives
-many pins.
+1.2. Two timing figures are given. The layout estimate adds the wires of a
+rough placement, the clock tree, the buffers at the ports and the repair of
+large fan-out nets, and the run is judged by it. The static figure times
+the netlist with ideal clocks and wire loads by fan-out alone, before any
+repair, so it is pessimistic where a net drives many pins.
 
 =============================== =========================================== ===========================================
 Figure                          Variant B (``dmg_rx_top``)                  Variant A (``dmg_codec_top``)
 =============================== =========================================== ===========================================
-cells                           1,821,696                                   1,777,631
-flops                           191,312                                     187,612
-area                            24.99 mm²                                   24.29 mm²
-worst setup slack, estimate     +0.43 ns, clock met                         +0.68 ns, clock met
-worst path, estimate            row-processor ``result_hot`` to LLR bank    check-unit ``update_idx`` to
-                                flops (``column_q``)                        row-processor ``result_delta``
-worst setup slack, static       +1.25 ns (total 0 ns)                       +1.17 ns (total 0 ns)
-worst path, static              check-unit ``update_state`` to              encoder input ``last_cut_q`` to
-                                row-processor ``result_delta``              ``count_q``
+cells                           2,260,272                                   2,220,948
+flops                           199,089                                     196,058
+area                            29.03 mm²                                   28.56 mm²
+worst setup slack, estimate     +0.23 ns, clock met                         +0.09 ns, clock met
+worst path, estimate            code table ``issue_q`` to row-processor     encoder ``wrap`` to ``s_info_tready``
+                                ``load_post`` (forward QSN)
+worst setup slack, static       +0.71 ns (total 0 ns)                       +0.11 ns (total 0 ns)
+worst path, static              exit ``corr_group_q`` to ``counts_q``       encoder ``wrap`` to input ``match_cont_q``
 inferred memories               0                                           0
 memory or macro cells           0                                           0
-run time, each run              414 s and 423 s CPU                         403 s and 420 s CPU
+run time                        611 s CPU                                   757 s CPU
 =============================== =========================================== ===========================================
 
 Both tops meet the clock at M = 256 by the layout estimate, and neither has
-a negative endpoint by the static figure. Every select that reaches a
-whole bank of the window LLR store is registered one-hot, one copy per
-column and run of 16 lanes, one stage ahead of its use: the issue read
-select in the code table, the write-back select in the row processor, the
-commit bank in the slotter and the exit capture bank in the sequencer. The
-exit unit decodes the bank of its channel signs and copies its buffer index
-and tail flag the same way. The slotter takes the realign of an idle grid
-from the line port a clock early and steps the next slot from registers,
-the sequencer reads W, W−1 and S−1 from its own copies and selects between
-its slot-start and hold issues last, and the code table rearranges each
-context into per-row shift, present-offset and tail registers a clock after
-it loads. The encoder's information input holds an accepted beat in a
-register stage with a registered one-hot slot select before the buffer
-write, and compares the input position with every cut ahead of time. Each
-event counter adds its low 12 bits in the clock of the increment and takes
-the carry into its high part a clock later, and a read in between sees the
-high part plus one from a register of its own. D, the capture cycle and
-every cycle at the ports are unchanged.
+a negative endpoint by the static figure. Each top has about 0.44 million
+cells more than in release 1.1. The release replaced every barrel shifter
+with a QSN network of two shift networks and a merge (the 16 of the row
+processor, the 8 exit rotations and the encoder's rotator) and added the
+registered amounts below, and no per-unit cell count was taken.
+Every select that reaches a whole bank of the window LLR store is
+registered one-hot, one copy per column and run of 16 lanes, one stage
+ahead of its use, as in release 1.1.
 
-J adds no compare to a timed path of release 1.0. The slotter holds the
-first tail position L−J+1 of its frame, the code table folds J into its
-per-context registers, and the encoder and its information input hold the
-last information position L−J in registers. The static slack of variant A
-grew from +0.31 ns in release 1.0 to +1.17 ns, because the encoder's tail
-decision is now one compare of two registers.
+Every QSN rotation takes its amounts, the shift and Z minus the shift,
+from registers. The code table registers the forward amounts of every edge
+with the issue, the row processor registers the inverse amounts in its sort
+step, and the exit unit registers the amounts of its eight rotations at the
+capture. Without them the subtraction of the shift from Z led the rotation,
+and the first runs of this release missed the clock by 0.44 ns (variant B,
+in the exit syndrome) and had endpoints at −0.04 ns by the static figure
+(forward rotation). The exit capture moved from cycle 5 to cycle 4 of the
+slot, the first cycle at which the target is final, and the counts of a
+position are read from its buffer in the cycles of its beats, so that they
+are ready for its first beat at P = 8 (Deming-LDPC Codec Specification,
+section 5.1).
 
 Runs on intermediate sources of release 1.0 moved the estimate of the same
-nets by up to 0.5 ns, so margins of 0.43 ns and 0.68 ns are still small.
+nets by up to 0.5 ns, so the margins of 0.23 ns and 0.09 ns are small
+(known issue K7).
 
 3.2 Row pipeline
 ----------------
@@ -121,18 +114,18 @@ nets by up to 0.5 ns, so margins of 0.43 ns and 0.68 ns are still small.
 The row pipeline takes D = 5 cycles from the issue read to the write-back
 that the next read sees. The forward rotation runs in the issue cycle, the
 load step subtracts the old message and clips the magnitude, the sort step
-ranks the eight magnitudes with all-pairs compares, and the update step
-forms the messages, the deltas and the inverse rotation. The worst static
-slack into each stage is listed below.
+ranks the eight magnitudes with all-pairs compares and works out the
+inverse amounts, and the update step forms the messages, the deltas and the
+inverse rotation. The worst static slack into each stage is listed below.
 
 ====================== ================================== ==================================== =========== ===========
 Stage                  Start (variant B)                  End                                  Variant B   Variant A
 ====================== ================================== ==================================== =========== ===========
-issue read, rotation   code table ``issue_q``             row-processor ``load_post``          +5.23 ns    +4.82 ns
-load step              row-processor ``load_first``       check-unit ``sort_q``                +2.70 ns    +2.14 ns
-sort step              check-unit ``sort_q``              check-unit ``update_min2``           +2.97 ns    +2.97 ns
-update, inverse shift  check-unit ``update_state``        row-processor ``result_delta``       +1.25 ns    +1.18 ns
-write-back             row-processor ``result_hot``       LLR bank flops (``column_q``)        +2.41 ns    +2.36 ns
+issue read, rotation   code table ``issue_q``             row-processor ``load_post``          +2.42 ns    +1.00 ns
+load step              row-processor ``load_first``       check-unit ``sort_q``                +1.68 ns    +0.98 ns
+sort step              check-unit ``sort_q``              check-unit ``update_min2``           +3.30 ns    +2.61 ns
+update, inverse shift  check-unit ``update_first``        row-processor ``result_delta``       +1.88 ns    +1.49 ns
+write-back             row-processor ``result_hot``       LLR bank flops (``column_q``)        +2.20 ns    +2.48 ns
 ====================== ================================== ==================================== =========== ===========
 
 3.3 Other units
@@ -144,23 +137,24 @@ outputs, is listed below for both tops.
 =============== ====================================== ========================================== =========== ===========
 Unit            Start (variant B / variant A)          End                                        Variant B   Variant A
 =============== ====================================== ========================================== =========== ===========
-encoder         encoder input ``last_cut_q``           encoder input ``count_q``                  none        +1.17 ns
-register file   ``shadow_q``                           ``shadow_code``                            +1.33 ns    +1.53 ns
-code table      sequencer ``issue_q`` / encoder        ``issue_q`` / encoder ``newest_q``         +3.19 ns    +2.48 ns
-                ``since_end_q``
-exit            exit ``corr_super_q`` /                ``corrected_q`` / ``syndrome_q``           +4.00 ns    +3.68 ns
-                ``newest_copy_q``
-outputs         APB ``table_index_q`` / encoder        ``apb_prdata`` / ``s_info_tready``         +2.86 ns    +2.15 ns
-                input ``pos_q``
-sequencer       sequencer ``newest_index_q`` /         sequencer ``issue_q``                      +2.41 ns    +2.38 ns
+encoder         encoder ``wrap``                       encoder input ``match_cont_q``             none        +0.11 ns
+register file   ``shadow_q`` / encoder ``wrap``        ``shadow_code`` / events ``irq_q``         +1.45 ns    +0.36 ns
+code table      sequencer ``issue_q`` / encoder        ``issue_q`` / encoder ``newest_q``         +1.48 ns    +1.83 ns
+                ``wrap``
+exit            exit ``corr_group_q`` /                ``counts_q``                               +0.71 ns    +0.52 ns
+                ``syndrome_q``
+outputs         APB ``table_index_q`` / encoder        ``apb_prdata`` / ``s_info_tready``         +2.79 ns    +1.95 ns
+                ``wrap``
+sequencer       sequencer ``index_q`` /                sequencer ``issue_q``                      +2.61 ns    +2.43 ns
                 ``window_w_q``
-slotter         slotter ``in_valid_q`` / code table    stage data ``data_q``                      +3.56 ns    +3.19 ns
-                ``applied_q``
-message store   row processor ``result_valid``         entry flops (``state_q``)                  +6.49 ns    +6.44 ns
+slotter         code table ``applied_q`` / slotter     stage data ``data_q``                      +3.20 ns    +3.26 ns
+                ``first_q``
+message store   row processor ``result_valid``         entry flops (``state_q``)                  +6.66 ns    +6.61 ns
 =============== ====================================== ========================================== =========== ===========
 
 The paths of variant A with the least static slack start in the encoder's
-information input and in the row processor's update step.
+slot wrap, which decides the cutoff two slots ahead and fans out to the
+information input, the code table's encoder context and the interrupt.
 
 4 Results at M = 32
 ===================
