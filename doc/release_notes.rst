@@ -2,27 +2,72 @@
 Deming-LDPC Release Notes
 ==========================================
 
-.. Ruled banner: release_notes.rst : contents, figures and limits of release 1.1
+.. Ruled banner: release_notes.rst : contents, figures and limits of release 1.2
 
 1 Release
 =========
 
-This is release 1.1 of Deming-LDPC, a streaming codec for a terminated,
+This is release 1.2 of Deming-LDPC, a streaming codec for a terminated,
 periodic time-variant quasi-cyclic spatially coupled LDPC code on the
 (4,8)-regular or, chosen for each frame, the (3,6)-regular protograph, with
-circulants of M = 256. The decoder is a windowed layered offset min-sum
-decoder that takes 32 six-bit LLRs per cycle, never stalls, and emits every
-position exactly (W+2)·P cycles after its first beat was due. The encoder
-codes each parity column inside the slot that sends it. The block runs on
-one 96 MHz clock in IHP SG13G2.
+a circulant size Z of 64, 128, 192 or 256 chosen for each frame on
+circulants of M = 256 lanes. The decoder is a windowed layered offset
+min-sum decoder that takes 32 six-bit LLRs per cycle, never stalls, and
+emits every position exactly (W+2)·P cycles after its first beat was due.
+The encoder codes each parity column in the slot before the slot that sends
+it. The block runs on one 96 MHz clock in IHP SG13G2.
 
 Software reads the release from the VERSION register at offset 0x01C,
-which holds 0x00000101 (major 1, minor 1) in both variants
+which holds 0x00000102 (major 1, minor 2) in both variants
 (Deming-LDPC Interface, section 3.2). ``sw/dmg_regs.h`` names it
 ``DMG_VERSION``.
 
-1.1 Changes from release 1.0
+1.1 Changes from release 1.1
 ----------------------------
+
+The configuration set gains the field Z, the circulant size of a frame,
+Q·M/4 with Q = 1 to 4, and P now runs from 8. The changes are listed
+below.
+
+- A position holds 2Z bits in lanes 0 to Z−1 of each column and takes 4Q
+  line, soft and coded beats and Q information and hard-decision beats. A
+  tail position sends beats 2Q to 4Q−1, its latency reference and both its
+  outputs start at cycle 2Q, and TLAST marks beat 4Q−1 of position L−1
+  (Codec Specification, sections 4 and 5.3).
+- Every rotation is a QSN network modulo Z: the 16 shifters of the row
+  processor, the 8 rotations of the exit syndrome and the encoder's
+  rotator. The check units of lanes Z and above are masked, the slotter
+  commits those lanes as 0, and the syndrome, the corrected-bit count and
+  every output ignore them (sections 6.2, 6.3 and 7).
+- Z belongs to the frame context with T, J, L, I and the table, so frames
+  of every size run back to back with no idle decoder.
+- P runs from 8 to 255, and a set fits only when 4Q ≤ P besides the two fit
+  rules. The commit of position g is at cycle C−1 of slot g+1 for every P,
+  which is the release 1.1 cycle at P = 16, and an assertion in the decoder
+  core checks that no issue reads a bank before its commit. The exit
+  capture moved from cycle 5 to cycle 4 of the slot, which no port shows,
+  so that the counts of a position are ready for its first beat at P = 8.
+- The encoder computes the parity of every position in the slot before it
+  is sent, at every Z, so the cutoff of slot s moved one slot earlier, to
+  cycle P−2 of slot s−2 (section 11.2). This is the one change of release
+  1.1 behaviour at Z = M: TREADY, the frame starts and the late beats follow
+  the earlier cutoff. The buffer stays 8 beats.
+- CFG_Z (0x038, reset M) joins the shadow set, DEC_ACTIVE_L and
+  ENC_ACTIVE_L show Z from bit 16, and APPLY_DEC and APPLY_ENC refuse a set
+  with status codes 9 (Z_RANGE), 10 (SHIFT_RANGE, an entry in use at or
+  above Z) and 11 (FIT_BEATS, 4Q above P), checked after the codes of
+  release 1.1. P_RANGE now refuses P below 8, so a set of release 1.1 with
+  P from 8 to 15 is refused with FIT_SLOT, FIT_WB or FIT_BEATS instead of
+  P_RANGE.
+
+With Z = M, J = 4 and P of 16 or more, no decoder output of release 1.1
+changes. Every variant B line of the release 1.1 regression passes on this
+release, with the testbench's register expectations updated for VERSION,
+CFG_Z, the Z field of DEC_ACTIVE_L and the P range. The shipped and recommended tables are for
+Z = M, and no table is given for a smaller Z.
+
+1.2 Changes of release 1.1
+--------------------------
 
 The configuration set gains the field J, which selects the protograph of a
 frame: 4 for (4,8), the reset value, and 3 for (3,6). The changes are
@@ -69,7 +114,8 @@ code-table unit             shadow and active tables, issue and encoder      ``d
                             lookups
 window LLR store            W+4 positions of 512 posteriors, in flops        ``dmg_llr_store.sv``
 check-message store         min1, min2, index and signs per check, in flops  ``dmg_msg_store.sv``
-cyclic shifters             barrel rotation of 256 lanes                     ``dmg_cyclic_shifter.sv``
+QSN shifters                rotation of lanes 0 to Z−1 by any shift below Z  ``dmg_qsn_shifter.sv``,
+                                                                             ``dmg_qsn_network.sv``
 row processor               256 offset min-sum check units of degree 8,      ``dmg_row_processor.sv``,
                             D = 5                                            ``dmg_check_unit.sv``
 delta write-back            saturating adds of new minus old messages        ``dmg_delta_writeback.sv``
@@ -83,7 +129,7 @@ register file               APB4 access, shadow set, counters, interrupt     ``d
                                                                              ``dmg_reg_events.sv``
 =========================== ================================================ =======================================
 
-The RTL is about 6,900 lines of SystemVerilog in ``rtl/``. Both stores are
+The RTL is about 7,600 lines of SystemVerilog in ``rtl/``. Both stores are
 built from flops, not from SRAM macros, because every issue reads four
 whole banks while the write-back rewrites four others in the same cycle.
 
