@@ -257,7 +257,7 @@ def prove(proof, work):
 def run_one(row, work):
     tree = os.path.join(work, f"mutant_{row['id']}")
     shutil.rmtree(tree, ignore_errors=True)
-    shutil.copytree(ROOT, tree, ignore=shutil.ignore_patterns("build", ".git"))
+    shutil.copytree(ROOT, tree, ignore=shutil.ignore_patterns("build", "build-*", ".git"))
     if not apply(row, tree):
         return row, "line moved or gone", ""
     result = subprocess.run(["make", "-s", "--no-print-directory", "-C", tree, "mutant-test",
