@@ -247,9 +247,10 @@ def read_equivalent():
 
 
 def prove(proof, work):
-    """Run one SymbiYosys proof; only a pass counts."""
-    folder = os.path.join(work, "proof_" + os.path.basename(proof).replace(".sby", ""))
-    result = subprocess.run(["sby", "-f", "-d", folder, os.path.join(ROOT, proof)],
+    """Run one SymbiYosys proof, given as FILE or FILE TASK; only a pass counts."""
+    path, _, task = proof.partition(" ")
+    folder = os.path.join(work, "proof_" + os.path.basename(path).replace(".sby", ""))
+    result = subprocess.run(["sby", "-f", "-d", folder, os.path.join(ROOT, path)] + task.split(),
                             cwd=ROOT, capture_output=True, text=True)
     return result.returncode == 0
 
