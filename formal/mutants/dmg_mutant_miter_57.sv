@@ -95,11 +95,38 @@ module dmg_mutant_miter_57
     end
   end
 
-  // The output data register has no reset, so both copies start with the
-  // same data, as the one circuit would
+  // Data registers without a reset start equal in both copies, as in the one
+  // circuit, and their value is left free
   always_comb begin
     if (init_q) begin
       assume (u_gold.tdata_q == u_mut.tdata_q);
+      assume (u_gold.u_syndrome.hist_q == u_mut.u_syndrome.hist_q);
+      assume (u_gold.u_syndrome.edges_q == u_mut.u_syndrome.edges_q);
+      assume (u_gold.u_syndrome.quarter_q == u_mut.u_syndrome.quarter_q);
+      assume (u_gold.u_syndrome.shift_copy_q == u_mut.u_syndrome.shift_copy_q);
+      assume (u_gold.u_syndrome.quarter_copy_q == u_mut.u_syndrome.quarter_copy_q);
+      assume (u_gold.u_syndrome.syndrome_q == u_mut.u_syndrome.syndrome_q);
+      assume (u_gold.u_syndrome.corr_group_q == u_mut.u_syndrome.corr_group_q);
+    end
+  end
+
+  for (genvar b = 0; b < NB; b++) begin : g_chan
+    always_comb begin
+      if (init_q) begin
+        assume (u_gold.u_syndrome.chan_q[b] == u_mut.u_syndrome.chan_q[b]);
+      end
+    end
+  end
+
+  for (genvar b = 0; b < 2; b++) begin : g_buffer
+    always_comb begin
+      if (init_q) begin
+`ifdef MITER_VARIANT_A
+        assume (u_gold.u_syndrome.g_hard_store.hard_q[b] == u_mut.u_syndrome.g_hard_store.hard_q[b]);
+`else
+        assume (u_gold.u_syndrome.g_soft_store.post_q[b] == u_mut.u_syndrome.g_soft_store.post_q[b]);
+`endif
+      end
     end
   end
 
