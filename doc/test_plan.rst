@@ -501,3 +501,98 @@ The following are not checked at gate level:
 - The routed netlist, the loopback bench and the builds at M = 8 and 256.
 - TLAST in reset, which the Interface does not define, and the TDATA and
   TUSER of the decoder output while TVALID is low.
+
+7 Mutants
+=========
+
+7.1 Method
+----------
+
+The mutant table (``dv/mutants/mutants.tsv``) holds deliberate test bugs:
+one-line faults of the RTL, each with its old text, its new text and the
+test that must catch it. ``dv/mutants/dmg_mutants.py draw`` picks the lines
+with ``shuf`` from a fixed seed, half in control units and half in data
+units, and changes each line with the first operator of a fixed list that
+applies. ``make mutants`` applies every row to its own copy of the
+repository, never to the product, and runs the row's test there at M = 32.
+A row is killed when its test fails, including by a design assertion or by
+the cycle watchdog. A build error or a wall-clock time-out is no kill. A
+row that survives must be proved equivalent by a proof in
+``formal/mutants`` (listed in ``dv/mutants/equivalent.tsv`` and rerun by
+``make mutants``) or waived with a reason in ``dv/mutants/waivers.tsv``,
+where at most two waivers are allowed. The table is committed before a run,
+and a row leaves it only when it does not build or its line is gone.
+
+7.2 Release 1.2
+---------------
+
+Before the run, every row was moved to the line that holds its text on
+release 1.2 by way of the difference from release 1.1, so that a text that
+occurs twice is not matched to the wrong line. Rows 10 and 52 keep their
+statement, whose alignment changed, and their old and new text were
+realigned. Three rows left the table because their lines are gone: row 24
+(the barrel shifter's instance in the row processor, which the QSN networks
+replace), row 31 (the slotter's expected-beat rule, rewritten for Q) and
+row 40 (the encoder's issue condition, rewritten).
+
+The draw from the lines release 1.2 added or changed
+(``draw --changed a80602d``) gave 16 rows from the pooled lines (rows 55 to 70), and
+one more row each (rows 71 to 75) from the slotter, the sequencer, the code table, the QSN
+shifter and the row processor, which the pooled draw had missed. The delta
+write-back, the LLR store and the message store have no drawable changed
+line, because their changes are in assertions only. The units' usual tests
+run at Z = M, so the new rows run against tests that draw Z below M. The
+following table gives the test of each unit's new rows.
+
+======================== ====================== =====================================================
+Unit                     Test of the new rows   Reason
+======================== ====================== =====================================================
+slotter, exit syndrome   ``t_z_tails``          every Q, both protographs, tail beats missing or early
+sequencer, exit          ``t_z_back_to_back``   Z steps up and down between frames on one grid
+code table               ``t_z_shifts``         shifts 0 and Z - 1 at every Z
+register file            ``t_z_codes``          APPLY status codes of Z, the shifts and the beat rule
+encoder input            ``t_z_codec_tlast``    late beats and TLAST errors at Z below M
+encoder                  unit ``encoder``       sets of every Q against its own reference
+QSN network and shifter  unit ``qsn_shifter``   unchanged mapping, the unit draws the quarter
+row processor, check     unit ``row_processor`` unchanged mapping, the unit draws the quarter
+unit
+======================== ====================== =====================================================
+
+Every test used by a row was first run on the unmutated design through the
+same target, and all 15 passed.
+
+7.3 Results
+-----------
+
+The measured outcome of ``make mutants`` on release 1.2 is given in the
+following table.
+
+============================ ======= ======= =====
+Outcome                      Control Data    Total
+============================ ======= ======= =====
+rows                         33      30      63
+killed by their test         28      27      55
+proved equivalent            3       3       6
+waived                       2       0       2
+survived, no build, time-out 0       0       0
+============================ ======= ======= =====
+
+In the first run, six rows survived with neither a proof nor a waiver. Row 36 in the encoder input survived
+``t_codec_random``, whose first line (seed 39) runs at Z = M and which killed
+it on release 1.1. Why its late beats no longer reach the row was not
+analysed. Row 55 survived ``t_z_codec_tlast``, whose late beats never leave
+the input a whole position behind a cutoff. Both rows now run against the
+new directed test ``t_z_codec_stall`` (``dv/tb/dmg_tb_tests_mutants_z.svh``,
+two lines in ``dv/tests.list`` at M = 32 and 8), which kills both. It stalls
+the information input of a running frame at every Q, once for one slot past
+the beats held ahead and once for three, and requires the model to count at
+least 2Q late beats for the longer stall. CNT_ENC_LATE and the coded frames
+are compared with the model as in the other variant A tests. Rows 57, 67,
+69 and 72 are proved equivalent (``formal/mutants/README.rst``). The waivers
+of rows 4 and 6 are unchanged.
+
+Many kills of the new rows come from design assertions rather than from the
+bench's own checks: rows 55, 59, 60, 61, 66, 71, 73, 74 and 75. Rows 36, 56,
+58 and 62 fail on a check of the bench. A netlist, which holds no
+assertions, would catch the first group only where the bench also sees the
+difference, and that was not measured.

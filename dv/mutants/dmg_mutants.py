@@ -247,10 +247,11 @@ def read_equivalent():
 
 
 def prove(proof, work):
-    """Run one SymbiYosys proof, given as FILE or FILE TASK; only a pass counts."""
+    """Run one SymbiYosys proof, given as FILE or FILE TASK; only a pass counts.
+    Without a task every task of the file runs, each in its own folder."""
     path, _, task = proof.partition(" ")
     folder = os.path.join(work, "proof_" + os.path.basename(path).replace(".sby", ""))
-    result = subprocess.run(["sby", "-f", "-d", folder, os.path.join(ROOT, path)] + task.split(),
+    result = subprocess.run(["sby", "-f", "--prefix", folder, os.path.join(ROOT, path)] + task.split(),
                             cwd=ROOT, capture_output=True, text=True)
     return result.returncode == 0
 
