@@ -558,8 +558,8 @@ row processor, check     unit ``row_processor`` unchanged mapping, the unit draw
 unit
 ======================== ====================== =====================================================
 
-Every test used by a row was first run on the unmutated design through the
-same target, and all 15 passed.
+Every test used by a row was run on the unmutated design through the same
+target, and all 16 passed, ``t_z_codec_stall`` at M = 8 as well.
 
 7.3 Results
 -----------
