@@ -536,27 +536,27 @@ replace), row 31 (the slotter's expected-beat rule, rewritten for Q) and
 row 40 (the encoder's issue condition, rewritten).
 
 The draw from the lines release 1.2 added or changed
-(``draw --changed a80602d``) gave 16 rows from the pooled lines (rows 55 to 70), and
-one more row each (rows 71 to 75) from the slotter, the sequencer, the code table, the QSN
-shifter and the row processor, which the pooled draw had missed. The delta
+(``draw --changed a80602d``) gave 16 rows from the pooled lines (rows 55
+to 70), and one more row each (rows 71 to 75) from the slotter, the
+sequencer, the code table, the QSN shifter and the row processor, which the
+pooled draw had missed. The delta
 write-back, the LLR store and the message store have no drawable changed
 line, because their changes are in assertions only. The units' usual tests
 run at Z = M, so the new rows run against tests that draw Z below M. The
 following table gives the test of each unit's new rows.
 
-======================== ====================== =====================================================
-Unit                     Test of the new rows   Reason
-======================== ====================== =====================================================
-slotter, exit syndrome   ``t_z_tails``          every Q, both protographs, tail beats missing or early
-sequencer, exit          ``t_z_back_to_back``   Z steps up and down between frames on one grid
-code table               ``t_z_shifts``         shifts 0 and Z - 1 at every Z
-register file            ``t_z_codes``          APPLY status codes of Z, the shifts and the beat rule
-encoder input            ``t_z_codec_tlast``    late beats and TLAST errors at Z below M
-encoder                  unit ``encoder``       sets of every Q against its own reference
-QSN network and shifter  unit ``qsn_shifter``   unchanged mapping, the unit draws the quarter
-row processor, check     unit ``row_processor`` unchanged mapping, the unit draws the quarter
-unit
-======================== ====================== =====================================================
+============================== ====================== =====================================================
+Unit                           Test of the new rows   Reason
+============================== ====================== =====================================================
+slotter, exit syndrome         ``t_z_tails``          every Q, both protographs, tail beats missing or early
+sequencer, exit                ``t_z_back_to_back``   Z steps up and down between frames on one grid
+code table                     ``t_z_shifts``         shifts 0 and Z - 1 at every Z
+register file                  ``t_z_codes``          APPLY status codes of Z, the shifts and the beat rule
+encoder input                  ``t_z_codec_tlast``    late beats and TLAST errors at Z below M
+encoder                        unit ``encoder``       sets of every Q against its own reference
+QSN network and shifter        unit ``qsn_shifter``   unchanged mapping, the unit draws the quarter
+row processor and check unit   unit ``row_processor`` unchanged mapping, the unit draws the quarter
+============================== ====================== =====================================================
 
 Every test used by a row was run on the unmutated design through the same
 target, and all 16 passed, ``t_z_codec_stall`` at M = 8 as well.
