@@ -247,9 +247,11 @@ def read_equivalent():
 
 
 def prove(proof, work):
-    """Run one SymbiYosys proof; only a pass counts."""
-    folder = os.path.join(work, "proof_" + os.path.basename(proof).replace(".sby", ""))
-    result = subprocess.run(["sby", "-f", "-d", folder, os.path.join(ROOT, proof)],
+    """Run one SymbiYosys proof, given as FILE or FILE TASK; only a pass counts.
+    Without a task every task of the file runs, each in its own folder."""
+    path, _, task = proof.partition(" ")
+    folder = os.path.join(work, "proof_" + os.path.basename(path).replace(".sby", ""))
+    result = subprocess.run(["sby", "-f", "--prefix", folder, os.path.join(ROOT, path)] + task.split(),
                             cwd=ROOT, capture_output=True, text=True)
     return result.returncode == 0
 
@@ -257,7 +259,7 @@ def prove(proof, work):
 def run_one(row, work):
     tree = os.path.join(work, f"mutant_{row['id']}")
     shutil.rmtree(tree, ignore_errors=True)
-    shutil.copytree(ROOT, tree, ignore=shutil.ignore_patterns("build", ".git"))
+    shutil.copytree(ROOT, tree, ignore=shutil.ignore_patterns("build", "build-*", ".git"))
     if not apply(row, tree):
         return row, "line moved or gone", ""
     result = subprocess.run(["make", "-s", "--no-print-directory", "-C", tree, "mutant-test",
