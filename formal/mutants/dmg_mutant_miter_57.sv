@@ -103,8 +103,7 @@ module dmg_mutant_miter_57
       assume (u_gold.u_syndrome.hist_q == u_mut.u_syndrome.hist_q);
       assume (u_gold.u_syndrome.edges_q == u_mut.u_syndrome.edges_q);
       assume (u_gold.u_syndrome.quarter_q == u_mut.u_syndrome.quarter_q);
-      assume (u_gold.u_syndrome.shift_copy_q == u_mut.u_syndrome.shift_copy_q);
-      assume (u_gold.u_syndrome.quarter_copy_q == u_mut.u_syndrome.quarter_copy_q);
+      assume (u_gold.u_syndrome.amount_copy_q == u_mut.u_syndrome.amount_copy_q);
       assume (u_gold.u_syndrome.syndrome_q == u_mut.u_syndrome.syndrome_q);
       assume (u_gold.u_syndrome.corr_group_q == u_mut.u_syndrome.corr_group_q);
     end
