@@ -24,7 +24,7 @@ COV_RUN_DIR   := $(COV_DIR)/runs
 
 # Covergroups of the test plan, section 3, each of which must be in the data
 COV_GROUPS    := cg_set cg_frame cg_error cg_output cg_reset cg_code cg_pause cg_info \
-                 cg_j cg_j_edge cg_j_change
+                 cg_j cg_j_edge cg_j_change cg_z cg_z_change
 
 # Unoptimized C++ builds several times faster, and the runs are short.
 COV_FLAGS     := --binary --timing --assert --coverage-line --coverage-user \

@@ -151,12 +151,20 @@ def exclude_code(code, entries):
     return excluded
 
 
+def bin_pattern(anchor):
+    """Anchor of a bin with * and ? as wildcards and brackets taken literally.
+
+    Verilator names the bins of an array by index (cg_code.cp_code.values[9]),
+    which fnmatch would read as a character class."""
+    return re.sub(r"[\[\]]", lambda match: f"[{match.group(0)}]", anchor)
+
+
 def exclude_bins(bins, entries):
     excluded = set()
     for key in bins:
         for entry in entries:
             if (GROUP_TYPE in entry["kinds"] and fnmatch.fnmatch(key[0], entry["file"])
-                    and fnmatch.fnmatchcase(key[1], entry["anchor"])):
+                    and fnmatch.fnmatchcase(key[1], bin_pattern(entry["anchor"]))):
                 excluded.add(key)
                 entry["used"] += 1
                 break
