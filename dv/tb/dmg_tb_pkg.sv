@@ -237,5 +237,6 @@ package dmg_tb_pkg;
   `include "dmg_tb_tests_tables.svh"
   `include "dmg_tb_tests_j.svh"
   `include "dmg_tb_tests_z.svh"
+  `include "dmg_tb_tests_cover_z.svh"
 
 endpackage

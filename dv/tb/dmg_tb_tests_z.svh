@@ -635,6 +635,6 @@ function automatic dmg_tb_test make_z_test(string name, dmg_tb_env env);
     "t_z_reset":        begin reset        = new(env); return reset;        end
     "t_z_codec_change": begin codec_change = new(env); return codec_change; end
     "t_z_codec_tlast":  begin codec_tlast  = new(env); return codec_tlast;  end
-    default:            return null;
+    default:            return make_cover_z_test(name, env);
   endcase
 endfunction
