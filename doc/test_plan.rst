@@ -168,8 +168,8 @@ t_codec_j_tails  (3,6) frames at L = 16 and 512 with TLAST due on beat 3 of posi
 3 Cover Points
 ==============
 
-The top-level testbench samples the eleven covergroups listed below, and
-``make coverage`` requires every one of their 161 bins to be hit in the
+The top-level testbench samples the thirteen covergroups listed below, and
+``make coverage`` requires every one of their 202 bins to be hit in the
 merged data of its runs, unless an exclusion with its reason leaves the bin
 out. Verilator returns 0 from ``get_coverage()``, so the figures that a run
 prints at its end are not used, and the bins are read from the merged
@@ -186,8 +186,8 @@ cg_frame     data kind (codeword, noisy, zero, saturated, random), fate         
 cg_error     every cadence error kind                                             10
 cg_output    tail, UNSAT and CADENCE flags, first position, tail by UNSAT         12
 cg_reset     reset while idle and under traffic                                   2
-cg_code      every APPLY status code (J_RANGE included) and the code before the   10
-             first APPLY
+cg_code      every APPLY status code from OK (0) to FIT_BEATS (11) and the code    13
+             before the first APPLY
 cg_pause     information beat after a pause or at once, at a frame start and      8
              inside a frame, place by pause
 cg_info      TLAST due, early or missing, late beat or none, a TLAST honoured     8
@@ -199,7 +199,21 @@ cg_j_edge    J by frame edge of every output position: row blocks 0, 1 and 2,   
 cg_j_change  a J change between two frames, 4 to 3 and 3 to 4, at the decoder     14
              (accepted line frames) and the encoder (coded frames), back to back
              or with a gap, change by side and change by adjacency
+cg_z         Q of every frame the decoder accepts (1 to 4), P class (8, 9 to 15,  24
+             16, 17 and above), Q by P class
+cg_z_change  a Z change between two frames, up or down, at the decoder (accepted  14
+             line frames) and the encoder (coded frames), back to back or with a
+             gap, direction by side and direction by adjacency
 ============ ==================================================================== ====
+
+Three bins of ``cg_z.q_by_p`` cannot be hit, because APPLY refuses a set
+with 4Q > P (FIT_BEATS), so no frame is accepted at Q = 4 with P below 16
+or at Q = 3 with P = 8. They are left out by exclusions whose reasons name
+this rule. The other 21 bins of ``cg_z`` must be hit.
+
+Verilator names the bins of an array from 0 upward, whatever the first
+value is. ``cg_z.cp_q.values[0]`` counts Q = 1, ``cg_code.cp_code.values[9]``
+counts code 9 (Z_RANGE), and ``cg_set.cp_w.values[0]`` counts W = 4.
 
 4 Encoder Cases
 ===============
