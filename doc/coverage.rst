@@ -14,7 +14,7 @@ the top-level testbench (``dmg_tb_top`` from ``dv/top.f``) and every unit
 testbench under ``dv/unit/`` with ``--coverage-line --coverage-user
 --assert``. It then runs each line of ``dv/tests.list`` at M = 32 with its
 seed (``+verilator+seed+N``), ``+TEST=NAME`` and its plusargs, and each unit
-testbench with seed 1, two runs at a time. ``verilator_coverage --write``
+testbench with seed 1, ``COV_JOBS`` runs at a time. ``verilator_coverage --write``
 merges the data of the runs that passed into ``build/coverage/merged.dat``,
 and ``dv/coverage/dmg_coverage.py`` applies the exclusions to the merged
 data and sums the figures. The report is written to
@@ -72,22 +72,22 @@ The functions of a package are not counted, because Verilator 5.052 places
 no point in them (seen on a small package whose function holds a loop and
 an ``if``, called from a module). The three helper functions of
 ``dmg_pkg.sv`` are therefore measured by no figure. A file whose every
-point lies inside ```ifndef SYNTHESIS`` (``dmg_decoder_core.sv``) reads 0/0
+point lies inside ```ifndef SYNTHESIS`` (``dmg_decoder_core.sv`` and
+``dmg_qsn_shifter.sv``) reads 0/0
 after the exclusions, but it has points before them and passes the rule.
 
 Under ``--coverage-user`` Verilator records every bin of a covergroup as a
 point of type ``covergroup``, and the bins of a plain cross as well. Each
 bin is counted once by its name (``cg_set.t_by_table.two_x_zero``), with its
-hits summed over the runs. Verilator returns 0 from ``get_coverage()`` and
-ignores ``binsof``, so the figures that the testbench prints at the end of
-a run read 0.0 % and are not used. Cover properties are compiled but not
-counted.
+hits summed over the runs. The bins of an array are named by their index
+from 0, not by their value, so ``cg_z.cp_q.values[0]`` is Q = 1 and
+``cg_z.q_by_p.values[1]_x_long_`` is Q = 2 with P above 16. Verilator
+returns 0 from ``get_coverage()`` and ignores ``binsof``, so the figures
+that the testbench prints at the end of a run read 0.0 % and are not used.
+Cover properties are compiled but not counted.
 
 The C++ of every build is compiled without optimization
 (``OPT_FAST=-O0``), which shortens the builds more than it slows the runs.
-In the last measurement, by ``make coverage`` with four jobs on a machine
-shared with other jobs, the twelve builds and 77 runs took about 12 minutes. The
-loopback testbench is the longest build.
 
 2 Exclusions
 ============
@@ -95,173 +95,253 @@ loopback testbench is the longest build.
 A point or a bin is left out only by an entry of
 ``dv/coverage/exclusions``, and every entry states its reason. An entry for
 the RTL is anchored on the text of the source line, not on its number. An
-entry for a covergroup names the bin, and wildcards are allowed. The entries
-below were in force, and no bin was excluded.
+entry for a covergroup names the bin, with ``*`` and ``?`` as wildcards,
+and its brackets are taken literally, so ``values[3]`` names the bin of
+index 3. The entries below were in force.
 
 =============================================== ====== ===========================================
 Entry                                           Points Reason
 =============================================== ====== ===========================================
-every ```ifndef SYNTHESIS`` region of ``rtl/``  155    assertions and the checker logic that feeds
+every ```ifndef SYNTHESIS`` region of ``rtl/``  182    assertions and the checker logic that feeds
                                                        only them, outside the netlist
-``else`` of the corrected-count group guard in  1      at M = 32 the groups fill every partial
-``dmg_exit``                                           sum, so the constant guard never fails
+``cg_z.q_by_p.values[3]_x_least``               1      APPLY refuses Q = 4 at P = 8 with
+                                                       FIT_BEATS (4Q > P), so no frame is
+                                                       accepted there
+``cg_z.q_by_p.values[3]_x_short_``              1      APPLY refuses Q = 4 at P = 9 to 15 with
+                                                       FIT_BEATS
+``cg_z.q_by_p.values[2]_x_least``               1      APPLY refuses Q = 3 at P = 8 with
+                                                       FIT_BEATS
 =============================================== ====== ===========================================
+
+The release 1.1 entry for the ``else`` of the corrected-count group guard
+in ``dmg_exit_syndrome.sv`` was removed, because release 1.2 no longer has
+that guard and an entry that matches no point fails the report.
 
 3 Results at M = 32
 ===================
 
-The figures below were measured by ``make coverage`` on the final sources of
-release 1.1 (commit ``2065654``), with the ``codec`` lines of ``dv/tests.list`` included. Every
-build and every run passed, the line and the branch figures are 100 % after
-the exclusions, every file with logic has points, and every bin is hit, so
-the target is met. A dash stands for a file without points of that type.
+The figures below were measured by ``make coverage`` with four jobs on the
+sources of branch z at commit ``25f28cd``, which adds the directed tests
+``t_z_long_period`` and ``t_z_top_period`` of section 4 to release 1.2.
+The line and the branch figures are 100 % after the exclusions, every file
+with logic has points, and every bin that is not excluded is hit. Four of
+the 108 runs failed (section 4), so the target is not met. A dash stands
+for a file without points of that type.
 
 ============================= ================= ================= ========
 File                          Line              Branch            Excluded
 ============================= ================= ================= ========
-``dmg_check_unit.sv``         21/21, 100.0 %    16/16, 100.0 %    4       
-``dmg_code_table.sv``         30/30, 100.0 %    20/20, 100.0 %    7       
-``dmg_codec_top.sv``          0/0, −            0/0, −            0       
-``dmg_cyclic_shifter.sv``     0/0, −            2/2, 100.0 %      6       
-``dmg_decoder_core.sv``       0/0, −            0/0, −            5       
-``dmg_delta_writeback.sv``    10/10, 100.0 %    0/0, −            12      
-``dmg_enc_input.sv``          32/32, 100.0 %    58/58, 100.0 %    0       
-``dmg_encoder.sv``            27/27, 100.0 %    44/44, 100.0 %    0       
-``dmg_exit.sv``               9/9, 100.0 %      16/16, 100.0 %    11      
-``dmg_exit_syndrome.sv``      56/56, 100.0 %    43/43, 100.0 %    9       
-``dmg_llr_store.sv``          9/9, 100.0 %      4/4, 100.0 %      15      
-``dmg_msg_store.sv``          3/3, 100.0 %      6/6, 100.0 %      4       
-``dmg_pkg.sv``                0/0, −            0/0, −            0       
-``dmg_reg_events.sv``         10/10, 100.0 %    16/16, 100.0 %    7       
-``dmg_reg_pkg.sv``            0/0, −            0/0, −            0       
-``dmg_regfile.sv``            49/49, 100.0 %    42/42, 100.0 %    0       
-``dmg_row_processor.sv``      13/13, 100.0 %    16/16, 100.0 %    32      
-``dmg_rx_top.sv``             0/0, −            0/0, −            0       
-``dmg_sequencer.sv``          25/25, 100.0 %    26/26, 100.0 %    33      
-``dmg_shipped_table.svh``     0/0, −            0/0, −            0       
-``dmg_slotter.sv``            41/41, 100.0 %    52/52, 100.0 %    11      
-**total**                     335/335, 100.0 %  361/361, 100.0 %  156     
-total without exclusions      406/406, 100.0 %  440/446, 98.7 %
+``dmg_check_unit.sv``         25/25, 100.0 %    18/18, 100.0 %    4
+``dmg_code_table.sv``         30/30, 100.0 %    22/22, 100.0 %    13
+``dmg_codec_top.sv``          0/0, −            0/0, −            0
+``dmg_decoder_core.sv``       0/0, −            0/0, −            13
+``dmg_delta_writeback.sv``    10/10, 100.0 %    0/0, −            12
+``dmg_enc_input.sv``          33/33, 100.0 %    62/62, 100.0 %    0
+``dmg_encoder.sv``            36/36, 100.0 %    64/64, 100.0 %    5
+``dmg_exit.sv``               11/11, 100.0 %    20/20, 100.0 %    13
+``dmg_exit_syndrome.sv``      51/51, 100.0 %    38/38, 100.0 %    0
+``dmg_llr_store.sv``          9/9, 100.0 %      4/4, 100.0 %      15
+``dmg_msg_store.sv``          3/3, 100.0 %      6/6, 100.0 %      4
+``dmg_pkg.sv``                0/0, −            0/0, −            0
+``dmg_qsn_network.sv``        0/0, −            10/10, 100.0 %    0
+``dmg_qsn_shifter.sv``        0/0, −            0/0, −            8
+``dmg_reg_events.sv``         10/10, 100.0 %    16/16, 100.0 %    7
+``dmg_reg_pkg.sv``            0/0, −            0/0, −            0
+``dmg_regfile.sv``            57/57, 100.0 %    44/44, 100.0 %    0
+``dmg_row_processor.sv``      15/15, 100.0 %    16/16, 100.0 %    44
+``dmg_rx_top.sv``             0/0, −            0/0, −            0
+``dmg_sequencer.sv``          25/25, 100.0 %    26/26, 100.0 %    33
+``dmg_shipped_table.svh``     0/0, −            0/0, −            0
+``dmg_slotter.sv``            47/47, 100.0 %    56/56, 100.0 %    11
+**total**                     362/362, 100.0 %  402/402, 100.0 %  182
+total without exclusions      448/448, 100.0 %  492/498, 98.8 %
 ============================= ================= ================= ========
 
 The encoder's files (``dmg_enc_input.sv`` and ``dmg_encoder.sv``) count
 in the totals. ``dmg_codec_top.sv``, ``dmg_rx_top.sv`` and
-``dmg_shipped_table.svh`` hold no logic under the rule of section 1, the
-functions of the packages (``dmg_pkg.sv`` and ``dmg_reg_pkg.sv``) are not
-counted, and every point of ``dmg_decoder_core.sv`` is excluded.
+``dmg_shipped_table.svh`` hold no logic under the rule of section 1, and
+the functions of the packages (``dmg_pkg.sv`` and ``dmg_reg_pkg.sv``) are
+not counted. Every point of ``dmg_decoder_core.sv`` and of
+``dmg_qsn_shifter.sv`` lies inside ```ifndef SYNTHESIS``. The QSN shifter
+and network are built from continuous assignments, which carry no line
+points, so only the ten branch points of the conditional operators in
+``dmg_qsn_network.sv`` measure them, each summed over every lane, stage and
+instance. Their data paths are checked by the ``qsn_shifter`` unit bench
+and by the model comparison of every decoded frame, not by these figures.
 
 The bins of the covergroups are counted in the table below. The groups
-``cg_j``, ``cg_j_edge`` and ``cg_j_change`` and the bin of status code 8
-in ``cg_code`` are new in release 1.1.
+``cg_z`` and ``cg_z_change`` and the bins of status codes 9 to 11
+(Z_RANGE, SHIFT_RANGE and FIT_BEATS) in ``cg_code`` are new in release 1.2.
 
 =========== =========== ========
 Group       Bins hit    Excluded
 =========== =========== ========
-cg_code     10/10       0       
-cg_error    10/10       0       
-cg_frame    11/11       0       
-cg_info     8/8         0       
-cg_j        14/14       0       
-cg_j_change 14/14       0       
-cg_j_edge   20/20       0       
-cg_output   12/12       0       
-cg_pause    8/8         0       
-cg_reset    2/2         0       
-cg_set      52/52       0       
-**total**   161/161     0       
+cg_code     13/13       0
+cg_error    10/10       0
+cg_frame    11/11       0
+cg_info     8/8         0
+cg_j        14/14       0
+cg_j_change 14/14       0
+cg_j_edge   20/20       0
+cg_output   12/12       0
+cg_pause    8/8         0
+cg_reset    2/2         0
+cg_set      52/52       0
+cg_z        21/21       3
+cg_z_change 14/14       0
+**total**   199/199     3
 =========== =========== ========
 
-Nine bins of ``cg_set`` were once left to random draws: the frame length
-class of 128 to 511 (``cp_l.long_``) and eight crosses of T with a corner
-table. ``t_tables`` now hits them by construction. Its loops apply every T
-from 1 to 4 with each of the five table kinds, and its last set has a frame
-of L = 128 to 511. The data of its own run holds all 20 bins of
-``t_by_table``, every ``cp_t`` and ``cp_table`` bin and ``cp_l.long_``.
+Every bin of ``cg_z_change`` and the other 21 bins of ``cg_z`` are hit.
+Q = 2 with P above 16 (``cg_z.q_by_p.values[1]_x_long_``) was hit by no
+run of release 1.2, and ``t_z_long_period`` now hits it by construction.
 
 4 Runs
 ======
 
-The runs below fed the figures, and all 77 passed. A failed run adds
-no data, and it fails the target even when the figures are met. The unit
-benches are control, cyclic shifter, delta write-back, encoder, events,
-exit, message store, register file and row processor. Verilator draws other
-random values than the simulator, so ``t_codec_random`` with seed 38, which
-fails in ``make test`` (known issue K22), passed here.
+The runs below fed the figures. A failed run adds no data, and it fails the
+target even when the figures are met. The unit benches are control, delta
+write-back, encoder, events, exit, message store, QSN shifter, register
+file and row processor. Verilator draws other random values than the
+simulator, so a run can fail here and pass in ``make test`` or the other
+way round. In this measurement the twelve builds and 108 runs took 1311 s, and
+the loopback testbench is the longest build.
 
 ======================== ==== ================================== ========
-Run                      Seed Testbench                          Result  
+Run                      Seed Testbench                          Result
 ======================== ==== ================================== ========
-``t1_smoke``             1    variant B                          passed  
-``t_all_t``              2    variant B                          passed  
-``t_random``             3    variant B                          passed  
-``t_random``             13   variant B                          passed  
-``t_corners``            6    variant B                          passed  
-``t_tables``             44   variant B                          passed  
-``t_target``             4    variant B                          passed  
-``t_cadence``            7    variant B                          passed  
-``t_reconfig``           8    variant B                          passed  
-``t_reset``              9    variant B                          passed  
-``t_regs``               10   variant B                          passed  
-``t_counters``           28   variant B                          passed  
-``t_random_init``        12   variant B, random start            passed  
-``t_sync_set``           21   variant B                          passed  
-``t_dec_enable``         22   variant B                          passed  
-``t_apply_race``         23   variant B                          passed  
-``t_j_change``           61   variant B                          passed  
-``t_j_back_to_back``     62   variant B                          passed  
-``t_j_tails``            63   variant B                          passed  
-``t_j_first_blocks``     64   variant B                          passed  
-``t_j_shifts``           65   variant B                          passed  
-``t_j_llr``              66   variant B                          passed  
-``t_j_reset``            67   variant B                          passed  
-``t_j_regs``             68   variant B                          passed  
-``lb_wp_change``         31   loopback                           passed  
-``lb_wp_change``         47   loopback, far A                    passed  
-``lb_wp_change``         56   loopback, far A, info errors       passed  
-``lb_pauses``            32   loopback                           passed  
-``lb_pauses``            36   loopback                           passed  
-``lb_pauses``            44   loopback, far A                    passed  
-``lb_sync_set``          33   loopback                           passed  
-``lb_sync_set``          34   loopback                           passed  
-``lb_sync_set``          48   loopback, far A                    passed  
-``lb_tx_reset``          35   loopback                           passed  
-``lb_tx_reset``          49   loopback, far A                    passed  
-``lb_tx_reset``          55   loopback, info errors              passed  
-``lb_resets``            37   loopback                           passed  
-``lb_resets``            50   loopback, far A                    passed  
-``lb_info_errors``       45   loopback                           passed  
-``lb_info_errors``       51   loopback, far A                    passed  
-``lb_enc_enable``        46   loopback, far A                    passed  
-``lb_enc_enable``        52   loopback                           passed  
-``lb_j_change``          60   loopback                           passed  
-``lb_j_change``          61   loopback, far A                    passed  
-``lb_pauses``            64   loopback, J = 3                    passed  
-``lb_pauses``            65   loopback, J = 3, far A             passed  
-``lb_info_errors``       66   loopback, J = 3                    passed  
-``lb_info_errors``       67   loopback, J = 3                    passed  
-``lb_info_errors``       68   loopback, J = 3, far A             passed  
-``lb_sync_set``          69   loopback, J change                 passed  
-``lb_sync_set``          70   loopback, J change, far A          passed  
-``lb_tx_reset``          71   loopback, J = 3                    passed  
-``lb_tx_reset``          72   loopback, J = 3, far A             passed  
-``lb_pauses``            73   loopback, J = 3                    passed  
-``t1_smoke``             31   variant A                          passed  
-``t_regs``               32   variant A                          passed  
-``t_codec_regs``         42   variant A                          passed  
-``t_codec_walk``         33   variant A                          passed  
-``t_codec_tlast``        35   variant A                          passed  
-``t_codec_tlast``        36   variant A                          passed  
-``t_codec_reset``        37   variant A                          passed  
-``t_codec_random``       38   variant A                          passed  
-``t_codec_random``       39   variant A                          passed  
-``t_codec_random``       40   variant A                          passed  
-``t_j_regs``             72   variant A                          passed  
-``t_j_reset``            76   variant A                          passed  
-``t_codec_j_change``     73   variant A                          passed  
-``t_codec_j_tails``      74   variant A                          passed  
-nine unit benches        1    their own                          passed  
+``t1_smoke``             1    variant B                          passed
+``t_all_t``              2    variant B                          passed
+``t_random``             3    variant B                          passed
+``t_random``             13   variant B                          passed
+``t_corners``            6    variant B                          passed
+``t_tables``             44   variant B                          passed
+``t_target``             4    variant B                          passed
+``t_cadence``            7    variant B                          passed
+``t_reconfig``           8    variant B                          passed
+``t_reset``              9    variant B                          passed
+``t_regs``               10   variant B                          passed
+``t_counters``           28   variant B                          passed
+``t_random_init``        12   variant B, random start            passed
+``t_sync_set``           21   variant B                          passed
+``t_dec_enable``         22   variant B                          passed
+``t_apply_race``         23   variant B                          passed
+``t_j_change``           61   variant B                          passed
+``t_j_back_to_back``     62   variant B                          passed
+``t_j_tails``            63   variant B                          passed
+``t_j_first_blocks``     64   variant B                          passed
+``t_j_shifts``           65   variant B                          passed
+``t_j_llr``              66   variant B                          passed
+``t_j_reset``            67   variant B                          passed
+``t_j_regs``             68   variant B                          passed
+``lb_wp_change``         31   loopback                           passed
+``lb_wp_change``         47   loopback, far A                    passed
+``lb_wp_change``         56   loopback, far A, info errors       passed
+``lb_pauses``            32   loopback                           passed
+``lb_pauses``            36   loopback                           passed
+``lb_pauses``            44   loopback, far A                    passed
+``lb_sync_set``          33   loopback                           passed
+``lb_sync_set``          34   loopback                           failed
+``lb_sync_set``          48   loopback, far A                    passed
+``lb_tx_reset``          35   loopback                           passed
+``lb_tx_reset``          49   loopback, far A                    passed
+``lb_tx_reset``          55   loopback, info errors              passed
+``lb_resets``            37   loopback                           passed
+``lb_resets``            50   loopback, far A                    passed
+``lb_info_errors``       45   loopback                           passed
+``lb_info_errors``       51   loopback, far A                    passed
+``lb_enc_enable``        46   loopback, far A                    passed
+``lb_enc_enable``        52   loopback                           passed
+``lb_j_change``          60   loopback                           passed
+``lb_j_change``          61   loopback, far A                    passed
+``lb_pauses``            64   loopback, J = 3                    passed
+``lb_pauses``            65   loopback, J = 3, far A             passed
+``lb_info_errors``       66   loopback, J = 3                    passed
+``lb_info_errors``       67   loopback, J = 3                    passed
+``lb_info_errors``       68   loopback, J = 3, far A             passed
+``lb_sync_set``          69   loopback, J change                 passed
+``lb_sync_set``          70   loopback, J change, far A          passed
+``lb_tx_reset``          71   loopback, J = 3                    passed
+``lb_tx_reset``          72   loopback, J = 3, far A             passed
+``lb_pauses``            73   loopback, J = 3                    failed
+``lb_z_sweep``           80   loopback                           passed
+``lb_z_sweep``           81   loopback, far A                    passed
+``lb_z_sweep``           83   loopback, J = 3                    passed
+``lb_z_back_to_back``    84   loopback                           passed
+``lb_z_back_to_back``    85   loopback, far A                    passed
+``lb_cutoff``            87   loopback                           passed
+``lb_cutoff``            88   loopback, far A, Q = 1             failed
+``lb_pauses``            89   loopback, Q = 1                    passed
+``lb_pauses``            90   loopback, Q = 3, far A             passed
+``lb_info_errors``       91   loopback, Q = 2                    passed
+``lb_tx_reset``          92   loopback, Q = 2                    passed
+``lb_tx_reset``          93   loopback, Q = 1, far A             passed
+``t1_smoke``             31   variant A                          passed
+``t_regs``               32   variant A                          passed
+``t_codec_regs``         42   variant A                          passed
+``t_codec_walk``         33   variant A                          passed
+``t_codec_tlast``        35   variant A                          passed
+``t_codec_tlast``        36   variant A                          passed
+``t_codec_reset``        37   variant A                          passed
+``t_codec_random``       38   variant A                          passed
+``t_codec_random``       39   variant A                          passed
+``t_codec_random``       40   variant A                          passed
+``t_j_regs``             72   variant A                          passed
+``t_j_reset``            76   variant A                          passed
+``t_codec_j_change``     73   variant A                          passed
+``t_codec_j_tails``      74   variant A                          passed
+``t_z_change``           81   variant B                          passed
+``t_z_back_to_back``     83   variant B                          passed
+``t_z_shifts``           85   variant B                          passed
+``t_z_tails``            87   variant B                          passed
+``t_z_tails``            105  variant A                          passed
+``t_z_target``           88   variant B, Q = 2                   passed
+``t_z_target``           90   variant B, Q = 1                   passed
+``t_z_target``           91   variant B, Q = 2                   passed
+``t_z_codes``            92   variant B                          passed
+``t_z_codes``            94   variant A                          passed
+``t_z_cadence``          95   variant B                          passed
+``t_z_reset``            97   variant B                          passed
+``t_z_reset``            107  variant A                          passed
+``t_random``             101  variant B, Z drawn                 passed
+``t_codec_random``       103  variant A, Z drawn                 passed
+``t_z_codec_change``     98   variant A                          passed
+``t_z_codec_tlast``      100  variant A                          passed
+``t_z_long_period``      109  variant B                          passed
+``t_z_top_period``       110  variant B                          failed
+9 unit benches           1    their own                          passed
 ======================== ==== ================================== ========
+
+Four runs failed, so ``make coverage`` fails on this branch although the
+figures are met. Each failure is listed below with the message of its log.
+
+=================== ==== ==========================================================
+Run                 Seed Failure
+=================== ==== ==========================================================
+``t_z_top_period``  110  ``a_capture_freed`` of ``dmg_exit_syndrome.sv`` fires in
+                         the first frame at Q = 2 and P = 255, after both frames
+                         at Q = 1 passed
+``lb_sync_set``     34   the watchdog spends its cycle budget in a set of P = 9
+                         and Z = 8 at a line delay of 1500 cycles
+``lb_pauses``       73   no far frame was compared bit for bit with the
+                         information sent
+``lb_cutoff``       88   ``a_info_valid_held`` of ``dmg_enc_input.sv`` fires, so
+                         the information source dropped TVALID before TREADY
+=================== ==== ==========================================================
+
+The assertion ``a_capture_freed`` expects a capture buffer to be freed
+within P_MAX (255) cycles. Read from the RTL, the buffer of a position is
+captured at cycle 4 of a slot and freed with the last of its 4Q beat
+cycles in the next slot, P + 4Q − 7 cycles later, which exceeds 255 at
+P = 255 for Q = 2 to 4, at P ≥ 251 for Q = 3 and at P ≥ 247 for Q = 4.
+The bound of the assertion looks too short for the longest slots. The run
+stops at the assertion, so the output of that frame is not checked.
+The RTL was not changed here.
+
+The three loopback runs pass in ``make test`` on the same seeds, and
+fail here on Verilator's random draws, which reach sets that the
+simulator's draws do not.
 
 The M = 256 and M = 8 lines of ``dv/tests.list`` run in ``make test`` but
 are not measured here. The loopback runs sample no covergroup, so the bins
-come from the other 38 top-level runs.
+come from the other top-level runs.
