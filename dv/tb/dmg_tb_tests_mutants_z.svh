@@ -85,6 +85,6 @@ function automatic dmg_tb_test make_mutants_z_test(string name, dmg_tb_env env);
   dmg_t_z_codec_stall codec_stall;
   case (name)
     "t_z_codec_stall": begin codec_stall = new(env); return codec_stall; end
-    default:           return null;
+    default:           return make_cover_z_test(name, env);
   endcase
 endfunction
