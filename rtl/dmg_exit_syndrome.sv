@@ -475,10 +475,12 @@ module dmg_exit_syndrome
   assert property (@(posedge clk) disable iff (!rst_n) req.valid |-> (pipe_q == '0))
   else $error("capture of position %0d before the previous counts were ready", req.pos);
 
+  // A buffer is freed at the last beat of its position, P - X + 4Q - 1
+  // cycles after the capture at most
   for (genvar b = 0; b < BUFFERS; b++) begin : g_check_buffer
     a_capture_freed :
     assert property (@(posedge clk) disable iff (!rst_n)
-      req.valid && (wr_ptr_q == 1'(b)) |-> ##[1:P_MAX] free[b])
+      req.valid && (wr_ptr_q == 1'(b)) |-> ##[1:P_MAX+BEATS] free[b])
     else $error("position %0d captured in buffer %0d but not emitted", req.pos, b);
   end
 
