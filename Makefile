@@ -344,9 +344,10 @@ include dv/coverage/coverage.mk
 SBY           ?= sby
 FORMAL_PROOFS := exit_order writeback encoder
 
-# Proofs behind the mutant table: 20 and 47 are equivalent, and 4 and 6
+# Proofs behind the mutant table: 20, 47, 57, 67, 69 and 72 are equivalent, and 4 and 6
 # differ only in tag bits that no unit reads (their full task fails by design)
-MUTANT_PROOFS := mutant_20: mutant_47: mutant_4:valid_tag mutant_6:valid_tag
+MUTANT_PROOFS := mutant_20: mutant_47: mutant_4:valid_tag mutant_6:valid_tag mutant_57: mutant_67:amounts \
+                 mutant_69: mutant_72:
 
 .PHONY: formal
 formal: $(foreach p,$(FORMAL_PROOFS),$(BUILD)/formal/$(p).ok) \
