@@ -170,6 +170,7 @@ module dmg_enc_formal_core
       .SET_P(SET_P),
       .SET_L(SET_L),
       .SET_T(SET_T),
+      .SET_Z(SET_Z),
       .SET  (SET)
   ) u_encoder_invariants (
       .clk  (clk),

@@ -11,6 +11,7 @@ module dmg_encoder_invariants
     parameter int unsigned SET_P = 20,
     parameter int unsigned SET_L = 16,
     parameter int unsigned SET_T = 3,
+    parameter int unsigned SET_Z = M,
     parameter cfg_t        SET   = CFG_RESET
 ) (
     input logic clk,
@@ -30,7 +31,12 @@ module dmg_encoder_invariants
   localparam int unsigned SINCE_W     = $clog2(CHANGE_GAP);
   localparam int unsigned AGE_W       = 5;
   localparam int unsigned CUTOFF_LEAD = 2;
-  localparam int unsigned CHECKS      = 13;
+  localparam int unsigned INFO_BEATS  = 4 * SET_Z / M;
+  localparam int unsigned LINE_BEATS  = 4 * INFO_BEATS;
+  localparam int unsigned FIRST_TAIL  = 2 * INFO_BEATS;
+  localparam int unsigned HALVES      = INFO_W / CODED_W;
+  localparam int unsigned CHECKS      = 14;
+  localparam quarter_t    SET_QUARTER = QUARTER_W'(INFO_BEATS - 1);
 
   // Destination code of the encoder's sum three row blocks ahead
   localparam logic [2:0] DST_NEXT3 = 3'd4;
@@ -56,9 +62,45 @@ module dmg_encoder_invariants
     return {place.pos, place.beat};
   endfunction
 
-  // Index of the last information beat of a frame
+  // Index of the last information beat of a frame, Q beats a position
   function automatic logic [INDEX_W-1:0] last_index(input logic [J_W-1:0] j);
-    return {POS_W'(SET_L) - POS_W'(j), BEAT_W'(HD_BEATS - 1)};
+    return {POS_W'(SET_L) - POS_W'(j), BEAT_W'(INFO_BEATS - 1)};
+  endfunction
+
+  // Index of the beat after and before a beat
+  function automatic logic [INDEX_W-1:0] next_index(input logic [INDEX_W-1:0] index);
+    logic [POS_W-1:0] pos;
+    logic [BEAT_W-1:0] beat;
+
+    {pos, beat} = index;
+    if (beat == BEAT_W'(INFO_BEATS - 1)) begin
+      return {pos + POS_W'(1), BEAT_W'(0)};
+    end
+    return {pos, beat + BEAT_W'(1)};
+  endfunction
+
+  function automatic logic [INDEX_W-1:0] previous_index(input logic [INDEX_W-1:0] index);
+    logic [POS_W-1:0] pos;
+    logic [BEAT_W-1:0] beat;
+
+    {pos, beat} = index;
+    if (beat == '0) begin
+      return {pos - POS_W'(1), BEAT_W'(INFO_BEATS - 1)};
+    end
+    return {pos, beat - BEAT_W'(1)};
+  endfunction
+
+  // Beats from the first beat of position low up to the given beat
+  function automatic logic [INDEX_W+1:0] beats_above(input logic [POS_W-1:0] low,
+                                                     input logic [INDEX_W-1:0] index);
+    logic [POS_W-1:0] pos;
+    logic [BEAT_W-1:0] beat;
+
+    {pos, beat} = index;
+    if (pos < low) begin
+      return '0;
+    end
+    return (INDEX_W + 2)'(pos - low) * (INDEX_W + 2)'(INFO_BEATS) + (INDEX_W + 2)'(beat);
   endfunction
 
   function automatic logic [POS_W-1:0] info_last(input logic [J_W-1:0] j);
@@ -78,6 +120,7 @@ module dmg_encoder_invariants
   // ---------------------------------------------------------------------------
   logic [   CYCLE_W-1:0]          cycle;
   logic [   CYCLE_W-1:0]          period;
+  logic [   CYCLE_W-1:0]          period_before;
   logic [SLOT_NUM_W-1:0]          slot;
   logic [   FRAME_W-1:0]          in_frame;
   logic [     POS_W-1:0]          in_pos;
@@ -86,6 +129,8 @@ module dmg_encoder_invariants
   logic [   FRAME_W-1:0]          started;
   logic                           start_q;
   logic [   FRAME_W-1:0]          start_frame;
+  logic                           start_next;
+  logic [   FRAME_W-1:0]          start_next_frame;
   logic                           holds;
   logic [     POS_W-1:0]          out_pos;
   logic [   FRAME_W-1:0]          out_frame;
@@ -99,27 +144,30 @@ module dmg_encoder_invariants
   logic [    FRAMES-1:0][J_W-1:0] frame_j;
 
   always_comb begin
-    cycle       = u_encoder_props.cycle_q;
-    period      = u_encoder_props.period_q;
-    slot        = u_encoder_props.slot_q;
-    in_frame    = u_encoder_props.in_frame_q;
-    in_pos      = u_encoder_props.in_pos_q;
-    in_beat     = u_encoder_props.in_beat_q;
-    dropping    = u_encoder_props.dropping_q;
-    started     = u_encoder_props.started_q;
-    start_q     = u_encoder_props.start_q;
-    start_frame = u_encoder_props.start_frame_q;
-    holds       = u_encoder_props.holds_q;
-    out_pos     = u_encoder_props.out_pos_q;
-    out_frame   = u_encoder_props.out_frame_q;
-    armed       = u_encoder_props.armed_q;
-    seen        = u_encoder_props.seen_q;
-    t_frame     = u_encoder_props.t_frame_q;
-    t_pos       = u_encoder_props.t_pos_q;
-    t_beat      = u_encoder_props.t_beat_q;
-    t_data      = u_encoder_props.t_data_q;
-    t_age       = u_encoder_props.t_age_q;
-    frame_j     = u_encoder_props.frame_j_q;
+    cycle            = u_encoder_props.cycle_q;
+    period           = u_encoder_props.period_q;
+    period_before    = u_encoder_props.period_before_q;
+    slot             = u_encoder_props.slot_q;
+    in_frame         = u_encoder_props.in_frame_q;
+    in_pos           = u_encoder_props.in_pos_q;
+    in_beat          = u_encoder_props.in_beat_q;
+    dropping         = u_encoder_props.dropping_q;
+    started          = u_encoder_props.started_q;
+    start_q          = u_encoder_props.start_q;
+    start_frame      = u_encoder_props.start_frame_q;
+    start_next       = u_encoder_props.start_next_q;
+    start_next_frame = u_encoder_props.start_next_frame_q;
+    holds            = u_encoder_props.holds_q;
+    out_pos          = u_encoder_props.out_pos_q;
+    out_frame        = u_encoder_props.out_frame_q;
+    armed            = u_encoder_props.armed_q;
+    seen             = u_encoder_props.seen_q;
+    t_frame          = u_encoder_props.t_frame_q;
+    t_pos            = u_encoder_props.t_pos_q;
+    t_beat           = u_encoder_props.t_beat_q;
+    t_data           = u_encoder_props.t_data_q;
+    t_age            = u_encoder_props.t_age_q;
+    frame_j          = u_encoder_props.frame_j_q;
   end
 
   // ---------------------------------------------------------------------------
@@ -131,6 +179,7 @@ module dmg_encoder_invariants
   logic   [SINCE_W-1:0]             since_end;
   logic                             active;
   logic   [  POS_W-1:0]             pos;
+  logic                             out_active;
   logic   [    L_W-1:0]             send_l;
   logic   [        1:0]             in_state;
   logic   [  POS_W-1:0]             input_pos;
@@ -154,6 +203,7 @@ module dmg_encoder_invariants
     since_end   = u_encoder.since_end_q;
     active      = u_encoder.active_q;
     pos         = u_encoder.pos_q;
+    out_active  = u_encoder.out_active_q;
     send_l      = u_encoder.send_l_q;
     in_state    = u_encoder.u_input.state_q;
     input_pos   = u_encoder.u_input.pos_q;
@@ -184,12 +234,17 @@ module dmg_encoder_invariants
   logic   [FRAME_W-1:0] begun;
   logic   [FRAME_W-1:0] taken_frames;
   logic   [INDEX_W+1:0] base;
+  logic                 work;
+  logic   [  POS_W-1:0] work_pos;
+  logic   [FRAME_W-1:0] work_frame;
   logic                 t_bit;
   place_t               t_place;
+  logic                 t_working;
   logic                 t_sending;
   logic                 t_waiting;
   logic                 not_cut;
-  logic                 on_time;
+  logic                 work_on_time;
+  logic                 send_on_time;
   logic   [    J_W-1:0] newest_j;
   logic   [    J_W-1:0] send_j;
   logic   [    J_W-1:0] t_j;
@@ -205,18 +260,30 @@ module dmg_encoder_invariants
     // The model counts a start at the cutoff, the design one clock later
     taken_frames   = started - FRAME_W'(start_q);
 
-    // First beat of the sending frame that is still buffered
-    base           = (INDEX_W + 2)'({last_cut, BEAT_W'(0)}) + (INDEX_W + 2)'(HD_BEATS);
+    // First beat of the frame taken last that is still buffered
+    base           = (INDEX_W + 2)'({(POS_W + 1)'(last_cut) + (POS_W + 1)'(1), BEAT_W'(0)});
+
+    // Position whose parity is worked out in this slot, the one the model
+    // sends in the next slot
+    work           = start_next || (holds && (out_pos != POS_W'(SET_L - 1)));
+    work_pos       = start_next ? '0 : out_pos + POS_W'(1);
+    work_frame     = start_next ? start_next_frame : out_frame;
 
     // Frame n is frame bit !n[0] in the design
     t_bit          = !t_frame[0];
     t_place        = place_of(t_bit, {t_pos, t_beat});
     t_waiting      = waiting && (t_frame == taken_frames);
+    t_working      = work && (work_frame == t_frame);
     t_sending      = holds && (out_frame == t_frame);
-    not_cut        = t_waiting || (t_sending && (out_pos < t_pos));
-    on_time        = seen && (t_age >= AGE_W'(cycle) + AGE_W'(CUTOFF_LEAD));
+    not_cut        = t_waiting || (t_working && (work_pos < t_pos));
 
-    // J of the newest frame on the input, of the frame being sent and of the
+    // A beat is on time when it came by the cutoff, two cycles before the
+    // slot of the parity and a whole slot before the slot that sends it
+    work_on_time   = seen && (t_age >= AGE_W'(cycle) + AGE_W'(CUTOFF_LEAD));
+    send_on_time   = seen &&
+                     (t_age >= AGE_W'(cycle) + AGE_W'(CUTOFF_LEAD) + AGE_W'(period_before));
+
+    // J of the newest frame on the input, of the frame taken last and of the
     // tracked frame
     newest_j       = frame_j[begun-FRAME_W'(1)];
     send_j         = frame_j[taken_frames-FRAME_W'(1)];
@@ -228,14 +295,14 @@ module dmg_encoder_invariants
   // ---------------------------------------------------------------------------
   logic [CHECKS-1:0] ok;
 
-  // Grid and reset gap
+  // Grid and reset gap, which the design counts two slots ahead
   always_comb begin
     ok[0] = (grid_cycle == cycle) && (grid_period == period) && (cycle < period) &&
             (u_encoder.cutoff == (cycle == period - CYCLE_W'(2))) &&
             (u_encoder.wrap == (cycle == period - CYCLE_W'(1))) &&
             (slot <= SLOT_NUM_W'(RESET_GAP)) &&
-            ((slot == SLOT_NUM_W'(RESET_GAP)) ? (gap == GAP_W'(RESET_GAP - 1))
-                                              : (SLOT_NUM_W'(gap) == slot));
+            ((slot >= SLOT_NUM_W'(RESET_GAP - 2)) ? (gap == GAP_W'(RESET_GAP - 2))
+                                                  : (SLOT_NUM_W'(gap) == slot));
   end
 
   // Sets of the newest and the sending frame
@@ -247,32 +314,36 @@ module dmg_encoder_invariants
     ok[1] = (newest == (took ? newest_set : CFG_RESET)) && (!took || j_legal(newest_j)) &&
         (u_encoder.changes_q ==
          ((newest.w != u_encoder.send_w_q) || (newest.p != u_encoder.send_p_q))) &&
-        (u_encoder.u_input.due_pos_q >= L_W'(L_MIN - J_MAX));
-    if ((in_state == IN_FRAME) && (input_pos != '0)) begin
-      ok[1] = ok[1] && (u_encoder.u_input.due_pos_q == L_W'(info_last(newest_j)));
-    end
+        (u_encoder.u_input.due_pos_q ==
+         (took ? L_W'(info_last(newest_j)) : (CFG_RESET.l - L_W'(CFG_RESET.j)))) &&
+        (u_encoder.u_input.quarter_q == (took ? SET_QUARTER : last_quarter(CFG_RESET.z)));
     if (ever) begin
       ok[1] = ok[1] && took && (u_encoder.send_w_q == W_W'(SET_W)) &&
-              (u_encoder.send_p_q == P_W'(SET_P)) && (period == CYCLE_W'(SET_P)) &&
+              (u_encoder.send_p_q == P_W'(SET_P)) &&
+              ((period == CYCLE_W'(SET_P)) || (start_next && (period == CYCLE_W'(CFG_RESET.p)))) &&
               (u_code_table.g_encoder.send_t_q == T_W'(SET_T)) && j_legal(send_j) &&
-          (u_encoder.send_j_q == send_j) && (u_encoder.send_info_end_q == info_last(send_j));
+              (u_encoder.send_j_q == send_j) && (u_encoder.send_info_end_q == info_last(send_j)) &&
+              (u_encoder.send_quarter_q == SET_QUARTER);
     end else begin
-      ok[1] = ok[1] && !active && (last_cut == '0) && (u_encoder.send_w_q == CFG_RESET.w) &&
-              (u_encoder.send_p_q == CFG_RESET.p) && (period == CFG_RESET.p) &&
-              (send_l == CFG_RESET.l) && (u_code_table.g_encoder.send_t_q == CFG_RESET.t) &&
+      ok[1] = ok[1] && !active && !out_active && !holds && !start_next && (last_cut == '0) &&
+              (u_encoder.send_w_q == CFG_RESET.w) && (u_encoder.send_p_q == CFG_RESET.p) &&
+              (period == CFG_RESET.p) && (send_l == CFG_RESET.l) &&
+              (u_code_table.g_encoder.send_t_q == CFG_RESET.t) &&
               (u_encoder.send_j_q == CFG_RESET.j) &&
+              (u_encoder.send_quarter_q == last_quarter(CFG_RESET.z)) &&
               (u_encoder.send_info_end_q == POS_W'(CFG_RESET.l - L_W'(CFG_RESET.j))) &&
-              (since_end == ((gap >= GAP_W'(CHANGE_GAP - 2)) ? SINCE_W'(CHANGE_GAP - 1)
-                                                              : SINCE_W'(gap) + SINCE_W'(1)));
+              (since_end == ((gap >= GAP_W'(CHANGE_GAP - 3)) ? SINCE_W'(CHANGE_GAP - 1)
+                                                              : SINCE_W'(gap) + SINCE_W'(2)));
     end
   end
 
-  // Position of the slot
+  // Position of the parity slot, the one the model sends next
   always_comb begin
-    ok[2] = (holds == active);
+    ok[2] = (active == work);
     if (active) begin
-      ok[2] = ok[2] && ever && (pos == out_pos) && (out_pos < POS_W'(SET_L)) &&
-              (u_encoder.first_q == (pos == '0)) &&
+      ok[2] = ok[2] && ever && (pos == work_pos) && (work_pos < POS_W'(SET_L)) &&
+              (work_frame == taken_frames - FRAME_W'(1)) &&
+              (u_encoder.first_q == start_next) && (u_encoder.new_set_q == start_next) &&
               (u_encoder.last_q == (pos == POS_W'(SET_L - 1))) &&
               (u_encoder.tail_q == (pos > info_last(send_j))) && (last_cut == pos) &&
           (T_W'(u_encoder.phase_q) < u_code_table.g_encoder.send_t_q);
@@ -281,10 +352,28 @@ module dmg_encoder_invariants
     end
   end
 
-  // Frame start, one clock after the model's
+  // Position of the output slot
+  always_comb begin
+    ok[13] = (out_active == holds);
+    if (holds) begin
+      ok[13] = ok[13] && ever && (out_pos < POS_W'(SET_L)) &&
+               (out_frame == taken_frames - FRAME_W'(1) - FRAME_W'(start_next)) &&
+               (u_encoder.out_first_q == (out_pos == '0)) &&
+               (u_encoder.out_last_q == (out_pos == POS_W'(SET_L - 1))) &&
+               (u_encoder.out_tail_q == (out_pos > info_last(frame_j[out_frame]))) &&
+               (u_encoder.out_beats_q == CYCLE_W'(LINE_BEATS)) &&
+               (u_encoder.out_parity_q == CYCLE_W'(FIRST_TAIL));
+    end
+  end
+
+  // Frame start, one clock after the model's, and taken a slot before its
+  // first position is worked out
   always_comb begin
     ok[3] = (!start_q || ((cycle == period - CYCLE_W'(1)) && (start_frame == started - FRAME_W'(1)))) &&
-            (!u_encoder.wrap || (u_encoder.start == start_q));
+            (!u_encoder.wrap || (u_encoder.start == start_q)) && !(start_q && start_next) &&
+            (!start_next || (start_next_frame == taken_frames - FRAME_W'(1))) &&
+            (!start_next || !holds || (out_pos == POS_W'(SET_L - 1))) &&
+            (!start_q || !holds || (out_pos >= POS_W'(SET_L - 2)));
   end
 
   // Beat numbers of the information input
@@ -294,7 +383,7 @@ module dmg_encoder_invariants
             ((in_state == IN_FIRST) == (!dropping && (in_index == '0))) &&
             (!dropping || (in_index == '0)) && (!in_frame_state || (in_pos <= info_last(newest_j)))
         && (frame_bit == (in_frame_state ? !in_frame[0] : in_frame[0])) &&
-        ((in_state == IN_FIRST) || took);
+        ((in_state == IN_FIRST) || took) && (int'(in_beat) < INFO_BEATS);
     if (in_frame_state) begin
       ok[4] = ok[4] && (input_pos == in_pos) && (input_beat == in_beat);
     end
@@ -308,8 +397,8 @@ module dmg_encoder_invariants
     end else begin
       ok[5] = (taken_frames == begun) && (!in_frame_state || (ever && (send_frame == frame_bit)));
     end
-    if (holds) begin
-      ok[5] = ok[5] && (out_frame == taken_frames - FRAME_W'(1));
+    for (int f = 0; f < FRAMES; f++) begin
+      ok[5] = ok[5] && j_legal(frame_j[f]);
     end
     if (ever) begin
       ok[5] = ok[5] && (send_frame == taken_frames[0]);
@@ -326,7 +415,8 @@ module dmg_encoder_invariants
               (write == (SLOTS'(1) << SLOT_W'(head + SLOT_W'(count - FILL_W'(1)))))));
   end
 
-  // Beats of the sending frame above the cut, then those of the waiting frame
+  // Beats of the frame taken last above the cut, then those of the waiting
+  // frame
   always_comb begin
     ok[7] = 1'b1;
     if (count != '0) begin
@@ -336,23 +426,16 @@ module dmg_encoder_invariants
     end
     for (int b = 0; b < SLOTS; b++) begin
       if (FILL_W'(b) < count) begin
-        if (index_of(
-                entry[b]
-            ) > last_index(
-                (entry[b].frame == send_frame) ? send_j : newest_j
-            )) begin
+        if ((index_of(entry[b]) > last_index((entry[b].frame == send_frame) ? send_j : newest_j))
+            || (int'(entry[b].beat) >= INFO_BEATS)) begin
           ok[7] = 1'b0;
         end
       end
       if (FILL_W'(b + 1) < count) begin
-        if (!(((entry[b+1].frame == entry[b].frame) && (index_of(
-                entry[b+1]
-            ) == index_of(
-                entry[b]
-            ) + INDEX_W'(1))) ||
-                (waiting && (entry[b].frame == send_frame) && (entry[b+1] == place_of(
-                frame_bit, '0
-            ))))) begin
+        if (!(((entry[b+1].frame == entry[b].frame) &&
+               (index_of(entry[b+1]) == next_index(index_of(entry[b])))) ||
+              (waiting && (entry[b].frame == send_frame) &&
+               (entry[b+1] == place_of(frame_bit, '0))))) begin
           ok[7] = 1'b0;
         end
       end
@@ -361,15 +444,12 @@ module dmg_encoder_invariants
 
   // Every beat of an input frame that is not cut is buffered
   always_comb begin
-    logic [INDEX_W+1:0] above;
-
-    above = ((INDEX_W + 2)'(in_index) > base) ? (INDEX_W + 2)'(in_index) - base : '0;
     ok[8] = 1'b1;
     if (in_frame_state && waiting) begin
       ok[8] = (count != '0) &&
-          (entry[SLOT_W'(count-FILL_W'(1))] == place_of(frame_bit, in_index - INDEX_W'(1)));
+          (entry[SLOT_W'(count-FILL_W'(1))] == place_of(frame_bit, previous_index(in_index)));
     end else if (in_frame_state) begin
-      ok[8] = ((INDEX_W + 2)'(count) == above);
+      ok[8] = ((INDEX_W + 2)'(count) == beats_above(last_cut + POS_W'(1), in_index));
     end
   end
 
@@ -391,13 +471,14 @@ module dmg_encoder_invariants
       end
     end
 
-    // The tracked frame waits, or is sent and its place not yet checked
+    // The tracked frame waits, or is worked out or sent and its place not
+    // yet checked
     if (t_waiting) begin
       place_ok = (t_frame == begun - FRAME_W'(1));
     end else begin
-      place_ok = t_sending &&
-                 ((out_pos < t_pos) ||
-                  ((out_pos == t_pos) && (cycle <= CYCLE_W'({t_beat, 1'b1}))));
+      place_ok = (t_working && (work_pos <= t_pos)) ||
+                 (t_sending && ((out_pos < t_pos) ||
+                                ((out_pos == t_pos) && (cycle <= CYCLE_W'({t_beat, 1'b1})))));
     end
 
     // While its input runs, the place is seen once the input has passed it
@@ -406,23 +487,52 @@ module dmg_encoder_invariants
 
     ok[9] = !seen || (t_age != '0);
     if (armed) begin
-      ok[9] = ok[9] && (t_pos <= info_last(t_j)) && place_ok && input_ok && (seen || !stray) &&
-          (!(seen && not_cut) || found);
+      ok[9] = ok[9] && (t_pos <= info_last(t_j)) && (int'(t_beat) < INFO_BEATS) && place_ok &&
+              input_ok && (seen || !stray) && (!(seen && not_cut) || found);
     end
   end
 
-  // Information column of the tracked position
+  // Information column of the tracked position in its parity slot, then its
+  // two coded beats on the way out in the slot that sends it
   always_comb begin
+    logic [HALVES-1:0][CODED_W-1:0] halves;
+    logic [CYCLE_W-1:0]             coded;
+
     ok[10] = 1'b1;
+    if (armed && t_working && (work_pos == t_pos)) begin
+      ok[10] = (u_encoder.info_q[t_beat*INFO_W+:INFO_W] == (work_on_time ? t_data : '0));
+    end
+    halves = send_on_time ? t_data : '0;
     if (armed && t_sending && (out_pos == t_pos)) begin
-      ok[10] = (u_encoder.info_q[t_beat*INFO_W+:INFO_W] == (on_time ? t_data : '0));
+      for (int h = 0; h < HALVES; h++) begin
+        coded = CYCLE_W'({t_beat, 1'b0}) + CYCLE_W'(h);
+        if (coded == cycle) begin
+          ok[10] = ok[10] && (u_encoder.m_coded_tdata == halves[h]);
+        end else if (coded > cycle) begin
+          ok[10] = ok[10] && (u_encoder.out_beat_q[coded-cycle] == halves[h]);
+        end
+      end
     end
   end
 
-  // No offset-3 contribution in a (3,6) frame, whose far sum stays clear
+  // No offset-3 contribution in a (3,6) frame, whose far sum stays clear. A
+  // rotation lands a clock after its issue, at P = 8 in the next slot.
+  logic           issue_active_q;
+  logic [J_W-1:0] issue_j_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issue_active_q <= 1'b0;
+      issue_j_q      <= CFG_RESET.j;
+    end else begin
+      issue_active_q <= active;
+      issue_j_q      <= u_encoder.send_j_q;
+    end
+  end
+
   always_comb begin
     ok[11] = !(u_encoder.exec_q.valid && (u_encoder.exec_q.dst == DST_NEXT3)) ||
-             (active && (send_j == J_W'(J_MAX)));
+             (issue_active_q && (issue_j_q == J_W'(J_MAX)));
     ok[12] = !(active && (send_j != J_W'(J_MAX)) &&
                (!u_encoder.first_q || (cycle > CYCLE_W'(2)))) ||
              (u_encoder.ahead_q[2] == '0);
@@ -434,6 +544,7 @@ module dmg_encoder_invariants
       a_invariant_grid : assert (ok[0]);
       a_invariant_sets : assert (ok[1]);
       a_invariant_slot : assert (ok[2]);
+      a_invariant_output : assert (ok[13]);
       a_invariant_start : assert (ok[3]);
       a_invariant_input : assert (ok[4]);
       a_invariant_frames : assert (ok[5]);

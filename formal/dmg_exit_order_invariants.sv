@@ -27,21 +27,35 @@ module dmg_exit_order_invariants
   localparam int unsigned SEND_END = LINE_BEATS - 3;
   localparam int unsigned NUMBER_W = 4;
   localparam int unsigned CHECKS = 13;
+  localparam quarter_t SET_QUARTER = QUARTER_W'(4 * SET_Z / M - 1);
 
   typedef struct packed {
     logic valid;
     logic first;
     logic last;
     logic tail;
+    quarter_t quarter;
   } flags_t;
 
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic flags_t flags_of_tag(input slot_tag_t tag);
-    return '{valid: tag.valid, first: tag.first, last: tag.last, tail: tag.tail};
+    return '{
+        valid: tag.valid,
+        first: tag.first,
+        last: tag.last,
+        tail: tag.tail,
+        quarter: tag.quarter
+    };
   endfunction
 
   function automatic flags_t flags_of_exit(input exit_req_t req);
-    return '{valid: req.valid, first: req.first, last: req.last, tail: req.tail};
+    return '{
+        valid: req.valid,
+        first: req.first,
+        last: req.last,
+        tail: req.tail,
+        quarter: req.quarter
+    };
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -69,6 +83,7 @@ module dmg_exit_order_invariants
       record[d].first = g_exit_order.u_exit_order_props.history_q[d].first;
       record[d].last  = g_exit_order.u_exit_order_props.history_q[d].last;
       record[d].tail  = g_exit_order.u_exit_order_props.history_q[d].tail;
+      record[d].quarter = SET_QUARTER;
     end
 
     // Captured in this slot, and leaving in this slot
@@ -126,6 +141,7 @@ module dmg_exit_order_invariants
     ok[4] = idle || ((u_core.u_code_table.applied_q.w == W_W'(SET_W)) &&
                      (u_core.u_code_table.applied_q.l == L_W'(SET_L)) &&
                      (u_core.u_slotter.frame_l_q == L_W'(SET_L)) &&
+                     (u_core.u_slotter.frame_quarter_q == SET_QUARTER) &&
                      (u_core.u_code_table.applied_q.j == applied_j) &&
                      (u_core.u_slotter.frame_tail_q == L_W'(SET_L) - L_W'(tails(applied_j))) &&
                      ((applied_j == J_W'(J_MIN)) || (applied_j == J_W'(J_MAX))));
@@ -214,8 +230,14 @@ module dmg_exit_order_invariants
       ok[10] = ok[10] && (u_core.u_exit.send_beat_q == beat) &&
                (u_core.u_exit.send_buf_q == !read_buffer) &&
                same(flags_of_exit(u_core.u_exit.u_syndrome.meta_q[!read_buffer]), sending) &&
-          (u_core.u_exit.send_first_q == sending.first) && (
-          u_core.u_exit.send_last_q == sending.last) && (u_core.u_exit.send_tail_q == sending.tail);
+          (u_core.u_exit.send_first_q == sending.first) &&
+          (u_core.u_exit.send_last_q == sending.last) &&
+          (u_core.u_exit.send_tail_q == sending.tail) &&
+          (u_core.u_exit.send_quarter_q == SET_QUARTER) &&
+          (u_core.u_exit.send_first_beat_q == (sending.tail ? BEAT_W'(FIRST_TAIL) : '0)) &&
+          (u_core.u_exit.send_end_beat_q == BEAT_W'(LINE_BEATS - 1)) &&
+          (u_core.u_exit.send_info_end_q == BEAT_W'(FIRST_TAIL - 1)) &&
+          (u_core.u_exit.send_final_q == BEAT_W'(LINE_BEATS - 1));
     end
   end
 
