@@ -14,7 +14,9 @@ module dmg_enc_formal_core
     parameter int unsigned SET_Z = M,
 
     // Each frame takes the J on frame_j at its first beat, not SET_J
-    parameter bit SWITCH_J = 1'b0
+    parameter bit SWITCH_J = 1'b0,
+    // Each frame takes Z = M while frame_full is set at its first beat
+    parameter bit SWITCH_Z = 1'b0
 ) (
     input logic clk,
     input logic rst_n,
@@ -22,6 +24,7 @@ module dmg_enc_formal_core
     // CTRL.ENC_EN and the J of the pending set, 3 or 4
     input logic           enable,
     input logic [J_W-1:0] frame_j,
+    input logic           frame_full,
 
     // Information input
     input  logic              s_info_tvalid,
@@ -47,8 +50,14 @@ module dmg_enc_formal_core
   localparam int unsigned SET_CODE = formal_set_code(SET_W, SET_I, SET_P, SET_L, SET_T, SET_J,
                                                      SET_Z);
 
+  localparam cfg_t SET_FULL = formal_set(SET_W, SET_I, SET_P, SET_L, SET_T, SET_J, M);
+  localparam int unsigned SET_FULL_CODE = formal_set_code(SET_W, SET_I, SET_P, SET_L, SET_T, SET_J,
+                                                          M);
   if (SET_CODE != 0) begin : g_set_check
     $error("set refused by the rules of the specification");
+  end
+  if (SWITCH_Z && (SET_FULL_CODE != 0)) begin : g_full_set_check
+    $error("set at Z = M refused by the rules of the specification");
   end
 
   // ---------------------------------------------------------------------------
@@ -59,6 +68,7 @@ module dmg_enc_formal_core
   enc_table_req_t table_req;
   enc_table_rsp_t table_rsp;
   logic [J_W-1:0] pending_j;
+  quarter_t       pending_quarter;
 
   // Status and the decoder side of the code table are not checked here
   /* verilator lint_off UNUSEDSIGNAL */
@@ -73,8 +83,9 @@ module dmg_enc_formal_core
   always_comb begin
     pending_j          = SWITCH_J ? frame_j : J_W'(SET_J);
     ctrl.pending_valid = 1'b1;
-    ctrl.pending       = SET;
+    ctrl.pending       = (SWITCH_Z && frame_full) ? SET_FULL : SET;
     ctrl.pending.j     = pending_j;
+    pending_quarter    = last_quarter(ctrl.pending.z);
     ctrl.enable        = enable;
   end
 
@@ -146,8 +157,7 @@ module dmg_enc_formal_core
   // ---------------------------------------------------------------------------
   dmg_encoder_props #(
       .SET_P(SET_P),
-      .SET_L(SET_L),
-      .SET_Z(SET_Z)
+      .SET_L(SET_L)
   ) u_encoder_props (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -156,6 +166,7 @@ module dmg_enc_formal_core
       .s_info_tdata  (s_info_tdata),
       .s_info_tlast  (s_info_tlast),
       .pending_j     (pending_j),
+      .pending_quarter(pending_quarter),
       .track         (track),
       .track_pos     (track_pos),
       .track_beat    (track_beat),
@@ -171,7 +182,9 @@ module dmg_enc_formal_core
       .SET_L(SET_L),
       .SET_T(SET_T),
       .SET_Z(SET_Z),
-      .SET  (SET)
+      .SWITCH_Z(SWITCH_Z),
+      .SET  (SET),
+      .SET_FULL(SET_FULL)
   ) u_encoder_invariants (
       .clk  (clk),
       .rst_n(rst_n)

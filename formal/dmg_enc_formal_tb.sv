@@ -11,6 +11,7 @@ module dmg_enc_formal_tb;
   localparam int SET_P = 20;
   localparam int SET_L = 16;
   localparam int SET_T = 3;
+  localparam int SET_Z = M / 2;
   localparam int RUN_CYCLES = 40000;
   localparam int RESET_CYCLE = 7000;
 
@@ -21,6 +22,7 @@ module dmg_enc_formal_tb;
   logic                   rst_n;
   logic                   enable;
   logic [        J_W-1:0] frame_j;
+  logic                   frame_full;
   logic                   s_info_tvalid;
   logic                   s_info_tready;
   logic [     INFO_W-1:0] s_info_tdata;
@@ -39,12 +41,15 @@ module dmg_enc_formal_tb;
       .SET_P(SET_P),
       .SET_L(SET_L),
       .SET_T   (SET_T),
-      .SWITCH_J(1'b1)
+      .SET_Z   (SET_Z),
+      .SWITCH_J(1'b1),
+      .SWITCH_Z(1'b1)
   ) u_formal_core (
       .clk           (clk),
       .rst_n         (rst_n),
       .enable        (enable),
       .frame_j       (frame_j),
+      .frame_full    (frame_full),
       .s_info_tvalid (s_info_tvalid),
       .s_info_tready (s_info_tready),
       .s_info_tdata  (s_info_tdata),
@@ -67,8 +72,8 @@ module dmg_enc_formal_tb;
   // Information source
   // ---------------------------------------------------------------------------
   // Frames of either J end on time, early or late, and a few beats wait long
-  // enough to miss the cutoff of their slot. A frame's J is presented from
-  // before its first beat until its last beat is accepted.
+  // enough to miss the cutoff of their slot. A frame's J and Z are presented
+  // from before its first beat until its last beat is accepted.
   typedef struct {
     logic [INFO_W-1:0] data;
     logic              last;
@@ -101,7 +106,8 @@ module dmg_enc_formal_tb;
     int info_beats;
 
     frame_j    = ($urandom_range(1) == 1) ? J_W'(J_MIN) : J_W'(J_MAX);
-    info_beats = (SET_L - int'(frame_j) + 1) * HD_BEATS;
+    frame_full = ($urandom_range(1) == 1);
+    info_beats = (SET_L - int'(frame_j) + 1) * (frame_full ? HD_BEATS : 4 * SET_Z / M);
     mode       = $urandom_range(9);
     count      = info_beats;
     extra = 0;
@@ -175,6 +181,8 @@ module dmg_enc_formal_tb;
   int frames = 0;
   int frames_j3 = 0;
   int frames_j4 = 0;
+  int frames_full = 0;
+  int frames_part = 0;
 
   always @(posedge clk) begin
     if (rst_n && u_formal_core.u_encoder_props.check) begin
@@ -192,6 +200,11 @@ module dmg_enc_formal_tb;
         frames_j3 <= frames_j3 + 1;
       end else begin
         frames_j4 <= frames_j4 + 1;
+      end
+      if (u_formal_core.u_encoder_props.out_quarter == last_quarter(Z_W'(M))) begin
+        frames_full <= frames_full + 1;
+      end else begin
+        frames_part <= frames_part + 1;
       end
     end
   end
@@ -219,6 +232,7 @@ module dmg_enc_formal_tb;
     rst_n          = 1'b0;
     enable         = 1'b1;
     frame_j        = J_W'(J_MAX);
+    frame_full     = 1'b1;
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
 
@@ -241,9 +255,13 @@ module dmg_enc_formal_tb;
              frames, frames_j3, frames_j4, checked, checked_late, checked_filled);
     $display("dmg_enc_formal_tb: %0d frames ended early, %0d ended late", early_frames,
              late_frames);
+    $display("dmg_enc_formal_tb: %0d frames at Z = M, %0d at Z = %0d", frames_full, frames_part,
+             SET_Z);
     check_seen("coded frame", frames);
     check_seen("coded frame at J = 3", frames_j3);
     check_seen("coded frame at J = 4", frames_j4);
+    check_seen("coded frame at Z = M", frames_full);
+    check_seen("coded frame below M", frames_part);
     check_seen("place checked", checked);
     check_seen("late beat checked", checked_late);
     check_seen("zero filled place checked", checked_filled);

@@ -12,7 +12,10 @@ module dmg_encoder_invariants
     parameter int unsigned SET_L = 16,
     parameter int unsigned SET_T = 3,
     parameter int unsigned SET_Z = M,
-    parameter cfg_t        SET   = CFG_RESET
+    parameter bit          SWITCH_Z = 1'b0,
+    parameter cfg_t        SET   = CFG_RESET,
+    // The set at Z = M that a frame may take in place of SET
+    parameter cfg_t        SET_FULL = CFG_RESET
 ) (
     input logic clk,
     input logic rst_n
@@ -31,13 +34,9 @@ module dmg_encoder_invariants
   localparam int unsigned SINCE_W     = $clog2(CHANGE_GAP);
   localparam int unsigned AGE_W       = 5;
   localparam int unsigned CUTOFF_LEAD = 2;
-  localparam int unsigned INFO_BEATS  = 4 * SET_Z / M;
-  localparam int unsigned LINE_BEATS  = 4 * INFO_BEATS;
-  localparam int unsigned FIRST_TAIL  = 2 * INFO_BEATS;
   localparam int unsigned HALVES      = INFO_W / CODED_W;
   localparam int unsigned CHECKS      = 14;
-  localparam quarter_t    SET_QUARTER = QUARTER_W'(INFO_BEATS - 1);
-
+  localparam quarter_t    SET_QUARTER = QUARTER_W'(4 * SET_Z / M - 1);
   // Destination code of the encoder's sum three row blocks ahead
   localparam logic [2:0] DST_NEXT3 = 3'd4;
 
@@ -63,36 +62,39 @@ module dmg_encoder_invariants
   endfunction
 
   // Index of the last information beat of a frame, Q beats a position
-  function automatic logic [INDEX_W-1:0] last_index(input logic [J_W-1:0] j);
-    return {POS_W'(SET_L) - POS_W'(j), BEAT_W'(INFO_BEATS - 1)};
+  function automatic logic [INDEX_W-1:0] last_index(input logic [J_W-1:0] j, input quarter_t quarter);
+    return {POS_W'(SET_L) - POS_W'(j), BEAT_W'(quarter)};
   endfunction
 
   // Index of the beat after and before a beat
-  function automatic logic [INDEX_W-1:0] next_index(input logic [INDEX_W-1:0] index);
+  function automatic logic [INDEX_W-1:0] next_index(input logic [INDEX_W-1:0] index,
+                                                    input quarter_t quarter);
     logic [POS_W-1:0] pos;
     logic [BEAT_W-1:0] beat;
 
     {pos, beat} = index;
-    if (beat == BEAT_W'(INFO_BEATS - 1)) begin
+    if (beat == BEAT_W'(quarter)) begin
       return {pos + POS_W'(1), BEAT_W'(0)};
     end
     return {pos, beat + BEAT_W'(1)};
   endfunction
 
-  function automatic logic [INDEX_W-1:0] previous_index(input logic [INDEX_W-1:0] index);
+  function automatic logic [INDEX_W-1:0] previous_index(input logic [INDEX_W-1:0] index,
+                                                        input quarter_t quarter);
     logic [POS_W-1:0] pos;
     logic [BEAT_W-1:0] beat;
 
     {pos, beat} = index;
     if (beat == '0) begin
-      return {pos - POS_W'(1), BEAT_W'(INFO_BEATS - 1)};
+      return {pos - POS_W'(1), BEAT_W'(quarter)};
     end
     return {pos, beat - BEAT_W'(1)};
   endfunction
 
   // Beats from the first beat of position low up to the given beat
   function automatic logic [INDEX_W+1:0] beats_above(input logic [POS_W-1:0] low,
-                                                     input logic [INDEX_W-1:0] index);
+                                                     input logic [INDEX_W-1:0] index,
+                                                     input quarter_t quarter);
     logic [POS_W-1:0] pos;
     logic [BEAT_W-1:0] beat;
 
@@ -100,7 +102,7 @@ module dmg_encoder_invariants
     if (pos < low) begin
       return '0;
     end
-    return (INDEX_W + 2)'(pos - low) * (INDEX_W + 2)'(INFO_BEATS) + (INDEX_W + 2)'(beat);
+    return (INDEX_W + 2)'(pos - low) * (INDEX_W + 2)'(int'(quarter) + 1) + (INDEX_W + 2)'(beat);
   endfunction
 
   function automatic logic [POS_W-1:0] info_last(input logic [J_W-1:0] j);
@@ -142,7 +144,7 @@ module dmg_encoder_invariants
   logic [    INFO_W-1:0]          t_data;
   logic [     AGE_W-1:0]          t_age;
   logic [    FRAMES-1:0][J_W-1:0] frame_j;
-
+  quarter_t [FRAMES-1:0]          frame_quarter;
   always_comb begin
     cycle            = u_encoder_props.cycle_q;
     period           = u_encoder_props.period_q;
@@ -168,6 +170,7 @@ module dmg_encoder_invariants
     t_data           = u_encoder_props.t_data_q;
     t_age            = u_encoder_props.t_age_q;
     frame_j          = u_encoder_props.frame_j_q;
+    frame_quarter    = u_encoder_props.frame_quarter_q;
   end
 
   // ---------------------------------------------------------------------------
@@ -248,7 +251,10 @@ module dmg_encoder_invariants
   logic   [    J_W-1:0] newest_j;
   logic   [    J_W-1:0] send_j;
   logic   [    J_W-1:0] t_j;
-
+  quarter_t             newest_quarter;
+  quarter_t             send_quarter;
+  quarter_t             t_quarter;
+  quarter_t             out_quarter;
   always_comb begin
     // A frame has started since reset
     ever           = (send_l == L_W'(SET_L));
@@ -288,6 +294,10 @@ module dmg_encoder_invariants
     newest_j       = frame_j[begun-FRAME_W'(1)];
     send_j         = frame_j[taken_frames-FRAME_W'(1)];
     t_j            = frame_j[t_frame];
+    newest_quarter = frame_quarter[begun-FRAME_W'(1)];
+    send_quarter   = frame_quarter[taken_frames-FRAME_W'(1)];
+    t_quarter      = frame_quarter[t_frame];
+    out_quarter    = frame_quarter[out_frame];
   end
 
   // ---------------------------------------------------------------------------
@@ -309,21 +319,21 @@ module dmg_encoder_invariants
   always_comb begin
     cfg_t newest_set;
 
-    newest_set = SET;
+    newest_set = (newest_quarter == SET_QUARTER) ? SET : SET_FULL;
     newest_set.j = newest_j;
     ok[1] = (newest == (took ? newest_set : CFG_RESET)) && (!took || j_legal(newest_j)) &&
         (u_encoder.changes_q ==
          ((newest.w != u_encoder.send_w_q) || (newest.p != u_encoder.send_p_q))) &&
         (u_encoder.u_input.due_pos_q ==
          (took ? L_W'(info_last(newest_j)) : (CFG_RESET.l - L_W'(CFG_RESET.j)))) &&
-        (u_encoder.u_input.quarter_q == (took ? SET_QUARTER : last_quarter(CFG_RESET.z)));
+        (u_encoder.u_input.quarter_q == (took ? newest_quarter : last_quarter(CFG_RESET.z)));
     if (ever) begin
       ok[1] = ok[1] && took && (u_encoder.send_w_q == W_W'(SET_W)) &&
               (u_encoder.send_p_q == P_W'(SET_P)) &&
               ((period == CYCLE_W'(SET_P)) || (start_next && (period == CYCLE_W'(CFG_RESET.p)))) &&
               (u_code_table.g_encoder.send_t_q == T_W'(SET_T)) && j_legal(send_j) &&
               (u_encoder.send_j_q == send_j) && (u_encoder.send_info_end_q == info_last(send_j)) &&
-              (u_encoder.send_quarter_q == SET_QUARTER);
+              (u_encoder.send_quarter_q == send_quarter);
     end else begin
       ok[1] = ok[1] && !active && !out_active && !holds && !start_next && (last_cut == '0) &&
               (u_encoder.send_w_q == CFG_RESET.w) && (u_encoder.send_p_q == CFG_RESET.p) &&
@@ -361,8 +371,8 @@ module dmg_encoder_invariants
                (u_encoder.out_first_q == (out_pos == '0)) &&
                (u_encoder.out_last_q == (out_pos == POS_W'(SET_L - 1))) &&
                (u_encoder.out_tail_q == (out_pos > info_last(frame_j[out_frame]))) &&
-               (u_encoder.out_beats_q == CYCLE_W'(LINE_BEATS)) &&
-               (u_encoder.out_parity_q == CYCLE_W'(FIRST_TAIL));
+               (u_encoder.out_beats_q == line_beats(out_quarter)) &&
+               (u_encoder.out_parity_q == parity_beat(out_quarter));
     end
   end
 
@@ -383,7 +393,7 @@ module dmg_encoder_invariants
             ((in_state == IN_FIRST) == (!dropping && (in_index == '0))) &&
             (!dropping || (in_index == '0)) && (!in_frame_state || (in_pos <= info_last(newest_j)))
         && (frame_bit == (in_frame_state ? !in_frame[0] : in_frame[0])) &&
-        ((in_state == IN_FIRST) || took) && (int'(in_beat) < INFO_BEATS);
+        ((in_state == IN_FIRST) || took) && (in_beat <= BEAT_W'(newest_quarter));
     if (in_frame_state) begin
       ok[4] = ok[4] && (input_pos == in_pos) && (input_beat == in_beat);
     end
@@ -398,7 +408,16 @@ module dmg_encoder_invariants
       ok[5] = (taken_frames == begun) && (!in_frame_state || (ever && (send_frame == frame_bit)));
     end
     for (int f = 0; f < FRAMES; f++) begin
-      ok[5] = ok[5] && j_legal(frame_j[f]);
+      ok[5] = ok[5] && j_legal(frame_j[f]) &&
+              ((frame_quarter[f] == SET_QUARTER) ||
+               (frame_quarter[f] == last_quarter(CFG_RESET.z)));
+    end
+
+    // Without the switch, every frame that has begun is at the Z of the set
+    if (!SWITCH_Z) begin
+      ok[5] = ok[5] && (!took || (newest_quarter == SET_QUARTER)) &&
+              (!ever || (send_quarter == SET_QUARTER)) &&
+              (!armed || (t_quarter == SET_QUARTER)) && (!holds || (out_quarter == SET_QUARTER));
     end
     if (ever) begin
       ok[5] = ok[5] && (send_frame == taken_frames[0]);
@@ -421,19 +440,24 @@ module dmg_encoder_invariants
     ok[7] = 1'b1;
     if (count != '0) begin
       ok[7] = (active && (entry[0] == place_of(send_frame, base[INDEX_W-1:0])) &&
-               (base <= (INDEX_W + 2)'(last_index(send_j)))) ||
+               (base <= (INDEX_W + 2)'(last_index(send_j, send_quarter)))) ||
           (waiting && (entry[0] == place_of(frame_bit, '0)));
     end
     for (int b = 0; b < SLOTS; b++) begin
+      logic     [J_W-1:0] entry_j;
+      quarter_t           entry_quarter;
+
+      entry_j       = (entry[b].frame == send_frame) ? send_j : newest_j;
+      entry_quarter = (entry[b].frame == send_frame) ? send_quarter : newest_quarter;
       if (FILL_W'(b) < count) begin
-        if ((index_of(entry[b]) > last_index((entry[b].frame == send_frame) ? send_j : newest_j))
-            || (int'(entry[b].beat) >= INFO_BEATS)) begin
+        if ((index_of(entry[b]) > last_index(entry_j, entry_quarter)) ||
+            (entry[b].beat > BEAT_W'(entry_quarter))) begin
           ok[7] = 1'b0;
         end
       end
       if (FILL_W'(b + 1) < count) begin
         if (!(((entry[b+1].frame == entry[b].frame) &&
-               (index_of(entry[b+1]) == next_index(index_of(entry[b])))) ||
+               (index_of(entry[b+1]) == next_index(index_of(entry[b]), entry_quarter))) ||
               (waiting && (entry[b].frame == send_frame) &&
                (entry[b+1] == place_of(frame_bit, '0))))) begin
           ok[7] = 1'b0;
@@ -447,9 +471,10 @@ module dmg_encoder_invariants
     ok[8] = 1'b1;
     if (in_frame_state && waiting) begin
       ok[8] = (count != '0) &&
-          (entry[SLOT_W'(count-FILL_W'(1))] == place_of(frame_bit, previous_index(in_index)));
+          (entry[SLOT_W'(count-FILL_W'(1))] ==
+           place_of(frame_bit, previous_index(in_index, newest_quarter)));
     end else if (in_frame_state) begin
-      ok[8] = ((INDEX_W + 2)'(count) == beats_above(last_cut + POS_W'(1), in_index));
+      ok[8] = ((INDEX_W + 2)'(count) == beats_above(last_cut + POS_W'(1), in_index, newest_quarter));
     end
   end
 
@@ -487,7 +512,7 @@ module dmg_encoder_invariants
 
     ok[9] = !seen || (t_age != '0);
     if (armed) begin
-      ok[9] = ok[9] && (t_pos <= info_last(t_j)) && (int'(t_beat) < INFO_BEATS) && place_ok &&
+      ok[9] = ok[9] && (t_pos <= info_last(t_j)) && (t_beat <= BEAT_W'(t_quarter)) && place_ok &&
               input_ok && (seen || !stray) && (!(seen && not_cut) || found);
     end
   end

@@ -6,8 +6,7 @@ module dmg_encoder_props
   import dmg_pkg::*;
 #(
     parameter int unsigned SET_P = 20,
-    parameter int unsigned SET_L = 16,
-    parameter int unsigned SET_Z = M
+    parameter int unsigned SET_L = 16
 ) (
     input logic clk,
     input logic rst_n,
@@ -18,8 +17,9 @@ module dmg_encoder_props
     input logic [INFO_W-1:0] s_info_tdata,
     input logic              s_info_tlast,
 
-    // J of the pending set, which a frame takes at its first beat
+    // J and Z of the pending set, which a frame takes at its first beat
     input logic [J_W-1:0] pending_j,
+    input quarter_t       pending_quarter,
 
     // Choice of the tracked beat, read when a frame's first beat is accepted
     input logic              track,
@@ -40,12 +40,6 @@ module dmg_encoder_props
   localparam int unsigned CUTOFF_LEAD = 2;
   localparam int unsigned HALVES = INFO_W / CODED_W;
 
-  // Beats of a position at the Z of the set: Q information beats, 4Q coded
-  // beats, and 2Q coded beats for a tail position from cycle 2Q
-  localparam int unsigned INFO_BEATS = 4 * SET_Z / M;
-  localparam int unsigned LINE_BEATS = 4 * INFO_BEATS;
-  localparam int unsigned FIRST_TAIL = 2 * INFO_BEATS;
-
   // The age of a tracked beat reaches past the whole slot before the one
   // that sends it, at the larger of the two periods the grid runs
   localparam int unsigned PERIOD_MAX = (SET_P > int'(CFG_RESET.p)) ? SET_P : int'(CFG_RESET.p);
@@ -61,6 +55,20 @@ module dmg_encoder_props
   if (CHANGE_GAP - 1 > RESET_GAP) begin : g_gap_check
     $error("the change gap must lie inside the reset gap");
   end
+
+  // Beats of a position at the Z of its frame: Q information beats, 4Q coded
+  // beats, and 2Q coded beats for a tail position from cycle 2Q
+  function automatic logic [BEAT_W-1:0] last_info_beat(input quarter_t quarter);
+    return BEAT_W'(quarter);
+  endfunction
+
+  function automatic logic [CYCLE_W-1:0] coded_beats(input quarter_t quarter);
+    return CYCLE_W'(4 * (int'(quarter) + 1));
+  endfunction
+
+  function automatic logic [CYCLE_W-1:0] first_tail_beat(input quarter_t quarter);
+    return CYCLE_W'(2 * (int'(quarter) + 1));
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Encoder grid
@@ -81,11 +89,13 @@ module dmg_encoder_props
   // ---------------------------------------------------------------------------
   // Information beat numbers
   // ---------------------------------------------------------------------------
-  // J of each frame by frame number, and the last information position L - J
-  // of the frame on the input
-  logic [ FRAMES-1:0][J_W-1:0] frame_j_q;
-  logic [  POS_W-1:0]          in_info_last;
-  logic [  POS_W-1:0]          pending_info_last;
+  // J and Z of each frame by frame number, and the last information position
+  // L - J and last beat Q - 1 of the frame on the input
+  logic     [ FRAMES-1:0][J_W-1:0] frame_j_q;
+  quarter_t [ FRAMES-1:0]          frame_quarter_q;
+  logic     [  POS_W-1:0]          in_info_last;
+  logic     [  POS_W-1:0]          pending_info_last;
+  logic     [ BEAT_W-1:0]          in_last_beat;
 
   logic [FRAME_W-1:0] in_frame_q;
   logic [  POS_W-1:0] in_pos_q;
@@ -102,9 +112,16 @@ module dmg_encoder_props
     in_info_last      = POS_W'(SET_L) - POS_W'(frame_j_q[in_frame_q]);
     pending_info_last = POS_W'(SET_L) - POS_W'(pending_j);
 
+    // A first beat takes the Z of the pending set
+    if ((in_pos_q == '0) && (in_beat_q == '0)) begin
+      in_last_beat = last_info_beat(pending_quarter);
+    end else begin
+      in_last_beat = last_info_beat(frame_quarter_q[in_frame_q]);
+    end
+
     accept        = s_info_tvalid && s_info_tready;
     numbered      = accept && !dropping_q;
-    last_beat_due = (in_pos_q == in_info_last) && (in_beat_q == BEAT_W'(INFO_BEATS - 1));
+    last_beat_due = (in_pos_q == in_info_last) && (in_beat_q == in_last_beat);
     frame_end     = numbered && (s_info_tlast || last_beat_due);
 
     in_frame_next = in_frame_q;
@@ -112,7 +129,7 @@ module dmg_encoder_props
     if (frame_end) begin
       in_frame_next = in_frame_q + FRAME_W'(1);
       in_pos_next   = '0;
-    end else if (numbered && (in_beat_q == BEAT_W'(INFO_BEATS - 1))) begin
+    end else if (numbered && (in_beat_q == in_last_beat)) begin
       in_pos_next = in_pos_q + POS_W'(1);
     end
   end
@@ -124,9 +141,11 @@ module dmg_encoder_props
       in_beat_q  <= '0;
       dropping_q <= 1'b0;
       frame_j_q  <= {FRAMES{CFG_RESET.j}};
+      frame_quarter_q <= {FRAMES{last_quarter(CFG_RESET.z)}};
     end else begin
       if (numbered && (in_pos_q == '0) && (in_beat_q == '0)) begin
-        frame_j_q[in_frame_q] <= pending_j;
+        frame_j_q[in_frame_q]       <= pending_j;
+        frame_quarter_q[in_frame_q] <= pending_quarter;
       end
       in_frame_q <= in_frame_next;
       in_pos_q   <= in_pos_next;
@@ -134,7 +153,7 @@ module dmg_encoder_props
         in_beat_q  <= '0;
         dropping_q <= !s_info_tlast;
       end else if (numbered) begin
-        in_beat_q <= in_beat_q + BEAT_W'(1);
+        in_beat_q <= (in_beat_q == in_last_beat) ? '0 : in_beat_q + BEAT_W'(1);
       end else if (accept && s_info_tlast) begin
         dropping_q <= 1'b0;
       end
@@ -220,14 +239,15 @@ module dmg_encoder_props
   logic             first_due;
   logic             last_due;
   logic [POS_W-1:0] out_info_last;
-
+  quarter_t         out_quarter;
   always_comb begin
     out_info_last = POS_W'(SET_L) - POS_W'(frame_j_q[out_frame_q]);
-    beat_due = holds_q && (cycle_q < CYCLE_W'(LINE_BEATS)) &&
-               ((out_pos_q <= out_info_last) || (cycle_q >= CYCLE_W'(FIRST_TAIL)));
+    out_quarter = frame_quarter_q[out_frame_q];
+    beat_due = holds_q && (cycle_q < coded_beats(out_quarter)) &&
+               ((out_pos_q <= out_info_last) || (cycle_q >= first_tail_beat(out_quarter)));
     first_due = holds_q && (out_pos_q == '0) && (cycle_q == '0);
     last_due = holds_q && (out_pos_q == POS_W'(SET_L - 1)) &&
-               (cycle_q == CYCLE_W'(LINE_BEATS - 1));
+               (cycle_q == coded_beats(out_quarter) - CYCLE_W'(1));
   end
 
   // ---------------------------------------------------------------------------
@@ -257,7 +277,7 @@ module dmg_encoder_props
 
   always_comb begin
     arm = !armed_q && numbered && (in_pos_q == '0) && (in_beat_q == '0) && track &&
-          (track_pos <= pending_info_last) && (track_beat <= BEAT_W'(INFO_BEATS - 1));
+          (track_pos <= pending_info_last) && (track_beat <= last_info_beat(pending_quarter));
     in_tracked   = armed_q && numbered && (in_frame_q == t_frame_q);
     at_place     = in_tracked && ({in_pos_q, in_beat_q} == {t_pos_q, t_beat_q});
     before_place = in_tracked && ({in_pos_q, in_beat_q} < {t_pos_q, t_beat_q});
