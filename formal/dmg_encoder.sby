@@ -20,7 +20,7 @@ timeout 1800
 depth 3
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 p20: read_slang -DDMG_M=8 -DFORMAL -f formal/dmg_enc_formal.f --top dmg_enc_formal_core -G SET_W=4 -G SET_P=20 -G SET_L=16
