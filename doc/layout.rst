@@ -9,7 +9,7 @@ Deming-LDPC Layout Results
 
 Both shipped tops, variant B (``dmg_rx_top``) and variant A
 (``dmg_codec_top``), are laid out whole at the reduced circulant size
-M = 32. The full size (about 1.8 million cells) is synthesized and timed by
+M = 32. The full size (about 2.3 million cells) is synthesized and timed by
 ``make synth`` only. ``make pnr`` runs, for each top in turn:
 
 1. Synthesis at M = 32 with the script and constraints of ``make synth``
@@ -89,63 +89,64 @@ from its report and from its metrics, and both must be zero.
 =========
 
 The figures below were measured by ``make pnr`` on the sources of release
-1.1 (commit ``365aa33``). A run on commit ``dcbb269``, before the code
-table's issue and query lookups were merged into one function, gave the
-same figures but for the run times. Slacks are those of the routed and extracted
+1.2 (commit ``f8afabf``). Later commits change no RTL outside assertions,
+which synthesis does not read. Slacks are those of the routed and extracted
 layout, at 96 MHz, with the port delays of the constraint file.
 
 =============================== =========================== ===========================
 Figure                          Variant B (``dmg_rx_top``)  Variant A (``dmg_codec_top``)
 =============================== =========================== ===========================
-cells (without fillers)         255,036                     247,518
-cell area                       3.428 mm²                   3.392 mm²
-utilization                     52.4 %                      51.9 %
-hold buffers of the clock step  19,804                      19,703
-setup, slow, worst              +2.459 ns                   +2.355 ns
+cells synthesized at M = 32     248,865                     246,022
+cells (without fillers)         294,711                     285,957
+cell area                       3.804 mm²                   3.773 mm²
+utilization                     58.1 %                      57.7 %
+hold buffers of the clock step  20,304                      20,451
+setup, slow, worst              +2.175 ns                   +2.745 ns
 setup, slow, total negative     0 ns                        0 ns
-hold, slow, worst               +0.268 ns                   +0.292 ns
-setup, fast, worst              +5.472 ns                   +3.247 ns
+hold, slow, worst               +0.442 ns                   +0.449 ns
+setup, fast, worst              +5.034 ns                   +3.420 ns
 setup, fast, total negative     0 ns                        0 ns
-hold, fast, worst               +0.158 ns                   +0.180 ns
+hold, fast, worst               +0.182 ns                   +0.161 ns
 router DRC violations           0                           0
-nets without wires              0 of 255,088                0 of 247,573
-antenna violations              0 after repair              0 after repair
+nets without wires              0                           0
+antenna violations              0                           0
 slew, capacitance and fan-out   0                           0
 violations
-wire length                     16.74 m                     15.20 m
-worst IR drop, VDD and VSS      2.0 mV, 2.3 mV              1.3 mV, 1.6 mV
-run time, floorplan to GDS      329 s                       304 s
+wire length                     18.66 m                     17.60 m
+worst IR drop, VDD and VSS      1.6 mV, 1.8 mV              2.2 mV, 2.0 mV
+run time, floorplan to GDS      378 s                       449 s
 verdict                         pass                        pass
 =============================== =========================== ===========================
 
-The IR drop is the flow's static analysis with its vectorless power
-estimate, which moved by a factor of three between runs of variant A on
-two sources of release 1.0. It shows that the platform grid has margin,
-and it is no power figure. The run time is the wall time of the flow on
-two threads of a machine shared with other work, and synthesis adds
-about 45 s.
+The cells of both tops grew by about 15 % from release 1.1, with the QSN
+shifters, so utilization rose from 52 % to 58 % in the same die. The IR
+drop is the flow's static analysis with its vectorless power estimate,
+which moved by a factor of three between runs of variant A on two sources
+of release 1.0. It shows that the platform grid has margin, and it is no
+power figure. The run time is the wall time of the flow on four threads of
+a machine shared with other work, and synthesis adds about a minute.
 
 The worst path of each check is listed below, as start and end point.
 
 ======== ====== ========================================= =========================================
 Top      Check  Start                                     End
 ======== ====== ========================================= =========================================
-B        setup, code table ``issue_hot_q[2]``             row processor ``load_post[193]``
+B        setup, ``rst_n``                                 row processor ``sort_valid``
          slow
-B        hold,  ``s_line_tuser[0]``                       slotter ``in_user_q[0]``
+B        hold,  ``s_line_tdata[23]``                      slotter ``in_data_q[23]``
          slow
-B        setup, ``rst_n``                                 row processor ``load_valid``
+B        setup, register file ``table_index_q[1]``        ``apb_prdata[0]``
          fast
-B        hold,  row processor ``result_state[548]``       message store ``state_q[548]`` of
-         fast                                             entry 2
-A        setup, ``rst_n``                                 ``s_info_tready`` (its reset term)
+B        hold,  message store ``state_q[12]`` of entry 7  row processor ``load_state[12]``
+         fast
+A        setup, ``apb_pwdata[0]``                         register file ``dec_pending_q[81]``
          slow
-A        hold,  ``s_info_tdata[5]``                       encoder input ``stage_data_q[5]``
+A        hold,  check unit ``update_sign[5]`` of lane 23  row processor ``result_state[501]``
          slow
 A        setup, ``rst_n``                                 ``s_info_tready`` (its reset term)
          fast
-A        hold,  message store ``state_q[145]`` of entry   row processor ``load_state[145]``
-         fast   3
+A        hold,  check unit ``update_sign[5]`` of lane 23  row processor ``result_state[501]``
+         fast
 ======== ====== ========================================= =========================================
 
 The fast hold slack of both tops lies under the margin of 0.2 ns that the
@@ -153,9 +154,9 @@ repair aims at, but above zero. The reset net reaches the registers through
 chains of buffers, and recovery still meets with more than 2 ns to spare at
 the slow corner.
 
-The layouts of release 1.0 (RTL of commits ``9846100`` and ``48cf48f``)
-passed as well, with worst slow setup slacks of +2.788 ns (B) and
-+2.677 ns (A) and worst fast hold slacks of +0.175 ns and +0.148 ns.
+The layouts of release 1.1 (commit ``365aa33``) passed as well, with worst
+slow setup slacks of +2.459 ns (B) and +2.355 ns (A) and worst fast hold
+slacks of +0.158 ns and +0.180 ns.
 
 5 Equivalence
 =============
@@ -170,17 +171,20 @@ reference holds no x, undriven net or full case at M = 32. The clock is
 ``clk``, the only clock, and the budget is one hour of wall time. Only an
 exit code of 0 passes.
 
-The results on the layouts of section 4 are listed below.
+The results on the layouts of section 4 are listed below. The checker
+compares the outputs with the registers of both sides free.
 
 =============================== =========================== ===========================
 Figure                          Variant B (``dmg_rx_top``)  Variant A (``dmg_codec_top``)
 =============================== =========================== ===========================
 verdict                         equivalent (exit 0)         equivalent (exit 0)
-compare points of the netlist   77,980                      78,949
-wall time                       40 s on 4 threads           42 s on 4 threads
+outputs compared                73                          58
+registers, reference and        27,291 and 26,752           27,642 and 27,177
+netlist
+wall time                       75 s on 4 threads           90 s on 4 threads
 =============================== =========================== ===========================
 
-The layouts of release 1.0 were proved equivalent as well.
+The layouts of release 1.1 were proved equivalent as well.
 
 To show that the job can fail, a copy of the routed netlist of variant B
 of the run on commit ``8dbb9d3``, with one ``sg13g2_nand2_1`` replaced by an
