@@ -160,26 +160,30 @@ information input, the code table's encoder context and the interrupt.
 ===================
 
 The reduced size used for layout was synthesized by ``make pnr`` (the
-synthesis of ``make synth SYNTH_M=32``) on the sources of release 1.1. Its
+synthesis of ``make synth SYNTH_M=32``) on the sources of release 1.2. Its
 figures are listed below.
 
 =============================== =========================================== ===========================================
 Figure                          Variant B (``dmg_rx_top``)                  Variant A (``dmg_codec_top``)
 =============================== =========================================== ===========================================
-cells                           213,458                                     210,268
-flops                           25,969                                      26,297
-area                            3.06 mm²                                    3.04 mm²
-worst setup slack, estimate     +0.80 ns, clock met                         +1.30 ns, clock met
-worst path, estimate            code table ``applied_q`` to ``context_q``   encoder input ``pos_q`` to ``s_info_tready``
-worst setup slack, static       +0.64 ns (total 0 ns)                       +1.17 ns (total 0 ns)
+cells                           248,865                                     246,022
+flops                           26,752                                      27,177
+area                            3.38 mm²                                    3.37 mm²
+worst setup slack, estimate     +0.03 ns, clock met                         +0.19 ns, clock met
+worst path, estimate            code table ``issue_q`` to row-processor     code table ``issue_q`` to row-processor
+                                ``load_post`` (forward QSN)                 ``load_post`` (forward QSN)
+worst setup slack, static       −0.54 ns (total −25.6 ns, 119 endpoints)    +0.89 ns (total 0 ns)
 inferred memories               0                                           0
-run time                        40 s CPU                                    42 s CPU
+run time                        64 s CPU                                    61 s CPU
 =============================== =========================================== ===========================================
 
 Both tops meet the clock at M = 32 by the layout estimate and infer no
-memory. The margin of variant A by the estimate grew from 0.02 ns in release
-1.0 to 1.30 ns, because the encoder's tail decision and the last
-information position of its input are now held in registers.
+memory. Variant B has negative endpoints by the static figure at this
+size, all on the forward rotation from the registered amounts of the code
+table, whose single copy drives every lane before the buffers of layout
+exist. The routed layout of the same netlist meets setup with +2.175 ns at
+the slow corner (Deming-LDPC Layout Results, section 4), and at M = 256 the
+same stage has +2.42 ns by the static figure.
 
 5 Memory Check
 ==============
