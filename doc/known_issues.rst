@@ -38,12 +38,13 @@ every feature and no known data corruption or hang.
      - The margins of both tops at M = 256 are small, and no layout was
        made at that size.
      - By the layout estimate of ``make synth`` variant B meets 96 MHz by
-       0.33 ns and variant A by 0.53 ns, and neither has a negative endpoint
-       by the static figure (+1.23 ns and +0.31 ns). Runs on intermediate
+       0.23 ns and variant A by 0.09 ns, and neither has a negative endpoint
+       by the static figure (+0.71 ns and +0.11 ns). Runs on intermediate
        sources moved the estimate of the same nets by up to 0.5 ns. At
-       M = 32 the estimate of variant A meets by 0.02 ns, while its routed
-       layout meets with +2 ns or more at both corners. Layout is made at
-       M = 32 only (Deming-LDPC Layout Results, section 1).
+       M = 32 variant B meets the estimate by 0.03 ns and has endpoints at
+       −0.54 ns by the static figure, on the forward rotation, while its
+       routed layout meets with +2.175 ns at the slow corner. Layout is made
+       at M = 32 only (Deming-LDPC Layout Results, section 1).
      - ``make synth``, ``make pnr``
    * - K8
      - After an encoder reset, a far decoder that runs frames longer than 64
@@ -198,3 +199,21 @@ every feature and no known data corruption or hang.
        tasks where J changes, W, P, L, I and T stay fixed and every frame
        takes a set.
      - ``make formal``
+   * - K26
+     - No table is given for a circulant size below M, and no error rate
+       was measured there.
+     - The shipped and the recommended (3,6) tables are for Z = M. The
+       tests draw tables below Z or take the shipped tables modulo Z,
+       with no girth claim, and the BER study runs at Z = M only.
+     - by reading
+   * - K27
+     - Some checks of the circulant sizes rest on the model alone, on
+       design assertions or on one Z per proof.
+     - The masking of the check lanes at and above Z shows at no port, so
+       the row-processor testbench reads the deltas inside the design. The
+       QSN testbench checks lanes below Z with equal copies only. Mutant
+       rows 55, 59, 60, 61, 66, 71, 73, 74 and 75 are killed by design
+       assertions while the bench's own checks pass. The decoder proofs fix
+       Z for each task, and only the encoder proof changes Z between frames.
+       The slot-drop run at P = 8 sends clean codewords.
+     - ``make test``, ``make mutants``, ``make formal``
