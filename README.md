@@ -105,7 +105,7 @@ The checks run from the repository root and write only into `build/`.
 | `make test` | unit testbenches, model self-test, script self-tests and `dv/tests.list` (variant B, variant A and loopback runs, every coded frame H-checked) |
 | `make coverage` | Verilator coverage at M = 32: at least 90 % of the lines and branches of `rtl/`, and every cover point bin of the test plan |
 | `make formal` | SymbiYosys proofs of exit order, exactly-once write-back, the sequencer's copy of W and the encoder's beat order and coded grid at M = 8 |
-| `make mutants` | the 45 deliberate one-line RTL faults of `dv/mutants`, each against its test |
+| `make mutants` | the 63 deliberate one-line RTL faults of `dv/mutants`, each against its test or its equivalence proof |
 | `make synth` | synthesis of both tops at M = 256, slow corner, 96 MHz, outside CI    |
 | `make ber`  | BER study of the model against a floating-point sum-product decoder, outside CI |
 | `make formal-encoder` | the encoder proof of `make formal` alone |
@@ -137,33 +137,35 @@ missed are listed in `doc/known_issues.rst` with their best figure.
 
 | Figure                                   | Setting                         | Result                                   | Target          |
 |------------------------------------------|---------------------------------|------------------------------------------|-----------------|
-| regression                               | unit, model, script, proof-check and 94 top-level runs at M = 8, 32 and 256 | 119 runs passed, 0 failed, 1 failing run listed as known issue K22 | `make test` |
+| regression                               | unit, model, script, proof-check and 140 top-level runs at M = 8, 32 and 256 | 165 runs passed, 0 failed, 1 failing run listed as known issue K22 | `make test` |
 | latency of every position, every test    | all runs of `dv/tests.list`     | exactly (W+2)·P, variation 0 cycles      | `make test`     |
 | target run                               | W = 6, I = 2, P = 16, L = 64, M = 256 | 64 frames, 4096 positions in order, no slot dropped, latency 128 cycles min and max | `make test` (t_target) |
 | target run at the reset set              | W = 8, I = 2, P = 16, L = 64, M = 256 | 64 frames, 4096 positions in order, no slot dropped, latency 160 cycles min and max | `make test` (t_target) |
-| bit-exact against the model              | 94 top-level runs (37 variant B, 19 variant A, 38 loopback), J = 3 and 4, M = 8, 32, 256 | every output beat and its cycle, TUSER, TLAST, TREADY, `irq` and every APB read | `make test`     |
-| H·c = 0 of every coded frame             | every variant A and loopback run, at the J of each frame | every frame seen on `m_coded` checked by the galois H builder | `make test`     |
+| slot-drop run at P = 8                   | Z = M/2, W = 8, I = 1, P = 8, M = 32 | 64 frames, no slot dropped, latency 80 cycles for every position | `make test` (t_z_target) |
+| bit-exact against the model              | 140 top-level runs (58 variant B, 30 variant A, 52 loopback), J = 3 and 4, every Z, P from 8, M = 8, 32, 256 | every output beat and its cycle, TUSER, TLAST, TREADY, `irq` and every APB read | `make test`     |
+| H·c = 0 of every coded frame             | every variant A and loopback run, at the J and Z of each frame | every frame seen on `m_coded` checked by the galois H builder | `make test`     |
 | looped frames against the information    | loopback runs at M = 32         | every frame without UNSAT compared bit for bit with the information sent | `make test` |
-| model against NumPy port and galois H    | 5 sets each at M = 32 and 256, J = 3 and 4 | bit-exact, every codeword H·c = 0        | `make test` (xcheck) |
-| BER gap to flooding sum-product at 1e-4  | reset set, W = 8, I = 2, P = 16, D = 5, L = 64, J = 4 | 0.22 dB (required 0.5 dB, met) | `make ber`      |
-| BER gap to flooding sum-product at 1e-4  | reset set, L = 64, J = 3, recommended (3,6) table | 0.60 dB, a miss (required 0.5 dB, known issue K23) | `make ber` |
-| BER gap to flooding sum-product at 1e-4  | W = 6, I = 2, P = 16, D = 5, L = 64, J = 4 | 0.75 dB, a miss of that setting (required 0.5 dB) | `make ber` |
+| model against NumPy port and galois H    | 9 sets each at M = 32 and 256, J = 3 and 4, Z = M/4 to M | bit-exact, every codeword H·c = 0        | `make test` (xcheck) |
+| QSN shifter against a rotation of its own | every Z and shift at M = 8 and 32, 3,000 draws at M = 256, forward and inverse | every lane below Z | `make test` (unit-qsn_shifter) |
+| BER gap to flooding sum-product at 1e-4  | reset set, W = 8, I = 2, P = 16, D = 5, L = 64, J = 4, Z = M | 0.22 dB (required 0.5 dB, met), release 1.1 figure, the decoder at Z = M is unchanged | `make ber`      |
+| BER gap to flooding sum-product at 1e-4  | reset set, L = 64, J = 3, recommended (3,6) table | 0.60 dB, a miss (required 0.5 dB, known issue K23), release 1.1 figure | `make ber` |
+| BER gap to flooding sum-product at 1e-4  | W = 6, I = 2, P = 16, D = 5, L = 64, J = 4 | 0.75 dB, a miss of that setting (required 0.5 dB), release 1.1 figure | `make ber` |
 | shipped T = 3 table girth                | M = 256, J = 4                  | 8                                        | `dmg_girth.py --shipped` |
 | recommended (3,6) table girth            | M = 256, J = 3                  | 10                                       | `dmg_girth.py --shipped` |
-| line and branch coverage of `rtl/`       | M = 32, 68 top-level and 9 unit runs, both tops | 100 % and 100 % after exclusions (98.7 % of branches without) | `make coverage` |
-| cover point bins of the test plan        | M = 32, same runs               | 161 of 161 hit                           | `make coverage` |
-| exit order, exactly-once write-back, copy of W | M = 8, sets at J = 3, 4 and J changing | proved (complete k-induction)     | `make formal`   |
-| encoder beat order and coded grid        | M = 8, J = 3, 4 and J changing  | proved (complete k-induction)            | `make formal`   |
-| mutants                                  | 45 one-line faults              | 41 killed, 2 proved equivalent, 2 waived | `make mutants`  |
-| synthesis at 96 MHz, slow corner, variant B | M = 256                      | 1.82 M cells, 25.0 mm², met by 0.43 ns (layout estimate), static +1.25 ns | `make synth` |
-| synthesis at 96 MHz, slow corner, variant A | M = 256                      | 1.78 M cells, 24.3 mm², met by 0.68 ns (layout estimate), static +1.17 ns | `make synth` |
-| layout at 96 MHz, variant B              | M = 32, slow and fast corners   | 255,036 cells, every net routed, 0 DRC, setup +2.46 ns, hold +0.16 ns | `make pnr` |
-| layout at 96 MHz, variant A              | M = 32, slow and fast corners   | 247,518 cells, every net routed, 0 DRC, setup +2.36 ns, hold +0.18 ns | `make pnr` |
+| line and branch coverage of `rtl/`       | M = 32, both tops and the unit benches | 100 % and 100 % after exclusions (98.8 % of branches without) | `make coverage` |
+| cover point bins of the test plan        | M = 32, same runs               | 199 of 199 reachable bins hit, 3 bins that the beat rule refuses excluded | `make coverage` |
+| exit order, exactly-once write-back, copy of W | M = 8, sets at J = 3, 4 and J changing, Z = 2 to 8, P = 8 | proved (complete k-induction) | `make formal`   |
+| encoder beat order and coded grid        | M = 8, J = 3, 4 and J changing, Z below M and Z changing | proved (complete k-induction) | `make formal`   |
+| mutants                                  | 63 one-line faults              | 55 killed, 6 proved equivalent, 2 waived | `make mutants`  |
+| synthesis at 96 MHz, slow corner, variant B | M = 256                      | 2.26 M cells, 29.0 mm², met by 0.23 ns (layout estimate), static +0.71 ns | `make synth` |
+| synthesis at 96 MHz, slow corner, variant A | M = 256                      | 2.22 M cells, 28.6 mm², met by 0.09 ns (layout estimate), static +0.11 ns | `make synth` |
+| layout at 96 MHz, variant B              | M = 32, slow and fast corners   | 294,711 cells, every net routed, 0 DRC, setup +2.18 ns, hold +0.18 ns | `make pnr` |
+| layout at 96 MHz, variant A              | M = 32, slow and fast corners   | 285,957 cells, every net routed, 0 DRC, setup +2.75 ns, hold +0.16 ns | `make pnr` |
 | routed netlist against RTL               | both tops, M = 32               | equivalent                               | `make eqcheck`  |
 | synthesized netlist from X               | both tops, M = 32, 6 runs       | every run passes against the model, control outputs known from the first cycle after reset | `make gls` |
 
 Synthesis, layout, coverage and formal details are on their own pages:
 `doc/synthesis.rst`, `doc/layout.rst`, `doc/coverage.rst` and
-`formal/README.rst`. The release notes of version 1.1 are in
+`formal/README.rst`. The release notes of version 1.2 are in
 `doc/release_notes.rst`. The design review and its covering tests are in
 `doc/design_review.rst`, and the test plan in `doc/test_plan.rst`.
