@@ -163,42 +163,49 @@ names the make target that measured it.
 ======================================== ======================================= ====================================== ========================
 Figure                                   Setting                                 Result                                 Target
 ======================================== ======================================= ====================================== ========================
-regression                               unit, model, script, proof-check and    119 runs passed, 0 failed, 1 run       ``make test``
-                                         94 top-level runs at M = 8, 32 and 256  failing as known issue K22
+regression                               unit, model, script, proof-check and    165 runs passed, 0 failed, 1 run       ``make test``
+                                         140 top-level runs at M = 8, 32, 256    failing as known issue K22
 latency of every position                every run of ``dv/tests.list``          exactly (W+2)·P, variation 0 cycles    ``make test``
 slot-drop target                         W = 6, I = 2, P = 16, L = 64, M = 256   64 frames, no slot dropped, latency    ``make test`` (t_target)
                                                                                  128 cycles min and max
-bit-exact against the model              every top-level run, J = 3 and 4        every output beat and its cycle,       ``make test``
-                                                                                 TUSER, TLAST, TREADY, ``irq`` and
+slot-drop run at P = 8                   Z = M/2, W = 8, I = 1, P = 8, M = 32    64 frames, no slot dropped, latency    ``make test``
+                                                                                 80 cycles                              (t_z_target)
+bit-exact against the model              every top-level run, J = 3 and 4,       every output beat and its cycle,       ``make test``
+                                         every Z, P from 8                       TUSER, TLAST, TREADY, ``irq`` and
                                                                                  every APB read
-H·c = 0 of every coded frame             every variant A and loopback run        every frame checked at its J           ``make test``
-BER gap to flooding sum-product at 1e-4  reset set, L = 64, J = 4                0.22 dB (required 0.5 dB)              ``make ber``
-BER gap to flooding sum-product at 1e-4  reset set, L = 64, J = 3, recommended   0.60 dB, missed (known issue K23)      ``make ber``
-                                         (3,6) table
-BER gap to flooding sum-product at 1e-4  W = 6, I = 2, P = 16, L = 64, J = 4     0.75 dB, missed (known issue K2)       ``make ber``
+H·c = 0 of every coded frame             every variant A and loopback run        every frame checked at its J and Z     ``make test``
+BER gap to flooding sum-product at 1e-4  reset set, L = 64, J = 4, Z = M         0.22 dB (required 0.5 dB), release     ``make ber``
+                                                                                 1.1 figure
+BER gap to flooding sum-product at 1e-4  reset set, L = 64, J = 3, recommended   0.60 dB, missed (known issue K23),     ``make ber``
+                                         (3,6) table                             release 1.1 figure
+BER gap to flooding sum-product at 1e-4  W = 6, I = 2, P = 16, L = 64, J = 4     0.75 dB, missed (known issue K2),      ``make ber``
+                                                                                 release 1.1 figure
 girth of the recommended (3,6) table     M = 256, J = 3                          10                                     ``dmg_girth.py --shipped``
-line and branch coverage                 M = 32, 68 top-level and 9 unit runs    100 % and 100 % after exclusions       ``make coverage``
-cover point bins                         same runs                               161 of 161                             ``make coverage``
-exit order, write-back, copy of W        M = 8, sets at J = 3, 4 and changing    proved (complete k-induction)          ``make formal``
-encoder beat order and grid              M = 8, J = 3, 4 and changing            proved (complete k-induction)          ``make formal``
-mutants                                  45 one-line faults                      41 killed, 2 proved equivalent,        ``make mutants``
+line and branch coverage                 M = 32, both tops and unit benches      100 % and 100 % after exclusions       ``make coverage``
+cover point bins                         same runs                               199 of 199 reachable bins              ``make coverage``
+exit order, write-back, copy of W        M = 8, J = 3, 4 and changing, Z = 2 to  proved (complete k-induction)          ``make formal``
+                                         8, P = 8
+encoder beat order and grid              M = 8, J = 3, 4 and changing, Z below   proved (complete k-induction)          ``make formal``
+                                         M and changing
+mutants                                  63 one-line faults                      55 killed, 6 proved equivalent,        ``make mutants``
                                                                                  2 waived
-synthesis, variant B                     M = 256, slow corner, 96 MHz            1.82 M cells, 25.0 mm², met by 0.43    ``make synth``
-                                                                                 ns (layout estimate), static +1.25 ns
-synthesis, variant A                     M = 256, slow corner, 96 MHz            1.78 M cells, 24.3 mm², met by 0.68    ``make synth``
-                                                                                 ns (layout estimate), static +1.17 ns
+synthesis, variant B                     M = 256, slow corner, 96 MHz            2.26 M cells, 29.0 mm², met by 0.23    ``make synth``
+                                                                                 ns (layout estimate), static +0.71 ns
+synthesis, variant A                     M = 256, slow corner, 96 MHz            2.22 M cells, 28.6 mm², met by 0.09    ``make synth``
+                                                                                 ns (layout estimate), static +0.11 ns
 layout, variant B                        M = 32, slow and fast corners           every net routed, 0 DRC, setup         ``make pnr``
-                                                                                 +2.46 ns, hold +0.16 ns (fast)
+                                                                                 +2.175 ns, hold +0.182 ns (fast)
 layout, variant A                        M = 32, slow and fast corners           every net routed, 0 DRC, setup         ``make pnr``
-                                                                                 +2.36 ns, hold +0.18 ns (fast)
+                                                                                 +2.745 ns, hold +0.161 ns (fast)
 routed netlist against RTL               both tops, M = 32                       equivalent                             ``make eqcheck``
 gate-level tests                         both tops, M = 32, from X               6 runs passed, control outputs known   ``make gls``
                                                                                  after reset
 ======================================== ======================================= ====================================== ========================
 
-The details are in the Deming-LDPC Synthesis Results, the Deming-LDPC
-Layout Results, the Deming-LDPC Coverage Results, the Deming-LDPC Error-Rate
-Study and ``formal/README.rst``.
+The BER study was not rerun for this release, because the decoder at
+Z = M is unchanged and no table is given for a smaller Z. The details are
+in the Deming-LDPC Synthesis Results, the Deming-LDPC Layout Results, the
+Deming-LDPC Coverage Results and ``formal/README.rst``.
 
 5 Known Issues
 ==============
@@ -212,8 +219,8 @@ Id   Issue                                          Why it stays
 ==== ============================================== ==========================================================
 K2   BER target missed at W = 6, I = 2, P = 16      a decoding margin of that setting, met at the reset set
 K6   shipped table has girth 6 at M = 8             the requirement is girth 8 at M = 256, which is met
-K7   small timing margins at M = 256, no layout     both tops meet by the estimate and the static figure
-     at that size
+K7   small timing margins at M = 256, no layout     both tops meet by the estimate and the static figure at
+     at that size                                   M = 256, and the layout at M = 32 meets with +2 ns
 K8   a far decoder in a long old frame drops the    the early start of frame is a counted cadence error, and
      encoder's first frames after its reset         the decoder takes the next one that finds it idle
 K9   first frame after an encoder reset coded with  a rule of use stated in the Codec Specification, 8.4
@@ -232,6 +239,9 @@ K22  one random loopback run decodes a weight-2     the code of that drawn set h
      codeword of a degenerate drawn code            RTL matches the model on every beat
 K23  BER target missed at J = 3                     a decoding margin of the (3,6) code with the offset and
                                                     D chosen for (4,8); J = 4 meets it
+K26  no table and no error rate for Z below M       the tables are for Z = M, and software brings its own
+K27  some checks of the circulant sizes rest on the a test limit; every beat is compared with the model
+     model, on assertions or on one Z per proof
 ==== ============================================== ==========================================================
 
 No listed issue corrupts data or hangs the block when the rules of use in
@@ -250,6 +260,8 @@ The following checks were not run for this release:
 - Gate-level runs with timing (SDF), of the routed netlist, of the
   loopback bench, and at M = 8 and 256. No gate-level run was chosen to
   decode frames at J = 3.
+- The BER study of this release. The figures are those of release 1.1,
+  whose decoder at Z = M is unchanged, and no Z below M was studied.
 - A proof of the encoder's parity values. The encoder proof covers beat
   order, the coded grid and that no offset-3 contribution enters a J = 3
   frame.
