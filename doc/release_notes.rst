@@ -198,7 +198,7 @@ layout, variant B                        M = 32, slow and fast corners          
 layout, variant A                        M = 32, slow and fast corners           every net routed, 0 DRC, setup         ``make pnr``
                                                                                  +2.745 ns, hold +0.161 ns (fast)
 routed netlist against RTL               both tops, M = 32                       equivalent                             ``make eqcheck``
-gate-level tests                         both tops, M = 32, from X               6 runs passed, control outputs known   ``make gls``
+gate-level tests                         both tops, M = 32, from X, every Z      7 runs passed, control outputs known   ``make gls``
                                                                                  after reset
 ======================================== ======================================= ====================================== ========================
 

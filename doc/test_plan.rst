@@ -533,6 +533,8 @@ t_regs           B       every register and access rule
 t1_smoke         A       the same, with the encoder busy on random frames
 t_codec_reset    A       resets with the encoder, its buffer and the decoder busy
 t_regs           A       every register and access rule on variant A
+t_z_back_to_back B       frames of every Z back to back, Z going up and down, at P = 16
+                         and P = 12
 ================ ======= ====================================================================
 
 6.2 Checks

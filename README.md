@@ -162,7 +162,7 @@ missed are listed in `doc/known_issues.rst` with their best figure.
 | layout at 96 MHz, variant B              | M = 32, slow and fast corners   | 294,711 cells, every net routed, 0 DRC, setup +2.18 ns, hold +0.18 ns | `make pnr` |
 | layout at 96 MHz, variant A              | M = 32, slow and fast corners   | 285,957 cells, every net routed, 0 DRC, setup +2.75 ns, hold +0.16 ns | `make pnr` |
 | routed netlist against RTL               | both tops, M = 32               | equivalent                               | `make eqcheck`  |
-| synthesized netlist from X               | both tops, M = 32, 6 runs       | every run passes against the model, control outputs known from the first cycle after reset | `make gls` |
+| synthesized netlist from X               | both tops, M = 32, 7 runs, one at every Z | every run passes against the model, control outputs known from the first cycle after reset | `make gls` |
 
 Synthesis, layout, coverage and formal details are on their own pages:
 `doc/synthesis.rst`, `doc/layout.rst`, `doc/coverage.rst` and
