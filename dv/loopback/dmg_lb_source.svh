@@ -76,6 +76,12 @@ class dmg_lb_source;
   bit [INFO_LANES-1:0]              next_data;
   bit                               next_last;
 
+  // A beat on the bus that TREADY has not taken, and aims given up for it
+  bit                               waiting;
+  bit [INFO_LANES-1:0]              waiting_data;
+  bit                               waiting_last;
+  int                               aims_dropped;
+
   function new(virtual dmg_info_if #(INFO_LANES) vif, virtual dmg_ctl_if ctl, dmg_lb_sets sets);
     this.vif  = vif;
     this.ctl  = ctl;
@@ -108,6 +114,11 @@ class dmg_lb_source;
   function void sample(longint cycle);
     bit valid = vif.tvalid === 1'b1;
 
+    // AXI4-Stream: a waiting beat stays valid and unchanged until taken
+    if (waiting && ctl.rst_n === 1'b1)
+      dmg_tb_log::check(valid && vif.tdata === waiting_data && vif.tlast === waiting_last,
+                        "information source changed or dropped a beat that TREADY had not taken");
+    waiting = 0;
     if (ctl.rst_n !== 1'b1) begin
       if (vif.tready !== 1'b0) dmg_tb_log::fail("s_info_tready is high in reset");
       if (!in_reset) on_reset();
@@ -134,6 +145,9 @@ class dmg_lb_source;
     end
 
     if (valid && vif.tready === 1'b1) accept(cycle);
+    else waiting = valid;
+    waiting_data = vif.tdata;
+    waiting_last = vif.tlast === 1'b1;
     plan(cycle);
   endfunction
 
@@ -272,10 +286,17 @@ class dmg_lb_source;
   endfunction
 
   // Holds the last beat of an aimed position so that it is valid in the
-  // cycle its cutoff plus aim_offset, once the frame's grid is known
+  // cycle its cutoff plus aim_offset, once the frame's grid is known. A beat
+  // already waiting for TREADY stays valid (AXI4-Stream), so a grid that
+  // becomes known while it waits ends the aim for that position.
   function bit aim(longint cycle);
     longint target;
     if (!aimed || !open || current.sof_cycle < 0 || position < 2 || beat != current.Q() - 1) return 0;
+    if (waiting) begin
+      aimed = 0;
+      aims_dropped++;
+      return 0;
+    end
     target = current.cutoff(position) + aim_offset;
     if (target <= cycle + 1) return 0;
     pause_left = int'(target - cycle - 2);

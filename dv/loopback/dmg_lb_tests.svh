@@ -149,13 +149,25 @@ endclass
 // Gaps between frames from none to longer than the far decoder's drain, so
 // that frames meet it idle, draining and busy. Frames may start only on the
 // encoder grid, and the far decoder must take every one.
+//
+// Through a noise case the set is held to Z = M, at which the case files are
+// written, and to W = W_MAX with I of 2 or more, the window of the BER study
+// at J = 3. A narrow window or a short circulant may decode no frame at
+// 2.5 dB, and then no decision is compared with the information sent.
 class dmg_lb_pauses extends dmg_lb_test;
   function new(dmg_lb_env env);
     super.new("lb_pauses", env);
   endfunction
 
+  function dmg_cfg noise_set();
+    dmg_cfg set;
+    do set = draw(40, 40, dmg_tb_test::plusarg("Q", 4));
+    while (set.W != W_MAX || set.I < 2);
+    return set;
+  endfunction
+
   task body();
-    dmg_cfg set    = draw();
+    dmg_cfg set    = env.line.noise == null ? draw() : noise_set();
     int     frames = dmg_tb_test::plusarg("FRAMES", 8);
 
     env.budget += dmg_lb_env::cost(set, frames, env.delay);
@@ -180,6 +192,14 @@ class dmg_lb_sync_set extends dmg_lb_test;
     super.new("lb_sync_set", env);
   endfunction
 
+  // Frames of a set beyond the first two that keep the coded output busy
+  // for a line delay, so that a frame is still being coded when the first
+  // frame of the set reaches the far line. A frame takes L slots or more.
+  static function int filler(dmg_cfg set, int delay);
+    int length = set.L * set.P;
+    return (delay + length - 1) / length;
+  endfunction
+
   task body();
     dmg_cfg      sets[$];
     dmg_lb_frame first_new;
@@ -195,7 +215,8 @@ class dmg_lb_sync_set extends dmg_lb_test;
     // +J_CHANGE=1 flips J at both changes
     if (dmg_tb_test::plusarg("J_CHANGE", 0) != 0)
       for (int k = 1; k < sets.size(); k++) other_j(sets[k], sets[k - 1]);
-    foreach (sets[k]) env.budget += dmg_lb_env::cost(sets[k], per_set + 1, env.delay) + env.delay;
+    foreach (sets[k])
+      env.budget += dmg_lb_env::cost(sets[k], per_set + 1 + filler(sets[k], env.delay), env.delay) + env.delay;
 
     env.reset_both();
     env.far_sync_set(1);
@@ -204,7 +225,7 @@ class dmg_lb_sync_set extends dmg_lb_test;
     wait_new_set_frame(0, first_new, last_old);
     for (int k = 1; k < sets.size(); k++) begin
       from = env.source.all.size();
-      env.send(per_set, 2 * sets[k - 1].P);
+      env.send(per_set + filler(sets[k - 1], env.delay), 2 * sets[k - 1].P);
 
       // The far decoder holds one pending set, so the previous one must be taken first
       while (first_new.far_sof < 0 || now() <= first_new.far_sof) @(env.tx_ctl.drv_cb);
@@ -690,9 +711,10 @@ class dmg_lb_cutoff extends dmg_lb_test;
     env.send(frames, 2 * set.P);
     env.wait_quiet();
 
-    dmg_tb_log::note($sformatf("%0d positions held for their cutoff, %0d last beats one cycle before, %0d at and %0d one cycle after it",
-                               env.source.aims, env.source.near_cutoff[0], env.source.near_cutoff[1],
-                               env.source.near_cutoff[2]));
+    dmg_tb_log::note($sformatf({"%0d positions held for their cutoff (%0d more given up, their beat already ",
+                                "waiting), %0d last beats one cycle before, %0d at and %0d one cycle after it"},
+                               env.source.aims - env.source.aims_dropped, env.source.aims_dropped,
+                               env.source.near_cutoff[0], env.source.near_cutoff[1], env.source.near_cutoff[2]));
     dmg_tb_log::check(env.source.near_cutoff[1] > 0 && env.source.near_cutoff[2] > 0,
                       "stimulus: no beat was accepted at its cutoff or one cycle after it");
     env.check_encoder_counts();
