@@ -179,9 +179,13 @@ every feature and no known data corruption or hang.
        checked by the latency checker and the model. ``t_j_first_blocks``
        and ``t_j_llr`` compare data with the model only, besides
        CNT_UNSAT reading 0 on clean codewords. The loopback runs at
-       constant magnitude check only UNSAT = 0, and the UNSAT flags of a
-       noisy (3,6) frame are checked against the bench's own syndrome in
-       one run (``lb_pauses`` seed 73, far variant B). The exit unit's
+       constant magnitude check only UNSAT = 0. The UNSAT flags of a noisy
+       (3,6) frame were checked against the bench's own syndrome in one
+       run (``lb_pauses`` seed 73, far variant B). Since noise runs of
+       ``lb_pauses`` are held to Z = M and W = 8, which decode at that
+       noise, that run decodes every frame in the simulator, and no line
+       checks a set UNSAT flag against the bench's syndrome there, while
+       the model checks every flag. The exit unit's
        ``a_query_present`` cannot see J, and the code table's assertion of
        the same name checks the rule. Mutant rows 1, 50 and 54 are killed
        by design assertions while the bench's own checks pass. Row 54 lies
