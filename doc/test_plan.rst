@@ -53,7 +53,7 @@ busy with random frames unless it drives the information input itself, so
 t1_smoke and t_regs exercise the encoder too.
 
 Unit testbenches with their own behavioural references cover the hardest
-units: the row processor with its check units, the cyclic shifter, the
+units: the row processor with its check units, the QSN shifter, the
 delta write-back with the LLR store, the message store, the exit unit, the
 register file and the control path.
 
