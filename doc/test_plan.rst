@@ -191,6 +191,11 @@ t_z_reset        reset in mid-traffic at Z below M, an APB access and a start of
 t_z_codec_change encoder frames of every Z back to back, APPLY_ENC inside the frame    11.2, 11.4
 t_z_codec_tlast  late information beats and TLAST errors under the cutoff of slot      11.2, 11.6,
                  s at cycle P−2 of slot s−2, at each Z                                 11.7
+t_z_codec_stall  the information input held still for several slots inside a running   11.2, 11.6
+                 frame at every Z, at least 2Q late beats counted
+t_z_long_period  Q = 2 at P = 17 with exact latency, then every Z back to back at a    2, 5.1
+                 random P from 24 to 80
+t_z_top_period   every Z at P = 255                                                    2, 5.1
 ================ ===================================================================== ==================
 
 3 Cover Points
