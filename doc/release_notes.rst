@@ -233,15 +233,15 @@ K18  two loopback checks depend on random draws     a test limit; every beat is 
 K19  variant A far decoder's UNSAT checked by the   a test limit
      model only
 K20  ``$past`` in generate loops under Verilator    no assertion of the release uses the pattern
-K21  two timing rearrangements checked by          every simulation checks them, and every output is
+K21  two timing rearrangements checked by           every simulation checks them, and every output is
      assertions, not proved                         compared with the model
 K22  one random loopback run decodes a weight-2     the code of that drawn set has weight-2 codewords; the
      codeword of a degenerate drawn code            RTL matches the model on every beat
 K23  BER target missed at J = 3                     a decoding margin of the (3,6) code with the offset and
                                                     D chosen for (4,8); J = 4 meets it
 K26  no table and no error rate for Z below M       the tables are for Z = M, and software brings its own
-K27  some checks of the circulant sizes rest on the a test limit; every beat is compared with the model
-     model, on assertions or on one Z per proof
+K27  some checks of the circulant sizes rest on     a test limit; every beat is compared with the model
+     the model, on assertions or on one Z per proof
 ==== ============================================== ==========================================================
 
 No listed issue corrupts data or hangs the block when the rules of use in

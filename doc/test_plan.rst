@@ -186,7 +186,7 @@ t_z_codes        Z_RANGE, SHIFT_RANGE with an entry in use at Z and an unused en
                  first failed rule of sets that fail several, on both sides
 t_z_cadence      a beat at cycle 4Q, a tail beat at cycle 2Q−1, TLAST misplaced or     9.1
                  missing, missing beats, at Z below M
-t_z_reset        reset in mid-traffic at Z below M, an APB access and a start of      10,
+t_z_reset        reset in mid-traffic at Z below M, an APB access and a start of       10,
                  frame in the first cycle after it                                     Interface 5
 t_z_codec_change encoder frames of every Z back to back, APPLY_ENC inside the frame    11.2, 11.4
 t_z_codec_tlast  late information beats and TLAST errors under the cutoff of slot      11.2, 11.6,
@@ -475,7 +475,7 @@ lb_j_change     J = 4, 3 and 4 on one grid, then J = 3 with another W or P,     
                 the old set's last position, and no frame may be dropped.
                 Both far variants, and once each at M = 256 and M = 8.
 lb_pauses       ``+J=3`` at L = 16, at L = 512 with far variant A, and through   Specification 3, 4, 7.2,
-                the 2.5 dB case, so that set UNSAT flags are also checked       11.3
+                the 2.5 dB case, so that set UNSAT flags are also checked        11.3
                 against the syndrome at J = 3
 lb_info_errors  ``+J=3`` at L = 16 with both far variants and at L = 512, with   Specification 11.6, 11.7
                 early and missing TLAST around beat 3 of position L−J
