@@ -120,13 +120,11 @@ that guard and an entry that matches no point fails the report.
 3 Results at M = 32
 ===================
 
-The figures below were measured by ``make coverage`` with four jobs on the
-sources of branch z at commit ``25f28cd``, which adds the directed tests
-``t_z_long_period`` and ``t_z_top_period`` of section 4 to release 1.2.
-The line and the branch figures are 100 % after the exclusions, every file
-with logic has points, and every bin that is not excluded is hit. Four of
-the 108 runs failed (section 4), so the target is not met. A dash stands
-for a file without points of that type.
+The figures below were measured by ``make coverage`` in ``.ci/run`` on a
+clean clone of the sources of release 1.2, with eight jobs. The line and
+the branch figures are 100 % after the exclusions, every file with logic
+has points, every bin that is not excluded is hit, and every one of the
+109 runs passed. A dash stands for a file without points of that type.
 
 ============================= ================= ================= ========
 File                          Line              Branch            Excluded
@@ -139,7 +137,7 @@ File                          Line              Branch            Excluded
 ``dmg_enc_input.sv``          33/33, 100.0 %    62/62, 100.0 %    0
 ``dmg_encoder.sv``            36/36, 100.0 %    64/64, 100.0 %    5
 ``dmg_exit.sv``               11/11, 100.0 %    20/20, 100.0 %    13
-``dmg_exit_syndrome.sv``      51/51, 100.0 %    38/38, 100.0 %    0
+``dmg_exit_syndrome.sv``      49/49, 100.0 %    38/38, 100.0 %    0
 ``dmg_llr_store.sv``          9/9, 100.0 %      4/4, 100.0 %      15
 ``dmg_msg_store.sv``          3/3, 100.0 %      6/6, 100.0 %      4
 ``dmg_pkg.sv``                0/0, −            0/0, −            0
@@ -153,8 +151,8 @@ File                          Line              Branch            Excluded
 ``dmg_sequencer.sv``          25/25, 100.0 %    26/26, 100.0 %    33
 ``dmg_shipped_table.svh``     0/0, −            0/0, −            0
 ``dmg_slotter.sv``            47/47, 100.0 %    56/56, 100.0 %    11
-**total**                     362/362, 100.0 %  402/402, 100.0 %  182
-total without exclusions      448/448, 100.0 %  492/498, 98.8 %
+**total**                     360/360, 100.0 %  402/402, 100.0 %  182
+total without exclusions      446/446, 100.0 %  491/498, 98.6 %
 ============================= ================= ================= ========
 
 The encoder's files (``dmg_enc_input.sv`` and ``dmg_encoder.sv``) count
@@ -204,7 +202,7 @@ target even when the figures are met. The unit benches are control, delta
 write-back, encoder, events, exit, message store, QSN shifter, register
 file and row processor. Verilator draws other random values than the
 simulator, so a run can fail here and pass in ``make test`` or the other
-way round. In this measurement the twelve builds and 108 runs took 1311 s, and
+way round. In this measurement the twelve builds and 109 runs took 507 s, and
 the loopback testbench is the longest build.
 
 ======================== ==== ================================== ========
@@ -241,7 +239,7 @@ Run                      Seed Testbench                          Result
 ``lb_pauses``            36   loopback                           passed
 ``lb_pauses``            44   loopback, far A                    passed
 ``lb_sync_set``          33   loopback                           passed
-``lb_sync_set``          34   loopback                           failed
+``lb_sync_set``          34   loopback                           passed
 ``lb_sync_set``          48   loopback, far A                    passed
 ``lb_tx_reset``          35   loopback                           passed
 ``lb_tx_reset``          49   loopback, far A                    passed
@@ -263,14 +261,14 @@ Run                      Seed Testbench                          Result
 ``lb_sync_set``          70   loopback, J change, far A          passed
 ``lb_tx_reset``          71   loopback, J = 3                    passed
 ``lb_tx_reset``          72   loopback, J = 3, far A             passed
-``lb_pauses``            73   loopback, J = 3                    failed
+``lb_pauses``            73   loopback, J = 3                    passed
 ``lb_z_sweep``           80   loopback                           passed
 ``lb_z_sweep``           81   loopback, far A                    passed
 ``lb_z_sweep``           83   loopback, J = 3                    passed
 ``lb_z_back_to_back``    84   loopback                           passed
 ``lb_z_back_to_back``    85   loopback, far A                    passed
 ``lb_cutoff``            87   loopback                           passed
-``lb_cutoff``            88   loopback, far A, Q = 1             failed
+``lb_cutoff``            88   loopback, far A, Q = 1             passed
 ``lb_pauses``            89   loopback, Q = 1                    passed
 ``lb_pauses``            90   loopback, Q = 3, far A             passed
 ``lb_info_errors``       91   loopback, Q = 2                    passed
@@ -308,39 +306,20 @@ Run                      Seed Testbench                          Result
 ``t_z_codec_change``     98   variant A                          passed
 ``t_z_codec_tlast``      100  variant A                          passed
 ``t_z_long_period``      109  variant B                          passed
-``t_z_top_period``       110  variant B                          failed
+``t_z_top_period``       110  variant B                          passed
 9 unit benches           1    their own                          passed
 ======================== ==== ================================== ========
 
-Four runs failed, so ``make coverage`` fails on this branch although the
-figures are met. Each failure is listed below with the message of its log.
-
-=================== ==== ==========================================================
-Run                 Seed Failure
-=================== ==== ==========================================================
-``t_z_top_period``  110  ``a_capture_freed`` of ``dmg_exit_syndrome.sv`` fires in
-                         the first frame at Q = 2 and P = 255, after both frames
-                         at Q = 1 passed
-``lb_sync_set``     34   the watchdog spends its cycle budget in a set of P = 9
-                         and Z = 8 at a line delay of 1500 cycles
-``lb_pauses``       73   no far frame was compared bit for bit with the
-                         information sent
-``lb_cutoff``       88   ``a_info_valid_held`` of ``dmg_enc_input.sv`` fires, so
-                         the information source dropped TVALID before TREADY
-=================== ==== ==========================================================
-
-The assertion ``a_capture_freed`` expects a capture buffer to be freed
-within P_MAX (255) cycles. Read from the RTL, the buffer of a position is
-captured at cycle 4 of a slot and freed with the last of its 4Q beat
-cycles in the next slot, P + 4Q − 7 cycles later, which exceeds 255 at
-P = 255 for Q = 2 to 4, at P ≥ 251 for Q = 3 and at P ≥ 247 for Q = 4.
-The bound of the assertion looks too short for the longest slots. The run
-stops at the assertion, so the output of that frame is not checked.
-The RTL was not changed here.
-
-The three loopback runs pass in ``make test`` on the same seeds, and
-fail here on Verilator's random draws, which reach sets that the
-simulator's draws do not.
+Four runs had failed in an earlier measurement on intermediate sources,
+and each was mended before this one. ``t_z_top_period`` fired the exit
+unit's check that a capture buffer is freed within P_MAX cycles, which is
+too short for a slot of 255 cycles and 4Q beats, and the check now allows
+P_MAX + 16 cycles. ``lb_sync_set`` seed 34 ran out of frames before its new
+set reached the far line at a line delay of 1500 cycles, ``lb_pauses``
+seed 73 drew a window too narrow to decode its noise case, and the
+information source of ``lb_cutoff`` seed 88 dropped TVALID before TREADY.
+Those three were faults of the loopback bench, and the simulator's draws
+had not reached them.
 
 The M = 256 and M = 8 lines of ``dv/tests.list`` run in ``make test`` but
 are not measured here. The loopback runs sample no covergroup, so the bins
