@@ -181,7 +181,7 @@ BER gap to flooding sum-product at 1e-4  reset set, L = 64, J = 3, recommended  
 BER gap to flooding sum-product at 1e-4  W = 6, I = 2, P = 16, L = 64, J = 4     0.75 dB, missed (known issue K2),      ``make ber``
                                                                                  release 1.1 figure
 girth of the recommended (3,6) table     M = 256, J = 3                          10                                     ``dmg_girth.py --shipped``
-line and branch coverage                 M = 32, both tops and unit benches      100 % and 100 % after exclusions       ``make coverage``
+line and branch coverage                 M = 32, 100 top-level and 9 unit runs   100 % and 100 % after exclusions       ``make coverage``
 cover point bins                         same runs                               199 of 199 reachable bins              ``make coverage``
 exit order, write-back, copy of W        M = 8, J = 3, 4 and changing, Z = 2 to  proved (complete k-induction)          ``make formal``
                                          8, P = 8

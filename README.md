@@ -152,7 +152,7 @@ missed are listed in `doc/known_issues.rst` with their best figure.
 | BER gap to flooding sum-product at 1e-4  | W = 6, I = 2, P = 16, D = 5, L = 64, J = 4 | 0.75 dB, a miss of that setting (required 0.5 dB), release 1.1 figure | `make ber` |
 | shipped T = 3 table girth                | M = 256, J = 4                  | 8                                        | `dmg_girth.py --shipped` |
 | recommended (3,6) table girth            | M = 256, J = 3                  | 10                                       | `dmg_girth.py --shipped` |
-| line and branch coverage of `rtl/`       | M = 32, both tops and the unit benches | 100 % and 100 % after exclusions (98.8 % of branches without) | `make coverage` |
+| line and branch coverage of `rtl/`       | M = 32, 100 top-level and 9 unit runs, both tops | 100 % and 100 % after exclusions (98.6 % of branches without) | `make coverage` |
 | cover point bins of the test plan        | M = 32, same runs               | 199 of 199 reachable bins hit, 3 bins that the beat rule refuses excluded | `make coverage` |
 | exit order, exactly-once write-back, copy of W | M = 8, sets at J = 3, 4 and J changing, Z = 2 to 8, P = 8 | proved (complete k-induction) | `make formal`   |
 | encoder beat order and coded grid        | M = 8, J = 3, 4 and J changing, Z below M and Z changing | proved (complete k-induction) | `make formal`   |
