@@ -106,28 +106,29 @@ completes in the cycle in which PSEL, PENABLE and PREADY are high.
 
 The registers are listed below. Unlisted bits read as 0.
 
-======= =============== ====== ===========================================================
+======= =============== ====== ==========================================================================
 Offset  Name            Access Fields
-======= =============== ====== ===========================================================
+======= =============== ====== ==========================================================================
 0x000   ID              RO     0x444D4701
-0x004   PARAM           RO     bits 15:0 M, 19:16 D, 23:20 W_MAX, 24 variant (1 = A)
+0x004   PARAM           RO     bits 15:0 M, 19:16 D, 23:20 W_MAX mod 16, 24 variant (1 = A)
 0x008   CTRL            RW     bit 0 DEC_EN (1), bit 1 ENC_EN (1), bit 2 SYNC_SET (0)
 0x00C   COMMAND         WO     bit 0 APPLY_DEC, bit 1 APPLY_ENC, reads as 0
 0x010   STATUS          RO     see 3.3
 0x014   IRQ_STATUS      W1C    see 3.4
 0x018   IRQ_ENABLE      RW     same bits as IRQ_STATUS, reset 0
-0x01C   VERSION         RO     bits 7:0 minor, 15:8 major, reads 0x00000102 (1.2)
-0x020   CFG_W           RW     bits 3:0, reset 8
+0x01C   VERSION         RO     bits 7:0 minor, 15:8 major, reads 0x00000103 (1.3)
+0x020   CFG_W           RW     bits 4:0, reset 8
 0x024   CFG_I           RW     bits 3:0, reset 2
 0x028   CFG_P           RW     bits 7:0, reset 16
 0x02C   CFG_L           RW     bits 9:0, reset 64
 0x030   CFG_T           RW     bits 2:0, reset 3
 0x034   CFG_J           RW     bits 2:0, reset 4
 0x038   CFG_Z           RW     bits log2(M):0, reset M
-0x040   DEC_ACTIVE      RO     applied decoder set: 3:0 W, 7:4 I, 10:8 T, 14:12 J, 23:16 P
+0x040   DEC_ACTIVE      RO     applied decoder set: 3:0 W[3:0], 7:4 I, 10:8 T, 11 W[4], 14:12 J, 23:16 P
 0x044   DEC_ACTIVE_L    RO     applied decoder set: 9:0 L, 16+log2(M):16 Z
 0x048   ENC_ACTIVE      RO     set of the newest encoder frame, as DEC_ACTIVE (variant A)
 0x04C   ENC_ACTIVE_L    RO     set of the newest encoder frame, as DEC_ACTIVE_L (variant A)
+0x050   CAPABILITY      RO     bits 3:0 R, 12:8 W_MAX, 31:16 M
 0x080   CNT_POSITIONS   RC     positions emitted by the decoder
 0x084   CNT_CORRECTED   RC     corrected bits, summed over positions
 0x088   CNT_UNSAT       RC     unsatisfied checks, summed over exiting row blocks
@@ -137,10 +138,17 @@ Offset  Name            Access Fields
 0x098   CNT_ENC_LATE    RC     information beats encoded as zero (variant A)
 0x09C   CNT_ENC_LAST    RC     information TLAST errors (variant A)
 0x100   TABLE[n]        RW     32 entries at 0x100 + 4n, n = 8e + 2j + c, bits log2(M)−1:0
-======= =============== ====== ===========================================================
+======= =============== ====== ==========================================================================
 
 VERSION gives the release of the block, major and minor, and reads the same
-in both variants. This release is 1.2.
+in both variants. This release is 1.3.
+
+CAPABILITY gives the build: the number of row processors R (1 or 2), the
+largest window W_MAX = 8·R and the circulant size M. Software and
+testbenches size their sets from it. PARAM keeps its release 1.0 layout,
+so its 4-bit W_MAX field reads 0 in an R = 2 build. W is five bits wide in
+every build. DEC_ACTIVE and ENC_ACTIVE keep W[3:0] in bits 3:0 and carry
+W[4] in bit 11, so they read as in release 1.2 for every W below 16.
 
 TABLE holds the shadow shift table S[e][j][c] and resets to the shipped
 table. The CFG registers and TABLE are the shadow set, and software changes
@@ -348,3 +356,4 @@ after the release, whose setup phase fell in reset, has no effect and
 returns PRDATA 0 and PSLVERR 0. After reset every register holds its reset
 value, no set is pending, STATUS codes read 15 (NONE) and the decoder is
 idle.
+

@@ -25,17 +25,21 @@ document (Deming-LDPC Interface, sections 2 and 3).
 ============
 
 The design-time parameters below are fixed in ``dmg_pkg``. M is chosen at
-build time (256 shipped, 32 for layout, 8 for proofs). Every bus width
-scales with M. Beat counts scale with the circulant size Z of the frame and
-not with M.
+build time (256 shipped, 32 for layout, 8 for proofs), and so is the number
+of row processors R (2 shipped in both tops, 1 for a smaller build). Every
+bus width scales with M. Beat counts scale with the circulant size Z of the
+frame and not with M. Software reads R, W_MAX and M from the CAPABILITY
+register (Deming-LDPC Interface, section 3.2).
 
 ======== ============================================== =========
 Name     Meaning                                        Value
 ======== ============================================== =========
 M        circulant size, lanes per column               256
+R        row processors                                 2
 LANES    LLRs or bits per line beat, M/8                32
-W_MAX    largest window                                 8
-NB       position banks, W_MAX + 4                      12
+W_MAX    largest window, 8·R                            16
+NB       position banks, W_MAX + 4                      20
+CONTEXTS decoder frame contexts, R + 1                  3
 I_MAX    largest iteration count                        8
 T_MAX    largest period                                 4
 D        issue read to visible write-back, in cycles    5
@@ -56,7 +60,7 @@ working decoder without software.
 ============ ============ ==================================
 Field        Range        Reset value
 ============ ============ ==================================
-W            4 to 8       8
+W            4 to W_MAX   8
 I            1 to 8       2
 P            8 to 255     16
 L            16 to 512    64
@@ -73,9 +77,10 @@ M = 8). Q is used below as the number of quarters, Q = 4Z/M. Only the
 entries in use (e < T and j < J) must be below Z. With J = 4 and Z = M every
 rule below is that of release 1.0, except the encoder cutoff (section 11.2).
 
-A set fits when all of the following hold, with S = max(W, D):
+A pass of W row blocks takes N = ⌈W/R⌉ issue steps, and passes are S =
+max(N, D) cycles apart. A set fits when all of the following hold:
 
-- (I−1)·S + W ≤ P, so every issue of a slot starts inside the slot.
+- (I−1)·S + N ≤ P, so every issue of a slot starts inside the slot.
 - (I−1)·S + D ≤ P − 1, so the last issue of a row block in one slot and its
   first issue in the next are at least D cycles apart.
 - 4Q ≤ P, so the line beats of a position fit in its slot.
@@ -204,14 +209,18 @@ numbers in this section are slot cycles.
 
 In slot g the decoder works on the window of row blocks g−W to g−1. Window
 index k (0 to W−1) holds row block g−W+k. The target of slot g is position
-g−W. The events of slot g are listed below.
+g−W. Pass i of a slot has N = ⌈W/R⌉ issue steps m = 0 to N−1, and step m
+issues window index R·m + p on row processor p, for every p below R with
+R·m + p below W. With R = 2 the two row blocks of a step are a pair, and an
+odd W leaves processor 1 idle in the last step of every pass. The events of
+slot g are listed below.
 
 =============================================================== =============================
 Event                                                           Cycle of slot g
 =============================================================== =============================
 beat n of position g arrives                                    n, for n = 0 to 4Q−1
 position g−1 is committed to bank (g−1) mod NB                  C−1
-pass i issues window index k                                    A + i·S + k, S = max(W, D)
+pass i issues step m (window indices R·m to R·m+R−1)            A + i·S + m, S = max(N, D)
 exit capture of target g−W−1                                    X
 first output beat of position g−W−2                             0, or 2Q for a tail position
 =============================================================== =============================
@@ -227,8 +236,8 @@ at P = 16, the cycle of release 1.0. Every beat of position g is due by
 cycle 4Q−1 ≤ P−1 of slot g, so the commit takes the whole position for every
 P. The slotter stages positions in two buffers used in turn, so position g+1
 fills the other buffer and the buffer of g is filled again from slot g+2.
-Row block g is first read at cycle A+W−1 of slot g+1, after the commit,
-because C−1 < A. Bank g mod NB last held position g−NB, whose last
+Row block g is first read at cycle A+⌊(W−1)/R⌋ of slot g+1, after the
+commit, because C−1 < A. Bank g mod NB last held position g−NB, whose last
 write-back comes from row block g−NB+3 at index 0 of slot g−NB+W+3 and is
 visible before cycle A of the next slot by the second fit rule, which is
 slot g or earlier because NB ≥ W+4. No issue reads a bank before the commit
@@ -242,9 +251,9 @@ issue moves. A row block exists when its newest position belongs to an
 accepted frame. Pass i issues a row block only when i is below the I of the
 row block's own frame.
 
-The first issue of row block g is pass 0 at index W−1 of slot g+1, and it
-reads an all-zero message state (a first visit). Every row block is issued
-W·I times in all.
+The first issue of row block g is pass 0 at index W−1 of slot g+1 (on
+processor (W−1) mod R), and it reads an all-zero message state (a first
+visit). Every row block is issued W·I times in all.
 
 5.3 Latency
 -----------
@@ -256,8 +265,12 @@ cycle 0 (or 2Q) of slot t+W+2, whatever the noise, whether beats were
 missing, and through reconfiguration. Q is that of the position's frame.
 
 The target t = g−W is final after the last write-back of slot g and before
-the first write-back of slot g+1 to it. Cycle X lies between the two for
-every fitting set. The exit unit double-buffers its capture, because the
+the first write-back of slot g+1 to it. The last write-back of slot g to t
+comes from row block t+3 at index 3 in the last pass and is visible at cycle
+A+(I−1)·S+⌊3/R⌋+D of slot g, which is at most cycle A+⌊3/R⌋−1 ≤ X of slot
+g+1 by the second fit rule. The first write-back of slot g+1 to t is
+visible at cycle A+D > X. So cycle X lies between the two for every fitting
+set and both R. The exit unit double-buffers its capture, because the
 capture of t+1 comes while t is still being sent.
 
 5.4 Idle and frame starts
@@ -336,24 +349,40 @@ idx is internal. A message of magnitude 0 is the value 0 whatever its sign.
 6.4 Ordering
 ------------
 
-Write-backs land in issue order, one row block per cycle, so each bank takes
-at most one write per cycle and no update is lost. A read within D cycles of
-an update sees the old value. The fit rules keep two issues of the same row
-block at least D cycles apart, so a row block never reads its own message
-state before its previous update is written.
+Write-backs land in issue order, one issue step per cycle, so no update is
+lost. A read within D cycles of an update sees the old value. The fit rules
+keep two issues of the same row block at least D cycles apart, so a row
+block never reads its own message state before its previous update is
+written.
+
+The two row blocks of a pair (R = 2) are issued in the same cycle, so both
+read the stores as they stand at that cycle and neither sees the other.
+Their write-backs land together, D cycles after the issue. A posterior that
+both row blocks update (a bit of positions t−2 to t, where t is the newest
+position of processor 0's row block) becomes
+
+    sat(sat(λ + δ0) + δ1),
+
+with λ the value stored when the pair lands, δ0 the delta of processor 0
+(the older row block) and δ1 that of processor 1, each addition saturating
+to ±127. A posterior that one row block alone updates becomes sat(λ + δ) as
+with one processor. Each bank is written at most once per cycle, and a
+pair's read-modify-write touches up to five banks (positions t−3 to t+1).
 
 6.5 Storage
 -----------
 
 The window LLR store holds NB banks of 2M posteriors, with position g in
 bank g mod NB. NB is a multiple of 4, so the four positions of a row block
-fall in four different bank groups (bank mod 4). The check-message store
-holds W_MAX entries used in turn, one for each row block in the window, so a
-row block keeps its entry while it is in the window. Both stores are
-built from flops, with a register and write enable for every bank or entry
-and explicit read multiplexers, because every issue reads four whole banks
-while the write-back rewrites four others in the same cycle. No SRAM macro
-is used.
+fall in four different bank groups (bank mod 4). The store has one issue
+read port and one write-back port of four groups for each row processor.
+The check-message store holds W_MAX entries used in turn, one for each row
+block in the window, so a row block keeps its entry while it is in the
+window. It takes R reads and R writes per cycle, always to different
+entries. Both stores are built from flops, with a register and write enable
+for every bank or entry and explicit read multiplexers, because every issue
+step reads up to five whole banks while the write-back rewrites up to five
+others in the same cycle. No SRAM macro is used.
 
 7 Exit and Output
 =================
@@ -395,8 +424,12 @@ Q all-zero beats in variant A, starting at cycle 2Q.
 8.1 Frame contexts
 ------------------
 
-A frame context holds the table, T, J, Z, L and I. The decoder keeps two, because
-the window can hold the end of one frame and the start of the next. Every
+A frame context holds the table, T, J, Z, L and I. The decoder keeps R+1
+contexts and loads them in turn, one at each accepted start of frame. Two
+serve a one-processor build, because the window can hold the end of one
+frame and the start of the next. With R = 2 a frame of L = 16 at W = 16 lies
+wholly inside the span from a position's arrival to its output, so three
+frames can be in flight and three contexts are kept. Every
 position and issue carries its context tag. A row block never mixes frames,
 because edges into the previous frame are absent. Frames of either J and of any Z run
 back to back, and the window then holds row blocks of both. W and P are the same for
@@ -485,12 +518,12 @@ IRQ_STATUS.REFUSED and changes nothing else.
 Code  Name        Rule that failed
 ===== =========== =================================================
 0     OK          none, the set is accepted
-1     W_RANGE     4 ≤ W ≤ 8
+1     W_RANGE     4 ≤ W ≤ W_MAX
 2     I_RANGE     1 ≤ I ≤ 8
 3     P_RANGE     8 ≤ P ≤ 255
 4     L_RANGE     16 ≤ L ≤ 512
 5     T_RANGE     1 ≤ T ≤ 4
-6     FIT_SLOT    (I−1)·S + W ≤ P
+6     FIT_SLOT    (I−1)·S + N ≤ P, N = ⌈W/R⌉
 7     FIT_WB      (I−1)·S + D ≤ P − 1
 8     J_RANGE     J = 3 or J = 4
 9     Z_RANGE     Z = Q·M/4 with Q = 1 to 4
@@ -592,17 +625,21 @@ Slot s starts a frame when all of the following hold at its cutoff:
   position L−1 was sent in slot s−1 or earlier;
 - every beat of position 0 of the next frame is present (stored, or zero
   filled by an early TLAST);
-- s ≥ L_R + W_MAX + 3, where L_R = 64 is the L of the reset set, so after
-  reset the encoder leaves at least that many empty slots. A far decoder
+- s ≥ L_R + G, where L_R = 64 is the L of the reset set and G = 19, so
+  after reset the encoder leaves at least that many empty slots. A far decoder
   that was in the middle of a frame of at most L_R positions at P = 16 is
   idle when the first frame arrives. A far decoder that runs longer frames or
   a longer P can still be inside its old frame, and then drops the first
   frames as cadence errors until it is idle;
 - when the frame's set differs in W or P from the set of the previous frame
-  (the reset set after reset), s ≥ g + W_MAX + 4, where g is the slot of the
-  previous frame's last position (−1 after reset), so W_MAX + 3 empty slots
-  at the old P come first and a far decoder that takes the same set is idle
+  (the reset set after reset), s ≥ g + G + 1, where g is the slot of the
+  previous frame's last position (−1 after reset), so G = 19 empty slots at
+  the old P come first and a far decoder that takes the same set is idle
   when the frame arrives.
+
+G = 19 is W_MAX + 3 of a two-processor decoder (2·8 + 3), and it is the same
+in every build, because the far decoder can be an R = 2 build running
+W = 16 while the encoder is an R = 1 build.
 
 Position p of a frame started in slot s is sent in slot s+p, and the frame
 ends with position L−1 in slot s+L−1. Frames may run back to back.

@@ -6,12 +6,17 @@
 `define DMG_M 256
 `endif
 
+`ifndef DMG_R
+`define DMG_R 2
+`endif
+
 package dmg_pkg;
 
   // ---------------------------------------------------------------------------
   // Design-time parameters
   // ---------------------------------------------------------------------------
   localparam int unsigned M          = `DMG_M;        // circulant size
+  localparam int unsigned R          = `DMG_R;        // row processors, 1 or 2
   localparam int unsigned SHIFT_W    = $clog2(M);
   localparam int unsigned LANES      = M / 8;         // LLRs per line beat
   localparam int unsigned BEATS      = 16;            // line, soft and coded beats per position at Z = M
@@ -26,7 +31,7 @@ package dmg_pkg;
   localparam int unsigned EDGE_W     = $clog2(EDGES);
   localparam int unsigned GROUPS     = 4;             // bank groups, bank mod 4
   localparam int unsigned W_MIN      = 4;
-  localparam int unsigned W_MAX      = 8;
+  localparam int unsigned W_MAX      = 8 * R;
   localparam int unsigned NB         = W_MAX + 4;     // position banks
   localparam int unsigned GROUP_BANKS = NB / GROUPS;  // banks per group
   localparam int unsigned BANK_W     = $clog2(NB);
@@ -41,7 +46,8 @@ package dmg_pkg;
   localparam int unsigned L_MAX      = 512;
   localparam int unsigned J_MIN      = 3;             // (3,6) protograph
   localparam int unsigned J_MAX      = DL;            // (4,8) protograph
-  localparam int unsigned CONTEXTS   = 2;             // decoder frame contexts
+  localparam int unsigned CONTEXTS   = R + 1;         // decoder frame contexts
+  localparam int unsigned CTX_W      = $clog2(CONTEXTS);
 
   // Slot timing, in slot cycles of the line port
   localparam int unsigned D          = 5;             // read to visible write-back
@@ -62,7 +68,7 @@ package dmg_pkg;
   localparam int unsigned BETA       = 1;             // min-sum offset
 
   // Field widths
-  localparam int unsigned W_W        = 4;
+  localparam int unsigned W_W        = 5;             // W up to 16 in every build
   localparam int unsigned I_W        = 4;
   localparam int unsigned P_W        = 8;
   localparam int unsigned L_W        = 10;
@@ -98,6 +104,9 @@ package dmg_pkg;
   // Configuration
   // ---------------------------------------------------------------------------
   typedef logic [SHIFT_W-1:0] shift_t;
+
+  // Frame context index, 0 to CONTEXTS - 1, used in turn
+  typedef logic [CTX_W-1:0] ctx_id_t;
 
   // Amounts of a QSN rotation of M lanes, as dmg_qsn_shifter makes them, for
   // users that register them ahead of the shift networks
@@ -181,7 +190,7 @@ package dmg_pkg;
   typedef struct packed {
     logic               strobe;
     logic               valid;    // slot held a position of a frame
-    logic               ctx;
+    ctx_id_t            ctx;
     logic [POS_W-1:0]   pos;      // frame-relative index
     logic [PHASE_W-1:0] phase;    // pos mod T
     logic               first;    // pos == 0
@@ -194,9 +203,9 @@ package dmg_pkg;
 
   // Frame start, presented for one clock when a start of frame is accepted
   typedef struct packed {
-    logic strobe;
-    logic ctx;
-    logic take;                   // the pending set becomes the applied set
+    logic    strobe;
+    ctx_id_t ctx;
+    logic    take;                // the pending set becomes the applied set
   } frame_start_t;
 
   // ---------------------------------------------------------------------------
@@ -232,7 +241,7 @@ package dmg_pkg;
   typedef struct packed {
     logic               valid;    // not a bubble
     logic               first;    // first visit, zero message state
-    logic               ctx;
+    ctx_id_t            ctx;
     logic [POS_W-1:0]   pos;      // frame-relative index of the row block
     logic [PHASE_W-1:0] phase;    // pos mod T
     logic [BANK_W-1:0]  bank;     // bank of the newest position
@@ -305,7 +314,7 @@ package dmg_pkg;
   // ---------------------------------------------------------------------------
   typedef struct packed {
     logic               valid;
-    logic               ctx;
+    ctx_id_t            ctx;
     logic [POS_W-1:0]   pos;
     logic [PHASE_W-1:0] phase;
     logic               first;
@@ -376,8 +385,9 @@ package dmg_pkg;
 
   // Encoder empty-slot rules, in encoder slots
   localparam int unsigned L_RESET     = 64;           // L of the reset set
-  localparam int unsigned RESET_GAP   = L_RESET + W_MAX + 3;
-  localparam int unsigned CHANGE_GAP  = W_MAX + 4;
+  localparam int unsigned ENC_GAP     = 2 * 8 + 3;    // W_MAX + 3 of a two-processor decoder
+  localparam int unsigned RESET_GAP   = L_RESET + ENC_GAP;
+  localparam int unsigned CHANGE_GAP  = ENC_GAP + 1;
   localparam int unsigned INFO_BUFFER = 8;            // information beats held
 
   // Shifts of the row blocks that one position joins, S[phase][j][c]
@@ -440,8 +450,13 @@ package dmg_pkg;
   // ---------------------------------------------------------------------------
   // Helpers
   // ---------------------------------------------------------------------------
+  // Issue steps of a pass, ceil(W / R), and the pass spacing S = max(steps, D)
+  function automatic logic [W_W-1:0] steps(input logic [W_W-1:0] w);
+    return (w + W_W'(R - 1)) >> $clog2(R);
+  endfunction
+
   function automatic logic [W_W-1:0] spacing(input logic [W_W-1:0] w);
-    return (w > W_W'(D)) ? w : W_W'(D);
+    return (steps(w) > W_W'(D)) ? steps(w) : W_W'(D);
   endfunction
 
   // Tail positions of a frame, J - 1, whose information column is zero
