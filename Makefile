@@ -23,6 +23,11 @@ TOP_rx        := dmg_rx_top
 LIST_codec    := rtl/dmg_codec.f
 TOP_codec     := dmg_codec_top
 
+# Row processors of a build, the package default (2) unless DMG_R is given
+DMG_R         ?=
+R_DEFINE      := $(if $(DMG_R),+define+DMG_R=$(DMG_R))
+R_LINT        := $(if $(DMG_R),-DDMG_R=$(DMG_R))
+
 # 256 is shipped, 32 is laid out and 8 is proved
 LINT_M        ?= 256 32 8
 ELAB_M        ?= 256 32 8
@@ -184,10 +189,10 @@ $(BUILD)/lint/%.ok: FORCE
 	@mkdir -p $(@D)
 	@list=$(LIST_$(call stem_name,$*)); top=$(TOP_$(call stem_name,$*)); \
 	test -f $$list || { echo "lint $*: $$list is missing"; exit 1; }; \
-	$(VERILATOR) --lint-only -Wall --top-module $$top -DDMG_M=$(call stem_m,$*) \
+	$(VERILATOR) --lint-only -Wall --top-module $$top $(R_LINT) -DDMG_M=$(call stem_m,$*) \
 	  $(LINT_WAIVERS) -f $$list > $(@D)/$*.verilator.log 2>&1 \
 	  || { cat $(@D)/$*.verilator.log; echo "lint $*: Verilator failed"; exit 1; }; \
-	$(SLANG) -q --error-limit=0 -Wextra $(SLANG_WAIVERS) -Werror --top $$top -DDMG_M=$(call stem_m,$*) \
+	$(SLANG) -q --error-limit=0 -Wextra $(SLANG_WAIVERS) -Werror --top $$top $(R_LINT) -DDMG_M=$(call stem_m,$*) \
 	  -f $$list > $(@D)/$*.slang.log 2>&1 \
 	  || { cat $(@D)/$*.slang.log; echo "lint $*: slang failed"; exit 1; }; \
 	touch $@; echo "lint $* clean"
@@ -205,7 +210,7 @@ $(BUILD)/elab/%.ok: FORCE
 	@list=$(LIST_$(call stem_name,$*)); top=$(TOP_$(call stem_name,$*)); \
 	log=$(@D)/$*.log; \
 	test -f $$list || { echo "elab $*: $$list is missing"; exit 1; }; \
-	$(call syn_elab,$$list +define+DMG_M=$(call stem_m,$*),$$top,$(call PORTS_$(call stem_name,$*),$(call stem_m,$*))) \
+	$(call syn_elab,$$list $(R_DEFINE) +define+DMG_M=$(call stem_m,$*),$$top,$(call PORTS_$(call stem_name,$*),$(call stem_m,$*))) \
 	  > $$log 2>&1 \
 	  || { cat $$log; echo "elab $*: refused"; exit 1; }; \
 	if grep -E '$(SYN_FINDING)' $$log; then echo "elab $*: findings in $$log"; exit 1; fi; \
@@ -241,14 +246,14 @@ test-runs: $(RESULTS)
 
 $(TEST_DIR)/unit-%.result:
 	@log=$(TEST_DIR)/unit-$*.log; rc=0; \
-	timeout $(TEST_TIMEOUT) $(call sim_run,dv/unit/$(call stem_name,$*).f,$(call unit_top,$(call stem_name,$*)),$(UNIT_SEED),+define+DMG_M=$(call stem_m,$*)) \
+	timeout $(TEST_TIMEOUT) $(call sim_run,dv/unit/$(call stem_name,$*).f,$(call unit_top,$(call stem_name,$*)),$(UNIT_SEED),$(R_DEFINE) +define+DMG_M=$(call stem_m,$*)) \
 	  > $$log 2>&1 || rc=$$?; \
 	verdict=$$($(call sim_verdict,$$rc,$$log)); \
 	$(report)
 
 $(TEST_DIR)/model-%.result:
 	@log=$(TEST_DIR)/model-$*.log; rc=0; \
-	timeout $(TEST_TIMEOUT) $(call sim_run,$(MODEL_SOURCES),$(MODEL_TOP),$(UNIT_SEED),+define+DMG_M=$(MODEL_M)) \
+	timeout $(TEST_TIMEOUT) $(call sim_run,$(MODEL_SOURCES),$(MODEL_TOP),$(UNIT_SEED),$(R_DEFINE) +define+DMG_M=$(MODEL_M)) \
 	  > $$log 2>&1 || rc=$$?; \
 	verdict=$$($(call sim_verdict,$$rc,$$log)); \
 	$(report)
@@ -264,7 +269,7 @@ $(TEST_DIR)/py-%.result:
 $(TEST_DIR)/xcheck-m%.result:
 	@log=$(TEST_DIR)/xcheck-m$*.log; out=$(TEST_DIR)/xcheck-m$*; rc=0; \
 	rm -rf $$out; mkdir -p $$out; \
-	{ timeout $(TEST_TIMEOUT) $(call sim_run,dv/xcheck/xcheck.f,dmg_xcheck,$(XCHECK_SEED),+define+DMG_M=$* +OUT=$$out +SETS=$(words $(XCHECK_SETS)) +CASES=$(call xcheck_cases,$*)) \
+	{ timeout $(TEST_TIMEOUT) $(call sim_run,dv/xcheck/xcheck.f,dmg_xcheck,$(XCHECK_SEED),$(R_DEFINE) +define+DMG_M=$* +OUT=$$out +SETS=$(words $(XCHECK_SETS)) +CASES=$(call xcheck_cases,$*)) \
 	  && $(PYTHON) dv/scripts/dmg_code.py $(foreach s,$(XCHECK_SETS),$$out/set$(s)_code.txt) \
 	  && $(foreach s,$(XCHECK_SETS),$(PYTHON) dv/scripts/dmg_ber.py --dump $$out/set$(s)_post.txt --llr $$out/set$(s)_llr.hex &&) true; \
 	} > $$log 2>&1 || rc=$$?; \
@@ -273,14 +278,14 @@ $(TEST_DIR)/xcheck-m%.result:
 
 $(TEST_DIR)/formal-sim-m8.result:
 	@mkdir -p $(@D); log=$(TEST_DIR)/formal-sim-m8.log; rc=0; \
-	timeout $(TEST_TIMEOUT) $(call sim_run,formal/dmg_formal.f formal/dmg_formal_tb.sv,dmg_formal_tb,$(UNIT_SEED),+define+DMG_M=8) \
+	timeout $(TEST_TIMEOUT) $(call sim_run,formal/dmg_formal.f formal/dmg_formal_tb.sv,dmg_formal_tb,$(UNIT_SEED),$(R_DEFINE) +define+DMG_M=8) \
 	  > $$log 2>&1 || rc=$$?; \
 	verdict=$$($(call sim_verdict,$$rc,$$log)); \
 	$(report)
 
 $(TEST_DIR)/formal-enc-sim-m8.result:
 	@mkdir -p $(@D); log=$(TEST_DIR)/formal-enc-sim-m8.log; rc=0; \
-	timeout $(TEST_TIMEOUT) $(call sim_run,formal/dmg_enc_formal.f formal/dmg_enc_formal_tb.sv,dmg_enc_formal_tb,$(UNIT_SEED),+define+DMG_M=8) \
+	timeout $(TEST_TIMEOUT) $(call sim_run,formal/dmg_enc_formal.f formal/dmg_enc_formal_tb.sv,dmg_enc_formal_tb,$(UNIT_SEED),$(R_DEFINE) +define+DMG_M=8) \
 	  > $$log 2>&1 || rc=$$?; \
 	verdict=$$($(call sim_verdict,$$rc,$$log)); \
 	$(report)
@@ -304,7 +309,7 @@ $(TEST_DIR)/list-%.result:
 	  esac; \
 	done; \
 	rm -rf $$out; mkdir -p $$out; \
-	timeout $(TEST_TIMEOUT) $(call sim_run,$$list,$$top,$$seed,+define+DMG_M=$$m +TEST=$$name +OUT=$$out $$args $$init) \
+	timeout $(TEST_TIMEOUT) $(call sim_run,$$list,$$top,$$seed,$(R_DEFINE) +define+DMG_M=$$m +TEST=$$name +OUT=$$out $$args $$init) \
 	  > $$log 2>&1 || rc=$$?; \
 	verdict=$$($(call sim_verdict,$$rc,$$log)); \
 	if [ $$coded -eq 1 ] && [ "$${verdict%% *}" = PASS ]; then \
@@ -389,7 +394,7 @@ mutants:
 mutant-test:
 	@mkdir -p $(BUILD); kind=$(word 1,$(subst :, ,$(MUTANT_TEST))); name=$(word 2,$(subst :, ,$(MUTANT_TEST))); \
 	if [ "$$kind" = unit ]; then \
-	  command="$(call sim_run,dv/unit/$$name.f,$$(echo $(call unit_top,@@) | sed "s/@@/$$name/"),1,+define+DMG_M=32)"; \
+	  command="$(call sim_run,dv/unit/$$name.f,$$(echo $(call unit_top,@@) | sed "s/@@/$$name/"),1,$(R_DEFINE) +define+DMG_M=32)"; \
 	else \
 	  set -- $$(sed 's/#.*//' $(TESTS_LIST) | awk -v t=$$name '$$1 == t && $$3 == 32 && !/ known:/ { print; exit }'); \
 	  [ -n "$$1" ] || { echo "no line of $(TESTS_LIST) runs $$name at M = 32"; echo MUTANT-NO-BUILD; exit 0; }; \
@@ -399,7 +404,7 @@ mutant-test:
 	    loopback) list=$(TB_LIST_loopback); top=$(TB_TOP_loopback) ;; \
 	    +*)       args="$$args $$arg" ;; \
 	  esac; done; \
-	  command="$(call sim_run,$$list,$$top,$$seed,+define+DMG_M=32 +TEST=$$name $$args)"; \
+	  command="$(call sim_run,$$list,$$top,$$seed,$(R_DEFINE) +define+DMG_M=32 +TEST=$$name $$args)"; \
 	fi; \
 	rc=0; timeout $(TEST_TIMEOUT) $$command > $(MUTANT_LOG) 2>&1 || rc=$$?; \
 	if [ $$rc -eq 124 ]; then echo MUTANT-TIME-OUT; exit 0; fi; \
@@ -537,7 +542,7 @@ $(GLS_DIR)/gls-%.result:
 	    || { verdict="FAIL synthesis of $$top at M = $$m"; $(report); exit 0; }; \
 	fi; \
 	rm -rf $$out; mkdir -p $$out; start=$$(date +%s); \
-	timeout $(GLS_TIMEOUT) $(call sim_gate_run,$$list,$$netlist,$(GLS_CELLS),$(TB_TOP),$$seed,+define+DMG_M=$$m +TEST=$$name +OUT=$$out $$args) \
+	timeout $(GLS_TIMEOUT) $(call sim_gate_run,$$list,$$netlist,$(GLS_CELLS),$(TB_TOP),$$seed,$(R_DEFINE) +define+DMG_M=$$m +TEST=$$name +OUT=$$out $$args) \
 	  > $$log 2>&1 || rc=$$?; \
 	seconds=$$(($$(date +%s) - start)); \
 	bench=$$($(call sim_verdict,$$rc,$$log)); \
