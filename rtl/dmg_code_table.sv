@@ -5,17 +5,17 @@
 module dmg_code_table
   import dmg_pkg::*;
 #(
-    parameter  type         cfg_t         = dmg_pkg::cfg_t,
-    parameter  type         ctx_t         = dmg_pkg::ctx_t,
-    parameter  type         frame_start_t = dmg_pkg::frame_start_t,
-    parameter  type         issue_req_t   = dmg_pkg::issue_req_t,
-    parameter  type         issue_t       = dmg_pkg::issue_t,
-    parameter  type         group_hot_t   = dmg_pkg::group_hot_t,
-    parameter  type         exit_req_t    = dmg_pkg::exit_req_t,
-    parameter  type         query_edges_t = dmg_pkg::query_edges_t,
-    parameter  type         enc_req_t     = dmg_pkg::enc_table_req_t,
-    parameter  type         enc_rsp_t     = dmg_pkg::enc_table_rsp_t,
-    parameter  bit          ENCODER       = 1'b0
+    parameter type cfg_t         = dmg_pkg::cfg_t,
+    parameter type ctx_t         = dmg_pkg::ctx_t,
+    parameter type frame_start_t = dmg_pkg::frame_start_t,
+    parameter type issue_req_t   = dmg_pkg::issue_req_t,
+    parameter type issue_t       = dmg_pkg::issue_t,
+    parameter type group_hot_t   = dmg_pkg::group_hot_t,
+    parameter type exit_req_t    = dmg_pkg::exit_req_t,
+    parameter type query_edges_t = dmg_pkg::query_edges_t,
+    parameter type enc_req_t     = dmg_pkg::enc_table_req_t,
+    parameter type enc_rsp_t     = dmg_pkg::enc_table_rsp_t,
+    parameter bit  ENCODER       = 1'b0
 ) (
     input logic clk,
     input logic rst_n,
@@ -29,9 +29,9 @@ module dmg_code_table
     output logic [CONTEXTS-1:0][I_W-1:0] ctx_iter,
 
     // Issue, registered, with the select decoded for the store read
-    input  issue_req_t issue_req,
-    output issue_t     issue,
-    output group_hot_t issue_hot,
+    input  issue_req_t [R-1:0] issue_req,
+    output issue_t     [R-1:0] issue,
+    output group_hot_t [R-1:0] issue_hot,
 
     // Syndrome query of the exit unit, combinational, reads ctx, pos and phase
     /* verilator lint_off UNUSEDSIGNAL */
@@ -176,10 +176,10 @@ module dmg_code_table
   // at a start of frame and its first issue comes a slot later.
   localparam int unsigned REACH_W = L_W + 2;
 
-  table_t                       row_shifts_q[CONTEXTS];
-  logic   [DL-1:0]              present_q   [CONTEXTS];
-  logic   [DL-1:0][REACH_W-1:0] tail_start_q[CONTEXTS];
-  quarter_t                     quarter_q   [CONTEXTS];
+  table_t                         row_shifts_q[CONTEXTS];
+  logic     [DL-1:0]              present_q   [CONTEXTS];
+  logic     [DL-1:0][REACH_W-1:0] tail_start_q[CONTEXTS];
+  quarter_t                       quarter_q   [CONTEXTS];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -201,12 +201,11 @@ module dmg_code_table
 
   // Column c of position pos - offset in the row block of position pos, from
   // the lookup registers of context x
-  function automatic edge_t table_edge(input logic x, input logic [POS_W-1:0] pos,
-                                       input logic [PHASE_W-1:0] phase,
-                                       input logic [OFFSET_W-1:0] offset,
-                                       input int unsigned column);
-    edge_t              result;
-    logic [REACH_W-1:0] reach;
+  function automatic edge_t table_edge(
+      input ctx_id_t x, input logic [POS_W-1:0] pos, input logic [PHASE_W-1:0] phase,
+      input logic [OFFSET_W-1:0] offset, input int unsigned column);
+    edge_t               result;
+    logic  [REACH_W-1:0] reach;
 
     reach          = REACH_W'(pos) + REACH_W'(DL - 1);
     result.present = (pos >= POS_W'(offset)) && present_q[x][offset];
@@ -218,66 +217,75 @@ module dmg_code_table
   // ---------------------------------------------------------------------------
   // Issue edges
   // ---------------------------------------------------------------------------
-  logic   [  GROUPS-1:0][OFFSET_W-1:0] group_offset;
-  logic   [  GROUPS-1:0][  BANK_W-1:0] group_bank;
-  edge_t  [CONTEXTS-1:0]               context_edge;
-  issue_t                              issue_next;
-  issue_t                              issue_q;
+  // One lookup for each row processor, from the same lookup registers
+  logic   [R-1:0][GROUPS-1:0][OFFSET_W-1:0] group_offset;
+  issue_t [R-1:0]                           issue_next;
 
-  always_comb begin
-    issue_next       = '0;
-    issue_next.valid = issue_req.valid;
-    issue_next.first = issue_req.first;
-    issue_next.entry = issue_req.entry;
-    issue_next.quarter = quarter_q[issue_req.ctx];
+  for (genvar p = 0; p < R; p++) begin : g_issue
+    logic     [  GROUPS-1:0][BANK_W-1:0] group_bank;
+    edge_t    [CONTEXTS-1:0]             context_edge;
+    quarter_t                            quarter;
+    issue_t                              issue_q;
 
-    context_edge     = '0;
+    always_comb begin
+      issue_next[p]         = '0;
+      issue_next[p].valid   = issue_req[p].valid;
+      issue_next[p].first   = issue_req[p].first;
+      issue_next[p].entry   = issue_req[p].entry;
+      issue_next[p].quarter = quarter_q[issue_req[p].ctx];
+      quarter               = issue_next[p].quarter;
 
-    for (int k = 0; k < GROUPS; k++) begin
-      // Offset j of the position that sits in bank group k
-      group_offset[k] = issue_req.bank[GROUP_W-1:0] - GROUP_W'(k);
+      context_edge          = '0;
 
-      if (issue_req.bank >= BANK_W'(group_offset[k])) begin
-        group_bank[k] = issue_req.bank - BANK_W'(group_offset[k]);
-      end else begin
-        group_bank[k] = issue_req.bank + BANK_W'(NB) - BANK_W'(group_offset[k]);
-      end
+      for (int k = 0; k < GROUPS; k++) begin
+        // Offset j of the position that sits in bank group k
+        group_offset[p][k] = issue_req[p].bank[GROUP_W-1:0] - GROUP_W'(k);
 
-      issue_next.sel[k] = GSEL_W'(group_bank[k] >> GROUP_W);
-
-      // Both contexts are looked up and the context of the issue selects last
-      for (int c = 0; c < COLS; c++) begin
-        for (int x = 0; x < CONTEXTS; x++) begin
-          context_edge[x] = table_edge(1'(x), issue_req.pos, issue_req.phase, group_offset[k], c);
+        if (issue_req[p].bank >= BANK_W'(group_offset[p][k])) begin
+          group_bank[k] = issue_req[p].bank - BANK_W'(group_offset[p][k]);
+        end else begin
+          group_bank[k] = issue_req[p].bank + BANK_W'(NB) - BANK_W'(group_offset[p][k]);
         end
-        issue_next.edges[k][c] = context_edge[issue_req.ctx];
 
-        // The row processor's forward networks start from these flops
-        issue_next.forward[k][c] = qsn_amount(issue_next.edges[k][c].shift, issue_next.quarter,
-                                              1'b0);
+        issue_next[p].sel[k] = GSEL_W'(group_bank[k] >> GROUP_W);
+
+        // Every context is looked up and the context of the issue selects last
+        for (int c = 0; c < COLS; c++) begin
+          for (int x = 0; x < CONTEXTS; x++) begin
+            context_edge[x] = table_edge(ctx_id_t'(x), issue_req[p].pos, issue_req[p].phase,
+                                         group_offset[p][k], c);
+          end
+          issue_next[p].edges[k][c]   = context_edge[issue_req[p].ctx];
+
+          // The row processor's forward networks start from these flops
+          // verilog_format: off
+          issue_next[p].forward[k][c] = qsn_amount(issue_next[p].edges[k][c].shift, quarter,
+                                                   1'b0);
+          // verilog_format: on
+        end
       end
     end
-  end
 
-  // Each lane run of the store reads its own copy of the select
-  (* keep *)
-  group_hot_t issue_hot_q;
+    // Each lane run of the store reads its own copy of the select
+    (* keep *)
+    group_hot_t issue_hot_q;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      issue_q     <= '0;
-      issue_hot_q <= group_hot('0);
-    end else begin
-      issue_q.valid <= issue_next.valid;
-      if (issue_next.valid) begin
-        issue_q     <= issue_next;
-        issue_hot_q <= group_hot(issue_next.sel);
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        issue_q     <= '0;
+        issue_hot_q <= group_hot('0);
+      end else begin
+        issue_q.valid <= issue_next[p].valid;
+        if (issue_next[p].valid) begin
+          issue_q     <= issue_next[p];
+          issue_hot_q <= group_hot(issue_next[p].sel);
+        end
       end
     end
-  end
 
-  assign issue     = issue_q;
-  assign issue_hot = issue_hot_q;
+    assign issue[p]     = issue_q;
+    assign issue_hot[p] = issue_hot_q;
+  end
 
   // ---------------------------------------------------------------------------
   // Query edges
@@ -301,10 +309,10 @@ module dmg_code_table
   // newest set as it was before that clock. The row of a start comes from
   // that set too, because the first rotation of the frame follows at once.
   if (ENCODER) begin : g_encoder
-    cfg_t           newest_q;
-    table_t         send_shifts_q;
-    logic [T_W-1:0] send_t_q;
-    enc_row_t       row_q;
+    cfg_t               newest_q;
+    table_t             send_shifts_q;
+    logic     [T_W-1:0] send_t_q;
+    enc_row_t           row_q;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -340,10 +348,11 @@ module dmg_code_table
 `ifndef SYNTHESIS
   // Lint takes disable iff for a synchronous use of the reset.
   // verilator lint_off SYNCASYNCNET
-  logic [    W_W-1:0] pending_spacing;
-  logic [GROUP_W-1:0] group_of_newest_q;
+  logic [W_W-1:0] pending_spacing;
+  logic [W_W-1:0] pending_steps;
 
   assign pending_spacing = spacing(pending.w);
+  assign pending_steps   = steps(pending.w);
 
   // Entries in use, e < T and j < J, are below Z
   /* verilator lint_off UNUSEDSIGNAL */
@@ -364,10 +373,6 @@ module dmg_code_table
     return result;
   endfunction
 
-  always_ff @(posedge clk) begin
-    group_of_newest_q <= issue_req.bank[GROUP_W-1:0];
-  end
-
   a_take_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)
     (frame_start.strobe && frame_start.take) |->
@@ -377,79 +382,119 @@ module dmg_code_table
       (pending.l >= L_W'(L_MIN)) && (pending.l <= L_W'(L_MAX)) &&
       (pending.t >= T_W'(1)) && (pending.t <= T_W'(T_MAX)) &&
       (pending.j >= J_W'(J_MIN)) && (pending.j <= J_W'(J_MAX)) &&
-      z_valid(pending.z) && shifts_below(pending))
+      z_valid(
+      pending.z
+  ) && shifts_below(
+      pending
+  ))
   else $error("taken set out of range");
 
   a_take_fits :
   assert property (@(posedge clk) disable iff (!rst_n)
     (frame_start.strobe && frame_start.take) |->
-      ((int'(pending.i) - 1) * int'(pending_spacing) + int'(pending.w) <= int'(pending.p)) &&
+      ((int'(pending.i) - 1) * int'(pending_spacing) + int'(pending_steps) <= int'(pending.p)) &&
       ((int'(pending.i) - 1) * int'(pending_spacing) + int'(D) <= int'(pending.p) - 1) &&
-      (int'(line_beats(last_quarter(pending.z))) <= int'(pending.p)))
+      (int'(line_beats(
+      last_quarter(pending.z)
+  )) <= int'(pending.p)))
   else $error("taken set does not fit the slot");
 
-  a_issue_bank_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    issue_req.valid |-> (issue_req.bank < BANK_W'(NB)))
-  else $error("issue bank %0d out of range", issue_req.bank);
+  for (genvar p = 0; p < R; p++) begin : g_check_issue
+    logic [GROUP_W-1:0] group_of_newest_q;
 
-  // Issue edges looked up from the context, against the tables
-  ctx_t   issue_ctx;
-  issue_t issue_ref;
+    always_ff @(posedge clk) begin
+      group_of_newest_q <= issue_req[p].bank[GROUP_W-1:0];
+    end
 
-  always_comb begin
-    issue_ctx = context_q[issue_req.ctx];
-    issue_ref = issue_next;
-    for (int k = 0; k < GROUPS; k++) begin
-      for (int c = 0; c < COLS; c++) begin
-        issue_ref.edges[k][c] =
-            edge_of(issue_ctx, issue_req.pos, issue_req.phase, group_offset[k], c);
-        issue_ref.forward[k][c] = qsn_amount(issue_ref.edges[k][c].shift,
-                                             last_quarter(issue_ctx.z), 1'b0);
+    a_issue_bank_range :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      issue_req[p].valid |-> (issue_req[p].bank < BANK_W'(NB)))
+    else $error("issue bank %0d out of range", issue_req[p].bank);
+
+    a_issue_ctx_range :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      issue_req[p].valid |-> (int'(issue_req[p].ctx) < CONTEXTS))
+    else $error("issue context %0d out of range", issue_req[p].ctx);
+
+    // Issue edges looked up from the context, against the tables
+    ctx_t   issue_ctx;
+    issue_t issue_ref;
+
+    always_comb begin
+      issue_ctx = context_q[issue_req[p].ctx];
+      issue_ref = issue_next[p];
+      for (int k = 0; k < GROUPS; k++) begin
+        for (int c = 0; c < COLS; c++) begin
+          issue_ref.edges[k][c] =
+              edge_of(issue_ctx, issue_req[p].pos, issue_req[p].phase, group_offset[p][k], c);
+          issue_ref.forward[k][c] =
+              qsn_amount(issue_ref.edges[k][c].shift, last_quarter(issue_ctx.z), 1'b0);
+        end
       end
     end
-  end
 
-  a_issue_tables_current :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    issue_req.valid |->
-      (row_shifts_q[issue_req.ctx] == row_shifts(issue_ctx)) &&
-      (present_q[issue_req.ctx] == present_offsets(issue_ctx)) &&
-      (tail_start_q[issue_req.ctx] == tail_starts(issue_ctx)) &&
-      (quarter_q[issue_req.ctx] == last_quarter(issue_ctx.z)))
-  else $error("issue lookup tables of context %0d not current", issue_req.ctx);
+    a_issue_tables_current :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      issue_req[p].valid |->
+        (row_shifts_q[issue_req[p].ctx] == row_shifts(
+        issue_ctx
+    )) && (present_q[issue_req[p].ctx] == present_offsets(
+        issue_ctx
+    )) && (tail_start_q[issue_req[p].ctx] == tail_starts(
+        issue_ctx
+    )) && (quarter_q[issue_req[p].ctx] == last_quarter(
+        issue_ctx.z
+    )))
+    else $error("issue lookup tables of context %0d not current", issue_req[p].ctx);
 
-  a_issue_edges :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    issue_req.valid |-> (issue_next == issue_ref))
-  else $error("issue edges unlike the edges of context %0d", issue_req.ctx);
+    a_issue_edges :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      issue_req[p].valid |-> (issue_next[p] == issue_ref))
+    else
+      $error("issue edges of processor %0d unlike the edges of context %0d", p, issue_req[p].ctx);
 
-  a_issue_phase_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    issue_req.valid |-> (T_W'(issue_req.phase) < issue_ctx.t))
-  else $error("issue phase %0d not below T %0d", issue_req.phase, issue_ctx.t);
+    a_issue_phase_range :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      issue_req[p].valid |-> (T_W'(issue_req[p].phase) < issue_ctx.t))
+    else $error("issue phase %0d not below T %0d", issue_req[p].phase, issue_ctx.t);
 
-  a_issue_quarter :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    issue_req.valid |->
-      z_valid(issue_ctx.z) && (issue_next.quarter == last_quarter(issue_ctx.z)))
-  else $error("issue quarter %0d unlike Z %0d of context %0d", issue_next.quarter, issue_ctx.z,
-              issue_req.ctx);
+    a_issue_quarter :
+    assert property (@(posedge clk) disable iff (!rst_n) issue_req[p].valid |-> z_valid(
+        issue_ctx.z
+    ) && (issue_next[p].quarter == last_quarter(
+        issue_ctx.z
+    )))
+    else
+      $error(
+          "issue quarter %0d unlike Z %0d of context %0d",
+          issue_next[p].quarter,
+          issue_ctx.z,
+          issue_req[p].ctx
+      );
 
-  for (genvar k = 0; k < GROUPS; k++) begin : g_check_issue_shift
-    for (genvar c = 0; c < COLS; c++) begin : g_check_col
-      a_issue_shift_below_z :
-      assert property (@(posedge clk) disable iff (!rst_n)
-        issue_req.valid && issue_next.edges[k][c].present |->
-          (Z_W'(issue_next.edges[k][c].shift) < issue_ctx.z))
-      else $error("issue shift %0d not below Z %0d", issue_next.edges[k][c].shift, issue_ctx.z);
+    for (genvar k = 0; k < GROUPS; k++) begin : g_check_issue_shift
+      for (genvar c = 0; c < COLS; c++) begin : g_check_col
+        a_issue_shift_below_z :
+        assert property (@(posedge clk) disable iff (!rst_n)
+          issue_req[p].valid && issue_next[p].edges[k][c].present |->
+            (Z_W'(issue_next[p].edges[k][c].shift) < issue_ctx.z))
+        else
+          $error("issue shift %0d not below Z %0d", issue_next[p].edges[k][c].shift, issue_ctx.z);
+      end
     end
-  end
 
-  a_issue_newest_present :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    issue.valid |-> issue.edges[group_of_newest_q][1].present)
-  else $error("newest position of an issue is absent");
+    a_issue_newest_present :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      issue[p].valid |-> issue[p].edges[group_of_newest_q][1].present)
+    else $error("newest position of an issue of processor %0d is absent", p);
+
+    a_issue_hot :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      issue[p].valid |-> (issue_hot[p] == group_hot(
+        issue[p].sel
+    )))
+    else $error("select copies of processor %0d unlike its select", p);
+  end
 
   // Query edges looked up from the context, against the tables
   ctx_t         query_ctx;
@@ -467,10 +512,15 @@ module dmg_code_table
   a_query_tables_current :
   assert property (@(posedge clk) disable iff (!rst_n)
     query_req.valid |->
-      (row_shifts_q[query_req.ctx] == row_shifts(query_ctx)) &&
-      (present_q[query_req.ctx] == present_offsets(query_ctx)) &&
-      (tail_start_q[query_req.ctx] == tail_starts(query_ctx)) &&
-      (quarter_q[query_req.ctx] == last_quarter(query_ctx.z)))
+      (row_shifts_q[query_req.ctx] == row_shifts(
+      query_ctx
+  )) && (present_q[query_req.ctx] == present_offsets(
+      query_ctx
+  )) && (tail_start_q[query_req.ctx] == tail_starts(
+      query_ctx
+  )) && (quarter_q[query_req.ctx] == last_quarter(
+      query_ctx.z
+  )))
   else $error("query lookup tables of context %0d not current", query_req.ctx);
 
   a_query_edges :
@@ -493,8 +543,10 @@ module dmg_code_table
           (query_edges[j][c].present == ((int'(query_req.pos) >= j) && (j < int'(query_ctx.j)))) &&
           (query_edges[j][c].pinned == ((c == 0) && query_edges[j][c].present &&
             (int'(query_req.pos) - j >= int'(query_ctx.l) - int'(query_ctx.j) + 1))))
-      else $error("query edge %0d/%0d of row block %0d unlike J %0d", j, c, query_req.pos,
-                  query_ctx.j);
+      else
+        $error(
+            "query edge %0d/%0d of row block %0d unlike J %0d", j, c, query_req.pos, query_ctx.j
+        );
     end
   end
 
@@ -503,7 +555,9 @@ module dmg_code_table
       a_query_shift_below_z :
       assert property (@(posedge clk) disable iff (!rst_n)
         query_req.valid && query_edges[j][c].present |->
-          z_valid(query_ctx.z) && (Z_W'(query_edges[j][c].shift) < query_ctx.z))
+          z_valid(
+          query_ctx.z
+      ) && (Z_W'(query_edges[j][c].shift) < query_ctx.z))
       else $error("query shift %0d not below Z %0d", query_edges[j][c].shift, query_ctx.z);
     end
   end
@@ -524,9 +578,13 @@ module dmg_code_table
       enc_req.take |-> (enc_req.pending.t >= T_W'(1)) && (enc_req.pending.t <= T_W'(T_MAX)) &&
         (enc_req.pending.l >= L_W'(L_MIN)) && (enc_req.pending.l <= L_W'(L_MAX)) &&
         (enc_req.pending.j >= J_W'(J_MIN)) && (enc_req.pending.j <= J_W'(J_MAX)) &&
-        (enc_req.pending.p >= P_W'(P_MIN)) && z_valid(enc_req.pending.z) &&
-        shifts_below(enc_req.pending) &&
-        (int'(line_beats(last_quarter(enc_req.pending.z))) <= int'(enc_req.pending.p)))
+        (enc_req.pending.p >= P_W'(P_MIN)) && z_valid(
+        enc_req.pending.z
+    ) && shifts_below(
+        enc_req.pending
+    ) && (int'(line_beats(
+        last_quarter(enc_req.pending.z)
+    )) <= int'(enc_req.pending.p)))
     else $error("encoder took a set out of range");
   end
   // verilator lint_on SYNCASYNCNET

@@ -293,27 +293,27 @@ module dmg_exit
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  logic             end_q;
-  logic             armed_valid_q;
-  logic             armed_ctx_q;
-  logic             armed_last_q;
-  logic [POS_W-1:0] armed_pos_q;
-  quarter_t         start_quarter_q;
-  quarter_t         end_quarter_q;
-  logic [ BEAT_W:0] beat_count_q;
-  logic [ BEAT_W:0] beat_count;
-  logic [ BEAT_W:0] beats_expected;
+  logic                 end_q;
+  logic                 armed_valid_q;
+  ctx_id_t              armed_ctx_q;
+  logic                 armed_last_q;
+  logic     [POS_W-1:0] armed_pos_q;
+  quarter_t             start_quarter_q;
+  quarter_t             end_quarter_q;
+  logic     [ BEAT_W:0] beat_count_q;
+  logic     [ BEAT_W:0] beat_count;
+  logic     [ BEAT_W:0] beats_expected;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      end_q         <= 1'b0;
-      armed_valid_q <= 1'b0;
-      armed_ctx_q   <= 1'b0;
-      armed_last_q  <= 1'b0;
-      armed_pos_q   <= '0;
+      end_q           <= 1'b0;
+      armed_valid_q   <= 1'b0;
+      armed_ctx_q     <= '0;
+      armed_last_q    <= 1'b0;
+      armed_pos_q     <= '0;
       start_quarter_q <= '0;
       end_quarter_q   <= '0;
-      beat_count_q  <= '0;
+      beat_count_q    <= '0;
     end else begin
       if (arm) begin
         armed_valid_q <= 1'b1;
@@ -348,18 +348,30 @@ module dmg_exit
   else $error("exit capture at grid cycle %0d", grid.cycle);
 
   a_beats_fit :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    arm |-> line_beats(armed.quarter) <= CYCLE_W'(period))
-  else $error("position %0d of %0d beats in a slot of %0d cycles", armed.pos,
-              line_beats(armed.quarter), period);
+  assert property (@(posedge clk) disable iff (!rst_n) arm |-> line_beats(
+      armed.quarter
+  ) <= CYCLE_W'(period))
+  else
+    $error(
+        "position %0d of %0d beats in a slot of %0d cycles",
+        armed.pos,
+        line_beats(
+            armed.quarter
+        ),
+        period
+    );
 
   // The counts are ready three clocks after the capture at cycle X, which at
   // P = 8 is the cycle of the first beat.
   a_counts_ready :
   assert property (@(posedge clk) disable iff (!rst_n) m_tvalid |-> counts[out_buf_q].valid)
   else
-    $error("beat of position %0d at grid cycle %0d before its counts, P %0d", armed_pos_q,
-           grid.cycle, period);
+    $error(
+        "beat of position %0d at grid cycle %0d before its counts, P %0d",
+        armed_pos_q,
+        grid.cycle,
+        period
+    );
 
   a_arm_sender_free :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -390,8 +402,9 @@ module dmg_exit
   a_first_beat_cycle :
   assert property (@(posedge clk) disable iff (!rst_n)
     stats.valid |->
-      grid.cycle == (m_tuser[OUT_TAIL] ? parity_beat(start_quarter_q) - CYCLE_W'(1) :
-                                         period - CYCLE_W'(1)))
+      grid.cycle == (m_tuser[OUT_TAIL] ? parity_beat(
+      start_quarter_q
+  ) - CYCLE_W'(1) : period - CYCLE_W'(1)))
   else $error("first output beat at grid cycle %0d", grid.cycle);
 
   a_stats_with_beat :
@@ -409,9 +422,11 @@ module dmg_exit
 
   a_unsat_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-    stats.valid |-> (stats.unsat <= UNSAT_W'(size_of(start_quarter_q))) &&
-                    (stats.corrected <= CORR_W'(2 * int'(size_of(start_quarter_q)))) &&
-                    (stats.unsat_flag == (stats.unsat != '0)))
+    stats.valid |-> (stats.unsat <= UNSAT_W'(size_of(
+      start_quarter_q
+  ))) && (stats.corrected <= CORR_W'(2 * int'(size_of(
+      start_quarter_q
+  )))) && (stats.unsat_flag == (stats.unsat != '0)))
   else $error("counts %0d/%0d above Z", stats.unsat, stats.corrected);
 `endif
 

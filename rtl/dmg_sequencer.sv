@@ -5,12 +5,12 @@
 module dmg_sequencer
   import dmg_pkg::*;
 #(
-    parameter  type         cfg_t       = dmg_pkg::cfg_t,
-    parameter  type         grid_t      = dmg_pkg::grid_t,
-    parameter  type         slot_tag_t  = dmg_pkg::slot_tag_t,
-    parameter  type         issue_req_t = dmg_pkg::issue_req_t,
-    parameter  type         exit_req_t  = dmg_pkg::exit_req_t,
-    parameter  type         bank_hot_t  = dmg_pkg::bank_hot_t
+    parameter type cfg_t       = dmg_pkg::cfg_t,
+    parameter type grid_t      = dmg_pkg::grid_t,
+    parameter type slot_tag_t  = dmg_pkg::slot_tag_t,
+    parameter type issue_req_t = dmg_pkg::issue_req_t,
+    parameter type exit_req_t  = dmg_pkg::exit_req_t,
+    parameter type bank_hot_t  = dmg_pkg::bank_hot_t
 ) (
     input logic clk,
     input logic rst_n,
@@ -30,7 +30,7 @@ module dmg_sequencer
     input logic [CONTEXTS-1:0][I_W-1:0] ctx_iter,
 
     // One clock ahead of the issue cycle
-    output issue_req_t issue_req,
+    output issue_req_t [R-1:0] issue_req,
 
     // At the capture cycle, with the bank decoded for the store read
     output exit_req_t exit_req,
@@ -52,6 +52,16 @@ module dmg_sequencer
 
   if ((W_MAX & (W_MAX - 1)) != 0) begin : g_entry_check
     $error("message entries wrap by truncation, W_MAX must be a power of two");
+  end
+
+  // Every processor has a row block in the first step of the smallest window
+  if (((R != 1) && (R != 2)) || (R > W_MIN)) begin : g_processor_check
+    $error("the row processor count R must be 1 or 2");
+  end
+
+  // The window index of a processor is the step shifted left, with p below
+  if ((R * ((W_MAX / R > D) ? W_MAX / R : D)) > (1 << W_W)) begin : g_index_check
+    $error("window indices of the last step do not fit W_W bits");
   end
 
   // ---------------------------------------------------------------------------
@@ -140,70 +150,77 @@ module dmg_sequencer
   // ---------------------------------------------------------------------------
   // Both outcomes of the slot strobe are formed from registers and the strobe
   // selects between them last, to keep its fan-out off the window select.
+  // Step m issues window index R m + p on processor p.
+  issue_req_t [R-1:0] issue_sel;
 
-  // Row block of a continuing slot
-  /* verilator lint_off UNUSEDSIGNAL */
-  slot_tag_t  hold_block;
-  slot_tag_t  start_block;
-  /* verilator lint_on UNUSEDSIGNAL */
-  issue_req_t hold_req;
-  issue_req_t start_req;
+  for (genvar p = 0; p < R; p++) begin : g_issue
+    logic [W_W-1:0] window_index;
 
-  always_comb begin
-    hold_block = history_q[0];
-    for (int d = 1; d < W_MAX; d++) begin
-      if (W_W'(d) == newest_index_q - index_q) begin
-        hold_block = history_q[d];
+    assign window_index = (index_q << $clog2(R)) | W_W'(p);
+
+    // Row block of a continuing slot
+    /* verilator lint_off UNUSEDSIGNAL */
+    slot_tag_t  hold_block;
+    slot_tag_t  start_block;
+    /* verilator lint_on UNUSEDSIGNAL */
+    issue_req_t hold_req;
+    issue_req_t start_req;
+
+    always_comb begin
+      hold_block = history_q[0];
+      for (int d = 1; d < W_MAX; d++) begin
+        if (W_W'(d) == newest_index_q - window_index) begin
+          hold_block = history_q[d];
+        end
+      end
+
+      hold_req = '0;
+      hold_req.valid = (window_index <= newest_index_q) && hold_block.valid &&
+                       (pass_q < ctx_iter[hold_block.ctx]);
+      hold_req.first = (pass_q == '0) && (window_index == newest_index_q);
+      hold_req.ctx = hold_block.ctx;
+      hold_req.pos = hold_block.pos;
+      hold_req.phase = hold_block.phase;
+      hold_req.bank = hold_block.bank;
+      hold_req.entry = slot_q - ENTRY_W'(window_w_q) + ENTRY_W'(window_index);
+    end
+
+    // Row block at the start of a slot, pass 0 and window index p
+    always_comb begin
+      start_block = tag;
+      for (int d = 1; d < W_MAX; d++) begin
+        if (W_W'(d + p) == newest_index_q) begin
+          start_block = history_q[d-1];
+        end
+      end
+
+      start_req = '0;
+      start_req.valid = start_block.valid && (ctx_iter[start_block.ctx] != '0);
+      start_req.first = (newest_index_q == W_W'(p));
+      start_req.ctx = start_block.ctx;
+      start_req.pos = start_block.pos;
+      start_req.phase = start_block.phase;
+      start_req.bank = start_block.bank;
+      start_req.entry = slot_q + ENTRY_W'(1) - ENTRY_W'(window_w_q) + ENTRY_W'(p);
+    end
+
+    // Late select
+    issue_req_t issue_q;
+
+    assign issue_sel[p] = tag.strobe ? start_req : hold_req;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        issue_q <= '0;
+      end else if (issue_sel[p].valid) begin
+        issue_q <= issue_sel[p];
+      end else begin
+        issue_q.valid <= 1'b0;
       end
     end
 
-    hold_req       = '0;
-    hold_req.valid = (index_q <= newest_index_q) && hold_block.valid &&
-                     (pass_q < ctx_iter[hold_block.ctx]);
-    hold_req.first = (pass_q == '0) && (index_q == newest_index_q);
-    hold_req.ctx   = hold_block.ctx;
-    hold_req.pos   = hold_block.pos;
-    hold_req.phase = hold_block.phase;
-    hold_req.bank  = hold_block.bank;
-    hold_req.entry = slot_q - ENTRY_W'(window_w_q) + ENTRY_W'(index_q);
+    assign issue_req[p] = issue_q;
   end
-
-  // Row block at the start of a slot, pass 0 and index 0
-  always_comb begin
-    start_block = tag;
-    for (int d = 1; d < W_MAX; d++) begin
-      if (W_W'(d) == newest_index_q) begin
-        start_block = history_q[d-1];
-      end
-    end
-
-    start_req       = '0;
-    start_req.valid = start_block.valid && (ctx_iter[start_block.ctx] != '0);
-    start_req.first = (newest_index_q == '0);
-    start_req.ctx   = start_block.ctx;
-    start_req.pos   = start_block.pos;
-    start_req.phase = start_block.phase;
-    start_req.bank  = start_block.bank;
-    start_req.entry = slot_q + ENTRY_W'(1) - ENTRY_W'(window_w_q);
-  end
-
-  // Late select
-  issue_req_t issue_sel;
-  issue_req_t issue_q;
-
-  assign issue_sel = tag.strobe ? start_req : hold_req;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      issue_q <= '0;
-    end else if (issue_sel.valid) begin
-      issue_q <= issue_sel;
-    end else begin
-      issue_q.valid <= 1'b0;
-    end
-  end
-
-  assign issue_req = issue_q;
 
   // ---------------------------------------------------------------------------
   // Exit request
@@ -267,6 +284,7 @@ module dmg_sequencer
 
   logic [I_W-1:0] issue_pass_q;
   logic [W_W-1:0] issue_index_q;
+  logic [ENTRY_W-1:0] issue_slot_q;
   logic [31:0]    run_q;
   logic [31:0]    issue_run_q;
 
@@ -274,14 +292,34 @@ module dmg_sequencer
     if (!rst_n) begin
       issue_pass_q  <= '0;
       issue_index_q <= '0;
+      issue_slot_q  <= '0;
       run_q         <= '0;
       issue_run_q   <= '0;
     end else begin
       issue_pass_q  <= pass_now;
       issue_index_q <= index_now;
+      issue_slot_q  <= slot_now;
       issue_run_q   <= grid.first ? run_q + 1 : run_q;
       if (grid.first) begin
         run_q <= run_q + 1;
+      end
+    end
+  end
+
+  // Issues of this clock by message entry, at most one each
+  logic [W_MAX-1:0]          entry_hit;
+  logic [W_MAX-1:0]          entry_first;
+  logic [W_MAX-1:0][I_W-1:0] entry_iter;
+
+  always_comb begin
+    entry_hit   = '0;
+    entry_first = '0;
+    entry_iter  = '0;
+    for (int p = 0; p < R; p++) begin
+      if (issue_req[p].valid) begin
+        entry_hit[issue_req[p].entry]   = 1'b1;
+        entry_first[issue_req[p].entry] = issue_req[p].first;
+        entry_iter[issue_req[p].entry]  = ctx_iter[issue_req[p].ctx];
       end
     end
   end
@@ -302,13 +340,13 @@ module dmg_sequencer
       expect_q    <= '0;
     end else begin
       for (int e = 0; e < W_MAX; e++) begin
-        if (issue_req.valid && (issue_req.entry == ENTRY_W'(e))) begin
+        if (entry_hit[e]) begin
           since_q[e]     <= 3'd1;
           last_pass_q[e] <= issue_pass_q;
           last_run_q[e]  <= issue_run_q;
-          if (issue_req.first) begin
+          if (entry_first[e]) begin
             count_q[e]  <= 8'd1;
-            expect_q[e] <= 8'(applied.w * ctx_iter[issue_req.ctx]);
+            expect_q[e] <= 8'(applied.w * entry_iter[e]);
           end else begin
             count_q[e] <= count_q[e] + 8'd1;
           end
@@ -334,89 +372,121 @@ module dmg_sequencer
     end
   end
 
-  // Issue formed in one step from the strobe, against the late select
-  /* verilator lint_off UNUSEDSIGNAL */
-  slot_tag_t block;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic       issuing_ref;
-  issue_req_t issue_ref;
-
-  always_comb begin
-    block = window[0];
-    for (int d = 1; d < W_MAX; d++) begin
-      if (W_W'(d) == newest_index_q - index_now) begin
-        block = window[d];
-      end
-    end
-
-    issuing_ref     = (index_now <= newest_index_q) && block.valid &&
-                      (pass_now < ctx_iter[block.ctx]);
-
-    issue_ref       = '0;
-    issue_ref.valid = issuing_ref;
-    issue_ref.first = (pass_now == '0) && (index_now == newest_index_q);
-    issue_ref.ctx   = block.ctx;
-    issue_ref.pos   = block.pos;
-    issue_ref.phase = block.phase;
-    issue_ref.bank  = block.bank;
-    issue_ref.entry = slot_now - ENTRY_W'(window_w_q) + ENTRY_W'(index_now);
-  end
-
   a_strobe_first :
   assert property (@(posedge clk) disable iff (!rst_n) tag.strobe == grid.first)
   else $error("tag strobe and grid cycle 0 disagree");
 
-  a_issue_late_select :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (issue_sel.valid == issuing_ref) && (!issuing_ref || (issue_sel == issue_ref)))
-  else $error("late-selected issue unlike the issue of index %0d", index_now);
+  for (genvar p = 0; p < R; p++) begin : g_check_issue
+    // Window index of processor p in the step of this clock and of the issue
+    logic [W_W-1:0] index_ref;
+    logic [W_W-1:0] issue_index;
 
-  a_issue_in_window :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    issue_req.valid |-> (issue_index_q < applied.w) && (issue_pass_q < I_W'(I_MAX)))
-  else $error("issue outside the window, index %0d pass %0d", issue_index_q, issue_pass_q);
+    assign index_ref   = W_W'(R * int'(index_now) + p);
+    assign issue_index = W_W'(R * int'(issue_index_q) + p);
 
-  a_issue_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (issue_req.valid && !issue_req.first) |-> (since_q[issue_req.entry] >= 3'(D)))
-  else
-    $error(
-        "row block of entry %0d issued %0d cycles after its previous issue",
-        issue_req.entry,
-        since_q[issue_req.entry]
-    );
+    // Issue formed in one step from the strobe, against the late select
+    /* verilator lint_off UNUSEDSIGNAL */
+    slot_tag_t  block;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic       issuing_ref;
+    issue_req_t issue_ref;
 
-  a_issue_pass_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (issue_req.valid && !issue_req.first) |->
-      ((issue_run_q == last_run_q[issue_req.entry]) &&
-       (issue_pass_q == last_pass_q[issue_req.entry] + I_W'(1))) ||
-      ((issue_run_q == last_run_q[issue_req.entry] + 1) && (issue_pass_q == '0) &&
-       (last_pass_q[issue_req.entry] == ctx_iter[issue_req.ctx] - I_W'(1))))
-  else $error("row block of entry %0d issued out of pass order", issue_req.entry);
+    always_comb begin
+      block = window[0];
+      for (int d = 1; d < W_MAX; d++) begin
+        if (W_W'(d) == newest_index_q - index_ref) begin
+          block = window[d];
+        end
+      end
 
-  a_issue_first :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (issue_req.valid && issue_req.first) |->
-      (issue_pass_q == '0) && (issue_index_q == applied.w - W_W'(1)))
-  else $error("first visit not at pass 0 of the newest index");
+      issuing_ref     = (index_ref <= newest_index_q) && block.valid &&
+                        (pass_now < ctx_iter[block.ctx]);
 
-  a_issue_count :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (issue_req.valid && issue_req.first) |->
-      (count_q[issue_req.entry] == expect_q[issue_req.entry]))
-  else
-    $error(
-        "row block of entry %0d left after %0d of %0d issues",
-        issue_req.entry,
-        count_q[issue_req.entry],
-        expect_q[issue_req.entry]
-    );
+      issue_ref = '0;
+      issue_ref.valid = issuing_ref;
+      issue_ref.first = (pass_now == '0) && (index_ref == newest_index_q);
+      issue_ref.ctx = block.ctx;
+      issue_ref.pos = block.pos;
+      issue_ref.phase = block.phase;
+      issue_ref.bank = block.bank;
+      issue_ref.entry = slot_now - ENTRY_W'(window_w_q) + ENTRY_W'(index_ref);
+    end
 
-  a_issue_count_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (issue_req.valid && !issue_req.first) |-> (count_q[issue_req.entry] < 8'(COUNT_MAX)))
-  else $error("row block of entry %0d issued too often", issue_req.entry);
+    a_issue_late_select :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (issue_sel[p].valid == issuing_ref) && (!issuing_ref || (issue_sel[p] == issue_ref)))
+    else $error("late-selected issue of processor %0d unlike index %0d", p, index_ref);
+
+    a_issue_in_window :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      issue_req[p].valid |-> (issue_index < applied.w) && (issue_pass_q < I_W'(I_MAX)))
+    else $error("issue outside the window, index %0d pass %0d", issue_index, issue_pass_q);
+
+    a_issue_entry :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      issue_req[p].valid |->
+        (issue_req[p].entry == issue_slot_q - ENTRY_W'(applied.w) + ENTRY_W'(issue_index)))
+    else $error("entry %0d unlike window index %0d", issue_req[p].entry, issue_index);
+
+    a_issue_spacing :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (issue_req[p].valid && !issue_req[p].first) |-> (since_q[issue_req[p].entry] >= 3'(D)))
+    else
+      $error(
+          "row block of entry %0d issued %0d cycles after its previous issue",
+          issue_req[p].entry,
+          since_q[issue_req[p].entry]
+      );
+
+    a_issue_pass_order :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (issue_req[p].valid && !issue_req[p].first) |->
+        ((issue_run_q == last_run_q[issue_req[p].entry]) &&
+         (issue_pass_q == last_pass_q[issue_req[p].entry] + I_W'(1))) ||
+        ((issue_run_q == last_run_q[issue_req[p].entry] + 1) && (issue_pass_q == '0) &&
+         (last_pass_q[issue_req[p].entry] == ctx_iter[issue_req[p].ctx] - I_W'(1))))
+    else $error("row block of entry %0d issued out of pass order", issue_req[p].entry);
+
+    a_issue_first :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (issue_req[p].valid && issue_req[p].first) |->
+        (issue_pass_q == '0) && (issue_index == applied.w - W_W'(1)))
+    else $error("first visit not at pass 0 of the newest index");
+
+    a_issue_count :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (issue_req[p].valid && issue_req[p].first) |->
+        (count_q[issue_req[p].entry] == expect_q[issue_req[p].entry]))
+    else
+      $error(
+          "row block of entry %0d left after %0d of %0d issues",
+          issue_req[p].entry,
+          count_q[issue_req[p].entry],
+          expect_q[issue_req[p].entry]
+      );
+
+    a_issue_count_range :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (issue_req[p].valid && !issue_req[p].first) |->
+        (count_q[issue_req[p].entry] < 8'(COUNT_MAX)))
+    else $error("row block of entry %0d issued too often", issue_req[p].entry);
+
+    // Processors of one step hold consecutive window indices, so their
+    // entries differ and follow the entry of processor 0
+    if (p > 0) begin : g_check_pair
+      a_issue_step_entries :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        (issue_req[0].valid && issue_req[p].valid) |->
+          (issue_req[p].entry != issue_req[0].entry) &&
+          (issue_req[p].entry == issue_req[0].entry + ENTRY_W'(p)))
+      else
+        $error(
+            "entries %0d and %0d of one step not at consecutive window indices",
+            issue_req[0].entry,
+            issue_req[p].entry
+        );
+    end
+  end
 
   // The copy of W lags the applied set only where no decision reads it
   logic window_empty;
@@ -439,7 +509,9 @@ module dmg_sequencer
   a_window_copy_derived :
   assert property (@(posedge clk) disable iff (!rst_n)
     (newest_index_q == window_w_q - W_W'(1)) &&
-    (last_index_q == spacing(window_w_q) - W_W'(1)))
+    (last_index_q == spacing(
+      window_w_q
+  ) - W_W'(1)))
   else $error("derived copies of W disagree with W %0d", window_w_q);
 
   // Exits leave in position order, one per slot within a frame

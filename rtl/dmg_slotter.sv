@@ -79,45 +79,45 @@ module dmg_slotter
   // ---------------------------------------------------------------------------
   // Decoder state
   // ---------------------------------------------------------------------------
-  logic               idle_q;
-  logic               wait_q;
-  logic [ LEFT_W-1:0] left_q;
-  logic               ctx_next_q;
+  logic                   idle_q;
+  logic                   wait_q;
+  logic     [ LEFT_W-1:0] left_q;
+  ctx_id_t                ctx_next_q;
 
-  logic               slot_valid_q;
-  logic [  POS_W-1:0] pos_q;
-  logic [PHASE_W-1:0] phase_q;
-  logic               slot_first_q;
-  logic               slot_last_q;
-  logic               slot_tail_q;
-  logic               frame_ctx_q;
-  logic [    L_W-1:0] frame_l_q;
-  logic [    L_W-1:0] frame_tail_q;
-  logic [    T_W-1:0] frame_t_q;
-  quarter_t           frame_quarter_q;
-  logic [ BANK_W-1:0] bank_q;
-  logic               stage_q;
-  logic               flag_q;
+  logic                   slot_valid_q;
+  logic     [  POS_W-1:0] pos_q;
+  logic     [PHASE_W-1:0] phase_q;
+  logic                   slot_first_q;
+  logic                   slot_last_q;
+  logic                   slot_tail_q;
+  ctx_id_t                frame_ctx_q;
+  logic     [    L_W-1:0] frame_l_q;
+  logic     [    L_W-1:0] frame_tail_q;
+  logic     [    T_W-1:0] frame_t_q;
+  quarter_t               frame_quarter_q;
+  logic     [ BANK_W-1:0] bank_q;
+  logic                   stage_q;
+  logic                   flag_q;
 
-  logic               realign_q;
-  logic [CYCLE_W-1:0] cycle_q;
-  logic               first_q;
-  logic               last_q;
+  logic                   realign_q;
+  logic     [CYCLE_W-1:0] cycle_q;
+  logic                   first_q;
+  logic                   last_q;
 
   // ---------------------------------------------------------------------------
   // Start of frame
   // ---------------------------------------------------------------------------
-  logic               sof_beat;
-  logic               line_sof;
-  logic               idle_next;
-  logic               realign_next;
-  logic               take_ready;
-  logic               size_change;
-  logic               grid_start;
-  logic               drop;
-  logic               accept;
-  logic               take;
-  logic               recon_drop;
+  logic                   sof_beat;
+  logic                   line_sof;
+  logic                   idle_next;
+  logic                   realign_next;
+  logic                   take_ready;
+  logic                   size_change;
+  logic                   grid_start;
+  logic                   drop;
+  logic                   accept;
+  logic                   take;
+  logic                   recon_drop;
 
   assign sof_beat = in_valid_q && in_user_q[USER_SOF];
   assign line_sof = line_valid && line_user[USER_SOF];
@@ -136,8 +136,7 @@ module dmg_slotter
   // state and DEC_EN of the next clock, so that the grid registers already
   // hold cycle 0 when the beat reaches the input register.
   assign realign_next = idle_next && ctrl.enable_next && line_sof;
-  assign grid_start = !idle_q && !wait_q && ctrl.enable && sof_beat && !slot_valid_q &&
-                      grid.first;
+  assign grid_start = !idle_q && !wait_q && ctrl.enable && sof_beat && !slot_valid_q && grid.first;
   assign drop = grid_start && take_ready && size_change;
   assign accept = realign_q || (grid_start && !drop);
   assign take = accept && take_ready;
@@ -174,14 +173,14 @@ module dmg_slotter
   // ---------------------------------------------------------------------------
   // Position of the current slot
   // ---------------------------------------------------------------------------
-  logic               cur_valid;
-  logic [  POS_W-1:0] cur_pos;
-  logic [PHASE_W-1:0] cur_phase;
-  logic               cur_first;
-  logic               cur_last;
-  logic               cur_tail;
-  logic               cur_ctx;
-  logic [ BANK_W-1:0] cur_bank;
+  logic                  cur_valid;
+  logic    [  POS_W-1:0] cur_pos;
+  logic    [PHASE_W-1:0] cur_phase;
+  logic                  cur_first;
+  logic                  cur_last;
+  logic                  cur_tail;
+  ctx_id_t               cur_ctx;
+  logic    [ BANK_W-1:0] cur_bank;
 
   always_comb begin
     cur_valid = accept || slot_valid_q;
@@ -209,6 +208,7 @@ module dmg_slotter
     next_tail  = (next_pos >= frame_tail_q);
   end
 
+  // verilog_format: off
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slot_valid_q <= 1'b0;
@@ -217,12 +217,12 @@ module dmg_slotter
       slot_first_q <= 1'b0;
       slot_last_q  <= 1'b0;
       slot_tail_q  <= 1'b0;
-      frame_ctx_q  <= 1'b0;
+      frame_ctx_q  <= '0;
       frame_l_q    <= CFG_RESET.l;
       frame_tail_q <= CFG_RESET.l - L_W'(tails(CFG_RESET.j));
       frame_t_q    <= CFG_RESET.t;
       frame_quarter_q <= last_quarter(CFG_RESET.z);
-      ctx_next_q   <= 1'b0;
+      ctx_next_q   <= '0;
       bank_q       <= '0;
       stage_q      <= 1'b0;
     end else if (grid.last) begin
@@ -246,10 +246,11 @@ module dmg_slotter
       frame_tail_q <= take ? pending_tail : applied_tail;
       frame_t_q    <= take ? ctrl.pending.t : applied.t;
       frame_quarter_q <= take ? last_quarter(ctrl.pending.z) : last_quarter(applied.z);
-      ctx_next_q   <= !ctx_next_q;
+      ctx_next_q   <= (ctx_next_q == ctx_id_t'(CONTEXTS - 1)) ? '0 : ctx_next_q + ctx_id_t'(1);
       bank_q       <= cur_bank;
     end
   end
+  // verilog_format: on
 
   // ---------------------------------------------------------------------------
   // Beat of the slot cycle
@@ -257,11 +258,11 @@ module dmg_slotter
   // The quarter register of the frame decides from the accept on. In the
   // accept cycle itself the old value is read, which is harmless because
   // cycles 0 and 1 are information beats 0 and 1 at every Q.
-  quarter_t                slot_quarter;
-  logic                    in_beats;
-  logic                    parity;
-  logic [COL_BEAT_W-1:0]   column_beat;
-  logic [    BEAT_W-1:0]   beat;
+  quarter_t                  slot_quarter;
+  logic                      in_beats;
+  logic                      parity;
+  logic     [COL_BEAT_W-1:0] column_beat;
+  logic     [    BEAT_W-1:0] beat;
 
   always_comb begin
     slot_quarter = frame_quarter_q;
@@ -274,13 +275,13 @@ module dmg_slotter
   // ---------------------------------------------------------------------------
   // Cadence checks
   // ---------------------------------------------------------------------------
-  logic              expected;
-  logic              last_due;
-  logic              sof_bad;
-  logic              staged;
-  logic              frame_error;
-  logic              gap_error;
-  logic              cadence_err;
+  logic expected;
+  logic last_due;
+  logic sof_bad;
+  logic staged;
+  logic frame_error;
+  logic gap_error;
+  logic cadence_err;
 
   always_comb begin
     expected = cur_valid && in_beats && (!cur_tail || parity);
@@ -294,8 +295,7 @@ module dmg_slotter
                   (expected && in_valid_q && (in_last_q != last_due));
 
     // Outside a frame, beats are checked only while the grid is live
-    gap_error = !idle_q && !wait_q && ctrl.enable && in_valid_q &&
-                !(sof_beat && grid.first);
+    gap_error = !idle_q && !wait_q && ctrl.enable && in_valid_q && !(sof_beat && grid.first);
 
     cadence_err = cur_valid ? frame_error : gap_error;
   end
@@ -416,6 +416,7 @@ module dmg_slotter
   // ---------------------------------------------------------------------------
   commit_step_t commit_step_q[COMMIT_C];
 
+  // verilog_format: off
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int d = 0; d < COMMIT_C; d++) begin
@@ -432,6 +433,7 @@ module dmg_slotter
       end
     end
   end
+  // verilog_format: on
 
   // The bank is decoded a stage ahead, one copy per column and lane run
   if (COMMIT_C != 2) begin : g_commit_check
@@ -621,8 +623,9 @@ module dmg_slotter
   else $error("commit at cycle %0d", grid.cycle);
 
   a_beats_fit :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    slot_valid_q |-> (line_beats(frame_quarter_q) <= applied.p))
+  assert property (@(posedge clk) disable iff (!rst_n) slot_valid_q |-> (line_beats(
+      frame_quarter_q
+  ) <= applied.p))
   else $error("%0d beats of a position do not fit P %0d", line_beats(frame_quarter_q), applied.p);
 
   a_commit_fill :
@@ -631,8 +634,9 @@ module dmg_slotter
   else $error("tail fill without a commit");
 
   a_commit_hot :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    commit.hot == (commit.valid ? bank_hot(commit.bank) : '0))
+  assert property (@(posedge clk) disable iff (!rst_n) commit.hot == (commit.valid ? bank_hot(
+      commit.bank
+  ) : '0))
   else $error("one-hot commit select unlike commit bank %0d", commit.bank);
 
   a_commit_bank_range :
@@ -648,6 +652,20 @@ module dmg_slotter
   assert property (@(posedge clk) disable iff (!rst_n)
     (tag.strobe && tag.valid && tag.first) |-> !tag.tail)
   else $error("first position of a frame flagged as a tail position");
+
+  a_ctx_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (int'(ctx_next_q) < CONTEXTS) && (int'(frame_ctx_q) < CONTEXTS))
+  else $error("context %0d or %0d out of range", ctx_next_q, frame_ctx_q);
+
+  a_ctx_in_turn :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    accept && !grid.last |=> (frame_ctx_q == $past(
+      ctx_next_q
+  )) && (int'(ctx_next_q) == (int'($past(
+      ctx_next_q
+  )) + 1) % CONTEXTS))
+  else $error("context %0d loaded out of turn", frame_ctx_q);
 
   a_phase_range :
   assert property (@(posedge clk) disable iff (!rst_n) slot_valid_q |-> (T_W'(phase_q) < frame_t_q))

@@ -27,10 +27,10 @@ module dmg_control_tb;
   slot_tag_t                               tag;
   commit_t                                 commit;
   cfg_t                                    applied;
-  logic         [            1:0][I_W-1:0] ctx_iter;
-  issue_req_t                              issue_req;
-  issue_t                                  issue;
-  group_hot_t                              issue_hot;
+  logic         [   CONTEXTS-1:0][I_W-1:0] ctx_iter;
+  issue_req_t   [          R-1:0]          issue_req;
+  issue_t       [          R-1:0]          issue;
+  group_hot_t   [          R-1:0]          issue_hot;
   exit_req_t                               exit_req;
   bank_hot_t                               exit_hot;
   query_edges_t                            query_edges;
@@ -112,7 +112,7 @@ module dmg_control_tb;
   logic      [       1:0] beat_user     [int];
   bit                     beat_last     [int];
 
-  // Expected events by clock
+  // Expected events by clock, issues by R clock + processor
   commit_t                exp_commit    [int];
   issue_t                 exp_issue     [int];
   int                     exp_block     [int];
@@ -153,6 +153,7 @@ module dmg_control_tb;
   int                     now;
   int                     passed;
   int                     failed;
+  int                     starts;
 
   function automatic void score(bit ok, string what);
     if (ok) begin
@@ -182,13 +183,31 @@ module dmg_control_tb;
     return result;
   endfunction
 
+  // Issue steps of a pass, ceil(W / R), and the pass spacing
+  function automatic int steps_of(int w);
+    return (w + R - 1) / R;
+  endfunction
+
+  function automatic int spacing_of(int w);
+    return (steps_of(w) > D) ? steps_of(w) : D;
+  endfunction
+
+  // Context of the next accepted start of frame, in turn from 0 after reset
+  function automatic int next_ctx();
+    int ctx;
+
+    ctx    = starts % CONTEXTS;
+    starts = starts + 1;
+    return ctx;
+  endfunction
+
   // Largest I up to i_max that fits W and P
   function automatic int fit_i(int w, int p, int i_max);
     int spacing_m;
 
-    spacing_m = (w > D) ? w : D;
+    spacing_m = spacing_of(w);
     for (int i = i_max; i > 1; i--) begin
-      if (((i - 1) * spacing_m + w <= p) && ((i - 1) * spacing_m + D <= p - 1)) begin
+      if (((i - 1) * spacing_m + steps_of(w) <= p) && ((i - 1) * spacing_m + D <= p - 1)) begin
         return i;
       end
     end
@@ -376,16 +395,12 @@ module dmg_control_tb;
     // Commit at cycle C - 1 of the next slot
     if (slot_clock(frame, slot + 1) + COMMIT_C < frame.stop) begin
       exp_commit[slot_clock(frame, slot+1)+COMMIT_C] = '{
-          valid: 1'b1,
-          bank: BANK_W'(slot % NB),
-          hot: bank_hot(BANK_W'(slot % NB)),
-          post: post
-      };
+          valid: 1'b1, bank: BANK_W'(slot % NB), hot: bank_hot(BANK_W'(slot % NB)), post: post};
     end
 
     tag_m.strobe  = 1'b1;
     tag_m.valid   = 1'b1;
-    tag_m.ctx     = frame.ctx[0];
+    tag_m.ctx     = ctx_id_t'(frame.ctx);
     tag_m.pos     = POS_W'(pos);
     tag_m.phase   = PHASE_W'(pos % frame.t);
     tag_m.first   = (pos == 0);
@@ -418,13 +433,14 @@ module dmg_control_tb;
     end
   endfunction
 
-  // Issues of every row block of frame f
+  // Issues of every row block of frame f. Window index k is issued in step
+  // k / R of every pass, on processor k mod R.
   function automatic void expect_issues(int f);
     frame_m_t frame;
     int       spacing_m;
 
     frame     = frames[f];
-    spacing_m = (frame.w > D) ? frame.w : D;
+    spacing_m = spacing_of(frame.w);
     for (int pos = 0; pos < frame.l; pos++) begin
       int block;
 
@@ -435,15 +451,17 @@ module dmg_control_tb;
         k = block - s + frame.w;
         for (int i = 0; i < frame.i; i++) begin
           int clock;
+          int key;
 
-          clock = slot_clock(frame, s) + ISSUE_A + i * spacing_m + k + 1;
+          clock = slot_clock(frame, s) + ISSUE_A + i * spacing_m + k / R + 1;
+          key   = clock * R + k % R;
           if (clock < frame.stop) begin
-            if (exp_issue.exists(clock)) begin
-              $error("model: two issues expected at clock %0d", clock);
+            if (exp_issue.exists(key)) begin
+              $error("model: two issues expected at clock %0d on processor %0d", clock, k % R);
             end
-            exp_issue[clock] = model_issue(frame, pos, (s == block + 1) && (i == 0));
-            exp_block[clock] = block;
-            exp_grid[clock]  = frame.grid_id;
+            exp_issue[key] = model_issue(frame, pos, (s == block + 1) && (i == 0));
+            exp_block[key] = block;
+            exp_grid[key]  = frame.grid_id;
           end
         end
       end
@@ -503,22 +521,23 @@ module dmg_control_tb;
     quarters.shuffle();
     q_ab = (quarters[0] > quarters[1]) ? quarters[0] : quarters[1];
     p_ab = ((4 * q_ab > P_MIN) ? 4 * q_ab : P_MIN) + $urandom_range(3);
-    p_c  = ((4 * quarters[2] > P_MIN) ? 4 * quarters[2] : P_MIN) +
-           ($urandom_range(1) ? 0 : $urandom_range(6, 1));
+    p_c = ((4 * quarters[2] > P_MIN) ? 4 * quarters[2] : P_MIN) +
+        ($urandom_range(1) ? 0 : $urandom_range(6, 1));
 
     // Frames 0 and 1 run back to back, one of each protograph and of two sizes
     j_first = $urandom_range(J_MAX, J_MIN);
     set_a = make_set(4, fit_i(4, p_ab, 2), p_ab, 16, 3, j_first, quarters[0]);
     set_b = make_set(4, fit_i(4, p_ab, 3), p_ab, 20, 2, J_MIN + J_MAX - j_first, quarters[1]);
-    set_c = make_set(8, fit_i(8, p_c, 2), p_c, 16, 3, $urandom_range(J_MAX, J_MIN), quarters[2]);
+    set_c = make_set(W_MAX, fit_i(W_MAX, p_c, 2), p_c, 16, 3, $urandom_range(J_MAX, J_MIN),
+                     quarters[2]);
     set_d = make_set(5, 1, 17, 18, 1, $urandom_range(J_MAX, J_MIN), $urandom_range(4, 1));
 
     // Frame 0: start of frame in the first clock after reset
     g1 = 0;
-    frames[0] = make_frame(0, g1, set_a, 0, 0);
+    frames[0] = make_frame(0, g1, set_a, 0, next_ctx());
     schedule_apply(0, set_a, 1'b0);
     schedule_apply(slot_clock(frames[0], 2), set_b, 1'b0);
-    expect_start(g1, 0, 1'b1);
+    expect_start(g1, frames[0].ctx, 1'b1);
     for (int pos = 0; pos < frames[0].l; pos++) begin
       send_position(0, pos, (pos == 2) ? 4 * frames[0].q - 3 : -1, (pos == 4) ? 0 : -1,
                     (pos == 7) ? 2 * frames[0].q + 1 : -1, (pos == 14) ? 2 * frames[0].q - 1 : -1);
@@ -526,8 +545,8 @@ module dmg_control_tb;
     expect_issues(0);
 
     // Frame 1: back to back, takes a set of the same W and P
-    frames[1] = make_frame(0, g1, set_b, 16, 1);
-    expect_start(slot_clock(frames[1], 16), 1, 1'b1);
+    frames[1] = make_frame(0, g1, set_b, 16, next_ctx());
+    expect_start(slot_clock(frames[1], 16), frames[1].ctx, 1'b1);
     for (int pos = 0; pos < frames[1].l; pos++) begin
       send_position(1, pos, -1, -1, (pos == frames[1].l - 1) ? 4 * frames[1].q - 1 : -1,
                     ((pos == 3) && (4 * frames[1].q < p_ab)) ? 4 * frames[1].q : -1);
@@ -554,15 +573,18 @@ module dmg_control_tb;
     span_origin[0] = g1;
     span_p[0]      = p_ab;
 
-    // Frame 2: realign to a new P and W = 8 in the first idle clock, where
+    // Frame 2: realign to a new P and W = W_MAX in the first idle clock, where
     // tags of the old window are still in the history
     g2             = idle_clock(frames[1]) - 1;
     span_end[0]    = g2 + 1;
     span_first[1]  = g2 + 1;
     span_origin[1] = g2;
     span_p[1]      = p_c;
-    frames[2]      = make_frame(1, g2, set_c, 0, 0);
-    expect_start(g2, 0, 1'b1);
+    frames[2]      = make_frame(1, g2, set_c, 0, next_ctx());
+    reset_clock    = slot_clock(frames[2], 52) + 5;
+    release_clock  = reset_clock + 3;
+    frames[2].stop = reset_clock;
+    expect_start(g2, frames[2].ctx, 1'b1);
     for (int pos = 0; pos < frames[2].l; pos++) begin
       send_position(2, pos, (pos == 5) ? 4 * frames[2].q - 1 : -1, -1,
                     (pos == 15) ? 4 * frames[2].q - 1 : -1,
@@ -571,29 +593,39 @@ module dmg_control_tb;
     expect_issues(2);
     schedule_apply(slot_clock(frames[2], 2), set_d, 1'b1);
 
-    // Start of frame off the grid between frames
-    put_beat(slot_clock(frames[2], 16) + 3, 2'b01, 1'b0);
-    expect_error(slot_clock(frames[2], 16) + 3, CHECK_END);
-
-    // Frame 3: SYNC_SET holds set D back, so the applied set runs again, and
-    // a reset in the middle of it drops everything in flight
-    reset_clock = slot_clock(frames[2], 18) + 8 * p_c + 5;
-    release_clock = reset_clock + 3;
-    frames[3] = make_frame(1, g2, set_c, 18, 1);
+    // Frames 3 and 6: SYNC_SET holds set D back, so the applied set runs
+    // again, back to back, so three frames share the window at W = 16
+    frames[3] = make_frame(1, g2, set_c, 16, next_ctx());
     frames[3].stop = reset_clock;
-    expect_start(slot_clock(frames[3], 18), 1, 1'b0);
+    expect_start(slot_clock(frames[3], 16), frames[3].ctx, 1'b0);
     for (int pos = 0; pos < frames[3].l; pos++) begin
       send_position(3, pos, -1, -1, -1, -1);
     end
+    frames[6] = make_frame(1, g2, set_c, 32, next_ctx());
+    frames[6].stop = reset_clock;
+    expect_start(slot_clock(frames[6], 32), frames[6].ctx, 1'b0);
+    for (int pos = 0; pos < frames[6].l; pos++) begin
+      send_position(6, pos, -1, -1, -1, -1);
+    end
+
+    // Start of frame off the grid between frames
+    put_beat(slot_clock(frames[2], 48) + 3, 2'b01, 1'b0);
+    expect_error(slot_clock(frames[2], 48) + 3, CHECK_END);
+
     expect_issues(3);
+    expect_issues(6);
+
+    // The reset at slot 52 comes while row blocks of frame 6 are in the
+    // window and drops everything in flight
     busy_first.push_back(g2 + 2);
     busy_end.push_back(reset_clock);
     span_end[1] = reset_clock;
+    starts = 0;
 
     // Frame 4: reset set, start of frame in the first clock after the release
     restart = release_clock;
-    frames[4] = make_frame(2, restart, CFG_RESET, 0, 0);
-    expect_start(restart, 0, 1'b0);
+    frames[4] = make_frame(2, restart, CFG_RESET, 0, next_ctx());
+    expect_start(restart, frames[4].ctx, 1'b0);
     for (int pos = 0; pos < frames[4].l; pos++) begin
       send_position(4, pos, -1, -1, -1, -1);
     end
@@ -611,12 +643,12 @@ module dmg_control_tb;
     enable_clock = disable_clock + 60;
 
     // Frame 5: SYNC_SET takes a long-slot set at a start of frame marked new set
-    set_e = make_set(6, 3, 40, 16, 4, $urandom_range(J_MAX, J_MIN), quarters[3]);
+    set_e = make_set(W_MAX - 1, 3, 40, 16, 4, $urandom_range(J_MAX, J_MIN), quarters[3]);
     schedule_apply(enable_clock + 5, set_e, 1'b1);
     g4 = enable_clock + 20;
     span_end[2] = g4 + 1;
-    frames[5] = make_frame(3, g4, set_e, 0, 1);
-    expect_start(g4, 1, 1'b1);
+    frames[5] = make_frame(3, g4, set_e, 0, next_ctx());
+    expect_start(g4, frames[5].ctx, 1'b1);
     for (int pos = 0; pos < frames[5].l; pos++) begin
       send_position(5, pos, (pos == 9) ? 0 : -1, -1, -1, (pos == 10) ? 39 : -1);
     end
@@ -690,69 +722,76 @@ module dmg_control_tb;
       score(!commit.valid, "unexpected commit");
     end
 
-    // Issue
-    if (exp_issue.exists(clock)) begin
-      issue_t     want;
-      group_hot_t want_hot;
-      int         g;
+    // Issues, one check for each processor
+    for (int p = 0; p < R; p++) begin
+      int key;
 
-      want     = exp_issue[clock];
-      want_hot = group_hot(want.sel);
-      g    = exp_grid[clock];
-      score(issue.valid && (issue.first == want.first), $sformatf(
-            "issue valid %0b first %0b, expected row block %0d first %0b",
-            issue.valid,
-            issue.first,
-            exp_block[clock],
-            want.first
-            ));
-      if (!entry_known[g]) begin
-        entry_known[g]  = 1'b1;
-        entry_offset[g] = wrap(int'(issue.entry) - exp_block[clock], W_MAX);
-      end
-      score(int'(issue.entry) == wrap(exp_block[clock] + entry_offset[g], W_MAX), $sformatf(
-            "issue entry %0d for row block %0d", issue.entry, exp_block[clock]));
-      for (int k = 0; k < GROUPS; k++) begin
-        for (int c = 0; c < COLS; c++) begin
-          score(
-              (issue.edges[k][c].present == want.edges[k][c].present) &&
-                (issue.edges[k][c].pinned == want.edges[k][c].pinned),
-              $sformatf(
-              "row block %0d group %0d column %0d present %0b pinned %0b, expected %0b %0b",
-              exp_block[clock],
-              k,
-              c,
-              issue.edges[k][c].present,
-              issue.edges[k][c].pinned,
-              want.edges[k][c].present,
-              want.edges[k][c].pinned
+      key = clock * R + p;
+      if (exp_issue.exists(key)) begin
+        issue_t     want;
+        group_hot_t want_hot;
+        int         g;
+
+        want     = exp_issue[key];
+        want_hot = group_hot(want.sel);
+        g        = exp_grid[key];
+        score(issue[p].valid && (issue[p].first == want.first), $sformatf(
+              "processor %0d issue valid %0b first %0b, expected row block %0d first %0b",
+              p,
+              issue[p].valid,
+              issue[p].first,
+              exp_block[key],
+              want.first
               ));
-          if (want.edges[k][c].present) begin
+        if (!entry_known[g]) begin
+          entry_known[g]  = 1'b1;
+          entry_offset[g] = wrap(int'(issue[p].entry) - exp_block[key], W_MAX);
+        end
+        score(int'(issue[p].entry) == wrap(exp_block[key] + entry_offset[g], W_MAX), $sformatf(
+              "processor %0d issue entry %0d for row block %0d", p, issue[p].entry, exp_block[key]
+              ));
+        for (int k = 0; k < GROUPS; k++) begin
+          for (int c = 0; c < COLS; c++) begin
             score(
-                (issue.edges[k][c].shift == want.edges[k][c].shift) &&
-                  (issue.sel[k] == want.sel[k]),
+                (issue[p].edges[k][c].present == want.edges[k][c].present) &&
+                  (issue[p].edges[k][c].pinned == want.edges[k][c].pinned),
                 $sformatf(
-                "row block %0d group %0d column %0d shift %0d sel %0d, expected %0d %0d",
-                exp_block[clock],
+                "row block %0d group %0d column %0d present %0b pinned %0b, expected %0b %0b",
+                exp_block[key],
                 k,
                 c,
-                issue.edges[k][c].shift,
-                issue.sel[k],
-                want.edges[k][c].shift,
-                want.sel[k]
+                issue[p].edges[k][c].present,
+                issue[p].edges[k][c].pinned,
+                want.edges[k][c].present,
+                want.edges[k][c].pinned
                 ));
-            score(issue_hot[k][c] == want_hot[k][c], $sformatf(
-                  "row block %0d group %0d column %0d select copies unlike sel %0d",
-                  exp_block[clock],
+            if (want.edges[k][c].present) begin
+              score(
+                  (issue[p].edges[k][c].shift == want.edges[k][c].shift) &&
+                    (issue[p].sel[k] == want.sel[k]),
+                  $sformatf(
+                  "row block %0d group %0d column %0d shift %0d sel %0d, expected %0d %0d",
+                  exp_block[key],
                   k,
                   c,
+                  issue[p].edges[k][c].shift,
+                  issue[p].sel[k],
+                  want.edges[k][c].shift,
                   want.sel[k]
                   ));
+              score(issue_hot[p][k][c] == want_hot[k][c], $sformatf(
+                    "row block %0d group %0d column %0d select copies unlike sel %0d",
+                    exp_block[key],
+                    k,
+                    c,
+                    want.sel[k]
+                    ));
+            end
           end
         end
+      end else begin
+        score(!issue[p].valid, $sformatf("unexpected issue on processor %0d", p));
       end
-    end else begin
-      score(!issue.valid, "unexpected issue");
     end
 
     // Tags and exits
@@ -774,7 +813,7 @@ module dmg_control_tb;
 
           want = model_edge(frames[0], 0, 0, 0);
           for (int f = 0; f < FRAMES; f++) begin
-            if ((frames[f].p != 0) && (frames[f].ctx == int'(exit_req.ctx)) && (clock >= slot_clock(
+            if ((frames[f].p != 0) && (frames[f].ctx == int'(exit_req.ctx)) && (clock < frames[f].stop) && (clock >= slot_clock(
                     frames[f], frames[f].sf
                 )) && (clock < slot_clock(
                     frames[f], frames[f].sf + frames[f].l + frames[f].w + 3
@@ -801,7 +840,8 @@ module dmg_control_tb;
     score(status.frame_start == exp_start.exists(clock), $sformatf(
           "frame start %0b, expected %0b", status.frame_start, exp_start.exists(clock)));
     if (exp_start.exists(clock)) begin
-      score((status.take == exp_take[clock]) && (frame_start.ctx == exp_ctx[clock][0]), $sformatf(
+      score((status.take == exp_take[clock]) && (int'(frame_start.ctx) == exp_ctx[clock]),
+            $sformatf(
             "take %0b ctx %0b, expected %0b %0d",
             status.take,
             frame_start.ctx,
@@ -821,18 +861,19 @@ module dmg_control_tb;
   // Run
   // ---------------------------------------------------------------------------
   initial begin
-    rst_n        = 1'b0;
-    line_valid   = 1'b0;
-    line_data    = '0;
-    line_user    = '0;
-    line_last    = 1'b0;
-    ctrl         = '0;
-    ctrl.enable  = 1'b1;
+    rst_n            = 1'b0;
+    line_valid       = 1'b0;
+    line_data        = '0;
+    line_user        = '0;
+    line_last        = 1'b0;
+    ctrl             = '0;
+    ctrl.enable      = 1'b1;
     ctrl.enable_next = 1'b1;
-    passed       = 0;
-    failed       = 0;
-    applies_done = 0;
-    took         = 1'b0;
+    passed           = 0;
+    failed           = 0;
+    starts           = 0;
+    applies_done     = 0;
+    took             = 1'b0;
     for (int f = 0; f < FRAMES; f++) begin
       frames[f].p = 0;
     end
@@ -865,8 +906,10 @@ module dmg_control_tb;
 
     $display("dmg_control_tb: M=%0d, J of sets a to e %0d %0d %0d %0d %0d", M, set_a.j, set_b.j,
              set_c.j, set_d.j, set_e.j);
-    $display("dmg_control_tb: M=%0d, Z of sets a, b, c and e %0d %0d %0d %0d, P %0d %0d %0d %0d", M,
-             set_a.z, set_b.z, set_c.z, set_e.z, set_a.p, set_b.p, set_c.p, set_e.p);
+    $display("dmg_control_tb: M=%0d, Z of sets a, b, c and e %0d %0d %0d %0d, P %0d %0d %0d %0d",
+             M, set_a.z, set_b.z, set_c.z, set_e.z, set_a.p, set_b.p, set_c.p, set_e.p);
+    $display("dmg_control_tb: M=%0d R=%0d, W of sets a, c and e %0d %0d %0d", M, R, set_a.w,
+             set_c.w, set_e.w);
     $display("dmg_control_tb: M=%0d, %0d issues and %0d commits expected", M, exp_issue.size(),
              exp_commit.size());
     if (failed != 0) begin

@@ -115,7 +115,7 @@ module dmg_exit_tb
   int        pos_of   [int];
   int        len_of   [int];
   int        frame_of [int];
-  bit        ctx_of   [int];
+  ctx_id_t   ctx_of   [int];
   bit        cad_of   [int];
   position_t chan_of  [int];
   position_t post_of  [int];
@@ -227,7 +227,7 @@ module dmg_exit_tb
   endfunction
 
   // Shifts 0 and Z - 1 are placed in every table, the rest drawn below Z
-  task automatic add_frame(input int start, input int len, input bit ctx, input int j,
+  task automatic add_frame(input int start, input int len, input int ctx, input int j,
                            input int q, input int mode);
     int f;
     int z;
@@ -261,7 +261,7 @@ module dmg_exit_tb
       pos_of[g]   = p;
       len_of[g]   = len;
       frame_of[g] = f;
-      ctx_of[g]   = ctx;
+      ctx_of[g]   = ctx_id_t'(ctx);
       cad_of[g]   = ($urandom_range(7) == 0);
       for (int c = 0; c < COLS; c++) begin
         for (int n = 0; n < M; n++) begin
@@ -523,7 +523,7 @@ module dmg_exit_tb
   task automatic episode(input int new_p, input int quarters[$]);
     int start;
     int len;
-    bit ctx;
+    int ctx;
 
     if (new_p < p_min) begin
       $display("dmg_exit_tb: P %0d skipped, below +PMIN=%0d", new_p, p_min);
@@ -531,12 +531,12 @@ module dmg_exit_tb
     end
     set_grid(new_p, $urandom_range(W_MAX, W_MIN));
     start = slot + 2;
-    ctx   = 1'($urandom_range(1));
+    ctx   = $urandom_range(CONTEXTS - 1);
     foreach (quarters[n]) begin
       len = $urandom_range(20, L_MIN);
       add_frame(start, len, ctx, $urandom_range(J_MAX, J_MIN), quarters[n], $urandom_range(2));
       start += len;
-      ctx = !ctx;
+      ctx = (ctx + 1) % CONTEXTS;
     end
     wait (slot == start + W + 4);
   endtask
