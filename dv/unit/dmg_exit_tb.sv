@@ -5,7 +5,7 @@
 module dmg_exit_tb
   import dmg_pkg::*;
 #(
-  parameter int SEED = 1
+    parameter int SEED = 1
 );
 
   typedef logic [COLS-1:0][M-1:0] hard_t;
@@ -13,69 +13,69 @@ module dmg_exit_tb
   // ---------------------------------------------------------------------------
   // Devices, variant B and variant A on the same stimulus
   // ---------------------------------------------------------------------------
-  logic                  clk;
-  logic                  rst_n;
-  grid_t                 grid;
-  logic [P_W-1:0]        period;
-  exit_req_t             req;
-  position_t             exit_data;
-  commit_t               commit;
-  query_edges_t          query_edges;
+  logic                          clk;
+  logic                          rst_n;
+  grid_t                         grid;
+  logic         [       P_W-1:0] period;
+  exit_req_t                     req;
+  position_t                     exit_data;
+  commit_t                       commit;
+  query_edges_t                  query_edges;
 
-  logic [BANK_W-1:0]     soft_bank;
-  exit_req_t             soft_query;
-  logic                  soft_tvalid;
-  logic [SOFT_W-1:0]     soft_tdata;
-  logic [OUT_USER_W-1:0] soft_tuser;
-  logic                  soft_tlast;
-  exit_stats_t           soft_stats;
+  logic         [    BANK_W-1:0] soft_bank;
+  exit_req_t                     soft_query;
+  logic                          soft_tvalid;
+  logic         [    SOFT_W-1:0] soft_tdata;
+  logic         [OUT_USER_W-1:0] soft_tuser;
+  logic                          soft_tlast;
+  exit_stats_t                   soft_stats;
 
-  logic [BANK_W-1:0]     hard_bank;
-  exit_req_t             hard_query;
-  logic                  hard_tvalid;
-  logic [HD_W-1:0]       hard_tdata;
-  logic [OUT_USER_W-1:0] hard_tuser;
-  logic                  hard_tlast;
-  exit_stats_t           hard_stats;
+  logic         [    BANK_W-1:0] hard_bank;
+  exit_req_t                     hard_query;
+  logic                          hard_tvalid;
+  logic         [      HD_W-1:0] hard_tdata;
+  logic         [OUT_USER_W-1:0] hard_tuser;
+  logic                          hard_tlast;
+  exit_stats_t                   hard_stats;
 
   dmg_exit #(
-    .VARIANT_A (1'b0)
+      .VARIANT_A(1'b0)
   ) u_soft (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .grid        (grid),
-    .period      (period),
-    .req         (req),
-    .exit_bank   (soft_bank),
-    .exit_data   (exit_data),
-    .commit      (commit),
-    .query       (soft_query),
-    .query_edges (query_edges),
-    .m_tvalid    (soft_tvalid),
-    .m_tdata     (soft_tdata),
-    .m_tuser     (soft_tuser),
-    .m_tlast     (soft_tlast),
-    .stats       (soft_stats)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .grid       (grid),
+      .period     (period),
+      .req        (req),
+      .exit_bank  (soft_bank),
+      .exit_data  (exit_data),
+      .commit     (commit),
+      .query      (soft_query),
+      .query_edges(query_edges),
+      .m_tvalid   (soft_tvalid),
+      .m_tdata    (soft_tdata),
+      .m_tuser    (soft_tuser),
+      .m_tlast    (soft_tlast),
+      .stats      (soft_stats)
   );
 
   dmg_exit #(
-    .VARIANT_A (1'b1)
+      .VARIANT_A(1'b1)
   ) u_hard (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .grid        (grid),
-    .period      (period),
-    .req         (req),
-    .exit_bank   (hard_bank),
-    .exit_data   (exit_data),
-    .commit      (commit),
-    .query       (hard_query),
-    .query_edges (query_edges),
-    .m_tvalid    (hard_tvalid),
-    .m_tdata     (hard_tdata),
-    .m_tuser     (hard_tuser),
-    .m_tlast     (hard_tlast),
-    .stats       (hard_stats)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .grid       (grid),
+      .period     (period),
+      .req        (req),
+      .exit_bank  (hard_bank),
+      .exit_data  (exit_data),
+      .commit     (commit),
+      .query      (hard_query),
+      .query_edges(query_edges),
+      .m_tvalid   (hard_tvalid),
+      .m_tdata    (hard_tdata),
+      .m_tuser    (hard_tuser),
+      .m_tlast    (hard_tlast),
+      .stats      (hard_stats)
   );
 
   initial begin
@@ -86,43 +86,43 @@ module dmg_exit_tb
   // ---------------------------------------------------------------------------
   // Run state
   // ---------------------------------------------------------------------------
-  localparam int FRAMES    = 64;
-  localparam int COUNT_LAG = 10;      // least P + first beat at which the counts are ready
+  localparam int FRAMES = 64;
+  localparam int COUNT_LAG = 10;  // least P + first beat at which the counts are ready
 
-  int P;
-  int W;
-  int slot;
-  int cycle;
-  int errors;
-  int late_errors;
-  int checks;
-  int beats_seen      [2];
-  int positions_seen  [2];
-  int unsat_positions;
-  int zero_positions;
-  int tails_seen      [4];
-  int p_min;
+  int        P;
+  int        W;
+  int        slot;
+  int        cycle;
+  int        errors;
+  int        late_errors;
+  int        checks;
+  int        beats_seen      [     2];
+  int        positions_seen  [     2];
+  int        unsat_positions;
+  int        zero_positions;
+  int        tails_seen      [     4];
+  int        p_min;
 
   // Per frame: period T, protograph J, Z and table
-  int     frames;
-  int     frame_t     [FRAMES];
-  int     frame_j     [FRAMES];
-  int     frame_z     [FRAMES];
-  int     frame_p     [FRAMES];
-  shift_t frame_table [FRAMES][T_MAX][DL][COLS];
+  int        frames;
+  int        frame_t         [FRAMES];
+  int        frame_j         [FRAMES];
+  int        frame_z         [FRAMES];
+  int        frame_p         [FRAMES];
+  shift_t    frame_table     [FRAMES] [T_MAX][DL][COLS];
 
   // Per grid slot holding a position
-  int        pos_of   [int];
-  int        len_of   [int];
-  int        frame_of [int];
-  ctx_id_t   ctx_of   [int];
-  bit        cad_of   [int];
-  position_t chan_of  [int];
-  position_t post_of  [int];
-  int        unsat_ref [int];
-  int        corr_ref  [int];
+  int        pos_of          [int];
+  int        len_of          [int];
+  int        frame_of        [int];
+  ctx_id_t   ctx_of          [int];
+  bit        cad_of          [int];
+  position_t chan_of         [int];
+  position_t post_of         [int];
+  int        unsat_ref       [int];
+  int        corr_ref        [int];
 
-  position_t store [NB];
+  position_t store           [    NB];
 
   // ---------------------------------------------------------------------------
   // Reference model, from the specification
@@ -227,8 +227,8 @@ module dmg_exit_tb
   endfunction
 
   // Shifts 0 and Z - 1 are placed in every table, the rest drawn below Z
-  task automatic add_frame(input int start, input int len, input int ctx, input int j,
-                           input int q, input int mode);
+  task automatic add_frame(input int start, input int len, input int ctx, input int j, input int q,
+                           input int mode);
     int f;
     int z;
 
@@ -243,7 +243,9 @@ module dmg_exit_tb
     for (int e = 0; e < T_MAX; e++) begin
       for (int jj = 0; jj < DL; jj++) begin
         for (int c = 0; c < COLS; c++) begin
-          case ($urandom_range(3))
+          case ($urandom_range(
+              3
+          ))
             0:       frame_table[f][e][jj][c] = '0;
             1:       frame_table[f][e][jj][c] = shift_t'(z - 1);
             default: frame_table[f][e][jj][c] = shift_t'($urandom_range(z - 1));
@@ -323,7 +325,7 @@ module dmg_exit_tb
     grid.last  = (cycle == P - 1);
     period     = P_W'(P);
 
-    commit = '0;
+    commit     = '0;
     if (cycle == 1 && pos_of.exists(slot - 1)) begin
       commit.valid = 1'b1;
       commit.bank  = BANK_W'((slot - 1) % NB);
@@ -367,7 +369,7 @@ module dmg_exit_tb
             e = (int'(soft_query.phase) - j + T_MAX * frame_t[f]) % frame_t[f];
             query_edges[j][c].present = 1'b1;
             query_edges[j][c].pinned  = (c == 0) && (int'(soft_query.pos) - j >= len_of[g] - frame_j[f] + 1);
-            query_edges[j][c].shift   = frame_table[f][e][j][c];
+            query_edges[j][c].shift = frame_table[f][e][j][c];
           end
         end
       end
@@ -397,15 +399,15 @@ module dmg_exit_tb
                                      input logic tvalid, input logic [SOFT_W-1:0] tdata,
                                      input logic [OUT_USER_W-1:0] tuser, input logic tlast,
                                      input exit_stats_t stats);
-    int    g;
-    int    q;
-    bit    expect_valid;
-    bit    first;
-    bit    end_beat;
-    bit    tail;
-    string name;
-    logic [SOFT_W-1:0]     expect_data;
-    logic [OUT_USER_W-1:0] expect_user;
+    int                     g;
+    int                     q;
+    bit                     expect_valid;
+    bit                     first;
+    bit                     end_beat;
+    bit                     tail;
+    string                  name;
+    logic  [    SOFT_W-1:0] expect_data;
+    logic  [OUT_USER_W-1:0] expect_user;
 
     name         = variant_a ? "A" : "B";
     g            = ps - W - 2;
@@ -428,8 +430,8 @@ module dmg_exit_tb
 
     checks++;
     if (tvalid !== expect_valid) begin
-      fail(g, $sformatf("%s slot %0d cycle %0d: TVALID %b, expected %b", name, ps, pc, tvalid,
-                        expect_valid));
+      fail(g, $sformatf(
+           "%s slot %0d cycle %0d: TVALID %b, expected %b", name, ps, pc, tvalid, expect_valid));
       return;
     end
     if (!expect_valid) begin
@@ -445,40 +447,53 @@ module dmg_exit_tb
     end
     beats_seen[variant_a]++;
     expect_data = variant_a ? SOFT_W'(hard_beat(g, pc - (tail ? 2 * q : 0))) : soft_beat(g, pc);
-    expect_user              = '0;
-    expect_user[OUT_SOF]     = first && (pos_of[g] == 0);
-    expect_user[OUT_TAIL]    = tail;
-    expect_user[OUT_UNSAT]   = (unsat_ref[g] != 0);
+    expect_user = '0;
+    expect_user[OUT_SOF] = first && (pos_of[g] == 0);
+    expect_user[OUT_TAIL] = tail;
+    expect_user[OUT_UNSAT] = (unsat_ref[g] != 0);
     expect_user[OUT_CADENCE] = cad_of[g];
     if (tdata !== expect_data) begin
-      fail(g, $sformatf("%s position %0d beat %0d: data %h, expected %h", name, pos_of[g], pc,
-                        tdata, expect_data));
+      fail(g, $sformatf(
+           "%s position %0d beat %0d: data %h, expected %h", name, pos_of[g], pc, tdata, expect_data
+           ));
     end
     if (tuser !== expect_user) begin
-      fail(g, $sformatf("%s position %0d beat %0d: TUSER %b, expected %b", name, pos_of[g], pc,
-                        tuser, expect_user));
+      fail(
+          g, $sformatf(
+          "%s position %0d beat %0d: TUSER %b, expected %b", name, pos_of[g], pc, tuser, expect_user
+          ));
     end
     if (tlast !== (end_beat && pos_of[g] == len_of[g] - 1)) begin
       fail(g, $sformatf("%s position %0d beat %0d: TLAST %b", name, pos_of[g], pc, tlast));
     end
     if (stats.valid !== first) begin
-      fail(g, $sformatf("%s position %0d beat %0d: stats valid %b", name, pos_of[g], pc,
-                        stats.valid));
+      fail(g, $sformatf("%s position %0d beat %0d: stats valid %b", name, pos_of[g], pc, stats.valid
+           ));
     end
     if (first) begin
       positions_seen[variant_a]++;
       if (!variant_a) begin
         unsat_positions += (unsat_ref[g] != 0);
-        zero_positions  += (unsat_ref[g] == 0);
+        zero_positions += (unsat_ref[g] == 0);
         if (tail) begin
           tails_seen[q-1]++;
         end
       end
       if (stats.unsat !== UNSAT_W'(unsat_ref[g]) || stats.unsat_flag !== (unsat_ref[g] != 0) ||
           stats.corrected !== CORR_W'(corr_ref[g])) begin
-        fail(g, $sformatf("%s position %0d Z %0d P %0d: counts %0d/%0d, expected %0d/%0d", name,
-                          pos_of[g], z_of(g), frame_p[frame_of[g]], stats.unsat, stats.corrected,
-                          unsat_ref[g], corr_ref[g]));
+        fail(g, $sformatf(
+             "%s position %0d Z %0d P %0d: counts %0d/%0d, expected %0d/%0d",
+             name,
+             pos_of[g],
+             z_of(
+                 g
+             ),
+             frame_p[frame_of[g]],
+             stats.unsat,
+             stats.corrected,
+             unsat_ref[g],
+             corr_ref[g]
+             ));
       end
     end
   endfunction
@@ -538,7 +553,9 @@ module dmg_exit_tb
       start += len;
       ctx = (ctx + 1) % CONTEXTS;
     end
-    wait (slot == start + W + 4);
+    // Slots run on across episodes, so the next episode waits for the largest
+    // window to drain, and no position of this one is in reach of a larger W
+    wait (slot == start + W_MAX + 4);
   endtask
 
   initial begin
@@ -610,13 +627,15 @@ module dmg_exit_tb
     wait (slot == start + len + W + 4);
     @(negedge clk);
 
-    $display("dmg_exit_tb: %0d/%0d positions and %0d/%0d beats in variants B/A, %0d with UNSAT, %0d clean",
-             positions_seen[0], positions_seen[1], beats_seen[0], beats_seen[1], unsat_positions,
-             zero_positions);
+    $display(
+        "dmg_exit_tb: %0d/%0d positions and %0d/%0d beats in variants B/A, %0d with UNSAT, %0d clean",
+        positions_seen[0], positions_seen[1], beats_seen[0], beats_seen[1], unsat_positions,
+        zero_positions);
     $display("dmg_exit_tb: tail positions at Q = 1 to 4: %0d %0d %0d %0d", tails_seen[0],
              tails_seen[1], tails_seen[2], tails_seen[3]);
-    $display("dmg_exit_tb: %0d of the failures at positions whose first beat is due before cycle %0d",
-             late_errors, COUNT_LAG);
+    $display(
+        "dmg_exit_tb: %0d of the failures at positions whose first beat is due before cycle %0d",
+        late_errors, COUNT_LAG);
     $display("dmg_exit_tb: counted from the start of the slot before it");
     if (unsat_positions == 0 || zero_positions == 0) begin
       errors++;
