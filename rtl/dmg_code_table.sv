@@ -228,14 +228,18 @@ module dmg_code_table
     issue_t                              issue_q;
 
     always_comb begin
-      issue_next[p]         = '0;
-      issue_next[p].valid   = issue_req[p].valid;
-      issue_next[p].first   = issue_req[p].first;
-      issue_next[p].entry   = issue_req[p].entry;
-      issue_next[p].quarter = quarter_q[issue_req[p].ctx];
-      quarter               = issue_next[p].quarter;
+      issue_next[p]       = '0;
+      issue_next[p].valid = issue_req[p].valid;
+      issue_next[p].first = issue_req[p].first;
+      issue_next[p].entry = issue_req[p].entry;
+      for (int x = 0; x < CONTEXTS; x++) begin
+        if (issue_req[p].ctx == ctx_id_t'(x)) begin
+          issue_next[p].quarter = quarter_q[x];
+        end
+      end
+      quarter      = issue_next[p].quarter;
 
-      context_edge          = '0;
+      context_edge = '0;
 
       for (int k = 0; k < GROUPS; k++) begin
         // Offset j of the position that sits in bank group k
@@ -255,7 +259,11 @@ module dmg_code_table
             context_edge[x] = table_edge(ctx_id_t'(x), issue_req[p].pos, issue_req[p].phase,
                                          group_offset[p][k], c);
           end
-          issue_next[p].edges[k][c]   = context_edge[issue_req[p].ctx];
+          for (int x = 0; x < CONTEXTS; x++) begin
+            if (issue_req[p].ctx == ctx_id_t'(x)) begin
+              issue_next[p].edges[k][c] = context_edge[x];
+            end
+          end
 
           // The row processor's forward networks start from these flops
           // verilog_format: off
@@ -293,10 +301,15 @@ module dmg_code_table
   // The query reads the issue lookup tables, whose row of the exiting
   // position's phase holds the shifts of its row block.
   always_comb begin
-    for (int j = 0; j < DL; j++) begin
-      for (int c = 0; c < COLS; c++) begin
-        query_edges[j][c] =
-            table_edge(query_req.ctx, query_req.pos, query_req.phase, OFFSET_W'(j), c);
+    query_edges = '0;
+    for (int x = 0; x < CONTEXTS; x++) begin
+      if (query_req.ctx == ctx_id_t'(x)) begin
+        for (int j = 0; j < DL; j++) begin
+          for (int c = 0; c < COLS; c++) begin
+            query_edges[j][c] =
+                table_edge(ctx_id_t'(x), query_req.pos, query_req.phase, OFFSET_W'(j), c);
+          end
+        end
       end
     end
   end

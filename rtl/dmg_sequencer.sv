@@ -64,6 +64,21 @@ module dmg_sequencer
     $error("window indices of the last step do not fit W_W bits");
   end
 
+  // Iterations of context ctx. The select covers the contexts only, because
+  // a tag index can reach past the last of R + 1 contexts.
+  function automatic logic [I_W-1:0] iterations(input logic [CONTEXTS-1:0][I_W-1:0] iter,
+                                                input ctx_id_t ctx);
+    logic [I_W-1:0] result;
+
+    result = '0;
+    for (int x = 0; x < CONTEXTS; x++) begin
+      if (ctx == ctx_id_t'(x)) begin
+        result = iter[x];
+      end
+    end
+    return result;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Tag history
   // ---------------------------------------------------------------------------
@@ -176,7 +191,7 @@ module dmg_sequencer
 
       hold_req = '0;
       hold_req.valid = (window_index <= newest_index_q) && hold_block.valid &&
-                       (pass_q < ctx_iter[hold_block.ctx]);
+          (pass_q < iterations(ctx_iter, hold_block.ctx));
       hold_req.first = (pass_q == '0) && (window_index == newest_index_q);
       hold_req.ctx = hold_block.ctx;
       hold_req.pos = hold_block.pos;
@@ -195,7 +210,7 @@ module dmg_sequencer
       end
 
       start_req = '0;
-      start_req.valid = start_block.valid && (ctx_iter[start_block.ctx] != '0);
+      start_req.valid = start_block.valid && (iterations(ctx_iter, start_block.ctx) != '0);
       start_req.first = (newest_index_q == W_W'(p));
       start_req.ctx = start_block.ctx;
       start_req.pos = start_block.pos;
