@@ -56,7 +56,16 @@ module dmg_sequencer
 
   // Every processor has a row block in the first step of the smallest window
   if (((R != 1) && (R != 2)) || (R > W_MIN)) begin : g_processor_check
-    $error("the row processor count R must be 1 or 2");
+    $error("the row processor count R must be 1 or 2, and at most W_MIN");
+  end
+
+  // The last write-back of a slot to its target, from index 3 in step 3 / R
+  // of the last pass, is visible by cycle A + 3 / R - 1 of the next slot, and
+  // the first write-back of that slot at cycle A + D. The capture must fall
+  // between the two, and a commit must come before the first issue.
+  if ((ISSUE_A + 3 / R - 1 > CAPTURE_X) || (CAPTURE_X >= ISSUE_A + D) ||
+      (COMMIT_C - 1 >= ISSUE_A)) begin : g_capture_check
+    $error("the exit capture or the commit is not between the write-backs around it");
   end
 
   // The window index of a processor is the step shifted left, with p below
