@@ -75,12 +75,13 @@ module dmg_regfile
   localparam addr_t ADDR_DEC_ACTIVE_L = 12'h044;
   localparam addr_t ADDR_ENC_ACTIVE   = 12'h048;
   localparam addr_t ADDR_ENC_ACTIVE_L = 12'h04C;
+  localparam addr_t ADDR_CAPABILITY   = 12'h050;
   localparam addr_t ADDR_COUNTERS     = 12'h080;
   localparam addr_t ADDR_TABLE        = 12'h100;
 
   localparam word_t      ID_VALUE      = 32'h444D_4701;
   localparam logic [7:0] VERSION_MAJOR = 8'd1;
-  localparam logic [7:0] VERSION_MINOR = 8'd2;
+  localparam logic [7:0] VERSION_MINOR = 8'd3;
 
   // Listed registers, one select bit each, counters last
   localparam int unsigned SEL_ID           = 0;
@@ -103,7 +104,8 @@ module dmg_regfile
   localparam int unsigned SEL_VERSION      = 17;
   localparam int unsigned SEL_CFG_J        = 18;
   localparam int unsigned SEL_CFG_Z        = 19;
-  localparam int unsigned SEL_COUNTERS     = 20;
+  localparam int unsigned SEL_CAPABILITY   = 20;
+  localparam int unsigned SEL_COUNTERS     = 21;
   localparam int unsigned SELECTS          = SEL_COUNTERS + COUNTERS;
 
   // CTRL bits
@@ -116,11 +118,12 @@ module dmg_regfile
   localparam int unsigned CMD_APPLY_DEC = 0;
   localparam int unsigned CMD_APPLY_ENC = 1;
 
-  localparam int unsigned ENTRIES  = T_MAX * DL * COLS;
-  localparam int unsigned ENTRY_AW = $clog2(ENTRIES);
-  localparam int unsigned SPAN_W   = 2 * W_W + 2;
-  localparam int unsigned BYTES    = APB_DATA_W / 8;
-  localparam int unsigned ACTIVE_Z = 16;
+  localparam int unsigned ENTRIES   = T_MAX * DL * COLS;
+  localparam int unsigned ENTRY_AW  = $clog2(ENTRIES);
+  localparam int unsigned SPAN_W    = 2 * W_W + 2;
+  localparam int unsigned BYTES     = APB_DATA_W / 8;
+  localparam int unsigned ACTIVE_Z  = 16;          // Z in DEC_ACTIVE_L and ENC_ACTIVE_L
+  localparam int unsigned ACTIVE_W4 = 11;          // W[4] in DEC_ACTIVE and ENC_ACTIVE
 
   localparam logic [CTRL_W-1:0] CTRL_RESET    = {1'b0, VARIANT_A, 1'b1};
   localparam logic [CTRL_W-1:0] CTRL_WRITABLE = {1'b1, VARIANT_A, 1'b1};
@@ -180,7 +183,7 @@ module dmg_regfile
       status = ST_L_RANGE;
     end else if ((set.t < T_W'(1)) || (set.t > T_W'(T_MAX))) begin
       status = ST_T_RANGE;
-    end else if (span + SPAN_W'(set.w) > period) begin
+    end else if (span + SPAN_W'(steps(set.w)) > period) begin
       status = ST_FIT_SLOT;
     end else if (span + SPAN_W'(D) + SPAN_W'(1) > period) begin
       status = ST_FIT_WB;
@@ -298,6 +301,10 @@ module dmg_regfile
       ADDR_ENC_ACTIVE_L: begin
         select[SEL_ENC_ACTIVE_L] = 1'b1;
         read_only                = 1'b1;
+      end
+      ADDR_CAPABILITY: begin
+        select[SEL_CAPABILITY] = 1'b1;
+        read_only              = 1'b1;
       end
       default: begin
         select[SEL_TABLE] = hit_table;
@@ -495,7 +502,7 @@ module dmg_regfile
     read_value[SEL_ID]                          = ID_VALUE;
     read_value[SEL_PARAM][15:0]                 = 16'(M);
     read_value[SEL_PARAM][19:16]                = 4'(D);
-    read_value[SEL_PARAM][23:20]                = 4'(W_MAX);
+    read_value[SEL_PARAM][23:20]                = 4'(W_MAX % 16);
     read_value[SEL_PARAM][24]                   = VARIANT_A;
     read_value[SEL_CTRL][CTRL_W-1:0]            = ctrl_q;
     read_value[SEL_STATUS][3:0]                 = dec_code_q;
@@ -515,15 +522,20 @@ module dmg_regfile
     read_value[SEL_CFG_T][T_W-1:0]              = shadow_q.t;
     read_value[SEL_CFG_J][J_W-1:0]              = shadow_q.j;
     read_value[SEL_CFG_Z][Z_W-1:0]              = shadow_q.z;
-    read_value[SEL_DEC_ACTIVE][3:0]             = dec_status.applied.w;
+    read_value[SEL_DEC_ACTIVE][3:0]             = dec_status.applied.w[3:0];
+    read_value[SEL_DEC_ACTIVE][ACTIVE_W4]       = dec_status.applied.w[4];
     read_value[SEL_DEC_ACTIVE][7:4]             = dec_status.applied.i;
     read_value[SEL_DEC_ACTIVE][10:8]            = dec_status.applied.t;
     read_value[SEL_DEC_ACTIVE][14:12]           = dec_status.applied.j;
     read_value[SEL_DEC_ACTIVE][23:16]           = dec_status.applied.p;
     read_value[SEL_DEC_ACTIVE_L][L_W-1:0]       = dec_status.applied.l;
     read_value[SEL_DEC_ACTIVE_L][ACTIVE_Z+:Z_W] = dec_status.applied.z;
+    read_value[SEL_CAPABILITY][3:0]             = 4'(R);
+    read_value[SEL_CAPABILITY][12:8]            = 5'(W_MAX);
+    read_value[SEL_CAPABILITY][31:16]           = 16'(M);
     if (VARIANT_A) begin
-      read_value[SEL_ENC_ACTIVE][3:0]             = enc_status.applied.w;
+      read_value[SEL_ENC_ACTIVE][3:0]             = enc_status.applied.w[3:0];
+      read_value[SEL_ENC_ACTIVE][ACTIVE_W4]       = enc_status.applied.w[4];
       read_value[SEL_ENC_ACTIVE][7:4]             = enc_status.applied.i;
       read_value[SEL_ENC_ACTIVE][10:8]            = enc_status.applied.t;
       read_value[SEL_ENC_ACTIVE][14:12]           = enc_status.applied.j;

@@ -892,9 +892,9 @@ module dmg_events_tb;
                             (word_t'(idle) << ST_IDLE) | (word_t'(waiting) << ST_WAIT);
       now[R_IRQ_STATUS] = irq_status;
       now[R_IRQ_ENABLE] = irq_enable;
-      now[R_DEC_ACTIVE]   = word_t'(active.w) | (word_t'(active.i) << 4) |
-                            (word_t'(active.t) << 8) | (word_t'(active.j) << 12) |
-                            (word_t'(active.p) << 16);
+      now[R_DEC_ACTIVE]   = word_t'(active.w[3:0]) | (word_t'(active.i) << 4) |
+                            (word_t'(active.t) << 8) | (word_t'(active.w[4]) << 11) |
+                            (word_t'(active.j) << 12) | (word_t'(active.p) << 16);
       now[R_DEC_ACTIVE_L] = word_t'(active.l) | (word_t'(active.z) << 16);
       now[R_CFG_W] = word_t'(shadow.w);
       now[R_CFG_I] = word_t'(shadow.i);

@@ -42,6 +42,7 @@ module dmg_regfile_tb;
   localparam addr_t DEC_ACTIVE_L   = 12'h044;
   localparam addr_t ENC_ACTIVE     = 12'h048;
   localparam addr_t ENC_ACTIVE_L   = 12'h04C;
+  localparam addr_t CAPABILITY     = 12'h050;
   localparam addr_t CNT_POSITIONS  = 12'h080;
   localparam addr_t CNT_CORRECTED  = 12'h084;
   localparam addr_t CNT_UNSAT      = 12'h088;
@@ -53,7 +54,7 @@ module dmg_regfile_tb;
   localparam addr_t TABLE          = 12'h100;
 
   localparam word_t ID_VALUE   = 32'h444D_4701;
-  localparam word_t RELEASE    = 32'h0000_0102;
+  localparam word_t RELEASE    = 32'h0000_0103;
   localparam word_t CODES_NONE = 32'h0000_00FF;
 
   localparam int unsigned IRQ_CADENCE  = 1;
@@ -71,6 +72,10 @@ module dmg_regfile_tb;
   localparam int Z4     = M;
   localparam int Z_BITS = $clog2(M) + 1;
   localparam int ACTIVE_Z = 16;
+
+  // Largest window and the W[4] bit of DEC_ACTIVE and ENC_ACTIVE
+  localparam int W_LARGEST = 8 * R;
+  localparam int ACTIVE_W4 = 11;
   // verilog_format: on
 
   // ---------------------------------------------------------------------------
@@ -192,23 +197,33 @@ module dmg_regfile_tb;
     check(actual === expected, $sformatf("%s: read %h, expected %h", what, actual, expected));
   endfunction
 
+  // PARAM keeps a 4-bit W_MAX field, which reads W_MAX mod 16
   function automatic word_t param_value();
-    return word_t'(M) | (word_t'(5) << 16) | (word_t'(8) << 20) | (word_t'(variant) << 24);
+    return word_t'(M) | (word_t'(5) << 16) | (word_t'(W_LARGEST % 16) << 20) |
+        (word_t'(variant) << 24);
   endfunction
 
-  // First failed rule of the refused-set table (Codec Specification, 9.2)
+  function automatic word_t capability_value();
+    return word_t'(R) | (word_t'(W_LARGEST) << 8) | (word_t'(M) << 16);
+  endfunction
+
+  // First failed rule of the refused-set table (Codec Specification, 9.2).
+  // A pass takes N = ceil(W / R) issue steps and passes are S = max(N, D)
+  // cycles apart.
   function automatic int unsigned expected_code(input int w, input int i, input int p, input int l,
                                                 input int t, input int j, input int z,
                                                 input table_t shifts);
+    int n;
     int s;
     int q;
-    s = (w > 5) ? w : 5;
-    if (w < 4 || w > 8) return 1;
+    n = (w + R - 1) / R;
+    s = (n > 5) ? n : 5;
+    if (w < 4 || w > W_LARGEST) return 1;
     if (i < 1 || i > 8) return 2;
     if (p < 8 || p > 255) return 3;
     if (l < 16 || l > 512) return 4;
     if (t < 1 || t > 4) return 5;
-    if ((i - 1) * s + w > p) return 6;
+    if ((i - 1) * s + n > p) return 6;
     if ((i - 1) * s + 5 > p - 1) return 7;
     if (j < 3 || j > 4) return 8;
     if (!(z inside {Z1, Z2, Z3, Z4})) return 9;
@@ -378,6 +393,7 @@ module dmg_regfile_tb;
     check_reg(IRQ_STATUS, 32'h0);
     check_reg(IRQ_ENABLE, 32'h0);
     check_reg(VERSION, RELEASE);
+    check_reg(CAPABILITY, capability_value());
     check_reg(CFG_W, 32'd8);
     check_reg(CFG_I, 32'd2);
     check_reg(CFG_P, 32'd16);
@@ -597,6 +613,11 @@ module dmg_regfile_tb;
       '{4, 1, 16, 16, 2, 3, Z4, -1},
       '{5, 3, 16, 16, 1, 3, Z4, -1},
 
+      // The largest window, N = S = 8 in both builds
+      '{W_LARGEST, 8, 63, 64, 3, 4, Z4, -1},
+      '{W_LARGEST, 8, 64, 64, 3, 4, Z4, -1},
+      '{W_LARGEST + 1, 8, 64, 64, 3, 4, Z4, -1},
+
       // P from 8, and the line beats of Z against P
       '{4, 1, 8, 16, 1, 4, Z1, -1},
       '{4, 1, 8, 16, 2, 4, Z2, -1},
@@ -700,7 +721,7 @@ module dmg_regfile_tb;
     // Refused while a set is pending leaves it pending
     write_set(6, 2, 16, 64, 3);
     write_reg(COMMAND, 32'h1);
-    write_reg(CFG_W, 32'd12);
+    write_reg(CFG_W, 32'd17);
     write_reg(COMMAND, 32'h1);
     check(dec_ctrl.pending_valid === 1'b1 && dec_ctrl.pending.w === W_W'(6),
           "refused APPLY disturbed the pending set");
@@ -736,7 +757,7 @@ module dmg_regfile_tb;
 
     foreach (seen[k]) seen[k] = 0;
     for (int n = 0; n < count; n++) begin
-      w = $urandom_range(3, 9);
+      w = $urandom_range(3, W_LARGEST + 1);
       i = ($urandom_range(0, 3) == 0) ? $urandom_range(0, 9) : $urandom_range(1, 2);
       p = ($urandom_range(0, 7) == 0) ? 255 : $urandom_range(6, 40);
       l = ($urandom_range(0, 7) == 0) ? 513 : $urandom_range(16, 80);
@@ -770,6 +791,114 @@ module dmg_regfile_tb;
     end
     write_table(SHIPPED_TABLE);
     write_set(8, 2, 16, 64, 3);
+    write_reg(IRQ_STATUS, 32'h3F);
+  endtask
+
+  // Every boundary of the range and fit rules, with the code worked out by
+  // hand for each build. Sets at P below 16 use Z = M/4 so that the beat fit
+  // passes. The reference function must agree with each hand code.
+  typedef struct {
+    int w;
+    int i;
+    int p;
+    int code;
+  } boundary_t;
+
+  task automatic test_fit_boundaries();
+    boundary_t   cases    [$];
+    boundary_t   item;
+    int          z;
+    int unsigned reference;
+    word_t       status;
+
+    if (R == 2) begin
+      cases = '{
+        '{16, 2, 16, 0},  // N = S = 8
+        '{16, 2, 15, 6},
+        '{17, 2, 16, 1},
+        '{31, 2, 16, 1},
+        '{0, 2, 16, 1},
+        '{3, 1, 8, 1},
+        '{4, 1, 8, 0},  // N = 2, S = D
+        '{4, 1, 7, 3},
+        '{16, 1, 8, 0},
+        '{17, 1, 8, 1},
+        '{9, 1, 8, 0},
+        '{16, 8, 64, 0},
+        '{16, 8, 63, 6},
+        '{16, 9, 255, 2},
+        '{10, 2, 11, 0},  // N = S = D, write-back bound
+        '{10, 2, 10, 7},
+        '{11, 2, 12, 0},  // N = S = 6, both rules bound
+        '{11, 2, 11, 6},
+        '{4, 8, 41, 0},  // N = 2, S = D
+        '{4, 8, 40, 7},
+        '{13, 4, 28, 0},  // N = S = 7
+        '{13, 4, 27, 6},
+        '{9, 3, 16, 0},  // N = S = D
+        '{9, 3, 15, 7},
+        '{12, 8, 48, 0},  // N = S = 6
+        '{12, 8, 47, 6},
+        '{15, 3, 24, 0},  // N = S = 8
+        '{15, 3, 23, 6}
+      };
+    end else begin
+      cases = '{
+        '{8, 2, 16, 0},  // N = S = 8
+        '{8, 2, 15, 6},
+        '{9, 1, 8, 1},
+        '{9, 2, 16, 1},
+        '{16, 2, 16, 1},
+        '{17, 2, 16, 1},
+        '{31, 2, 16, 1},
+        '{0, 2, 16, 1},
+        '{3, 1, 8, 1},
+        '{4, 1, 8, 0},
+        '{4, 1, 7, 3},
+        '{8, 1, 8, 0},
+        '{8, 8, 64, 0},
+        '{8, 8, 63, 6},
+        '{8, 9, 255, 2},
+        '{5, 2, 11, 0},  // N = S = D, write-back bound
+        '{5, 2, 10, 7},
+        '{6, 2, 12, 0},  // N = S = 6, both rules bound
+        '{6, 2, 11, 6},
+        '{4, 8, 41, 0},  // N = 4, S = D
+        '{4, 8, 40, 7},
+        '{7, 4, 28, 0},  // N = S = 7
+        '{7, 4, 27, 6}
+      };
+    end
+
+    write_table(SHIPPED_TABLE);
+    foreach (cases[n]) begin
+      item = cases[n];
+      z = (item.p < 16) ? Z1 : Z4;
+      write_table(table_below(z, -1));
+      reference = expected_code(item.w, item.i, item.p, 64, 3, 4, z, shadow_table);
+      check(reference == item.code,
+            $sformatf("R = %0d, W %0d I %0d P %0d: reference code %0d, hand code %0d", R, item.w,
+                      item.i, item.p, reference, item.code));
+
+      write_reg(IRQ_STATUS, 32'h3F);
+      write_set(item.w, item.i, item.p, 64, 3, 4, z);
+      write_reg(COMMAND, 32'h3);
+      read_reg(STATUS, status);
+      expect_equal($sformatf("R = %0d, W %0d I %0d P %0d decoder code", R, item.w, item.i, item.p),
+                   status & 32'hF, word_t'(item.code));
+      expect_equal($sformatf("R = %0d, W %0d I %0d P %0d encoder code", R, item.w, item.i, item.p),
+                   (status >> 4) & 32'hF, variant ? word_t'(item.code) : 32'hF);
+      if (item.code == 0) begin
+        check(dec_ctrl.pending_valid === 1'b1 && dec_ctrl.pending.w === W_W'(item.w) &&
+                  dec_ctrl.pending.i === I_W'(item.i) && dec_ctrl.pending.p === P_W'(item.p),
+              $sformatf("W %0d I %0d P %0d accepted but not pending", item.w, item.i, item.p));
+      end
+    end
+
+    // An accepted set last, so both codes read OK below
+    write_table(SHIPPED_TABLE);
+    write_set(8, 2, 16, 64, 3);
+    write_reg(COMMAND, 32'h3);
     write_reg(IRQ_STATUS, 32'h3F);
   endtask
 
@@ -1038,9 +1167,15 @@ module dmg_regfile_tb;
     check_reg(CFG_L, 32'h0000_0340);
     write_reg(CFG_L, 32'd64);
 
-    // Bits above a field are dropped
+    // Bits above a field are dropped, CFG_W holds bits 4:0
     write_reg(CFG_W, 32'hFFFF_FFF7);
-    check_reg(CFG_W, 32'd7);
+    check_reg(CFG_W, 32'h17);
+    write_reg(CFG_W, 32'h0000_0010);
+    check_reg(CFG_W, 32'h10);
+    write_reg(CFG_W, 32'h0000_00EF, 4'b0001);
+    check_reg(CFG_W, 32'h0F);
+    write_reg(CFG_W, 32'h0000_001F, 4'b1110);
+    check_reg(CFG_W, 32'h0F);
     write_reg(CFG_W, 32'd8);
     write_reg(CFG_J, 32'hFFFF_FFFB);
     check_reg(CFG_J, 32'd3);
@@ -1084,6 +1219,7 @@ module dmg_regfile_tb;
 
     // Unlisted addresses
     check_reg(12'h03C, 32'h0, 1'b1);
+    check_reg(12'h054, 32'h0, 1'b1);
     check_reg(12'h07C, 32'h0, 1'b1);
     check_reg(12'h0A0, 32'h0, 1'b1);
     check_reg(12'h180, 32'h0, 1'b1);
@@ -1100,9 +1236,12 @@ module dmg_regfile_tb;
     write_reg(ENC_ACTIVE, 32'h0, 4'hF, 1'b1);
     write_reg(ENC_ACTIVE_L, 32'h0, 4'hF, 1'b1);
     write_reg(VERSION, 32'hFFFF_FFFF, 4'hF, 1'b1);
+    write_reg(CAPABILITY, 32'h0, 4'hF, 1'b1);
+    write_reg(CAPABILITY, 32'hFFFF_FFFF, 4'b0010, 1'b1);
     check_reg(ID, ID_VALUE);
     check_reg(PARAM, param_value());
     check_reg(VERSION, RELEASE);
+    check_reg(CAPABILITY, capability_value());
 
     // Bits 1:0 of the address are ignored
     check_reg(ID + 12'h3, ID_VALUE);
@@ -1140,6 +1279,20 @@ module dmg_regfile_tb;
     enc_status.applied.j = J_W'(3);
     check_reg(DEC_ACTIVE, 32'h00C8_4457);
     check_reg(ENC_ACTIVE, variant ? 32'h00FF_3218 : 32'h0);
+
+    // W[3:0] in bits 3:0 and W[4] in bit 11
+    dec_status.applied.w = W_W'(16);
+    enc_status.applied.w = W_W'(15);
+    check_reg(DEC_ACTIVE, 32'h00C8_4C50);
+    check_reg(ENC_ACTIVE, variant ? 32'h00FF_321F : 32'h0);
+    dec_status.applied.w = W_W'(31);
+    enc_status.applied.w = W_W'(16);
+    check_reg(DEC_ACTIVE, 32'h00C8_4C5F);
+    check_reg(ENC_ACTIVE, variant ? 32'h00FF_3A10 : 32'h0);
+    dec_status.applied.w = W_W'(8);
+    check_reg(DEC_ACTIVE, 32'h00C8_4458);
+    read_reg(DEC_ACTIVE, data);
+    expect_equal("DEC_ACTIVE W[4]", (data >> ACTIVE_W4) & 32'h1, 32'h0);
     dec_status.applied   = CFG_RESET;
     enc_status.applied   = CFG_RESET;
 
@@ -1340,6 +1493,7 @@ module dmg_regfile_tb;
       test_access_in_reset();
       test_apply_codes();
       test_apply_random(600);
+      test_fit_boundaries();
       test_apply_take();
       test_counters();
       test_counter_carries();
