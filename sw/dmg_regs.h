@@ -29,6 +29,7 @@
 #define DMG_DEC_ACTIVE_L        0x044u
 #define DMG_ENC_ACTIVE          0x048u
 #define DMG_ENC_ACTIVE_L        0x04Cu
+#define DMG_CAPABILITY          0x050u
 #define DMG_CNT_POSITIONS       0x080u
 #define DMG_CNT_CORRECTED       0x084u
 #define DMG_CNT_UNSAT           0x088u
@@ -46,7 +47,7 @@
 #define DMG_TABLE_MASK(m)       ((unsigned)(m) - 1u)
 
 /* -----------------------------------------------------------------------------
- * ID, VERSION and PARAM
+ * ID, VERSION, PARAM and CAPABILITY
  * -----------------------------------------------------------------------------
  */
 #define DMG_ID_VALUE            0x444D4701u
@@ -55,17 +56,27 @@
 #define DMG_VERSION_MINOR_MASK  0x000000FFu
 #define DMG_VERSION_MAJOR_SHIFT 8u
 #define DMG_VERSION_MAJOR_MASK  0x0000FF00u
-#define DMG_VERSION_VALUE       0x00000102u
+#define DMG_VERSION_VALUE       0x00000103u
 
 #define DMG_PARAM_M_SHIFT       0u
 #define DMG_PARAM_M_MASK        0x0000FFFFu
 #define DMG_PARAM_D_SHIFT       16u
 #define DMG_PARAM_D_MASK        0x000F0000u
+/* PARAM keeps its 4-bit W_MAX field, which reads W_MAX mod 16 (0 when R = 2).
+ * Read W_MAX from CAPABILITY. */
 #define DMG_PARAM_W_MAX_SHIFT   20u
 #define DMG_PARAM_W_MAX_MASK    0x00F00000u
 #define DMG_PARAM_VARIANT_SHIFT 24u
 #define DMG_PARAM_VARIANT_MASK  0x01000000u
 #define DMG_PARAM_VARIANT_A     1u
+
+/* Row processors R, largest window W_MAX = 8 R and circulant size M */
+#define DMG_CAPABILITY_R_SHIFT     0u
+#define DMG_CAPABILITY_R_MASK      0x0000000Fu
+#define DMG_CAPABILITY_W_MAX_SHIFT 8u
+#define DMG_CAPABILITY_W_MAX_MASK  0x00001F00u
+#define DMG_CAPABILITY_M_SHIFT     16u
+#define DMG_CAPABILITY_M_MASK      0xFFFF0000u
 
 /* -----------------------------------------------------------------------------
  * CTRL and COMMAND
@@ -137,7 +148,7 @@
  * -----------------------------------------------------------------------------
  */
 #define DMG_CFG_W_SHIFT         0u
-#define DMG_CFG_W_MASK          0x0000000Fu
+#define DMG_CFG_W_MASK          0x0000001Fu
 #define DMG_CFG_I_SHIFT         0u
 #define DMG_CFG_I_MASK          0x0000000Fu
 #define DMG_CFG_P_SHIFT         0u
@@ -169,8 +180,13 @@
  * Applied sets
  * -----------------------------------------------------------------------------
  */
+/* W[3:0] in bits 3:0 and W[4] in bit 11 */
 #define DMG_ACTIVE_W_SHIFT      0u
 #define DMG_ACTIVE_W_MASK       0x0000000Fu
+#define DMG_ACTIVE_W4_SHIFT     11u
+#define DMG_ACTIVE_W4_MASK      0x00000800u
+#define DMG_ACTIVE_W(v)         ((((unsigned)(v) & DMG_ACTIVE_W_MASK) >> DMG_ACTIVE_W_SHIFT) | \
+                                 ((((unsigned)(v) & DMG_ACTIVE_W4_MASK) >> DMG_ACTIVE_W4_SHIFT) << 4))
 #define DMG_ACTIVE_I_SHIFT      4u
 #define DMG_ACTIVE_I_MASK       0x000000F0u
 #define DMG_ACTIVE_T_SHIFT      8u
@@ -195,8 +211,8 @@
 #define DMG_ENC_BUFFER_BEATS       8u
 
 /* Empty encoder slots before the first frame after reset, and after a frame
- * whose set changes W or P */
-#define DMG_ENC_RESET_GAP_SLOTS    75u
-#define DMG_ENC_CHANGE_GAP_SLOTS   11u
+ * whose set changes W or P, the same in every build */
+#define DMG_ENC_RESET_GAP_SLOTS    83u
+#define DMG_ENC_CHANGE_GAP_SLOTS   19u
 
 #endif /* DMG_REGS_H */
