@@ -13,7 +13,13 @@ module dmg_encoder_tb
   // Sizes
   // ---------------------------------------------------------------------------
   localparam int RING      = 4;  // frames kept by the model
-  localparam int GRID_WAIT = RESET_GAP;
+
+  // Empty slots of the Codec Specification, section 11.4, the same in every
+  // build: G = 19, and the first frame after reset starts in slot L_R + G
+  // or later, with L_R = 64 the L of the reset set
+  localparam int EMPTY_SLOTS = 19;
+  localparam int GRID_WAIT   = 64 + EMPTY_SLOTS;
+  localparam int CHANGE_WAIT = EMPTY_SLOTS + 1;
 
   typedef logic [M-1:0] column_t;
 
@@ -68,7 +74,8 @@ module dmg_encoder_tb
   // Decoder side of the code table, unused here
   cfg_t                         applied;
   logic [CONTEXTS-1:0][I_W-1:0] ctx_iter;
-  issue_t                       issue;
+  issue_t     [R-1:0]           issue;
+  group_hot_t [R-1:0]           issue_hot;
   query_edges_t                 query_edges;
 
   dmg_encoder dut (
@@ -99,6 +106,7 @@ module dmg_encoder_tb
       .ctx_iter   (ctx_iter),
       .issue_req  ('0),
       .issue      (issue),
+      .issue_hot  (issue_hot),
       .query_req  ('0),
       .query_edges(query_edges),
       .enc_req    (table_req),
@@ -123,6 +131,8 @@ module dmg_encoder_tb
   int resets_done;
   int first_after_reset;
   int change_gaps;
+  int reset_gaps_exact;
+  int change_gaps_exact;
   int same_clock_takes;
   int late_tlasts;
   int long_periods;
@@ -198,6 +208,14 @@ module dmg_encoder_tb
   column_t   model_col   [RING][L_MAX][COLS];
   column_t   port_col    [RING][L_MAX][COLS];
   int        port_beats  [RING];
+
+  // Empty slots as seen at the port: cycles since reset, and the cycle and
+  // set of the last TLAST (-1 when none was sent since reset)
+  int        port_cycle;
+  int        port_last_cycle;
+  cfg_t      port_last_set;
+  int        port_reset_exact;
+  int        port_change_exact;
 
   // Register file stand-in, the pending set is written by the model only
   logic      enable;
@@ -302,6 +320,32 @@ module dmg_encoder_tb
     return count;
   endfunction
 
+  // A first frame after reset starts no earlier than slot L_R + G, all at
+  // the reset P of 16. A frame that changes W or P starts no earlier than
+  // slot g + G + 1, where the previous frame sent its TLAST in cycle 4Q - 1
+  // of slot g, and the slots between run at the previous frame's P.
+  function automatic void check_empty_slots(input cfg_t set);
+    int distance;
+    int period_before;
+    if (port_last_cycle < 0) begin
+      check(port_cycle >= GRID_WAIT * 16,
+            $sformatf("first frame after reset at cycle %0d, before slot %0d", port_cycle,
+                      GRID_WAIT));
+      if (port_cycle == GRID_WAIT * 16) begin
+        port_reset_exact++;
+      end
+    end else if ((set.w != port_last_set.w) || (set.p != port_last_set.p)) begin
+      period_before = int'(port_last_set.p);
+      distance = port_cycle - port_last_cycle + 4 * quarters_of(port_last_set) - 1;
+      check((distance % period_before == 0) && (distance / period_before >= CHANGE_WAIT),
+            $sformatf("frame changing W or P %0d cycles after the last TLAST at P = %0d",
+                      port_cycle - port_last_cycle, period_before));
+      if (distance == CHANGE_WAIT * period_before) begin
+        port_change_exact++;
+      end
+    end
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Reference model, one step per clock
   // ---------------------------------------------------------------------------
@@ -311,6 +355,8 @@ module dmg_encoder_tb
     if (!rst_n) begin
       check(!s_info_tready && !m_coded_tvalid, "TREADY and coded TVALID low in reset");
       model_reset();
+      port_cycle      = 0;
+      port_last_cycle = -1;
       apply_seen    = apply_count;
       pending_valid <= 1'b0;
       accepted_q <= 1'b0;
@@ -358,6 +404,15 @@ module dmg_encoder_tb
           $sformatf("coded beat %h/%b/%b, expected %h/%b/%b at slot %0d cycle %0d",
                     m_coded_tdata, m_coded_tuser, m_coded_tlast, exp_data, exp_user, exp_last,
                     slot, cyc));
+    if (m_coded_tvalid && m_coded_tuser[USER_SOF] && cur.active) begin
+      check_empty_slots(frame_set[ring(cur.frame)]);
+    end
+    if (m_coded_tvalid && m_coded_tlast && cur.active) begin
+      port_last_cycle = port_cycle;
+      port_last_set   = frame_set[ring(cur.frame)];
+    end
+    port_cycle++;
+
     if (m_coded_tvalid && cur.active && (cyc < 4 * q_cur)) begin
       f = ring(cur.frame);
       if (cyc < 2 * q_cur) begin
@@ -474,9 +529,17 @@ module dmg_encoder_tb
       present = waiting && ((in_state != IN_FRAME) || (in_pos > 0));
       changes = (frame_set[f].w != send_set.w) || (frame_set[f].p != send_set.p);
       start   = !cont && present && (slot + 2 >= GRID_WAIT) &&
-                (!changes || (slot + 2 >= last_slot + CHANGE_GAP));
+                (!changes || (slot + 2 >= last_slot + CHANGE_WAIT));
       if (start && changes) begin
         change_gaps++;
+      end
+
+      // Starts that the empty-slot rules held back to their first allowed slot
+      if (start && (slot + 2 == GRID_WAIT)) begin
+        reset_gaps_exact++;
+      end
+      if (start && changes && (slot + 2 == last_slot + CHANGE_WAIT) && (slot + 2 > GRID_WAIT)) begin
+        change_gaps_exact++;
       end
       if (start && exp_first) begin
         start_with_first++;
@@ -900,6 +963,10 @@ module dmg_encoder_tb
     check(new_set_seen > 0, "frames marked as a new set");
     check(held_seen > 0, "TREADY held a beat back");
     check(change_gaps > 0, "frames changing W or P waited for their empty slots");
+    check(reset_gaps_exact > 0 && port_reset_exact > 0,
+          "a first frame after reset started in slot 83 exactly");
+    check(change_gaps_exact > 0 && port_change_exact > 0,
+          "a frame changing W or P started after exactly 19 empty slots");
     check(first_after_reset > 0, "a beat was accepted in the first cycle after reset");
     check(long_periods > 0, "frames at P above 24");
     check(start_with_first > 0, "a frame started in the clock of its first beat");
@@ -920,6 +987,8 @@ module dmg_encoder_tb
     $display("dmg_encoder_tb M=%0d: frames at Q = 1 to 4: %0d %0d %0d %0d, %0d back-to-back changes of Z, %0d at P = 8, %0d with shifts 0 or Z-1",
              M, frames_of_q[1], frames_of_q[2], frames_of_q[3], frames_of_q[4], z_switches,
              shortest_slots, edge_shift_frames);
+    $display("dmg_encoder_tb M=%0d: %0d first frames after reset in slot %0d, %0d frames changing W or P after exactly %0d empty slots",
+             M, port_reset_exact, GRID_WAIT, port_change_exact, EMPTY_SLOTS);
     $display("dmg_encoder_tb M=%0d: %0d passed, %0d failed", M, passed, failed);
     $finish;
   end
