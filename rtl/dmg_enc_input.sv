@@ -143,7 +143,7 @@ module dmg_enc_input
   // are registered with the first beat of a frame. Position 0 is never the
   // last information position, and the first beat finds its own Q from the
   // set it takes.
-  assign set_quarter = last_quarter(set_z);
+  assign set_quarter   = last_quarter(set_z);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -518,8 +518,11 @@ module dmg_enc_input
   end
 
   a_frame_terms_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    !first |=> $stable(due_pos_q) && $stable(quarter_q))
+  assert property (@(posedge clk) disable iff (!rst_n) !first |=> $stable(
+      due_pos_q
+  ) && $stable(
+      quarter_q
+  ))
   else $error("last information position or Q changed inside a frame");
 
   a_beat_in_position :
@@ -557,7 +560,11 @@ module dmg_enc_input
   a_late_and_taken :
   assert property (@(posedge clk) disable iff (!rst_n)
     check.valid && (taken.late != '0) |=>
-      cut.valid && (take_count + FILL_W'($past(taken.late)) == FILL_W'($past(quarter_q)) + FILL_W'(1)))
+      cut.valid && (take_count + FILL_W'($past(
+      taken.late
+  )) == FILL_W'($past(
+      quarter_q
+  )) + FILL_W'(1)))
   else $error("late and taken beats of a position do not add up to Q");
 
   a_start_has_frame :

@@ -95,7 +95,7 @@ module dmg_encoder
 
   typedef struct packed {
     logic            valid;
-    logic            first;  // first position of a frame
+    logic            first;    // first position of a frame
     logic [OP_W-1:0] index;
     dst_e            dst;
     quarter_t        quarter;
@@ -561,9 +561,9 @@ module dmg_encoder
       m_coded_tuser  <= '0;
       m_coded_tlast  <= 1'b0;
     end else begin
-      m_coded_tvalid             <= emit;
-      m_coded_tdata              <= emit ? out_data : '0;
-      m_coded_tuser[USER_SOF]    <= emit && out_sof;
+      m_coded_tvalid <= emit;
+      m_coded_tdata <= emit ? out_data : '0;
+      m_coded_tuser[USER_SOF] <= emit && out_sof;
       m_coded_tuser[USER_NEWSET] <= emit && out_new_set;
       m_coded_tlast <= emit && !wrap && out_last_q && (next_cycle == out_beats_q - CYCLE_W'(1));
     end
@@ -631,8 +631,9 @@ module dmg_encoder
   else $error("encoder period %0d below the minimum", period_q);
 
   a_frame_fits :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    active_q |-> (line_beats(send_quarter_q) <= CYCLE_W'(send_p_q)))
+  assert property (@(posedge clk) disable iff (!rst_n) active_q |-> (line_beats(
+      send_quarter_q
+  ) <= CYCLE_W'(send_p_q)))
   else $error("frame of %0d beats a position at P %0d", line_beats(send_quarter_q), send_p_q);
 
   // Rotations issue in cycles 0 to 7 and land one clock later, so only the
@@ -680,7 +681,9 @@ module dmg_encoder
 
   a_far_sum_only_j4 :
   assert property (@(posedge clk) disable iff (!rst_n)
-    exec_q.valid && (exec_q.dst == DST_NEXT3) |-> ($past(send_j_q) == J_W'(J_MAX)))
+    exec_q.valid && (exec_q.dst == DST_NEXT3) |-> ($past(
+      send_j_q
+  ) == J_W'(J_MAX)))
   else $error("rotation into the sum three row blocks ahead at J %0d", $past(send_j_q));
 
   // At J = 3 the sum three row blocks ahead is cleared by the first row-block
@@ -702,8 +705,11 @@ module dmg_encoder
   else $error("rotator copies differ from the rotation they serve");
 
   a_output_after_parity :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    wrap |=> (out_active_q == $past(active_q)) && (out_first_q == $past(first_q)))
+  assert property (@(posedge clk) disable iff (!rst_n) wrap |=> (out_active_q == $past(
+      active_q
+  )) && (out_first_q == $past(
+      first_q
+  )))
   else $error("output position not the one whose parity was worked out");
 `endif
 

@@ -15,80 +15,81 @@ package dmg_pkg;
   // ---------------------------------------------------------------------------
   // Design-time parameters
   // ---------------------------------------------------------------------------
-  localparam int unsigned M          = `DMG_M;        // circulant size
-  localparam int unsigned R          = `DMG_R;        // row processors, 1 or 2
-  localparam int unsigned SHIFT_W    = $clog2(M);
-  localparam int unsigned LANES      = M / 8;         // LLRs per line beat
-  localparam int unsigned BEATS      = 16;            // line, soft and coded beats per position at Z = M
-  localparam int unsigned TAIL_BEAT  = 8;             // first beat of a tail position at Z = M
-  localparam int unsigned HD_BEATS   = 4;             // hard-decision and information beats at Z = M
-  localparam int unsigned QUARTERS   = 4;             // Z is a whole number of quarters of M
-  localparam int unsigned QUARTER    = M / QUARTERS;  // lanes per quarter
-  localparam int unsigned HD_W       = M / 4;         // bits per hard-decision beat
-  localparam int unsigned COLS       = 2;             // information and parity column
-  localparam int unsigned DL         = 4;             // positions per row block
-  localparam int unsigned EDGES      = DL * COLS;     // check degree
-  localparam int unsigned EDGE_W     = $clog2(EDGES);
-  localparam int unsigned GROUPS     = 4;             // bank groups, bank mod 4
-  localparam int unsigned W_MIN      = 4;
-  localparam int unsigned W_MAX      = 8 * R;
-  localparam int unsigned NB         = W_MAX + 4;     // position banks
-  localparam int unsigned GROUP_BANKS = NB / GROUPS;  // banks per group
-  localparam int unsigned BANK_W     = $clog2(NB);
-  localparam int unsigned GSEL_W     = $clog2(GROUP_BANKS);
-  localparam int unsigned ENTRY_W    = $clog2(W_MAX); // message entries
-  localparam int unsigned I_MAX      = 8;
-  localparam int unsigned T_MAX      = 4;
-  localparam int unsigned PHASE_W    = $clog2(T_MAX);
-  localparam int unsigned P_MIN      = 8;
-  localparam int unsigned P_MAX      = 255;
-  localparam int unsigned L_MIN      = 16;
-  localparam int unsigned L_MAX      = 512;
-  localparam int unsigned J_MIN      = 3;             // (3,6) protograph
-  localparam int unsigned J_MAX      = DL;            // (4,8) protograph
-  localparam int unsigned CONTEXTS   = R + 1;         // decoder frame contexts
-  localparam int unsigned CTX_W      = $clog2(CONTEXTS);
+  // verilog_format: off
+  localparam int unsigned M           = `DMG_M;         // circulant size
+  localparam int unsigned R           = `DMG_R;         // row processors, 1 or 2
+  localparam int unsigned SHIFT_W     = $clog2(M);
+  localparam int unsigned LANES       = M / 8;          // LLRs per line beat
+  localparam int unsigned BEATS       = 16;             // line, soft and coded beats per position at Z = M
+  localparam int unsigned TAIL_BEAT   = 8;              // first beat of a tail position at Z = M
+  localparam int unsigned HD_BEATS    = 4;              // hard-decision and information beats at Z = M
+  localparam int unsigned QUARTERS    = 4;              // Z is a whole number of quarters of M
+  localparam int unsigned QUARTER     = M / QUARTERS;   // lanes per quarter
+  localparam int unsigned HD_W        = M / 4;          // bits per hard-decision beat
+  localparam int unsigned COLS        = 2;              // information and parity column
+  localparam int unsigned DL          = 4;              // positions per row block
+  localparam int unsigned EDGES       = DL * COLS;      // check degree
+  localparam int unsigned EDGE_W      = $clog2(EDGES);
+  localparam int unsigned GROUPS      = 4;              // bank groups, bank mod 4
+  localparam int unsigned W_MIN       = 4;
+  localparam int unsigned W_MAX       = 8 * R;
+  localparam int unsigned NB          = W_MAX + 4;      // position banks
+  localparam int unsigned GROUP_BANKS = NB / GROUPS;    // banks per group
+  localparam int unsigned BANK_W      = $clog2(NB);
+  localparam int unsigned GSEL_W      = $clog2(GROUP_BANKS);
+  localparam int unsigned ENTRY_W     = $clog2(W_MAX);  // message entries
+  localparam int unsigned I_MAX       = 8;
+  localparam int unsigned T_MAX       = 4;
+  localparam int unsigned PHASE_W     = $clog2(T_MAX);
+  localparam int unsigned P_MIN       = 8;
+  localparam int unsigned P_MAX       = 255;
+  localparam int unsigned L_MIN       = 16;
+  localparam int unsigned L_MAX       = 512;
+  localparam int unsigned J_MIN       = 3;              // (3,6) protograph
+  localparam int unsigned J_MAX       = DL;             // (4,8) protograph
+  localparam int unsigned CONTEXTS    = R + 1;          // decoder frame contexts
+  localparam int unsigned CTX_W       = $clog2(CONTEXTS);
 
   // Slot timing, in slot cycles of the line port
-  localparam int unsigned D          = 5;             // read to visible write-back
-  localparam int unsigned ISSUE_A    = 2;             // pass 0, index 0
-  localparam int unsigned COMMIT_C   = 2;             // commit at cycle C - 1 of the next slot
-  localparam int unsigned CAPTURE_X  = 4;             // exit capture of the target
+  localparam int unsigned D           = 5;              // read to visible write-back
+  localparam int unsigned ISSUE_A     = 2;              // pass 0, index 0
+  localparam int unsigned COMMIT_C    = 2;              // commit at cycle C - 1 of the next slot
+  localparam int unsigned CAPTURE_X   = 4;              // exit capture of the target
 
   // Number formats
-  localparam int unsigned LLR_W      = 6;
-  localparam int unsigned POST_W     = 8;
-  localparam int unsigned MAG_W      = 5;
-  localparam int unsigned MSG_W      = MAG_W + 1;
-  localparam int unsigned DELTA_W    = 7;
-  localparam int unsigned Q_W        = 9;
-  localparam int          LLR_MAX    = 31;
-  localparam int          POST_MAX   = 127;
-  localparam int          MAG_MAX    = 31;
-  localparam int unsigned BETA       = 1;             // min-sum offset
+  localparam int unsigned LLR_W       = 6;
+  localparam int unsigned POST_W      = 8;
+  localparam int unsigned MAG_W       = 5;
+  localparam int unsigned MSG_W       = MAG_W + 1;
+  localparam int unsigned DELTA_W     = 7;
+  localparam int unsigned Q_W         = 9;
+  localparam int          LLR_MAX     = 31;
+  localparam int          POST_MAX    = 127;
+  localparam int          MAG_MAX     = 31;
+  localparam int unsigned BETA        = 1;              // min-sum offset
 
   // Field widths
-  localparam int unsigned W_W        = 5;             // W up to 16 in every build
-  localparam int unsigned I_W        = 4;
-  localparam int unsigned P_W        = 8;
-  localparam int unsigned L_W        = 10;
-  localparam int unsigned T_W        = 3;
-  localparam int unsigned J_W        = 3;
-  localparam int unsigned Z_W        = SHIFT_W + 1;   // Z up to M
-  localparam int unsigned QUARTER_W  = $clog2(QUARTERS);
-  localparam int unsigned POS_W      = L_W;
-  localparam int unsigned CYCLE_W    = P_W;
-  localparam int unsigned COUNT_W    = 32;
-  localparam int unsigned CORR_W     = $clog2(COLS * M + 1);
-  localparam int unsigned UNSAT_W    = $clog2(M + 1);
+  localparam int unsigned W_W         = 5;              // W up to 16 in every build
+  localparam int unsigned I_W         = 4;
+  localparam int unsigned P_W         = 8;
+  localparam int unsigned L_W         = 10;
+  localparam int unsigned T_W         = 3;
+  localparam int unsigned J_W         = 3;
+  localparam int unsigned Z_W         = SHIFT_W + 1;    // Z up to M
+  localparam int unsigned QUARTER_W   = $clog2(QUARTERS);
+  localparam int unsigned POS_W       = L_W;
+  localparam int unsigned CYCLE_W     = P_W;
+  localparam int unsigned COUNT_W     = 32;
+  localparam int unsigned CORR_W      = $clog2(COLS * M + 1);
+  localparam int unsigned UNSAT_W     = $clog2(M + 1);
 
   // Stream widths
-  localparam int unsigned LINE_W     = LANES * LLR_W;
-  localparam int unsigned SOFT_W     = LANES * POST_W;
-  localparam int unsigned CODED_W    = LANES;
-  localparam int unsigned INFO_W     = HD_W;
-  localparam int unsigned LINE_USER_W = 2;            // start of frame, new set
-  localparam int unsigned OUT_USER_W  = 4;            // start of frame, tail, unsatisfied, cadence
+  localparam int unsigned LINE_W      = LANES * LLR_W;
+  localparam int unsigned SOFT_W      = LANES * POST_W;
+  localparam int unsigned CODED_W     = LANES;
+  localparam int unsigned INFO_W      = HD_W;
+  localparam int unsigned LINE_USER_W = 2;              // start of frame, new set
+  localparam int unsigned OUT_USER_W  = 4;              // start of frame, tail, unsatisfied, cadence
 
   // Line and coded TUSER bits
   localparam int unsigned USER_SOF    = 0;
@@ -99,6 +100,7 @@ package dmg_pkg;
   localparam int unsigned OUT_TAIL    = 1;
   localparam int unsigned OUT_UNSAT   = 2;
   localparam int unsigned OUT_CADENCE = 3;
+  // verilog_format: on
 
   // ---------------------------------------------------------------------------
   // Configuration
@@ -124,55 +126,55 @@ package dmg_pkg;
   typedef shift_t [T_MAX-1:0][DL-1:0][COLS-1:0] table_t;
 
   typedef struct packed {
-    table_t           shifts;
-    logic [Z_W-1:0]   z;
-    logic [J_W-1:0]   j;
-    logic [T_W-1:0]   t;
-    logic [L_W-1:0]   l;
-    logic [P_W-1:0]   p;
-    logic [I_W-1:0]   i;
-    logic [W_W-1:0]   w;
+    table_t         shifts;
+    logic [Z_W-1:0] z;
+    logic [J_W-1:0] j;
+    logic [T_W-1:0] t;
+    logic [L_W-1:0] l;
+    logic [P_W-1:0] p;
+    logic [I_W-1:0] i;
+    logic [W_W-1:0] w;
   } cfg_t;
 
   // Frame context: what may differ between two frames in flight
   typedef struct packed {
-    table_t           shifts;
-    logic [Z_W-1:0]   z;
-    logic [J_W-1:0]   j;
-    logic [T_W-1:0]   t;
-    logic [L_W-1:0]   l;
-    logic [I_W-1:0]   i;
+    table_t         shifts;
+    logic [Z_W-1:0] z;
+    logic [J_W-1:0] j;
+    logic [T_W-1:0] t;
+    logic [L_W-1:0] l;
+    logic [I_W-1:0] i;
   } ctx_t;
 
   // Shipped table and reset set
   `include "dmg_shipped_table.svh"
 
   localparam cfg_t CFG_RESET = '{
-    shifts: SHIPPED_TABLE,
-    z     : Z_W'(M),
-    j     : J_W'(J_MAX),
-    t     : T_W'(SHIPPED_T),
-    l     : L_W'(64),
-    p     : P_W'(16),
-    i     : I_W'(2),
-    w     : W_W'(8)
+      shifts: SHIPPED_TABLE,
+      z     : Z_W'(M),
+      j     : J_W'(J_MAX),
+      t     : T_W'(SHIPPED_T),
+      l     : L_W'(64),
+      p     : P_W'(16),
+      i     : I_W'(2),
+      w     : W_W'(8)
   };
 
   // APPLY status codes, first failed rule
   typedef enum logic [3:0] {
-    ST_OK       = 4'd0,
-    ST_W_RANGE  = 4'd1,
-    ST_I_RANGE  = 4'd2,
-    ST_P_RANGE  = 4'd3,
-    ST_L_RANGE  = 4'd4,
-    ST_T_RANGE  = 4'd5,
-    ST_FIT_SLOT = 4'd6,
-    ST_FIT_WB   = 4'd7,
-    ST_J_RANGE  = 4'd8,
-    ST_Z_RANGE  = 4'd9,
+    ST_OK          = 4'd0,
+    ST_W_RANGE     = 4'd1,
+    ST_I_RANGE     = 4'd2,
+    ST_P_RANGE     = 4'd3,
+    ST_L_RANGE     = 4'd4,
+    ST_T_RANGE     = 4'd5,
+    ST_FIT_SLOT    = 4'd6,
+    ST_FIT_WB      = 4'd7,
+    ST_J_RANGE     = 4'd8,
+    ST_Z_RANGE     = 4'd9,
     ST_SHIFT_RANGE = 4'd10,
-    ST_FIT_BEATS = 4'd11,
-    ST_NONE     = 4'd15
+    ST_FIT_BEATS   = 4'd11,
+    ST_NONE        = 4'd15
   } apply_status_e;
 
   // ---------------------------------------------------------------------------
@@ -181,8 +183,8 @@ package dmg_pkg;
   // cycle is the slot cycle of the line beat held in the slotter input
   // register, so every unit schedules in line-port slot cycles one clock late.
   typedef struct packed {
-    logic               first;    // cycle == 0
-    logic               last;     // cycle == P - 1
+    logic               first;  // cycle == 0
+    logic               last;   // cycle == P - 1
     logic [CYCLE_W-1:0] cycle;
   } grid_t;
 
@@ -205,33 +207,39 @@ package dmg_pkg;
   typedef struct packed {
     logic    strobe;
     ctx_id_t ctx;
-    logic    take;                // the pending set becomes the applied set
+    logic    take;    // the pending set becomes the applied set
   } frame_start_t;
 
   // ---------------------------------------------------------------------------
   // Window LLR store
   // ---------------------------------------------------------------------------
+  // verilog_format: off
   typedef logic signed [LLR_W-1:0]  llr_t;
   typedef logic signed [POST_W-1:0] post_t;
   typedef post_t [COLS-1:0][M-1:0]  position_t;
+  // verilog_format: on
 
   // Selects and steering fields that reach every lane are registered once
   // for each run of COPY_LANES lanes, to keep their buffer trees short.
+  // verilog_format: off
   localparam int unsigned COPY_LANES = (M < 16) ? M : 16;
   localparam int unsigned COPIES     = M / COPY_LANES;
+  // verilog_format: on
 
   // Issue and write-back select one bank of each group
   typedef logic [GROUPS-1:0][GSEL_W-1:0] group_sel_t;
 
   // Store selects, one-hot, for each column and lane run
+  // verilog_format: off
   typedef logic [GROUPS-1:0][COLS-1:0][COPIES-1:0][GROUP_BANKS-1:0] group_hot_t;
   typedef logic [COLS-1:0][COPIES-1:0][NB-1:0]                      bank_hot_t;
+  // verilog_format: on
 
   typedef struct packed {
-    logic               valid;
-    logic [BANK_W-1:0]  bank;
-    bank_hot_t          hot;      // bank, one-hot, all zero without valid
-    position_t          post;
+    logic              valid;
+    logic [BANK_W-1:0] bank;
+    bank_hot_t         hot;    // bank, one-hot, all zero without valid
+    position_t         post;
   } commit_t;
 
 
@@ -239,13 +247,13 @@ package dmg_pkg;
   // Sequencer to code table
   // ---------------------------------------------------------------------------
   typedef struct packed {
-    logic               valid;    // not a bubble
-    logic               first;    // first visit, zero message state
+    logic               valid;  // not a bubble
+    logic               first;  // first visit, zero message state
     ctx_id_t            ctx;
-    logic [POS_W-1:0]   pos;      // frame-relative index of the row block
-    logic [PHASE_W-1:0] phase;    // pos mod T
-    logic [BANK_W-1:0]  bank;     // bank of the newest position
-    logic [ENTRY_W-1:0] entry;    // message entry
+    logic [POS_W-1:0]   pos;    // frame-relative index of the row block
+    logic [PHASE_W-1:0] phase;  // pos mod T
+    logic [BANK_W-1:0]  bank;   // bank of the newest position
+    logic [ENTRY_W-1:0] entry;  // message entry
   } issue_req_t;
 
   // ---------------------------------------------------------------------------
@@ -280,10 +288,10 @@ package dmg_pkg;
   // Check messages
   // ---------------------------------------------------------------------------
   typedef struct packed {
-    logic [EDGES-1:0]   sign;
-    logic [EDGE_W-1:0]  idx;
-    logic [MAG_W-1:0]   min2;
-    logic [MAG_W-1:0]   min1;
+    logic [EDGES-1:0]  sign;
+    logic [EDGE_W-1:0] idx;
+    logic [MAG_W-1:0]  min2;
+    logic [MAG_W-1:0]  min1;
   } msg_state_t;
 
   typedef msg_state_t [M-1:0] msg_row_t;
@@ -297,16 +305,18 @@ package dmg_pkg;
   // ---------------------------------------------------------------------------
   // Row processor to write-back
   // ---------------------------------------------------------------------------
-  typedef logic signed [DELTA_W-1:0]      delta_t;
-  typedef delta_t [M-1:0]                 delta_col_t;
+  // verilog_format: off
+  typedef logic signed [DELTA_W-1:0]        delta_t;
+  typedef delta_t [M-1:0]                   delta_col_t;
   typedef delta_col_t [GROUPS-1:0][COLS-1:0] delta_row_t;
+  // verilog_format: on
 
   typedef struct packed {
     logic         valid;
     group_sel_t   sel;
-    group_hot_t   hot;            // sel, one-hot
-    issue_edges_t edges;          // present and pinned decide the writes
-    delta_row_t   delta;          // in bit order, after the inverse shift
+    group_hot_t   hot;    // sel, one-hot
+    issue_edges_t edges;  // present and pinned decide the writes
+    delta_row_t   delta;  // in bit order, after the inverse shift
   } wb_req_t;
 
   // ---------------------------------------------------------------------------
@@ -340,17 +350,17 @@ package dmg_pkg;
     logic pending_valid;
     cfg_t pending;
     logic enable;
-    logic enable_next;            // DEC_EN as the next clock sees it
-    logic sync_set;               // take a set only at a start of frame marked new set
+    logic enable_next;    // DEC_EN as the next clock sees it
+    logic sync_set;       // take a set only at a start of frame marked new set
   } dec_ctrl_t;
 
   typedef struct packed {
-    logic take;                   // pending set taken this clock
+    logic take;         // pending set taken this clock
     logic frame_start;
     logic cadence_err;
     logic recon_drop;
     logic idle;
-    logic wait_idle;              // a W or P change waits for idle
+    logic wait_idle;    // a W or P change waits for idle
     cfg_t applied;
   } dec_status_t;
 
@@ -384,67 +394,69 @@ package dmg_pkg;
   localparam int unsigned LATE_W = $clog2(HD_BEATS + 1);
 
   // Encoder empty-slot rules, in encoder slots
-  localparam int unsigned L_RESET     = 64;           // L of the reset set
-  localparam int unsigned ENC_GAP     = 2 * 8 + 3;    // W_MAX + 3 of a two-processor decoder
+  // verilog_format: off
+  localparam int unsigned L_RESET     = 64;         // L of the reset set
+  localparam int unsigned ENC_GAP     = 2 * 8 + 3;  // W_MAX + 3 of a two-processor decoder
   localparam int unsigned RESET_GAP   = L_RESET + ENC_GAP;
   localparam int unsigned CHANGE_GAP  = ENC_GAP + 1;
-  localparam int unsigned INFO_BUFFER = 8;            // information beats held
+  localparam int unsigned INFO_BUFFER = 8;          // information beats held
+  // verilog_format: on
 
   // Shifts of the row blocks that one position joins, S[phase][j][c]
   typedef shift_t [DL-1:0][COLS-1:0] enc_row_t;
 
   // Encoder to code table
   typedef struct packed {
-    logic               take;         // a frame took the pending set
-    logic               start;        // a frame starts at this cutoff
-    logic [PHASE_W-1:0] phase;        // phase of the position being coded
+    logic               take;     // a frame took the pending set
+    logic               start;    // a frame starts at this cutoff
+    logic [PHASE_W-1:0] phase;    // phase of the position being coded
     cfg_t               pending;
   } enc_table_req_t;
 
   typedef struct packed {
-    cfg_t             newest;         // set of the newest frame
-    logic [T_W-1:0]   send_t;         // T of the frame being sent
-    enc_row_t         row;            // shifts at the requested phase, one clock later
+    cfg_t           newest;  // set of the newest frame
+    logic [T_W-1:0] send_t;  // T of the frame being sent
+    enc_row_t       row;     // shifts at the requested phase, one clock later
   } enc_table_rsp_t;
 
   // Grid to information input. The late beats of a position are counted in
   // its cutoff cycle, and its stored beats are taken one clock later, from
   // the state that the cutoff cycle left.
   typedef struct packed {
-    logic             valid;          // a started frame's position p <= L - J
+    logic             valid;  // a started frame's position p <= L - J
     logic [POS_W-1:0] pos;
   } enc_check_t;
 
   // info and pos belong to the position that continues the frame being
   // sent, and a start takes position 0 of the waiting frame instead.
   typedef struct packed {
-    logic             valid;          // the next slot holds a position
+    logic             valid;  // the next slot holds a position
     logic             start;
-    logic             info;           // p <= L - J
+    logic             info;   // p <= L - J
     logic [POS_W-1:0] pos;
   } enc_cut_t;
 
   typedef struct packed {
-    logic [M-1:0]      info;          // missing beats enter as zero
-    logic [LATE_W-1:0] late;          // beats missing at the cutoff
+    logic [M-1:0]      info;  // missing beats enter as zero
+    logic [LATE_W-1:0] late;  // beats missing at the cutoff
   } enc_take_t;
 
   // Information input state, from flops except the beat of this clock
   typedef struct packed {
-    logic first;                      // first beat of a frame accepted
-    logic take;                       // ... with a set pending
+    logic first;     // first beat of a frame accepted
+    logic take;      // ... with a set pending
     logic last_err;
-    logic waiting;                    // a frame waits for its start
-    logic ready;                      // its position 0 is present
-    logic took;                       // it took a pending set
+    logic waiting;   // a frame waits for its start
+    logic ready;     // its position 0 is present
+    logic took;      // it took a pending set
   } enc_input_t;
 
   typedef struct packed {
-    logic              take;          // a frame took the pending set
+    logic              take;         // a frame took the pending set
     logic              frame_start;
-    logic [LATE_W-1:0] late_beats;    // beats encoded as zero at a cutoff
+    logic [LATE_W-1:0] late_beats;   // beats encoded as zero at a cutoff
     logic              last_err;
-    cfg_t              applied;       // set of the newest frame
+    cfg_t              applied;      // set of the newest frame
   } enc_status_t;
 
   // ---------------------------------------------------------------------------

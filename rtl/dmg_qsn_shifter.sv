@@ -16,7 +16,7 @@ module dmg_qsn_shifter #(
     output logic [ LANES-1:0][   LANE_W-1:0] data_out
 );
 
-  localparam int unsigned SIZE_W  = SHIFT_W + 1;
+  localparam int unsigned SIZE_W = SHIFT_W + 1;
   localparam int unsigned QUARTER = LANES / 4;
 
   typedef logic [SIZE_W-1:0] size_t;
@@ -67,9 +67,9 @@ module dmg_qsn_shifter #(
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  size_t              size_zero;
-  logic [SHIFT_W-1:0] lane_zero_source;
-  logic               copies_equal;
+  size_t               size_zero;
+  logic  [SHIFT_W-1:0] lane_zero_source;
+  logic                copies_equal;
 
   assign size_zero = SIZE_W'({quarter[0], {(SHIFT_W - QUARTER_W) {1'b0}}}) + SIZE_W'(QUARTER);
   assign lane_zero_source = !INVERSE ? shift[0] :
@@ -91,7 +91,8 @@ module dmg_qsn_shifter #(
     a_lane_zero :
     assert final ($isunknown(
         {shift, quarter}
-    ) || !copies_equal || (SIZE_W'(shift[0]) >= size_zero) || (data_out[0] === data_in[lane_zero_source]))
+    ) || !copies_equal || (SIZE_W'(shift[0]) >= size_zero) ||
+        (data_out[0] === data_in[lane_zero_source]))
     else $error("shifter lane 0 does not hold lane %0d", lane_zero_source);
   end
 `endif

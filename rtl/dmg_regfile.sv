@@ -345,8 +345,9 @@ module dmg_regfile
   // ---------------------------------------------------------------------------
   // Control and shadow set
   // ---------------------------------------------------------------------------
-  assign ctrl_d = write_select_q[SEL_CTRL] ?
-      CTRL_W'(merge(word_t'(ctrl_q), apb_req.pwdata, write_mask)) & CTRL_WRITABLE : ctrl_q;
+  assign ctrl_d = write_select_q[SEL_CTRL] ? CTRL_W'(merge(
+      word_t'(ctrl_q), apb_req.pwdata, write_mask
+  )) & CTRL_WRITABLE : ctrl_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -651,8 +652,11 @@ module dmg_regfile
   else $error("pending set holds J %0d and %0d", dec_pending_q.j, enc_pending_q.j);
 
   a_pending_z_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    z_valid(dec_pending_q.z) && z_valid(enc_pending_q.z))
+  assert property (@(posedge clk) disable iff (!rst_n) z_valid(
+      dec_pending_q.z
+  ) && z_valid(
+      enc_pending_q.z
+  ))
   else $error("pending set holds Z %0d and %0d", dec_pending_q.z, enc_pending_q.z);
 
   a_shadow_code_current :

@@ -12,7 +12,8 @@ module dmg_encoder_tb
   // ---------------------------------------------------------------------------
   // Sizes
   // ---------------------------------------------------------------------------
-  localparam int RING      = 4;  // frames kept by the model
+  // verilog_format: off
+  localparam int RING        = 4;  // frames kept by the model
 
   // Empty slots of the Codec Specification, section 11.4, the same in every
   // build: G = 19, and the first frame after reset starts in slot L_R + G
@@ -20,6 +21,7 @@ module dmg_encoder_tb
   localparam int EMPTY_SLOTS = 19;
   localparam int GRID_WAIT   = 64 + EMPTY_SLOTS;
   localparam int CHANGE_WAIT = EMPTY_SLOTS + 1;
+  // verilog_format: on
 
   typedef logic [M-1:0] column_t;
 
@@ -56,6 +58,7 @@ module dmg_encoder_tb
   // ---------------------------------------------------------------------------
   // Design under test
   // ---------------------------------------------------------------------------
+  // verilog_format: off
   logic                   clk;
   logic                   rst_n;
   logic                   s_info_tvalid;
@@ -77,6 +80,7 @@ module dmg_encoder_tb
   issue_t     [R-1:0]           issue;
   group_hot_t [R-1:0]           issue_hot;
   query_edges_t                 query_edges;
+  // verilog_format: on
 
   dmg_encoder dut (
       .clk           (clk),
@@ -181,6 +185,7 @@ module dmg_encoder_tb
   // Reference model state
   // ---------------------------------------------------------------------------
   // Grid
+  // verilog_format: off
   int        cyc;
   int        period;
   int        slot;
@@ -216,6 +221,7 @@ module dmg_encoder_tb
   cfg_t      port_last_set;
   int        port_reset_exact;
   int        port_change_exact;
+  // verilog_format: on
 
   // Register file stand-in, the pending set is written by the model only
   logic      enable;
@@ -232,18 +238,18 @@ module dmg_encoder_tb
   endfunction
 
   function automatic void model_reset();
-    cyc         = 0;
-    period      = int'(CFG_RESET.p);
-    slot        = 0;
-    last_slot   = -1;
-    cur         = '{default: 0};
-    cmp         = '{default: 0};
-    nxt         = '{default: 0};
-    newest      = CFG_RESET;
-    send_set    = CFG_RESET;
-    in_state    = IN_FIRST;
-    in_pos      = 0;
-    in_beat     = 0;
+    cyc       = 0;
+    period    = int'(CFG_RESET.p);
+    slot      = 0;
+    last_slot = -1;
+    cur       = '{default: 0};
+    cmp       = '{default: 0};
+    nxt       = '{default: 0};
+    newest    = CFG_RESET;
+    send_set  = CFG_RESET;
+    in_state  = IN_FIRST;
+    in_pos    = 0;
+    in_beat   = 0;
     buffer.delete();
     for (int f = 0; f < RING; f++) begin
       frame_started[f] = 1'b1;
@@ -328,18 +334,19 @@ module dmg_encoder_tb
     int distance;
     int period_before;
     if (port_last_cycle < 0) begin
-      check(port_cycle >= GRID_WAIT * 16,
-            $sformatf("first frame after reset at cycle %0d, before slot %0d", port_cycle,
-                      GRID_WAIT));
+      check(port_cycle >= GRID_WAIT * 16, $sformatf(
+            "first frame after reset at cycle %0d, before slot %0d", port_cycle, GRID_WAIT));
       if (port_cycle == GRID_WAIT * 16) begin
         port_reset_exact++;
       end
     end else if ((set.w != port_last_set.w) || (set.p != port_last_set.p)) begin
       period_before = int'(port_last_set.p);
       distance = port_cycle - port_last_cycle + 4 * quarters_of(port_last_set) - 1;
-      check((distance % period_before == 0) && (distance / period_before >= CHANGE_WAIT),
-            $sformatf("frame changing W or P %0d cycles after the last TLAST at P = %0d",
-                      port_cycle - port_last_cycle, period_before));
+      check((distance % period_before == 0) && (distance / period_before >= CHANGE_WAIT), $sformatf(
+            "frame changing W or P %0d cycles after the last TLAST at P = %0d",
+            port_cycle - port_last_cycle,
+            period_before
+            ));
       if (distance == CHANGE_WAIT * period_before) begin
         port_change_exact++;
       end
@@ -357,7 +364,7 @@ module dmg_encoder_tb
       model_reset();
       port_cycle      = 0;
       port_last_cycle = -1;
-      apply_seen    = apply_count;
+      apply_seen      = apply_count;
       pending_valid <= 1'b0;
       accepted_q <= 1'b0;
     end else begin
@@ -367,18 +374,18 @@ module dmg_encoder_tb
   end
 
   task automatic model_step();
-    bit                exp_valid;
-    logic [CODED_W-1:0] exp_data;
+    bit                     exp_valid;
+    logic [    CODED_W-1:0] exp_data;
     logic [LINE_USER_W-1:0] exp_user;
-    bit                exp_last;
-    bit                ready;
-    bit                accept;
-    bit                exp_first;
-    bit                exp_take;
-    bit                exp_last_err;
-    int                exp_late;
-    int                f;
-    int                q_cur;
+    bit                     exp_last;
+    bit                     ready;
+    bit                     accept;
+    bit                     exp_first;
+    bit                     exp_take;
+    bit                     exp_last_err;
+    int                     exp_late;
+    int                     f;
+    int                     q_cur;
 
     // The set of the newest frame shows one clock after its take
     check(status.applied === newest, "applied set of the newest frame");
@@ -390,20 +397,28 @@ module dmg_encoder_tb
     exp_user  = '0;
     exp_last  = 1'b0;
     if (exp_valid) begin
-      f        = ring(cur.frame);
+      f = ring(cur.frame);
       exp_data = (cyc < 2 * q_cur) ? model_col[f][cur.pos][0][cyc*CODED_W+:CODED_W]
                                    : model_col[f][cur.pos][1][(cyc-2*q_cur)*CODED_W+:CODED_W];
-      exp_user[USER_SOF]    = cur.first && (cyc == 0);
+      exp_user[USER_SOF] = cur.first && (cyc == 0);
       exp_user[USER_NEWSET] = cur.first && cur.new_set && (cyc == 0);
-      exp_last              = cur.last && (cyc == 4 * q_cur - 1);
+      exp_last = cur.last && (cyc == 4 * q_cur - 1);
     end
-    check(m_coded_tvalid === exp_valid,
-          $sformatf("coded TVALID %b, expected %b at slot %0d cycle %0d", m_coded_tvalid,
-                    exp_valid, slot, cyc));
+    check(m_coded_tvalid === exp_valid, $sformatf(
+          "coded TVALID %b, expected %b at slot %0d cycle %0d", m_coded_tvalid, exp_valid, slot, cyc
+          ));
     check({m_coded_tdata, m_coded_tuser, m_coded_tlast} === {exp_data, exp_user, exp_last},
-          $sformatf("coded beat %h/%b/%b, expected %h/%b/%b at slot %0d cycle %0d",
-                    m_coded_tdata, m_coded_tuser, m_coded_tlast, exp_data, exp_user, exp_last,
-                    slot, cyc));
+          $sformatf(
+          "coded beat %h/%b/%b, expected %h/%b/%b at slot %0d cycle %0d",
+          m_coded_tdata,
+          m_coded_tuser,
+          m_coded_tlast,
+          exp_data,
+          exp_user,
+          exp_last,
+          slot,
+          cyc
+          ));
     if (m_coded_tvalid && m_coded_tuser[USER_SOF] && cur.active) begin
       check_empty_slots(frame_set[ring(cur.frame)]);
     end
@@ -422,20 +437,25 @@ module dmg_encoder_tb
       end
       port_beats[f]++;
       if (exp_last) begin
-        for (int p = int'(frame_set[f].l) - tail_count(frame_set[f]); p < int'(frame_set[f].l);
-             p++) begin
+        for (
+            int p = int'(frame_set[f].l) - tail_count(frame_set[f]); p < int'(frame_set[f].l); p++
+        ) begin
           port_col[f][p][0] = '0;
         end
-        check(port_beats[f] == 4 * q_cur * int'(frame_set[f].l) -
-                               2 * q_cur * tail_count(frame_set[f]),
-              $sformatf("frame %0d sent %0d beats at J = %0d, Z = %0d", cur.frame, port_beats[f],
-                        frame_set[f].j, frame_set[f].z));
-        check(unsat_checks(cur.frame, 1'b1) == 0,
-              $sformatf("model frame %0d fails H·c = 0 in %0d checks", cur.frame,
-                        unsat_checks(cur.frame, 1'b1)));
-        check(unsat_checks(cur.frame) == 0,
-              $sformatf("frame %0d fails H·c = 0 in %0d checks", cur.frame,
-                        unsat_checks(cur.frame)));
+        check(port_beats[f] == 4 * q_cur * int'(frame_set[f].l) - 2 * q_cur * tail_count(
+              frame_set[f]), $sformatf(
+              "frame %0d sent %0d beats at J = %0d, Z = %0d",
+              cur.frame,
+              port_beats[f],
+              frame_set[f].j,
+              frame_set[f].z
+              ));
+        check(
+            unsat_checks(cur.frame, 1'b1) == 0, $sformatf(
+            "model frame %0d fails H·c = 0 in %0d checks", cur.frame, unsat_checks(cur.frame, 1'b1)
+            ));
+        check(unsat_checks(cur.frame) == 0, $sformatf(
+              "frame %0d fails H·c = 0 in %0d checks", cur.frame, unsat_checks(cur.frame)));
         frames_checked++;
         frames_of_j[frame_set[f].j]++;
         frames_of_q[q_cur]++;
@@ -452,13 +472,13 @@ module dmg_encoder_tb
     ready = (in_state == IN_DROP) ||
             ((buffer.size() < INFO_BUFFER) &&
              !((in_state == IN_FIRST) && (!ctrl.enable || !frame_started[ring(in_frame)])));
-    check(s_info_tready === ready,
-          $sformatf("TREADY %b, expected %b at slot %0d cycle %0d", s_info_tready, ready, slot, cyc));
+    check(s_info_tready === ready, $sformatf(
+          "TREADY %b, expected %b at slot %0d cycle %0d", s_info_tready, ready, slot, cyc));
     if (!ready && s_info_tvalid) begin
       held_seen++;
     end
 
-    accept       = s_info_tvalid && ready;
+    accept = s_info_tvalid && ready;
     if (accept && (slot == 0) && (cyc == 0)) begin
       first_after_reset++;
     end
@@ -489,9 +509,9 @@ module dmg_encoder_tb
           in_beat          = 0;
           in_state         = IN_FRAME;
         end
-        f    = ring(in_frame);
-        due  = (in_pos == int'(frame_set[f].l) - int'(frame_set[f].j)) &&
-               (in_beat == quarters_of(frame_set[f]) - 1);
+        f = ring(in_frame);
+        due = (in_pos == int'(frame_set[f].l) - int'(frame_set[f].j)) &&
+            (in_beat == quarters_of(frame_set[f]) - 1);
         late = frame_started[f] && (in_pos <= frame_cut[f]);
         if (late && s_info_tlast) begin
           late_tlasts++;
@@ -523,8 +543,8 @@ module dmg_encoder_tb
       bit changes;
       bit start;
 
-      f       = ring(in_frame);
-      cont    = cmp.active && !cmp.last;
+      f = ring(in_frame);
+      cont = cmp.active && !cmp.last;
       waiting = (in_frame != 0) && !frame_started[f];
       present = waiting && ((in_state != IN_FRAME) || (in_pos > 0));
       changes = (frame_set[f].w != send_set.w) || (frame_set[f].p != send_set.p);
@@ -571,7 +591,7 @@ module dmg_encoder_tb
         int      g;
         int      l;
         column_t info;
-        stored_t kept[$];
+        stored_t kept [$];
 
         g           = ring(nxt.frame);
         l           = int'(frame_set[g].l);
@@ -582,7 +602,7 @@ module dmg_encoder_tb
         if (nxt.last) begin
           last_slot = slot + 2;
         end
-        info        = '0;
+        info = '0;
         if (!nxt.tail) begin
           foreach (buffer[n]) begin
             if ((buffer[n].frame == nxt.frame) && (buffer[n].pos == nxt.pos)) begin
@@ -603,17 +623,28 @@ module dmg_encoder_tb
             end
           end
         end
-        frame_cut[g]               = nxt.pos;
+        frame_cut[g]             = nxt.pos;
         model_col[g][nxt.pos][0] = info;
         model_col[g][nxt.pos][1] = parity_of(nxt.frame, nxt.pos, info);
       end
     end
 
-    check((status.frame_start === exp_first) && (status.take === exp_take) &&
+    check(
+        (status.frame_start === exp_first) && (status.take === exp_take) &&
           (status.last_err === exp_last_err) && (int'(status.late_beats) == exp_late),
-          $sformatf("status first %b take %b last_err %b late %0d, expected %b %b %b %0d at slot %0d cycle %0d",
-                    status.frame_start, status.take, status.last_err, status.late_beats,
-                    exp_first, exp_take, exp_last_err, exp_late, slot, cyc));
+        $sformatf(
+        "status first %b take %b last_err %b late %0d, expected %b %b %b %0d at slot %0d cycle %0d",
+        status.frame_start,
+        status.take,
+        status.last_err,
+        status.late_beats,
+        exp_first,
+        exp_take,
+        exp_last_err,
+        exp_late,
+        slot,
+        cyc
+        ));
     late_seen += exp_late;
     last_err_seen += int'(exp_last_err);
 
@@ -637,7 +668,7 @@ module dmg_encoder_tb
     // The register file stand-in clears its pending set on a take, and an
     // APPLY of this clock stays pending
     if (apply_count != apply_seen) begin
-      apply_seen    = apply_count;
+      apply_seen = apply_count;
       pending       <= apply_set;
       pending_valid <= 1'b1;
     end else if (exp_take) begin
@@ -675,7 +706,7 @@ module dmg_encoder_tb
       return (kind == KIND_EARLY) && (early_at == 0);
     end
     due = (in_pos == int'(frame_set[ring(in_frame)].l) - int'(frame_set[ring(in_frame)].j)) &&
-          (in_beat == quarters_of(frame_set[ring(in_frame)]) - 1);
+        (in_beat == quarters_of(frame_set[ring(in_frame)]) - 1);
     case (kind)
       KIND_EARLY:   return beats_sent == early_at;
       KIND_MISSING: return 1'b0;
@@ -685,9 +716,10 @@ module dmg_encoder_tb
 
   task automatic show_beat();
     s_info_tvalid <= 1'b1;
-    s_info_tdata  <= INFO_W'({$urandom, $urandom, $urandom, $urandom, $urandom, $urandom,
-                              $urandom, $urandom});
-    s_info_tlast  <= tlast_of_next();
+    s_info_tdata <= INFO_W'({
+      $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom
+    });
+    s_info_tlast <= tlast_of_next();
   endtask
 
   always @(negedge clk) begin
@@ -792,7 +824,9 @@ module dmg_encoder_tb
     for (int e = 0; e < T_MAX; e++) begin
       for (int j = 0; j < DL; j++) begin
         for (int c = 0; c < COLS; c++) begin
-          case ($urandom_range(5))
+          case ($urandom_range(
+              5
+          ))
             0:       set.shifts[e][j][c] = '0;
             1:       set.shifts[e][j][c] = shift_t'(z - 1);
             default: set.shifts[e][j][c] = shift_t'($urandom_range(z - 1));
@@ -836,19 +870,19 @@ module dmg_encoder_tb
     seed = SEED;
     void'($value$plusargs("SEED=%d", seed));
     void'($urandom(seed));
-    rst_n              = 1'b0;
-    s_info_tvalid      = 1'b0;
-    s_info_tdata       = '0;
-    s_info_tlast       = 1'b0;
-    enable             = 1'b1;
-    pending            = CFG_RESET;
-    pending_valid      = 1'b0;
-    apply_count        = 0;
-    directed_count     = 0;
-    directed_done      = 0;
-    in_frame           = 0;
-    source_on          = 1'b1;
-    pause_percent      = 0;
+    rst_n          = 1'b0;
+    s_info_tvalid  = 1'b0;
+    s_info_tdata   = '0;
+    s_info_tlast   = 1'b0;
+    enable         = 1'b1;
+    pending        = CFG_RESET;
+    pending_valid  = 1'b0;
+    apply_count    = 0;
+    directed_count = 0;
+    directed_done  = 0;
+    in_frame       = 0;
+    source_on      = 1'b1;
+    pause_percent  = 0;
     new_frame_kind();
     kind = KIND_NORMAL;
     repeat (3) @(negedge clk);
@@ -978,17 +1012,22 @@ module dmg_encoder_tb
     end
     check(shortest_slots > 0, "frames at P = 8 were H-checked");
     check(edge_shift_frames > 0, "frames with shifts 0 and Z-1 were H-checked");
-    $display("dmg_encoder_tb M=%0d: %0d frames H-checked, %0d late beats, %0d TLAST errors, %0d resets",
-             M, frames_checked, late_seen, last_err_seen, resets_done);
-    $display("dmg_encoder_tb M=%0d: %0d beats taken in their own cutoff clock, %0d TLAST on late beats, %0d frames at P above 24, %0d starts with the first beat",
-             M, same_clock_takes, late_tlasts, long_periods, start_with_first);
-    $display("dmg_encoder_tb M=%0d: %0d frames at J = 3, %0d at J = 4, %0d back-to-back changes of J",
-             M, frames_of_j[J_MIN], frames_of_j[J_MAX], j_switches);
-    $display("dmg_encoder_tb M=%0d: frames at Q = 1 to 4: %0d %0d %0d %0d, %0d back-to-back changes of Z, %0d at P = 8, %0d with shifts 0 or Z-1",
-             M, frames_of_q[1], frames_of_q[2], frames_of_q[3], frames_of_q[4], z_switches,
-             shortest_slots, edge_shift_frames);
-    $display("dmg_encoder_tb M=%0d: %0d first frames after reset in slot %0d, %0d frames changing W or P after exactly %0d empty slots",
-             M, port_reset_exact, GRID_WAIT, port_change_exact, EMPTY_SLOTS);
+    $display(
+        "dmg_encoder_tb M=%0d: %0d frames H-checked, %0d late beats, %0d TLAST errors, %0d resets",
+        M, frames_checked, late_seen, last_err_seen, resets_done);
+    $display(
+        "dmg_encoder_tb M=%0d: %0d beats taken in their own cutoff clock, %0d TLAST on late beats, %0d frames at P above 24, %0d starts with the first beat",
+        M, same_clock_takes, late_tlasts, long_periods, start_with_first);
+    $display(
+        "dmg_encoder_tb M=%0d: %0d frames at J = 3, %0d at J = 4, %0d back-to-back changes of J",
+        M, frames_of_j[J_MIN], frames_of_j[J_MAX], j_switches);
+    $display(
+        "dmg_encoder_tb M=%0d: frames at Q = 1 to 4: %0d %0d %0d %0d, %0d back-to-back changes of Z, %0d at P = 8, %0d with shifts 0 or Z-1",
+        M, frames_of_q[1], frames_of_q[2], frames_of_q[3], frames_of_q[4], z_switches,
+        shortest_slots, edge_shift_frames);
+    $display(
+        "dmg_encoder_tb M=%0d: %0d first frames after reset in slot %0d, %0d frames changing W or P after exactly %0d empty slots",
+        M, port_reset_exact, GRID_WAIT, port_change_exact, EMPTY_SLOTS);
     $display("dmg_encoder_tb M=%0d: %0d passed, %0d failed", M, passed, failed);
     $finish;
   end

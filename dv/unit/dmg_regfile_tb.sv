@@ -145,34 +145,34 @@ module dmg_regfile_tb;
   end
 
   dmg_regfile #(
-    .VARIANT_A(1'b1)
+      .VARIANT_A(1'b1)
   ) dut_a (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .apb_req   (apb_req_a),
-    .apb_rsp   (apb_rsp_a),
-    .dec_ctrl  (dec_ctrl_a),
-    .dec_status(dec_status_a),
-    .enc_ctrl  (enc_ctrl_a),
-    .enc_status(enc_status_a),
-    .exit_stats(exit_stats_a),
-    .irq       (irq_a)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .apb_req   (apb_req_a),
+      .apb_rsp   (apb_rsp_a),
+      .dec_ctrl  (dec_ctrl_a),
+      .dec_status(dec_status_a),
+      .enc_ctrl  (enc_ctrl_a),
+      .enc_status(enc_status_a),
+      .exit_stats(exit_stats_a),
+      .irq       (irq_a)
   );
 
   // Variant B encoder status is tied off, as in the variant B top
   dmg_regfile #(
-    .VARIANT_A(1'b0)
+      .VARIANT_A(1'b0)
   ) dut_b (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .apb_req   (apb_req_b),
-    .apb_rsp   (apb_rsp_b),
-    .dec_ctrl  (dec_ctrl_b),
-    .dec_status(dec_status_b),
-    .enc_ctrl  (enc_ctrl_b),
-    .enc_status('0),
-    .exit_stats(exit_stats_b),
-    .irq       (irq_b)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .apb_req   (apb_req_b),
+      .apb_rsp   (apb_rsp_b),
+      .dec_ctrl  (dec_ctrl_b),
+      .dec_status(dec_status_b),
+      .enc_ctrl  (enc_ctrl_b),
+      .enc_status('0),
+      .exit_stats(exit_stats_b),
+      .irq       (irq_b)
   );
 
   initial begin
@@ -243,10 +243,12 @@ module dmg_regfile_tb;
   // values would take too long. The counter assertions of the clock around
   // the deposit are killed, since the jump is no step of the counter.
   task automatic preset_counter(input int unsigned index, input word_t value);
+    logic [3:0] target;
+    target = {variant, 3'(index)};
     @(negedge clk);
     $assertkill(0, dut_a.u_events);
     $assertkill(0, dut_b.u_events);
-    case ({variant, 3'(index)})
+    case (target)
       4'b1_000: `DMG_PRESET(dut_a, 0, value)
       4'b1_001: `DMG_PRESET(dut_a, 1, value)
       4'b0_000: `DMG_PRESET(dut_b, 0, value)
@@ -571,7 +573,7 @@ module dmg_regfile_tb;
   } set_t;
 
   task automatic test_apply_codes();
-    set_t        sets     [$];
+    set_t        sets     [ $];
     set_t        set;
     table_t      shifts;
     int unsigned code;
@@ -582,6 +584,7 @@ module dmg_regfile_tb;
 
     // One set for every code, and sets that fail several rules. A J out of
     // range in a set that an earlier rule refuses keeps that rule's code.
+    // verilog_format: off
     sets = '{
       '{6, 2, 16, 64, 3, 4, Z4, -1},
       '{3, 2, 16, 64, 3, 4, Z4, -1},
@@ -669,13 +672,14 @@ module dmg_regfile_tb;
       // Accepted last, so both codes read OK below
       '{6, 2, 16, 64, 3, 4, Z4, -1}
     };
+    // verilog_format: on
     foreach (seen[k]) seen[k] = 0;
 
     foreach (sets[n]) begin
-      set    = sets[n];
+      set = sets[n];
       shifts = table_below(set.z, set.bad);
-      code   = expected_code(set.w, set.i, set.p, set.l, set.t, set.j, set.z & ((1 << Z_BITS) - 1),
-                             shifts);
+      code = expected_code(set.w, set.i, set.p, set.l, set.t, set.j, set.z & ((1 << Z_BITS) - 1),
+                           shifts);
       seen[code]++;
 
       // The last shadow write completes just before the APPLY
@@ -694,16 +698,16 @@ module dmg_regfile_tb;
 
       if (code == 0) begin
         check(
-          dec_ctrl.pending_valid === 1'b1 && dec_ctrl.pending.w === W_W'(set.w) &&
+            dec_ctrl.pending_valid === 1'b1 && dec_ctrl.pending.w === W_W'(set.w) &&
               dec_ctrl.pending.i === I_W'(set.i) && dec_ctrl.pending.p === P_W'(set.p) &&
               dec_ctrl.pending.l === L_W'(set.l) && dec_ctrl.pending.t === T_W'(set.t) &&
               dec_ctrl.pending.j === J_W'(set.j) && dec_ctrl.pending.z === Z_W'(set.z) &&
               dec_ctrl.pending.shifts === shifts,
-          $sformatf("set %0d accepted but not pending", n));
+            $sformatf("set %0d accepted but not pending", n));
         expect_equal("pending bits", (status >> 8) & 32'h3, variant ? 32'h3 : 32'h1);
         check(
-          !variant || (enc_ctrl.pending_valid === 1'b1 && enc_ctrl.pending === dec_ctrl.pending),
-          $sformatf("set %0d not pending for the encoder", n));
+            !variant || (enc_ctrl.pending_valid === 1'b1 && enc_ctrl.pending === dec_ctrl.pending),
+            $sformatf("set %0d not pending for the encoder", n));
       end else begin
         check(dec_ctrl.pending === previous, $sformatf("refused set %0d changed the pending set", n
               ));
@@ -753,7 +757,9 @@ module dmg_regfile_tb;
     int          size;
     int unsigned code;
     word_t       status;
-    int          seen     [16];
+    int          seen   [16];
+    int unsigned z_kind;
+    string       name;
 
     foreach (seen[k]) seen[k] = 0;
     for (int n = 0; n < count; n++) begin
@@ -763,7 +769,8 @@ module dmg_regfile_tb;
       l = ($urandom_range(0, 7) == 0) ? 513 : $urandom_range(16, 80);
       t = ($urandom_range(0, 7) == 0) ? $urandom_range(0, 7) : $urandom_range(1, 4);
       j = ($urandom_range(0, 7) == 0) ? $urandom_range(0, 7) : $urandom_range(3, 4);
-      case ($urandom_range(0, 4))
+      z_kind = $urandom_range(0, 4);
+      case (z_kind)
         0:       z = $urandom_range(0, 2 * M - 1);
         default: z = $urandom_range(1, 4) * M / 4;
       endcase
@@ -783,8 +790,9 @@ module dmg_regfile_tb;
       write_set(w, i, p, l, t, j, z);
       write_reg(COMMAND, 32'h1);
       read_reg(STATUS, status);
-      expect_equal($sformatf("random set %0d (W %0d I %0d P %0d L %0d T %0d J %0d Z %0d) code", n, w,
-                             i, p, l, t, j, z), status & 32'hF, word_t'(code));
+      name = $sformatf("random set %0d (W %0d I %0d P %0d L %0d T %0d J %0d Z %0d) code", n, w, i,
+                       p, l, t, j, z);
+      expect_equal(name, status & 32'hF, word_t'(code));
     end
     for (int k = 0; k <= 11; k++) begin
       check(seen[k] > 0, $sformatf("no random set gave code %0d", k));
@@ -805,12 +813,14 @@ module dmg_regfile_tb;
   } boundary_t;
 
   task automatic test_fit_boundaries();
-    boundary_t   cases    [$];
+    boundary_t   cases     [$];
     boundary_t   item;
     int          z;
     int unsigned reference;
     word_t       status;
+    string       name;
 
+    // verilog_format: off
     if (R == 2) begin
       cases = '{
         '{16, 2, 16, 0},  // N = S = 8
@@ -869,6 +879,7 @@ module dmg_regfile_tb;
         '{7, 4, 27, 6}
       };
     end
+    // verilog_format: on
 
     write_table(SHIPPED_TABLE);
     foreach (cases[n]) begin
@@ -876,22 +887,22 @@ module dmg_regfile_tb;
       z = (item.p < 16) ? Z1 : Z4;
       write_table(table_below(z, -1));
       reference = expected_code(item.w, item.i, item.p, 64, 3, 4, z, shadow_table);
-      check(reference == item.code,
-            $sformatf("R = %0d, W %0d I %0d P %0d: reference code %0d, hand code %0d", R, item.w,
-                      item.i, item.p, reference, item.code));
+      name = $sformatf("R = %0d, W %0d I %0d P %0d", R, item.w, item.i, item.p);
+      check(reference == item.code, $sformatf(
+            "%s: reference code %0d, hand code %0d", name, reference, item.code));
 
       write_reg(IRQ_STATUS, 32'h3F);
       write_set(item.w, item.i, item.p, 64, 3, 4, z);
       write_reg(COMMAND, 32'h3);
       read_reg(STATUS, status);
-      expect_equal($sformatf("R = %0d, W %0d I %0d P %0d decoder code", R, item.w, item.i, item.p),
-                   status & 32'hF, word_t'(item.code));
-      expect_equal($sformatf("R = %0d, W %0d I %0d P %0d encoder code", R, item.w, item.i, item.p),
-                   (status >> 4) & 32'hF, variant ? word_t'(item.code) : 32'hF);
+      expect_equal({name, " decoder code"}, status & 32'hF, word_t'(item.code));
+      expect_equal({name, " encoder code"}, (status >> 4) & 32'hF,
+                   variant ? word_t'(item.code) : 32'hF);
       if (item.code == 0) begin
-        check(dec_ctrl.pending_valid === 1'b1 && dec_ctrl.pending.w === W_W'(item.w) &&
+        check(
+            dec_ctrl.pending_valid === 1'b1 && dec_ctrl.pending.w === W_W'(item.w) &&
                   dec_ctrl.pending.i === I_W'(item.i) && dec_ctrl.pending.p === P_W'(item.p),
-              $sformatf("W %0d I %0d P %0d accepted but not pending", item.w, item.i, item.p));
+            $sformatf("W %0d I %0d P %0d accepted but not pending", item.w, item.i, item.p));
       end
     end
 
@@ -1026,12 +1037,12 @@ module dmg_regfile_tb;
   // access, the clear first.
   task automatic counter_stream(input word_t base, input int cycles, input int phase,
                                 input int clear_access, input int unsigned max_increment);
-    int unsigned increments[];
-    word_t       held      [];
-    logic [32:0] sum;
-    bit          setup;
-    bit          access;
-    word_t       data;
+    int unsigned        increments[];
+    word_t              held      [];
+    logic        [32:0] sum;
+    bit                 setup;
+    bit                 access;
+    word_t              data;
 
     increments = new[cycles];
     held       = new[cycles];
@@ -1335,6 +1346,7 @@ module dmg_regfile_tb;
   // reach these inputs one cycle after their line cycle and the position
   // counts come with the first output beat, so the expected delays are the
   // encoder rows of the table and the line rows less one.
+  // verilog_format: off
   localparam int EV_CADENCE  = 0;
   localparam int EV_RECON    = 1;
   localparam int EV_STATS    = 2;
@@ -1342,12 +1354,13 @@ module dmg_regfile_tb;
   localparam int EV_ENC_LATE = 4;
   localparam int EV_ENC_LAST = 5;
   localparam int EV_ENC_TAKE = 6;
+  // verilog_format: on
 
   function automatic void drive_event(input int kind);
     case (kind)
-      EV_CADENCE: dec_status.cadence_err = 1'b1;
-      EV_RECON:   dec_status.recon_drop = 1'b1;
-      EV_STATS:   set_stats(3, 5);
+      EV_CADENCE:  dec_status.cadence_err = 1'b1;
+      EV_RECON:    dec_status.recon_drop = 1'b1;
+      EV_STATS:    set_stats(3, 5);
       EV_DEC_TAKE: begin
         dec_status.take        = 1'b1;
         dec_status.frame_start = 1'b1;
@@ -1358,7 +1371,7 @@ module dmg_regfile_tb;
         enc_status.take        = 1'b1;
         enc_status.frame_start = 1'b1;
       end
-      default: ;
+      default:     ;
     endcase
   endfunction
 
@@ -1392,10 +1405,10 @@ module dmg_regfile_tb;
   endtask
 
   task automatic check_event_delay(input int kind, input string name, input addr_t addr,
-                                   input word_t mask, input word_t old_value, input word_t new_value,
-                                   input int delay, input bit irq_event);
-    word_t      data;
-    logic [3:0] irq_from_event;
+                                   input word_t mask, input word_t old_value,
+                                   input word_t new_value, input int delay, input bit irq_event);
+    word_t       data;
+    logic  [3:0] irq_from_event;
 
     for (int offset = 0; offset <= 3; offset++) begin
       // Clean start: bits and counters clear, sets pending on both sides
@@ -1412,8 +1425,8 @@ module dmg_regfile_tb;
                    (offset >= delay) ? new_value : old_value);
       if (irq_event) begin
         for (int c = 0; c <= offset; c++) begin
-          check(irq_from_event[c] === (c >= delay),
-                $sformatf("%s: irq %b %0d cycles after the event", name, irq_from_event[c], c));
+          check(irq_from_event[c] === (c >= delay), $sformatf(
+                "%s: irq %b %0d cycles after the event", name, irq_from_event[c], c));
         end
       end
     end
@@ -1440,11 +1453,11 @@ module dmg_regfile_tb;
 
     // The encoder rows, variant A only
     if (variant) begin
-      check_event_delay(EV_ENC_LATE, "ENC_ERR bit, late beats", IRQ_STATUS, 32'h10, 32'h0,
-                        32'h10, 1, 1'b1);
+      check_event_delay(EV_ENC_LATE, "ENC_ERR bit, late beats", IRQ_STATUS, 32'h10, 32'h0, 32'h10,
+                        1, 1'b1);
       check_event_delay(EV_ENC_LATE, "CNT_ENC_LATE", CNT_ENC_LATE, '1, 32'd0, 32'd3, 2, 1'b0);
-      check_event_delay(EV_ENC_LAST, "ENC_ERR bit, TLAST error", IRQ_STATUS, 32'h10, 32'h0,
-                        32'h10, 1, 1'b1);
+      check_event_delay(EV_ENC_LAST, "ENC_ERR bit, TLAST error", IRQ_STATUS, 32'h10, 32'h0, 32'h10,
+                        1, 1'b1);
       check_event_delay(EV_ENC_LAST, "CNT_ENC_LAST", CNT_ENC_LAST, '1, 32'd0, 32'd1, 2, 1'b0);
       check_event_delay(EV_ENC_TAKE, "ENC_PENDING", STATUS, 32'h200, 32'h200, 32'h0, 1, 1'b0);
 
