@@ -55,6 +55,13 @@ LINT_WAIVERS  := rtl/dmg_lint.vlt
 # useless-cast warning is waived.
 SLANG_WAIVERS := -Wno-useless-cast
 
+# Every source of rtl/ is formatted with the formatter's default options.
+# FORMAT_FLAGS is the one place for options, and column-aligned tables are
+# kept between verilog_format: off and on comments.
+VERIBLE_FORMAT ?= verible-verilog-format
+FORMAT_FLAGS   :=
+FORMAT_FILES   := $(sort $(wildcard rtl/*.sv rtl/*.svh))
+
 # -----------------------------------------------------------------------------
 # Regression
 # -----------------------------------------------------------------------------
@@ -180,10 +187,31 @@ clean:
 # -----------------------------------------------------------------------------
 # Lint
 # -----------------------------------------------------------------------------
-LINT_STAMPS := $(foreach v,$(VARIANTS),$(foreach m,$(LINT_M),$(BUILD)/lint/$(v)-m$(m).ok))
+LINT_STAMPS := $(foreach v,$(VARIANTS),$(foreach m,$(LINT_M),$(BUILD)/lint/$(v)-m$(m).ok)) \
+               $(BUILD)/lint/format.ok
 
 lint: $(LINT_STAMPS)
-	@echo "lint passed: $(strip $(VARIANTS)) at M = $(LINT_M)"
+	@echo "lint passed: $(strip $(VARIANTS)) at M = $(LINT_M), format of rtl/"
+
+# A file fails when the formatter's output differs from it, and also when
+# the formatter reports anything, because it passes a file that it cannot
+# parse through unchanged.
+$(BUILD)/lint/format.ok: FORCE
+	@mkdir -p $(@D)/format; rm -f $@
+	@command -v $(VERIBLE_FORMAT) > /dev/null || { echo "format: $(VERIBLE_FORMAT) is missing"; exit 1; }; \
+	test -n "$(FORMAT_FILES)" || { echo "format: no source found in rtl/"; exit 1; }; \
+	failed=0; \
+	for file in $(FORMAT_FILES); do \
+	  out=$(@D)/format/$$(basename $$file); rc=0; \
+	  $(VERIBLE_FORMAT) $(FORMAT_FLAGS) $$file > $$out 2> $$out.err || rc=$$?; \
+	  if [ $$rc -ne 0 ] || [ -s $$out.err ]; then \
+	    failed=$$((failed + 1)); cat $$out.err; echo "format: $$file could not be formatted, exit code $$rc"; \
+	  elif ! cmp -s $$out $$file; then \
+	    failed=$$((failed + 1)); echo "format: $$file differs from the formatter's output"; \
+	  fi; \
+	done; \
+	if [ $$failed -ne 0 ]; then echo "format: $$failed of $(words $(FORMAT_FILES)) files of rtl/ fail"; exit 1; fi; \
+	touch $@; echo "format of $(words $(FORMAT_FILES)) files of rtl/ clean"
 
 $(BUILD)/lint/%.ok: FORCE
 	@mkdir -p $(@D)
