@@ -42,6 +42,7 @@ module dmg_regfile_tb;
   localparam addr_t DEC_ACTIVE_L   = 12'h044;
   localparam addr_t ENC_ACTIVE     = 12'h048;
   localparam addr_t ENC_ACTIVE_L   = 12'h04C;
+  localparam addr_t CAPABILITY     = 12'h050;
   localparam addr_t CNT_POSITIONS  = 12'h080;
   localparam addr_t CNT_CORRECTED  = 12'h084;
   localparam addr_t CNT_UNSAT      = 12'h088;
@@ -53,7 +54,7 @@ module dmg_regfile_tb;
   localparam addr_t TABLE          = 12'h100;
 
   localparam word_t ID_VALUE   = 32'h444D_4701;
-  localparam word_t RELEASE    = 32'h0000_0102;
+  localparam word_t RELEASE    = 32'h0000_0103;
   localparam word_t CODES_NONE = 32'h0000_00FF;
 
   localparam int unsigned IRQ_CADENCE  = 1;
@@ -71,6 +72,10 @@ module dmg_regfile_tb;
   localparam int Z4     = M;
   localparam int Z_BITS = $clog2(M) + 1;
   localparam int ACTIVE_Z = 16;
+
+  // Largest window and the W[4] bit of DEC_ACTIVE and ENC_ACTIVE
+  localparam int W_LARGEST = 8 * R;
+  localparam int ACTIVE_W4 = 11;
   // verilog_format: on
 
   // ---------------------------------------------------------------------------
@@ -140,34 +145,34 @@ module dmg_regfile_tb;
   end
 
   dmg_regfile #(
-    .VARIANT_A(1'b1)
+      .VARIANT_A(1'b1)
   ) dut_a (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .apb_req   (apb_req_a),
-    .apb_rsp   (apb_rsp_a),
-    .dec_ctrl  (dec_ctrl_a),
-    .dec_status(dec_status_a),
-    .enc_ctrl  (enc_ctrl_a),
-    .enc_status(enc_status_a),
-    .exit_stats(exit_stats_a),
-    .irq       (irq_a)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .apb_req   (apb_req_a),
+      .apb_rsp   (apb_rsp_a),
+      .dec_ctrl  (dec_ctrl_a),
+      .dec_status(dec_status_a),
+      .enc_ctrl  (enc_ctrl_a),
+      .enc_status(enc_status_a),
+      .exit_stats(exit_stats_a),
+      .irq       (irq_a)
   );
 
   // Variant B encoder status is tied off, as in the variant B top
   dmg_regfile #(
-    .VARIANT_A(1'b0)
+      .VARIANT_A(1'b0)
   ) dut_b (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .apb_req   (apb_req_b),
-    .apb_rsp   (apb_rsp_b),
-    .dec_ctrl  (dec_ctrl_b),
-    .dec_status(dec_status_b),
-    .enc_ctrl  (enc_ctrl_b),
-    .enc_status('0),
-    .exit_stats(exit_stats_b),
-    .irq       (irq_b)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .apb_req   (apb_req_b),
+      .apb_rsp   (apb_rsp_b),
+      .dec_ctrl  (dec_ctrl_b),
+      .dec_status(dec_status_b),
+      .enc_ctrl  (enc_ctrl_b),
+      .enc_status('0),
+      .exit_stats(exit_stats_b),
+      .irq       (irq_b)
   );
 
   initial begin
@@ -192,23 +197,33 @@ module dmg_regfile_tb;
     check(actual === expected, $sformatf("%s: read %h, expected %h", what, actual, expected));
   endfunction
 
+  // PARAM keeps a 4-bit W_MAX field, which reads W_MAX mod 16
   function automatic word_t param_value();
-    return word_t'(M) | (word_t'(5) << 16) | (word_t'(8) << 20) | (word_t'(variant) << 24);
+    return word_t'(M) | (word_t'(5) << 16) | (word_t'(W_LARGEST % 16) << 20) |
+        (word_t'(variant) << 24);
   endfunction
 
-  // First failed rule of the refused-set table (Codec Specification, 9.2)
+  function automatic word_t capability_value();
+    return word_t'(R) | (word_t'(W_LARGEST) << 8) | (word_t'(M) << 16);
+  endfunction
+
+  // First failed rule of the refused-set table (Codec Specification, 9.2).
+  // A pass takes N = ceil(W / R) issue steps and passes are S = max(N, D)
+  // cycles apart.
   function automatic int unsigned expected_code(input int w, input int i, input int p, input int l,
                                                 input int t, input int j, input int z,
                                                 input table_t shifts);
+    int n;
     int s;
     int q;
-    s = (w > 5) ? w : 5;
-    if (w < 4 || w > 8) return 1;
+    n = (w + R - 1) / R;
+    s = (n > 5) ? n : 5;
+    if (w < 4 || w > W_LARGEST) return 1;
     if (i < 1 || i > 8) return 2;
     if (p < 8 || p > 255) return 3;
     if (l < 16 || l > 512) return 4;
     if (t < 1 || t > 4) return 5;
-    if ((i - 1) * s + w > p) return 6;
+    if ((i - 1) * s + n > p) return 6;
     if ((i - 1) * s + 5 > p - 1) return 7;
     if (j < 3 || j > 4) return 8;
     if (!(z inside {Z1, Z2, Z3, Z4})) return 9;
@@ -228,10 +243,12 @@ module dmg_regfile_tb;
   // values would take too long. The counter assertions of the clock around
   // the deposit are killed, since the jump is no step of the counter.
   task automatic preset_counter(input int unsigned index, input word_t value);
+    logic [3:0] target;
+    target = {variant, 3'(index)};
     @(negedge clk);
     $assertkill(0, dut_a.u_events);
     $assertkill(0, dut_b.u_events);
-    case ({variant, 3'(index)})
+    case (target)
       4'b1_000: `DMG_PRESET(dut_a, 0, value)
       4'b1_001: `DMG_PRESET(dut_a, 1, value)
       4'b0_000: `DMG_PRESET(dut_b, 0, value)
@@ -378,6 +395,7 @@ module dmg_regfile_tb;
     check_reg(IRQ_STATUS, 32'h0);
     check_reg(IRQ_ENABLE, 32'h0);
     check_reg(VERSION, RELEASE);
+    check_reg(CAPABILITY, capability_value());
     check_reg(CFG_W, 32'd8);
     check_reg(CFG_I, 32'd2);
     check_reg(CFG_P, 32'd16);
@@ -555,7 +573,7 @@ module dmg_regfile_tb;
   } set_t;
 
   task automatic test_apply_codes();
-    set_t        sets     [$];
+    set_t        sets     [ $];
     set_t        set;
     table_t      shifts;
     int unsigned code;
@@ -566,6 +584,7 @@ module dmg_regfile_tb;
 
     // One set for every code, and sets that fail several rules. A J out of
     // range in a set that an earlier rule refuses keeps that rule's code.
+    // verilog_format: off
     sets = '{
       '{6, 2, 16, 64, 3, 4, Z4, -1},
       '{3, 2, 16, 64, 3, 4, Z4, -1},
@@ -596,6 +615,11 @@ module dmg_regfile_tb;
       '{8, 8, 63, 64, 3, 6, Z4, -1},
       '{4, 1, 16, 16, 2, 3, Z4, -1},
       '{5, 3, 16, 16, 1, 3, Z4, -1},
+
+      // The largest window, N = S = 8 in both builds
+      '{W_LARGEST, 8, 63, 64, 3, 4, Z4, -1},
+      '{W_LARGEST, 8, 64, 64, 3, 4, Z4, -1},
+      '{W_LARGEST + 1, 8, 64, 64, 3, 4, Z4, -1},
 
       // P from 8, and the line beats of Z against P
       '{4, 1, 8, 16, 1, 4, Z1, -1},
@@ -648,13 +672,14 @@ module dmg_regfile_tb;
       // Accepted last, so both codes read OK below
       '{6, 2, 16, 64, 3, 4, Z4, -1}
     };
+    // verilog_format: on
     foreach (seen[k]) seen[k] = 0;
 
     foreach (sets[n]) begin
-      set    = sets[n];
+      set = sets[n];
       shifts = table_below(set.z, set.bad);
-      code   = expected_code(set.w, set.i, set.p, set.l, set.t, set.j, set.z & ((1 << Z_BITS) - 1),
-                             shifts);
+      code = expected_code(set.w, set.i, set.p, set.l, set.t, set.j, set.z & ((1 << Z_BITS) - 1),
+                           shifts);
       seen[code]++;
 
       // The last shadow write completes just before the APPLY
@@ -673,16 +698,16 @@ module dmg_regfile_tb;
 
       if (code == 0) begin
         check(
-          dec_ctrl.pending_valid === 1'b1 && dec_ctrl.pending.w === W_W'(set.w) &&
+            dec_ctrl.pending_valid === 1'b1 && dec_ctrl.pending.w === W_W'(set.w) &&
               dec_ctrl.pending.i === I_W'(set.i) && dec_ctrl.pending.p === P_W'(set.p) &&
               dec_ctrl.pending.l === L_W'(set.l) && dec_ctrl.pending.t === T_W'(set.t) &&
               dec_ctrl.pending.j === J_W'(set.j) && dec_ctrl.pending.z === Z_W'(set.z) &&
               dec_ctrl.pending.shifts === shifts,
-          $sformatf("set %0d accepted but not pending", n));
+            $sformatf("set %0d accepted but not pending", n));
         expect_equal("pending bits", (status >> 8) & 32'h3, variant ? 32'h3 : 32'h1);
         check(
-          !variant || (enc_ctrl.pending_valid === 1'b1 && enc_ctrl.pending === dec_ctrl.pending),
-          $sformatf("set %0d not pending for the encoder", n));
+            !variant || (enc_ctrl.pending_valid === 1'b1 && enc_ctrl.pending === dec_ctrl.pending),
+            $sformatf("set %0d not pending for the encoder", n));
       end else begin
         check(dec_ctrl.pending === previous, $sformatf("refused set %0d changed the pending set", n
               ));
@@ -700,7 +725,7 @@ module dmg_regfile_tb;
     // Refused while a set is pending leaves it pending
     write_set(6, 2, 16, 64, 3);
     write_reg(COMMAND, 32'h1);
-    write_reg(CFG_W, 32'd12);
+    write_reg(CFG_W, 32'd17);
     write_reg(COMMAND, 32'h1);
     check(dec_ctrl.pending_valid === 1'b1 && dec_ctrl.pending.w === W_W'(6),
           "refused APPLY disturbed the pending set");
@@ -732,17 +757,20 @@ module dmg_regfile_tb;
     int          size;
     int unsigned code;
     word_t       status;
-    int          seen     [16];
+    int          seen   [16];
+    int unsigned z_kind;
+    string       name;
 
     foreach (seen[k]) seen[k] = 0;
     for (int n = 0; n < count; n++) begin
-      w = $urandom_range(3, 9);
+      w = $urandom_range(3, W_LARGEST + 1);
       i = ($urandom_range(0, 3) == 0) ? $urandom_range(0, 9) : $urandom_range(1, 2);
       p = ($urandom_range(0, 7) == 0) ? 255 : $urandom_range(6, 40);
       l = ($urandom_range(0, 7) == 0) ? 513 : $urandom_range(16, 80);
       t = ($urandom_range(0, 7) == 0) ? $urandom_range(0, 7) : $urandom_range(1, 4);
       j = ($urandom_range(0, 7) == 0) ? $urandom_range(0, 7) : $urandom_range(3, 4);
-      case ($urandom_range(0, 4))
+      z_kind = $urandom_range(0, 4);
+      case (z_kind)
         0:       z = $urandom_range(0, 2 * M - 1);
         default: z = $urandom_range(1, 4) * M / 4;
       endcase
@@ -762,14 +790,126 @@ module dmg_regfile_tb;
       write_set(w, i, p, l, t, j, z);
       write_reg(COMMAND, 32'h1);
       read_reg(STATUS, status);
-      expect_equal($sformatf("random set %0d (W %0d I %0d P %0d L %0d T %0d J %0d Z %0d) code", n, w,
-                             i, p, l, t, j, z), status & 32'hF, word_t'(code));
+      name = $sformatf("random set %0d (W %0d I %0d P %0d L %0d T %0d J %0d Z %0d) code", n, w, i,
+                       p, l, t, j, z);
+      expect_equal(name, status & 32'hF, word_t'(code));
     end
     for (int k = 0; k <= 11; k++) begin
       check(seen[k] > 0, $sformatf("no random set gave code %0d", k));
     end
     write_table(SHIPPED_TABLE);
     write_set(8, 2, 16, 64, 3);
+    write_reg(IRQ_STATUS, 32'h3F);
+  endtask
+
+  // Every boundary of the range and fit rules, with the code worked out by
+  // hand for each build. Sets at P below 16 use Z = M/4 so that the beat fit
+  // passes. The reference function must agree with each hand code.
+  typedef struct {
+    int w;
+    int i;
+    int p;
+    int code;
+  } boundary_t;
+
+  task automatic test_fit_boundaries();
+    boundary_t   cases     [$];
+    boundary_t   item;
+    int          z;
+    int unsigned reference;
+    word_t       status;
+    string       name;
+
+    // verilog_format: off
+    if (R == 2) begin
+      cases = '{
+        '{16, 2, 16, 0},  // N = S = 8
+        '{16, 2, 15, 6},
+        '{17, 2, 16, 1},
+        '{31, 2, 16, 1},
+        '{0, 2, 16, 1},
+        '{3, 1, 8, 1},
+        '{4, 1, 8, 0},  // N = 2, S = D
+        '{4, 1, 7, 3},
+        '{16, 1, 8, 0},
+        '{17, 1, 8, 1},
+        '{9, 1, 8, 0},
+        '{16, 8, 64, 0},
+        '{16, 8, 63, 6},
+        '{16, 9, 255, 2},
+        '{10, 2, 11, 0},  // N = S = D, write-back bound
+        '{10, 2, 10, 7},
+        '{11, 2, 12, 0},  // N = S = 6, both rules bound
+        '{11, 2, 11, 6},
+        '{4, 8, 41, 0},  // N = 2, S = D
+        '{4, 8, 40, 7},
+        '{13, 4, 28, 0},  // N = S = 7
+        '{13, 4, 27, 6},
+        '{9, 3, 16, 0},  // N = S = D
+        '{9, 3, 15, 7},
+        '{12, 8, 48, 0},  // N = S = 6
+        '{12, 8, 47, 6},
+        '{15, 3, 24, 0},  // N = S = 8
+        '{15, 3, 23, 6}
+      };
+    end else begin
+      cases = '{
+        '{8, 2, 16, 0},  // N = S = 8
+        '{8, 2, 15, 6},
+        '{9, 1, 8, 1},
+        '{9, 2, 16, 1},
+        '{16, 2, 16, 1},
+        '{17, 2, 16, 1},
+        '{31, 2, 16, 1},
+        '{0, 2, 16, 1},
+        '{3, 1, 8, 1},
+        '{4, 1, 8, 0},
+        '{4, 1, 7, 3},
+        '{8, 1, 8, 0},
+        '{8, 8, 64, 0},
+        '{8, 8, 63, 6},
+        '{8, 9, 255, 2},
+        '{5, 2, 11, 0},  // N = S = D, write-back bound
+        '{5, 2, 10, 7},
+        '{6, 2, 12, 0},  // N = S = 6, both rules bound
+        '{6, 2, 11, 6},
+        '{4, 8, 41, 0},  // N = 4, S = D
+        '{4, 8, 40, 7},
+        '{7, 4, 28, 0},  // N = S = 7
+        '{7, 4, 27, 6}
+      };
+    end
+    // verilog_format: on
+
+    write_table(SHIPPED_TABLE);
+    foreach (cases[n]) begin
+      item = cases[n];
+      z = (item.p < 16) ? Z1 : Z4;
+      write_table(table_below(z, -1));
+      reference = expected_code(item.w, item.i, item.p, 64, 3, 4, z, shadow_table);
+      name = $sformatf("R = %0d, W %0d I %0d P %0d", R, item.w, item.i, item.p);
+      check(reference == item.code, $sformatf(
+            "%s: reference code %0d, hand code %0d", name, reference, item.code));
+
+      write_reg(IRQ_STATUS, 32'h3F);
+      write_set(item.w, item.i, item.p, 64, 3, 4, z);
+      write_reg(COMMAND, 32'h3);
+      read_reg(STATUS, status);
+      expect_equal({name, " decoder code"}, status & 32'hF, word_t'(item.code));
+      expect_equal({name, " encoder code"}, (status >> 4) & 32'hF,
+                   variant ? word_t'(item.code) : 32'hF);
+      if (item.code == 0) begin
+        check(
+            dec_ctrl.pending_valid === 1'b1 && dec_ctrl.pending.w === W_W'(item.w) &&
+                  dec_ctrl.pending.i === I_W'(item.i) && dec_ctrl.pending.p === P_W'(item.p),
+            $sformatf("W %0d I %0d P %0d accepted but not pending", item.w, item.i, item.p));
+      end
+    end
+
+    // An accepted set last, so both codes read OK below
+    write_table(SHIPPED_TABLE);
+    write_set(8, 2, 16, 64, 3);
+    write_reg(COMMAND, 32'h3);
     write_reg(IRQ_STATUS, 32'h3F);
   endtask
 
@@ -897,12 +1037,12 @@ module dmg_regfile_tb;
   // access, the clear first.
   task automatic counter_stream(input word_t base, input int cycles, input int phase,
                                 input int clear_access, input int unsigned max_increment);
-    int unsigned increments[];
-    word_t       held      [];
-    logic [32:0] sum;
-    bit          setup;
-    bit          access;
-    word_t       data;
+    int unsigned        increments[];
+    word_t              held      [];
+    logic        [32:0] sum;
+    bit                 setup;
+    bit                 access;
+    word_t              data;
 
     increments = new[cycles];
     held       = new[cycles];
@@ -1038,9 +1178,15 @@ module dmg_regfile_tb;
     check_reg(CFG_L, 32'h0000_0340);
     write_reg(CFG_L, 32'd64);
 
-    // Bits above a field are dropped
+    // Bits above a field are dropped, CFG_W holds bits 4:0
     write_reg(CFG_W, 32'hFFFF_FFF7);
-    check_reg(CFG_W, 32'd7);
+    check_reg(CFG_W, 32'h17);
+    write_reg(CFG_W, 32'h0000_0010);
+    check_reg(CFG_W, 32'h10);
+    write_reg(CFG_W, 32'h0000_00EF, 4'b0001);
+    check_reg(CFG_W, 32'h0F);
+    write_reg(CFG_W, 32'h0000_001F, 4'b1110);
+    check_reg(CFG_W, 32'h0F);
     write_reg(CFG_W, 32'd8);
     write_reg(CFG_J, 32'hFFFF_FFFB);
     check_reg(CFG_J, 32'd3);
@@ -1084,6 +1230,7 @@ module dmg_regfile_tb;
 
     // Unlisted addresses
     check_reg(12'h03C, 32'h0, 1'b1);
+    check_reg(12'h054, 32'h0, 1'b1);
     check_reg(12'h07C, 32'h0, 1'b1);
     check_reg(12'h0A0, 32'h0, 1'b1);
     check_reg(12'h180, 32'h0, 1'b1);
@@ -1100,9 +1247,12 @@ module dmg_regfile_tb;
     write_reg(ENC_ACTIVE, 32'h0, 4'hF, 1'b1);
     write_reg(ENC_ACTIVE_L, 32'h0, 4'hF, 1'b1);
     write_reg(VERSION, 32'hFFFF_FFFF, 4'hF, 1'b1);
+    write_reg(CAPABILITY, 32'h0, 4'hF, 1'b1);
+    write_reg(CAPABILITY, 32'hFFFF_FFFF, 4'b0010, 1'b1);
     check_reg(ID, ID_VALUE);
     check_reg(PARAM, param_value());
     check_reg(VERSION, RELEASE);
+    check_reg(CAPABILITY, capability_value());
 
     // Bits 1:0 of the address are ignored
     check_reg(ID + 12'h3, ID_VALUE);
@@ -1140,6 +1290,20 @@ module dmg_regfile_tb;
     enc_status.applied.j = J_W'(3);
     check_reg(DEC_ACTIVE, 32'h00C8_4457);
     check_reg(ENC_ACTIVE, variant ? 32'h00FF_3218 : 32'h0);
+
+    // W[3:0] in bits 3:0 and W[4] in bit 11
+    dec_status.applied.w = W_W'(16);
+    enc_status.applied.w = W_W'(15);
+    check_reg(DEC_ACTIVE, 32'h00C8_4C50);
+    check_reg(ENC_ACTIVE, variant ? 32'h00FF_321F : 32'h0);
+    dec_status.applied.w = W_W'(31);
+    enc_status.applied.w = W_W'(16);
+    check_reg(DEC_ACTIVE, 32'h00C8_4C5F);
+    check_reg(ENC_ACTIVE, variant ? 32'h00FF_3A10 : 32'h0);
+    dec_status.applied.w = W_W'(8);
+    check_reg(DEC_ACTIVE, 32'h00C8_4458);
+    read_reg(DEC_ACTIVE, data);
+    expect_equal("DEC_ACTIVE W[4]", (data >> ACTIVE_W4) & 32'h1, 32'h0);
     dec_status.applied   = CFG_RESET;
     enc_status.applied   = CFG_RESET;
 
@@ -1182,6 +1346,7 @@ module dmg_regfile_tb;
   // reach these inputs one cycle after their line cycle and the position
   // counts come with the first output beat, so the expected delays are the
   // encoder rows of the table and the line rows less one.
+  // verilog_format: off
   localparam int EV_CADENCE  = 0;
   localparam int EV_RECON    = 1;
   localparam int EV_STATS    = 2;
@@ -1189,12 +1354,13 @@ module dmg_regfile_tb;
   localparam int EV_ENC_LATE = 4;
   localparam int EV_ENC_LAST = 5;
   localparam int EV_ENC_TAKE = 6;
+  // verilog_format: on
 
   function automatic void drive_event(input int kind);
     case (kind)
-      EV_CADENCE: dec_status.cadence_err = 1'b1;
-      EV_RECON:   dec_status.recon_drop = 1'b1;
-      EV_STATS:   set_stats(3, 5);
+      EV_CADENCE:  dec_status.cadence_err = 1'b1;
+      EV_RECON:    dec_status.recon_drop = 1'b1;
+      EV_STATS:    set_stats(3, 5);
       EV_DEC_TAKE: begin
         dec_status.take        = 1'b1;
         dec_status.frame_start = 1'b1;
@@ -1205,7 +1371,7 @@ module dmg_regfile_tb;
         enc_status.take        = 1'b1;
         enc_status.frame_start = 1'b1;
       end
-      default: ;
+      default:     ;
     endcase
   endfunction
 
@@ -1239,10 +1405,10 @@ module dmg_regfile_tb;
   endtask
 
   task automatic check_event_delay(input int kind, input string name, input addr_t addr,
-                                   input word_t mask, input word_t old_value, input word_t new_value,
-                                   input int delay, input bit irq_event);
-    word_t      data;
-    logic [3:0] irq_from_event;
+                                   input word_t mask, input word_t old_value,
+                                   input word_t new_value, input int delay, input bit irq_event);
+    word_t       data;
+    logic  [3:0] irq_from_event;
 
     for (int offset = 0; offset <= 3; offset++) begin
       // Clean start: bits and counters clear, sets pending on both sides
@@ -1259,8 +1425,8 @@ module dmg_regfile_tb;
                    (offset >= delay) ? new_value : old_value);
       if (irq_event) begin
         for (int c = 0; c <= offset; c++) begin
-          check(irq_from_event[c] === (c >= delay),
-                $sformatf("%s: irq %b %0d cycles after the event", name, irq_from_event[c], c));
+          check(irq_from_event[c] === (c >= delay), $sformatf(
+                "%s: irq %b %0d cycles after the event", name, irq_from_event[c], c));
         end
       end
     end
@@ -1287,11 +1453,11 @@ module dmg_regfile_tb;
 
     // The encoder rows, variant A only
     if (variant) begin
-      check_event_delay(EV_ENC_LATE, "ENC_ERR bit, late beats", IRQ_STATUS, 32'h10, 32'h0,
-                        32'h10, 1, 1'b1);
+      check_event_delay(EV_ENC_LATE, "ENC_ERR bit, late beats", IRQ_STATUS, 32'h10, 32'h0, 32'h10,
+                        1, 1'b1);
       check_event_delay(EV_ENC_LATE, "CNT_ENC_LATE", CNT_ENC_LATE, '1, 32'd0, 32'd3, 2, 1'b0);
-      check_event_delay(EV_ENC_LAST, "ENC_ERR bit, TLAST error", IRQ_STATUS, 32'h10, 32'h0,
-                        32'h10, 1, 1'b1);
+      check_event_delay(EV_ENC_LAST, "ENC_ERR bit, TLAST error", IRQ_STATUS, 32'h10, 32'h0, 32'h10,
+                        1, 1'b1);
       check_event_delay(EV_ENC_LAST, "CNT_ENC_LAST", CNT_ENC_LAST, '1, 32'd0, 32'd1, 2, 1'b0);
       check_event_delay(EV_ENC_TAKE, "ENC_PENDING", STATUS, 32'h200, 32'h200, 32'h0, 1, 1'b0);
 
@@ -1340,6 +1506,7 @@ module dmg_regfile_tb;
       test_access_in_reset();
       test_apply_codes();
       test_apply_random(600);
+      test_fit_boundaries();
       test_apply_take();
       test_counters();
       test_counter_carries();
