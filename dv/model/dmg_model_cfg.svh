@@ -4,6 +4,7 @@
 
 // `table` is a reserved word, so the shift table is the member `shift`
 class dmg_cfg;
+  int R;
   int W;
   int I;
   int P;
@@ -13,7 +14,10 @@ class dmg_cfg;
   int Z;
   int shift[T_MAX][DL][COLS];
 
-  function new();
+  // R is the row-processor count of the decoder that checks and runs the
+  // set. It is no field of the set, so set_reset keeps it.
+  function new(int rows = R_BUILD);
+    R = rows;
     set_reset();
   endfunction
 
@@ -32,7 +36,7 @@ class dmg_cfg;
   endfunction
 
   function dmg_cfg copy();
-    dmg_cfg other = new();
+    dmg_cfg other = new(R);
     other.W = W;
     other.I = I;
     other.P = P;
@@ -72,24 +76,33 @@ class dmg_cfg;
     return 1;
   endfunction
 
+  function int w_max();
+    return 8 * R;
+  endfunction
+
+  // Issue steps of a pass, N = ceil(W / R), and the pass spacing S = max(N, D)
+  function int steps();
+    return (W + R - 1) / R;
+  endfunction
+
   function int spacing(int delay = D);
-    return max_int(W, delay);
+    return max_int(steps(), delay);
   endfunction
 
   function bit fits(int delay = D);
     int s = spacing(delay);
-    return (I - 1) * s + W <= P && (I - 1) * s + delay <= P - 1 && 4 * Q() <= P;
+    return (I - 1) * s + steps() <= P && (I - 1) * s + delay <= P - 1 && 4 * Q() <= P;
   endfunction
 
   // Rules in the order of the status codes, first failure wins
   function int code(int delay = D);
     int s = spacing(delay);
-    if (W < 4 || W > W_MAX) return CODE_W_RANGE;
+    if (W < W_MIN || W > w_max()) return CODE_W_RANGE;
     if (I < 1 || I > I_MAX) return CODE_I_RANGE;
     if (P < P_MIN || P > 255) return CODE_P_RANGE;
     if (L < 16 || L > 512) return CODE_L_RANGE;
     if (T < 1 || T > T_MAX) return CODE_T_RANGE;
-    if ((I - 1) * s + W > P) return CODE_FIT_SLOT;
+    if ((I - 1) * s + steps() > P) return CODE_FIT_SLOT;
     if ((I - 1) * s + delay > P - 1) return CODE_FIT_WB;
     if (J < 3 || J > DL) return CODE_J_RANGE;
     if (!z_valid()) return CODE_Z_RANGE;
@@ -117,11 +130,13 @@ class dmg_cfg;
   // ---------------------------------------------------------------------------
   // Random fitting set, parameters drawn with $urandom
   // ---------------------------------------------------------------------------
-  // Z is drawn first so that P can meet the beat rule; q = 0 draws every Q
+  // Z is drawn first so that P can meet the beat rule; q = 0 draws every Q.
+  // Every entry of all T_MAX phases is drawn below Z, so a drawn T never
+  // meets an unfilled phase.
   function void draw(int p_max = 64, int l_min = 16, int l_max = 64, int q = 0);
     Z = (q > 0 ? q : 1 + $urandom_range(3)) * M / 4;
     do begin
-      W = 4 + $urandom_range(W_MAX - 4);
+      W = W_MIN + $urandom_range(w_max() - W_MIN);
       I = 1 + $urandom_range(I_MAX - 1);
       P = P_MIN + $urandom_range(max_int(p_max, P_MIN) - P_MIN);
     end while (!fits());
@@ -132,13 +147,14 @@ class dmg_cfg;
   endfunction
 
   function string describe();
-    return $sformatf("W=%0d I=%0d P=%0d L=%0d T=%0d J=%0d Z=%0d", W, I, P, L, T, J, Z);
+    return $sformatf("R=%0d W=%0d I=%0d P=%0d L=%0d T=%0d J=%0d Z=%0d", R, W, I, P, L, T, J, Z);
   endfunction
 
   // Dump header lines, table entries in phase, offset, column order
   function void write_header(int fd, int delay = D);
     string entries = "";
     $fdisplay(fd, "// M = %0d", M);
+    $fdisplay(fd, "// R = %0d", R);
     $fdisplay(fd, "// W = %0d", W);
     $fdisplay(fd, "// I = %0d", I);
     $fdisplay(fd, "// D = %0d", delay);

@@ -55,6 +55,9 @@ class dmg_model;
   bit                  variant_a;
   bit                  bus_armed;
 
+  // Row processors of the modelled decoder, the build's R unless given
+  int                  rows;
+
   // ---------------------------------------------------------------------------
   // Register file
   // ---------------------------------------------------------------------------
@@ -114,6 +117,7 @@ class dmg_model;
   longint              origin;
   int                  last_position;
 
+  // Three frames can be in flight with R = 2 (L = 16 at W = 16), one spare
   localparam int FRAMES = 4;
   bit                  frame_valid[FRAMES];
   int                  frame_start[FRAMES];
@@ -127,8 +131,8 @@ class dmg_model;
   dmg_engine           engine;
   dmg_encoder          encoder;
   byte                 line_llr[2 * BITS];
-  byte                 channel[NB * BITS];
-  bit                  position_cadence[NB];
+  byte                 channel[NB_MOST * BITS];
+  bit                  position_cadence[NB_MOST];
   byte                 exit_post[2 * BITS];
   byte                 hard[DL * BITS];
   bit                  exit_valid[2];
@@ -143,16 +147,18 @@ class dmg_model;
   int                  exit_quarters[2];
   longint              exit_reference[2];
 
-  function new(bit variant_a);
+  function new(bit variant_a, int rows = R_BUILD);
     if ((M & (M - 1)) != 0 || M < 8) $fatal(1, "dmg_model: M = %0d is not a power of two", M);
+    if (rows < 1 || rows > R_MOST) $fatal(1, "dmg_model: R = %0d", rows);
     this.variant_a = variant_a;
-    shadow         = new();
-    applied        = new();
-    pending        = new();
-    enc_applied    = new();
-    enc_pending    = new();
-    shown_active   = new();
-    foreach (frame_cfg[f]) frame_cfg[f] = new();
+    this.rows      = rows;
+    shadow         = new(rows);
+    applied        = new(rows);
+    pending        = new(rows);
+    enc_applied    = new(rows);
+    enc_pending    = new(rows);
+    shown_active   = new(rows);
+    foreach (frame_cfg[f]) frame_cfg[f] = new(rows);
     engine         = new();
     encoder        = new();
     cycle          = 0;
@@ -305,7 +311,7 @@ class dmg_model;
     end
     case (word)
       ADDR_ID:           return ID_VALUE;
-      ADDR_PARAM:        return 32'(M) | (32'(D) << 16) | (32'(W_MAX) << 20) | (32'(variant_a) << 24);
+      ADDR_PARAM:        return 32'(M) | (32'(D) << 16) | (32'((8 * rows) % 16) << 20) | (32'(variant_a) << 24);
       ADDR_CTRL:         return {29'd0, sync_set, enc_en && variant_a, dec_en};
       ADDR_COMMAND:      return '0;
       ADDR_STATUS:       return status_value();
@@ -323,6 +329,7 @@ class dmg_model;
       ADDR_DEC_ACTIVE_L: return active_l_value(shown_active);
       ADDR_ENC_ACTIVE:   return variant_a ? active_value(enc_applied) : '0;
       ADDR_ENC_ACTIVE_L: return variant_a ? active_l_value(enc_applied) : '0;
+      ADDR_CAPABILITY:   return 32'(rows) | (32'(8 * rows) << 8) | (32'(M) << 16);
       default: begin
         error = 1;
         return '0;
@@ -330,8 +337,10 @@ class dmg_model;
     endcase
   endfunction
 
+  // W[4] sits in bit 11, so W below 16 reads as in release 1.2
   function bit [31:0] active_value(dmg_cfg set);
-    return 32'(set.W) | (32'(set.I) << 4) | (32'(set.T) << 8) | (32'(set.J) << 12) | (32'(set.P) << 16);
+    return 32'(set.W % 16) | (32'(set.I) << 4) | (32'(set.T) << 8) | (32'(set.W / 16 % 2) << 11) |
+           (32'(set.J) << 12) | (32'(set.P) << 16);
   endfunction
 
   function bit [31:0] active_l_value(dmg_cfg set);
@@ -347,7 +356,7 @@ class dmg_model;
   function bit read_only(int word);
     return word == ADDR_ID || word == ADDR_PARAM || word == ADDR_STATUS || word == ADDR_VERSION ||
            word == ADDR_DEC_ACTIVE || word == ADDR_DEC_ACTIVE_L ||
-           word == ADDR_ENC_ACTIVE || word == ADDR_ENC_ACTIVE_L;
+           word == ADDR_ENC_ACTIVE || word == ADDR_ENC_ACTIVE_L || word == ADDR_CAPABILITY;
   endfunction
 
   function void bus_access(bit access, bit pwrite, bit [11:0] paddr, bit [31:0] pwdata, bit [3:0] pstrb);
@@ -427,7 +436,7 @@ class dmg_model;
         value      = merge(32'(irq_enable), write_data, write_strb);
         irq_enable = value[IRQ_BITS-1:0];
       end
-      ADDR_CFG_W: shadow.W = int'(merge(32'(shadow.W), write_data, write_strb) & 32'hF);
+      ADDR_CFG_W: shadow.W = int'(merge(32'(shadow.W), write_data, write_strb) & 32'h1F);
       ADDR_CFG_I: shadow.I = int'(merge(32'(shadow.I), write_data, write_strb) & 32'hF);
       ADDR_CFG_P: shadow.P = int'(merge(32'(shadow.P), write_data, write_strb) & 32'hFF);
       ADDR_CFG_L: shadow.L = int'(merge(32'(shadow.L), write_data, write_strb) & 32'h3FF);
@@ -490,7 +499,7 @@ class dmg_model;
   function void cadence(int f, longint now);
     due_irq[land(now, 2)][IRQ_CADENCE] = 1;
     due_increment[land(now, 3)][CNT_CADENCE] = 1;
-    if (f >= 0) position_cadence[slot % NB] = 1;
+    if (f >= 0) position_cadence[slot % NB_MOST] = 1;
   endfunction
 
   function void drop(longint now);
@@ -506,7 +515,7 @@ class dmg_model;
   function void start_slot();
     int half = (slot % 2) * BITS;
     for (int b = 0; b < BITS; b++) line_llr[half + b] = 0;
-    position_cadence[slot % NB] = 0;
+    position_cadence[slot % NB_MOST] = 0;
   endfunction
 
   function void store_beat(bit [LANES*6-1:0] data);
@@ -596,11 +605,15 @@ class dmg_model;
 
     if (phase == C - 1 && slot >= 1) commit(slot - 1);
 
-    // The last pass of the previous slot may spill into cycles 0 to A-1
+    // The last pass of the previous slot may spill into cycles 0 to A-1. Step
+    // m issues window index R m + p on processor p, processor 0 first.
     source = phase >= A ? slot : slot - 1;
     offset = phase >= A ? phase - A : phase + period - A;
-    if (source >= 0 && offset % spacing < applied.W)
-      issue_row(now, source, offset / spacing, offset % spacing);
+    if (source >= 0 && offset % spacing < applied.steps())
+      for (int p = 0; p < rows; p++) begin
+        int index = rows * (offset % spacing) + p;
+        if (index < applied.W) issue_row(now, source, offset / spacing, index, p);
+      end
 
     if (phase == X) exit_capture(now, slot - 1 - applied.W);
   endfunction
@@ -610,7 +623,7 @@ class dmg_model;
   function void commit(int position);
     int f = frame_of(position);
     int half = (position % 2) * BITS;
-    int bank = (position % NB) * BITS;
+    int bank = (position % NB_MOST) * BITS;
     int z;
     bit tail;
     if (f < 0) return;
@@ -623,7 +636,7 @@ class dmg_model;
     end
   endfunction
 
-  function void issue_row(longint now, int source, int pass, int index);
+  function void issue_row(longint now, int source, int pass, int index, int processor);
     int rb = source - applied.W + index;
     int f;
     int t;
@@ -645,11 +658,11 @@ class dmg_model;
         int e = 2 * (position % DL) + c;
         engine.present[e]  = 1;
         engine.writable[e] = !(c == 0 && t - j >= set.L - set.tails());
-        engine.base[e]     = (position % NB) * BITS + c * set.Z;
+        engine.base[e]     = (position % NB_MOST) * BITS + c * set.Z;
         engine.shift[e]    = set.shift[(t - j) % set.T][j][c];
       end
     end
-    engine.issue(now, rb % W_MAX, pass == 0 && index == applied.W - 1);
+    engine.issue(now, rb % W_MOST, pass == 0 && index == applied.W - 1, processor, rb);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -675,7 +688,7 @@ class dmg_model;
     t      = position - frame_start[f];
     tail   = t >= set.L - set.tails();
     buffer = position % 2;
-    bank   = (position % NB) * BITS;
+    bank   = (position % NB_MOST) * BITS;
     ring   = (position % DL) * BITS;
 
     // Hard decisions and corrected bits over the 2Z bits of the position
@@ -706,7 +719,7 @@ class dmg_model;
     exit_t[buffer]         = t;
     exit_tail[buffer]      = tail;
     exit_last[buffer]      = t == set.L - 1;
-    exit_cadence[buffer]   = position_cadence[position % NB];
+    exit_cadence[buffer]   = position_cadence[position % NB_MOST];
     exit_unsat[buffer]     = unsat;
     exit_corrected[buffer] = corrected;
     exit_quarters[buffer]  = set.Q();

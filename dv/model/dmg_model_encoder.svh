@@ -102,7 +102,7 @@ class dmg_encoder;
   // ---------------------------------------------------------------------------
   function void reset();
     previous_cfg.set_reset();
-    first_slot     = longint'(previous_cfg.L + W_MAX + 3);
+    first_slot     = longint'(L_RESET + ENC_GAP);
     slot           = 0;
     phase          = 0;
     period         = previous_cfg.P;
@@ -226,7 +226,7 @@ class dmg_encoder;
 
     if (waiting == null || !waiting.position_ready(0)) return;
     if (next < first_slot) return;
-    if (!waiting.cfg.same_grid(previous_cfg) && next < previous_last + longint'(W_MAX + 4)) return;
+    if (!waiting.cfg.same_grid(previous_cfg) && next < previous_last + longint'(ENC_GAP + 1)) return;
 
     // Frame start
     running       = waiting;

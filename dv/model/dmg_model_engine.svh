@@ -8,13 +8,19 @@ class dmg_engine;
   // ---------------------------------------------------------------------------
   // Stores
   // ---------------------------------------------------------------------------
-  // Posteriors of one frame offline, or of the NB banks in the cycle model
+  // Posteriors of one frame offline, or of the NB_MOST banks in the cycle model
   byte lam[L_MAX * BITS];
-  byte min1[W_MAX * M];
-  byte min2[W_MAX * M];
-  byte idx[W_MAX * M];
-  byte signs[W_MAX * M];
+  byte min1[W_MOST * M];
+  byte min2[W_MOST * M];
+  byte idx[W_MOST * M];
+  byte signs[W_MOST * M];
   int  delay;
+
+  // Issue trace: cycle, processor and row block of every issue while tracing
+  bit     tracing;
+  longint trace_cycle[$];
+  int     trace_processor[$];
+  int     trace_row[$];
 
   // Edges of the next issue and the Z of its frame, staged by the caller
   int  z;
@@ -35,7 +41,14 @@ class dmg_engine;
 
   function new(int delay = D);
     this.delay = delay;
+    tracing    = 0;
     drop_pending();
+  endfunction
+
+  function void clear_trace();
+    trace_cycle.delete();
+    trace_processor.delete();
+    trace_row.delete();
   endfunction
 
   function void drop_pending();
@@ -95,8 +108,12 @@ class dmg_engine;
   // ---------------------------------------------------------------------------
   // Reads the posteriors now, updates the message entry at once and queues the
   // deltas to land at now + delay. The entry is written early because the fit
-  // rules keep the next issue of the same row block delay cycles away.
-  function void issue(longint now, int entry, bit first);
+  // rules keep the next issue of the same row block delay cycles away, and the
+  // two row blocks of a pair use different entries. The row blocks of a pair
+  // are issued processor 0 first, so their write-backs land in that order:
+  // both read the posteriors of cycle now, and a posterior that both update
+  // ends as sat(sat(lambda + delta0) + delta1).
+  function void issue(longint now, int entry, bit first, int processor = 0, int row = -1);
     int slot;
     int state;
     int q_sign[EDGES];
@@ -105,6 +122,11 @@ class dmg_engine;
 
     if (wb_count == RING) $fatal(1, "write-back queue overflow");
     slot = (wb_head + wb_count) % RING;
+    if (tracing) begin
+      trace_cycle.push_back(now);
+      trace_processor.push_back(processor);
+      trace_row.push_back(row);
+    end
 
     // Check lanes Z and above are masked
     for (int r = 0; r < z; r++) begin
@@ -187,7 +209,7 @@ class dmg_engine;
   // post receives the posteriors of every position as captured at its exit.
   // Returns the status code of the set, and decodes only when it is 0.
   static function int decode_frame(dmg_cfg cfg, const ref byte llr[], output byte post[],
-                                   input int delay = D);
+                                   input int delay = D, input dmg_engine given = null);
     dmg_engine engine;
     int        status;
     int        s_step;
@@ -195,10 +217,16 @@ class dmg_engine;
     status = cfg.code(delay);
     post   = new[cfg.L * BITS];
     if (status != CODE_OK) return status;
-    if (delay < 1 || delay >= RING) return CODE_FIT_WB;
+    if (delay < 1 || cfg.R * delay >= RING) return CODE_FIT_WB;
     if (llr.size() < cfg.L * BITS) $fatal(1, "decode_frame: %0d channel values for L = %0d", llr.size(), cfg.L);
 
-    engine = new(delay);
+    // A given engine keeps its trace setting, for the self-test
+    if (given == null) engine = new(delay);
+    else begin
+      engine       = given;
+      engine.delay = delay;
+      engine.drop_pending();
+    end
     s_step = cfg.spacing(delay);
 
     // Commit every position up front: no read of a position precedes its commit
@@ -212,24 +240,28 @@ class dmg_engine;
         engine.lam[t * BITS + b] = byte'(value);
       end
 
-    // Slots in order, events of a slot in cycle order
+    // Slots in order, events of a slot in cycle order. Step m of pass i issues
+    // window index R m + p on processor p, both in cycle A + i S + m.
     for (int s = 1; s <= cfg.L + cfg.W; s++) begin
       int     target   = s - 1 - cfg.W;
       longint capture  = wide(s * cfg.P + X);
       bit     captured = target < 0 || target >= cfg.L;
 
       for (int i = 0; i < cfg.I; i++)
-        for (int k = 0; k < cfg.W; k++) begin
-          int     rb = s - cfg.W + k;
-          longint at = wide(s * cfg.P + A + i * s_step + k);
-          if (rb < 0 || rb >= cfg.L) continue;
+        for (int m = 0; m < cfg.steps(); m++) begin
+          longint at = wide(s * cfg.P + A + i * s_step + m);
           if (!captured && at >= capture) begin
             engine.exit_copy(target, capture, post);
             captured = 1;
           end
           engine.land(at);
-          engine.stage_frame_row(cfg, rb);
-          engine.issue(at, rb % W_MAX, i == 0 && k == cfg.W - 1);
+          for (int p = 0; p < cfg.R; p++) begin
+            int k  = cfg.R * m + p;
+            int rb = s - cfg.W + k;
+            if (k >= cfg.W || rb < 0 || rb >= cfg.L) continue;
+            engine.stage_frame_row(cfg, rb);
+            engine.issue(at, rb % W_MOST, i == 0 && k == cfg.W - 1, p, rb);
+          end
         end
 
       if (!captured) engine.exit_copy(target, capture, post);

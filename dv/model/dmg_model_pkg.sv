@@ -6,6 +6,11 @@
 `define DMG_M 256
 `endif
 
+// The same define and default as the design package, so R_BUILD is dmg_pkg::R
+`ifndef DMG_R
+`define DMG_R 2
+`endif
+
 package dmg_model_pkg;
 
   // ---------------------------------------------------------------------------
@@ -14,14 +19,21 @@ package dmg_model_pkg;
   localparam int M          = `DMG_M;
   localparam int LANES      = M / 8;
   localparam int SHIFT_W    = $clog2(M);
-  localparam int W_MAX      = 8;
+  localparam int R_BUILD    = `DMG_R;
+  localparam int R_MOST     = 2;
+  localparam int W_MIN      = 4;
+  localparam int W_MAX      = 8 * R_BUILD;
   localparam int NB         = W_MAX + 4;
+
+  // Stores sized for the largest build, so a model can run either R
+  localparam int W_MOST     = 8 * R_MOST;
+  localparam int NB_MOST    = W_MOST + 4;
   localparam int I_MAX      = 8;
   localparam int T_MAX      = 4;
   localparam int D          = 5;
   localparam int A          = 2;
   localparam int C          = 2;
-  localparam int X          = 5;
+  localparam int X          = 4;
   localparam int BETA       = 1;
 
   localparam int DL         = 4;
@@ -37,6 +49,10 @@ package dmg_model_pkg;
 
   localparam int L_MAX      = 512;
   localparam int P_MIN      = 8;
+
+  // Encoder empty slots: G is W_MAX + 3 of a two-processor decoder in every build
+  localparam int L_RESET    = 64;
+  localparam int ENC_GAP    = 19;
 
   localparam int LLR_MAX    = 127;
   localparam int CHAN_MAX   = 31;
@@ -64,11 +80,12 @@ package dmg_model_pkg;
   localparam int        ADDR_DEC_ACTIVE_L = 'h044;
   localparam int        ADDR_ENC_ACTIVE   = 'h048;
   localparam int        ADDR_ENC_ACTIVE_L = 'h04C;
+  localparam int        ADDR_CAPABILITY   = 'h050;
   localparam int        ADDR_COUNTERS     = 'h080;
   localparam int        ADDR_TABLE        = 'h100;
 
   localparam bit [31:0] ID_VALUE          = 32'h444D_4701;
-  localparam bit [31:0] VERSION_VALUE     = 32'h0000_0102;
+  localparam bit [31:0] VERSION_VALUE     = 32'h0000_0103;
 
   localparam int CNT_POSITIONS  = 0;
   localparam int CNT_CORRECTED  = 1;

@@ -223,8 +223,8 @@ module dmg_model_selftest;
     int         beat_errors;
     string      first_error;
 
-    function new(bit variant_a = 0);
-      model       = new(variant_a);
+    function new(bit variant_a = 0, int rows = R_BUILD);
+      model       = new(variant_a, rows);
       cycle       = 0;
       bus_access  = 0;
       beat_errors = 0;
@@ -545,8 +545,8 @@ module dmg_model_selftest;
     check(b.beat_errors == 0, $sformatf("%s: %0d beat faults, first: %s", name, b.beat_errors, b.first_error));
   endfunction
 
-  function automatic dmg_cfg small_set(int w, int i, int p, int l, int q = 4);
-    dmg_cfg set = new();
+  function automatic dmg_cfg small_set(int w, int i, int p, int l, int q = 4, int rows = R_BUILD);
+    dmg_cfg set = new(rows);
     set.W = w;
     set.I = i;
     set.P = p;
@@ -655,6 +655,16 @@ module dmg_model_selftest;
   // ---------------------------------------------------------------------------
   // Register file
   // ---------------------------------------------------------------------------
+  // PARAM bits 19:16 D = 5 and 23:20 W_MAX mod 16, 8 at R = 1 and 0 at R = 2
+  function automatic bit [31:0] param_fields(int rows);
+    return rows == 1 ? 32'h0085_0000 : 32'h0005_0000;
+  endfunction
+
+  // CAPABILITY bits 3:0 R and 12:8 W_MAX, without M
+  function automatic bit [31:0] capability_fields(int rows);
+    return rows == 1 ? 32'h0000_0801 : 32'h0000_1002;
+  endfunction
+
   function automatic void test_registers();
     bench   b   = new();
     dmg_cfg set = new();
@@ -673,9 +683,10 @@ module dmg_model_selftest;
     b.read(ADDR_VERSION);
     b.read(ADDR_CFG_J);
     b.read(ADDR_CFG_Z);
+    b.read(ADDR_CAPABILITY);
     b.run_bus();
     check(b.reads[0] == 32'h444D_4701 && !b.read_errors[0], "ID");
-    check(b.reads[1] == (32'(M) | 32'h0085_0000), $sformatf("PARAM reads %h", b.reads[1]));
+    check(b.reads[1] == (32'(M) | param_fields(R_BUILD)), $sformatf("PARAM reads %h", b.reads[1]));
     check(b.reads[2] == 32'h1, $sformatf("CTRL reads %h", b.reads[2]));
     check(b.reads[3] == 32'h4FF, $sformatf("STATUS after reset reads %h", b.reads[3]));
     check(b.reads[4] == (32'h0010_4028 | (32'(SHIPPED_T) << 8)), $sformatf("DEC_ACTIVE reads %h", b.reads[4]));
@@ -685,16 +696,23 @@ module dmg_model_selftest;
     check(b.reads[8] == 32'(set.entry(9)), "TABLE[9] holds the shipped entry");
     check(b.reads[9] == 0 && !b.read_errors[9], "COMMAND reads 0");
     check(b.reads[10] == 0 && !b.read_errors[10], "ENC_ACTIVE reads 0 in variant B");
-    check(b.reads[11] == 32'h0000_0102 && !b.read_errors[11], $sformatf("VERSION reads %h", b.reads[11]));
+    check(b.reads[11] == 32'h0000_0103 && !b.read_errors[11], $sformatf("VERSION reads %h", b.reads[11]));
     check(b.reads[12] == 4 && !b.read_errors[12], $sformatf("CFG_J reads %h after reset", b.reads[12]));
     check(b.reads[13] == M && !b.read_errors[13], $sformatf("CFG_Z reads %h after reset", b.reads[13]));
+    check(b.reads[14] == (capability_fields(R_BUILD) | 32'(M) << 16) && !b.read_errors[14],
+          $sformatf("CAPABILITY reads %h", b.reads[14]));
 
     // Read-only and unlisted writes
     void'(b.access_now(1, ADDR_ID, 0));
     check(b.model.exp_pslverr == 1, "write to ID errors");
     void'(b.access_now(1, ADDR_VERSION, 32'hFFFF_FFFF));
     check(b.model.exp_pslverr == 1, "write to VERSION errors");
-    check(b.access_now(0, ADDR_VERSION) == 32'h0000_0102, "VERSION after a write");
+    check(b.access_now(0, ADDR_VERSION) == 32'h0000_0103, "VERSION after a write");
+    void'(b.access_now(1, ADDR_CAPABILITY, 0));
+    check(b.model.exp_pslverr == 1, "write to CAPABILITY errors");
+    void'(b.access_now(1, ADDR_CFG_W, 32'h0000_00FF));
+    check(b.access_now(0, ADDR_CFG_W) == 32'h0000_001F, "CFG_W holds bits 4 to 0");
+    void'(b.access_now(1, ADDR_CFG_W, 32'h0000_0008));
     void'(b.access_now(1, 'h17C + 4, 0));
     check(b.model.exp_pslverr == 1, "write past TABLE errors");
     void'(b.access_now(1, ADDR_COUNTERS + 4 * CNT_CADENCE, 0));
@@ -768,9 +786,12 @@ module dmg_model_selftest;
     if (entries == 3) set.shift[set.T - 1][set.J - 1][1] = set.Z;
   endfunction
 
-  function automatic void test_refused();
+  // Codes of release 1.2 at R = 1, where N = W and W_MAX = 8
+  function automatic void test_refused_one();
     refusal_t cases[] = '{
       '{ 6, 2,  16,  64, 3, 4, 0, 0, 0},
+      '{16, 2,  16,  64, 3, 4, 1, 0, 0},
+      '{ 8, 2,  15,  64, 3, 4, 6, 0, 0},
       '{ 3, 2,  16,  64, 3, 4, 1, 0, 0},
       '{ 9, 0,  10,   5, 0, 4, 1, 0, 0},
       '{ 6, 0,  16,  64, 3, 4, 2, 0, 0},
@@ -822,8 +843,47 @@ module dmg_model_selftest;
       '{ 4, 1,   8,  64, 3, 4, 10, 3, 3},
       '{ 5, 4,  21,  64, 1, 4, 10, 1, 3}
     };
-    bench   b   = new();
-    dmg_cfg set = new();
+    run_refusals(1, cases);
+  endfunction
+
+  // Codes at R = 2, N = ceil(W/2) and S = max(N, 5), worked out by hand
+  function automatic void test_refused_two();
+    refusal_t cases[] = '{
+      '{16, 2,  16,  64, 3, 4, 0, 0, 0},
+      '{16, 2,  15,  64, 3, 4, 6, 0, 0},
+      '{17, 2,  16,  64, 3, 4, 1, 0, 0},
+      '{ 3, 2,  16,  64, 3, 4, 1, 0, 0},
+      '{31, 2,  16,  64, 3, 4, 1, 0, 0},
+      '{16, 0,  16,  64, 3, 4, 2, 0, 0},
+      '{15, 2,  16,  64, 3, 4, 0, 0, 0},
+      '{ 5, 2,  16,  64, 3, 4, 0, 0, 0},
+      '{16, 3,  24,  64, 3, 4, 0, 0, 0},
+      '{16, 3,  23,  64, 3, 4, 6, 0, 0},
+      '{16, 8,  64, 512, 4, 4, 0, 0, 0},
+      '{16, 8,  63, 512, 4, 4, 6, 0, 0},
+      '{ 9, 3,  16,  64, 3, 4, 0, 0, 0},
+      '{ 9, 3,  15,  64, 3, 4, 7, 0, 0},
+      '{ 8, 3,  16,  64, 3, 4, 0, 0, 0},
+      '{ 8, 8,  40, 512, 4, 4, 7, 0, 0},
+      '{ 8, 8,  41, 512, 4, 4, 0, 0, 0},
+      '{10, 4,  20,  64, 1, 4, 7, 0, 0},
+      '{10, 4,  21,  64, 1, 4, 0, 0, 0},
+      '{11, 4,  23,  64, 1, 4, 6, 0, 0},
+      '{11, 4,  24,  64, 1, 4, 0, 0, 0},
+      '{ 4, 8,  40,  64, 1, 4, 7, 0, 0},
+      '{ 4, 8,  41,  64, 1, 4, 0, 0, 0},
+      '{16, 1,   8,  64, 3, 4, 0, 2, 1},
+      '{16, 1,   8,  64, 3, 4, 11, 3, 1},
+      '{16, 2,  16,  64, 3, 5, 8, 0, 0},
+      '{16, 2,  16,  64, 3, 4, 9, -2, 1}
+    };
+    run_refusals(2, cases);
+  endfunction
+
+  // Each case through the registers of a model of that R
+  function automatic void run_refusals(int rows, refusal_t cases[]);
+    bench   b   = new(0, rows);
+    dmg_cfg set = new(rows);
     int     n   = 0;
     b.reset();
     foreach (cases[k]) begin
@@ -952,7 +1012,8 @@ module dmg_model_selftest;
     check(b.reads[0] == f0.faults.size(), $sformatf("%s: CNT_CADENCE %0d for %0d faults", name, b.reads[0], f0.faults.size()));
     check(b.reads[1] == first.L + second.L, $sformatf("%s: CNT_POSITIONS %0d", name, b.reads[1]));
     check(b.reads[2][1] && b.reads[2][5], $sformatf("%s: IRQ_STATUS %h", name, b.reads[2]));
-    check(b.reads[3] == (second.W | second.I << 4 | second.T << 8 | second.J << 12 | second.P << 16),
+    check(b.reads[3] == (second.W % 16 | second.I << 4 | second.T << 8 | second.W / 16 << 11 | second.J << 12 |
+                         second.P << 16),
           $sformatf("%s: DEC_ACTIVE %h", name, b.reads[3]));
 
     // Counters against the records, UNSAT flags against the counts
@@ -1193,7 +1254,7 @@ module dmg_model_selftest;
     f0.add_faults();
     f1 = b.send(set, f0.stop, 0);
     b.run_quiet();
-    check(b.reads[0] == (32'(M) | 32'h0185_0000), $sformatf("variant A PARAM reads %h", b.reads[0]));
+    check(b.reads[0] == (32'(M) | 32'h0100_0000 | param_fields(R_BUILD)), $sformatf("variant A PARAM reads %h", b.reads[0]));
     check(b.reads[1] == 32'h3, $sformatf("variant A CTRL reads %h", b.reads[1]));
     check_frame(b, f0, {name, ", faults"}, 0);
     check_frame(b, f1, {name, ", noiseless"}, 1);
@@ -1332,6 +1393,7 @@ module dmg_model_selftest;
   endfunction
 
   `include "dmg_model_selftest_encoder.svh"
+  `include "dmg_model_selftest_pairs.svh"
 
   initial begin
     int    seed;
@@ -1348,7 +1410,14 @@ module dmg_model_selftest;
     else begin
       test_encoder(6);
       test_registers();
-      test_refused();
+      test_refused_one();
+      test_refused_two();
+      test_pair_writeback();
+      test_visibility();
+      test_pair_schedule(5);
+      test_pair_schedule(16);
+      test_three_frames();
+      test_other_rows();
       for (int q = 1; q <= 4; q++) begin
         test_noiseless(3 + q % 2, q, 0);
         test_noiseless(4 - q % 2, q, 1);
@@ -1368,6 +1437,8 @@ module dmg_model_selftest;
       test_variant_a(3);
       test_encoder_sets();
       test_encoder_start();
+      test_encoder_gap(0);
+      test_encoder_gap(1);
       test_encoder_errors();
       test_encoder_protographs();
       test_encoder_enable_reset();

@@ -362,8 +362,10 @@ function automatic dmg_cfg enc_set(int period, int p_most = 40, int l_most = 40)
   return set;
 endfunction
 
+// W[3:0] in bits 3:0 and W[4] in bit 11
 function automatic bit [31:0] active_fields(dmg_cfg set);
-  return 32'(set.W) | 32'(set.I) << 4 | 32'(set.T) << 8 | 32'(set.J) << 12 | 32'(set.P) << 16;
+  return 32'(set.W % 16) | 32'(set.I) << 4 | 32'(set.T) << 8 | 32'(set.W / 16) << 11 | 32'(set.J) << 12 |
+         32'(set.P) << 16;
 endfunction
 
 // -----------------------------------------------------------------------------
@@ -409,7 +411,7 @@ function automatic void test_encoder_sets();
   check_enc_bench(b, "encoder sets");
 endfunction
 
-// First frame after reset in slot L_R + W_MAX + 3; TREADY low after eight
+// First frame after reset in slot L_R + G = 64 + 19 = 83; TREADY low after eight
 // stored beats and while a frame waits for its start
 function automatic void test_encoder_start();
   enc_bench b = new(0);
@@ -427,11 +429,13 @@ function automatic void test_encoder_start();
     if (!b.ready_seen[b.ready_seen.size() - 40 + n]) low_at = n;
   check(low_at == 8, $sformatf("TREADY low from cycle %0d after reset, the ninth cycle expected", low_at));
   b.run_out();
-  check(first.sof == b.release_cycle + longint'((64 + W_MAX + 3) * 16),
-        $sformatf("first frame starts %0d cycles after reset", first.sof - b.release_cycle));
+  check(first.sof == b.release_cycle + longint'(83 * 16),
+        $sformatf("first frame starts %0d cycles after reset, 1328 expected", first.sof - b.release_cycle));
   check(second.sof == first.sof + longint'(64 * 16), "second frame back to back");
 
-  // A P change waits W_MAX + 3 empty slots at the old P
+  // A P change waits G = 19 empty slots at the old P, slot s + 63 + 20 or
+  // later for a second frame in slot s. The source here is idle between the
+  // frames, so only the bound holds; test_encoder_gap checks it exactly.
   other = set.copy();
   other.P = 20;
   other.I = 1;
@@ -439,11 +443,43 @@ function automatic void test_encoder_start();
   b.run_bus();
   third = b.add(other, 1);
   b.run_out();
-  check(third.sof >= second.sof + longint'((64 + W_MAX + 3) * 16),
+  check(third.sof >= second.sof + longint'(83 * 16),
         $sformatf("frame with a new P starts %0d cycles after the previous frame", third.sof - second.sof));
   check((third.sof - b.release_cycle) % 16 == 0, "new P starts on the old grid");
   foreach (b.plans[n]) check_coded(b.plans[n], $sformatf("start frame %0d", n));
   check_enc_bench(b, "encoder start");
+endfunction
+
+// A frame waiting behind one of another W or P starts exactly G + 1 = 20
+// slots after the other's last position: slot 83 + 63 + 20 = 166 after reset
+function automatic void test_encoder_gap(bit change_w);
+  enc_bench b   = new(0);
+  dmg_cfg   set = new();
+  dmg_cfg   other;
+  enc_plan  first;
+  enc_plan  second;
+  string    name = change_w ? "W change" : "P change";
+  b.reset();
+  first = b.add(set, 0);
+  while (first.accepted[0][0] < 0) b.step();
+  other = set.copy();
+  if (change_w) other.W = 5;
+  else begin
+    other.P = 20;
+    other.I = 1;
+  end
+  check(other.code() == CODE_OK, $sformatf("%s: %s fits", name, other.describe()));
+  b.apply_enc(other);
+  b.run_bus();
+  second = b.add(other, 1);
+  b.run_out();
+  check(first.sof == b.release_cycle + longint'(83 * 16),
+        $sformatf("%s: first frame starts %0d cycles after reset, 1328 expected", name, first.sof - b.release_cycle));
+  check(second.sof == b.release_cycle + longint'(166 * 16),
+        $sformatf("%s: second frame starts %0d cycles after reset, 2656 expected", name,
+                  second.sof - b.release_cycle));
+  foreach (b.plans[n]) check_coded(b.plans[n], $sformatf("%s frame %0d", name, n));
+  check_enc_bench(b, name);
 endfunction
 
 // Late beat, early TLAST and missing TLAST, counted and zero filled
@@ -521,7 +557,7 @@ function automatic void test_encoder_enable_reset();
   b.reset(3);
   after = b.add(set, 0);
   b.run_out();
-  check(after.sof == b.release_cycle + longint'((64 + W_MAX + 3) * 16),
+  check(after.sof == b.release_cycle + longint'(83 * 16),
         $sformatf("first frame after reset starts %0d cycles after it", after.sof - b.release_cycle));
   check_coded(after, "after reset");
   check_enc_bench(b, "encoder enable and reset");
