@@ -2,6 +2,9 @@
 // dmg_model_selftest.sv : self-test of the reference model
 // =============================================================================
 
+// The design package, only to compare its build constants with the model's
+`include "dmg_pkg.sv"
+
 module dmg_model_selftest;
   import dmg_model_pkg::*;
 
@@ -1405,6 +1408,12 @@ module dmg_model_selftest;
       void'($urandom(seed));
       $display("model self-test, M = %0d, seed %0d", M, seed);
     end else $display("model self-test, M = %0d, simulator seed", M);
+
+    check(R_BUILD == dmg_pkg::R && W_MAX == dmg_pkg::W_MAX && NB == dmg_pkg::NB && D == dmg_pkg::D &&
+          A == dmg_pkg::ISSUE_A && C == dmg_pkg::COMMIT_C && X == dmg_pkg::CAPTURE_X &&
+          L_RESET == dmg_pkg::L_RESET && ENC_GAP == dmg_pkg::ENC_GAP && ENC_GAP + 1 == dmg_pkg::CHANGE_GAP,
+          $sformatf("build constants: R = %0d, W_MAX = %0d in the model, R = %0d, W_MAX = %0d in the design package",
+                    R_BUILD, W_MAX, dmg_pkg::R, dmg_pkg::W_MAX));
 
     if ($value$plusargs("speed=%d", speed_frames)) test_speed(speed_frames);
     else begin
