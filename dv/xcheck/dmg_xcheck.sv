@@ -138,8 +138,11 @@ program dmg_xcheck;
   // ---------------------------------------------------------------------------
   // Sets 0 to 4 keep Z = M: the shipped set, the most issues per row block at
   // J = 3, the fewest at J = 4, then random sets with J = 3 and J = 4 in turn.
-  // Sets 5 to 8 are below M: Q = 1, 2 and 3 at random, then Q = 2 at P = 8.
-  // Further sets are random at every Q.
+  // With two row processors sets 3 and 4 are instead W = 16, I = 2, P = 16,
+  // where the last pass spills into the next slot, and a random odd W, where
+  // processor 1 is idle in the last step of a pass. Sets 5 to 8 are below M:
+  // Q = 1, 2 and 3 at random, then Q = 2 at P = 8. Further sets are random at
+  // every Q. Every set runs on the build's R.
   function automatic dmg_cfg make_set(int index, dmg_xcheck_cfg_t cfg);
     dmg_cfg set = new();
     case (index)
@@ -148,8 +151,22 @@ program dmg_xcheck;
         set.draw(cfg.p_max, 16, cfg.l_max, 4);
         set.W = W_MAX;
         set.I = I_MAX;
-        set.P = (I_MAX - 1) * W_MAX + W_MAX;
+        set.P = (I_MAX - 1) * set.spacing() + max_int(set.steps(), D + 1);
         set.J = 3;
+      end
+      3, 4: begin
+        set.draw(cfg.p_max, 16, cfg.l_max, 4);
+        set.J = index % 2 == 1 ? 3 : 4;
+        if (R_BUILD == 2 && index == 3) begin
+          set.W = 16;
+          set.I = 2;
+          set.P = 16;
+        end
+        if (R_BUILD == 2 && index == 4) begin
+          set.W = 5 + 2 * $urandom_range(5);
+          set.I = 1 + $urandom_range(I_MAX - 1);
+          while (!set.fits()) set.I--;
+        end
       end
       2: begin
         set.draw(cfg.p_max, 16, cfg.l_max, 4);
@@ -158,10 +175,6 @@ program dmg_xcheck;
         set.P = 16;
         set.T = 1;
         set.J = 4;
-      end
-      3, 4: begin
-        set.draw(cfg.p_max, 16, cfg.l_max, 4);
-        set.J = index % 2 == 1 ? 3 : 4;
       end
       5, 6, 7: begin
         set.draw(cfg.p_max, 16, cfg.l_max, index - 4);
@@ -238,8 +251,8 @@ program dmg_xcheck;
     return 1;
   endfunction
 
-  // Posterior dump: the run-time set only, so that the checker takes D and the
-  // offset from its own constants rather than from the model's
+  // Posterior dump: the run-time set and R, so that the checker takes D and
+  // the offset from its own constants rather than from the model's
   function automatic bit write_posteriors(string path, dmg_cfg set, const ref byte frames[$][]);
     int    fd      = $fopen(path, "w");
     string entries = "";
@@ -248,6 +261,7 @@ program dmg_xcheck;
       for (int j = 0; j < DL; j++)
         for (int c = 0; c < COLS; c++) entries = {entries, $sformatf(" %0d", set.shift[e][j][c])};
     $fdisplay(fd, "// M = %0d", M);
+    $fdisplay(fd, "// R = %0d", set.R);
     $fdisplay(fd, "// Z = %0d", set.Z);
     $fdisplay(fd, "// W = %0d", set.W);
     $fdisplay(fd, "// I = %0d", set.I);
