@@ -1448,6 +1448,7 @@ module dmg_model_selftest;
       test_encoder_start();
       test_encoder_gap(0);
       test_encoder_gap(1);
+      test_encoder_wide_window();
       test_encoder_errors();
       test_encoder_protographs();
       test_encoder_enable_reset();

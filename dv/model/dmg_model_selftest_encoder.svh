@@ -482,6 +482,31 @@ function automatic void test_encoder_gap(bit change_w);
   check_enc_bench(b, name);
 endfunction
 
+// ENC_ACTIVE of an R = 2 encoder after a frame of W = 16, I = 2, P = 16, T = 3,
+// J = 4: W[3:0] = 0, W[4] in bit 11, so 0x00104B20
+function automatic void test_encoder_wide_window();
+  enc_bench b   = new(0);
+  dmg_cfg   set = new(2);
+  enc_plan  plan;
+  int       first_read;
+  b.model = new(1, 2);
+  set.W   = 16;
+  set.T   = 3;
+  b.reset();
+  b.apply_enc(set);
+  b.run_bus();
+  plan = b.add(set, 1);
+  b.run_out();
+  first_read = b.reads.size();
+  b.read(ADDR_ENC_ACTIVE);
+  b.read(ADDR_STATUS);
+  b.run_bus();
+  check(b.reads[first_read] == 32'h0010_4B20, $sformatf("ENC_ACTIVE %h for %s", b.reads[first_read], set.describe()));
+  check(b.reads[first_read + 1][7:4] == 4'(CODE_OK), $sformatf("ENC_CODE of W = 16, STATUS %h", b.reads[first_read + 1]));
+  check_coded(plan, "W = 16 frame");
+  check_enc_bench(b, "encoder W = 16");
+endfunction
+
 // Late beat, early TLAST and missing TLAST, counted and zero filled
 function automatic void test_encoder_errors();
   enc_bench b   = new(20);
