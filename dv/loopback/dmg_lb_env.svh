@@ -23,6 +23,7 @@ class dmg_lb_env;
   longint                           tx_release = -1;
   longint                           far_release = -1;
   int                               delay;
+  bit                               replay;
 
   function new(bit far_a, virtual dmg_ctl_if tx_ctl, virtual dmg_ctl_if far_ctl,
                virtual dmg_apb_if tx_apb_if, virtual dmg_apb_if far_apb_if,
@@ -78,6 +79,7 @@ class dmg_lb_env;
                                line.noise == null ? "constant magnitude per frame" : line.noise.describe()));
   endfunction
 
+  // Both tops leave reset once, so that draws can follow their CAPABILITY
   task start();
     fork
       source.run();
@@ -87,6 +89,33 @@ class dmg_lb_env;
       tx_model.run();
       watchdog();
     join_none
+    reset_both();
+    read_capability();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Capability
+  // ---------------------------------------------------------------------------
+  // R, W_MAX and M of both tops against the build, R and W_MAX then taken
+  // from the far decoder for every draw
+  task read_capability();
+    bit [31:0] expected = {16'(M), 3'b000, 5'(8 * BUILD_R), 4'b0000, 4'(BUILD_R)};
+    bit [31:0] data;
+    bit        error;
+    tx_expect(CAPABILITY_ADDR, expected, '1, "CAPABILITY of the build");
+    far_apb.read(CAPABILITY_ADDR, data, error);
+    dmg_tb_log::check(!error && data == expected,
+                      $sformatf("far CAPABILITY 0x%08h PSLVERR %0b, the build gives 0x%08h", data, error,
+                                expected));
+    if (error || data[3:0] == 0 || data[12:8] < 4) begin
+      dmg_tb_log::fail("far CAPABILITY gives no usable R and W_MAX, the build's values are kept");
+      return;
+    end
+    dmg_lb_build::R     = int'(data[3:0]);
+    dmg_lb_build::W_MAX = int'(data[12:8]);
+    dmg_lb_build::read  = 1;
+    dmg_tb_log::note($sformatf("CAPABILITY: R = %0d, W_MAX = %0d, M = %0d", dmg_lb_build::R, dmg_lb_build::W_MAX,
+                               data[31:16]));
   endtask
 
   task watchdog();
@@ -254,25 +283,28 @@ class dmg_lb_env;
 
   // A cycle budget for frames of a set, with the empty slots after reset
   static function longint cost(dmg_cfg set, int frames, int delay);
-    return longint'(frames) * (set.L * set.P + (W_MAX + 4) * set.P + 3 * set.L * set.P) +
+    return longint'(frames) * (set.L * set.P + (ENCODER_GAP + 1) * set.P + 3 * set.L * set.P) +
            longint'(RESET_SLOTS) * RESET_PERIOD + delay + longint'(set.W + 4) * set.P + 5000;
   endfunction
 
   // ---------------------------------------------------------------------------
   // Closing checks
   // ---------------------------------------------------------------------------
-  task finish(bit cadence_free = 1);
+  // A replayed line has no coded frames of its own, and drops is the number
+  // of reconfiguration drops that the test expects
+  task finish(bit cadence_free = 1, int drops = 0);
     bit [31:0] data;
     bit        error;
     int        incomplete = 0;
 
     foreach (monitor.coded[k]) if (!monitor.coded[k].complete && !monitor.coded[k].truncated) incomplete++;
     dmg_tb_log::check(incomplete == 0, $sformatf("%0d coded frames never ended", incomplete));
-    dmg_tb_log::check(monitor.dumped > 0, "no coded frame was dumped for the H check");
+    if (!replay) dmg_tb_log::check(monitor.dumped > 0, "no coded frame was dumped for the H check");
 
     // Every frame reached the far decoder in its own slot, so nothing was dropped
     far_apb.read(REG_CNT_RECON_DROP, data, error);
-    dmg_tb_log::check(data == 0, $sformatf("far CNT_RECON_DROP is %0d, no frame may be dropped", data));
+    dmg_tb_log::check(!error && data == 32'(drops),
+                      $sformatf("far CNT_RECON_DROP is %0d, %0d expected", data, drops));
     if (cadence_free) begin
       far_apb.read(REG_CNT_CADENCE, data, error);
       dmg_tb_log::check(data == 0, $sformatf("far CNT_CADENCE is %0d on a whole line", data));

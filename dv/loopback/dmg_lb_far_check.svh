@@ -66,8 +66,8 @@ class dmg_lb_far_check;
   // Expectations
   // ---------------------------------------------------------------------------
   function void expect_frame(dmg_lb_frame frame);
-    int W = frame.set.W;
-    int P = frame.set.P;
+    int W = frame.decoding().W;
+    int P = frame.decoding().P;
     int L = frame.L();
     by_far_sof[frame.far_sof] = frame;
     for (int t = 0; t < L; t++) begin
@@ -311,9 +311,9 @@ class dmg_lb_far_check;
       return;
     end
     frame = by_far_sof[cycle];
-    dmg_tb_log::check(model.applied.equals(frame.set),
-                      $sformatf("%s is decoded with %s, not with the set it was coded with",
-                                frame.describe(), model.applied.describe()));
+    dmg_tb_log::check(model.applied.equals(frame.decoding()),
+                      $sformatf("%s is decoded with %s, not with %s", frame.describe(), model.applied.describe(),
+                                frame.decoding().describe()));
     frames_taken++;
   endfunction
 

@@ -8,6 +8,7 @@
 class dmg_lb_frame;
   int        id;
   dmg_cfg    set;
+  dmg_cfg    far_set;
   bit        new_set;
   column_t   info[];
   int        magnitude;
@@ -31,7 +32,9 @@ class dmg_lb_frame;
   bit        complete;
   bit        truncated;
 
-  // Line and far decoder
+  // Line and far decoder. A replayed frame carries its information columns
+  // as read from the recorded stream.
+  column_t   replayed[];
   bit        clean          = 1;
   longint    far_sof        = -1;
   bit        far_lost;
@@ -51,6 +54,12 @@ class dmg_lb_frame;
 
   function int L();
     return set.L;
+  endfunction
+
+  // Set of the far decoder, the coding set unless the far side runs another
+  // W or I
+  function dmg_cfg decoding();
+    return far_set == null ? set : far_set;
   endfunction
 
   // Information beats of a position, Q = 4Z/M of the frame's set
@@ -98,6 +107,7 @@ class dmg_lb_frame;
   function column_t coded_column(int t);
     column_t column = '0;
     if (tail(t)) return column;
+    if (replayed.size() > 0) return replayed[t];
     for (int b = 0; b < Q(); b++)
       if (used(t, b)) column[b * INFO_LANES +: INFO_LANES] = info[t][b * INFO_LANES +: INFO_LANES];
     return column;
@@ -149,7 +159,7 @@ class dmg_lb_sets;
   endfunction
 
   function void record(dmg_cfg set, longint cycle);
-    if (set.code() != CODE_OK) return;
+    if (dmg_lb_build::code(set) != CODE_OK) return;
     applies.push_back(set.copy());
     apply_cycles.push_back(cycle);
   endfunction

@@ -60,6 +60,18 @@ class dmg_lb_line;
     beats++;
   endfunction
 
+  // A recorded coded beat on the far line in the given cycle, at one magnitude
+  function void replay_beat(longint cycle, bit [LANES-1:0] bits, bit [1:0] user, bit last, int magnitude);
+    beat_t beat;
+    for (int i = 0; i < LANES; i++)
+      beat.data[6 * i +: 6] = 6'(dmg_tb_stimulus::signed_value(byte'(magnitude), bits[i]));
+    beat.user = user;
+    beat.last = last;
+    if (planned.exists(cycle)) dmg_tb_log::fail($sformatf("two replayed beats in cycle %0d", cycle));
+    planned[cycle] = beat;
+    beats++;
+  endfunction
+
   function void drive(longint cycle);
     if (planned.exists(cycle)) begin
       vif.drv_cb.tvalid <= 1'b1;

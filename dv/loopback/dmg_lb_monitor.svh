@@ -14,6 +14,7 @@ class dmg_lb_monitor;
   dmg_lb_far_check              far;
   int                           delay;
   string                        out_dir = "";
+  int                           stream_fd;
 
   // Encoder grid
   bit                           in_reset = 1;
@@ -80,6 +81,8 @@ class dmg_lb_monitor;
                                    vif.tdata, vif.tuser, vif.tlast));
     end
     if (current == null && valid && user[0]) start(cycle, user);
+    if (valid && stream_fd != 0)
+      $fdisplay(stream_fd, "beat %0d %0d %0d %h", cycle - release_cycle, user, last, data);
     if (source.accepted.size() > 0) check_overdue(cycle, source.accepted[0]);
 
     if (current != null) check_beat(cycle, valid, data, user, last);
@@ -94,7 +97,7 @@ class dmg_lb_monitor;
   function int earliest_slot(dmg_lb_frame frame);
     int     earliest = max_int(previous_last + 1, RESET_SLOTS);
     longint need     = frame.position0_done + period + 2 - origin_cycle;
-    if (!frame.set.same_grid(previous_set)) earliest = max_int(earliest, previous_last + W_MAX + 4);
+    if (!frame.set.same_grid(previous_set)) earliest = max_int(earliest, previous_last + ENCODER_GAP + 1);
     if (need > 0) earliest = max_int(earliest, origin_slot + int'((need + period - 1) / period));
     return earliest;
   endfunction
@@ -152,6 +155,7 @@ class dmg_lb_monitor;
     foreach (frame.word[t]) frame.word[t] = '0;
     current = frame;
     coded.push_back(frame);
+    if (stream_fd != 0) $fdisplay(stream_fd, "frame %0d %0d %s", cycle - release_cycle, user[1], set_fields(frame.set));
     far.expect_frame(frame);
     dmg_tb_log::note($sformatf("coded: %s starts in slot %0d at cycle %0d, at the far line in cycle %0d",
                                frame.describe(), slot, cycle, frame.far_sof));
@@ -239,6 +243,16 @@ class dmg_lb_monitor;
       if (line.substr(0, 6) == "// J = ") J = line.substr(7, line.len() - 1).atoi();
     $fclose(fd);
     return J;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Recorded stream
+  // ---------------------------------------------------------------------------
+  // W I P L T J Z and the 32 table entries, n = 8e + 2j + c
+  static function string set_fields(dmg_cfg set);
+    string text = $sformatf("%0d %0d %0d %0d %0d %0d %0d", set.W, set.I, set.P, set.L, set.T, set.J, set.Z);
+    for (int n = 0; n < TABLE_ENTRIES; n++) text = {text, $sformatf(" %0d", set.entry(n))};
+    return text;
   endfunction
 
   // Reset ends the frame on the output and every frame not yet started

@@ -4,6 +4,10 @@
 
 `timescale 1ns / 1ps
 
+`ifndef DMG_R
+`define DMG_R 2
+`endif
+
 package dmg_lb_pkg;
   import dmg_model_pkg::*;
   import dmg_tb_pkg::*;
@@ -11,9 +15,15 @@ package dmg_lb_pkg;
   // ---------------------------------------------------------------------------
   // Loopback constants
   // ---------------------------------------------------------------------------
-  // The encoder leaves L_R + W_MAX + 3 empty slots after reset, L_R = 64
-  localparam int RESET_SLOTS  = 64 + W_MAX + 3;
+  // G = 19 empty slots before a frame that changes W or P, and L_R + G after
+  // reset with L_R = 64, in every build
+  localparam int ENCODER_GAP  = 19;
+  localparam int RESET_SLOTS  = 64 + ENCODER_GAP;
   localparam int RESET_PERIOD = 16;
+
+  // Row processors of the build, which CAPABILITY must report
+  localparam int        BUILD_R         = `DMG_R;
+  localparam bit [11:0] CAPABILITY_ADDR = 12'h050;
 
   // Far decoder variant from +FAR=A or +FAR=B, B without it
   function automatic bit far_variant_a();
@@ -26,6 +36,7 @@ package dmg_lb_pkg;
   // ---------------------------------------------------------------------------
   // Classes
   // ---------------------------------------------------------------------------
+  `include "dmg_lb_fit.svh"
   `include "dmg_lb_code.svh"
   `include "dmg_lb_items.svh"
   `include "dmg_lb_source.svh"
@@ -35,5 +46,7 @@ package dmg_lb_pkg;
   `include "dmg_lb_model_check.svh"
   `include "dmg_lb_env.svh"
   `include "dmg_lb_tests.svh"
+  `include "dmg_lb_stream.svh"
+  `include "dmg_lb_registry.svh"
 
 endpackage

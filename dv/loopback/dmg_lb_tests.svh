@@ -28,13 +28,13 @@ virtual class dmg_lb_test;
     join
   endtask
 
-  // A fitting set with a random table, Z and J, P and L kept small for run
-  // time. +J, +L and +Q hold every drawn set to that protograph, length and
-  // circulant size, and q does so for one draw.
+  // A fitting set of the build's R and W_MAX with a random table, Z and J,
+  // P and L kept small for run time. +J, +L and +Q hold every drawn set to
+  // that protograph, length and circulant size, and q does so for one draw.
   function dmg_cfg draw(int p_most = 40, int l_most = 40, int q = 0);
     dmg_cfg set = new();
     if (q == 0) q = dmg_tb_test::plusarg("Q", 0);
-    set.draw(p_most, 16, l_most, q);
+    dmg_lb_build::draw(set, p_most, 16, l_most, q);
     set.L = dmg_tb_test::plusarg("L", set.L);
     if (dmg_tb_test::plusarg("J", 0) != 0) protograph(set, dmg_tb_test::plusarg("J", 0));
     return set;
@@ -110,7 +110,7 @@ endclass
 // -----------------------------------------------------------------------------
 // APPLY_ENC in the middle of the traffic, APPLY_DEC of the same set once the
 // last frame of the old set has reached the far line. The encoder leaves
-// W_MAX + 3 empty slots, so the far decoder is idle and takes the set.
+// G = 19 empty slots, so the far decoder is idle and takes the set.
 class dmg_lb_wp_change extends dmg_lb_test;
   function new(dmg_lb_env env);
     super.new("lb_wp_change", env);
@@ -162,7 +162,7 @@ class dmg_lb_pauses extends dmg_lb_test;
   function dmg_cfg noise_set();
     dmg_cfg set;
     do set = draw(40, 40, dmg_tb_test::plusarg("Q", 4));
-    while (set.W != W_MAX || set.I < 2);
+    while (set.W != dmg_lb_build::W_MAX || set.I < 2);
     return set;
   endfunction
 
@@ -552,8 +552,9 @@ virtual class dmg_lb_sequence_test extends dmg_lb_test;
     dmg_lb_frame last_old;
 
     foreach (sets[k]) begin
-      dmg_tb_log::check(sets[k].code() == CODE_OK,
-                        $sformatf("stimulus: %s is refused with code %0d", sets[k].describe(), sets[k].code()));
+      dmg_tb_log::check(dmg_lb_build::code(sets[k]) == CODE_OK,
+                        $sformatf("stimulus: %s is refused with code %0d", sets[k].describe(),
+                                  dmg_lb_build::code(sets[k])));
       env.budget += dmg_lb_env::cost(sets[k], per_set + 1, env.delay);
     end
     env.reset_both();
@@ -613,8 +614,7 @@ virtual class dmg_lb_sequence_test extends dmg_lb_test;
 
   // Smallest P that fits W, I and Q
   static function int least_p(dmg_cfg set);
-    int s = set.spacing();
-    return max_int(max_int(P_MIN, 4 * set.Q()), max_int((set.I - 1) * s + set.W, (set.I - 1) * s + D + 1));
+    return dmg_lb_build::least_p(set);
   endfunction
 endclass
 
@@ -721,34 +721,3 @@ class dmg_lb_cutoff extends dmg_lb_test;
     env.finish();
   endtask
 endclass
-
-// -----------------------------------------------------------------------------
-// Registry
-// -----------------------------------------------------------------------------
-function automatic dmg_lb_test make_lb_test(string name, dmg_lb_env env);
-  dmg_lb_wp_change wp_change;
-  dmg_lb_pauses    pauses;
-  dmg_lb_sync_set  sync_set;
-  dmg_lb_tx_reset  tx_reset;
-  dmg_lb_resets    resets;
-  dmg_lb_info_errors info_errors;
-  dmg_lb_enc_enable  enc_enable;
-  dmg_lb_j_change    j_change;
-  dmg_lb_z_sweep     z_sweep;
-  dmg_lb_z_back_to_back z_back_to_back;
-  dmg_lb_cutoff      cutoff;
-  case (name)
-    "lb_wp_change": begin wp_change = new(env); return wp_change; end
-    "lb_pauses":    begin pauses    = new(env); return pauses;    end
-    "lb_sync_set":  begin sync_set  = new(env); return sync_set;  end
-    "lb_tx_reset":  begin tx_reset  = new(env); return tx_reset;  end
-    "lb_resets":    begin resets    = new(env); return resets;    end
-    "lb_info_errors": begin info_errors = new(env); return info_errors; end
-    "lb_enc_enable":  begin enc_enable  = new(env); return enc_enable;  end
-    "lb_j_change":    begin j_change    = new(env); return j_change;    end
-    "lb_z_sweep":     begin z_sweep     = new(env); return z_sweep;     end
-    "lb_z_back_to_back": begin z_back_to_back = new(env); return z_back_to_back; end
-    "lb_cutoff":      begin cutoff      = new(env); return cutoff;      end
-    default:        return null;
-  endcase
-endfunction
