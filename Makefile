@@ -342,6 +342,7 @@ $(TEST_DIR)/empty-tests.result:
 # Coverage
 # -----------------------------------------------------------------------------
 include dv/coverage/coverage.mk
+include dv/loopback/loopback.mk
 
 # -----------------------------------------------------------------------------
 # Formal
