@@ -113,7 +113,6 @@ class dmg_lb_env;
     end
     dmg_lb_build::R     = int'(data[3:0]);
     dmg_lb_build::W_MAX = int'(data[12:8]);
-    dmg_lb_build::read  = 1;
     dmg_tb_log::note($sformatf("CAPABILITY: R = %0d, W_MAX = %0d, M = %0d", dmg_lb_build::R, dmg_lb_build::W_MAX,
                                data[31:16]));
   endtask
@@ -301,7 +300,7 @@ class dmg_lb_env;
     dmg_tb_log::check(incomplete == 0, $sformatf("%0d coded frames never ended", incomplete));
     if (!replay) dmg_tb_log::check(monitor.dumped > 0, "no coded frame was dumped for the H check");
 
-    // Every frame reached the far decoder in its own slot, so nothing was dropped
+    // Reconfiguration drops, none unless the test plans one
     far_apb.read(REG_CNT_RECON_DROP, data, error);
     dmg_tb_log::check(!error && data == 32'(drops),
                       $sformatf("far CNT_RECON_DROP is %0d, %0d expected", data, drops));

@@ -8,7 +8,6 @@
 class dmg_lb_build;
   static int R     = BUILD_R;
   static int W_MAX = 8 * BUILD_R;
-  static bit read;
 
   // ---------------------------------------------------------------------------
   // Fit rules (Codec Specification, sections 2 and 9.2)
