@@ -153,8 +153,17 @@ every feature and no known data corruption or hang.
        the same checks, so the code has codewords of weight 2, and the
        decoder settles on one of them without an unsatisfied check. The
        run drew other sets in release 1.0, because J now joins every
-       random draw. It stays in the list, marked ``known:K22``, so its
-       failure is reported as KNOWN and does not fail ``make test``.
+       random draw. The testbench now fills every phase below T of a
+       drawn table, redraws a random phase until its two columns differ at
+       some offset below J, and keeps the all-equal corner tables out of
+       ``t_codec_random``, so no drawn code of that test has codewords of
+       weight 2. The run is not yet seen to pass, because the reference
+       model does not yet have the 19-slot encoder gap of the RTL (the run
+       fails at cycle 1186 on ``s_info_tready`` at R = 1), and the
+       CAPABILITY register that sizes its sets is not yet in the model or
+       the RTL. It stays in the list, marked ``known:K22``, so its failure
+       is reported as KNOWN and does not fail ``make test``, until it
+       passes.
      - ``make test``
    * - K23
      - The BER target is missed at J = 3 with the reset set and the

@@ -198,11 +198,53 @@ t_z_long_period  Q = 2 at P = 17 with exact latency, then every Z back to back a
 t_z_top_period   every Z at P = 255                                                    2, 5.1
 ================ ===================================================================== ==================
 
+The tests below cover the second row processor. They run at M = 32, with
+runs at M = 8, on the R = 2 build unless noted. Each test reads CAPABILITY
+after its first reset and sizes its sets from R and W_MAX, and the tests
+that need two processors fail at once when CAPABILITY gives R = 1. The
+random runs of both variants on these lines draw W up to W_MAX, with the
+fit rules of Codec Specification, section 2, at N = ⌈W/R⌉.
+
+================ ===================================================================== ==================
+Test             Stimulus                                                              Specification
+================ ===================================================================== ==================
+t_r_pairs        W = 4 and W = 5 at P = 8 with I = 1 and at P = 16 with I = 3, three   5.1, 6.4
+                 frames back to back on each, the second and third on a new table
+t_r_odd_w        odd W at the largest I that fits (W_MAX−1 at P = 40, W = 5 at        2, 5.1, 9.2
+                 P = 41 with I = 8, two drawn), one more iteration refused with
+                 FIT_SLOT or FIT_WB
+t_r_rails        frames of +31 everywhere, −31 everywhere and saturated codewords      6.1, 6.4
+                 with one sign in 32 flipped, at W = 8, 7 and W_MAX with J = 4, the
+                 soft output required to reach both +127 and −127 (variant B)
+t_r_contexts     nine frames of L = 16 at W = 16, P = 16 back to back, the table, I,  8.1
+                 Z or J changed at every frame, three frames required in flight
+t_target         the slot-drop run at W = 16, I = 2, P = 16 over 64 frames, latency   5.3
+                 exactly (W+2)·P
+t_r_reset        reset inside a W = 16 frame with an access phase set up in reset,     10,
+                 then a start of frame and a CFG_W write set up in the first cycle     Interface 5
+                 after a second reset, W = 16 restored after each
+t_r_regs         CAPABILITY, VERSION 0x00000103, PARAM with W_MAX mod 16, CFG_W        Interface 3.2,
+                 bits 4:0, W = 16, 9, 15 and 8 applied and read back in DEC_ACTIVE     Codec 9.2
+                 with W[4] in bit 11, W = 17 and 31 refused (at R = 1 W = 9 to 16
+                 as well), on both builds and both R
+================ ===================================================================== ==================
+
+Lines with the word ``r1`` run at R = 1: t1_smoke and t_regs on both
+variants, t_random, t_codec_random, t_corners, t_target at W = 6, t_r_regs on
+both variants, t_codec_walk and t_codec_reset. Every other line runs at
+R = 2. t_random, t_codec_random, t_corners, t_target, t_regs, t_codec_regs
+and t_j_regs read CAPABILITY, so their refusal cases and draws follow the
+build. Random tables fill every phase below T, and a random phase is drawn
+again until its two columns differ at some offset below J. t_codec_random
+draws only random and shipped tables, because it compares the decoded
+information with the information sent, and a table whose two columns meet
+the same checks has codewords of weight 2.
+
 3 Cover Points
 ==============
 
-The top-level testbench samples the thirteen covergroups listed below, and
-``make coverage`` requires every one of their 202 bins to be hit in the
+The top-level testbench samples the sixteen covergroups listed below, and
+``make coverage`` requires every one of their 213 bins to be hit in the
 merged data of its runs, unless an exclusion with its reason leaves the bin
 out. Verilator returns 0 from ``get_coverage()``, so the figures that a run
 prints at its end are not used, and the bins are read from the merged
@@ -237,6 +279,11 @@ cg_z         Q of every frame the decoder accepts (1 to 4), P class (8, 9 to 15,
 cg_z_change  a Z change between two frames, up or down, at the decoder (accepted  14
              line frames) and the encoder (coded frames), back to back or with a
              gap, direction by side and direction by adjacency
+cg_pair      an issue step of two processors with one row block, with two of     5
+             different frames, or with two of one frame sharing posteriors, by
+             even and odd W (from the positions on the line, sampled at R = 2)
+cg_context   frames with positions between arrival and output, one to three      3
+cg_wide      W of every frame the decoder accepts: 4 to 8, 9 to 15 and 16         3
 ============ ==================================================================== ====
 
 Three bins of ``cg_z.q_by_p`` cannot be hit, because APPLY refuses a set

@@ -152,6 +152,7 @@ class dmg_tb_line_driver;
       if (coverage != null) begin
         coverage.cg_j.sample(frame.set.J, frame.set.T);
         coverage.cg_z.sample(frame.set.quarters(), frame.set.P);
+        coverage.cg_wide.sample(frame.set.W);
         if (accepted_any) begin
           coverage.sample_change(0, accepted_j, frame.set.J, start == accepted_end);
           coverage.sample_z_change(0, accepted_z, frame.set.Z, start == accepted_end);
@@ -169,6 +170,7 @@ class dmg_tb_line_driver;
         position.t         = t;
         position.L         = L;
         position.W         = frame.set.W;
+        position.I         = frame.set.I;
         position.P         = P;
         position.J         = frame.set.J;
         position.Q         = frame.set.quarters();

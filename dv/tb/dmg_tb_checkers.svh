@@ -211,7 +211,48 @@ class dmg_tb_coverage;
     up_by_adjacent: cross cp_up, cp_adjacent;
   endgroup
 
+  // Row blocks of one issue step with two row processors
+  localparam int PAIR_ONE     = 1;
+  localparam int PAIR_TWO     = 2;
+  localparam int PAIR_SHARED  = 3;
+
+  // An issue step of a pair: one row block (a bubble or the idle processor
+  // of an odd W beside it), two of different frames, or two of one frame,
+  // which share the posteriors of up to three positions
+  covergroup cg_pair with function sample(int pair_kind, bit odd_w);
+    cp_pair: coverpoint pair_kind {
+      bins one_block  = {PAIR_ONE};
+      bins two_frames = {PAIR_TWO};
+      bins shared     = {PAIR_SHARED};
+    }
+    cp_odd: coverpoint odd_w {
+      bins even = {0};
+      bins odd  = {1};
+    }
+  endgroup
+
+  // Frames with positions between arrival and output, one context each
+  covergroup cg_context with function sample(int frames);
+    cp_frames: coverpoint frames {
+      bins one   = {1};
+      bins two   = {2};
+      bins three = {3};
+    }
+  endgroup
+
+  // Window of every frame the decoder accepts
+  covergroup cg_wide with function sample(int w);
+    cp_w: coverpoint w {
+      bins narrow = {[4:8]};
+      bins wide   = {[9:15]};
+      bins widest = {16};
+    }
+  endgroup
+
   function new();
+    cg_pair     = new();
+    cg_context  = new();
+    cg_wide     = new();
     cg_z        = new();
     cg_z_change = new();
     cg_j        = new();
@@ -266,6 +307,41 @@ class dmg_tb_coverage;
     cg_info.sample(tlast_case, frame.late_beats() > 0, late_last, frame.new_set);
   endfunction
 
+  // Issue steps and frames in flight of the slot whose target is the
+  // position now leaving, from the positions that arrived on its grid
+  function void sample_window(dmg_tb_record target, const ref dmg_tb_record due[$]);
+    dmg_tb_record block[];
+    int           seen[int];
+    longint       start = target.reference - (target.tail ? longint'(tail_beat(target.Q)) : 0);
+    int           most  = target.I;
+    bit           kinds[4];
+
+    block    = new[target.W];
+    block[0] = target;
+    seen[target.frame] = 1;
+    foreach (due[n]) begin
+      longint offset = due[n].reference - (due[n].tail ? longint'(tail_beat(due[n].Q)) : 0) - start;
+      seen[due[n].frame] = 1;
+      if (offset > 0 && offset % target.P == 0 && offset / target.P < target.W) begin
+        block[offset / target.P] = due[n];
+        if (due[n].I > most) most = due[n].I;
+      end
+    end
+    cg_context.sample(seen.num());
+
+    if (BUILD_R < 2) return;
+    for (int i = 0; i < most; i++) begin
+      for (int k = 0; k < target.W; k += BUILD_R) begin
+        bit first  = block[k] != null && i < block[k].I;
+        bit second = k + 1 < target.W && block[k + 1] != null && i < block[k + 1].I;
+        if (first && second) kinds[block[k].frame == block[k + 1].frame ? PAIR_SHARED : PAIR_TWO] = 1;
+        else if (first || second) kinds[PAIR_ONE] = 1;
+      end
+    end
+    for (int kind = PAIR_ONE; kind <= PAIR_SHARED; kind++)
+      if (kinds[kind]) cg_pair.sample(kind, target.W % 2);
+  endfunction
+
   function void report();
     $display("coverage: sets %0.1f%%, frames %0.1f%%, errors %0.1f%%, outputs %0.1f%%, resets %0.1f%%, codes %0.1f%%",
              cg_set.get_coverage(), cg_frame.get_coverage(), cg_error.get_coverage(),
@@ -274,6 +350,8 @@ class dmg_tb_coverage;
              cg_j.get_coverage(), cg_j_edge.get_coverage(), cg_j_change.get_coverage());
     $display("coverage: circulant sizes %0.1f%%, circulant size changes %0.1f%%", cg_z.get_coverage(),
              cg_z_change.get_coverage());
+    $display("coverage: pairs %0.1f%%, contexts %0.1f%%, windows %0.1f%%", cg_pair.get_coverage(),
+             cg_context.get_coverage(), cg_wide.get_coverage());
     if (VARIANT_A)
       $display("coverage: information pauses %0.1f%%, information frames %0.1f%%", cg_pause.get_coverage(),
                cg_info.get_coverage());
@@ -380,6 +458,7 @@ class dmg_tb_latency;
       if (coverage != null) begin
         coverage.cg_output.sample(running.tail, user[2], user[3], running.t == 0);
         coverage.sample_edge(running.J, running.t, running.L);
+        coverage.sample_window(running, due);
       end
       if (length == 1) running = null;
       return;

@@ -439,8 +439,8 @@ class dmg_tb_coded_monitor;
   endfunction
 
   // Frames start on the grid of the previous frame's P, after its last
-  // position and, across a W or P change, after W_MAX + 3 empty slots. The
-  // first frame after reset waits 64 + W_MAX + 3 slots of 16 cycles.
+  // position and, across a W or P change, after 19 empty slots. The first
+  // frame after reset waits 64 + 19 slots of 16 cycles.
   function void check_start(dmg_tb_info_frame frame);
     longint gap;
     longint least;
@@ -448,7 +448,7 @@ class dmg_tb_coded_monitor;
     if (previous == null) begin
       gap    = frame.sof - release_cycle;
       period = 16;
-      least  = longint'(64 + W_MAX + 3) * period;
+      least  = longint'(64 + ENC_SLOTS) * period;
     end else begin
       gap    = frame.sof - previous.sof;
       period = previous.set.P;
@@ -457,7 +457,7 @@ class dmg_tb_coded_monitor;
         coverage.sample_z_change(1, previous.set.Z, frame.set.Z, gap == longint'(previous.set.L) * period);
       end
       least  = longint'(previous.set.L) * period;
-      if (!frame.set.same_grid(previous.set)) least = longint'(previous.set.L - 1 + W_MAX + 4) * period;
+      if (!frame.set.same_grid(previous.set)) least = longint'(previous.set.L + ENC_SLOTS) * period;
     end
     dmg_tb_log::check(gap % period == 0 && gap >= least,
                       $sformatf("%s: coded start %0d cycles after %s, expected a multiple of %0d and at least %0d",

@@ -135,6 +135,25 @@ class dmg_tb_env;
                                 what, data, data[3:0], data[STATUS_DEC_PENDING], code, pending));
   endtask
 
+  // CAPABILITY sizes every later set: R, W_MAX = 8R and M. A read that
+  // fails or does not describe a possible build fails the test, and sets
+  // stay sized for one processor.
+  task capability();
+    bit [31:0] data;
+    int        rows;
+    int        w_most;
+    read(REG_CAPABILITY, data);
+    rows   = int'(data[3:0]);
+    w_most = int'(data[12:8]);
+    if ((rows == 1 || rows == 2) && w_most == 8 * rows && int'(data[31:16]) == M) begin
+      dmg_tb_set::rows   = rows;
+      dmg_tb_set::w_most = w_most;
+      dmg_tb_log::note($sformatf("CAPABILITY 0x%08h: R = %0d, W_MAX = %0d", data, rows, w_most));
+    end else begin
+      dmg_tb_log::fail($sformatf("CAPABILITY 0x%08h gives no build of M = %0d", data, M));
+    end
+  endtask
+
   // Shadow set and, with apply, APPLY_DEC
   task configure(dmg_tb_set set, bit apply = 1);
     shadow = set;

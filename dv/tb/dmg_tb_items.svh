@@ -37,6 +37,15 @@ class dmg_tb_set;
   // Random tests set z_random to draw Z, every other set runs at Z = M
   static bit        z_random;
 
+  // Row processors and largest window of the build, from CAPABILITY. Until
+  // it is read a set is sized for one processor, which every build takes.
+  static int        rows   = 1;
+  static int        w_most = WIDE_W;
+
+  // Random tables that a looped test decodes must have no codewords of
+  // weight 2, so it clears corners to draw only random and shipped tables
+  static bit        corners = 1;
+
   rand int          W;
   rand int          I;
   rand int          P;
@@ -44,6 +53,7 @@ class dmg_tb_set;
   rand int          T;
   rand int          J;
   rand int          Q;
+  rand int          N;
   int               Z;
   bit               draw_z;
   table_kind_e      kind;
@@ -51,7 +61,7 @@ class dmg_tb_set;
   int               shift[T_MAX][DL][COLS];
 
   constraint c_range {
-    W inside {[4:W_MAX]};
+    W inside {[4:w_most]};
     I inside {[1:I_MAX]};
     P inside {[P_LEAST:255]};
     L inside {[16:512]};
@@ -60,9 +70,15 @@ class dmg_tb_set;
     Q inside {[1:QUARTERS]};
   }
 
+  // Issue steps of a pass, N = ceil(W / R), with rows fixed for the draw
+  constraint c_steps {
+    N * rows >= W;
+    N * rows <= W + rows - 1;
+  }
+
   constraint c_fit {
-    (I - 1) * ((W > D) ? W : D) + W <= P;
-    (I - 1) * ((W > D) ? W : D) + D <= P - 1;
+    (I - 1) * ((N > D) ? N : D) + N <= P;
+    (I - 1) * ((N > D) ? N : D) + D <= P - 1;
     4 * Q <= P;
   }
 
@@ -87,8 +103,28 @@ class dmg_tb_set;
   function void post_randomize();
     int draw = pick(0, 9);
     Z = Q * QUARTER;
-    if (draw_kind) kind = draw < 6 ? TABLE_RANDOM : table_kind_e'(draw - 5);
+    if (draw_kind && corners) kind = draw < 6 ? TABLE_RANDOM : table_kind_e'(draw - 5);
+    else if (draw_kind) kind = draw < 7 ? TABLE_RANDOM : TABLE_SHIPPED;
     fill(kind);
+
+    // The shipped table taken modulo a small Z can join both columns too
+    if (!corners && !no_weight_two()) fill(TABLE_RANDOM);
+  endfunction
+
+  // Issue steps of a pass and the pass spacing S = max(N, D)
+  function int steps();
+    return (W + rows - 1) / rows;
+  endfunction
+
+  function int spacing();
+    return steps() > D ? steps() : D;
+  endfunction
+
+  // Largest I that fits the slot at this W and P, 0 when none does
+  function int most_iterations();
+    for (int i = I_MAX; i >= 1; i--)
+      if ((i - 1) * spacing() + steps() <= P && (i - 1) * spacing() + D <= P - 1) return i;
+    return 0;
   endfunction
 
   // Circulant size, the table refilled below it
@@ -105,6 +141,12 @@ class dmg_tb_set;
   // Table corners. Entries in use stay below Z. Below Z = M the shipped and
   // recommended tables are taken modulo Z, and a random table leaves its
   // unused entries anywhere below M.
+  //
+  // The shipped and recommended tables fill phases 0 to 2 only. A set of
+  // T = 4 on them gets a random phase 3, because the all-zero phase would
+  // join both columns of a position to the same checks, a codeword of
+  // weight 2. A random phase is redrawn until its two columns differ at
+  // some offset j < J, for the same reason.
   function void fill(table_kind_e table_kind);
     int same = pick(0, Z - 1);
     kind = table_kind;
@@ -118,6 +160,32 @@ class dmg_tb_set;
         default:           shift[e][j][c] = in_use(e, j) ? pick(0, Z - 1) : pick(0, M - 1);
       endcase
     end
+    if (table_kind == TABLE_SHIPPED) fill_phases(int'(SHIPPED_T));
+    if (table_kind == TABLE_RECOMMENDED) fill_phases(int'(RECOMMENDED_J3_T));
+    if (table_kind == TABLE_RANDOM) fill_phases(0);
+  endfunction
+
+  // Phases from first up to T - 1 drawn with distinct columns
+  function void fill_phases(int first);
+    for (int e = first; e < T; e++) begin
+      while (twin_columns(e))
+        for (int j = 0; j < J; j++)
+          for (int c = 0; c < COLS; c++) shift[e][j][c] = pick(0, Z - 1);
+    end
+  endfunction
+
+  // Both columns of phase e meet the same checks
+  function bit twin_columns(int e);
+    for (int j = 0; j < J; j++)
+      if (shift[e][j][0] != shift[e][j][1]) return 0;
+    return 1;
+  endfunction
+
+  // No phase in use has twin columns
+  function bit no_weight_two();
+    for (int e = 0; e < T; e++)
+      if (twin_columns(e)) return 0;
+    return 1;
   endfunction
 
   function dmg_tb_set copy();
@@ -129,6 +197,7 @@ class dmg_tb_set;
     other.T      = T;
     other.J      = J;
     other.Q      = Q;
+    other.N      = N;
     other.Z      = Z;
     other.draw_z = draw_z;
     other.kind   = kind;
@@ -142,14 +211,13 @@ class dmg_tb_set;
 
   // Refusal rules in the order of the status codes
   function int code();
-    int spacing = W > D ? W : D;
-    if (W < 4 || W > 8) return STATUS_W_RANGE;
+    if (W < 4 || W > w_most) return STATUS_W_RANGE;
     if (I < 1 || I > 8) return STATUS_I_RANGE;
     if (P < P_LEAST || P > 255) return STATUS_P_RANGE;
     if (L < 16 || L > 512) return STATUS_L_RANGE;
     if (T < 1 || T > 4) return STATUS_T_RANGE;
-    if ((I - 1) * spacing + W > P) return STATUS_FIT_SLOT;
-    if ((I - 1) * spacing + D > P - 1) return STATUS_FIT_WB;
+    if ((I - 1) * spacing() + steps() > P) return STATUS_FIT_SLOT;
+    if ((I - 1) * spacing() + D > P - 1) return STATUS_FIT_WB;
     if (J < J_LEAST || J > DL) return STATUS_J_RANGE;
     if (Z < QUARTER || Z > M || Z % QUARTER != 0) return STATUS_Z_RANGE;
     for (int e = 0; e < T; e++)
@@ -191,6 +259,7 @@ class dmg_tb_set;
     word[3:0]   = 4'(W);
     word[7:4]   = 4'(I);
     word[10:8]  = 3'(T);
+    word[ACTIVE_W_HIGH] = W >= 16;
     word[14:12] = 3'(J);
     word[23:16] = 8'(P);
     return word;
@@ -244,6 +313,7 @@ class dmg_tb_record;
   int     t;
   int     L;
   int     W;
+  int     I;
   int     P;
   int     J;
   int     Q;

@@ -4,6 +4,10 @@
 
 `timescale 1ns / 1ps
 
+`ifndef DMG_R
+`define DMG_R 2
+`endif
+
 package dmg_tb_pkg;
   import dmg_model_pkg::*;
 
@@ -33,6 +37,15 @@ package dmg_tb_pkg;
   // ---------------------------------------------------------------------------
   // J = 4 is the (4,8) protograph of release 1.0, J = 3 the (3,6) protograph
   localparam int J_LEAST     = 3;
+
+  // ---------------------------------------------------------------------------
+  // Row processors
+  // ---------------------------------------------------------------------------
+  // Sets are sized from the CAPABILITY register. The build's own R is used
+  // only to check that register and to decide whether a test can run.
+  localparam int BUILD_R     = `DMG_R;
+  localparam int ENC_SLOTS   = 19;     // empty encoder slots, every build
+  localparam int WIDE_W      = 8;      // largest W of a one-processor build
 
 `ifdef DMG_VARIANT_A
   localparam bit VARIANT_A   = 1'b1;
@@ -102,14 +115,16 @@ package dmg_tb_pkg;
 
   localparam bit [11:0] REG_CFG_J           = 12'h034;
   localparam bit [11:0] REG_CFG_Z           = 12'h038;
+  localparam bit [11:0] REG_CAPABILITY      = 12'h050;
   localparam bit [31:0] CFG_Z_MASK          = 32'((2 * M) - 1);
 
   localparam int        TABLE_ENTRIES       = 32;
   localparam bit [31:0] ID_EXPECTED         = 32'h444D_4701;
-  localparam bit [31:0] VERSION_EXPECTED    = 32'h0000_0102;
+  localparam bit [31:0] VERSION_EXPECTED    = 32'h0000_0103;
 
   // DEC_ACTIVE and ENC_ACTIVE fields
-  localparam bit [31:0] ACTIVE_MASK         = 32'h00FF_77FF;
+  localparam bit [31:0] ACTIVE_MASK         = 32'h00FF_7FFF;
+  localparam int        ACTIVE_W_HIGH       = 11;
 
   // STATUS fields
   localparam int        STATUS_DEC_PENDING  = 8;
@@ -239,5 +254,6 @@ package dmg_tb_pkg;
   `include "dmg_tb_tests_z.svh"
   `include "dmg_tb_tests_mutants_z.svh"
   `include "dmg_tb_tests_cover_z.svh"
+  `include "dmg_tb_tests_r.svh"
 
 endpackage

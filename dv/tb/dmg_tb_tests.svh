@@ -161,6 +161,7 @@ class dmg_t_random extends dmg_tb_test;
     if (!env.stimulus.has_noise()) dmg_tb_log::fail("t_random needs channel cases, +CASES=file[,file]");
     env.budget = 2000;
     env.reset();
+    env.capability();
     for (int s = 0; s < count; s++) begin
       dmg_tb_set set      = pick(0, 5) == 0 ? draw(255, 20) : draw(64, 48);
       bit        new_grid = !set.same_grid(env.applied);
@@ -208,13 +209,14 @@ class dmg_t_target extends dmg_tb_test;
     longint    first;
     longint    expected;
     longint    slots;
+    env.reset();
+    env.capability();
     set.W = plusarg("W", set.W);
     set.I = plusarg("I", set.I);
     set.P = plusarg("P", set.P);
     if (set.code() != STATUS_OK)
       dmg_tb_log::fail($sformatf("target set %s does not fit", set.describe()));
     env.budget = dmg_tb_env::cost(set, frames) + 1500;
-    env.reset();
     env.configure(set);
     for (int k = 0; k < frames; k++)
       env.send(frame(set, env.stimulus.has_noise() ? DATA_NOISY : DATA_CODEWORD));
@@ -256,6 +258,7 @@ class dmg_t_corners extends dmg_tb_test;
     dmg_tb_frame one;
     env.budget = 60_000;
     env.reset();
+    env.capability();
 
     // Shift corners with saturated and zero channel values, L = 16 for the first
     // row blocks and the tails
@@ -661,7 +664,7 @@ class dmg_t_regs extends dmg_tb_test;
     bit [31:0] param = '0;
     param[15:0]  = 16'(M);
     param[19:16] = 4'(D);
-    param[23:20] = 4'(W_MAX);
+    param[23:20] = 4'(dmg_tb_set::w_most % 16);
     param[24]    = VARIANT_A;
     env.expect_reg(REG_ID, ID_EXPECTED, '1, "ID");
     env.expect_reg(REG_ID | 12'h2, ID_EXPECTED, '1, "ID at a byte address");
@@ -689,7 +692,7 @@ class dmg_t_regs extends dmg_tb_test;
   task read_write();
     bit [11:0] addr[8]  = '{REG_CFG_W, REG_CFG_I, REG_CFG_P, REG_CFG_L, REG_CFG_T, REG_CFG_J,
                             REG_CFG_Z, REG_IRQ_ENABLE};
-    bit [31:0] width[8] = '{32'hF, 32'hF, 32'hFF, 32'h3FF, 32'h7, 32'h7, CFG_Z_MASK, 32'h3F};
+    bit [31:0] width[8] = '{32'h1F, 32'hF, 32'hFF, 32'h3FF, 32'h7, 32'h7, CFG_Z_MASK, 32'h3F};
     for (int round = 0; round < 3; round++) begin
       foreach (addr[k]) begin
         bit [31:0] value = round == 0 ? '1 : $urandom();
@@ -730,10 +733,10 @@ class dmg_t_regs extends dmg_tb_test;
   endtask
 
   task errors();
-    bit [11:0] unmapped[10] = '{12'h054, 12'h0E0, 12'h03C, 12'h050, 12'h07C, 12'h0A0, 12'h0FC,
+    bit [11:0] unmapped[10] = '{12'h054, 12'h0E0, 12'h03C, 12'h058, 12'h07C, 12'h0A0, 12'h0FC,
                                 12'h180, 12'h200, 12'hFFC};
-    bit [11:0] readonly[8]  = '{REG_ID, REG_PARAM, REG_STATUS, REG_VERSION, REG_DEC_ACTIVE,
-                                REG_DEC_ACTIVE_L, REG_ENC_ACTIVE, REG_ENC_ACTIVE_L};
+    bit [11:0] readonly[9]  = '{REG_ID, REG_PARAM, REG_STATUS, REG_VERSION, REG_DEC_ACTIVE,
+                                REG_DEC_ACTIVE_L, REG_ENC_ACTIVE, REG_ENC_ACTIVE_L, REG_CAPABILITY};
     bit [31:0] data;
     foreach (unmapped[k]) begin
       env.read(unmapped[k], data, 1);
@@ -751,7 +754,8 @@ class dmg_t_regs extends dmg_tb_test;
     dmg_tb_set bad;
     int        values[][6] = '{
       '{3, 2, 16, 64, 3, STATUS_W_RANGE},
-      '{9, 2, 16, 64, 3, STATUS_W_RANGE},
+      '{dmg_tb_set::w_most + 1, 2, 16, 64, 3, STATUS_W_RANGE},
+      '{31, 2, 16, 64, 3, STATUS_W_RANGE},
       '{0, 0, 0, 0, 0, STATUS_W_RANGE},
       '{6, 0, 16, 64, 3, STATUS_I_RANGE},
       '{6, 9, 16, 64, 3, STATUS_I_RANGE},
@@ -763,7 +767,7 @@ class dmg_t_regs extends dmg_tb_test;
       '{6, 2, 16, 1023, 3, STATUS_L_RANGE},
       '{6, 2, 16, 64, 0, STATUS_T_RANGE},
       '{6, 2, 16, 64, 5, STATUS_T_RANGE},
-      '{6, 3, 17, 64, 3, STATUS_FIT_SLOT},
+      '{dmg_tb_set::w_most, 3, 23, 64, 3, STATUS_FIT_SLOT},
       '{8, 2, 16, 64, 7, STATUS_T_RANGE},
       '{4, 4, 19, 64, 3, STATUS_FIT_WB},
       '{5, 4, 20, 64, 3, STATUS_FIT_WB}
@@ -792,7 +796,7 @@ class dmg_t_regs extends dmg_tb_test;
     // A refused APPLY leaves a pending set pending, an accepted one replaces it
     env.configure(good);
     bad = good.copy();
-    bad.W = 12;
+    bad.W = dmg_tb_set::w_most + 1;
     env.configure(bad);
     env.expect_status(STATUS_W_RANGE, 1, "refused while pending");
     env.write(REG_IRQ_ENABLE, 1 << EVENT_REFUSED);
@@ -900,6 +904,7 @@ class dmg_t_regs extends dmg_tb_test;
   task body();
     env.budget = 120_000;
     env.reset();
+    env.capability();
     reset_values();
     read_write();
     strobes();

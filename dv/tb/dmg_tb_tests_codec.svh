@@ -23,7 +23,7 @@ virtual class dmg_tb_codec_test extends dmg_tb_test;
 
   // Cycles from reset to the end of the first frame, for budgets
   static function longint first_frame(dmg_tb_set set);
-    return longint'(64 + W_MAX + 3) * 16 + longint'(set.L) * set.P;
+    return longint'(64 + ENC_SLOTS) * 16 + longint'(set.L) * set.P;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -259,9 +259,9 @@ class dmg_t_codec_reset extends dmg_tb_codec_test;
     dmg_tb_log::check(info.accepted[0][0] == release_at,
                       $sformatf("%s: first information beat taken at cycle %0d, reset released at %0d", what,
                                 info.accepted[0][0], release_at));
-    dmg_tb_log::check(info.sof == release_at + longint'(64 + W_MAX + 3) * 16,
+    dmg_tb_log::check(info.sof == release_at + longint'(64 + ENC_SLOTS) * 16,
                       $sformatf("%s: first coded frame %0d cycles after reset, %0d slots of 16 expected", what,
-                                info.sof - release_at, 64 + W_MAX + 3));
+                                info.sof - release_at, 64 + ENC_SLOTS));
     env.wait_quiet();
     dmg_tb_log::check(line.fate == FATE_ACCEPTED && line.sof_cycle == release_at,
                       $sformatf("%s: line start of frame at cycle %0d %s", what, line.sof_cycle, line.fate.name()));
@@ -346,10 +346,20 @@ class dmg_t_codec_random extends dmg_tb_codec_test;
     longint           compared;
     longint           sent  = 0;
     if (!variant_a_build()) return;
-    for (int s = 0; s < count; s++) sets.push_back(pick(0, 4) == 0 ? draw(128, 24) : draw(48, 40));
-    env.budget = first_frame(env.applied) + 20_000;
-    foreach (sets[s]) env.budget += longint'(4 + W_MAX + 4) * sets[s].L * sets[s].P + longint'(W_MAX + 4) * 255;
     start_codec();
+    env.capability();
+
+    // The looped frames are compared with the information sent, so the
+    // corner tables, whose two columns meet the same checks, stay out
+    dmg_tb_set::corners = 0;
+    for (int s = 0; s < count; s++) begin
+      sets.push_back(pick(0, 4) == 0 ? draw(128, 24) : draw(48, 40));
+      dmg_tb_log::check(sets[s].no_weight_two(),
+                        $sformatf("plan: %s has a phase whose columns meet the same checks", sets[s].describe()));
+    end
+    dmg_tb_set::corners = 1;
+    env.budget = first_frame(env.applied) + 20_000;
+    foreach (sets[s]) env.budget += longint'(4 + ENC_SLOTS + 1) * sets[s].L * sets[s].P + longint'(ENC_SLOTS + 1) * 255;
     env.write(REG_CTRL, 32'h7);
     codec.coded.loop       = 1;
     codec.coded.noise_case = env.stimulus.has_noise() ? pick(0, 15) : -1;
@@ -484,6 +494,7 @@ class dmg_t_codec_regs extends dmg_tb_codec_test;
     if (!variant_a_build()) return;
     env.budget = 20 * first_frame(good) + 20_000;
     start_codec();
+    env.capability();
 
     // Reset values
     env.expect_reg(REG_CTRL, 32'h3, '1, "CTRL");
@@ -499,12 +510,12 @@ class dmg_t_codec_regs extends dmg_tb_codec_test;
     foreach (codes[k]) begin
       bad = draw(64, 64);
       case (codes[k])
-        STATUS_W_RANGE:  bad.W = pick(0, 1) ? 3 : 9;
+        STATUS_W_RANGE:  bad.W = pick(0, 1) ? 3 : dmg_tb_set::w_most + 1;
         STATUS_I_RANGE:  bad.I = pick(0, 1) ? 0 : 9;
         STATUS_P_RANGE:  bad.P = pick(0, 1) ? 7 : 0;
         STATUS_L_RANGE:  bad.L = pick(0, 1) ? 15 : 513;
         STATUS_T_RANGE:  bad.T = pick(0, 1) ? 0 : 5;
-        STATUS_FIT_SLOT: begin bad.W = 8; bad.I = 3; bad.P = 16; end
+        STATUS_FIT_SLOT: begin bad.W = dmg_tb_set::w_most; bad.I = 3; bad.P = 16; end
         default:         begin bad.W = 4; bad.I = 4; bad.P = 19; end
       endcase
       dmg_tb_log::check(bad.code() == codes[k], $sformatf("plan: %s refuses with %0d", bad.describe(), bad.code()));

@@ -70,6 +70,6 @@ function automatic dmg_tb_test make_cover_z_test(string name, dmg_tb_env env);
   case (name)
     "t_z_long_period": begin long_period = new(env); return long_period; end
     "t_z_top_period":  begin top_period  = new(env); return top_period;  end
-    default:           return null;
+    default:           return make_r_test(name, env);
   endcase
 endfunction

@@ -536,12 +536,12 @@ class dmg_t_j_regs extends dmg_tb_codec_test;
       bad = new();
       bad.J = pick(0, 1) ? pick(0, 2) : pick(5, 7);
       case (rules[k])
-        STATUS_W_RANGE:  bad.W = pick(0, 1) ? 3 : 9;
+        STATUS_W_RANGE:  bad.W = pick(0, 1) ? 3 : dmg_tb_set::w_most + 1;
         STATUS_I_RANGE:  bad.I = pick(0, 1) ? 0 : 9;
         STATUS_P_RANGE:  bad.P = pick(0, 1) ? 7 : 0;
         STATUS_L_RANGE:  bad.L = pick(0, 1) ? 15 : 513;
         STATUS_T_RANGE:  bad.T = pick(0, 1) ? 0 : 5;
-        STATUS_FIT_SLOT: begin bad.W = 8; bad.I = 3; bad.P = 16; end
+        STATUS_FIT_SLOT: begin bad.W = dmg_tb_set::w_most; bad.I = 3; bad.P = 16; end
         default:         begin bad.W = 4; bad.I = 4; bad.P = 19; end
       endcase
       dmg_tb_log::check(bad.code() == rules[k],
@@ -634,6 +634,7 @@ class dmg_t_j_regs extends dmg_tb_codec_test;
     env.budget = 20 * first_frame(shipped) + 40_000;
     if (codec != null) codec.driver.background = 0;
     env.reset();
+    env.capability();
     env.expect_reg(REG_VERSION, VERSION_EXPECTED, '1, "VERSION");
     env.expect_reg(REG_CFG_J, 4, '1, "CFG_J after reset");
     env.expect_reg(REG_DEC_ACTIVE, 32'(4) << 12, 32'h7000, "DEC_ACTIVE J after reset");
@@ -683,7 +684,7 @@ class dmg_t_codec_j_change extends dmg_tb_codec_test;
       end
     end
     env.budget = first_frame(sets[0]) + 20_000;
-    foreach (sets[k]) env.budget += longint'(3 + W_MAX + 4) * sets[k].L * sets[k].P;
+    foreach (sets[k]) env.budget += longint'(3 + ENC_SLOTS + 1) * sets[k].L * sets[k].P;
     start_codec();
     env.write(REG_CTRL, 32'h7);
     codec.coded.loop = 1;
@@ -765,8 +766,8 @@ class dmg_t_codec_j_tails extends dmg_tb_codec_test;
     short_set.recommended_j3();
     long_set   = short_set.copy();
     long_set.L = 512;
-    env.budget = first_frame(short_set) + longint'(6 + W_MAX + 4) * 16 * 16 +
-                 longint'(3 + W_MAX + 4) * 512 * 16 + 20_000;
+    env.budget = first_frame(short_set) + longint'(6 + ENC_SLOTS + 1) * 16 * 16 +
+                 longint'(3 + ENC_SLOTS + 1) * 512 * 16 + 20_000;
     start_codec();
     codec.coded.loop = 1;
     apply_encoder(short_set, 1);

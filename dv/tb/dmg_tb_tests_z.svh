@@ -512,7 +512,7 @@ class dmg_t_z_codec_change extends dmg_tb_z_test;
     walk(order);
     sets.push_back(sized(order[0], 6, 2, 16, 40));
     for (int k = 1; k < 6; k++) sets.push_back(resized(sets[0], order[k]));
-    env.budget = first_frame(env.applied) + longint'(sets.size() * 2 + W_MAX + 8) * 40 * 16 + 20_000;
+    env.budget = first_frame(env.applied) + longint'(sets.size() * 2 + ENC_SLOTS + 5) * 40 * 16 + 20_000;
     start_codec();
     env.write(REG_CTRL, 32'h7);
     codec.coded.loop = 1;
