@@ -232,9 +232,9 @@ t_r_regs         CAPABILITY, VERSION 0x00000103, PARAM with W_MAX mod 16, CFG_W 
 Lines with the word ``r1`` run at R = 1: t1_smoke and t_regs on both
 variants, t_random, t_codec_random, t_corners, t_target at W = 6, t_r_regs on
 both variants, t_codec_walk and t_codec_reset. Every other line runs at
-R = 2. t_random, t_codec_random, t_corners, t_target, t_regs, t_codec_regs
-and t_j_regs read CAPABILITY, so their refusal cases and draws follow the
-build. Random tables fill every phase below T, and a random phase is drawn
+R = 2. t_random, t_codec_random, t_m8, t_corners, t_target, t_regs,
+t_codec_regs and t_j_regs read CAPABILITY, so their refusal cases and draws
+follow the build. Random tables fill every phase below T, and a random phase is drawn
 again until its two columns differ at some offset below J. t_codec_random
 draws only random and shipped tables, because it compares the decoded
 information with the information sent, and a table whose two columns meet

@@ -407,6 +407,7 @@ class dmg_t_m8 extends dmg_tb_extra_test;
     dmg_tb_frame last;
     env.budget = 2000;
     env.reset();
+    env.capability();
     for (int s = 0; s < count; s++) begin
       dmg_tb_set set      = pick(0, 4) == 0 ? draw(255, 20) : draw(64, 40);
       bit        new_grid = !set.same_grid(env.applied);

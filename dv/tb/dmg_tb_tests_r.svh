@@ -155,7 +155,7 @@ class dmg_t_r_rails extends dmg_tb_r_test;
 
   // kind 0 all +31, 1 all -31, 2 a saturated codeword with flipped signs
   function dmg_tb_frame rail_frame(dmg_tb_set set, int kind);
-    dmg_tb_frame one = frame(set, kind == 2 ? DATA_SATURATED : DATA_ZERO);
+    dmg_tb_frame one = frame(set, DATA_SATURATED);
     env.stimulus.fill(one);
     foreach (one.llr[k]) begin
       if (kind == 0) one.llr[k] = 8'sd31;
