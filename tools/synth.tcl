@@ -3,11 +3,13 @@
 # =============================================================================
 
 # Paths in the file list and the constraints count from the repository top
-if {[llength $argv] != 5} {
-  puts stderr "usage: gatesyn tools/synth.tcl FILE_LIST TOP M OUT_DIR THREADS"
+# Words after THREADS are further macros, such as DMG_R=1
+if {[llength $argv] < 5} {
+  puts stderr "usage: gatesyn tools/synth.tcl FILE_LIST TOP M OUT_DIR THREADS \[NAME=VALUE ...\]"
   exit 2
 }
 lassign $argv file_list top size out_dir threads
+set defines [lrange $argv 5 end]
 
 set pdk_cells $::env(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell
 set slow_lib  $pdk_cells/lib/sg13g2_stdcell_slow_1p08V_125C.lib
@@ -58,6 +60,9 @@ foreach line [split [read $list_file] \n] {
 close $list_file
 
 set read_options [list -top $top -define DMG_M=$size]
+foreach define $defines {
+  lappend read_options -define $define
+}
 foreach folder $includes {
   lappend read_options -include $folder
 }

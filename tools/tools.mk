@@ -49,8 +49,8 @@ TOOL_VERSIONS = $(SIM) --version; $(SYN) --version | head -n 1
 # -----------------------------------------------------------------------------
 SYN_SCRIPT := tools/synth.tcl
 
-# $(call syn_run,file list,top,M,output folder)
-syn_run = $(SYN) $(SYN_SCRIPT) $(1) $(2) $(3) $(4) $(SYN_THREADS)
+# $(call syn_run,file list,top,M,output folder,further macros NAME=VALUE)
+syn_run = $(SYN) $(SYN_SCRIPT) $(1) $(2) $(3) $(4) $(SYN_THREADS) $(5)
 
 # Timing verdict of a synthesis log, from the note that times the layout
 # estimate. A log without that note fails.
