@@ -23,16 +23,16 @@ depth 3
 smtbmc bitwuzla
 
 [script]
-p20: read_slang -DDMG_M=8 -DFORMAL -f formal/dmg_enc_formal.f --top dmg_enc_formal_core -G SET_W=4 -G SET_P=20 -G SET_L=16
-p20_j3: read_slang -DDMG_M=8 -DFORMAL -f formal/dmg_enc_formal.f --top dmg_enc_formal_core -G SET_W=4 -G SET_P=20 -G SET_L=16 -G SET_J=3
-p16: read_slang -DDMG_M=8 -DFORMAL -f formal/dmg_enc_formal.f --top dmg_enc_formal_core -G SET_W=8 -G SET_P=16 -G SET_L=16
-p20_jx: read_slang -DDMG_M=8 -DFORMAL -f formal/dmg_enc_formal.f --top dmg_enc_formal_core -G SET_W=4 -G SET_P=20 -G SET_L=16 -G SWITCH_J=1
-p20_z2: read_slang -DDMG_M=8 -DFORMAL -f formal/dmg_enc_formal.f --top dmg_enc_formal_core -G SET_W=4 -G SET_P=20 -G SET_L=16 -G SET_Z=2
-p20_z4_j3: read_slang -DDMG_M=8 -DFORMAL -f formal/dmg_enc_formal.f --top dmg_enc_formal_core -G SET_W=4 -G SET_P=20 -G SET_L=16 -G SET_J=3 -G SET_Z=4
-p16_z6: read_slang -DDMG_M=8 -DFORMAL -f formal/dmg_enc_formal.f --top dmg_enc_formal_core -G SET_W=8 -G SET_P=16 -G SET_L=16 -G SET_Z=6
-p8_z2: read_slang -DDMG_M=8 -DFORMAL -f formal/dmg_enc_formal.f --top dmg_enc_formal_core -G SET_W=4 -G SET_I=1 -G SET_P=8 -G SET_L=16 -G SET_Z=2
-p8_z4_jx: read_slang -DDMG_M=8 -DFORMAL -f formal/dmg_enc_formal.f --top dmg_enc_formal_core -G SET_W=4 -G SET_I=1 -G SET_P=8 -G SET_L=16 -G SET_Z=4 -G SWITCH_J=1
-p20_z2_zx: read_slang -DDMG_M=8 -DFORMAL -f formal/dmg_enc_formal.f --top dmg_enc_formal_core -G SET_W=4 -G SET_P=20 -G SET_L=16 -G SET_Z=2 -G SWITCH_Z=1
+p20: read_slang -DDMG_M=8 -DDMG_R=2 -DFORMAL -f formal/dmg_enc_formal.f --top dmg_enc_formal_core -G SET_W=4 -G SET_P=20 -G SET_L=16
+p20_j3: read_slang -DDMG_M=8 -DDMG_R=2 -DFORMAL -f formal/dmg_enc_formal.f --top dmg_enc_formal_core -G SET_W=4 -G SET_P=20 -G SET_L=16 -G SET_J=3
+p16: read_slang -DDMG_M=8 -DDMG_R=2 -DFORMAL -f formal/dmg_enc_formal.f --top dmg_enc_formal_core -G SET_W=8 -G SET_P=16 -G SET_L=16
+p20_jx: read_slang -DDMG_M=8 -DDMG_R=2 -DFORMAL -f formal/dmg_enc_formal.f --top dmg_enc_formal_core -G SET_W=4 -G SET_P=20 -G SET_L=16 -G SWITCH_J=1
+p20_z2: read_slang -DDMG_M=8 -DDMG_R=2 -DFORMAL -f formal/dmg_enc_formal.f --top dmg_enc_formal_core -G SET_W=4 -G SET_P=20 -G SET_L=16 -G SET_Z=2
+p20_z4_j3: read_slang -DDMG_M=8 -DDMG_R=2 -DFORMAL -f formal/dmg_enc_formal.f --top dmg_enc_formal_core -G SET_W=4 -G SET_P=20 -G SET_L=16 -G SET_J=3 -G SET_Z=4
+p16_z6: read_slang -DDMG_M=8 -DDMG_R=2 -DFORMAL -f formal/dmg_enc_formal.f --top dmg_enc_formal_core -G SET_W=8 -G SET_P=16 -G SET_L=16 -G SET_Z=6
+p8_z2: read_slang -DDMG_M=8 -DDMG_R=2 -DFORMAL -f formal/dmg_enc_formal.f --top dmg_enc_formal_core -G SET_W=4 -G SET_I=1 -G SET_P=8 -G SET_L=16 -G SET_Z=2
+p8_z4_jx: read_slang -DDMG_M=8 -DDMG_R=2 -DFORMAL -f formal/dmg_enc_formal.f --top dmg_enc_formal_core -G SET_W=4 -G SET_I=1 -G SET_P=8 -G SET_L=16 -G SET_Z=4 -G SWITCH_J=1
+p20_z2_zx: read_slang -DDMG_M=8 -DDMG_R=2 -DFORMAL -f formal/dmg_enc_formal.f --top dmg_enc_formal_core -G SET_W=4 -G SET_P=20 -G SET_L=16 -G SET_Z=2 -G SWITCH_Z=1
 prep -top dmg_enc_formal_core
 flatten
 delete -output

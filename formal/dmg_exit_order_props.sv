@@ -30,10 +30,10 @@ module dmg_exit_order_props
 
   // Slot records reach back to slot g - W_MAX - 2, the position leaving in slot g
   localparam int unsigned HISTORY = W_MAX + 2;
-  localparam int unsigned NUMBER_W = 4;
+  localparam int unsigned FLIGHT_MAX = W_MAX + 2;
+  localparam int unsigned NUMBER_W = $clog2(FLIGHT_MAX + 1);
   localparam int unsigned BEAT_W = $clog2(BEATS);
   localparam int unsigned LEFT_W = W_W;
-  localparam int unsigned FLIGHT_MAX = W_MAX + 2;
 
   localparam logic [BEAT_W-1:0] FIRST_BEAT = '0;
 

@@ -38,18 +38,21 @@ function automatic int unsigned formal_set_code(input int unsigned w, input int 
                                                 input int unsigned p, input int unsigned l,
                                                 input int unsigned t, input int unsigned j,
                                                 input int unsigned z);
+  int unsigned steps_w;
   int unsigned spacing_w;
   int unsigned quarters;
   cfg_t        set;
 
-  spacing_w = (w > D) ? w : D;
+  // Issue steps of a pass and pass spacing at R row processors
+  steps_w   = (w + R - 1) / R;
+  spacing_w = (steps_w > D) ? steps_w : D;
   set       = formal_set(w, i, p, l, t, j, z);
   if ((w < W_MIN) || (w > W_MAX)) return 1;
   if ((i < 1) || (i > I_MAX)) return 2;
   if ((p < P_MIN) || (p > P_MAX)) return 3;
   if ((l < L_MIN) || (l > L_MAX)) return 4;
   if ((t < 1) || (t > T_MAX)) return 5;
-  if ((i - 1) * spacing_w + w > p) return 6;
+  if ((i - 1) * spacing_w + steps_w > p) return 6;
   if ((i - 1) * spacing_w + D > p - 1) return 7;
   if ((j < J_MIN) || (j > J_MAX)) return 8;
   if ((z == 0) || (z > M) || ((4 * z) % M != 0)) return 9;

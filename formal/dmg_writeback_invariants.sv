@@ -92,8 +92,12 @@ module dmg_writeback_invariants
     tag_iterations = u_core.u_code_table.context_q[tag.ctx].i;
     frame_iterations = u_core.u_code_table.context_q[u_core.u_slotter.frame_ctx_q].i;
 
-    ok[2] = (!tag.valid || ((tag.bank == bank_back(bank, 1)) && (tag_iterations == I_W'(SET_I)))) &&
-        (!busy || (frame_iterations == I_W'(SET_I)));
+    // A context tag names one of the CONTEXTS contexts, which is not every
+    // value of its field at R = 2
+    ok[2] = (!tag.valid || ((tag.bank == bank_back(bank, 1)) && (tag_iterations == I_W'(SET_I)) &&
+                            (int'(tag.ctx) < CONTEXTS))) &&
+        (!busy || ((frame_iterations == I_W'(SET_I)) &&
+                   (int'(u_core.u_slotter.frame_ctx_q) < CONTEXTS)));
 
     ok[3] = 1'b1;
     for (int d = 0; d < HISTORY; d++) begin
@@ -110,7 +114,8 @@ module dmg_writeback_invariants
         if (idle && ((cycle != '0) || (d <= SET_W))) begin
           ok[3] = 1'b0;
         end
-        if ((entry.bank != bank_back(bank, back)) || (iterations != I_W'(SET_I))) begin
+        if ((entry.bank != bank_back(bank, back)) || (iterations != I_W'(SET_I)) ||
+            (int'(entry.ctx) >= CONTEXTS)) begin
           ok[3] = 1'b0;
         end
       end

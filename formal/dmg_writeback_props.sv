@@ -17,22 +17,23 @@ module dmg_writeback_props
     // Shared structs carry fields that these checks do not read
     /* verilator lint_off UNUSEDSIGNAL */
 
-    // Sequencer request, one clock ahead of its issue
-    input issue_req_t issue_req,
+    // Sequencer requests, one clock ahead of their issues, one per row
+    // processor (p = 0 holds the older row block of a pair)
+    input issue_req_t [R-1:0] issue_req,
 
-    // Issue of the code table
-    input issue_t issue,
+    // Issues of the code table
+    input issue_t [R-1:0] issue,
 
     // Row processor results
-    input wb_req_t    wb_req,
-    input msg_write_t msg_write,
+    input wb_req_t    [R-1:0] wb_req,
+    input msg_write_t [R-1:0] msg_write,
 
     // Writes into the window LLR store
     input commit_t commit,
 
     /* verilator lint_on UNUSEDSIGNAL */
-    input group_sel_t                        wb_sel,
-    input logic       [GROUPS-1:0][COLS-1:0] wb_we
+    input group_sel_t [R-1:0]                        wb_sel,
+    input logic       [R-1:0][GROUPS-1:0][COLS-1:0] wb_we
 );
 
   localparam int unsigned LAG = D - 1;
@@ -58,9 +59,9 @@ module dmg_writeback_props
   // ---------------------------------------------------------------------------
   // Issue trail
   // ---------------------------------------------------------------------------
-  logic   [BANK_W-1:0] newest_q;
-  trace_t              trail_q  [LAG];
-  trace_t              due;
+  logic   [R-1:0][BANK_W-1:0] newest_q;
+  trace_t [R-1:0]             trail_q  [LAG];
+  trace_t [R-1:0]             due;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -69,12 +70,14 @@ module dmg_writeback_props
         trail_q[d] <= '0;
       end
     end else begin
-      newest_q          <= issue_req.bank;
-      trail_q[0].valid  <= issue.valid;
-      trail_q[0].entry  <= issue.entry;
-      trail_q[0].newest <= newest_q;
-      trail_q[0].sel    <= issue.sel;
-      trail_q[0].edges  <= issue.edges;
+      for (int p = 0; p < R; p++) begin
+        newest_q[p]          <= issue_req[p].bank;
+        trail_q[0][p].valid  <= issue[p].valid;
+        trail_q[0][p].entry  <= issue[p].entry;
+        trail_q[0][p].newest <= newest_q[p];
+        trail_q[0][p].sel    <= issue[p].sel;
+        trail_q[0][p].edges  <= issue[p].edges;
+      end
       for (int d = 1; d < LAG; d++) begin
         trail_q[d] <= trail_q[d-1];
       end
@@ -86,25 +89,43 @@ module dmg_writeback_props
   // ---------------------------------------------------------------------------
   // Bank writes
   // ---------------------------------------------------------------------------
-  logic [    NB-1:0] commit_hit;
-  logic [    NB-1:0] writeback_hit;
-  logic [GROUPS-1:0] group_ok;
+  // The banks of a row block are its four positions, newest back to newest -
+  // 3, one in each group. The row blocks of a pair share three of them, and
+  // a shared bank takes one write of the pair, so a port may write any bank
+  // of the pair due, never one outside it, and no two ports write one bank.
+  logic [    NB-1:0]        commit_hit;
+  logic [ R-1:0][NB-1:0]    writeback_hit;
+  logic [    NB-1:0]        writeback_any;
+  logic [    NB-1:0]        due_banks;
+  logic [ R-1:0][GROUPS-1:0] group_ok;
+  logic                     ports_ok;
 
   always_comb begin
-    for (int b = 0; b < NB; b++) begin
-      commit_hit[b]    = commit.valid && (commit.bank == BANK_W'(b));
-      writeback_hit[b] = (wb_we[b%GROUPS] != '0) && (wb_sel[b%GROUPS] == GSEL_W'(b / GROUPS));
+    due_banks = '0;
+    for (int p = 0; p < R; p++) begin
+      for (int k = 0; k < GROUPS; k++) begin
+        if (due[p].valid) begin
+          due_banks[bank_back(due[p].newest, GROUP_W'(k))] = 1'b1;
+        end
+      end
     end
 
-    // Group k holds the position with offset (newest - k) mod 4
-    for (int k = 0; k < GROUPS; k++) begin
-      logic [GROUP_W-1:0] offset;
-      logic [ BANK_W-1:0] bank;
+    writeback_any = '0;
+    ports_ok      = 1'b1;
+    for (int p = 0; p < R; p++) begin
+      for (int b = 0; b < NB; b++) begin
+        writeback_hit[p][b] = (wb_we[p][b%GROUPS] != '0) && (wb_sel[p][b%GROUPS] == GSEL_W'(b / GROUPS));
+      end
+      ports_ok      = ports_ok && ((writeback_any & writeback_hit[p]) == '0);
+      writeback_any = writeback_any | writeback_hit[p];
+      for (int k = 0; k < GROUPS; k++) begin
+        group_ok[p][k] = (wb_we[p][k] == '0) ||
+            due_banks[BANK_W'(int'(wb_sel[p][k]) * GROUPS + k)];
+      end
+    end
 
-      offset = due.newest[GROUP_W-1:0] - GROUP_W'(k);
-      bank = bank_back(due.newest, offset);
-      group_ok[k] = (wb_we[k] == '0) ||
-          (due.valid && ((int'(wb_sel[k]) * GROUPS + k) == int'(bank)));
+    for (int b = 0; b < NB; b++) begin
+      commit_hit[b] = commit.valid && (commit.bank == BANK_W'(b));
     end
   end
 
@@ -112,14 +133,20 @@ module dmg_writeback_props
   // Issue spacing per message entry
   // ---------------------------------------------------------------------------
   logic [  W_MAX-1:0][SINCE_W-1:0] since_q;
-  logic [SINCE_W-1:0]              since;
+  logic [      R-1:0][SINCE_W-1:0] since;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       since_q <= {W_MAX{SINCE_MAX}};
     end else begin
       for (int e = 0; e < W_MAX; e++) begin
-        if (issue.valid && (issue.entry == ENTRY_W'(e))) begin
+        logic hit;
+
+        hit = 1'b0;
+        for (int p = 0; p < R; p++) begin
+          hit = hit || (issue[p].valid && (issue[p].entry == ENTRY_W'(e)));
+        end
+        if (hit) begin
           since_q[e] <= SINCE_W'(1);
         end else if (since_q[e] != SINCE_MAX) begin
           since_q[e] <= since_q[e] + SINCE_W'(1);
@@ -128,75 +155,101 @@ module dmg_writeback_props
     end
   end
 
-  assign since = since_q[issue.entry];
+  always_comb begin
+    for (int p = 0; p < R; p++) begin
+      since[p] = since_q[issue[p].entry];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Pair issue
+  // ---------------------------------------------------------------------------
+  // Processor p issues window index R.m + p, so the row blocks of a pair are
+  // one slot apart and read different message entries.
+  logic pair_ok;
+
+  always_comb begin
+    pair_ok = 1'b1;
+    for (int p = 1; p < R; p++) begin
+      if (issue_req[p-1].valid && issue_req[p].valid) begin
+        pair_ok = pair_ok && (issue_req[p].bank ==
+            ((issue_req[p-1].bank == BANK_W'(NB - 1)) ? '0 : issue_req[p-1].bank + BANK_W'(1)));
+      end
+      if (issue[p-1].valid && issue[p].valid) begin
+        pair_ok = pair_ok && (issue[p].entry != issue[p-1].entry);
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Checks
   // ---------------------------------------------------------------------------
-  logic result_ok;
-  logic route_ok;
-  logic entry_ok;
-  logic banks_ok;
-  logic apart_ok;
+  logic [R-1:0] result_ok;
+  logic [R-1:0] route_ok;
+  logic [R-1:0] entry_ok;
+  logic [R-1:0] spacing_ok;
+  logic         banks_ok;
+  logic         apart_ok;
 
   always_comb begin
-    result_ok = (wb_req.valid == due.valid) && (msg_write.valid == due.valid);
-    route_ok  = (wb_req.sel == due.sel) && (wb_req.edges == due.edges);
-    entry_ok  = msg_write.entry == due.entry;
-    banks_ok  = &group_ok;
-    apart_ok  = (commit_hit & writeback_hit) == '0;
+    for (int p = 0; p < R; p++) begin
+      result_ok[p]  = (wb_req[p].valid == due[p].valid) && (msg_write[p].valid == due[p].valid);
+      route_ok[p]   = !wb_req[p].valid ||
+          ((wb_req[p].sel == due[p].sel) && (wb_req[p].edges == due[p].edges));
+      entry_ok[p]   = !msg_write[p].valid || (msg_write[p].entry == due[p].entry);
+      spacing_ok[p] = !issue[p].valid || (since[p] >= SINCE_W'(D));
+    end
+    banks_ok = &group_ok;
+    apart_ok = (commit_hit & writeback_any) == '0;
   end
 
 `ifdef FORMAL
   always_comb begin
     if (rst_n) begin
-      a_writeback_per_issue : assert (result_ok);
-      if (wb_req.valid) begin
-        a_writeback_route : assert (route_ok);
-      end
+      a_writeback_per_issue : assert (&result_ok);
+      a_writeback_route : assert (&route_ok);
       a_writeback_banks : assert (banks_ok);
-      if (msg_write.valid) begin
-        a_message_entry : assert (entry_ok);
-      end
+      a_writeback_ports_apart : assert (ports_ok);
+      a_message_entry : assert (&entry_ok);
       a_commit_apart : assert (apart_ok);
-      if (issue.valid) begin
-        a_entry_spacing : assert (since >= SINCE_W'(D));
-      end
+      a_entry_spacing : assert (&spacing_ok);
+      a_pair_issue : assert (pair_ok);
     end
   end
 `else
   // Lint takes disable iff for a synchronous use of the reset.
   // verilator lint_off SYNCASYNCNET
   a_writeback_per_issue :
-  assert property (@(posedge clk) disable iff (!rst_n) result_ok)
-  else
-    $error(
-        "write-back %0b and message write %0b, issue %0d cycles before %0b",
-        wb_req.valid,
-        msg_write.valid,
-        LAG,
-        due.valid
-    );
+  assert property (@(posedge clk) disable iff (!rst_n) &result_ok)
+  else $error("write-back or message write without its issue %0d cycles before, %b", LAG, result_ok);
 
   a_writeback_route :
-  assert property (@(posedge clk) disable iff (!rst_n) wb_req.valid |-> route_ok)
-  else $error("write-back selects or edges unlike its issue");
+  assert property (@(posedge clk) disable iff (!rst_n) &route_ok)
+  else $error("write-back selects or edges unlike its issue, %b", route_ok);
 
   a_writeback_banks :
   assert property (@(posedge clk) disable iff (!rst_n) banks_ok)
-  else $error("write-back outside the banks of its row block, groups %b", group_ok);
+  else $error("write-back outside the banks of its row blocks, groups %b", group_ok);
+
+  a_writeback_ports_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) ports_ok)
+  else $error("two write-back ports on one bank");
 
   a_message_entry :
-  assert property (@(posedge clk) disable iff (!rst_n) msg_write.valid |-> entry_ok)
-  else $error("message write to entry %0d, issue read entry %0d", msg_write.entry, due.entry);
+  assert property (@(posedge clk) disable iff (!rst_n) &entry_ok)
+  else $error("message write to another entry than its issue read, %b", entry_ok);
 
   a_commit_apart :
   assert property (@(posedge clk) disable iff (!rst_n) apart_ok)
-  else $error("commit and write-back on one bank, mask %b", commit_hit & writeback_hit);
+  else $error("commit and write-back on one bank, mask %b", commit_hit & writeback_any);
 
   a_entry_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n) issue.valid |-> since >= SINCE_W'(D))
-  else $error("entry %0d issued %0d cycles after its previous issue", issue.entry, since);
+  assert property (@(posedge clk) disable iff (!rst_n) &spacing_ok)
+  else $error("entry issued fewer than %0d cycles after its previous issue, %b", D, spacing_ok);
+
+  a_pair_issue :
+  assert property (@(posedge clk) disable iff (!rst_n) pair_ok)
+  else $error("row blocks of a pair not adjacent or on one message entry");
   // verilator lint_on SYNCASYNCNET
 `endif
 
