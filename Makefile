@@ -13,6 +13,10 @@ JOBS         ?= $(shell nproc 2>/dev/null || echo 2)
 TEST_TIMEOUT ?= 1800
 PYTHON       ?= python3
 
+# Jobs option of a nested make: none under a parallel make, whose job server
+# the nested make then shares, else -j of the argument
+sub_jobs      = $(if $(findstring --jobserver-auth,$(MAKEFLAGS)),,-j$(1))
+
 # -----------------------------------------------------------------------------
 # Shipped builds
 # -----------------------------------------------------------------------------
@@ -26,11 +30,13 @@ TOP_codec     := dmg_codec_top
 # Row processors of a build, the package default (2) unless DMG_R is given
 DMG_R         ?=
 R_DEFINE      := $(if $(DMG_R),+define+DMG_R=$(DMG_R))
-R_LINT        := $(if $(DMG_R),-DDMG_R=$(DMG_R))
 
-# 256 is shipped, 32 is laid out and 8 is proved
+# 256 is shipped, 32 is laid out and 8 is proved, at R = 2. A build with one
+# row processor is checked at 256 and 32 as well, with stems such as rx-m32-r1.
 LINT_M        ?= 256 32 8
 ELAB_M        ?= 256 32 8
+LINT_R1_M     ?= 256 32
+ELAB_R1_M     ?= 256 32
 
 # Ports of the Deming-LDPC Interface, sections 2.1 to 2.3, as DIRECTION:NAME
 # or DIRECTION:NAME:WIDTH at a given M, checked by the synthesis lint
@@ -93,9 +99,11 @@ MODEL_SOURCES := $(MODEL_LIST) $(if $(shell grep -s $(notdir $(MODEL_TEST)) $(MO
 # A line of dv/tests.list reads NAME SEED M [ARG ...], where an ARG is a
 # plusarg, the word random-init (a random start state of every flop of the
 # design), the word codec (the variant A testbench around dmg_codec_top) or
-# the word loopback (a variant A transmitter feeding a far decoder) or
-# known:ID (a run that fails for the reason given in known issue ID, whose
-# failure is reported as KNOWN and does not fail the target). Every
+# the word loopback (a variant A transmitter feeding a far decoder), the word
+# r1 (a build with one row processor, +define+DMG_R=1, where a line without
+# it runs at R = 2 or at the DMG_R of the make line) or known:ID (a run that
+# fails for the reason given in known issue ID, whose failure is reported as
+# KNOWN and does not fail the target). Every
 # run gets its own folder as +OUT, and a codec or loopback run passes only
 # when its testbench dumped coded frames there (coded_*.txt) and every one of
 # them passes the H check of dv/scripts/dmg_code.py. Blank lines and text from # on are skipped, and any other line fails
@@ -117,12 +125,17 @@ empty         :=
 space         := $(empty) $(empty)
 xcheck_cases   = $(subst $(space),$(comma),$(wildcard dv/tests/cases/llr_m$(1)_*.hex))
 
-# The checks of the formal proofs, also run as concurrent assertions
-FORMAL_RUNS   := formal-sim-m8 formal-enc-sim-m8
+# The checks of the formal proofs, also run as concurrent assertions, the
+# decoder's at R = 2 and R = 1
+FORMAL_RUNS   := formal-sim-m8 formal-sim-m8-r1 formal-enc-sim-m8
 
-# The long runs at M = 256 go first, so a parallel make does not end on them
-RUNS          := $(filter %-m256,$(LIST_RUNS)) $(UNIT_RUNS) $(MODEL_RUNS) $(PY_RUNS) $(XCHECK_RUNS) \
+# The long runs go first, so a parallel make does not end on them: those that
+# took four minutes or more in the last full regression, then the list runs at
+# M = 256
+LONG_RUNS     := unit-exit-% list-%-t_codec_regs-s42-m32 list-%-t_z_reset-s107-m32
+ALL_RUNS      := $(filter %-m256,$(LIST_RUNS)) $(UNIT_RUNS) $(MODEL_RUNS) $(PY_RUNS) $(XCHECK_RUNS) \
                  $(FORMAL_RUNS) $(filter-out %-m256,$(LIST_RUNS))
+RUNS          := $(filter $(LONG_RUNS),$(ALL_RUNS)) $(filter-out $(LONG_RUNS),$(ALL_RUNS))
 RESULTS       := $(addprefix $(TEST_DIR)/,$(addsuffix .result,$(RUNS)))
 
 # Verdict of one simulation log: exit code 0, and the last line that ends in
@@ -143,9 +156,17 @@ endef
 # Writes the verdict of one run and reports it, so the run itself never stops make
 report = echo "$$verdict" > $@; echo "$${verdict%% *} $(basename $(notdir $@))"
 
-# Stem VARIANT-mM or NAME-mM of a lint, elab or unit target
+# Stem NAME-mM of a unit target
 stem_name = $(word 1,$(subst -m, ,$(1)))
 stem_m    = $(word 2,$(subst -m, ,$(1)))
+
+# Stem VARIANT-mM or VARIANT-mM-rR of a lint, elab or synthesis target, whose
+# R is that of the stem, else that of the make line, else the package default
+build_name   = $(word 1,$(subst -, ,$(1)))
+build_m      = $(patsubst m%,%,$(word 2,$(subst -, ,$(1))))
+build_r      = $(or $(patsubst r%,%,$(word 3,$(subst -, ,$(1)))),$(DMG_R))
+build_lint   = $(if $(call build_r,$(1)),-DDMG_R=$(call build_r,$(1))) -DDMG_M=$(call build_m,$(1))
+build_define = $(if $(call build_r,$(1)),+define+DMG_R=$(call build_r,$(1))) +define+DMG_M=$(call build_m,$(1))
 
 # -----------------------------------------------------------------------------
 # Targets
@@ -153,15 +174,16 @@ stem_m    = $(word 2,$(subst -m, ,$(1)))
 .PHONY: help lint elab test ber synth mutants versions clean
 
 help:
-	@echo "make lint      Verilator and slang on every shipped build"
-	@echo "make elab      synthesis lint of every shipped build"
+	@echo "make lint      Verilator and slang on every shipped build, and at R = 1"
+	@echo "make elab      synthesis lint of every shipped build, and at R = 1"
 	@echo "make test      unit, model, script and top-level tests"
-	@echo "make coverage  line, branch and cover point coverage at M = 32"
-	@echo "make formal    SymbiYosys proofs at M = 8"
+	@echo "make coverage  line, branch and cover point coverage at M = 32 and R = 2"
+	@echo "make formal    SymbiYosys proofs at M = 8, the decoder at R = 2 and R = 1"
 	@echo "make formal-encoder  SymbiYosys proof of the encoder at M = 8 alone"
 	@echo "make mutants   deliberate one-line RTL faults against their tests"
 	@echo "make ber       BER study of the model"
 	@echo "make synth     synthesis of every shipped top at M = $(SYNTH_M), slow corner, 96 MHz"
+	@echo "               (SYNTH_R=1 for one row processor)"
 	@echo "make gls       top-level tests on the synthesized netlists, from X"
 	@echo "make pnr       layout of every shipped top at M = $(PNR_M), outside CI"
 	@echo "make eqcheck   routed netlists against their RTL, after make pnr"
@@ -180,19 +202,20 @@ clean:
 # -----------------------------------------------------------------------------
 # Lint
 # -----------------------------------------------------------------------------
-LINT_STAMPS := $(foreach v,$(VARIANTS),$(foreach m,$(LINT_M),$(BUILD)/lint/$(v)-m$(m).ok))
+LINT_STAMPS := $(foreach v,$(VARIANTS),$(foreach m,$(LINT_M),$(BUILD)/lint/$(v)-m$(m).ok) \
+                 $(foreach m,$(LINT_R1_M),$(BUILD)/lint/$(v)-m$(m)-r1.ok))
 
 lint: $(LINT_STAMPS)
-	@echo "lint passed: $(strip $(VARIANTS)) at M = $(LINT_M)"
+	@echo "lint passed: $(strip $(VARIANTS)) at M = $(LINT_M), and at M = $(LINT_R1_M) with R = 1"
 
 $(BUILD)/lint/%.ok: FORCE
 	@mkdir -p $(@D)
-	@list=$(LIST_$(call stem_name,$*)); top=$(TOP_$(call stem_name,$*)); \
+	@list=$(LIST_$(call build_name,$*)); top=$(TOP_$(call build_name,$*)); \
 	test -f $$list || { echo "lint $*: $$list is missing"; exit 1; }; \
-	$(VERILATOR) --lint-only -Wall --top-module $$top $(R_LINT) -DDMG_M=$(call stem_m,$*) \
+	$(VERILATOR) --lint-only -Wall --top-module $$top $(call build_lint,$*) \
 	  $(LINT_WAIVERS) -f $$list > $(@D)/$*.verilator.log 2>&1 \
 	  || { cat $(@D)/$*.verilator.log; echo "lint $*: Verilator failed"; exit 1; }; \
-	$(SLANG) -q --error-limit=0 -Wextra $(SLANG_WAIVERS) -Werror --top $$top $(R_LINT) -DDMG_M=$(call stem_m,$*) \
+	$(SLANG) -q --error-limit=0 -Wextra $(SLANG_WAIVERS) -Werror --top $$top $(call build_lint,$*) \
 	  -f $$list > $(@D)/$*.slang.log 2>&1 \
 	  || { cat $(@D)/$*.slang.log; echo "lint $*: slang failed"; exit 1; }; \
 	touch $@; echo "lint $* clean"
@@ -200,17 +223,18 @@ $(BUILD)/lint/%.ok: FORCE
 # -----------------------------------------------------------------------------
 # Synthesis lint
 # -----------------------------------------------------------------------------
-ELAB_STAMPS := $(foreach v,$(VARIANTS),$(foreach m,$(ELAB_M),$(BUILD)/elab/$(v)-m$(m).ok))
+ELAB_STAMPS := $(foreach v,$(VARIANTS),$(foreach m,$(ELAB_M),$(BUILD)/elab/$(v)-m$(m).ok) \
+                 $(foreach m,$(ELAB_R1_M),$(BUILD)/elab/$(v)-m$(m)-r1.ok))
 
 elab: $(ELAB_STAMPS)
-	@echo "elab passed: $(strip $(VARIANTS)) at M = $(ELAB_M)"
+	@echo "elab passed: $(strip $(VARIANTS)) at M = $(ELAB_M), and at M = $(ELAB_R1_M) with R = 1"
 
 $(BUILD)/elab/%.ok: FORCE
 	@mkdir -p $(@D)
-	@list=$(LIST_$(call stem_name,$*)); top=$(TOP_$(call stem_name,$*)); \
+	@list=$(LIST_$(call build_name,$*)); top=$(TOP_$(call build_name,$*)); \
 	log=$(@D)/$*.log; \
 	test -f $$list || { echo "elab $*: $$list is missing"; exit 1; }; \
-	$(call syn_elab,$$list $(R_DEFINE) +define+DMG_M=$(call stem_m,$*),$$top,$(call PORTS_$(call stem_name,$*),$(call stem_m,$*))) \
+	$(call syn_elab,$$list $(call build_define,$*),$$top,$(call PORTS_$(call build_name,$*),$(call build_m,$*))) \
 	  > $$log 2>&1 \
 	  || { cat $$log; echo "elab $*: refused"; exit 1; }; \
 	if grep -E '$(SYN_FINDING)' $$log; then echo "elab $*: findings in $$log"; exit 1; fi; \
@@ -224,7 +248,7 @@ $(BUILD)/elab/%.ok: FORCE
 test:
 	@rm -rf $(TEST_DIR)
 	@mkdir -p $(TEST_DIR)
-	@$(MAKE) --no-print-directory -k -j$(JOBS) test-runs || true
+	@$(MAKE) --no-print-directory -k $(call sub_jobs,$(JOBS)) test-runs || true
 	@passed=0; failed=0; known=0; \
 	for run in $(RUNS); do \
 	  result=$(TEST_DIR)/$$run.result; \
@@ -283,6 +307,13 @@ $(TEST_DIR)/formal-sim-m8.result:
 	verdict=$$($(call sim_verdict,$$rc,$$log)); \
 	$(report)
 
+$(TEST_DIR)/formal-sim-m8-r1.result:
+	@mkdir -p $(@D); log=$(TEST_DIR)/formal-sim-m8-r1.log; rc=0; \
+	timeout $(TEST_TIMEOUT) $(call sim_run,formal/dmg_formal.f formal/dmg_formal_tb.sv,dmg_formal_tb,$(UNIT_SEED),+define+DMG_R=1 +define+DMG_M=8) \
+	  > $$log 2>&1 || rc=$$?; \
+	verdict=$$($(call sim_verdict,$$rc,$$log)); \
+	$(report)
+
 $(TEST_DIR)/formal-enc-sim-m8.result:
 	@mkdir -p $(@D); log=$(TEST_DIR)/formal-enc-sim-m8.log; rc=0; \
 	timeout $(TEST_TIMEOUT) $(call sim_run,formal/dmg_enc_formal.f formal/dmg_enc_formal_tb.sv,dmg_enc_formal_tb,$(UNIT_SEED),$(R_DEFINE) +define+DMG_M=8) \
@@ -294,7 +325,7 @@ $(TEST_DIR)/list-%.result:
 	@line=$(word 1,$(subst -, ,$*)); log=$(TEST_DIR)/list-$*.log; out=$(TEST_DIR)/list-$*; rc=0; \
 	set -- $$(sed -n "$${line}p" $(TESTS_LIST) | sed 's/#.*//'); \
 	name=$$1; seed=$$2; m=$$3; shift 3; \
-	args=""; init=""; known=""; list=$(TB_LIST); top=$(TB_TOP); dut=$(TB_DUT); coded=0; \
+	args=""; init=""; known=""; rows="$(R_DEFINE)"; list=$(TB_LIST); top=$(TB_TOP); dut=$(TB_DUT); coded=0; \
 	case " $$* " in \
 	  *" codec "*)    list=$(TB_LIST_codec); dut=$(TB_DUT_codec); coded=1 ;; \
 	  *" loopback "*) list=$(TB_LIST_loopback); top=$(TB_TOP_loopback); coded=1 ;; \
@@ -303,13 +334,14 @@ $(TEST_DIR)/list-%.result:
 	  case $$arg in \
 	    random-init)    init="$(call sim_random_init,$$dut,$$seed)" ;; \
 	    codec|loopback) ;; \
+	    r1)             rows="+define+DMG_R=1" ;; \
 	    known:?*)       known=$${arg#known:} ;; \
 	    +*)             args="$$args $$arg" ;; \
 	    *)              verdict="FAIL bad word $$arg"; $(report); exit 0 ;; \
 	  esac; \
 	done; \
 	rm -rf $$out; mkdir -p $$out; \
-	timeout $(TEST_TIMEOUT) $(call sim_run,$$list,$$top,$$seed,$(R_DEFINE) +define+DMG_M=$$m +TEST=$$name +OUT=$$out $$args $$init) \
+	timeout $(TEST_TIMEOUT) $(call sim_run,$$list,$$top,$$seed,$$rows +define+DMG_M=$$m +TEST=$$name +OUT=$$out $$args $$init) \
 	  > $$log 2>&1 || rc=$$?; \
 	verdict=$$($(call sim_verdict,$$rc,$$log)); \
 	if [ $$coded -eq 1 ] && [ "$${verdict%% *}" = PASS ]; then \
@@ -347,12 +379,23 @@ include dv/coverage/coverage.mk
 # Formal
 # -----------------------------------------------------------------------------
 SBY           ?= sby
-FORMAL_PROOFS := exit_order writeback encoder
+
+# Each proof runs the tasks of formal/dmg_NAME.sby at R = 2, and NAME-r1 the
+# tasks named r1_* of the same file at R = 1.
+FORMAL_PROOFS := exit_order writeback encoder exit_order-r1 writeback-r1
+
+# Solver processes of one proof. Left empty, sby takes its share from the job
+# server of a parallel make instead.
+FORMAL_JOBS   ?= 2
 
 # Proofs behind the mutant table: 20, 47, 57, 67, 69 and 72 are equivalent, and 4 and 6
 # differ only in tag bits that no unit reads (their full task fails by design)
 MUTANT_PROOFS := mutant_20: mutant_47: mutant_4:valid_tag mutant_6:valid_tag mutant_57: mutant_67:amounts \
                  mutant_69: mutant_72:
+
+# Tasks of a .sby file, those named r1_* when the second argument is r1
+sby_tasks = $$(awk '/^\[tasks\]/ { on = 1; next } /^\[/ { on = 0 } on && NF { print $$1 }' $(1) \
+              | $(if $(filter r1,$(2)),grep '^r1_',grep -v '^r1_') || true)
 
 .PHONY: formal
 formal: $(foreach p,$(FORMAL_PROOFS),$(BUILD)/formal/$(p).ok) \
@@ -366,15 +409,36 @@ formal-encoder: $(BUILD)/formal/encoder.ok
 $(BUILD)/formal/mutant_%.proof: FORCE
 	@mkdir -p $(@D); rm -f $@; log=$(@D)/mutant_$*.log; \
 	task=$(word 2,$(subst :, ,$(filter mutant_$*:%,$(MUTANT_PROOFS)))); \
-	$(SBY) -f -j 2 --prefix $(@D)/mutant_$* formal/mutants/mutant_$*.sby $$task > $$log 2>&1 \
+	$(SBY) -f $(if $(FORMAL_JOBS),-j $(FORMAL_JOBS)) --prefix $(@D)/mutant_$* formal/mutants/mutant_$*.sby $$task > $$log 2>&1 \
 	  || { grep -E 'DONE|failed assertion' $$log; echo "formal mutant_$* $$task: failed"; exit 1; }; \
 	touch $@; echo "formal mutant_$* $$task proved"
 
+# A proof passes when every task of its set ends in PASS. Each task states
+# its engine's verdict, complete for k-induction or bounded to its depth.
 $(BUILD)/formal/%.ok: FORCE
-	@mkdir -p $(@D); rm -f $@; log=$(@D)/$*.log; \
-	$(SBY) -f -j 2 --prefix $(@D)/$* formal/dmg_$*.sby > $$log 2>&1 \
-	  || { grep -E 'DONE|failed assertion' $$log; echo "formal $*: failed"; exit 1; }; \
-	touch $@; echo "formal $* proved"
+	@mkdir -p $(@D); rm -f $@ $(@D)/$*.summary; log=$(@D)/$*.log; \
+	proof=$(word 1,$(subst -, ,$*)); file=formal/dmg_$$proof.sby; \
+	test -f $$file || { echo "formal $*: $$file is missing"; exit 1; }; \
+	tasks=$(call sby_tasks,$$file,$(word 2,$(subst -, ,$*))); \
+	test -n "$$tasks" || { echo "formal $*: no task in $$file"; exit 1; }; \
+	start=$$(date +%s); rc=0; \
+	$(SBY) -f $(if $(FORMAL_JOBS),-j $(FORMAL_JOBS)) --prefix $(@D)/$* $$file $$tasks > $$log 2>&1 || rc=$$?; \
+	seconds=$$(($$(date +%s) - start)); \
+	for task in $$tasks; do \
+	  folder=$(@D)/$*_$$task; \
+	  status=$$(cat $$folder/status 2>/dev/null || echo "no status"); \
+	  depth=$$(awk '$$1 == "depth" { print $$2 }' $$folder/config.sby 2>/dev/null); \
+	  how=$$(sed -n 's/.*summary: successful proof by \(.*\)\.$$/\1/p' $$folder/logfile.txt 2>/dev/null | head -n 1); \
+	  case $$status in \
+	    PASS*) if [ -z "$$how" ]; then rc=1; status="$$status, no proof method in the log"; \
+	           elif [ "$$how" = k-induction ]; then status="$$status, complete by k-induction at depth $$depth"; \
+	           else status="$$status, complete by $$how"; fi ;; \
+	    *)     rc=1 ;; \
+	  esac; \
+	  echo "formal $* $$task: $$status" | tee -a $(@D)/$*.summary; \
+	done; \
+	if [ $$rc -ne 0 ]; then grep -E 'DONE|failed assertion' $$log | head -n 20; echo "formal $*: failed after $$seconds s"; exit 1; fi; \
+	touch $@; echo "formal $* proved, $$(echo $$tasks | wc -w) tasks in $$seconds s"
 
 # -----------------------------------------------------------------------------
 # Mutants
@@ -382,21 +446,51 @@ $(BUILD)/formal/%.ok: FORCE
 # Deliberate test bugs from dv/mutants/mutants.tsv, each applied to a copy of
 # the repository by dv/mutants/dmg_mutants.py, which runs mutant-test there.
 # MUTANT_TEST is unit:NAME (dv/unit/NAME.f at M = 32) or top:TEST (the first
-# line of dv/tests.list that runs TEST at M = 32). Its last line is the
-# verdict: MUTANT-SURVIVED, MUTANT-KILLED, MUTANT-NO-BUILD or MUTANT-TIME-OUT.
+# line of dv/tests.list that runs TEST at M = 32 without the words r1 and
+# known:ID). Its last line is the verdict: MUTANT-SURVIVED, MUTANT-KILLED,
+# MUTANT-NO-BUILD or MUTANT-TIME-OUT.
 MUTANT_TEST ?=
 MUTANT_LOG  := $(BUILD)/mutant.log
 
 .PHONY: mutants mutant-test
+# Each mutant is a job of its own, so a parallel make runs the mutants beside
+# the other checks. Their copies of the repository leave out the folders
+# build and build-*, which is why BUILD must be named so here.
+MUTANT_TABLE := dv/mutants/mutants.tsv
+MUTANT_DIR   := $(BUILD)/mutants
+MUTANT_IDS   := $(if $(wildcard $(MUTANT_TABLE)),$(shell awk -F '\t' '!/^\#/ && $$1 ~ /^[0-9]+$$/ { print $$1 }' $(MUTANT_TABLE)))
+
 mutants:
-	$(PYTHON) dv/mutants/dmg_mutants.py run --jobs $(JOBS)
+	@case "$(notdir $(BUILD))" in build|build-*) ;; *) echo "mutants: BUILD must be build or build-NAME"; exit 1 ;; esac
+	@test -n "$(strip $(MUTANT_IDS))" || { echo "mutants: no row in $(MUTANT_TABLE)"; exit 1; }
+	@rm -rf $(MUTANT_DIR)
+	@mkdir -p $(MUTANT_DIR)
+	@$(MAKE) --no-print-directory -k $(call sub_jobs,$(JOBS)) mutant-runs || true
+	@passed=0; failed=0; \
+	for id in $(MUTANT_IDS); do \
+	  result=$(MUTANT_DIR)/mutant_$$id.result; \
+	  if [ -f $$result ] && grep -q '^PASS' $$result; then passed=$$((passed + 1)); \
+	  else failed=$$((failed + 1)); fi; \
+	  grep -h '^mutant ' $(MUTANT_DIR)/mutant_$$id.out 2>/dev/null || echo "mutant $$id: no verdict"; \
+	done; \
+	echo "$$passed passed, $$failed failed"; \
+	test $$failed -eq 0
+
+.PHONY: mutant-runs
+mutant-runs: $(foreach id,$(MUTANT_IDS),$(MUTANT_DIR)/mutant_$(id).result)
+
+$(MUTANT_DIR)/mutant_%.result:
+	@mkdir -p $(@D); rc=0; $(PYTHON) dv/mutants/dmg_mutants.py run --only $* --jobs 1 --work $(MUTANT_DIR) \
+	  > $(MUTANT_DIR)/mutant_$*.out 2>&1 || rc=$$?; \
+	if [ $$rc -eq 0 ]; then verdict=PASS; else verdict="FAIL exit code $$rc"; fi; \
+	$(report)
 
 mutant-test:
 	@mkdir -p $(BUILD); kind=$(word 1,$(subst :, ,$(MUTANT_TEST))); name=$(word 2,$(subst :, ,$(MUTANT_TEST))); \
 	if [ "$$kind" = unit ]; then \
 	  command="$(call sim_run,dv/unit/$$name.f,$$(echo $(call unit_top,@@) | sed "s/@@/$$name/"),1,$(R_DEFINE) +define+DMG_M=32)"; \
 	else \
-	  set -- $$(sed 's/#.*//' $(TESTS_LIST) | awk -v t=$$name '$$1 == t && $$3 == 32 && !/ known:/ { print; exit }'); \
+	  set -- $$(sed 's/#.*//' $(TESTS_LIST) | awk -v t=$$name '$$1 == t && $$3 == 32 && !/ known:/ && !/[[:space:]]r1([[:space:]]|$$)/ { print; exit }'); \
 	  [ -n "$$1" ] || { echo "no line of $(TESTS_LIST) runs $$name at M = 32"; echo MUTANT-NO-BUILD; exit 0; }; \
 	  seed=$$2; shift 3; list=$(TB_LIST); top=$(TB_TOP); args="+OUT=$(BUILD)/mutant-out"; mkdir -p $(BUILD)/mutant-out; \
 	  for arg in "$$@"; do case $$arg in \
@@ -427,20 +521,22 @@ ber:
 # -----------------------------------------------------------------------------
 # Synthesis, outside CI
 # -----------------------------------------------------------------------------
-# Every shipped top, 256 is shipped and 32 is laid out
+# Every shipped top, 256 is shipped and 32 is laid out. SYNTH_R=1 builds one
+# row processor into stems such as rx-m256-r1, beside the shipped R = 2.
 SYNTH_M      ?= 256
-SYNTH_STAMPS := $(foreach v,$(VARIANTS),$(foreach m,$(SYNTH_M),$(BUILD)/synth/$(v)-m$(m).ok))
+SYNTH_R      ?=
+SYNTH_STAMPS := $(foreach v,$(VARIANTS),$(foreach m,$(SYNTH_M),$(BUILD)/synth/$(v)-m$(m)$(if $(SYNTH_R),-r$(SYNTH_R)).ok))
 
 synth: $(SYNTH_STAMPS)
-	@echo "synth passed: $(strip $(VARIANTS)) at M = $(SYNTH_M)"
+	@echo "synth passed: $(strip $(VARIANTS)) at M = $(SYNTH_M)$(if $(SYNTH_R), with R = $(SYNTH_R))"
 
 # The script exits with 1 on an inferred memory or a macro, after its reports
 $(BUILD)/synth/%.ok: FORCE
 	@mkdir -p $(@D)
-	@list=$(LIST_$(call stem_name,$*)); top=$(TOP_$(call stem_name,$*)); \
+	@list=$(LIST_$(call build_name,$*)); top=$(TOP_$(call build_name,$*)); \
 	out=$(@D)/$*; log=$$out.log; rc=0; rm -f $@; \
 	test -f $$list || { echo "synth $*: $$list is missing"; exit 1; }; \
-	$(call syn_run,$$list,$$top,$(call stem_m,$*),$$out) > $$log 2>&1 || rc=$$?; \
+	$(call syn_run,$$list,$$top,$(call build_m,$*),$$out,$(if $(call build_r,$*),DMG_R=$(call build_r,$*))) > $$log 2>&1 || rc=$$?; \
 	verdict=$$($(call syn_timing,$$log)); \
 	echo "synth $*: timing $$verdict"; \
 	if [ $$rc -ne 0 ]; then grep -v '^Note' $$log | tail -n 5; echo "synth $*: exit code $$rc"; exit 1; fi; \

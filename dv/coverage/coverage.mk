@@ -16,15 +16,29 @@ TEST_TIMEOUT       ?= 600
 
 COV_DIR       ?= $(BUILD)/coverage
 COV_M         ?= 32
+COV_R         ?= $(or $(DMG_R),2)
 COV_JOBS      ?= $(JOBS)
 COV_MIN       ?= 90
 COV_SEED      ?= 1
 COV_BUILD_DIR := $(COV_DIR)/build
 COV_RUN_DIR   := $(COV_DIR)/runs
 
-# Covergroups of the test plan, section 3, each of which must be in the data
-COV_GROUPS    := cg_set cg_frame cg_error cg_output cg_reset cg_code cg_pause cg_info \
-                 cg_j cg_j_edge cg_j_change cg_z cg_z_change
+# Covergroups of the test plan, section 3, each of which must be in the data.
+# This is the one list of them, and a group added to the testbench is added
+# here, one name a line.
+COV_GROUPS    := cg_set \
+                 cg_frame \
+                 cg_error \
+                 cg_output \
+                 cg_reset \
+                 cg_code \
+                 cg_pause \
+                 cg_info \
+                 cg_j \
+                 cg_j_edge \
+                 cg_j_change \
+                 cg_z \
+                 cg_z_change
 
 # Unoptimized C++ builds several times faster, and the runs are short.
 COV_FLAGS     := --binary --timing --assert --coverage-line --coverage-user \
@@ -54,12 +68,16 @@ cov_top  = $(if $(filter unit-%,$(1)),$(call unit_top,$(call cov_unit,$(1))),$(C
 # -----------------------------------------------------------------------------
 # Runs
 # -----------------------------------------------------------------------------
-# Every line of dv/tests.list at COV_M, named as in the regression, and every
-# unit testbench with COV_SEED. A line that is not NAME SEED M [ARG ...] fails.
-COV_LINES     := $(if $(wildcard $(TESTS_LIST)),$(shell awk -v m=$(COV_M) '{ sub(/\#.*/, "") } \
+# Every line of dv/tests.list at COV_M and COV_R, named as in the regression,
+# and every unit testbench with COV_SEED. Coverage is measured at R = 2, so
+# the lines with the word r1 run in the regression alone. A line that is not
+# NAME SEED M [ARG ...] fails.
+COV_LINES     := $(if $(wildcard $(TESTS_LIST)),$(shell awk -v m=$(COV_M) -v r=$(COV_R) '{ sub(/\#.*/, "") } \
                    NF >= 3 && $$2 ~ /^[0-9]+$$/ && $$3 ~ /^[0-9]+$$/ { \
-                     if ($$3 != m) next; variant = "list"; \
+                     if ($$3 != m) next; variant = "list"; rows = 2; \
                      for (k = 4; k <= NF; k++) if ($$k == "codec" || $$k == "loopback") variant = $$k; \
+                     for (k = 4; k <= NF; k++) if ($$k == "r1") rows = 1; \
+                     if (rows != r) next; \
                      printf "%s-%d-%s-s%s-m%s\n", variant, NR, $$1, $$2, $$3; next } \
                    NF > 0 { printf "badline-%d\n", NR }' $(TESTS_LIST)))
 COV_A_LINES   := $(filter codec-%,$(COV_LINES))
@@ -114,7 +132,7 @@ coverage:
 	@rm -rf $(COV_RUN_DIR) $(COV_BUILD_DIR)/*.result $(COV_DIR)/merged.dat $(COV_DIR)/report.txt
 	@mkdir -p $(COV_RUN_DIR) $(COV_BUILD_DIR)
 	@start=$$(date +%s); \
-	$(MAKE) --no-print-directory -k -j$(COV_JOBS) coverage-runs || true; \
+	$(MAKE) --no-print-directory -k $(call sub_jobs,$(COV_JOBS)) coverage-runs || true; \
 	echo "builds and runs took $$(($$(date +%s) - start)) s"
 	@$(MAKE) --no-print-directory coverage-report
 
@@ -156,7 +174,7 @@ $(COV_BUILD_DIR)/%.result:
 	if [ ! -f "$$list" ]; then \
 	  verdict="FAIL file list $$list is missing"; \
 	else \
-	  $(VERILATOR) $(COV_FLAGS) -j 1 +define+DMG_M=$(COV_M) -f $$list \
+	  $(VERILATOR) $(COV_FLAGS) -j 1 +define+DMG_R=$(COV_R) +define+DMG_M=$(COV_M) -f $$list \
 	    --top-module $(call cov_top,$*) --Mdir $(COV_BUILD_DIR)/$* -o tb > $$log 2>&1 || rc=$$?; \
 	  if [ $$rc -eq 0 ] && [ -x $(COV_BUILD_DIR)/$*/tb ]; then verdict="PASS built in $$(($$(date +%s) - start)) s"; \
 	  else verdict="FAIL exit code $$rc, see $$log"; fi; \
@@ -171,6 +189,7 @@ $(COV_RUN_DIR)/list-%.result: $(addprefix $(COV_BUILD_DIR)/,$(addsuffix .result,
 	  case $$arg in \
 	    random-init)    args="$$args $(COV_RANDOM_INIT)" ;; \
 	    codec|loopback) build=$$arg ;; \
+	    r1)             ;; \
 	    known:?*)       known=$${arg#known:} ;; \
 	    +*)             args="$$args $$arg" ;; \
 	    *)              verdict="FAIL bad word $$arg"; $(report); exit 0 ;; \
