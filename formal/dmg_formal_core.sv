@@ -155,7 +155,9 @@ module dmg_formal_core
   end
 
   if (WRITEBACK) begin : g_writeback
-    dmg_writeback_props u_writeback_props (
+    dmg_writeback_props #(
+        .SET_W(SET_W)
+    ) u_writeback_props (
         .clk      (clk),
         .rst_n    (rst_n),
         .issue_req(u_core.issue_req),

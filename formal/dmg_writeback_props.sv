@@ -9,7 +9,10 @@ module dmg_writeback_props
     parameter type issue_t     = dmg_pkg::issue_t,
     parameter type wb_req_t    = dmg_pkg::wb_req_t,
     parameter type msg_write_t = dmg_pkg::msg_write_t,
-    parameter type commit_t    = dmg_pkg::commit_t
+    parameter type commit_t    = dmg_pkg::commit_t,
+
+    // W of every frame
+    parameter int unsigned SET_W = 4
 ) (
     input logic clk,
     input logic rst_n,
@@ -165,10 +168,21 @@ module dmg_writeback_props
   // Pair issue
   // ---------------------------------------------------------------------------
   // Processor p issues window index R.m + p, so the row blocks of a pair are
-  // one slot apart and read different message entries.
+  // one slot apart and read different message entries, and the first visit
+  // of a row block, at index W - 1, is on processor (W - 1) mod R.
+  localparam int unsigned FIRST_PROCESSOR = (SET_W - 1) % R;
+
   logic pair_ok;
+  logic first_ok;
 
   always_comb begin
+    first_ok = 1'b1;
+    for (int p = 0; p < R; p++) begin
+      if (issue_req[p].valid && issue_req[p].first && (p != FIRST_PROCESSOR)) begin
+        first_ok = 1'b0;
+      end
+    end
+
     pair_ok = 1'b1;
     for (int p = 1; p < R; p++) begin
       if (issue_req[p-1].valid && issue_req[p].valid) begin
@@ -214,6 +228,7 @@ module dmg_writeback_props
       a_commit_apart : assert (apart_ok);
       a_entry_spacing : assert (&spacing_ok);
       a_pair_issue : assert (pair_ok);
+      a_first_visit : assert (first_ok);
     end
   end
 `else
@@ -250,6 +265,10 @@ module dmg_writeback_props
   a_pair_issue :
   assert property (@(posedge clk) disable iff (!rst_n) pair_ok)
   else $error("row blocks of a pair not adjacent or on one message entry");
+
+  a_first_visit :
+  assert property (@(posedge clk) disable iff (!rst_n) first_ok)
+  else $error("first visit of a row block on another processor than %0d", FIRST_PROCESSOR);
   // verilator lint_on SYNCASYNCNET
 `endif
 
