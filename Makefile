@@ -450,15 +450,20 @@ $(BUILD)/formal/%.ok: FORCE
 # known:ID). Its last line is the verdict: MUTANT-SURVIVED, MUTANT-KILLED,
 # MUTANT-NO-BUILD or MUTANT-TIME-OUT.
 MUTANT_TEST ?=
-MUTANT_LOG  := $(BUILD)/mutant.log
+MUTANT_LOG  ?= $(BUILD)/mutant.log
+MUTANT_OUT  ?= $(BUILD)/mutant-out
 
 .PHONY: mutants mutant-test
+
 # Each mutant is a job of its own, so a parallel make runs the mutants beside
 # the other checks. Their copies of the repository leave out the folders
-# build and build-*, which is why BUILD must be named so here.
+# build and build-*, which is why BUILD must be named so here. Every test of
+# the table also runs once on the sources as they are, and must pass there,
+# because a test that fails without a mutant would kill every mutant.
 MUTANT_TABLE := dv/mutants/mutants.tsv
 MUTANT_DIR   := $(BUILD)/mutants
 MUTANT_IDS   := $(if $(wildcard $(MUTANT_TABLE)),$(shell awk -F '\t' '!/^\#/ && $$1 ~ /^[0-9]+$$/ { print $$1 }' $(MUTANT_TABLE)))
+MUTANT_BASES := $(if $(wildcard $(MUTANT_TABLE)),$(sort $(shell awk -F '\t' '!/^\#/ && $$1 ~ /^[0-9]+$$/ { sub(":", "-", $$7); print $$7 }' $(MUTANT_TABLE))))
 
 mutants:
 	@case "$(notdir $(BUILD))" in build|build-*) ;; *) echo "mutants: BUILD must be build or build-NAME"; exit 1 ;; esac
@@ -467,6 +472,10 @@ mutants:
 	@mkdir -p $(MUTANT_DIR)
 	@$(MAKE) --no-print-directory -k $(call sub_jobs,$(JOBS)) mutant-runs || true
 	@passed=0; failed=0; \
+	for base in $(MUTANT_BASES); do \
+	  result=$$(cat $(MUTANT_DIR)/base_$$base.result 2>/dev/null || echo "FAIL no result"); \
+	  case $$result in PASS*) ;; *) failed=$$((failed + 1)); echo "test $$base fails without a mutant: $$result" ;; esac; \
+	done; \
 	for id in $(MUTANT_IDS); do \
 	  result=$(MUTANT_DIR)/mutant_$$id.result; \
 	  if [ -f $$result ] && grep -q '^PASS' $$result; then passed=$$((passed + 1)); \
@@ -477,7 +486,18 @@ mutants:
 	test $$failed -eq 0
 
 .PHONY: mutant-runs
-mutant-runs: $(foreach id,$(MUTANT_IDS),$(MUTANT_DIR)/mutant_$(id).result)
+mutant-runs: $(foreach base,$(MUTANT_BASES),$(MUTANT_DIR)/base_$(base).result) \
+             $(foreach id,$(MUTANT_IDS),$(MUTANT_DIR)/mutant_$(id).result)
+
+$(MUTANT_DIR)/base_%.result:
+	@mkdir -p $(@D); rc=0; \
+	$(MAKE) --no-print-directory mutant-test MUTANT_TEST=$(subst -,:,$*) MUTANT_LOG=$(@D)/base_$*.log \
+	  MUTANT_OUT=$(@D)/base_$* > $(@D)/base_$*.out 2>&1 || rc=$$?; \
+	last=$$(tail -n 1 $(@D)/base_$*.out); \
+	if [ $$rc -ne 0 ]; then verdict="FAIL exit code $$rc"; \
+	elif [ "$$last" = MUTANT-SURVIVED ]; then verdict="PASS without a mutant"; \
+	else verdict="FAIL $$last without a mutant"; fi; \
+	$(report)
 
 $(MUTANT_DIR)/mutant_%.result:
 	@mkdir -p $(@D); rc=0; $(PYTHON) dv/mutants/dmg_mutants.py run --only $* --jobs 1 --work $(MUTANT_DIR) \
@@ -492,7 +512,7 @@ mutant-test:
 	else \
 	  set -- $$(sed 's/#.*//' $(TESTS_LIST) | awk -v t=$$name '$$1 == t && $$3 == 32 && !/ known:/ && !/[[:space:]]r1([[:space:]]|$$)/ { print; exit }'); \
 	  [ -n "$$1" ] || { echo "no line of $(TESTS_LIST) runs $$name at M = 32"; echo MUTANT-NO-BUILD; exit 0; }; \
-	  seed=$$2; shift 3; list=$(TB_LIST); top=$(TB_TOP); args="+OUT=$(BUILD)/mutant-out"; mkdir -p $(BUILD)/mutant-out; \
+	  seed=$$2; shift 3; list=$(TB_LIST); top=$(TB_TOP); args="+OUT=$(MUTANT_OUT)"; mkdir -p $(MUTANT_OUT); \
 	  for arg in "$$@"; do case $$arg in \
 	    codec)    list=$(TB_LIST_codec) ;; \
 	    loopback) list=$(TB_LIST_loopback); top=$(TB_TOP_loopback) ;; \
