@@ -50,8 +50,8 @@ module dmg_encoder_props
   end
 
   // Every frame takes the same set, so only the first frame after reset can
-  // change W or P, and for it the change gap of W_MAX + 4 slots after slot -1
-  // lies inside the reset gap.
+  // change W or P, and for it the change gap of CHANGE_GAP slots after slot
+  // -1 lies inside the reset gap.
   if (CHANGE_GAP - 1 > RESET_GAP) begin : g_gap_check
     $error("the change gap must lie inside the reset gap");
   end
