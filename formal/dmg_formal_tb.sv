@@ -6,7 +6,9 @@ module dmg_formal_tb;
   import dmg_pkg::*;
 
   localparam int CLOCK_PERIOD = 10;
-  localparam int SET_W = 4;
+
+  // The largest window of two row processors holds three frames of L = 16
+  localparam int SET_W = (R == 1) ? 4 : 16;
   localparam int SET_I = 2;
   localparam int SET_P = 16;
   localparam int SET_L = 16;
