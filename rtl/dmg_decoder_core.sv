@@ -48,9 +48,9 @@ module dmg_decoder_core
   slot_tag_t                            tag;
   frame_start_t                         frame_start;
   commit_t                              commit;
-  issue_req_t                           issue_req;
-  issue_t                               issue;
-  group_hot_t                           issue_hot;
+  issue_req_t   [       R-1:0]          issue_req;
+  issue_t       [       R-1:0]          issue;
+  group_hot_t   [       R-1:0]          issue_hot;
   exit_req_t                            exit_req;
   bank_hot_t                            exit_hot;
   exit_req_t                            query;
@@ -131,16 +131,25 @@ module dmg_decoder_core
   // ---------------------------------------------------------------------------
   // Stores
   // ---------------------------------------------------------------------------
-  post_t      [GROUPS-1:0][COLS-1:0][M-1:0] issue_post;
-  group_sel_t                               wb_sel;
-  group_hot_t                               wb_hot;
-  post_t      [GROUPS-1:0][COLS-1:0][M-1:0] wb_data;
-  logic       [GROUPS-1:0][COLS-1:0]        wb_we;
-  post_t      [GROUPS-1:0][COLS-1:0][M-1:0] wb_wdata;
-  logic       [BANK_W-1:0]                  exit_bank;
-  position_t                                exit_data;
-  msg_row_t                                 issue_state;
-  msg_write_t                               msg_write;
+  group_sel_t [     R-1:0]                               issue_sel;
+  post_t      [     R-1:0][ GROUPS-1:0][COLS-1:0][M-1:0] issue_post;
+  group_sel_t [     R-1:0]                               wb_sel;
+  group_hot_t [     R-1:0]                               wb_hot;
+  post_t      [     R-1:0][ GROUPS-1:0][COLS-1:0][M-1:0] wb_data;
+  logic       [     R-1:0][ GROUPS-1:0][COLS-1:0]        wb_we;
+  post_t      [     R-1:0][ GROUPS-1:0][COLS-1:0][M-1:0] wb_wdata;
+  logic       [BANK_W-1:0]                               exit_bank;
+  position_t                                             exit_data;
+  logic       [     R-1:0][ENTRY_W-1:0]                  issue_entry;
+  logic       [     R-1:0]                               issue_first;
+  msg_row_t   [     R-1:0]                               issue_state;
+  msg_write_t [     R-1:0]                               msg_write;
+
+  for (genvar p = 0; p < R; p++) begin : g_issue
+    assign issue_sel[p]   = issue[p].sel;
+    assign issue_entry[p] = issue[p].entry;
+    assign issue_first[p] = issue[p].first;
+  end
 
   dmg_llr_store #(
       .commit_t   (commit_t),
@@ -152,7 +161,7 @@ module dmg_decoder_core
       .clk       (clk),
       .rst_n     (rst_n),
       .commit    (commit),
-      .issue_sel (issue.sel),
+      .issue_sel (issue_sel),
       .issue_hot (issue_hot),
       .issue_data(issue_post),
       .wb_sel    (wb_sel),
@@ -171,8 +180,8 @@ module dmg_decoder_core
   ) u_msg_store (
       .clk       (clk),
       .rst_n     (rst_n),
-      .read_entry(issue.entry),
-      .read_first(issue.first),
+      .read_entry(issue_entry),
+      .read_first(issue_first),
       .read_data (issue_state),
       .write     (msg_write)
   );
@@ -180,22 +189,24 @@ module dmg_decoder_core
   // ---------------------------------------------------------------------------
   // Row update and write-back
   // ---------------------------------------------------------------------------
-  wb_req_t wb_req;
+  wb_req_t [R-1:0] wb_req;
 
-  dmg_row_processor #(
-      .issue_t    (issue_t),
-      .msg_row_t  (msg_row_t),
-      .msg_write_t(msg_write_t),
-      .wb_req_t   (wb_req_t)
-  ) u_row_processor (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .issue      (issue),
-      .issue_post (issue_post),
-      .issue_state(issue_state),
-      .wb_req     (wb_req),
-      .msg_write  (msg_write)
-  );
+  for (genvar p = 0; p < R; p++) begin : g_processor
+    dmg_row_processor #(
+        .issue_t    (issue_t),
+        .msg_row_t  (msg_row_t),
+        .msg_write_t(msg_write_t),
+        .wb_req_t   (wb_req_t)
+    ) u_row_processor (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .issue      (issue[p]),
+        .issue_post (issue_post[p]),
+        .issue_state(issue_state[p]),
+        .wb_req     (wb_req[p]),
+        .msg_write  (msg_write[p])
+    );
+  end
 
   dmg_delta_writeback #(
       .wb_req_t   (wb_req_t),
@@ -259,86 +270,163 @@ module dmg_decoder_core
 
   assign beat = {m_tdata, m_tuser, m_tlast};
 
-  // Issue trail, reset so that nothing reaches across a short reset
-  issue_trace_t [RESULT_LAG-1:0] issue_trail;
-  issue_trace_t                  issue_due;
-  logic                          route_ok;
-  logic                          entry_ok;
+  // Banks that the commit and each write-back port write in this cycle
+  logic [NB-1:0]         commit_bank_hit;
+  logic [ R-1:0][NB-1:0] port_bank_hit;
+  logic [NB-1:0]         port_bank_shared;
+
+  always_comb begin
+    commit_bank_hit  = '0;
+    port_bank_hit    = '0;
+    port_bank_shared = '0;
+    if (commit.valid && !$isunknown(commit.bank) && (int'(commit.bank) < NB)) begin
+      commit_bank_hit[commit.bank] = 1'b1;
+    end
+    for (int p = 0; p < R; p++) begin
+      for (int k = 0; k < GROUPS; k++) begin
+        if ((wb_we[p][k] != '0) && !$isunknown(
+                wb_sel[p][k]
+            ) && (int'(wb_sel[p][k]) < GROUP_BANKS)) begin
+          port_bank_hit[p][int'(wb_sel[p][k])*GROUPS+k] = 1'b1;
+        end
+      end
+      for (int q = 0; q < p; q++) begin
+        port_bank_shared = port_bank_shared | (port_bank_hit[p] & port_bank_hit[q]);
+      end
+    end
+  end
+
+  a_bank_one_port :
+  assert property (@(posedge clk) disable iff (!rst_n) port_bank_shared == '0)
+  else $error("two write-back ports on one bank, mask %b", port_bank_shared);
+
+  for (genvar p = 0; p < R; p++) begin : g_port_check
+    a_commit_apart :
+    assert property (@(posedge clk) disable iff (!rst_n) (commit_bank_hit & port_bank_hit[p]) == '0)
+    else $error("commit and write-back port %0d on bank %0d", p, commit.bank);
+  end
+
+  // Live banks. A bank is live from its commit until the commit of the bank
+  // before it in order, which comes one slot ahead of its own next commit, so
+  // a read of a bank that is not live reads the previous position.
+  logic [NB-1:0] live_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      issue_trail <= '0;
-    end else begin
-      issue_trail[0] <= '{
-          valid: issue.valid,
-          entry: issue.entry,
-          sel: issue.sel,
-          edges: issue.edges
-      };
-      for (int k = 1; k < RESULT_LAG; k++) begin
-        issue_trail[k] <= issue_trail[k-1];
-      end
+      live_q <= '0;
+    end else if (commit.valid && !$isunknown(commit.bank) && (int'(commit.bank) < NB)) begin
+      live_q[commit.bank] <= 1'b1;
+      live_q[(int'(commit.bank)+1)%NB] <= 1'b0;
     end
   end
 
-  always_comb begin
-    issue_due = issue_trail[RESULT_LAG-1];
-    route_ok  = (wb_req.sel == issue_due.sel) && (wb_req.edges == issue_due.edges);
-    entry_ok  = msg_write.entry == issue_due.entry;
-  end
+  for (genvar p = 0; p < R; p++) begin : g_processor_check
+    // Issue trail, reset so that nothing reaches across a short reset
+    issue_trace_t [RESULT_LAG-1:0] issue_trail;
+    issue_trace_t                  issue_due;
+    logic                          route_ok;
+    logic                          entry_ok;
 
-  // Read before commit. A bank is live from its commit until the commit of
-  // the bank before it in order, which comes one slot ahead of its own next
-  // commit, so a read of a bank that is not live reads the previous position.
-  // The selects of an issue are carried D - 1 clocks to the write-back of that
-  // issue, whose write enables tell which groups the issue read.
-  logic       [         NB-1:0] live_q;
-  group_sel_t [ RESULT_LAG-1:0] read_sel_q;
-  logic       [ RESULT_LAG-1:0][GROUPS-1:0] read_live_q;
-  logic       [     GROUPS-1:0] issue_live;
-  logic       [     GROUPS-1:0] wb_live;
-  logic       [     GROUPS-1:0] wb_sel_known;
-
-  always_comb begin
-    for (int k = 0; k < GROUPS; k++) begin
-      issue_live[k] = !$isunknown(issue.sel[k]) && (int'(issue.sel[k]) < GROUP_BANKS) &&
-                      live_q[int'(issue.sel[k])*GROUPS+k];
-      wb_sel_known[k] = !$isunknown(wb_sel[k]) && (int'(wb_sel[k]) < GROUP_BANKS);
-      wb_live[k] = wb_sel_known[k] && live_q[int'(wb_sel[k])*GROUPS+k];
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      live_q      <= '0;
-      read_sel_q  <= '0;
-      read_live_q <= '0;
-    end else begin
-      if (commit.valid && !$isunknown(commit.bank) && (int'(commit.bank) < NB)) begin
-        live_q[commit.bank] <= 1'b1;
-        live_q[(int'(commit.bank)+1)%NB] <= 1'b0;
-      end
-      read_sel_q[0]  <= issue.sel;
-      read_live_q[0] <= issue_live;
-      for (int d = 1; d < RESULT_LAG; d++) begin
-        read_sel_q[d]  <= read_sel_q[d-1];
-        read_live_q[d] <= read_live_q[d-1];
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        issue_trail <= '0;
+      end else begin
+        issue_trail[0] <= '{
+            valid: issue[p].valid,
+            entry: issue[p].entry,
+            sel: issue[p].sel,
+            edges: issue[p].edges
+        };
+        for (int k = 1; k < RESULT_LAG; k++) begin
+          issue_trail[k] <= issue_trail[k-1];
+        end
       end
     end
-  end
 
-  for (genvar k = 0; k < GROUPS; k++) begin : g_read_check
-    a_wb_follows_issue :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      (wb_we[k] != '0) |-> (read_sel_q[RESULT_LAG-1][k] == wb_sel[k]))
-    else $error("write-back select %0d of group %0d unlike the issue %0d clocks before",
-                wb_sel[k], k, RESULT_LAG);
+    always_comb begin
+      issue_due = issue_trail[RESULT_LAG-1];
+      route_ok  = (wb_req[p].sel == issue_due.sel) && (wb_req[p].edges == issue_due.edges);
+      entry_ok  = msg_write[p].entry == issue_due.entry;
+    end
 
-    a_read_after_commit :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      (wb_we[k] != '0) |-> read_live_q[RESULT_LAG-1][k] && wb_live[k])
-    else $error("bank %0d of group %0d read before the commit of its position",
-                wb_sel[k] * GROUPS + k, k);
+    // Read before commit. The selects of an issue are carried D - 1 clocks to
+    // the write-back of that issue, whose write enables tell which groups the
+    // issue read. The enables are the row block's own, whichever port writes.
+    group_sel_t [RESULT_LAG-1:0]             read_sel_q;
+    logic       [RESULT_LAG-1:0][GROUPS-1:0] read_live_q;
+    logic       [    GROUPS-1:0]             issue_live;
+    logic       [    GROUPS-1:0]             wb_live;
+    logic       [    GROUPS-1:0][  COLS-1:0] own_we;
+
+    always_comb begin
+      for (int k = 0; k < GROUPS; k++) begin
+        issue_live[k] = !$isunknown(issue[p].sel[k]) && (int'(issue[p].sel[k]) < GROUP_BANKS) &&
+            live_q[int'(issue[p].sel[k])*GROUPS+k];
+        wb_live[k] = !$isunknown(wb_req[p].sel[k]) && (int'(wb_req[p].sel[k]) < GROUP_BANKS) &&
+            live_q[int'(wb_req[p].sel[k])*GROUPS+k];
+        for (int c = 0; c < COLS; c++) begin
+          own_we[k][c] = wb_req[p].valid && wb_req[p].edges[k][c].present &&
+                         !wb_req[p].edges[k][c].pinned;
+        end
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        read_sel_q  <= '0;
+        read_live_q <= '0;
+      end else begin
+        read_sel_q[0]  <= issue[p].sel;
+        read_live_q[0] <= issue_live;
+        for (int d = 1; d < RESULT_LAG; d++) begin
+          read_sel_q[d]  <= read_sel_q[d-1];
+          read_live_q[d] <= read_live_q[d-1];
+        end
+      end
+    end
+
+    for (genvar k = 0; k < GROUPS; k++) begin : g_read_check
+      a_wb_follows_issue :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        (own_we[k] != '0) |-> (read_sel_q[RESULT_LAG-1][k] == wb_req[p].sel[k]))
+      else
+        $error(
+            "write-back select %0d of processor %0d group %0d unlike the issue %0d clocks before",
+            wb_req[p].sel[k],
+            p,
+            k,
+            RESULT_LAG
+        );
+
+      a_read_after_commit :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        (own_we[k] != '0) |-> read_live_q[RESULT_LAG-1][k] && wb_live[k])
+      else
+        $error(
+            "bank %0d of group %0d read by processor %0d before the commit of its position",
+            wb_req[p].sel[k] * GROUPS + k,
+            k,
+            p
+        );
+    end
+
+    // Every issue reaches write-back exactly D - 1 cycles later, with its own
+    // selects, edges and message entry, so its write is visible at D.
+    a_result_per_issue :
+    assert property (@(posedge clk) disable iff (!rst_n) wb_req[p].valid == issue_due.valid)
+    else $error("write-back request of processor %0d not D - 1 cycles after its issue", p);
+
+    a_result_route :
+    assert property (@(posedge clk) disable iff (!rst_n) wb_req[p].valid |-> route_ok)
+    else $error("write-back request of processor %0d routed unlike its issue", p);
+
+    a_message_per_result :
+    assert property (@(posedge clk) disable iff (!rst_n) msg_write[p].valid == wb_req[p].valid)
+    else $error("message write of processor %0d without its write-back request", p);
+
+    a_message_entry :
+    assert property (@(posedge clk) disable iff (!rst_n) msg_write[p].valid |-> entry_ok)
+    else $error("message write of processor %0d to another entry than its issue read", p);
   end
 
   // Output stream
@@ -361,24 +449,6 @@ module dmg_decoder_core
   a_last_in_beat :
   assert property (@(posedge clk) disable iff (!rst_n) m_tlast |-> m_tvalid)
   else $error("decoder output TLAST without TVALID");
-
-  // Every issue reaches write-back exactly D - 1 cycles later, with its own
-  // selects, edges and message entry, so its write is visible at D.
-  a_result_per_issue :
-  assert property (@(posedge clk) disable iff (!rst_n) wb_req.valid == issue_due.valid)
-  else $error("write-back request not D - 1 cycles after its issue");
-
-  a_result_route :
-  assert property (@(posedge clk) disable iff (!rst_n) wb_req.valid |-> route_ok)
-  else $error("write-back request routed unlike its issue");
-
-  a_message_per_result :
-  assert property (@(posedge clk) disable iff (!rst_n) msg_write.valid == wb_req.valid)
-  else $error("message write without its write-back request");
-
-  a_message_entry :
-  assert property (@(posedge clk) disable iff (!rst_n) msg_write.valid |-> entry_ok)
-  else $error("message write to another entry than its issue read");
 `endif
 
 endmodule

@@ -13,15 +13,15 @@ module dmg_delta_writeback
     input logic clk,
     input logic rst_n,
 
-    // Request from the row processor
-    input wb_req_t req,
+    // Requests of one issue step, processor 0 the older row block
+    input wb_req_t [R-1:0] req,
 
-    // Store read-modify-write
-    output group_sel_t                               wb_sel,
-    output group_hot_t                               wb_hot,
-    input  post_t      [GROUPS-1:0][COLS-1:0][M-1:0] wb_data,
-    output logic       [GROUPS-1:0][COLS-1:0]        wb_we,
-    output post_t      [GROUPS-1:0][COLS-1:0][M-1:0] wb_wdata
+    // Store read-modify-write, one port for each processor
+    output group_sel_t [R-1:0]                              wb_sel,
+    output group_hot_t [R-1:0]                              wb_hot,
+    input  post_t      [R-1:0][GROUPS-1:0][COLS-1:0][M-1:0] wb_data,
+    output logic       [R-1:0][GROUPS-1:0][COLS-1:0]        wb_we,
+    output post_t      [R-1:0][GROUPS-1:0][COLS-1:0][M-1:0] wb_wdata
 );
 
   localparam int unsigned SUM_W = POST_W + 1;
@@ -29,34 +29,82 @@ module dmg_delta_writeback
   localparam logic signed [SUM_W-1:0] SUM_CEILING = SUM_W'(POST_MAX + 1);
   localparam logic signed [SUM_W-1:0] SUM_FLOOR = -SUM_CEILING;
 
+  typedef logic [GROUPS-1:0][COLS-1:0] edge_mask_t;
+
+  // The range is symmetric, so -128 saturates to -127 as well
+  function automatic post_t saturate(input post_t post, input delta_t delta);
+    logic signed [SUM_W-1:0] sum;
+    sum = SUM_W'(post) + SUM_W'(delta);
+    if (sum >= SUM_CEILING) begin
+      return post_t'(POST_MAX);
+    end else if (sum <= SUM_FLOOR) begin
+      return post_t'(-POST_MAX);
+    end
+    return post_t'(sum);
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Write enables
   // ---------------------------------------------------------------------------
-  assign wb_sel = req.sel;
-  assign wb_hot = req.hot;
+  // Edges that each row block writes, present and not pinned
+  edge_mask_t [R-1:0] own_we;
 
   always_comb begin
-    foreach (wb_we[k, c]) begin
-      wb_we[k][c] = req.valid && req.edges[k][c].present && !req.edges[k][c].pinned;
+    foreach (own_we[p, k, c]) begin
+      own_we[p][k][c] = req[p].valid && req[p].edges[k][c].present && !req[p].edges[k][c].pinned;
     end
+  end
+
+  for (genvar p = 0; p < R; p++) begin : g_select
+    assign wb_sel[p] = req[p].sel;
+    assign wb_hot[p] = req[p].hot;
   end
 
   // ---------------------------------------------------------------------------
   // Saturating add
   // ---------------------------------------------------------------------------
-  always_comb begin
-    foreach (wb_wdata[k, c, n]) begin
-      logic signed [SUM_W-1:0] sum;
+  if (R == 1) begin : g_single
+    assign wb_we = own_we;
 
-      sum = SUM_W'(wb_data[k][c][n]) + SUM_W'(req.delta[k][c][n]);
+    always_comb begin
+      foreach (wb_wdata[p, k, c, n]) begin
+        wb_wdata[p][k][c][n] = saturate(wb_data[p][k][c][n], req[p].delta[k][c][n]);
+      end
+    end
+  end else begin : g_pair
+    // A bank that both row blocks write takes the pair through port 0, the
+    // delta of processor 0 first. A select of an idle processor may be stale,
+    // so only the write enables decide whether a bank is shared.
+    logic       [GROUPS-1:0] shared;
+    edge_mask_t              second_add;
 
-      // The range is symmetric, so -128 saturates to -127 as well
-      if (sum >= SUM_CEILING) begin
-        wb_wdata[k][c][n] = post_t'(POST_MAX);
-      end else if (sum <= SUM_FLOOR) begin
-        wb_wdata[k][c][n] = post_t'(-POST_MAX);
-      end else begin
-        wb_wdata[k][c][n] = post_t'(sum);
+    always_comb begin
+      for (int k = 0; k < GROUPS; k++) begin
+        shared[k] = (req[0].sel[k] == req[1].sel[k]) && (own_we[0][k] != '0) &&
+                    (own_we[1][k] != '0);
+        for (int c = 0; c < COLS; c++) begin
+          second_add[k][c] = shared[k] && own_we[1][k][c];
+          wb_we[0][k][c]   = own_we[0][k][c] || second_add[k][c];
+          wb_we[1][k][c]   = own_we[1][k][c] && !shared[k];
+        end
+      end
+    end
+
+    // Port 0 may write a column of a shared bank that only processor 1
+    // writes, so a delta that is not written enters as zero.
+    always_comb begin
+      for (int k = 0; k < GROUPS; k++) begin
+        for (int c = 0; c < COLS; c++) begin
+          for (int n = 0; n < M; n++) begin
+            delta_t first;
+            delta_t second;
+
+            first = own_we[0][k][c] ? req[0].delta[k][c][n] : '0;
+            second = second_add[k][c] ? req[1].delta[k][c][n] : '0;
+            wb_wdata[0][k][c][n] = saturate(saturate(wb_data[0][k][c][n], first), second);
+            wb_wdata[1][k][c][n] = saturate(wb_data[1][k][c][n], req[1].delta[k][c][n]);
+          end
+        end
       end
     end
   end
@@ -69,75 +117,144 @@ module dmg_delta_writeback
   localparam delta_t DELTA_MIN = -DELTA_MAX;
   localparam post_t POST_FLOOR = post_t'(-POST_MAX - 1);
 
-  logic [GROUPS-1:0][COLS-1:0] delta_bad;
-  logic [GROUPS-1:0][COLS-1:0] read_bad;
-  logic [GROUPS-1:0][COLS-1:0] read_unpinned;
-  logic [GROUPS-1:0][COLS-1:0] write_floor;
+  logic [     R-1:0][GROUPS-1:0][COLS-1:0] delta_bad;
+  logic [     R-1:0][GROUPS-1:0][COLS-1:0] read_bad;
+  logic [     R-1:0][GROUPS-1:0][COLS-1:0] read_unpinned;
+  logic [     R-1:0][GROUPS-1:0][COLS-1:0] write_floor;
+  logic [     R-1:0][GROUPS-1:0][COLS-1:0] landings;
+  logic [     R-1:0][GROUPS-1:0][COLS-1:0] writer_found;
+  logic [GROUPS-1:0]                       ports_apart;
 
   always_comb begin
-    for (int k = 0; k < GROUPS; k++) begin
-      for (int c = 0; c < COLS; c++) begin
-        delta_bad[k][c]     = $isunknown(req.delta[k][c]);
-        read_bad[k][c]      = $isunknown(wb_data[k][c]);
-        read_unpinned[k][c] = 1'b0;
-        write_floor[k][c]   = 1'b0;
-        for (int n = 0; n < M; n++) begin
-          if ((req.delta[k][c][n] > DELTA_MAX) || (req.delta[k][c][n] < DELTA_MIN)) begin
-            delta_bad[k][c] = 1'b1;
-          end
-          if (wb_data[k][c][n] == POST_FLOOR) begin
-            read_bad[k][c] = 1'b1;
-          end
-          // A pinned column holds +127 below Z and 0 from Z up. The first
-          // quarter is below every Z, and each other quarter is all +127 or
-          // all 0.
-          if ((wb_data[k][c][n] != wb_data[k][c][n-n%QUARTER]) ||
-              ((wb_data[k][c][n] != post_t'(POST_MAX)) &&
-               ((n < QUARTER) || (wb_data[k][c][n] != '0)))) begin
-            read_unpinned[k][c] = 1'b1;
-          end
-          if (wb_wdata[k][c][n] == POST_FLOOR) begin
-            write_floor[k][c] = 1'b1;
+    for (int p = 0; p < R; p++) begin
+      for (int k = 0; k < GROUPS; k++) begin
+        for (int c = 0; c < COLS; c++) begin
+          delta_bad[p][k][c]     = $isunknown(req[p].delta[k][c]);
+          read_bad[p][k][c]      = $isunknown(wb_data[p][k][c]);
+          read_unpinned[p][k][c] = 1'b0;
+          write_floor[p][k][c]   = 1'b0;
+          for (int n = 0; n < M; n++) begin
+            if ((req[p].delta[k][c][n] > DELTA_MAX) || (req[p].delta[k][c][n] < DELTA_MIN)) begin
+              delta_bad[p][k][c] = 1'b1;
+            end
+            if (wb_data[p][k][c][n] == POST_FLOOR) begin
+              read_bad[p][k][c] = 1'b1;
+            end
+            // A pinned column holds +127 below Z and 0 from Z up. The first
+            // quarter is below every Z, and each other quarter is all +127 or
+            // all 0.
+            if ((wb_data[p][k][c][n] != wb_data[p][k][c][n-n%QUARTER]) ||
+                ((wb_data[p][k][c][n] != post_t'(POST_MAX)) &&
+                 ((n < QUARTER) || (wb_data[p][k][c][n] != '0)))) begin
+              read_unpinned[p][k][c] = 1'b1;
+            end
+            if (wb_wdata[p][k][c][n] == POST_FLOOR) begin
+              write_floor[p][k][c] = 1'b1;
+            end
           end
         end
       end
     end
   end
 
-  a_hot_select :
-  assert property (@(posedge clk) disable iff (!rst_n) req.valid |-> (req.hot == group_hot(req.sel)))
-  else $error("one-hot write-back select unlike the select %h", req.sel);
-
-  for (genvar k = 0; k < GROUPS; k++) begin : g_check_group
-    for (genvar c = 0; c < COLS; c++) begin : g_check_col
-      logic pinned_edge;
-
-      assign pinned_edge = req.valid && req.edges[k][c].present && req.edges[k][c].pinned;
-
-      a_no_write_absent :
-      assert property (@(posedge clk) disable iff (!rst_n) !req.edges[k][c].present |-> !wb_we[k][c])
-      else $error("write on absent edge, group %0d column %0d", k, c);
-
-      a_no_write_pinned :
-      assert property (@(posedge clk) disable iff (!rst_n) req.edges[k][c].pinned |-> !wb_we[k][c])
-      else $error("write on pinned edge, group %0d column %0d", k, c);
-
-      a_pinned_hold :
-      assert property (@(posedge clk) disable iff (!rst_n) pinned_edge |-> !read_unpinned[k][c])
-      else $error("pinned column of group %0d column %0d is not +127 below Z and 0 above", k, c);
-
-      a_delta_range :
-      assert property (@(posedge clk) disable iff (!rst_n) wb_we[k][c] |-> !delta_bad[k][c])
-      else $error("delta of group %0d column %0d outside +-%0d or X", k, c, DELTA_MAX);
-
-      a_read_range :
-      assert property (@(posedge clk) disable iff (!rst_n) wb_we[k][c] |-> !read_bad[k][c])
-      else $error("stored posterior of group %0d column %0d is -128 or X", k, c);
-
-      a_write_range :
-      assert property (@(posedge clk) disable iff (!rst_n) wb_we[k][c] |-> !write_floor[k][c])
-      else $error("write-back of group %0d column %0d holds -128", k, c);
+  // Each write of a row block lands on exactly one port that selects its
+  // bank, and each port write serves a row block that selects that bank.
+  always_comb begin
+    for (int k = 0; k < GROUPS; k++) begin
+      ports_apart[k] = 1'b1;
+      for (int p = 0; p < R; p++) begin
+        for (int q = p + 1; q < R; q++) begin
+          if ((wb_we[p][k] != '0) && (wb_we[q][k] != '0) && (wb_sel[p][k] == wb_sel[q][k])) begin
+            ports_apart[k] = 1'b0;
+          end
+        end
+      end
     end
+    for (int q = 0; q < R; q++) begin
+      for (int k = 0; k < GROUPS; k++) begin
+        for (int c = 0; c < COLS; c++) begin
+          landings[q][k][c]     = 1'b0;
+          writer_found[q][k][c] = 1'b0;
+          for (int p = 0; p < R; p++) begin
+            if (wb_we[p][k][c] && (wb_sel[p][k] == req[q].sel[k])) begin
+              landings[q][k][c] = landings[q][k][c] ^ 1'b1;
+            end
+            if (own_we[p][k][c] && (req[p].sel[k] == wb_sel[q][k])) begin
+              writer_found[q][k][c] = 1'b1;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  for (genvar p = 0; p < R; p++) begin : g_check_port
+    a_hot_select :
+    assert property (@(posedge clk) disable iff (!rst_n) req[p].valid |-> (req[p].hot == group_hot(
+        req[p].sel
+    )))
+    else $error("one-hot write-back select of processor %0d unlike the select %h", p, req[p].sel);
+
+    for (genvar k = 0; k < GROUPS; k++) begin : g_check_group
+      for (genvar c = 0; c < COLS; c++) begin : g_check_col
+        logic pinned_edge;
+
+        assign pinned_edge = req[p].valid && req[p].edges[k][c].present &&
+                             req[p].edges[k][c].pinned;
+
+        a_no_write_absent :
+        assert property (@(posedge clk) disable iff (!rst_n)
+          !req[p].edges[k][c].present |-> !own_we[p][k][c])
+        else $error("write on absent edge, processor %0d group %0d column %0d", p, k, c);
+
+        a_no_write_pinned :
+        assert property (@(posedge clk) disable iff (!rst_n)
+          req[p].edges[k][c].pinned |-> !own_we[p][k][c])
+        else $error("write on pinned edge, processor %0d group %0d column %0d", p, k, c);
+
+        a_write_lands_once :
+        assert property (@(posedge clk) disable iff (!rst_n) own_we[p][k][c] |-> landings[p][k][c])
+        else $error("write of processor %0d group %0d column %0d not on exactly one port", p, k, c);
+
+        a_port_write_owned :
+        assert property (@(posedge clk) disable iff (!rst_n)
+          wb_we[p][k][c] |-> writer_found[p][k][c])
+        else $error("port %0d writes group %0d column %0d for no row block", p, k, c);
+
+        a_pinned_hold :
+        assert property (@(posedge clk) disable iff (!rst_n)
+          pinned_edge |-> !read_unpinned[p][k][c])
+        else
+          $error(
+              "pinned column of processor %0d group %0d column %0d is not +127 below Z and 0 above",
+              p,
+              k,
+              c
+          );
+
+        a_delta_range :
+        assert property (@(posedge clk) disable iff (!rst_n) own_we[p][k][c] |-> !delta_bad[p][k][c])
+        else
+          $error(
+              "delta of processor %0d group %0d column %0d outside +-%0d or X", p, k, c, DELTA_MAX
+          );
+
+        a_read_range :
+        assert property (@(posedge clk) disable iff (!rst_n) wb_we[p][k][c] |-> !read_bad[p][k][c])
+        else $error("stored posterior of port %0d group %0d column %0d is -128 or X", p, k, c);
+
+        a_write_range :
+        assert property (@(posedge clk) disable iff (!rst_n)
+          wb_we[p][k][c] |-> !write_floor[p][k][c])
+        else $error("write-back of port %0d group %0d column %0d holds -128", p, k, c);
+      end
+    end
+  end
+
+  for (genvar k = 0; k < GROUPS; k++) begin : g_check_bank
+    a_bank_one_port :
+    assert property (@(posedge clk) disable iff (!rst_n) ports_apart[k])
+    else $error("two write-back ports on one bank of group %0d", k);
   end
 `endif
 

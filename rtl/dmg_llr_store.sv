@@ -18,17 +18,17 @@ module dmg_llr_store
     // Commit
     input commit_t commit,
 
-    // Issue read, the binary select for the checks only
-    input  group_sel_t                               issue_sel,
-    input  group_hot_t                               issue_hot,
-    output post_t      [GROUPS-1:0][COLS-1:0][M-1:0] issue_data,
+    // Issue read of each processor, the binary select for the checks only
+    input  group_sel_t [R-1:0]                              issue_sel,
+    input  group_hot_t [R-1:0]                              issue_hot,
+    output post_t      [R-1:0][GROUPS-1:0][COLS-1:0][M-1:0] issue_data,
 
-    // Write-back read-modify-write, the binary select for the checks only
-    input  group_sel_t                               wb_sel,
-    input  group_hot_t                               wb_hot,
-    output post_t      [GROUPS-1:0][COLS-1:0][M-1:0] wb_data,
-    input  logic       [GROUPS-1:0][COLS-1:0]        wb_we,
-    input  post_t      [GROUPS-1:0][COLS-1:0][M-1:0] wb_wdata,
+    // Write-back read-modify-write of each processor, the same
+    input  group_sel_t [R-1:0]                              wb_sel,
+    input  group_hot_t [R-1:0]                              wb_hot,
+    output post_t      [R-1:0][GROUPS-1:0][COLS-1:0][M-1:0] wb_data,
+    input  logic       [R-1:0][GROUPS-1:0][COLS-1:0]        wb_we,
+    input  post_t      [R-1:0][GROUPS-1:0][COLS-1:0][M-1:0] wb_wdata,
 
     // Exit read, the binary bank for the checks only
     input  logic      [BANK_W-1:0] exit_bank,
@@ -61,8 +61,8 @@ module dmg_llr_store
   // ---------------------------------------------------------------------------
   // Banks
   // ---------------------------------------------------------------------------
-  group_banks_t                                group_bank[GROUPS];
-  logic         [NB-1:0][COLS-1:0][COPIES-1:0] wb_hit;
+  group_banks_t                                       group_bank[GROUPS];
+  logic         [NB-1:0][COLS-1:0][COPIES-1:0][R-1:0] wb_hit;
 
   for (genvar b = 0; b < NB; b++) begin : g_bank
     localparam int unsigned GROUP = b % GROUPS;
@@ -70,9 +70,23 @@ module dmg_llr_store
 
     for (genvar c = 0; c < COLS; c++) begin : g_col
       post_t [M-1:0] column_q;
+      post_t [M-1:0] column_wdata;
 
+      // No two ports write one bank in a cycle, so the port data is OR-ed
       for (genvar r = 0; r < COPIES; r++) begin : g_run
-        assign wb_hit[b][c][r] = wb_we[GROUP][c] && wb_hot[GROUP][c][r][SEL];
+        for (genvar p = 0; p < R; p++) begin : g_port
+          assign wb_hit[b][c][r][p] = wb_we[p][GROUP][c] && wb_hot[p][GROUP][c][r][SEL];
+        end
+
+        always_comb begin
+          column_wdata[r*COPY_LANES+:COPY_LANES] = '0;
+          for (int p = 0; p < R; p++) begin
+            if (wb_hit[b][c][r][p]) begin
+              column_wdata[r*COPY_LANES+:COPY_LANES] = column_wdata[r*COPY_LANES+:COPY_LANES] |
+                  wb_wdata[p][GROUP][c][r*COPY_LANES+:COPY_LANES];
+            end
+          end
+        end
       end
 
       // No reset on the posteriors. Reset leaves the store alone, and every
@@ -81,8 +95,8 @@ module dmg_llr_store
         for (int r = 0; r < COPIES; r++) begin
           if (commit.hot[c][r][b]) begin
             column_q[r*COPY_LANES+:COPY_LANES] <= commit.post[c][r*COPY_LANES+:COPY_LANES];
-          end else if (wb_hit[b][c][r]) begin
-            column_q[r*COPY_LANES+:COPY_LANES] <= wb_wdata[GROUP][c][r*COPY_LANES+:COPY_LANES];
+          end else if (wb_hit[b][c][r] != '0) begin
+            column_q[r*COPY_LANES+:COPY_LANES] <= column_wdata[r*COPY_LANES+:COPY_LANES];
           end
         end
       end
@@ -107,8 +121,10 @@ module dmg_llr_store
   end
 
   for (genvar k = 0; k < GROUPS; k++) begin : g_read
-    assign issue_data[k]      = read_group(group_bank[k], issue_hot[k]);
-    assign wb_data[k]         = read_group(group_bank[k], wb_hot[k]);
+    for (genvar p = 0; p < R; p++) begin : g_port
+      assign issue_data[p][k] = read_group(group_bank[k], issue_hot[p][k]);
+      assign wb_data[p][k]    = read_group(group_bank[k], wb_hot[p][k]);
+    end
     assign exit_group_data[k] = read_group(group_bank[k], exit_group_hot[k]);
   end
 
@@ -125,20 +141,20 @@ module dmg_llr_store
 `ifndef SYNTHESIS
   localparam post_t POST_FLOOR = post_t'(-POST_MAX - 1);
 
-  logic       [    NB-1:0]           wb_bank_hit;
-  logic       [    NB-1:0]           commit_hit;
-  logic                              commit_hot_ok;
-  logic                              exit_hot_ok;
-  logic       [GROUPS-1:0]           issue_hot_ok;
-  group_hot_t                        issue_hot_want;
-  group_hot_t                        wb_hot_want;
-  logic       [GROUPS-1:0]           wb_hot_ok;
-  logic                              commit_bank_ok;
-  logic                              commit_floor;
-  logic                              exit_bank_ok;
-  logic       [GROUPS-1:0]           issue_sel_ok;
-  logic       [GROUPS-1:0]           wb_sel_ok;
-  logic       [GROUPS-1:0][COLS-1:0] wb_bad;
+  logic       [NB-1:0]                       wb_bank_hit;
+  logic       [NB-1:0]                       wb_bank_shared;
+  logic       [NB-1:0]                       commit_hit;
+  logic                                      commit_hot_ok;
+  logic                                      exit_hot_ok;
+  logic                                      commit_bank_ok;
+  logic                                      commit_floor;
+  logic                                      exit_bank_ok;
+  logic       [ R-1:0][GROUPS-1:0]           issue_sel_ok;
+  logic       [ R-1:0][GROUPS-1:0]           issue_hot_ok;
+  logic       [ R-1:0][GROUPS-1:0]           wb_sel_ok;
+  logic       [ R-1:0][GROUPS-1:0]           wb_hot_ok;
+  logic       [ R-1:0][GROUPS-1:0][COLS-1:0] wb_bad;
+  group_hot_t                                hot_want;
 
   // Issue and exit selects come without a valid, so an unknown select is
   // left to the datapath and only a known select is range checked.
@@ -146,18 +162,35 @@ module dmg_llr_store
     commit_bank_ok = !$isunknown(commit.bank) && (int'(commit.bank) < NB);
     exit_bank_ok   = $isunknown(exit_bank) || (int'(exit_bank) < NB);
     exit_hot_ok    = $isunknown(exit_bank) || (exit_hot == bank_hot(exit_bank));
-    issue_hot_want = group_hot(issue_sel);
-    wb_hot_want    = group_hot(wb_sel);
-    for (int k = 0; k < GROUPS; k++) begin
-      issue_sel_ok[k] = $isunknown(issue_sel[k]) || (int'(issue_sel[k]) < GROUP_BANKS);
-      issue_hot_ok[k] = $isunknown(issue_sel[k]) || (issue_hot[k] == issue_hot_want[k]);
-      wb_sel_ok[k]    = !$isunknown(wb_sel[k]) && (int'(wb_sel[k]) < GROUP_BANKS);
-      wb_hot_ok[k]    = wb_hot[k] == wb_hot_want[k];
+    for (int p = 0; p < R; p++) begin
+      hot_want = group_hot(issue_sel[p]);
+      for (int k = 0; k < GROUPS; k++) begin
+        issue_sel_ok[p][k] = $isunknown(issue_sel[p][k]) || (int'(issue_sel[p][k]) < GROUP_BANKS);
+        issue_hot_ok[p][k] = $isunknown(issue_sel[p][k]) || (issue_hot[p][k] == hot_want[k]);
+      end
+      hot_want = group_hot(wb_sel[p]);
+      for (int k = 0; k < GROUPS; k++) begin
+        wb_sel_ok[p][k] = !$isunknown(wb_sel[p][k]) && (int'(wb_sel[p][k]) < GROUP_BANKS);
+        wb_hot_ok[p][k] = wb_hot[p][k] == hot_want[k];
+      end
     end
     commit_hot_ok = commit.hot == (commit.valid ? bank_hot(commit.bank) : '0);
     for (int b = 0; b < NB; b++) begin
-      wb_bank_hit[b] = |wb_hit[b];
-      commit_hit[b]  = 1'b0;
+      wb_bank_hit[b]    = 1'b0;
+      wb_bank_shared[b] = 1'b0;
+      commit_hit[b]     = 1'b0;
+      for (int p = 0; p < R; p++) begin
+        logic port_hit;
+
+        port_hit = 1'b0;
+        for (int c = 0; c < COLS; c++) begin
+          for (int r = 0; r < COPIES; r++) begin
+            port_hit = port_hit || wb_hit[b][c][r][p];
+          end
+        end
+        wb_bank_shared[b] = wb_bank_shared[b] || (wb_bank_hit[b] && port_hit);
+        wb_bank_hit[b]    = wb_bank_hit[b] || port_hit;
+      end
       for (int c = 0; c < COLS; c++) begin
         for (int r = 0; r < COPIES; r++) begin
           commit_hit[b] = commit_hit[b] || commit.hot[c][r][b];
@@ -175,12 +208,14 @@ module dmg_llr_store
         end
       end
     end
-    for (int k = 0; k < GROUPS; k++) begin
-      for (int c = 0; c < COLS; c++) begin
-        wb_bad[k][c] = $isunknown(wb_wdata[k][c]);
-        for (int n = 0; n < M; n++) begin
-          if (wb_wdata[k][c][n] == POST_FLOOR) begin
-            wb_bad[k][c] = 1'b1;
+    for (int p = 0; p < R; p++) begin
+      for (int k = 0; k < GROUPS; k++) begin
+        for (int c = 0; c < COLS; c++) begin
+          wb_bad[p][k][c] = $isunknown(wb_wdata[p][k][c]);
+          for (int n = 0; n < M; n++) begin
+            if (wb_wdata[p][k][c][n] == POST_FLOOR) begin
+              wb_bad[p][k][c] = 1'b1;
+            end
           end
         end
       end
@@ -208,6 +243,10 @@ module dmg_llr_store
   assert property (@(posedge clk) disable iff (!rst_n) (commit_hit & wb_bank_hit) == '0)
   else $error("commit and write-back on one bank, mask %b", commit_hit & wb_bank_hit);
 
+  a_wb_ports_disjoint :
+  assert property (@(posedge clk) disable iff (!rst_n) wb_bank_shared == '0)
+  else $error("two write-back ports on one bank, mask %b", wb_bank_shared);
+
   a_exit_bank_range :
   assert property (@(posedge clk) disable iff (!rst_n) exit_bank_ok)
   else $error("exit bank %0d out of range", exit_bank);
@@ -216,27 +255,35 @@ module dmg_llr_store
   assert property (@(posedge clk) disable iff (!rst_n) exit_hot_ok)
   else $error("one-hot exit select unlike exit bank %0d", exit_bank);
 
-  for (genvar k = 0; k < GROUPS; k++) begin : g_check_group
-    a_issue_sel_range :
-    assert property (@(posedge clk) disable iff (!rst_n) issue_sel_ok[k])
-    else $error("issue select %0d of group %0d out of range", issue_sel[k], k);
+  for (genvar p = 0; p < R; p++) begin : g_check_port
+    for (genvar k = 0; k < GROUPS; k++) begin : g_check_group
+      a_issue_sel_range :
+      assert property (@(posedge clk) disable iff (!rst_n) issue_sel_ok[p][k])
+      else $error("issue select %0d of port %0d group %0d out of range", issue_sel[p][k], p, k);
 
-    a_issue_hot :
-    assert property (@(posedge clk) disable iff (!rst_n) issue_hot_ok[k])
-    else $error("one-hot issue select of group %0d unlike select %0d", k, issue_sel[k]);
+      a_issue_hot :
+      assert property (@(posedge clk) disable iff (!rst_n) issue_hot_ok[p][k])
+      else
+        $error(
+            "one-hot issue select of port %0d group %0d unlike select %0d", p, k, issue_sel[p][k]
+        );
 
-    a_wb_sel_range :
-    assert property (@(posedge clk) disable iff (!rst_n) (wb_we[k] != '0) |-> wb_sel_ok[k])
-    else $error("write-back select %0d of group %0d out of range", wb_sel[k], k);
+      a_wb_sel_range :
+      assert property (@(posedge clk) disable iff (!rst_n) (wb_we[p][k] != '0) |-> wb_sel_ok[p][k])
+      else $error("write-back select %0d of port %0d group %0d out of range", wb_sel[p][k], p, k);
 
-    a_wb_hot :
-    assert property (@(posedge clk) disable iff (!rst_n) (wb_we[k] != '0) |-> wb_hot_ok[k])
-    else $error("one-hot write-back select of group %0d unlike select %0d", k, wb_sel[k]);
+      a_wb_hot :
+      assert property (@(posedge clk) disable iff (!rst_n) (wb_we[p][k] != '0) |-> wb_hot_ok[p][k])
+      else
+        $error(
+            "one-hot write-back select of port %0d group %0d unlike select %0d", p, k, wb_sel[p][k]
+        );
 
-    for (genvar c = 0; c < COLS; c++) begin : g_check_col
-      a_wb_range :
-      assert property (@(posedge clk) disable iff (!rst_n) wb_we[k][c] |-> !wb_bad[k][c])
-      else $error("write-back of group %0d column %0d holds -128 or X", k, c);
+      for (genvar c = 0; c < COLS; c++) begin : g_check_col
+        a_wb_range :
+        assert property (@(posedge clk) disable iff (!rst_n) wb_we[p][k][c] |-> !wb_bad[p][k][c])
+        else $error("write-back of port %0d group %0d column %0d holds -128 or X", p, k, c);
+      end
     end
   end
 `endif

@@ -12,13 +12,13 @@ module dmg_msg_store
     // Qualifies the checks only, the store keeps no control state
     input logic rst_n,
 
-    // Read
-    input  logic     [ENTRY_W-1:0] read_entry,
-    input  logic                   read_first,
-    output msg_row_t               read_data,
+    // Reads, one for each row processor
+    input  logic     [R-1:0][ENTRY_W-1:0] read_entry,
+    input  logic     [R-1:0]              read_first,
+    output msg_row_t [R-1:0]              read_data,
 
-    // Write
-    input msg_write_t write
+    // Writes, always to different entries
+    input msg_write_t [R-1:0] write
 );
 
   // ---------------------------------------------------------------------------
@@ -27,16 +27,26 @@ module dmg_msg_store
   msg_row_t entry_data[W_MAX];
 
   for (genvar e = 0; e < W_MAX; e++) begin : g_entry
-    logic     write_hit;
-    msg_row_t state_q;
+    logic     [R-1:0] write_hit;
+    msg_row_t         write_state;
+    msg_row_t         state_q;
 
-    assign write_hit = write.valid && (write.entry == ENTRY_W'(e));
+    // The write entries of a cycle differ, so the port data is OR-ed
+    always_comb begin
+      write_state = '0;
+      for (int p = 0; p < R; p++) begin
+        write_hit[p] = write[p].valid && (write[p].entry == ENTRY_W'(e));
+        if (write_hit[p]) begin
+          write_state = write_state | write[p].state;
+        end
+      end
+    end
 
     // No reset on the message state. Reset leaves the store alone, and a
     // first visit reads zero and writes the entry before it is read again.
     always_ff @(posedge clk) begin
-      if (write_hit) begin
-        state_q <= write.state;
+      if (write_hit != '0) begin
+        state_q <= write_state;
       end
     end
 
@@ -44,17 +54,19 @@ module dmg_msg_store
   end
 
   // ---------------------------------------------------------------------------
-  // Read
+  // Reads
   // ---------------------------------------------------------------------------
   always_comb begin
-    read_data = entry_data[0];
-    foreach (entry_data[e]) begin
-      if (read_entry == ENTRY_W'(e)) begin
-        read_data = entry_data[e];
+    for (int p = 0; p < R; p++) begin
+      read_data[p] = entry_data[0];
+      foreach (entry_data[e]) begin
+        if (read_entry[p] == ENTRY_W'(e)) begin
+          read_data[p] = entry_data[e];
+        end
       end
-    end
-    if (read_first) begin
-      read_data = '0;
+      if (read_first[p]) begin
+        read_data[p] = '0;
+      end
     end
   end
 
@@ -62,38 +74,58 @@ module dmg_msg_store
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  logic write_entry_ok;
-  logic read_entry_ok;
-  logic write_order_ok;
+  logic [R-1:0] write_entry_ok;
+  logic [R-1:0] read_entry_ok;
+  logic [R-1:0] write_order_ok;
+  logic [R-1:0] write_valid;
+  logic         writes_apart;
 
-  // The read comes without a valid, so only a known entry is range checked
+  // The reads come without a valid, so only a known entry is range checked
   always_comb begin
-    write_entry_ok = !$isunknown(write.entry) && (int'(write.entry) < W_MAX);
-    read_entry_ok  = read_first || $isunknown(read_entry) || (int'(read_entry) < W_MAX);
-    write_order_ok = 1'b1;
-    for (int n = 0; n < M; n++) begin
-      if (write.state[n].min1 > write.state[n].min2) begin
-        write_order_ok = 1'b0;
+    for (int p = 0; p < R; p++) begin
+      write_entry_ok[p] = !$isunknown(write[p].entry) && (int'(write[p].entry) < W_MAX);
+      read_entry_ok[p] = read_first[p] || $isunknown(read_entry[p]) ||
+          (int'(read_entry[p]) < W_MAX);
+      write_valid[p] = write[p].valid;
+      write_order_ok[p] = 1'b1;
+      for (int n = 0; n < M; n++) begin
+        if (write[p].state[n].min1 > write[p].state[n].min2) begin
+          write_order_ok[p] = 1'b0;
+        end
+      end
+    end
+    writes_apart = 1'b1;
+    for (int p = 0; p < R; p++) begin
+      for (int q = p + 1; q < R; q++) begin
+        if (write[p].valid && write[q].valid && (write[p].entry == write[q].entry)) begin
+          writes_apart = 1'b0;
+        end
       end
     end
   end
 
-  // Checked in reset too, because the row processor must hold its valid low
+  // Checked in reset too, because the row processors must hold their valids low
   a_no_write_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !write.valid)
+  assert property (@(posedge clk) !rst_n |-> (write_valid == '0))
   else $error("message store written during reset");
 
-  a_write_entry_range :
-  assert property (@(posedge clk) disable iff (!rst_n) write.valid |-> write_entry_ok)
-  else $error("message write entry %0d out of range", write.entry);
+  a_writes_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) writes_apart)
+  else $error("two message writes to one entry");
 
-  a_write_min_order :
-  assert property (@(posedge clk) disable iff (!rst_n) write.valid |-> write_order_ok)
-  else $error("message write to entry %0d has min1 above min2", write.entry);
+  for (genvar p = 0; p < R; p++) begin : g_check_port
+    a_write_entry_range :
+    assert property (@(posedge clk) disable iff (!rst_n) write[p].valid |-> write_entry_ok[p])
+    else $error("message write entry %0d of port %0d out of range", write[p].entry, p);
 
-  a_read_entry_range :
-  assert property (@(posedge clk) disable iff (!rst_n) read_entry_ok)
-  else $error("message read entry %0d out of range", read_entry);
+    a_write_min_order :
+    assert property (@(posedge clk) disable iff (!rst_n) write[p].valid |-> write_order_ok[p])
+    else $error("message write to entry %0d of port %0d has min1 above min2", write[p].entry, p);
+
+    a_read_entry_range :
+    assert property (@(posedge clk) disable iff (!rst_n) read_entry_ok[p])
+    else $error("message read entry %0d of port %0d out of range", read_entry[p], p);
+  end
 `endif
 
 endmodule

@@ -13,21 +13,21 @@ module dmg_delta_writeback_tb;
   // ---------------------------------------------------------------------------
   // Device under test
   // ---------------------------------------------------------------------------
-  logic                                     clk;
-  logic                                     rst_n;
-  commit_t                                  commit;
-  group_sel_t                               issue_sel;
-  group_hot_t                               issue_hot;
-  post_t      [GROUPS-1:0][COLS-1:0][M-1:0] issue_data;
-  group_sel_t                               wb_sel;
-  group_hot_t                               wb_hot;
-  post_t      [GROUPS-1:0][COLS-1:0][M-1:0] wb_data;
-  logic       [GROUPS-1:0][COLS-1:0]        wb_we;
-  post_t      [GROUPS-1:0][COLS-1:0][M-1:0] wb_wdata;
-  logic       [BANK_W-1:0]                  exit_bank;
-  bank_hot_t                                exit_hot;
-  position_t                                exit_data;
-  wb_req_t                                  req;
+  logic                                                 clk;
+  logic                                                 rst_n;
+  commit_t                                              commit;
+  group_sel_t [     R-1:0]                              issue_sel;
+  group_hot_t [     R-1:0]                              issue_hot;
+  post_t      [     R-1:0][GROUPS-1:0][COLS-1:0][M-1:0] issue_data;
+  group_sel_t [     R-1:0]                              wb_sel;
+  group_hot_t [     R-1:0]                              wb_hot;
+  post_t      [     R-1:0][GROUPS-1:0][COLS-1:0][M-1:0] wb_data;
+  logic       [     R-1:0][GROUPS-1:0][COLS-1:0]        wb_we;
+  post_t      [     R-1:0][GROUPS-1:0][COLS-1:0][M-1:0] wb_wdata;
+  logic       [BANK_W-1:0]                              exit_bank;
+  bank_hot_t                                            exit_hot;
+  position_t                                            exit_data;
+  wb_req_t    [     R-1:0]                              req;
 
   dmg_llr_store u_store (
       .clk       (clk),
@@ -57,6 +57,15 @@ module dmg_delta_writeback_tb;
       .wb_wdata(wb_wdata)
   );
 
+  // Every bank as it stands, for the check of the whole store after each clock
+  position_t bank_now[NB];
+
+  for (genvar b = 0; b < NB; b++) begin : g_peek
+    for (genvar c = 0; c < COLS; c++) begin : g_col
+      assign bank_now[b][c] = u_store.g_bank[b].g_col[c].column_q;
+    end
+  end
+
   initial begin
     clk = 1'b0;
     forever #(CLOCK_PERIOD / 2) clk = ~clk;
@@ -66,21 +75,30 @@ module dmg_delta_writeback_tb;
   // Reference model
   // ---------------------------------------------------------------------------
   // Bank b holds position columns model[b][c][n]. A tail bank keeps its
-  // information column at +127 and every edge into it is pinned.
-  int model           [    NB] [COLS] [M];
-  bit committed       [    NB];
-  bit tail            [    NB];
+  // information column at +127 and every edge into it is pinned. The writes of
+  // a cycle are applied to next[][][] processor by processor, older row block
+  // first, so a posterior that both update becomes sat(sat(λ + δ0) + δ1).
+  int model           [  NB] [  COLS] [   M];
+  int next            [  NB] [  COLS] [   M];
+  bit written         [  NB] [  COLS];
+  bit committed       [  NB];
+  bit tail            [  NB];
 
-  // Writes of the cycle being driven
-  bit expect_we       [GROUPS] [COLS];
-  int expect_data     [GROUPS] [COLS] [M];
-  int expect_bank     [GROUPS];
+  // Writes of the cycle being driven, by row block
+  bit own_we          [   R] [GROUPS] [COLS];
+  int own_bank        [   R] [GROUPS];
+  int delta           [   R] [GROUPS] [COLS] [M];
+
+  // Port writes that the pair order asks for
+  bit port_we         [   R] [GROUPS] [COLS];
+  int port_data       [   R] [GROUPS] [COLS] [M];
+
   bit commit_due;
   bit commit_tail;
   int commit_bank;
-  int commit_data     [  COLS] [   M];
+  int commit_data     [COLS] [     M];
 
-  int previous_sel    [GROUPS];
+  int previous_bank   [   R] [GROUPS];
 
   int passed;
   int failed;
@@ -94,6 +112,12 @@ module dmg_delta_writeback_tb;
   int hits_same_bank;
   int hits_idle;
   int hits_tail_small;
+  int hits_shared;
+  int hits_unshared;
+  int hits_stale;
+  int hits_alone;
+  int hits_order_high;
+  int hits_order_low;
 
   function automatic int saturate(int value);
     if (value > LIMIT) begin
@@ -118,6 +142,23 @@ module dmg_delta_writeback_tb;
         $error("cycle %0d: %s", cycles, what);
       end
     end
+  endfunction
+
+  function automatic int bank_of(int group, int sel);
+    return sel * GROUPS + group;
+  endfunction
+
+  // Banks of row block t, positions t - 3 to t, one in each group
+  function automatic int row_block_bank(int newest, int group);
+    for (int j = 0; j < DL; j++) begin
+      int bank;
+
+      bank = (newest - j + NB) % NB;
+      if (bank % GROUPS == group) begin
+        return bank;
+      end
+    end
+    return group;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -145,72 +186,217 @@ module dmg_delta_writeback_tb;
 
   // Field by field, because a fill of the whole request is wider than some
   // tools accept at M = 256
-  task automatic clear_request();
-    req.valid = 1'b0;
-    req.sel   = '0;
-    req.hot   = group_hot('0);
-    req.edges = '0;
+  task automatic clear_request(int p);
+    req[p].valid = 1'b0;
+    req[p].sel   = '0;
+    req[p].hot   = group_hot('0);
+    req[p].edges = '0;
     for (int k = 0; k < GROUPS; k++) begin
       for (int c = 0; c < COLS; c++) begin
-        req.delta[k][c] = '0;
+        req[p].delta[k][c] = '0;
+      end
+    end
+  endtask
+
+  // Banks of each processor for one cycle. A pair is row blocks t and t + 1,
+  // which share the banks of positions t - 2 to t, or the selects are drawn
+  // at random, or every group is shared. An idle processor keeps a select that
+  // may equal the other's.
+  task automatic draw_banks(int kind, bit valid[R]);
+    int newest;
+
+    newest = pick(0, NB - 1);
+    for (int p = 0; p < R; p++) begin
+      for (int k = 0; k < GROUPS; k++) begin
+        int bank;
+
+        case (kind)
+          0: bank = row_block_bank(newest + p, k);
+          1: bank = bank_of(k, pick(0, GROUP_BANKS - 1));
+          2: bank = (p == 0) ? bank_of(k, pick(0, GROUP_BANKS - 1)) : own_bank[0][k];
+          default:
+          bank = ($urandom_range(1) != 0) ? previous_bank[p][k] :
+              bank_of(k, pick(0, GROUP_BANKS - 1));
+        endcase
+        if (!valid[p] && R > 1 && $urandom_range(1) != 0) begin
+          bank = (p == 0) ? bank_of(k, pick(0, GROUP_BANKS - 1)) : own_bank[0][k];
+        end
+        if (bank == previous_bank[p][k]) begin
+          hits_same_bank++;
+        end
+        previous_bank[p][k] = bank;
+        own_bank[p][k]      = bank;
+      end
+    end
+
+    // Processor 0 idle on the select that processor 1 writes
+    if (R > 1 && !valid[0] && valid[1] && $urandom_range(1) != 0) begin
+      for (int k = 0; k < GROUPS; k++) begin
+        own_bank[0][k]      = own_bank[1][k];
+        previous_bank[0][k] = own_bank[1][k];
       end
     end
   endtask
 
   task automatic drive_writeback(bit allow, bit force_valid);
-    clear_request();
-    req.valid = force_valid || (allow && ($urandom_range(7) != 0));
-    if (!req.valid) begin
-      hits_idle++;
+    bit valid   [R];
+    int kind;
+    bit opposite;
+    int high;
+
+    for (int p = 0; p < R; p++) begin
+      clear_request(p);
+      valid[p] = force_valid || (allow && ($urandom_range(7) != 0));
+      if (!valid[p]) begin
+        hits_idle++;
+      end
+    end
+    kind = pick(0, 3);
+    draw_banks(kind, valid);
+
+    // Deltas of opposite extremes on a pair, so that a shared posterior near
+    // a limit is pushed past it by one row block and back by the other
+    opposite = (R > 1) && ($urandom_range(2) == 0);
+    high     = $urandom_range(1);
+
+    for (int p = 0; p < R; p++) begin
+      req[p].valid = valid[p];
+      for (int k = 0; k < GROUPS; k++) begin
+        req[p].sel[k] = GSEL_W'(own_bank[p][k] / GROUPS);
+      end
+      req[p].hot = group_hot(req[p].sel);
+
+      for (int k = 0; k < GROUPS; k++) begin
+        int bank;
+
+        bank = own_bank[p][k];
+        for (int c = 0; c < COLS; c++) begin
+          int mode;
+          bit present;
+          bit pinned;
+
+          present = committed[bank] && ($urandom_range(3) != 0);
+          pinned = (c == 0 && tail[bank]) || (!present && ($urandom_range(3) == 0));
+          req[p].edges[k][c].present = present;
+          req[p].edges[k][c].pinned = pinned;
+          req[p].edges[k][c].shift = shift_t'($urandom);
+          own_we[p][k][c] = valid[p] && present && !pinned;
+          if (valid[p] && !present) begin
+            hits_absent++;
+          end
+          if (valid[p] && present && pinned) begin
+            hits_pinned++;
+          end
+
+          mode = pick(0, 4);
+          if (opposite) begin
+            mode = ((p == 0) == (high != 0)) ? 2 : 3;
+          end
+          for (int n = 0; n < M; n++) begin
+            delta[p][k][c][n] = delta_value(mode);
+            req[p].delta[k][c][n] = delta_t'(delta[p][k][c][n]);
+          end
+        end
+      end
+    end
+    expect_writes();
+  endtask
+
+  // Reference of the pair order, bank by bank, and the port writes it asks for
+  task automatic expect_writes();
+    for (int b = 0; b < NB; b++) begin
+      for (int c = 0; c < COLS; c++) begin
+        written[b][c] = 1'b0;
+        for (int n = 0; n < M; n++) begin
+          next[b][c][n] = model[b][c][n];
+        end
+      end
+    end
+    for (int p = 0; p < R; p++) begin
+      for (int k = 0; k < GROUPS; k++) begin
+        for (int c = 0; c < COLS; c++) begin
+          if (own_we[p][k][c]) begin
+            int bank;
+
+            bank = own_bank[p][k];
+            written[bank][c] = 1'b1;
+            for (int n = 0; n < M; n++) begin
+              int sum;
+
+              sum = next[bank][c][n] + delta[p][k][c][n];
+              next[bank][c][n] = saturate(sum);
+              if (sum > LIMIT) begin
+                hits_high++;
+              end
+              if (sum < -LIMIT) begin
+                hits_low++;
+              end
+            end
+          end
+        end
+      end
     end
 
     for (int k = 0; k < GROUPS; k++) begin
-      int sel;
-      int bank;
+      bit writes [R];
+      bit shared;
 
-      sel = ($urandom_range(1) != 0) ? previous_sel[k] : pick(0, GROUP_BANKS - 1);
-      if (sel == previous_sel[k]) begin
-        hits_same_bank++;
+      for (int p = 0; p < R; p++) begin
+        writes[p] = 1'b0;
+        for (int c = 0; c < COLS; c++) begin
+          writes[p] = writes[p] || own_we[p][k][c];
+        end
       end
-      previous_sel[k] = sel;
-      bank            = sel * GROUPS + k;
-      expect_bank[k]  = bank;
-      req.sel[k]      = GSEL_W'(sel);
-      req.hot         = group_hot(req.sel);
+      shared = (R > 1) && writes[0] && writes[R-1] && (own_bank[0][k] == own_bank[R-1][k]);
+      if (shared) begin
+        hits_shared++;
+      end else if (R > 1 && writes[0] && writes[R-1]) begin
+        hits_unshared++;
+      end
+      if (R > 1 && !writes[0] && writes[R-1] && own_bank[0][k] == own_bank[R-1][k]) begin
+        hits_alone++;
+      end
+      if (R > 1 && !req[0].valid && req[R-1].valid && own_bank[0][k] == own_bank[R-1][k]) begin
+        hits_stale++;
+      end
+      if (R > 1 && req[0].valid && !req[R-1].valid && own_bank[0][k] == own_bank[R-1][k]) begin
+        hits_stale++;
+      end
 
-      for (int c = 0; c < COLS; c++) begin
-        int mode;
-        bit present;
-        bit pinned;
+      // A shared bank is written through port 0 and every other write through
+      // its own port
+      for (int p = 0; p < R; p++) begin
+        for (int c = 0; c < COLS; c++) begin
+          int bank;
 
-        present                 = committed[bank] && ($urandom_range(3) != 0);
-        pinned                  = (c == 0 && tail[bank]) || (!present && ($urandom_range(3) == 0));
-        req.edges[k][c].present = present;
-        req.edges[k][c].pinned  = pinned;
-        req.edges[k][c].shift   = shift_t'($urandom);
-        expect_we[k][c]         = req.valid && present && !pinned;
-        if (req.valid && !present) begin
-          hits_absent++;
+          bank = own_bank[p][k];
+          if (shared) begin
+            port_we[p][k][c] = (p == 0) && written[bank][c];
+          end else begin
+            port_we[p][k][c] = own_we[p][k][c];
+          end
+          for (int n = 0; n < M; n++) begin
+            port_data[p][k][c][n] = next[bank][c][n];
+          end
         end
-        if (req.valid && present && pinned) begin
-          hits_pinned++;
-        end
+      end
 
-        mode = pick(0, 4);
-        for (int n = 0; n < M; n++) begin
-          int delta;
-          int sum;
+      if (shared) begin
+        for (int c = 0; c < COLS; c++) begin
+          if (own_we[0][k][c] && own_we[R-1][k][c]) begin
+            for (int n = 0; n < M; n++) begin
+              int lambda;
+              int joint;
 
-          delta = delta_value(mode);
-          req.delta[k][c][n] = delta_t'(delta);
-          if (committed[bank]) begin
-            sum = model[bank][c][n] + delta;
-            expect_data[k][c][n] = saturate(sum);
-            if (expect_we[k][c] && sum > LIMIT) begin
-              hits_high++;
-            end
-            if (expect_we[k][c] && sum < -LIMIT) begin
-              hits_low++;
+              lambda = model[own_bank[0][k]][c][n];
+              joint  = saturate(lambda + delta[0][k][c][n] + delta[R-1][k][c][n]);
+              if (joint != next[own_bank[0][k]][c][n]) begin
+                if (lambda + delta[0][k][c][n] > LIMIT) begin
+                  hits_order_high++;
+                end else if (lambda + delta[0][k][c][n] < -LIMIT) begin
+                  hits_order_low++;
+                end
+              end
             end
           end
         end
@@ -228,16 +414,9 @@ module dmg_delta_writeback_tb;
     // A write-back and a commit never meet on one bank
     for (int attempt = 0; attempt < 4 && !commit_due; attempt++) begin
       int bank;
-      bit busy;
 
       bank = pick(0, NB - 1);
-      busy = 1'b0;
-      for (int c = 0; c < COLS; c++) begin
-        if (expect_we[bank%GROUPS][c] && expect_bank[bank%GROUPS] == bank) begin
-          busy = 1'b1;
-        end
-      end
-      if (!busy) begin
+      if (!written[bank][0] && !written[bank][1]) begin
         commit_due  = 1'b1;
         commit_bank = bank;
       end
@@ -284,10 +463,12 @@ module dmg_delta_writeback_tb;
   endtask
 
   task automatic drive_reads();
-    for (int k = 0; k < GROUPS; k++) begin
-      issue_sel[k] = GSEL_W'(pick(0, GROUP_BANKS - 1));
+    for (int p = 0; p < R; p++) begin
+      for (int k = 0; k < GROUPS; k++) begin
+        issue_sel[p][k] = GSEL_W'(pick(0, GROUP_BANKS - 1));
+      end
+      issue_hot[p] = group_hot(issue_sel[p]);
     end
-    issue_hot = group_hot(issue_sel);
     exit_bank = BANK_W'(pick(0, NB - 1));
     exit_hot  = bank_hot(exit_bank);
   endtask
@@ -299,58 +480,66 @@ module dmg_delta_writeback_tb;
   endtask
 
   task automatic drive_idle();
-    for (int k = 0; k < GROUPS; k++) begin
-      expect_bank[k] = k;
-      for (int c = 0; c < COLS; c++) begin
-        expect_we[k][c] = 1'b0;
+    for (int p = 0; p < R; p++) begin
+      clear_request(p);
+      for (int k = 0; k < GROUPS; k++) begin
+        own_bank[p][k] = k;
+        for (int c = 0; c < COLS; c++) begin
+          own_we[p][k][c] = 1'b0;
+        end
       end
     end
+    expect_writes();
     commit_due = 1'b0;
-    clear_request();
     commit = '0;
   endtask
 
   // ---------------------------------------------------------------------------
   // Checks
   // ---------------------------------------------------------------------------
+  function automatic bit column_equal(post_t [M-1:0] data, int bank, int c);
+    for (int n = 0; n < M; n++) begin
+      if (int'(data[n]) != model[bank][c][n]) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
   task automatic check_outputs();
-    for (int k = 0; k < GROUPS; k++) begin
-      int issue_bank;
-      int wb_bank;
+    for (int p = 0; p < R; p++) begin
+      for (int k = 0; k < GROUPS; k++) begin
+        int issue_bank;
+        int wb_bank;
 
-      issue_bank = int'(issue_sel[k]) * GROUPS + k;
-      wb_bank    = expect_bank[k];
-      score(wb_sel[k] == req.sel[k], $sformatf("wb_sel of group %0d", k));
+        issue_bank = bank_of(k, int'(issue_sel[p][k]));
+        wb_bank    = own_bank[p][k];
+        score(wb_sel[p][k] == req[p].sel[k], $sformatf("wb_sel of port %0d group %0d", p, k));
+        score(wb_hot[p][k] == req[p].hot[k], $sformatf("wb_hot of port %0d group %0d", p, k));
 
-      for (int c = 0; c < COLS; c++) begin
-        bit issue_ok;
-        bit read_ok;
-        bit write_ok;
+        for (int c = 0; c < COLS; c++) begin
+          bit write_ok;
 
-        issue_ok = 1'b1;
-        read_ok  = 1'b1;
-        write_ok = 1'b1;
-        for (int n = 0; n < M; n++) begin
-          if (committed[issue_bank] && int'(issue_data[k][c][n]) != model[issue_bank][c][n]) begin
-            issue_ok = 1'b0;
+          if (committed[issue_bank]) begin
+            score(column_equal(issue_data[p][k][c], issue_bank, c), $sformatf(
+                  "issue read of port %0d bank %0d column %0d", p, issue_bank, c));
           end
-          if (committed[wb_bank] && int'(wb_data[k][c][n]) != model[wb_bank][c][n]) begin
-            read_ok = 1'b0;
+          if (committed[wb_bank]) begin
+            score(column_equal(wb_data[p][k][c], wb_bank, c), $sformatf(
+                  "write-back read of port %0d bank %0d column %0d", p, wb_bank, c));
           end
-          if (expect_we[k][c] && int'(wb_wdata[k][c][n]) != expect_data[k][c][n]) begin
-            write_ok = 1'b0;
+          score(wb_we[p][k][c] == port_we[p][k][c], $sformatf(
+                "wb_we of port %0d group %0d column %0d is %b", p, k, c, wb_we[p][k][c]));
+          if (port_we[p][k][c]) begin
+            write_ok = 1'b1;
+            for (int n = 0; n < M; n++) begin
+              if (int'(wb_wdata[p][k][c][n]) != port_data[p][k][c][n]) begin
+                write_ok = 1'b0;
+              end
+            end
+            score(write_ok, $sformatf(
+                  "write-back data of port %0d bank %0d column %0d", p, wb_bank, c));
           end
-        end
-        if (committed[issue_bank]) begin
-          score(issue_ok, $sformatf("issue read of bank %0d column %0d", issue_bank, c));
-        end
-        if (committed[wb_bank]) begin
-          score(read_ok, $sformatf("write-back read of bank %0d column %0d", wb_bank, c));
-        end
-        score(wb_we[k][c] == expect_we[k][c], $sformatf(
-              "wb_we of group %0d column %0d is %b", k, c, wb_we[k][c]));
-        if (expect_we[k][c]) begin
-          score(write_ok, $sformatf("write-back data of bank %0d column %0d", wb_bank, c));
         end
       end
     end
@@ -360,23 +549,29 @@ module dmg_delta_writeback_tb;
 
       exit_ok = 1'b1;
       for (int c = 0; c < COLS; c++) begin
-        for (int n = 0; n < M; n++) begin
-          if (int'(exit_data[c][n]) != model[int'(exit_bank)][c][n]) begin
-            exit_ok = 1'b0;
-          end
-        end
+        exit_ok = exit_ok && column_equal(exit_data[c], int'(exit_bank), c);
       end
       score(exit_ok, $sformatf("exit read of bank %0d", exit_bank));
     end
   endtask
 
+  // Every committed bank after the clock, so a write to a bank that no row
+  // block selects, or a lost write of a pair, is found at once
+  task automatic check_store();
+    for (int b = 0; b < NB; b++) begin
+      if (committed[b]) begin
+        for (int c = 0; c < COLS; c++) begin
+          score(column_equal(bank_now[b][c], b, c), $sformatf("bank %0d column %0d", b, c));
+        end
+      end
+    end
+  endtask
+
   task automatic update_model();
-    for (int k = 0; k < GROUPS; k++) begin
+    for (int b = 0; b < NB; b++) begin
       for (int c = 0; c < COLS; c++) begin
-        if (expect_we[k][c]) begin
-          for (int n = 0; n < M; n++) begin
-            model[expect_bank[k]][c][n] = expect_data[k][c][n];
-          end
+        for (int n = 0; n < M; n++) begin
+          model[b][c][n] = next[b][c][n];
         end
       end
     end
@@ -393,14 +588,19 @@ module dmg_delta_writeback_tb;
   endtask
 
   // One clock: drive after the edge, check before the next, then advance
-  task automatic run_cycle(bit allow_writeback, bit allow_commit);
-    drive_cycle(allow_writeback, allow_commit);
+  task automatic finish_cycle();
     @(negedge clk);
     check_outputs();
     @(posedge clk);
     update_model();
     cycles++;
     #1;
+    check_store();
+  endtask
+
+  task automatic run_cycle(bit allow_writeback, bit allow_commit);
+    drive_cycle(allow_writeback, allow_commit);
+    finish_cycle();
   endtask
 
   task automatic sweep_banks();
@@ -408,16 +608,13 @@ module dmg_delta_writeback_tb;
       drive_idle();
       exit_bank = BANK_W'(b);
       exit_hot  = bank_hot(exit_bank);
-      for (int k = 0; k < GROUPS; k++) begin
-        issue_sel[k] = GSEL_W'(b / GROUPS);
+      for (int p = 0; p < R; p++) begin
+        for (int k = 0; k < GROUPS; k++) begin
+          issue_sel[p][k] = GSEL_W'(b / GROUPS);
+        end
+        issue_hot[p] = group_hot(issue_sel[p]);
       end
-      issue_hot = group_hot(issue_sel);
-      @(negedge clk);
-      check_outputs();
-      @(posedge clk);
-      update_model();
-      cycles++;
-      #1;
+      finish_cycle();
     end
   endtask
 
@@ -456,19 +653,27 @@ module dmg_delta_writeback_tb;
     hits_same_bank  = 0;
     hits_idle       = 0;
     hits_tail_small = 0;
+    hits_shared     = 0;
+    hits_unshared   = 0;
+    hits_stale      = 0;
+    hits_alone      = 0;
+    hits_order_high = 0;
+    hits_order_low  = 0;
     commit_tail     = 1'b0;
     for (int b = 0; b < NB; b++) begin
       committed[b] = 1'b0;
       tail[b]      = 1'b0;
     end
-    for (int k = 0; k < GROUPS; k++) begin
-      previous_sel[k] = 0;
+    for (int p = 0; p < R; p++) begin
+      for (int k = 0; k < GROUPS; k++) begin
+        previous_bank[p][k] = k;
+      end
     end
 
     if (!$value$plusargs("cycles=%d", total)) begin
       total = (M > 32) ? 300 : 1500;
     end
-    $display("delta write-back testbench, M = %0d, %0d cycles", M, total);
+    $display("delta write-back testbench, M = %0d, R = %0d, %0d cycles", M, R, total);
 
     rst_n = 1'b0;
     drive_idle();
@@ -493,12 +698,7 @@ module dmg_delta_writeback_tb;
           commit.post[c][n] = post_t'(commit_data[c][n]);
         end
       end
-      @(negedge clk);
-      check_outputs();
-      @(posedge clk);
-      update_model();
-      cycles++;
-      #1;
+      finish_cycle();
     end
     sweep_banks();
 
@@ -511,12 +711,7 @@ module dmg_delta_writeback_tb;
         drive_writeback(1'b1, 1'b1);
         drive_commit(1'b1);
         drive_reads();
-        @(negedge clk);
-        check_outputs();
-        @(posedge clk);
-        update_model();
-        cycles++;
-        #1;
+        finish_cycle();
       end
       run_cycle(1'b1, 1'b1);
     end
@@ -529,6 +724,16 @@ module dmg_delta_writeback_tb;
         hits_tail_small == 0) begin
       failed++;
       $error("a required case was never reached");
+    end
+    if (R > 1) begin
+      $display(
+          "pairs: %0d shared, %0d unshared, %0d stale selects, %0d written by processor 1 alone, %0d lanes ordered past +127, %0d past -127",
+          hits_shared, hits_unshared, hits_stale, hits_alone, hits_order_high, hits_order_low);
+      if (hits_shared == 0 || hits_unshared == 0 || hits_stale == 0 || hits_alone == 0 ||
+          hits_order_high == 0 || hits_order_low == 0) begin
+        failed++;
+        $error("a required pair case was never reached");
+      end
     end
 
     $display("%0d passed, %0d failed", passed, failed);
