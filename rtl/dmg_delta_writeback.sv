@@ -43,6 +43,27 @@ module dmg_delta_writeback
     return post_t'(sum);
   endfunction
 
+  // sat(sat(λ + δ0) + δ1) in about one adder of depth. The three-term sum is
+  // formed beside λ + δ0, whose saturation then picks ±127 + δ1 in its place,
+  // and those two need δ1 alone.
+  function automatic post_t saturate_pair(input post_t post, input delta_t first,
+                                          input delta_t second);
+    logic signed [SUM_W-1:0] sum;
+    logic signed [  SUM_W:0] total;
+    sum   = SUM_W'(post) + SUM_W'(first);
+    total = (SUM_W + 1)'(post) + (SUM_W + 1)'(first) + (SUM_W + 1)'(second);
+    if (sum >= SUM_CEILING) begin
+      return (second >= 0) ? post_t'(POST_MAX) : post_t'(POST_MAX + int'(second));
+    end else if (sum <= SUM_FLOOR) begin
+      return (second <= 0) ? post_t'(-POST_MAX) : post_t'(-POST_MAX + int'(second));
+    end else if (total >= (SUM_W + 1)'(SUM_CEILING)) begin
+      return post_t'(POST_MAX);
+    end else if (total <= (SUM_W + 1)'(SUM_FLOOR)) begin
+      return post_t'(-POST_MAX);
+    end
+    return post_t'(total);
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Write enables
   // ---------------------------------------------------------------------------
@@ -101,7 +122,7 @@ module dmg_delta_writeback
 
             first = own_we[0][k][c] ? req[0].delta[k][c][n] : '0;
             second = second_add[k][c] ? req[1].delta[k][c][n] : '0;
-            wb_wdata[0][k][c][n] = saturate(saturate(wb_data[0][k][c][n], first), second);
+            wb_wdata[0][k][c][n] = saturate_pair(wb_data[0][k][c][n], first, second);
             wb_wdata[1][k][c][n] = saturate(wb_data[1][k][c][n], req[1].delta[k][c][n]);
           end
         end
