@@ -72,18 +72,17 @@ module dmg_llr_store
       post_t [M-1:0] column_q;
       post_t [M-1:0] column_wdata;
 
-      // No two ports write one bank in a cycle, so the port data is OR-ed
+      // No two ports write one bank in a cycle, so port 0 needs no select
       for (genvar r = 0; r < COPIES; r++) begin : g_run
         for (genvar p = 0; p < R; p++) begin : g_port
           assign wb_hit[b][c][r][p] = wb_we[p][GROUP][c] && wb_hot[p][GROUP][c][r][SEL];
         end
 
         always_comb begin
-          column_wdata[r*COPY_LANES+:COPY_LANES] = '0;
-          for (int p = 0; p < R; p++) begin
+          column_wdata[r*COPY_LANES+:COPY_LANES] = wb_wdata[0][GROUP][c][r*COPY_LANES+:COPY_LANES];
+          for (int p = 1; p < R; p++) begin
             if (wb_hit[b][c][r][p]) begin
-              column_wdata[r*COPY_LANES+:COPY_LANES] = column_wdata[r*COPY_LANES+:COPY_LANES] |
-                  wb_wdata[p][GROUP][c][r*COPY_LANES+:COPY_LANES];
+              column_wdata[r*COPY_LANES+:COPY_LANES] = wb_wdata[p][GROUP][c][r*COPY_LANES+:COPY_LANES];
             end
           end
         end
