@@ -108,10 +108,10 @@ module dmg_exit_syndrome
   logic                                        wr_ptr_q;
   logic                                        newest_q;
   logic         [    BUFFERS-1:0]              full_q;
-  exit_req_t                                   meta_q         [BUFFERS];
-  hard_t                                       hard           [BUFFERS];
-  hard_t                                       hist_q         [HISTORY];
-  hard_t                                       chan_q         [     NB];
+  exit_req_t                                   meta_q       [BUFFERS];
+  hard_t                                       hard         [BUFFERS];
+  hard_t                                       hist_q       [HISTORY];
+  hard_t                                       chan_q       [     NB];
 
   logic         [       PIPE-1:0]              pipe_q;
   exit_stats_t  [    BUFFERS-1:0]              counts_q;
@@ -121,8 +121,8 @@ module dmg_exit_syndrome
   query_edges_t                                edges_q;
   quarter_t                                    quarter_q;
   column_t                                     lane_on_q;
-  hard_t                                       source         [     DL];
-  column_t                                     rotated        [     DL] [COLS];
+  hard_t                                       source       [     DL];
+  column_t                                     rotated      [     DL] [COLS];
   column_t                                     syndrome;
   column_t                                     syndrome_q;
   logic         [ SYN_GROUPS-1:0][GROUP_W-1:0] syn_group;
@@ -253,12 +253,16 @@ module dmg_exit_syndrome
   end
 
   // Lanes Z and above of the newest row block
+  logic [QUARTERS-1:0] capture_quarters;
+
+  assign capture_quarters = quarter_mask(req.quarter);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lane_on_q <= '0;
     end else if (capture) begin
       for (int n = 0; n < M; n++) begin
-        lane_on_q[n] <= quarter_mask(req.quarter)[n/QUARTER];
+        lane_on_q[n] <= capture_quarters[n/QUARTER];
       end
     end
   end
@@ -342,8 +346,8 @@ module dmg_exit_syndrome
 
   for (genvar j = 0; j < DL; j++) begin : g_edge
     for (genvar c = 0; c < COLS; c++) begin : g_col
-      shift_t [COPIES-1:0]           up;
-      shift_t [COPIES-1:0]           down;
+      shift_t [COPIES-1:0]          up;
+      shift_t [COPIES-1:0]          down;
       logic   [COPIES-1:0][Z_W-1:0] split;
 
       for (genvar n = 0; n < COPIES; n++) begin : g_copy
@@ -436,15 +440,28 @@ module dmg_exit_syndrome
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  bank_hot_t                                           chan_hot_want;
+  logic        [$clog2(M+1)-1:0]                       lanes_on;
+  logic        [        Z_W-1:0]                       size_q;
+  logic                                                bank_ok;
+
+  qsn_amount_t [         DL-1:0][COLS-1:0][COPIES-1:0] amounts_want;
+
+  always_comb begin
+    chan_hot_want = bank_hot(meta_q[newest_q].bank);
+    lanes_on      = $countones(lane_on_q);
+    size_q        = size_of(quarter_q);
+    bank_ok       = !$isunknown(req.bank) && (int'(req.bank) < NB);
+    amounts_want  = amounts_of(edges_q, quarter_q);
+  end
+
   // Checked in reset too, because the sources must hold their valids low
   a_no_input_in_reset :
   assert property (@(posedge clk) !rst_n |-> !req.valid && !commit.valid)
   else $error("capture or commit during reset");
 
   a_capture_bank :
-  assert property (@(posedge clk) disable iff (!rst_n) req.valid |-> !$isunknown(
-      req.bank
-  ) && (int'(req.bank) < NB))
+  assert property (@(posedge clk) disable iff (!rst_n) req.valid |-> bank_ok)
   else $error("exit capture of bank %0d out of range", req.bank);
 
   a_newest_copies :
@@ -453,18 +470,16 @@ module dmg_exit_syndrome
   else $error("copies of the newest buffer or its tail flag differ");
 
   a_chan_select :
-  assert property (@(posedge clk) disable iff (!rst_n) chan_hot_q == bank_hot(meta_q[newest_q].bank))
+  assert property (@(posedge clk) disable iff (!rst_n) chan_hot_q == chan_hot_want)
   else $error("channel-sign select unlike bank %0d of the newest capture", meta_q[newest_q].bank);
 
   a_lane_mask :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (pipe_q != '0) |-> (quarter_q == meta_q[newest_q].quarter) &&
-      (int'($countones(lane_on_q)) == int'(size_of(quarter_q))))
+    (pipe_q != '0) |-> (quarter_q == meta_q[newest_q].quarter) && (int'(lanes_on) == int'(size_q)))
   else $error("lane mask unlike Z of the newest capture");
 
   a_shift_copies :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    pipe_q[0] |-> (amount_copy_q == amounts_of(edges_q, quarter_q)))
+  assert property (@(posedge clk) disable iff (!rst_n) pipe_q[0] |-> (amount_copy_q == amounts_want))
   else $error("rotation amounts unlike the row-block shifts and Z");
 
   a_capture_free :
@@ -493,8 +508,7 @@ module dmg_exit_syndrome
     for (genvar c = 0; c < COLS; c++) begin : g_check_col
       a_shift_range :
       assert property (@(posedge clk) disable iff (!rst_n)
-        pipe_q[0] && edges_q[j][c].present |->
-          (Z_W'(edges_q[j][c].shift) < size_of(quarter_q)))
+        pipe_q[0] && edges_q[j][c].present |-> (Z_W'(edges_q[j][c].shift) < size_q))
       else $error("shift %0d of edge %0d/%0d not below Z", edges_q[j][c].shift, j, c);
 
       // The query carries no J, so an offset of J_MIN or more is checked only

@@ -173,14 +173,14 @@ module dmg_row_processor
 
   // Synthesis would join the equal copies, keep holds them apart
   (* keep *)
-  logic             [COPIES-1:0] load_first;
+  logic            [COPIES-1:0] load_first;
   (* keep *)
-  present_copies_t               sort_present;
+  present_copies_t              sort_present;
   (* keep *)
-  inverse_amount_t               update_amount;
+  inverse_amount_t              update_amount;
   (* keep *)
-  live_copies_t                  update_present;
-  quarter_t                      update_quarter;
+  live_copies_t                 update_present;
+  quarter_t                     update_quarter;
 
   always_ff @(posedge clk) begin
     if (issue.valid) begin
@@ -235,9 +235,9 @@ module dmg_row_processor
 
   for (genvar k = 0; k < GROUPS; k++) begin : g_inverse_group
     for (genvar c = 0; c < COLS; c++) begin : g_inverse_col
-      shift_t   [COPIES-1:0] up;
-      shift_t   [COPIES-1:0] down;
-      logic     [COPIES-1:0][Z_W-1:0] split;
+      shift_t [COPIES-1:0]          up;
+      shift_t [COPIES-1:0]          down;
+      logic   [COPIES-1:0][Z_W-1:0] split;
 
       for (genvar n = 0; n < COPIES; n++) begin : g_copy
         assign up[n]    = update_amount[k][c][n].up;
@@ -399,8 +399,10 @@ module dmg_row_processor
     update_copies_ok = 1'b1;
     for (int k = 0; k < GROUPS; k++) begin
       for (int c = 0; c < COLS; c++) begin
+        qsn_amount_t inverse;
+        inverse = qsn_amount(update_edges[k][c].shift, update_quarter, 1'b1);
         for (int n = 0; n < COPIES; n++) begin
-          if (update_amount[k][c][n] !== qsn_amount(update_edges[k][c].shift, update_quarter, 1'b1)) begin
+          if (update_amount[k][c][n] !== inverse) begin
             update_copies_ok = 1'b0;
           end
         end
@@ -421,13 +423,14 @@ module dmg_row_processor
     shift_ok = !$isunknown(issue.quarter);
     for (int k = 0; k < GROUPS; k++) begin
       for (int c = 0; c < COLS; c++) begin
-        if (issue.edges[k][c].present && (Z_W'(issue.edges[k][c].shift) >= size_of(
-                issue.quarter
-            ))) begin
+        logic [Z_W-1:0] size;
+        qsn_amount_t    forward;
+        size    = size_of(issue.quarter);
+        forward = qsn_amount(issue.edges[k][c].shift, issue.quarter, 1'b0);
+        if (issue.edges[k][c].present && (Z_W'(issue.edges[k][c].shift) >= size)) begin
           shift_ok = 1'b0;
         end
-        if (issue.edges[k][c].present &&
-            (issue.forward[k][c] !== qsn_amount(issue.edges[k][c].shift, issue.quarter, 1'b0))) begin
+        if (issue.edges[k][c].present && (issue.forward[k][c] !== forward)) begin
           shift_ok = 1'b0;
         end
       end
