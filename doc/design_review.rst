@@ -202,10 +202,11 @@ built names the feature that will carry its covering tests.
      - The commit moves to a fixed cycle of slot g+1 (cycle C−1, which is
        the release 1.0 cycle at P = 16), and it must precede
        A + ⌊(W−1)/R⌋ for every W and R.
-     - built with the circulant sizes: the commit at cycle C−1 of slot
-       g+1 for every P, and the design assertion a_read_after_commit in
-       the decoder core, which every top-level run checks. The runs at
-       R = 2, W = 4 and 5 come with the second row processor
+     - the commit at cycle C−1 of slot g+1 for every P (built with the
+       circulant sizes), the design assertion a_read_after_commit of each
+       row processor in the decoder core, which every top-level run
+       checks, and t_r_pairs at R = 2, W = 4 and 5, bit-exact with
+       back-to-back frames on both variants (``make test``)
    * - L2
      - Z = 128, P = 8, W = 8, I = 1. The commit at cycle 17 of slot g
        takes beat 0 of position g+2 from the reused staging buffer, and
@@ -248,6 +249,8 @@ built names the feature that will carry its covering tests.
      - medium
      - The empty slots are a constant of the specification, 19
        (2·8 + 3), in every build and after reset too.
-     - not built yet: second row processor (loopback of a one-processor
-       encoder into a two-processor decoder at W = 16 across a change of
-       P, with no frame dropped)
+     - lb_record and lb_replay: the coded stream of a one-processor
+       encoder across a change of P is replayed into a two-processor
+       decoder at W = 16, with no frame dropped and every frame
+       bit-exact, and a copy with two empty slots removed must drop its
+       frame (``make test``)

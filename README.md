@@ -8,7 +8,9 @@ for each frame, the (3,6)-regular protograph, with a circulant size Z that
 is also chosen for each frame.
 The decoder is a windowed layered offset min-sum decoder whose schedule is
 the same in every slot, so every position leaves exactly (W+2)·P cycles
-after its first beat was due. The encoder codes each parity column in the
+after its first beat was due. Two row processors (a build parameter R,
+2 in both shipped tops) issue the row blocks of the window in pairs, which
+doubles the window that fits a slot. The encoder codes each parity column in the
 slot before the slot that sends it. The block is built for one 96 MHz clock in IHP
 SG13G2 (see the measured results for what synthesis meets).
 
@@ -32,7 +34,7 @@ posteriors.
             │                              │            │              ▲
  grid, tags │                   issue read │            │ exit read    │ deltas
             ▼                              ▼            │              │
-        sequencer ──► code table ──► row processor ─────┼──────────────┘
+        sequencer ──► code table ──► row processors ×R ─┼──────────────┘
             │             ▲  ▲             ▲  │         │
             │             │  │             │  ▼         │
             │             │  │    check-message store   │
@@ -46,7 +48,7 @@ posteriors.
  s_info ──► buffer ──► encoder ──► m_coded                        (A only)
 ```
 
-Every rotation of a circulant column, the 16 of the row processor, the 8
+Every rotation of a circulant column, the 16 of each row processor, the 8
 of the exit syndrome and the encoder's rotator, is a QSN network: an upper
 and a lower shift network and a merge, which rotate lanes 0 to Z−1 by any
 shift below Z. The encoder's information buffer holds 8 beats, and one
@@ -66,10 +68,17 @@ it is sent.
   with no idle decoder. The tail positions, the encoder's last information
   position and its TLAST follow J, and the rate is (L−J+1)/(2L). The
   Codec Specification recommends a (3,6) table.
-- Run-time window W = 4 to 8, iterations I = 1 to 8, slot period P = 8 to
-  255 (at least the 4Q line beats of a position) and frame length L = 16 to
-  512, checked against the schedule on APPLY. The reset set is W = 8, I = 2,
-  P = 16, L = 64, J = 4, Z = M and the shipped T = 3 table.
+- Run-time window W = 4 to W_MAX = 8·R (16 in the shipped build),
+  iterations I = 1 to 8, slot period P = 8 to 255 (at least the 4Q line
+  beats of a position) and frame length L = 16 to 512, checked against the
+  schedule on APPLY. The reset set is W = 8, I = 2, P = 16, L = 64, J = 4,
+  Z = M and the shipped T = 3 table.
+- Pair issue with two row processors: each issue step sends two adjacent
+  row blocks of the window, which read the stores as they stand and whose
+  write-backs land together, processor 0 first. A pass takes ⌈W/2⌉ steps,
+  so W = 16 with I = 2 fits the default P = 16. Three frame contexts let
+  three frames of L = 16 be in flight at W = 16. A build with R = 1 is the
+  one-processor decoder of release 1.2.
 - Line input of 32 six-bit LLRs per cycle without backpressure, with cadence
   errors flagged, counted and kept out of the window.
 - Fixed latency of (W+2)·P cycles through noise, missing beats and
@@ -77,14 +86,16 @@ it is sent.
 - Streaming encoder (variant A): information beats of 64 bits with
   backpressure, an 8-beat buffer, coded output at the line cadence on a
   free-running slot grid, late information beats encoded as zero and
-  counted, TLAST errors counted, and empty slots before a change of W or P
-  and after reset, so a far decoder loses no frame.
+  counted, TLAST errors counted, and 19 empty slots before a change of W or
+  P and after reset in every build, so a far decoder of either build loses
+  no frame.
 - Separate APPLY_DEC and APPLY_ENC. The encoder marks the first frame of a
   new set, and with SYNC_SET a far decoder takes its pending set at that
   frame whatever the line delay.
 - Window LLR store and check-message store built from flops, with no SRAM
   macro.
-- APB4 register file with the release in its VERSION register (1.2),
+- APB4 register file with the release in its VERSION register (1.3) and
+  the build (R, W_MAX and M) in its CAPABILITY register,
   counters for positions, corrected bits,
   unsatisfied checks, cadence errors, reconfiguration drops and encoder
   errors, each changing in a stated cycle, and one level interrupt.
@@ -100,13 +111,13 @@ The checks run from the repository root and write only into `build/`.
 
 | Command     | Checks                                                                   |
 |-------------|--------------------------------------------------------------------------|
-| `make lint` | Verilator and slang on both tops at M = 256, 32 and 8                     |
-| `make elab` | synthesis lint: no latch, combinational loop, undriven or multiply driven net, and the ports of the interface |
-| `make test` | unit testbenches, model self-test, script self-tests and `dv/tests.list` (variant B, variant A and loopback runs, every coded frame H-checked) |
-| `make coverage` | Verilator coverage at M = 32: at least 90 % of the lines and branches of `rtl/`, and every cover point bin of the test plan |
-| `make formal` | SymbiYosys proofs of exit order, exactly-once write-back, the sequencer's copy of W and the encoder's beat order and coded grid at M = 8 |
+| `make lint` | Verilator and slang on both tops at M = 256, 32 and 8, and at R = 1 at M = 256 and 32, and every file of `rtl/` against verible-verilog-format |
+| `make elab` | synthesis lint at R = 2 and R = 1: no latch, combinational loop, undriven or multiply driven net, and the ports of the interface |
+| `make test` | unit testbenches, model self-test, script self-tests and `dv/tests.list` (variant B, variant A and loopback runs at R = 2, a named subset at R = 1, every coded frame H-checked) |
+| `make coverage` | Verilator coverage at M = 32 and R = 2: at least 90 % of the lines and branches of `rtl/`, and every cover point bin of the test plan |
+| `make formal` | SymbiYosys proofs of exit order, exactly-once write-back, the sequencer's copy of W (at R = 2 and R = 1) and the encoder's beat order and coded grid at M = 8 |
 | `make mutants` | the 63 deliberate one-line RTL faults of `dv/mutants`, each against its test or its equivalence proof |
-| `make synth` | synthesis of both tops at M = 256, slow corner, 96 MHz, outside CI    |
+| `make synth` | synthesis of both tops at M = 256, slow corner, 96 MHz, outside CI (`SYNTH_R=1` for one row processor) |
 | `make ber`  | BER study of the model against a floating-point sum-product decoder, outside CI |
 | `make formal-encoder` | the encoder proof of `make formal` alone |
 | `make gls`  | top-level tests on the synthesized netlists of both tops at M = 32, from X, outside CI |
@@ -114,7 +125,8 @@ The checks run from the repository root and write only into `build/`.
 | `make eqcheck` | equivalence of each routed netlist with its RTL, after `make pnr`, outside CI |
 
 CI runs `.ci/run`, which installs the Python packages and then runs
-`make --keep-going lint elab test coverage formal mutants`. Where `python3`
+`make --keep-going -j$(nproc) test formal mutants coverage elab lint`, so
+every simulation, proof and mutant run shares one pool of jobs. Where `python3`
 refuses package installs, or `DMG_CI_VENV=1` is set, it installs NumPy and
 galois into a virtual environment under `build/` and runs with that. Every test run
 leaves its log under `build/test/`, and `make test` ends with one line that
@@ -122,8 +134,8 @@ counts the runs that passed, failed and failed as listed known issues (a
 line of `dv/tests.list` marked `known:ID`, which does not fail the target).
 
 The window LLR store and the check-message store are built from flops, not
-from IHP SRAM macros, because every issue reads four whole banks while the
-write-back rewrites four others in the same cycle.
+from IHP SRAM macros, because every issue step reads up to five whole banks
+while the write-back rewrites up to five others in the same cycle.
 
 The simulator, the synthesis tool, the router and the equivalence
 checker, their versions and the step that each tool runs are described in
