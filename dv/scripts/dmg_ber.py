@@ -26,8 +26,10 @@ ITERATIONS = 2
 SLOT = 16
 DELAY = 5
 ISSUE_A = 2
-CAPTURE_X = 5
+CAPTURE_X = 4
 BETA = 1
+PROCESSORS = 1
+WINDOW_PER_PROCESSOR = 8
 
 POST_MAX = 127
 MAG_MAX = 31
@@ -129,17 +131,24 @@ class FloodingDecoder:
 class WindowedDecoder:
     """Bit-exact port of the row update and slot timing of the specification."""
 
-    def __init__(self, code, window=WINDOW, iterations=ITERATIONS, slot=SLOT, delay=DELAY, beta=BETA):
+    def __init__(self, code, window=WINDOW, iterations=ITERATIONS, slot=SLOT, delay=DELAY, beta=BETA,
+                 processors=PROCESSORS):
         self.code = code
         self.window = window
         self.iterations = iterations
         self.slot = slot
         self.delay = delay
         self.beta = beta
-        self.spacing = max(window, delay)
+        self.processors = processors
+        if processors not in (1, 2):
+            raise ValueError(f"R = {processors} is neither 1 nor 2")
+        if window > WINDOW_PER_PROCESSOR * processors:
+            raise ValueError(f"W = {window} is above W_MAX = {WINDOW_PER_PROCESSOR * processors} at R = {processors}")
+        self.steps = -(-window // processors)
+        self.spacing = max(self.steps, delay)
         m, length = code.m, code.length
-        if (iterations - 1) * self.spacing + window > slot or (iterations - 1) * self.spacing + delay > slot - 1:
-            raise ValueError(f"W = {window}, I = {iterations}, D = {delay} do not fit a slot of {slot} cycles")
+        if (iterations - 1) * self.spacing + self.steps > slot or (iterations - 1) * self.spacing + delay > slot - 1:
+            raise ValueError(f"W = {window}, I = {iterations}, D = {delay}, R = {processors} do not fit a slot of {slot} cycles")
 
         # Read and write index of every row block: position, column, lane per edge
         lanes = np.arange(m)
@@ -165,21 +174,31 @@ class WindowedDecoder:
             )
 
     def issues(self):
-        """(cycle, slot, row block) of every issue, in issue order."""
-        length, window = self.code.length, self.window
+        """(cycle, slot, [(processor, row block)]) of every issue step with a row block, in issue order.
+
+        A bubble leaves its processor idle and moves no other issue.
+        """
+        length, window, processors = self.code.length, self.window, self.processors
         schedule = []
         for g in range(1, length + window):
             for i in range(self.iterations):
-                for k in range(window):
-                    row = g - window + k
-                    if 0 <= row < length:
-                        schedule.append((g * self.slot + ISSUE_A + i * self.spacing + k, g, row))
+                for step in range(self.steps):
+                    rows = []
+                    for p in range(processors):
+                        k = processors * step + p
+                        row = g - window + k
+                        if k < window and 0 <= row < length:
+                            rows.append((p, row))
+                    if rows:
+                        schedule.append((g * self.slot + ISSUE_A + i * self.spacing + step, g, rows))
         return schedule
 
-    def decode(self, llr):
+    def decode(self, llr, until=None):
         """llr: 6-bit channel values shaped (frames, L, 2M). Returns exit posteriors, same shape.
 
-        Arrays keep frames as the last axis, so one issue works on (edge, lane, frame).
+        With until given, returns the posteriors instead as an issue at that
+        cycle reads them. Arrays keep frames as the last axis, so one issue
+        works on (edge, lane, frame).
         """
         code = self.code
         m, length = code.m, code.length
@@ -197,7 +216,7 @@ class WindowedDecoder:
         sign = np.zeros((length, EDGES, m, frames), dtype=bool)
         visited = np.zeros(length, dtype=bool)
 
-        pending = []      # (issue cycle, slot, positions, columns, index, delta)
+        pending = []      # (issue cycle, slot, writes of processor 0 first)
         captured = 0      # every target of a slot below this is captured
 
         def capture(g):
@@ -208,51 +227,61 @@ class WindowedDecoder:
         def land(upto):
             nonlocal captured
             while pending and pending[0][0] <= upto:
-                _, g, positions, columns, index, delta = pending.pop(0)
+                _, g, writes = pending.pop(0)
                 while captured < g:
                     capture(captured)
                     captured += 1
-                if len(delta):
-                    total = post[positions, columns, index] + delta
-                    post[positions, columns, index] = np.clip(total, -POST_MAX, POST_MAX)
+                land_step(post, writes)
 
-        for cycle, g, row in self.issues():
+        for cycle, g, rows in self.issues():
+            if until is not None and cycle >= until:
+                break
             land(cycle - self.delay)
-            positions, columns, index, written = self.rows[row]
-            count = len(written)
-            edges = np.arange(count, dtype=np.int16)[:, None, None]
 
-            # Posteriors and old messages
-            lam = post[positions, columns, index]
-            if visited[row]:
-                magnitude = np.where(edges == idx[row], min2[row], min1[row])
-                r_old = np.where(sign[row, :count], -magnitude, magnitude)
-            else:
-                r_old = np.zeros_like(lam)
-            visited[row] = True
+            # Every row block of the step reads the stores before any of them lands
+            writes = []
+            for _, row in rows:
+                positions, columns, index, written = self.rows[row]
+                count = len(written)
+                edges = np.arange(count, dtype=np.int16)[:, None, None]
 
-            # Row minimum and signs
-            q = lam - r_old
-            s = q < 0
-            mag = np.minimum(np.abs(q), MAG_MAX)
-            low1 = mag.min(axis=0)
-            first = np.argmax(mag == low1, axis=0).astype(np.int16)
-            low2 = np.where(edges == first, MAG_MAX + 1, mag).min(axis=0)
-            parity = np.bitwise_xor.reduce(s, axis=0)
+                # Posteriors and old messages
+                lam = post[positions, columns, index]
+                if visited[row]:
+                    magnitude = np.where(edges == idx[row], min2[row], min1[row])
+                    r_old = np.where(sign[row, :count], -magnitude, magnitude)
+                else:
+                    r_old = np.zeros_like(lam)
+                visited[row] = True
 
-            out1 = np.maximum(low1 - beta, 0).astype(np.int16)
-            out2 = np.maximum(low2 - beta, 0).astype(np.int16)
-            new_sign = s ^ parity
-            new_mag = np.where(edges == first, out2, out1)
-            r_new = np.where(new_sign, -new_mag, new_mag)
+                # Row minimum and signs
+                q = lam - r_old
+                s = q < 0
+                mag = np.minimum(np.abs(q), MAG_MAX)
+                low1 = mag.min(axis=0)
+                first = np.argmax(mag == low1, axis=0).astype(np.int16)
+                low2 = np.where(edges == first, MAG_MAX + 1, mag).min(axis=0)
+                parity = np.bitwise_xor.reduce(s, axis=0)
 
-            min1[row], min2[row], idx[row] = out1, out2, first
-            sign[row, :count] = new_sign
+                out1 = np.maximum(low1 - beta, 0).astype(np.int16)
+                out2 = np.maximum(low2 - beta, 0).astype(np.int16)
+                new_sign = s ^ parity
+                new_mag = np.where(edges == first, out2, out1)
+                r_new = np.where(new_sign, -new_mag, new_mag)
 
-            # Write-back lands D cycles later, pinned columns excluded
-            delta = (r_new - r_old)[written]
-            pending.append((cycle, g, positions[written], columns[written], index[written], delta))
+                min1[row], min2[row], idx[row] = out1, out2, first
+                sign[row, :count] = new_sign
 
+                # Pinned columns write nothing
+                delta = (r_new - r_old)[written]
+                writes.append((positions[written], columns[written], index[written], delta))
+
+            # The step lands D cycles later
+            pending.append((cycle, g, writes))
+
+        if until is not None:
+            land(until - self.delay)
+            return post.transpose(3, 0, 1, 2).reshape(frames, length, COLS * m)
         land(np.inf)
         while captured <= length - 1 + self.window:
             capture(captured)
@@ -260,15 +289,30 @@ class WindowedDecoder:
         return exits.transpose(3, 0, 1, 2).reshape(frames, length, COLS * m)
 
 
-def reference_decode(code, llr, window, iterations, slot, delay, beta, capture_x=CAPTURE_X):
+def land_step(post, writes):
+    """Write-back of one issue step, processor 0 first, each addition saturating.
+
+    A posterior that both row blocks of a pair update becomes
+    sat(sat(λ + δ0) + δ1). Within one row block every index is distinct.
+    """
+    for positions, columns, index, delta in writes:
+        if len(delta):
+            total = post[positions, columns, index] + delta
+            post[positions, columns, index] = np.clip(total, -POST_MAX, POST_MAX)
+
+
+def reference_decode(code, llr, window, iterations, slot, delay, beta, processors=PROCESSORS, capture_x=CAPTURE_X,
+                     orders=None):
     """Cycle-by-cycle scalar model of one frame, for the self-test only.
 
-    Written apart from WindowedDecoder: it steps every cycle, captures the
-    target at cycle X as the exit unit does, and numbers edges by
-    2 * (position mod 4) + c.
+    Written apart from WindowedDecoder: it steps every cycle, maps each window
+    index to its step and processor, captures the target at cycle X as the
+    exit unit does, and numbers edges by 2 * (position mod 4) + c. With orders
+    given (a dict), it counts the pair write-backs whose result depends on the
+    order of the two additions.
     """
     m, length = code.m, code.length
-    spacing = max(window, delay)
+    spacing = max((window + processors - 1) // processors, delay)
     post = {}
     for t in range(length):
         for c in range(COLS):
@@ -283,13 +327,30 @@ def reference_decode(code, llr, window, iterations, slot, delay, beta, capture_x
         for i in range(iterations):
             for k in range(window):
                 if 0 <= g - window + k < length:
-                    issue_at[g * slot + ISSUE_A + i * spacing + k] = g - window + k
+                    cycle = g * slot + ISSUE_A + i * spacing + k // processors
+                    issue_at.setdefault(cycle, []).append((k % processors, g - window + k))
     last = (length + window + 1) * slot + capture_x + 1
 
+    def sat(value):
+        return min(max(value, -POST_MAX), POST_MAX)
+
     for cycle in range(last):
+        landing = []
         while writes and writes[0][0] <= cycle - delay:
-            _, key, delta = writes.pop(0)
-            post[key] = min(max(post[key] + delta, -POST_MAX), POST_MAX)
+            landing.append(writes.pop(0))
+        if orders is not None:
+            by_key = {}
+            for _, key, delta in landing:
+                by_key.setdefault(key, []).append(delta)
+            for key, deltas in by_key.items():
+                if len(deltas) == 2:
+                    first, second = deltas
+                    kept = sat(sat(post[key] + first) + second)
+                    swapped = sat(sat(post[key] + second) + first)
+                    orders["pairs"] = orders.get("pairs", 0) + 1
+                    orders["sensitive"] = orders.get("sensitive", 0) + (kept != swapped)
+        for _, key, delta in landing:
+            post[key] = sat(post[key] + delta)
 
         if cycle % slot == capture_x:
             target = cycle // slot - 1 - window
@@ -298,40 +359,41 @@ def reference_decode(code, llr, window, iterations, slot, delay, beta, capture_x
                     for b in range(m):
                         exits[target, c * m + b] = post[target, c, b]
 
-        if cycle not in issue_at:
-            continue
-        row = issue_at[cycle]
-        edges = []
-        for j in range(code.j):
-            if row - j >= 0:
-                for c in range(COLS):
-                    edges.append((2 * ((row - j) % DL) + c, row - j, c, int(code.table[(row - j) % code.period][j][c])))
-        for r in range(m):
-            stored = state.get((row, r))
-            q = {}
-            r_old = {}
-            for e, position, c, shift in edges:
-                if stored is None:
-                    r_old[e] = 0
-                else:
-                    low1, low2, idx, signs = stored
-                    magnitude = low2 if e == idx else low1
-                    r_old[e] = -magnitude if signs[e] else magnitude
-                q[e] = post[position, c, (r + shift) % m] - r_old[e]
-            mags = {e: min(abs(v), MAG_MAX) for e, v in q.items()}
-            idx = min(mags, key=lambda e: (mags[e], -e))
-            low1 = mags[idx]
-            low2 = min(v for e, v in mags.items() if e != idx)
-            out1, out2 = max(low1 - beta, 0), max(low2 - beta, 0)
-            signs = {}
-            for e, position, c, shift in edges:
-                negative = sum(q[o] < 0 for o in q if o != e) % 2 == 1
-                magnitude = out2 if e == idx else out1
-                signs[e] = negative
-                r_new = -magnitude if negative else magnitude
-                if not (c == 0 and position >= length - code.tails):
-                    writes.append((cycle, (position, c, (r + shift) % m), r_new - r_old[e]))
-            state[row, r] = (out1, out2, idx, signs)
+        # Every row block of the cycle reads before any of them writes
+        updates = []
+        for processor, row in sorted(issue_at.get(cycle, [])):
+            edges = []
+            for j in range(code.j):
+                if row - j >= 0:
+                    for c in range(COLS):
+                        edges.append((2 * ((row - j) % DL) + c, row - j, c, int(code.table[(row - j) % code.period][j][c])))
+            for r in range(m):
+                stored = state.get((row, r))
+                q = {}
+                r_old = {}
+                for e, position, c, shift in edges:
+                    if stored is None:
+                        r_old[e] = 0
+                    else:
+                        low1, low2, idx, signs = stored
+                        magnitude = low2 if e == idx else low1
+                        r_old[e] = -magnitude if signs[e] else magnitude
+                    q[e] = post[position, c, (r + shift) % m] - r_old[e]
+                mags = {e: min(abs(v), MAG_MAX) for e, v in q.items()}
+                idx = min(mags, key=lambda e: (mags[e], -e))
+                low1 = mags[idx]
+                low2 = min(v for e, v in mags.items() if e != idx)
+                out1, out2 = max(low1 - beta, 0), max(low2 - beta, 0)
+                signs = {}
+                for e, position, c, shift in edges:
+                    negative = sum(q[o] < 0 for o in q if o != e) % 2 == 1
+                    magnitude = out2 if e == idx else out1
+                    signs[e] = negative
+                    r_new = -magnitude if negative else magnitude
+                    if not (c == 0 and position >= length - code.tails):
+                        updates.append((cycle, (position, c, (r + shift) % m), r_new - r_old[e]))
+                state[row, r] = (out1, out2, idx, signs)
+        writes.extend(updates)
     return exits
 
 
@@ -831,9 +893,14 @@ def check_model_dump(args):
     for key, default in (("W", WINDOW), ("I", ITERATIONS), ("P", SLOT), ("D", DELAY), ("beta", BETA)):
         setting[key] = dmg_code.header_int(header, key, args.dump) if key in header else default
 
+    # R has no default, because the model takes it from its build
+    setting["R"] = dmg_code.header_int(header, "R", args.dump)
+    if setting["R"] not in (1, 2):
+        raise ValueError(f"{args.dump}: R = {setting['R']} is neither 1 nor 2")
+
     # The port runs on the code of circulant size Z, 2Z values a position
     code = dmg_code.Code(table, period, length, z, j)
-    decoder = WindowedDecoder(code, setting["W"], setting["I"], setting["P"], setting["D"], setting["beta"])
+    decoder = WindowedDecoder(code, setting["W"], setting["I"], setting["P"], setting["D"], setting["beta"], setting["R"])
     expected = decoder.decode(llr)
     got = np.array(values, dtype=np.int64).reshape(frames, length, COLS * z)
     failed = 0
@@ -898,32 +965,139 @@ def selftest():
 
     # Windowed decoder against the cycle-by-cycle model, one setting per row
     settings = (
-        (4, 3, 16, 6, 2, 16, 5, 1, 1.5),
-        (4, 1, 16, 4, 3, 16, 5, 0, 2.0),
-        (4, 4, 17, 8, 2, 16, 5, 2, 1.0),
-        (4, 2, 16, 5, 2, 16, 7, 1, 1.0),
-        (4, 3, 16, 6, 2, 16, 4, 1, 0.5),
-        (4, 3, 20, 8, 8, 80, 5, 1, 1.0),
-        (3, 3, 16, 8, 2, 16, 5, 1, 1.5),
-        (3, 1, 16, 4, 3, 16, 5, 0, 1.0),
-        (3, 4, 17, 5, 2, 16, 7, 2, 1.0),
-        (3, 2, 16, 8, 4, 48, 5, 1, 0.5),
+        (4, 3, 16, 6, 2, 16, 5, 1, 1.5, 1),
+        (4, 1, 16, 4, 3, 16, 5, 0, 2.0, 1),
+        (4, 4, 17, 8, 2, 16, 5, 2, 1.0, 1),
+        (4, 2, 16, 5, 2, 16, 7, 1, 1.0, 1),
+        (4, 3, 16, 6, 2, 16, 4, 1, 0.5, 1),
+        (4, 3, 20, 8, 8, 80, 5, 1, 1.0, 1),
+        (3, 3, 16, 8, 2, 16, 5, 1, 1.5, 1),
+        (3, 1, 16, 4, 3, 16, 5, 0, 1.0, 1),
+        (3, 4, 17, 5, 2, 16, 7, 2, 1.0, 1),
+        (3, 2, 16, 8, 4, 48, 5, 1, 0.5, 1),
+        (4, 3, 16, 8, 2, 16, 5, 1, 1.5, 2),
+        (4, 3, 20, 16, 2, 16, 5, 1, 1.0, 2),
+        (4, 2, 17, 8, 3, 16, 5, 2, 1.0, 2),
+        (4, 3, 16, 5, 2, 16, 5, 0, 2.0, 2),
+        (4, 1, 16, 7, 1, 8, 5, 1, 1.0, 2),
+        (4, 4, 16, 4, 2, 16, 4, 1, 1.5, 2),
+        (3, 3, 20, 16, 2, 16, 5, 2, 1.0, 2),
+        (3, 3, 16, 8, 3, 16, 5, 0, 1.5, 2),
+        (3, 2, 17, 9, 2, 16, 7, 1, 1.0, 2),
     )
-    for j, period, length, window, iterations, slot, delay, beta, ebn0_db in settings:
+    for j, period, length, window, iterations, slot, delay, beta, ebn0_db, processors in settings:
         table = rng.integers(0, 8, size=(period, DL, COLS))
         code = dmg_code.Code(table, period, length, 8, j)
         llr = dmg_channel.quantize(dmg_channel.channel_llr(rng, (2, length, COLS * 8), ebn0_db, code.rate))
         llr[0, 0, :3] = -32
-        got = WindowedDecoder(code, window, iterations, slot, delay, beta).decode(llr)
-        expected = np.array([reference_decode(code, f, window, iterations, slot, delay, beta) for f in llr])
-        expect(np.array_equal(got, expected), f"windowed decoder, J = {j}, T = {period} W = {window} I = {iterations} D = {delay} beta = {beta}")
+        got = WindowedDecoder(code, window, iterations, slot, delay, beta, processors).decode(llr)
+        expected = np.array([reference_decode(code, f, window, iterations, slot, delay, beta, processors) for f in llr])
+        expect(np.array_equal(got, expected),
+               f"windowed decoder, J = {j}, T = {period} W = {window} I = {iterations} D = {delay} beta = {beta} R = {processors}")
 
         # The (3,6) decoder never reads entries j = 3
         if j == J_MIN:
             changed = table.copy()
             changed[:, 3, :] = (changed[:, 3, :] + 3) % 8
-            other = WindowedDecoder(dmg_code.Code(changed, period, length, 8, j), window, iterations, slot, delay, beta)
-            expect(np.array_equal(other.decode(llr), got), f"windowed decoder at J = 3 reads entries j = 3, T = {period}")
+            other = WindowedDecoder(dmg_code.Code(changed, period, length, 8, j), window, iterations, slot, delay, beta, processors)
+            expect(np.array_equal(other.decode(llr), got), f"windowed decoder at J = 3 reads entries j = 3, T = {period} R = {processors}")
+
+    # Pair write-backs whose result depends on the order of the two additions
+    # occur at high Eb/N0, where posteriors reach the rails
+    table = rng.integers(0, 8, size=(3, DL, COLS))
+    code = dmg_code.Code(table, 3, 24, 8, J_MAX)
+    llr = dmg_channel.quantize(dmg_channel.channel_llr(rng, (2, 24, COLS * 8), 6.0, code.rate))
+    got = WindowedDecoder(code, 16, 2, 16, DELAY, BETA, 2).decode(llr)
+    orders = {}
+    expected = np.array([reference_decode(code, f, 16, 2, 16, DELAY, BETA, 2, orders=orders) for f in llr])
+    expect(np.array_equal(got, expected), "windowed decoder at 6 dB, W = 16 I = 2 R = 2")
+    expect(orders.get("sensitive", 0) > 0, f"order-sensitive pair write-backs at 6 dB, {orders}")
+
+    # Pair issue schedule by hand. W = 5, I = 2, R = 2 at P = 16: N = 3 steps,
+    # S = max(3, D) = 5, so slot g issues at A + 0, 1, 2 and A + 5, 6, 7 with
+    # processor 1 idle in step 2. Slot 6 holds row blocks 1 to 5 of L = 16.
+    code = dmg_code.Code(np.zeros((1, DL, COLS), dtype=np.int64), 1, 16, 8, J_MAX)
+    schedule = [entry for entry in WindowedDecoder(code, 5, 2, 16, DELAY, BETA, 2).issues() if entry[1] == 6]
+    expect(schedule == [
+        (98, 6, [(0, 1), (1, 2)]), (99, 6, [(0, 3), (1, 4)]), (100, 6, [(0, 5)]),
+        (103, 6, [(0, 1), (1, 2)]), (104, 6, [(0, 3), (1, 4)]), (105, 6, [(0, 5)]),
+    ], f"pair schedule, W = 5 I = 2 R = 2, slot 6: {schedule}")
+
+    # W = 16, I = 2, R = 2: N = S = 8, steps at A to A + 7 and A + 8 to A + 15,
+    # so the last step of slot g is cycle 1 of slot g + 1. Slot 20 holds row
+    # blocks 4 to 15 at indices 0 to 11 (L = 16), so steps 6 and 7 are bubbles
+    schedule = [entry for entry in WindowedDecoder(code, 16, 2, 16, DELAY, BETA, 2).issues() if entry[1] == 20]
+    expect([entry[0] for entry in schedule] == [322, 323, 324, 325, 326, 327, 330, 331, 332, 333, 334, 335]
+           and schedule[0][2] == [(0, 4), (1, 5)] and schedule[-1][2] == [(0, 14), (1, 15)],
+           f"pair schedule, W = 16 I = 2 R = 2, slot 20: {schedule}")
+    first = [entry for entry in WindowedDecoder(code, 16, 2, 16, DELAY, BETA, 2).issues() if entry[1] == 1]
+    expect(first == [(16 + 2 + 7, 1, [(1, 0)]), (16 + 2 + 15, 1, [(1, 0)])],
+           f"first issue of row block 0 on processor 1 at step 7, W = 16: {first}")
+
+    # Pair write-back by hand, processor 0 first, each addition saturating
+    post = np.array([120, -120, 100, 5, 60], dtype=np.int16).reshape(1, 1, 5)
+    at = (np.zeros((1, 1), dtype=np.int64), np.zeros((1, 1), dtype=np.int64))
+    land_step(post, [(*at, np.array([[0, 1, 2, 3]]), np.array([[20, -20, 30, 3]], dtype=np.int16)),
+                     (*at, np.array([[0, 1, 2, 4]]), np.array([[-20, 20, 10, -62]], dtype=np.int16))])
+    # sat(sat(120 + 20) - 20) = 107, sat(sat(-120 - 20) + 20) = -107,
+    # sat(sat(100 + 30) + 10) = 127, 5 + 3 = 8, 60 - 62 = -2
+    expect(post.reshape(-1).tolist() == [107, -107, 127, 8, -2], f"pair write-back by hand: {post.reshape(-1).tolist()}")
+
+    # Pair reads by hand. J = 4, Z = 8, all shifts 0, so the lanes are alike
+    # and lane 0 is followed. W = 4, I = 2, R = 2, P = 16, D = 5, beta = 1:
+    # N = 2, S = 5. Channel (info, parity): position 0 (10, 4), 1 (-6, 20),
+    # 2 (7, -9).
+    #   cycle 19  row block 0 alone, r = (+3, +9); lands at 24: (13, 13)
+    #   cycle 24  row block 0, q = (10, 4) again, no change
+    #   cycle 35  pair 0 | 1. Block 0 no change. Block 1 first visit,
+    #             q = (-6, 20, 13, 13), r = (+12, -5, -5, -5); lands at 40:
+    #             position 1 (6, 15), position 0 (8, 8)
+    #   cycle 40  pair 0 | 1. Block 0 q = (5, -1), r = (0, +4), delta
+    #             (-3, -5). Block 1 sees no change. Lands at 45: position 0 (5, 3)
+    #   cycle 50  row block 0 alone on processor 1, no change
+    #   cycle 51  pair 1 | 2, both read position 0 (5, 3) and 1 (6, 15).
+    #             Block 1 q = (-6, 20, 10, 8), r = (+7, -5, -5, -5), delta
+    #             -5 on bit 0 of position 1 only. Block 2 first visit,
+    #             q = (7, -9, 6, 15, 5, 3), r = (-2, +2, -2, -2, -2, -4).
+    #             Lands at 56: position 0 (3, -1), 1 (6 - 5 - 2, 13) = (-1, 13),
+    #             2 (5, -7)
+    # Had block 2 seen the -5 of block 1, its minimum would be 1 and every
+    # figure of cycle 56 would differ.
+    llr = np.full((1, 16, COLS * 8), MAG_MAX, dtype=np.int64)
+    for position, (info, parity) in enumerate(((10, 4), (-6, 20), (7, -9))):
+        llr[0, position, :8] = info
+        llr[0, position, 8:] = parity
+    decoder = WindowedDecoder(code, 4, 2, 16, DELAY, BETA, 2)
+    hand = {
+        24: [13, 13, -6, 20, 7, -9],
+        44: [8, 8, 6, 15, 7, -9],
+        45: [5, 3, 6, 15, 7, -9],
+        55: [5, 3, 6, 15, 7, -9],
+        56: [3, -1, -1, 13, 5, -7],
+    }
+    for cycle, values in hand.items():
+        seen = decoder.decode(llr, until=cycle)[0]
+        for lane in (0, 5):
+            got = [int(seen[t, c * 8 + lane]) for t in range(3) for c in range(COLS)]
+            expect(got == values, f"pair reads by hand, cycle {cycle}, lane {lane}: {got}, expected {values}")
+    expect(decoder.issues()[:8] == [(19, 1, [(1, 0)]), (24, 1, [(1, 0)]), (35, 2, [(0, 0), (1, 1)]), (40, 2, [(0, 0), (1, 1)]),
+                                    (50, 3, [(1, 0)]), (51, 3, [(0, 1), (1, 2)]), (55, 3, [(1, 0)]), (56, 3, [(0, 1), (1, 2)])],
+           "pair schedule of the hand case")
+
+    # Fit rules with N = ceil(W / R) and S = max(N, D) by hand. W = 16 and
+    # W = 8 with I = 3 fit P = 16 at R = 2 only (8 + 8 = 16, 2 * 5 + 5 = 15).
+    # FIT_WB fails for W = 8 I = 3 at P = 15 (15 > 14) and W = 7 I = 2 at
+    # P = 10 (10 > 9), FIT_SLOT for W = 16 I = 2 at P = 15 (16 > 15)
+    for window, iterations, slot, processors, good in ((16, 2, 16, 2, True), (16, 1, 16, 1, False), (8, 3, 16, 2, True),
+                                                       (8, 3, 16, 1, False), (8, 3, 15, 2, False), (16, 2, 15, 2, False),
+                                                       (7, 2, 11, 2, True), (7, 2, 10, 2, False), (17, 1, 16, 2, False),
+                                                       (8, 2, 16, 3, False)):
+        try:
+            WindowedDecoder(code, window, iterations, slot, DELAY, BETA, processors)
+            fits = True
+        except ValueError:
+            fits = False
+        expect(fits == good, f"fit of W = {window} I = {iterations} P = {slot} R = {processors}")
 
     # Both decoders recover noisy codewords of the reference encoder of each protograph
     for j in (J_MAX, J_MIN):
@@ -939,7 +1113,8 @@ def selftest():
         expect(np.array_equal(flooding, words), f"flooding decoder recovers codewords at 4 dB, J = {j}")
         expect(code.syndrome_index(words.reshape(4, -1)).sum() == 0, f"codewords of the encoder satisfy H, J = {j}")
 
-    # Dump check passes a true dump and fails a changed or unparsed one, and a wrong J
+    # Dump check passes a true dump and fails a changed or unparsed one, a wrong
+    # J or R, and a dump without R
     with tempfile.TemporaryDirectory() as folder:
         llr_path = pathlib.Path(folder) / "llr.hex"
         dump_path = pathlib.Path(folder) / "post.txt"
@@ -948,19 +1123,25 @@ def selftest():
         arguments = argparse.Namespace(dump=str(dump_path), llr=str(llr_path), table_file=str(dmg_code.SHIPPED_FILE))
         table, period = dmg_code.load_shipped(32)
         entries = " ".join(str(v) for v in table.reshape(-1))
-        for j in (J_MAX, J_MIN):
+        for j, processors in ((J_MAX, 1), (J_MIN, 1), (J_MAX, 2), (J_MIN, 2)):
             code = dmg_code.Code(table, period, 16, 32, j)
-            posteriors = WindowedDecoder(code).decode(llr).reshape(-1)
-            plain = f"// M 32\n// L 16\n// frames 2\n// W {WINDOW}\n// I {ITERATIONS}\n// P {SLOT}\n"
-            listed = f"// M = 32\n// W = {WINDOW}\n// I = {ITERATIONS}\n// D = {DELAY}\n// P = {SLOT}\n// L = 16\n// T = {period}\n"
-            listed += f"// S = {entries}\n// frames = 2\n"
+            posteriors = WindowedDecoder(code, processors=processors).decode(llr).reshape(-1)
+            other = WindowedDecoder(code, processors=3 - processors).decode(llr).reshape(-1)
+            expect(not np.array_equal(posteriors, other), f"R = 1 and R = 2 differ on the dump frames, J = {j}")
+            plain = f"// M 32\n// L 16\n// frames 2\n// W {WINDOW}\n// I {ITERATIONS}\n// P {SLOT}\n// R {processors}\n"
+            listed = f"// M = 32\n// R = {processors}\n// W = {WINDOW}\n// I = {ITERATIONS}\n// D = {DELAY}\n// P = {SLOT}\n"
+            listed += f"// L = 16\n// T = {period}\n// S = {entries}\n// frames = 2\n"
             own = f"// J = {j}\n"
+            without = plain.replace(f"// R {processors}\n", "")
             cases = (
                 ("no", plain + own, None, True),
                 ("no, model header", listed + own, None, True),
                 ("no J line", plain, None, j == J_MAX),
                 ("other J", plain + f"// J = {J_MIN + J_MAX - j}\n", None, False),
                 ("J out of range", plain + "// J = 5\n", None, False),
+                ("no R line", without + own, None, False),
+                ("other R", without + f"// R {3 - processors}\n" + own, None, False),
+                ("R out of range", without + "// R 3\n" + own, None, False),
                 ("value", plain + own, "value", False),
                 ("line", plain + own, "line", False),
             )
@@ -975,7 +1156,7 @@ def selftest():
                     result = check_model_dump(arguments) == 0
                 except ValueError:
                     result = False
-                expect(result == good, f"dump check, J = {j}, {what} change")
+                expect(result == good, f"dump check, J = {j}, R = {processors}, {what} change")
 
     # Dump check at Z = M/2 and M/4: channel files and dumps of 2Z values a
     # position, and the slot of 8 cycles that Q = 2 allows
@@ -983,17 +1164,17 @@ def selftest():
         llr_path = pathlib.Path(folder) / "llr_z.hex"
         dump_path = pathlib.Path(folder) / "post_z.txt"
         arguments = argparse.Namespace(dump=str(dump_path), llr=str(llr_path), table_file=str(dmg_code.SHIPPED_FILE))
-        for z, window, iterations, slot in ((16, 4, 1, 8), (8, 6, 2, 16)):
+        for z, window, iterations, slot, processors in ((16, 4, 1, 8, 1), (8, 6, 2, 16, 1), (8, 16, 2, 16, 2), (16, 7, 1, 8, 2)):
             period = 2
             table = rng.integers(0, z, size=(period, DL, COLS))
             entries = " ".join(str(v) for v in table.reshape(-1))
             llr = dmg_channel.frames_llr(32, 16, 2, 2.0, SEED_SELFTEST + z, z=z)
             dmg_channel.write_frames(llr_path, llr, 32, 16, 2.0, SEED_SELFTEST + z, dmg_channel.SCALE, z)
             code = dmg_code.Code(table, period, 16, z, J_MAX)
-            posteriors = WindowedDecoder(code, window, iterations, slot).decode(llr)
-            expected = np.array([reference_decode(code, f, window, iterations, slot, DELAY, BETA) for f in llr])
-            expect(np.array_equal(posteriors, expected), f"windowed decoder at Z = {z}, P = {slot}")
-            header = f"// M = 32\n// Z = {z}\n// W = {window}\n// I = {iterations}\n// P = {slot}\n// L = 16\n"
+            posteriors = WindowedDecoder(code, window, iterations, slot, processors=processors).decode(llr)
+            expected = np.array([reference_decode(code, f, window, iterations, slot, DELAY, BETA, processors) for f in llr])
+            expect(np.array_equal(posteriors, expected), f"windowed decoder at Z = {z}, P = {slot}, R = {processors}")
+            header = f"// M = 32\n// R = {processors}\n// Z = {z}\n// W = {window}\n// I = {iterations}\n// P = {slot}\n// L = 16\n"
             header += f"// T = {period}\n// S = {entries}\n// J = {J_MAX}\n// frames = 2\n"
             cases = (
                 ("no", header, posteriors.reshape(-1), True),
@@ -1007,7 +1188,7 @@ def selftest():
                     result = check_model_dump(arguments) == 0
                 except ValueError:
                     result = False
-                expect(result == good, f"dump check at Z = {z}, {what} change")
+                expect(result == good, f"dump check at Z = {z}, R = {processors}, {what} change")
 
     # Frame-error rule on hard decisions of the channel alone, which cross 1e-4
     # near 12 dB at this rate
