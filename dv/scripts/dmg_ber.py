@@ -48,7 +48,7 @@ BATCH = 32
 MIN_FRAMES = 32
 MAX_FRAMES = 256
 WANTED_ERRORS = 100
-WANTED_FRAME_ERRORS = 10
+WANTED_FRAME_ERRORS = 20
 CHUNK_BATCHES = 4
 MAX_CHUNKS_PER_ROUND = 6
 MAX_EXTENDED_FRAMES = 4096
@@ -60,6 +60,9 @@ STUDY_DELAYS = (4, 7)
 STUDY_BETAS = (0, 2)
 STUDY_SCALES = (1.5, 3.0, 4.0)
 STUDY_SHAPES = ((6, 2), (7, 2), (5, 3))   # (W, I) that fit a slot of 16 cycles
+STUDY_PAIR_SHAPES = ((8, 2), (16, 2))      # (W, I) at R = 2 and J = 4
+STUDY_PAIR_J3 = ((8, 3), (16, 2))          # (W, I) that R = 2 newly fits at P = 16, J = 3
+STUDY_PAIR_BETAS = (0, 1, 2)
 
 REPO = pathlib.Path(__file__).resolve().parents[2]
 REPORT = REPO / "doc" / "ber_study.rst"
@@ -424,8 +427,9 @@ class Point:
 
 class Config:
     def __init__(self, kind, window=WINDOW, iterations=ITERATIONS, delay=DELAY, beta=BETA, scale=dmg_channel.SCALE, j=J_MAX,
-                 table_file=None):
+                 table_file=None, processors=PROCESSORS):
         self.kind = kind
+        self.processors = processors
         self.window = window
         self.iterations = iterations
         self.delay = delay
@@ -439,14 +443,20 @@ class Config:
         code = f"J={self.j} "
         if self.kind == "spa":
             return code + "sum-product"
-        return code + f"min-sum W={self.window} I={self.iterations} D={self.delay} beta={self.beta} scale={self.scale:g}"
+        pair = f" R={self.processors}" if self.processors != 1 else ""
+        return code + f"min-sum W={self.window} I={self.iterations} D={self.delay} beta={self.beta} scale={self.scale:g}{pair}"
+
+    @property
+    def cost(self):
+        """Rough decode time of a batch, for the order of dispatch."""
+        return 40 if self.kind == "spa" else self.window * self.iterations
 
     def decoder(self, code):
         """Function from float LLRs (frames, L, 2M) to hard decisions."""
         if self.kind == "spa":
             flooding = FloodingDecoder(code)
             return lambda llr: flooding.decode(llr.reshape(llr.shape[0], -1)).reshape(llr.shape)
-        windowed = WindowedDecoder(code, self.window, self.iterations, SLOT, self.delay, self.beta)
+        windowed = WindowedDecoder(code, self.window, self.iterations, SLOT, self.delay, self.beta, self.processors)
         return lambda llr: (windowed.decode(dmg_channel.quantize(llr, self.scale)) < 0).astype(np.uint8)
 
 
@@ -607,6 +617,16 @@ def study_configs(only_j=None, table_file=None):
     # The (3,6) code at the reset set, against its own reference
     configs.append(Config("spa", j=J_MIN, table_file=table_file))
     configs.append(Config("fixed", **base, j=J_MIN, table_file=table_file))
+
+    # Pair issue: the reset set and W = 16 at J = 4, the reset set and the
+    # sets that R = 2 newly fits at J = 3, each of these at three offsets
+    for window, iterations in STUDY_PAIR_SHAPES:
+        configs.append(Config("fixed", **{**base, "window": window, "iterations": iterations}, processors=2))
+    configs.append(Config("fixed", **base, j=J_MIN, table_file=table_file, processors=2))
+    for window, iterations in STUDY_PAIR_J3:
+        for beta in STUDY_PAIR_BETAS:
+            shape = {**base, "window": window, "iterations": iterations, "beta": beta}
+            configs.append(Config("fixed", **shape, j=J_MIN, table_file=table_file, processors=2))
     return [c for c in configs if only_j is None or c.j == only_j]
 
 
@@ -616,8 +636,14 @@ def run_study(args):
     started = time.time()
     configs = study_configs(args.only_j, args.j3_table)
     jobs = [(c, args.start_spa if c.kind == "spa" else args.start, args.step) for c in configs]
+
+    # The slowest curves are dispatched first, so the pool does not end on one
+    order = sorted(range(len(jobs)), key=lambda n: -configs[n].cost)
     with multiprocessing.Pool(args.jobs) as pool:
-        results = pool.map(study_curve, jobs, chunksize=1)
+        finished = pool.map(study_curve, [jobs[n] for n in order], chunksize=1)
+        results = [None] * len(jobs)
+        for n, result in zip(order, finished):
+            results[n] = result
 
         def run_chunks(chunks):
             points = pool.map(chunk_worker, chunks, chunksize=1)
@@ -627,6 +653,15 @@ def run_study(args):
 
         settle_crossings(results, run_chunks)
     elapsed = time.time() - started
+    if args.save:
+        import pickle
+
+        pathlib.Path(args.save).write_bytes(pickle.dumps((results, elapsed, args.jobs)))
+        print(f"saved {args.save}")
+    return write_results(results, elapsed, args.jobs, args.report)
+
+
+def write_results(results, elapsed, jobs, report):
 
     entries = []
     references = {config.j: crossing(curve)[0] for config, curve in results if config.kind == "spa"}
@@ -645,8 +680,8 @@ def run_study(args):
     print()
     print(table)
     print(f"elapsed {elapsed:.0f} s")
-    if args.report:
-        REPORT.write_text(report_text(entries, table, elapsed, args.jobs))
+    if report:
+        REPORT.write_text(report_text(entries, elapsed, jobs))
         print(f"wrote {REPORT}")
     return 0
 
@@ -656,16 +691,28 @@ def table_row(entry):
     at_text = "not reached" if at is None else interval_text(*at)
     counts = (str(frames), str(errors), " + ".join(str(p.frame_errors) for _, p in around) or "-")
     if config.kind == "spa":
-        return (str(config.j), "sum-product", "-", "-", "-", "-", "-", at_text, "-", *counts)
+        return (str(config.j), "sum-product", "-", "-", "-", "-", "-", "-", at_text, "-", *counts)
     gap_text = "-" if gap is None else interval_text(*gap)
-    settings = (config.window, config.iterations, config.delay, config.beta)
+    settings = (config.window, config.iterations, config.processors, config.delay, config.beta)
     return (str(config.j), "windowed min-sum", *map(str, settings), f"{config.scale:g}", at_text, gap_text, *counts)
 
 
-def rst_table(rows):
-    widths = [max(len(r[i]) for r in rows + [HEAD]) for i in range(len(HEAD))]
+def pair_row(entry, reference):
+    config, at, gap, frames, errors, around = entry
+    at_text = "not reached" if at is None else interval_text(*at)
+    reference_text = "not reached" if reference is None else interval_text(*reference)
+    gap_text = "-" if gap is None else interval_text(*gap)
+    target = "not measured" if gap is None else {"meets": "met", "misses": "missed", "may miss": "open"}[outcome_text(*gap)]
+    counts = (str(frames), str(errors), " + ".join(str(p.frame_errors) for _, p in around) or "-")
+    shape = f"W = {config.window}, I = {config.iterations}"
+    return (shape, str(config.j), str(config.beta), at_text, reference_text, gap_text, target, *counts)
+
+
+def rst_table(rows, head=None):
+    head = head or HEAD
+    widths = [max(len(r[i]) for r in rows + [head]) for i in range(len(head))]
     rule = "  ".join("=" * w for w in widths)
-    lines = [rule, "  ".join(h.ljust(w) for h, w in zip(HEAD, widths)).rstrip(), rule]
+    lines = [rule, "  ".join(h.ljust(w) for h, w in zip(head, widths)).rstrip(), rule]
     lines.extend("  ".join(v.ljust(w) for v, w in zip(r, widths)).rstrip() for r in rows)
     lines.append(rule)
     return "\n".join(lines)
@@ -679,12 +726,79 @@ def outcome_text(low, high):
     return "may miss"
 
 
-def report_text(entries, table, elapsed, jobs):
+def pair_verdicts(pairs, single):
+    """Sentences on the R = 2 rows: the (4,8) sets, then the (3,6) gap of known issue K23."""
+    text = []
+    reset_single = {e[0].j: e for e in single if e[0].kind != "spa" and (e[0].window, e[0].iterations, e[0].delay,
+                                                                           e[0].beta, e[0].scale)
+                    == (WINDOW, ITERATIONS, DELAY, BETA, dmg_channel.SCALE)}
+
+    def shape(config):
+        return f"W = {config.window} and I = {config.iterations}"
+
+    for config, at, gap, *_ in [e for e in pairs if e[0].j == J_MAX]:
+        if gap is None:
+            text.append(f"At J = 4 with {shape(config)} one of the two decoders did not reach a BER of 1e-4 in the range run.")
+            continue
+        sentence = (f"At J = 4 with {shape(config)} under pair issue the windowed decoder reaches a BER of 1e-4 at "
+                    f"{interval_text(*at)} dB, {interval_text(*gap)} dB after the sum-product decoder, so it "
+                    f"{outcome_text(*gap)} the required {TARGET_GAP_DB} dB.")
+        alone = reset_single.get(J_MAX)
+        if (config.window, config.iterations) == (WINDOW, ITERATIONS) and alone and alone[1] is not None:
+            sentence += f" One row processor reaches it at {interval_text(*alone[1])} dB with the same set."
+        text.append(sentence)
+
+    narrow = [e for e in pairs if e[0].j == J_MIN]
+    for config, at, gap, *_ in narrow:
+        if (config.window, config.iterations, config.beta) != (WINDOW, ITERATIONS, BETA):
+            continue
+        if gap is None:
+            text.append("At J = 3 the reset set under pair issue did not reach a BER of 1e-4 in the range run.")
+            continue
+        sentence = (f"At J = 3 the reset set under pair issue reaches 1e-4 at {interval_text(*at)} dB, a gap of "
+                    f"{interval_text(*gap)} dB, so it {outcome_text(*gap)} the required {TARGET_GAP_DB} dB.")
+        alone = reset_single.get(J_MIN)
+        if alone and alone[1] is not None:
+            sentence += f" One row processor reaches it at {interval_text(*alone[1])} dB."
+        text.append(sentence)
+
+    fresh = [e for e in narrow if (e[0].window, e[0].iterations) in STUDY_PAIR_J3 and e[2] is not None]
+    closing = [e for e in fresh if e[0].beta == BETA and e[2][1] <= TARGET_GAP_DB]
+    other_beta = [e for e in fresh if e[0].beta != BETA and e[2][1] <= TARGET_GAP_DB]
+    open_rows = [e for e in fresh if outcome_text(*e[2]) == "may miss"]
+    if closing:
+        names = " and ".join(f"{shape(e[0])} ({interval_text(*e[2])} dB)" for e in closing)
+        text.append(f"Of the sets that R = 2 newly fits at P = 16, {names} at β = {BETA} "
+                    f"{'closes' if len(closing) == 1 else 'close'} the (3,6) gap to {TARGET_GAP_DB} dB or less.")
+    elif other_beta:
+        names = " and ".join(f"{shape(e[0])} with β = {e[0].beta} ({interval_text(*e[2])} dB)" for e in other_beta)
+        text.append(f"No set that R = 2 newly fits at P = 16 closes the (3,6) gap at β = {BETA}. Only another offset "
+                    f"closes it: {names}.")
+    elif fresh:
+        best = min(fresh, key=lambda e: e[2][1])
+        text.append(f"No set that R = 2 newly fits at P = 16 closes the (3,6) gap at any of the offsets run. The best "
+                    f"figure is {interval_text(*best[2])} dB, with {shape(best[0])} and β = {best[0].beta}.")
+    else:
+        text.append("No set that R = 2 newly fits at P = 16 reached a BER of 1e-4 at J = 3 in the range run.")
+    if open_rows:
+        names = ", ".join(f"{shape(e[0])} with β = {e[0].beta}" for e in open_rows)
+        text.append(f"The gap interval of {names} contains {TARGET_GAP_DB} dB, so the target is open for "
+                    f"{'that row' if len(open_rows) == 1 else 'those rows'}.")
+    return " ".join(text)
+
+
+def report_text(entries, elapsed, jobs):
     import textwrap
 
+    single = [e for e in entries if e[0].kind == "spa" or e[0].processors == 1]
+    pairs = [e for e in entries if e[0].kind != "spa" and e[0].processors == 2]
+    table = rst_table([table_row(entry)[:4] + table_row(entry)[5:] for entry in single], HEAD[:4] + HEAD[5:])
+    references = {e[0].j: e[1] for e in entries if e[0].kind == "spa"}
+    pair_table = rst_table([pair_row(e, references.get(e[0].j)) for e in pairs], PAIR_HEAD)
+
     # (4,8) rows first, reference then reset set, then the (3,6) rows
-    wide = [e for e in entries if e[0].j == J_MAX]
-    narrow = [e for e in entries if e[0].j == J_MIN]
+    wide = [e for e in single if e[0].j == J_MAX]
+    narrow = [e for e in single if e[0].j == J_MIN]
 
     base = wide[1]
     if base[2] is None:
@@ -766,11 +880,13 @@ def report_text(entries, table, elapsed, jobs):
     notes = ""
     if not short:
         notes += (
-            f"Every crossing in the table rests on at least {WANTED_FRAME_ERRORS} failed frames at each of "
+            f"Every crossing in both tables rests on at least {WANTED_FRAME_ERRORS} failed frames at each of "
             "the two points around it."
         )
     for config, x, point in short:
-        row = "sum-product" if config.kind == "spa" else f"W = {config.window}, I = {config.iterations} windowed"
+        row = "sum-product" if config.kind == "spa" else (
+            f"W = {config.window}, I = {config.iterations}, R = {config.processors}, D = {config.delay}, "
+            f"β = {config.beta}, scale {config.scale:g} windowed")
         notes += (
             f" The point at {x:.2f} dB of the J = {config.j} {row} row counts {point.frame_errors} failed "
             f"frame{'s' if point.frame_errors != 1 else ''} in {point.frames} frames, below the "
@@ -795,7 +911,10 @@ def report_text(entries, table, elapsed, jobs):
             "iterations and an early stop on a zero syndrome. It takes unquantized LLRs, and the tail "
             "information bits are known to it. The other rows are the bit-exact model of the windowed layered "
             f"offset min-sum decoder with P = {SLOT}, fed with 6-bit LLRs. The quantizer scale is given in LSBs "
-            "per unit of channel LLR."
+            "per unit of channel LLR. With one row processor (R = 1) the model issues one window index a cycle. "
+            "With two (R = 2) it issues the window indices in pairs, both row blocks of a pair read the stores "
+            "as they stand at the issue cycle, and their write-backs land together D cycles later, processor 0 "
+            "first, as in the Codec Specification (sections 5.1, 6.3 and 6.4)."
         ),
         (
             "The bit error rate counts the information bits of positions 0 to L−J only, because the tail "
@@ -812,10 +931,18 @@ def report_text(entries, table, elapsed, jobs):
         ),
     ]
     results_intro = (
-        "The table below gives the Eb/N0 at which each decoder reaches a BER of 1e-4 and the gap of every "
-        "windowed row to the sum-product row of the same J. At J = 4 the first windowed row is the reset "
-        "set, and each following row changes one setting. At J = 3 only the reset set is run. Every setting "
-        f"of W and I in the table fits a slot of P = {SLOT} cycles."
+        "The table below gives the Eb/N0 at which each decoder with one row processor reaches a BER of 1e-4 "
+        "and the gap of every windowed row to the sum-product row of the same J. At J = 4 the first windowed "
+        "row is the reset set, and each following row changes one setting. At J = 3 only the reset set is run. "
+        f"Every setting of W and I in the table fits a slot of P = {SLOT} cycles at R = 1."
+    )
+    pair_intro = (
+        f"The table below gives the same figures for two row processors (R = 2) at D = {DELAY} and scale "
+        f"{dmg_channel.SCALE:g}. The reference is the sum-product row of the same J in section 2.1, and the "
+        f"target is a gap of at most {TARGET_GAP_DB} dB. At J = 4 the reset set and W = 16 are run. At J = 3 "
+        "the reset set is run, and so are the two sets that fit P = 16 only with R = 2 (W = 8 with I = 3, and "
+        f"W = 16 with I = 2), each with β = {', '.join(str(b) for b in STUDY_PAIR_BETAS[:-1])} and "
+        f"{STUDY_PAIR_BETAS[-1]}. The target column reads open when the gap interval contains the target."
     )
     closing = (
         f"The page is written by ``make ber BER_ARGS=--report``, which ran for {elapsed:.0f} s on "
@@ -845,6 +972,9 @@ def report_text(entries, table, elapsed, jobs):
             "2 Results",
             "=========",
             "",
+            "2.1 One row processor",
+            "---------------------",
+            "",
             fill(results_intro),
             "",
             table,
@@ -852,6 +982,18 @@ def report_text(entries, table, elapsed, jobs):
             fill(verdict),
             "",
             fill(narrow_verdict),
+            "",
+            "2.2 Two row processors",
+            "----------------------",
+            "",
+            fill(pair_intro),
+            "",
+            pair_table,
+            "",
+            fill(pair_verdicts(pairs, single)),
+            "",
+            "2.3 Counts",
+            "----------",
             "",
             fill(notes),
             "",
@@ -861,7 +1003,10 @@ def report_text(entries, table, elapsed, jobs):
     )
 
 
-HEAD = ("J", "Decoder", "W", "I", "D", "β", "Scale", "Eb/N0 at 1e-4 (dB)", "Gap (dB)", "Frames", "Bit errors", "Frame errors")
+HEAD = ("J", "Decoder", "W", "I", "R", "D", "β", "Scale", "Eb/N0 at 1e-4 (dB)", "Gap (dB)", "Frames", "Bit errors",
+        "Frame errors")
+PAIR_HEAD = ("Set", "J", "β", "Eb/N0 at 1e-4 (dB)", "Reference (dB)", "Gap (dB)", "0.5 dB target", "Frames", "Bit errors",
+             "Frame errors")
 
 
 # -----------------------------------------------------------------------------
@@ -1240,6 +1385,8 @@ def main():
     parser.add_argument("--table-file", default=str(dmg_code.SHIPPED_FILE))
     parser.add_argument("--only-j", type=int, choices=(J_MIN, J_MAX), help="run the study rows of this J alone")
     parser.add_argument("--j3-table", help="include of the recommended (3,6) table form to study at J = 3")
+    parser.add_argument("--save", help="keep the curves of a study run in this file")
+    parser.add_argument("--load", help="write the table (and with --report the page) from curves kept by --save")
     parser.add_argument("--timing", action="store_true", help="time one frame of the windowed decoder")
     parser.add_argument("--selftest", action="store_true", help="check the models, exit 1 on failure")
     args = parser.parse_args()
@@ -1262,6 +1409,11 @@ def main():
         WindowedDecoder(code).decode(llr)
         print(f"windowed min-sum, one frame: {time.time() - started:.2f} s")
         return 0
+    if args.load:
+        import pickle
+
+        results, elapsed, jobs = pickle.loads(pathlib.Path(args.load).read_bytes())
+        return write_results(results, elapsed, jobs, args.report)
     if args.study:
         if args.report and (args.only_j or args.j3_table):
             parser.error("--report writes the whole study on the recommended table, without --only-j or --j3-table")
