@@ -48,7 +48,8 @@ BATCH = 32
 MIN_FRAMES = 32
 MAX_FRAMES = 256
 WANTED_ERRORS = 100
-WANTED_FRAME_ERRORS = 20
+WANTED_FRAME_ERRORS = 10
+PAIR_FRAME_ERRORS = 20      # rows with R = 2
 CHUNK_BATCHES = 4
 MAX_CHUNKS_PER_ROUND = 6
 MAX_EXTENDED_FRAMES = 4096
@@ -404,7 +405,8 @@ def reference_decode(code, llr, window, iterations, slot, delay, beta, processor
 # BER measurement
 # -----------------------------------------------------------------------------
 class Point:
-    def __init__(self):
+    def __init__(self, wanted=WANTED_FRAME_ERRORS):
+        self.wanted = wanted
         self.frames = 0
         self.bits = 0
         self.errors = 0
@@ -416,7 +418,7 @@ class Point:
 
     @property
     def settled(self):
-        return self.frame_errors >= WANTED_FRAME_ERRORS or self.frames >= MAX_EXTENDED_FRAMES
+        return self.frame_errors >= self.wanted or self.frames >= MAX_EXTENDED_FRAMES
 
     def add(self, other):
         self.frames += other.frames
@@ -445,6 +447,11 @@ class Config:
             return code + "sum-product"
         pair = f" R={self.processors}" if self.processors != 1 else ""
         return code + f"min-sum W={self.window} I={self.iterations} D={self.delay} beta={self.beta} scale={self.scale:g}{pair}"
+
+    @property
+    def wanted(self):
+        """Failed frames that settle a point around the crossing."""
+        return PAIR_FRAME_ERRORS if self.processors == 2 else WANTED_FRAME_ERRORS
 
     @property
     def cost(self):
@@ -525,6 +532,7 @@ def study_curve(job):
 
     def run(x):
         curve[x] = measure(code, decode, x)
+        curve[x].wanted = config.wanted
         p = curve[x]
         print(f"  {config.name:44s} {x:5.2f} dB  BER {p.ber:.2e}  {p.errors:6d} errors  {p.frames:4d} frames", flush=True)
         return p.ber
@@ -550,7 +558,7 @@ def study_curve(job):
 # Frame-error rule at the points around a crossing
 # -----------------------------------------------------------------------------
 # Each point around a crossing is extended by chunks of CHUNK_BATCHES batches
-# until it counts WANTED_FRAME_ERRORS failed frames or MAX_EXTENDED_FRAMES
+# until it counts its wanted failed frames or MAX_EXTENDED_FRAMES
 # frames. Chunks are run in parallel and speculatively, so a point keeps only
 # the chunks up to the first one that settles it, and the result does not
 # depend on the number of processes.
@@ -569,7 +577,7 @@ def chunk_worker(job):
 
 def chunks_wanted(point):
     """Chunks to schedule for an unsettled point, from its failed-frame rate so far."""
-    missing = WANTED_FRAME_ERRORS - point.frame_errors
+    missing = point.wanted - point.frame_errors
     rate = max(point.frame_errors, 1) / max(point.frames, 1)
     frames = min(missing / rate, MAX_EXTENDED_FRAMES - point.frames)
     return int(min(max(np.ceil(frames / (CHUNK_BATCHES * BATCH)), 1), MAX_CHUNKS_PER_ROUND))
@@ -875,13 +883,13 @@ def report_text(entries, elapsed, jobs):
     short = []
     for config, at, _, _, _, around in entries:
         for x, point in around:
-            if point.frame_errors < WANTED_FRAME_ERRORS:
+            if point.frame_errors < point.wanted:
                 short.append((config, x, point))
     notes = ""
     if not short:
         notes += (
-            f"Every crossing in both tables rests on at least {WANTED_FRAME_ERRORS} failed frames at each of "
-            "the two points around it."
+            f"Every crossing rests on at least {WANTED_FRAME_ERRORS} failed frames at each of the two points "
+            f"around it in section 2.1, and on at least {PAIR_FRAME_ERRORS} in section 2.2."
         )
     for config, x, point in short:
         row = "sum-product" if config.kind == "spa" else (
@@ -890,7 +898,7 @@ def report_text(entries, elapsed, jobs):
         notes += (
             f" The point at {x:.2f} dB of the J = {config.j} {row} row counts {point.frame_errors} failed "
             f"frame{'s' if point.frame_errors != 1 else ''} in {point.frames} frames, below the "
-            f"{WANTED_FRAME_ERRORS} of the rule, because the run stops at {MAX_EXTENDED_FRAMES} frames a point."
+            f"{point.wanted} of the rule, because the run stops at {MAX_EXTENDED_FRAMES} frames a point."
         )
     for reference in (wide[0], narrow[0]):
         if reference[1] is not None and reference[1][0] != reference[1][1]:
@@ -924,7 +932,8 @@ def report_text(entries, elapsed, jobs):
             "interpolated linearly in log BER between the two closest points around it, and the frame and "
             "bit-error counts in the table are the sums over these two points. Errors of a failed frame come "
             "in bursts, so each of the two points is then extended by chunks of "
-            f"{CHUNK_BATCHES} batches until it counts at least {WANTED_FRAME_ERRORS} failed frames or has run "
+            f"{CHUNK_BATCHES} batches until it counts at least {WANTED_FRAME_ERRORS} failed frames ({PAIR_FRAME_ERRORS} "
+            f"for R = 2) or has run "
             f"{MAX_EXTENDED_FRAMES} frames, and the points around the crossing are found again after every "
             "round, because an extended point can move them. The frame-error column gives the failed frames of "
             "the lower and the upper point."
