@@ -520,7 +520,8 @@ def crossing(curve):
 
 
 def interval_text(low, high):
-    return f"{low:.2f}" if f"{low:.2f}" == f"{high:.2f}" else f"{low:.2f} to {high:.2f}"
+    low_text, high_text = (f"{v:.2f}".replace("-", "−") for v in (low, high))
+    return low_text if low_text == high_text else f"{low_text} to {high_text}"
 
 
 def study_curve(job):
@@ -638,16 +639,22 @@ def study_configs(only_j=None, table_file=None):
     return [c for c in configs if only_j is None or c.j == only_j]
 
 
+def use_seed(seed):
+    global SEED_BER
+    SEED_BER = seed
+
+
 def run_study(args):
     import multiprocessing
 
+    use_seed(args.seed)
     started = time.time()
     configs = study_configs(args.only_j, args.j3_table)
     jobs = [(c, args.start_spa if c.kind == "spa" else args.start, args.step) for c in configs]
 
     # The slowest curves are dispatched first, so the pool does not end on one
     order = sorted(range(len(jobs)), key=lambda n: -configs[n].cost)
-    with multiprocessing.Pool(args.jobs) as pool:
+    with multiprocessing.Pool(args.jobs, initializer=use_seed, initargs=(args.seed,)) as pool:
         finished = pool.map(study_curve, [jobs[n] for n in order], chunksize=1)
         results = [None] * len(jobs)
         for n, result in zip(order, finished):
@@ -749,7 +756,7 @@ def pair_verdicts(pairs, single):
             text.append(f"At J = 4 with {shape(config)} one of the two decoders did not reach a BER of 1e-4 in the range run.")
             continue
         sentence = (f"At J = 4 with {shape(config)} under pair issue the windowed decoder reaches a BER of 1e-4 at "
-                    f"{interval_text(*at)} dB, {interval_text(*gap)} dB after the sum-product decoder, so it "
+                    f"{interval_text(*at)} dB, a gap of {interval_text(*gap)} dB to the sum-product decoder, so it "
                     f"{outcome_text(*gap)} the required {TARGET_GAP_DB} dB.")
         alone = reset_single.get(J_MAX)
         if (config.window, config.iterations) == (WINDOW, ITERATIONS) and alone and alone[1] is not None:
@@ -788,6 +795,9 @@ def pair_verdicts(pairs, single):
                     f"figure is {interval_text(*best[2])} dB, with {shape(best[0])} and β = {best[0].beta}.")
     else:
         text.append("No set that R = 2 newly fits at P = 16 reached a BER of 1e-4 at J = 3 in the range run.")
+    if any(e[2] is not None and e[2][1] < 0 for e in pairs):
+        text.append(f"A negative gap means that the windowed decoder reaches 1e-4 at a lower Eb/N0 than the "
+                    f"reference, whose flooding schedule stops after {SPA_ITERATIONS} iterations on the whole frame.")
     if open_rows:
         names = ", ".join(f"{shape(e[0])} with β = {e[0].beta}" for e in open_rows)
         text.append(f"The gap interval of {names} contains {TARGET_GAP_DB} dB, so the target is open for "
@@ -886,7 +896,12 @@ def report_text(entries, elapsed, jobs):
             if point.frame_errors < point.wanted:
                 short.append((config, x, point))
     notes = ""
-    if not short:
+    if short:
+        notes += (
+            f"Every other crossing rests on at least {WANTED_FRAME_ERRORS} failed frames at each of the two "
+            f"points around it in section 2.1, and on at least {PAIR_FRAME_ERRORS} in section 2.2."
+        )
+    else:
         notes += (
             f"Every crossing rests on at least {WANTED_FRAME_ERRORS} failed frames at each of the two points "
             f"around it in section 2.1, and on at least {PAIR_FRAME_ERRORS} in section 2.2."
@@ -1394,6 +1409,7 @@ def main():
     parser.add_argument("--table-file", default=str(dmg_code.SHIPPED_FILE))
     parser.add_argument("--only-j", type=int, choices=(J_MIN, J_MAX), help="run the study rows of this J alone")
     parser.add_argument("--j3-table", help="include of the recommended (3,6) table form to study at J = 3")
+    parser.add_argument("--seed", type=int, default=SEED_BER, help="noise seed of a study run without --report")
     parser.add_argument("--save", help="keep the curves of a study run in this file")
     parser.add_argument("--load", help="write the table (and with --report the page) from curves kept by --save")
     parser.add_argument("--timing", action="store_true", help="time one frame of the windowed decoder")
@@ -1424,8 +1440,8 @@ def main():
         results, elapsed, jobs = pickle.loads(pathlib.Path(args.load).read_bytes())
         return write_results(results, elapsed, jobs, args.report)
     if args.study:
-        if args.report and (args.only_j or args.j3_table):
-            parser.error("--report writes the whole study on the recommended table, without --only-j or --j3-table")
+        if args.report and (args.only_j or args.j3_table or args.seed != SEED_BER):
+            parser.error("--report writes the whole study on the recommended table and seed, without --only-j, --j3-table or --seed")
         return run_study(args)
     parser.error("give --study, --timing or --dump with --llr")
 
