@@ -763,6 +763,7 @@ def pair_verdicts(pairs, single):
             sentence += f" One row processor reaches it at {interval_text(*alone[1])} dB with the same set."
         text.append(sentence)
 
+    wide_text, text = text, []
     narrow = [e for e in pairs if e[0].j == J_MIN]
     for config, at, gap, *_ in narrow:
         if (config.window, config.iterations, config.beta) != (WINDOW, ITERATIONS, BETA):
@@ -795,14 +796,24 @@ def pair_verdicts(pairs, single):
                     f"figure is {interval_text(*best[2])} dB, with {shape(best[0])} and β = {best[0].beta}.")
     else:
         text.append("No set that R = 2 newly fits at P = 16 reached a BER of 1e-4 at J = 3 in the range run.")
+    for config, _, gap, *_ in fresh:
+        if config.beta == BETA and gap[1] > TARGET_GAP_DB:
+            text.append(f"With {shape(config)} at β = {BETA} the gap is {interval_text(*gap)} dB, so that set "
+                        f"{outcome_text(*gap)} the required {TARGET_GAP_DB} dB.")
+    for window, iterations in STUDY_PAIR_J3:
+        offsets = [e for e in fresh if (e[0].window, e[0].iterations) == (window, iterations)]
+        if len(offsets) > 1:
+            best = min(offsets, key=lambda e: e[1][1])[0]
+            text.append(f"Of the {len(offsets)} offsets run with W = {window} and I = {iterations}, β = {best.beta} "
+                        "gives the lowest crossing.")
     if any(e[2] is not None and e[2][1] < 0 for e in pairs):
-        text.append(f"A negative gap means that the windowed decoder reaches 1e-4 at a lower Eb/N0 than the "
-                    f"reference, whose flooding schedule stops after {SPA_ITERATIONS} iterations on the whole frame.")
+        wide_text.append(f"A negative gap means that the windowed decoder reaches 1e-4 at a lower Eb/N0 than the "
+                         f"reference, whose flooding schedule stops after {SPA_ITERATIONS} iterations on the whole frame.")
     if open_rows:
         names = ", ".join(f"{shape(e[0])} with β = {e[0].beta}" for e in open_rows)
         text.append(f"The gap interval of {names} contains {TARGET_GAP_DB} dB, so the target is open for "
                     f"{'that row' if len(open_rows) == 1 else 'those rows'}.")
-    return " ".join(text)
+    return " ".join(wide_text), " ".join(text)
 
 
 def report_text(entries, elapsed, jobs):
@@ -896,12 +907,7 @@ def report_text(entries, elapsed, jobs):
             if point.frame_errors < point.wanted:
                 short.append((config, x, point))
     notes = ""
-    if short:
-        notes += (
-            f"Every other crossing rests on at least {WANTED_FRAME_ERRORS} failed frames at each of the two "
-            f"points around it in section 2.1, and on at least {PAIR_FRAME_ERRORS} in section 2.2."
-        )
-    else:
+    if not short:
         notes += (
             f"Every crossing rests on at least {WANTED_FRAME_ERRORS} failed frames at each of the two points "
             f"around it in section 2.1, and on at least {PAIR_FRAME_ERRORS} in section 2.2."
@@ -914,6 +920,11 @@ def report_text(entries, elapsed, jobs):
             f" The point at {x:.2f} dB of the J = {config.j} {row} row counts {point.frame_errors} failed "
             f"frame{'s' if point.frame_errors != 1 else ''} in {point.frames} frames, below the "
             f"{point.wanted} of the rule, because the run stops at {MAX_EXTENDED_FRAMES} frames a point."
+        )
+    if short:
+        notes += (
+            f" Every other crossing rests on at least {WANTED_FRAME_ERRORS} failed frames at each of the two "
+            f"points around it in section 2.1, and on at least {PAIR_FRAME_ERRORS} in section 2.2."
         )
     for reference in (wide[0], narrow[0]):
         if reference[1] is not None and reference[1][0] != reference[1][1]:
@@ -1014,8 +1025,7 @@ def report_text(entries, elapsed, jobs):
             "",
             pair_table,
             "",
-            fill(pair_verdicts(pairs, single)),
-            "",
+            *[part for paragraph in pair_verdicts(pairs, single) for part in (fill(paragraph), "")],
             "2.3 Counts",
             "----------",
             "",
