@@ -62,7 +62,7 @@ STUDY_BETAS = (0, 2)
 STUDY_SCALES = (1.5, 3.0, 4.0)
 STUDY_SHAPES = ((6, 2), (7, 2), (5, 3))   # (W, I) that fit a slot of 16 cycles
 STUDY_PAIR_SHAPES = ((8, 2), (16, 2))      # (W, I) at R = 2 and J = 4
-STUDY_PAIR_J3 = ((8, 3), (16, 2))          # (W, I) that R = 2 newly fits at P = 16, J = 3
+STUDY_PAIR_J3 = ((8, 3), (10, 3), (16, 2)) # (W, I) that R = 2 newly fits at P = 16, J = 3
 STUDY_PAIR_BETAS = (0, 1, 2)
 
 REPO = pathlib.Path(__file__).resolve().parents[2]
@@ -151,7 +151,7 @@ class WindowedDecoder:
         self.steps = -(-window // processors)
         self.spacing = max(self.steps, delay)
         m, length = code.m, code.length
-        if (iterations - 1) * self.spacing + self.steps > slot or (iterations - 1) * self.spacing + delay > slot - 1:
+        if not fits(window, iterations, slot, delay, processors):
             raise ValueError(f"W = {window}, I = {iterations}, D = {delay}, R = {processors} do not fit a slot of {slot} cycles")
 
         # Read and write index of every row block: position, column, lane per edge
@@ -291,6 +291,23 @@ class WindowedDecoder:
             capture(captured)
             captured += 1
         return exits.transpose(3, 0, 1, 2).reshape(frames, length, COLS * m)
+
+
+def fits(window, iterations, slot, delay, processors):
+    """Fit rules of a slot, with N = ceil(W / R) steps a pass and S = max(N, D)."""
+    steps = -(-window // processors)
+    spacing = max(steps, delay)
+    return (iterations - 1) * spacing + steps <= slot and (iterations - 1) * spacing + delay <= slot - 1
+
+
+def pair_only_sets(slot=SLOT, delay=DELAY):
+    """(W, I) that fit the slot with two row processors and not with one."""
+    return [
+        (window, iterations)
+        for iterations in range(1, 9)
+        for window in range(4, 2 * WINDOW_PER_PROCESSOR + 1)
+        if fits(window, iterations, slot, delay, 2) and not (window <= WINDOW_PER_PROCESSOR and fits(window, iterations, slot, delay, 1))
+    ]
 
 
 def land_step(post, writes):
@@ -784,18 +801,18 @@ def pair_verdicts(pairs, single):
     open_rows = [e for e in fresh if outcome_text(*e[2]) == "may miss"]
     if closing:
         names = " and ".join(f"{shape(e[0])} ({interval_text(*e[2])} dB)" for e in closing)
-        text.append(f"Of the sets that R = 2 newly fits at P = 16, {names} at β = {BETA} "
+        text.append(f"Of the sets run that R = 2 newly fits at P = 16, {names} at β = {BETA} "
                     f"{'closes' if len(closing) == 1 else 'close'} the (3,6) gap to {TARGET_GAP_DB} dB or less.")
     elif other_beta:
         names = " and ".join(f"{shape(e[0])} with β = {e[0].beta} ({interval_text(*e[2])} dB)" for e in other_beta)
-        text.append(f"No set that R = 2 newly fits at P = 16 closes the (3,6) gap at β = {BETA}. Only another offset "
+        text.append(f"No set run that R = 2 newly fits at P = 16 closes the (3,6) gap at β = {BETA}. Only another offset "
                     f"closes it: {names}.")
     elif fresh:
         best = min(fresh, key=lambda e: e[2][1])
-        text.append(f"No set that R = 2 newly fits at P = 16 closes the (3,6) gap at any of the offsets run. The best "
+        text.append(f"No set run that R = 2 newly fits at P = 16 closes the (3,6) gap at any of the offsets run. The best "
                     f"figure is {interval_text(*best[2])} dB, with {shape(best[0])} and β = {best[0].beta}.")
     else:
-        text.append("No set that R = 2 newly fits at P = 16 reached a BER of 1e-4 at J = 3 in the range run.")
+        text.append("No set run that R = 2 newly fits at P = 16 reached a BER of 1e-4 at J = 3 in the range run.")
     for config, _, gap, *_ in fresh:
         if config.beta == BETA and gap[1] > TARGET_GAP_DB:
             text.append(f"With {shape(config)} at β = {BETA} the gap is {interval_text(*gap)} dB, so that set "
@@ -816,8 +833,29 @@ def pair_verdicts(pairs, single):
     return " ".join(wide_text), " ".join(text)
 
 
+def listed_sets(sets):
+    """W = 8 and 10 with I = 3, and W = 16 with I = 2: sets grouped by I, I falling."""
+    groups = []
+    for iterations in sorted({i for _, i in sets}, reverse=True):
+        windows = sorted(w for w, i in sets if i == iterations)
+        runs = []
+        for w in windows:
+            if runs and w == runs[-1][1] + 1:
+                runs[-1][1] = w
+            else:
+                runs.append([w, w])
+        names = []
+        for a, b in runs:
+            names.extend([str(a)] if a == b else ([str(a), str(b)] if b == a + 1 else [f"{a} to {b}"]))
+        text = names[0] if len(names) == 1 else ", ".join(names[:-1]) + " and " + names[-1]
+        groups.append(f"W = {text} with I = {iterations}")
+    return groups[0] if len(groups) == 1 else ", ".join(groups[:-1]) + ", and " + groups[-1]
+
+
 def report_text(entries, elapsed, jobs):
     import textwrap
+
+    not_run = [s for s in pair_only_sets() if s not in STUDY_PAIR_J3]
 
     single = [e for e in entries if e[0].kind == "spa" or e[0].processors == 1]
     pairs = [e for e in entries if e[0].kind != "spa" and e[0].processors == 2]
@@ -974,10 +1012,11 @@ def report_text(entries, elapsed, jobs):
     pair_intro = (
         f"The table below gives the same figures for two row processors (R = 2) at D = {DELAY} and scale "
         f"{dmg_channel.SCALE:g}. The reference is the sum-product row of the same J in section 2.1, and the "
-        f"target is a gap of at most {TARGET_GAP_DB} dB. At J = 4 the reset set and W = 16 are run. At J = 3 "
-        "the reset set is run, and so are the two sets that fit P = 16 only with R = 2 (W = 8 with I = 3, and "
-        f"W = 16 with I = 2), each with β = {', '.join(str(b) for b in STUDY_PAIR_BETAS[:-1])} and "
-        f"{STUDY_PAIR_BETAS[-1]}. The target column reads open when the gap interval contains the target."
+        f"target is a gap of at most {TARGET_GAP_DB} dB. At J = 4 the reset set and W = 16 with I = 2 are run. "
+        f"At J = 3 the reset set is run, and so are {listed_sets(STUDY_PAIR_J3)}, which fit P = {SLOT} only with "
+        f"R = 2, each with β = {', '.join(str(b) for b in STUDY_PAIR_BETAS[:-1])} and {STUDY_PAIR_BETAS[-1]}. "
+        f"The other sets that fit only with R = 2 are not run ({listed_sets(not_run)}). The target column reads "
+        "open when the gap interval contains the target."
     )
     closing = (
         f"The page is written by ``make ber BER_ARGS=--report``, which ran for {elapsed:.0f} s on "
@@ -1277,6 +1316,12 @@ def selftest():
         except ValueError:
             fits = False
         expect(fits == good, f"fit of W = {window} I = {iterations} P = {slot} R = {processors}")
+
+    # At P = 16 one processor fits W = 4 and 5 at I = 3 (2 * 5 + 5 = 15) and
+    # no W above 8. Two fit W up to 10 at I = 3 (2 * 5 + 5) and none at I = 4
+    # (3 * 5 + 2 = 17)
+    expect(pair_only_sets() == [(w, 1) for w in range(9, 17)] + [(w, 2) for w in range(9, 17)] + [(w, 3) for w in range(6, 11)],
+           f"sets that fit P = 16 with two row processors only: {pair_only_sets()}")
 
     # Both decoders recover noisy codewords of the reference encoder of each protograph
     for j in (J_MAX, J_MIN):
