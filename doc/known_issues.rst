@@ -159,24 +159,26 @@ every feature and no known data corruption or hang.
    * - K23
      - The BER target is missed at J = 3 with the reset set and the
        recommended (3,6) table, with one or two row processors. With two
-       row processors the set W = 16, I = 2 meets it at P = 16.
+       row processors the sets W = 16, I = 2 and W = 10, I = 3 meet it at
+       P = 16.
      - At W = 8, I = 2, P = 16, D = 5 and L = 64 the windowed decoder
        reaches a BER of 1e-4 at 2.16 dB with one row processor and at
        2.39 dB with pair issue (R = 2), and the flooding sum-product
        decoder on the same code at 1.56 dB, gaps of 0.60 and 0.82 dB
-       against the required 0.5 dB. Of the sets that R = 2 newly fits at
-       P = 16, W = 16 with I = 2 closes the gap at the RTL's β = 1
-       (1.67 dB, a gap of 0.11 dB), and W = 8 with I = 3 misses it by
+       against the required 0.5 dB. Of the sets run that fit P = 16 only
+       with R = 2, at the RTL's β = 1, W = 16 with I = 2 reaches 1.67 dB
+       (a gap of 0.11 dB) and W = 10 with I = 3 reaches 1.79 dB (0.23 dB),
+       both meeting the target, while W = 8 with I = 3 misses it by
        0.02 dB (0.52 dB). The offsets β = 0 and 2 give 0.44 and 0.62 dB at
-       W = 16, and 0.62 and 1.02 dB at W = 8 with I = 3, so β = 1 is best
-       for both sets. A rerun of the J = 3 rows with noise seed 50503
-       (``dmg_ber.py --study --only-j 3 --seed 50503``, not ``make ber``)
-       gave gaps of 0.14 dB for W = 16 and 0.55 dB for W = 8 with I = 3 at
-       β = 1, 0.66 and 0.86 dB for the reset set with one and two
-       processors, and a reference of 1.53 dB. A build with one row
-       processor cannot run W = 16 and keeps the miss. Three searched
-       T = 3 tables of girth 12 or more at M = 256 were measured before at
-       the reset set with one processor (``dmg_ber.py --only-j 3
+       W = 16, 0.50 and 0.75 dB at W = 10 and 0.62 and 1.02 dB at W = 8
+       with I = 3, so β = 1 is best for every set. A rerun of the J = 3
+       rows with noise seed 50503 (``dmg_ber.py --study --only-j 3 --seed
+       50503``, not ``make ber``) gave gaps of 0.14, 0.30 and 0.55 dB for
+       these three sets at β = 1, 0.66 and 0.86 dB for the reset set with
+       one and two processors, and a reference of 1.53 dB. A build with one
+       row processor fits none of these sets and keeps the miss. Three
+       searched T = 3 tables of girth 12 or more at M = 256 were measured
+       before at the reset set with one processor (``dmg_ber.py --only-j 3
        --j3-table``, not ``make ber``), with gaps of 0.64, 0.59 and
        0.71 dB. The best of them was within the spread of the method, so
        the recommended table was kept. The offset β and D are constants of
