@@ -26,8 +26,10 @@ ITERATIONS = 2
 SLOT = 16
 DELAY = 5
 ISSUE_A = 2
-CAPTURE_X = 5
+CAPTURE_X = 4
 BETA = 1
+PROCESSORS = 1
+WINDOW_PER_PROCESSOR = 8
 
 POST_MAX = 127
 MAG_MAX = 31
@@ -47,6 +49,7 @@ MIN_FRAMES = 32
 MAX_FRAMES = 256
 WANTED_ERRORS = 100
 WANTED_FRAME_ERRORS = 10
+PAIR_FRAME_ERRORS = 20      # rows with R = 2
 CHUNK_BATCHES = 4
 MAX_CHUNKS_PER_ROUND = 6
 MAX_EXTENDED_FRAMES = 4096
@@ -58,6 +61,9 @@ STUDY_DELAYS = (4, 7)
 STUDY_BETAS = (0, 2)
 STUDY_SCALES = (1.5, 3.0, 4.0)
 STUDY_SHAPES = ((6, 2), (7, 2), (5, 3))   # (W, I) that fit a slot of 16 cycles
+STUDY_PAIR_SHAPES = ((8, 2), (16, 2))      # (W, I) at R = 2 and J = 4
+STUDY_PAIR_J3 = ((8, 3), (10, 3), (16, 2)) # (W, I) that R = 2 newly fits at P = 16, J = 3
+STUDY_PAIR_BETAS = (0, 1, 2)
 
 REPO = pathlib.Path(__file__).resolve().parents[2]
 REPORT = REPO / "doc" / "ber_study.rst"
@@ -129,17 +135,24 @@ class FloodingDecoder:
 class WindowedDecoder:
     """Bit-exact port of the row update and slot timing of the specification."""
 
-    def __init__(self, code, window=WINDOW, iterations=ITERATIONS, slot=SLOT, delay=DELAY, beta=BETA):
+    def __init__(self, code, window=WINDOW, iterations=ITERATIONS, slot=SLOT, delay=DELAY, beta=BETA,
+                 processors=PROCESSORS):
         self.code = code
         self.window = window
         self.iterations = iterations
         self.slot = slot
         self.delay = delay
         self.beta = beta
-        self.spacing = max(window, delay)
+        self.processors = processors
+        if processors not in (1, 2):
+            raise ValueError(f"R = {processors} is neither 1 nor 2")
+        if window > WINDOW_PER_PROCESSOR * processors:
+            raise ValueError(f"W = {window} is above W_MAX = {WINDOW_PER_PROCESSOR * processors} at R = {processors}")
+        self.steps = -(-window // processors)
+        self.spacing = max(self.steps, delay)
         m, length = code.m, code.length
-        if (iterations - 1) * self.spacing + window > slot or (iterations - 1) * self.spacing + delay > slot - 1:
-            raise ValueError(f"W = {window}, I = {iterations}, D = {delay} do not fit a slot of {slot} cycles")
+        if not fits(window, iterations, slot, delay, processors):
+            raise ValueError(f"W = {window}, I = {iterations}, D = {delay}, R = {processors} do not fit a slot of {slot} cycles")
 
         # Read and write index of every row block: position, column, lane per edge
         lanes = np.arange(m)
@@ -165,21 +178,31 @@ class WindowedDecoder:
             )
 
     def issues(self):
-        """(cycle, slot, row block) of every issue, in issue order."""
-        length, window = self.code.length, self.window
+        """(cycle, slot, [(processor, row block)]) of every issue step with a row block, in issue order.
+
+        A bubble leaves its processor idle and moves no other issue.
+        """
+        length, window, processors = self.code.length, self.window, self.processors
         schedule = []
         for g in range(1, length + window):
             for i in range(self.iterations):
-                for k in range(window):
-                    row = g - window + k
-                    if 0 <= row < length:
-                        schedule.append((g * self.slot + ISSUE_A + i * self.spacing + k, g, row))
+                for step in range(self.steps):
+                    rows = []
+                    for p in range(processors):
+                        k = processors * step + p
+                        row = g - window + k
+                        if k < window and 0 <= row < length:
+                            rows.append((p, row))
+                    if rows:
+                        schedule.append((g * self.slot + ISSUE_A + i * self.spacing + step, g, rows))
         return schedule
 
-    def decode(self, llr):
+    def decode(self, llr, until=None):
         """llr: 6-bit channel values shaped (frames, L, 2M). Returns exit posteriors, same shape.
 
-        Arrays keep frames as the last axis, so one issue works on (edge, lane, frame).
+        With until given, returns the posteriors instead as an issue at that
+        cycle reads them. Arrays keep frames as the last axis, so one issue
+        works on (edge, lane, frame).
         """
         code = self.code
         m, length = code.m, code.length
@@ -197,7 +220,7 @@ class WindowedDecoder:
         sign = np.zeros((length, EDGES, m, frames), dtype=bool)
         visited = np.zeros(length, dtype=bool)
 
-        pending = []      # (issue cycle, slot, positions, columns, index, delta)
+        pending = []      # (issue cycle, slot, writes of processor 0 first)
         captured = 0      # every target of a slot below this is captured
 
         def capture(g):
@@ -208,51 +231,61 @@ class WindowedDecoder:
         def land(upto):
             nonlocal captured
             while pending and pending[0][0] <= upto:
-                _, g, positions, columns, index, delta = pending.pop(0)
+                _, g, writes = pending.pop(0)
                 while captured < g:
                     capture(captured)
                     captured += 1
-                if len(delta):
-                    total = post[positions, columns, index] + delta
-                    post[positions, columns, index] = np.clip(total, -POST_MAX, POST_MAX)
+                land_step(post, writes)
 
-        for cycle, g, row in self.issues():
+        for cycle, g, rows in self.issues():
+            if until is not None and cycle >= until:
+                break
             land(cycle - self.delay)
-            positions, columns, index, written = self.rows[row]
-            count = len(written)
-            edges = np.arange(count, dtype=np.int16)[:, None, None]
 
-            # Posteriors and old messages
-            lam = post[positions, columns, index]
-            if visited[row]:
-                magnitude = np.where(edges == idx[row], min2[row], min1[row])
-                r_old = np.where(sign[row, :count], -magnitude, magnitude)
-            else:
-                r_old = np.zeros_like(lam)
-            visited[row] = True
+            # Every row block of the step reads the stores before any of them lands
+            writes = []
+            for _, row in rows:
+                positions, columns, index, written = self.rows[row]
+                count = len(written)
+                edges = np.arange(count, dtype=np.int16)[:, None, None]
 
-            # Row minimum and signs
-            q = lam - r_old
-            s = q < 0
-            mag = np.minimum(np.abs(q), MAG_MAX)
-            low1 = mag.min(axis=0)
-            first = np.argmax(mag == low1, axis=0).astype(np.int16)
-            low2 = np.where(edges == first, MAG_MAX + 1, mag).min(axis=0)
-            parity = np.bitwise_xor.reduce(s, axis=0)
+                # Posteriors and old messages
+                lam = post[positions, columns, index]
+                if visited[row]:
+                    magnitude = np.where(edges == idx[row], min2[row], min1[row])
+                    r_old = np.where(sign[row, :count], -magnitude, magnitude)
+                else:
+                    r_old = np.zeros_like(lam)
+                visited[row] = True
 
-            out1 = np.maximum(low1 - beta, 0).astype(np.int16)
-            out2 = np.maximum(low2 - beta, 0).astype(np.int16)
-            new_sign = s ^ parity
-            new_mag = np.where(edges == first, out2, out1)
-            r_new = np.where(new_sign, -new_mag, new_mag)
+                # Row minimum and signs
+                q = lam - r_old
+                s = q < 0
+                mag = np.minimum(np.abs(q), MAG_MAX)
+                low1 = mag.min(axis=0)
+                first = np.argmax(mag == low1, axis=0).astype(np.int16)
+                low2 = np.where(edges == first, MAG_MAX + 1, mag).min(axis=0)
+                parity = np.bitwise_xor.reduce(s, axis=0)
 
-            min1[row], min2[row], idx[row] = out1, out2, first
-            sign[row, :count] = new_sign
+                out1 = np.maximum(low1 - beta, 0).astype(np.int16)
+                out2 = np.maximum(low2 - beta, 0).astype(np.int16)
+                new_sign = s ^ parity
+                new_mag = np.where(edges == first, out2, out1)
+                r_new = np.where(new_sign, -new_mag, new_mag)
 
-            # Write-back lands D cycles later, pinned columns excluded
-            delta = (r_new - r_old)[written]
-            pending.append((cycle, g, positions[written], columns[written], index[written], delta))
+                min1[row], min2[row], idx[row] = out1, out2, first
+                sign[row, :count] = new_sign
 
+                # Pinned columns write nothing
+                delta = (r_new - r_old)[written]
+                writes.append((positions[written], columns[written], index[written], delta))
+
+            # The step lands D cycles later
+            pending.append((cycle, g, writes))
+
+        if until is not None:
+            land(until - self.delay)
+            return post.transpose(3, 0, 1, 2).reshape(frames, length, COLS * m)
         land(np.inf)
         while captured <= length - 1 + self.window:
             capture(captured)
@@ -260,15 +293,47 @@ class WindowedDecoder:
         return exits.transpose(3, 0, 1, 2).reshape(frames, length, COLS * m)
 
 
-def reference_decode(code, llr, window, iterations, slot, delay, beta, capture_x=CAPTURE_X):
+def fits(window, iterations, slot, delay, processors):
+    """Fit rules of a slot, with N = ceil(W / R) steps a pass and S = max(N, D)."""
+    steps = -(-window // processors)
+    spacing = max(steps, delay)
+    return (iterations - 1) * spacing + steps <= slot and (iterations - 1) * spacing + delay <= slot - 1
+
+
+def pair_only_sets(slot=SLOT, delay=DELAY):
+    """(W, I) that fit the slot with two row processors and not with one."""
+    return [
+        (window, iterations)
+        for iterations in range(1, 9)
+        for window in range(4, 2 * WINDOW_PER_PROCESSOR + 1)
+        if fits(window, iterations, slot, delay, 2) and not (window <= WINDOW_PER_PROCESSOR and fits(window, iterations, slot, delay, 1))
+    ]
+
+
+def land_step(post, writes):
+    """Write-back of one issue step, processor 0 first, each addition saturating.
+
+    A posterior that both row blocks of a pair update becomes
+    sat(sat(λ + δ0) + δ1). Within one row block every index is distinct.
+    """
+    for positions, columns, index, delta in writes:
+        if len(delta):
+            total = post[positions, columns, index] + delta
+            post[positions, columns, index] = np.clip(total, -POST_MAX, POST_MAX)
+
+
+def reference_decode(code, llr, window, iterations, slot, delay, beta, processors=PROCESSORS, capture_x=CAPTURE_X,
+                     orders=None):
     """Cycle-by-cycle scalar model of one frame, for the self-test only.
 
-    Written apart from WindowedDecoder: it steps every cycle, captures the
-    target at cycle X as the exit unit does, and numbers edges by
-    2 * (position mod 4) + c.
+    Written apart from WindowedDecoder: it steps every cycle, maps each window
+    index to its step and processor, captures the target at cycle X as the
+    exit unit does, and numbers edges by 2 * (position mod 4) + c. With orders
+    given (a dict), it counts the pair write-backs whose result depends on the
+    order of the two additions.
     """
     m, length = code.m, code.length
-    spacing = max(window, delay)
+    spacing = max((window + processors - 1) // processors, delay)
     post = {}
     for t in range(length):
         for c in range(COLS):
@@ -283,13 +348,30 @@ def reference_decode(code, llr, window, iterations, slot, delay, beta, capture_x
         for i in range(iterations):
             for k in range(window):
                 if 0 <= g - window + k < length:
-                    issue_at[g * slot + ISSUE_A + i * spacing + k] = g - window + k
+                    cycle = g * slot + ISSUE_A + i * spacing + k // processors
+                    issue_at.setdefault(cycle, []).append((k % processors, g - window + k))
     last = (length + window + 1) * slot + capture_x + 1
 
+    def sat(value):
+        return min(max(value, -POST_MAX), POST_MAX)
+
     for cycle in range(last):
+        landing = []
         while writes and writes[0][0] <= cycle - delay:
-            _, key, delta = writes.pop(0)
-            post[key] = min(max(post[key] + delta, -POST_MAX), POST_MAX)
+            landing.append(writes.pop(0))
+        if orders is not None:
+            by_key = {}
+            for _, key, delta in landing:
+                by_key.setdefault(key, []).append(delta)
+            for key, deltas in by_key.items():
+                if len(deltas) == 2:
+                    first, second = deltas
+                    kept = sat(sat(post[key] + first) + second)
+                    swapped = sat(sat(post[key] + second) + first)
+                    orders["pairs"] = orders.get("pairs", 0) + 1
+                    orders["sensitive"] = orders.get("sensitive", 0) + (kept != swapped)
+        for _, key, delta in landing:
+            post[key] = sat(post[key] + delta)
 
         if cycle % slot == capture_x:
             target = cycle // slot - 1 - window
@@ -298,40 +380,41 @@ def reference_decode(code, llr, window, iterations, slot, delay, beta, capture_x
                     for b in range(m):
                         exits[target, c * m + b] = post[target, c, b]
 
-        if cycle not in issue_at:
-            continue
-        row = issue_at[cycle]
-        edges = []
-        for j in range(code.j):
-            if row - j >= 0:
-                for c in range(COLS):
-                    edges.append((2 * ((row - j) % DL) + c, row - j, c, int(code.table[(row - j) % code.period][j][c])))
-        for r in range(m):
-            stored = state.get((row, r))
-            q = {}
-            r_old = {}
-            for e, position, c, shift in edges:
-                if stored is None:
-                    r_old[e] = 0
-                else:
-                    low1, low2, idx, signs = stored
-                    magnitude = low2 if e == idx else low1
-                    r_old[e] = -magnitude if signs[e] else magnitude
-                q[e] = post[position, c, (r + shift) % m] - r_old[e]
-            mags = {e: min(abs(v), MAG_MAX) for e, v in q.items()}
-            idx = min(mags, key=lambda e: (mags[e], -e))
-            low1 = mags[idx]
-            low2 = min(v for e, v in mags.items() if e != idx)
-            out1, out2 = max(low1 - beta, 0), max(low2 - beta, 0)
-            signs = {}
-            for e, position, c, shift in edges:
-                negative = sum(q[o] < 0 for o in q if o != e) % 2 == 1
-                magnitude = out2 if e == idx else out1
-                signs[e] = negative
-                r_new = -magnitude if negative else magnitude
-                if not (c == 0 and position >= length - code.tails):
-                    writes.append((cycle, (position, c, (r + shift) % m), r_new - r_old[e]))
-            state[row, r] = (out1, out2, idx, signs)
+        # Every row block of the cycle reads before any of them writes
+        updates = []
+        for processor, row in sorted(issue_at.get(cycle, [])):
+            edges = []
+            for j in range(code.j):
+                if row - j >= 0:
+                    for c in range(COLS):
+                        edges.append((2 * ((row - j) % DL) + c, row - j, c, int(code.table[(row - j) % code.period][j][c])))
+            for r in range(m):
+                stored = state.get((row, r))
+                q = {}
+                r_old = {}
+                for e, position, c, shift in edges:
+                    if stored is None:
+                        r_old[e] = 0
+                    else:
+                        low1, low2, idx, signs = stored
+                        magnitude = low2 if e == idx else low1
+                        r_old[e] = -magnitude if signs[e] else magnitude
+                    q[e] = post[position, c, (r + shift) % m] - r_old[e]
+                mags = {e: min(abs(v), MAG_MAX) for e, v in q.items()}
+                idx = min(mags, key=lambda e: (mags[e], -e))
+                low1 = mags[idx]
+                low2 = min(v for e, v in mags.items() if e != idx)
+                out1, out2 = max(low1 - beta, 0), max(low2 - beta, 0)
+                signs = {}
+                for e, position, c, shift in edges:
+                    negative = sum(q[o] < 0 for o in q if o != e) % 2 == 1
+                    magnitude = out2 if e == idx else out1
+                    signs[e] = negative
+                    r_new = -magnitude if negative else magnitude
+                    if not (c == 0 and position >= length - code.tails):
+                        updates.append((cycle, (position, c, (r + shift) % m), r_new - r_old[e]))
+                state[row, r] = (out1, out2, idx, signs)
+        writes.extend(updates)
     return exits
 
 
@@ -339,7 +422,8 @@ def reference_decode(code, llr, window, iterations, slot, delay, beta, capture_x
 # BER measurement
 # -----------------------------------------------------------------------------
 class Point:
-    def __init__(self):
+    def __init__(self, wanted=WANTED_FRAME_ERRORS):
+        self.wanted = wanted
         self.frames = 0
         self.bits = 0
         self.errors = 0
@@ -351,7 +435,7 @@ class Point:
 
     @property
     def settled(self):
-        return self.frame_errors >= WANTED_FRAME_ERRORS or self.frames >= MAX_EXTENDED_FRAMES
+        return self.frame_errors >= self.wanted or self.frames >= MAX_EXTENDED_FRAMES
 
     def add(self, other):
         self.frames += other.frames
@@ -362,8 +446,9 @@ class Point:
 
 class Config:
     def __init__(self, kind, window=WINDOW, iterations=ITERATIONS, delay=DELAY, beta=BETA, scale=dmg_channel.SCALE, j=J_MAX,
-                 table_file=None):
+                 table_file=None, processors=PROCESSORS):
         self.kind = kind
+        self.processors = processors
         self.window = window
         self.iterations = iterations
         self.delay = delay
@@ -377,14 +462,25 @@ class Config:
         code = f"J={self.j} "
         if self.kind == "spa":
             return code + "sum-product"
-        return code + f"min-sum W={self.window} I={self.iterations} D={self.delay} beta={self.beta} scale={self.scale:g}"
+        pair = f" R={self.processors}" if self.processors != 1 else ""
+        return code + f"min-sum W={self.window} I={self.iterations} D={self.delay} beta={self.beta} scale={self.scale:g}{pair}"
+
+    @property
+    def wanted(self):
+        """Failed frames that settle a point around the crossing."""
+        return PAIR_FRAME_ERRORS if self.processors == 2 else WANTED_FRAME_ERRORS
+
+    @property
+    def cost(self):
+        """Rough decode time of a batch, for the order of dispatch."""
+        return 40 if self.kind == "spa" else self.window * self.iterations
 
     def decoder(self, code):
         """Function from float LLRs (frames, L, 2M) to hard decisions."""
         if self.kind == "spa":
             flooding = FloodingDecoder(code)
             return lambda llr: flooding.decode(llr.reshape(llr.shape[0], -1)).reshape(llr.shape)
-        windowed = WindowedDecoder(code, self.window, self.iterations, SLOT, self.delay, self.beta)
+        windowed = WindowedDecoder(code, self.window, self.iterations, SLOT, self.delay, self.beta, self.processors)
         return lambda llr: (windowed.decode(dmg_channel.quantize(llr, self.scale)) < 0).astype(np.uint8)
 
 
@@ -441,7 +537,8 @@ def crossing(curve):
 
 
 def interval_text(low, high):
-    return f"{low:.2f}" if f"{low:.2f}" == f"{high:.2f}" else f"{low:.2f} to {high:.2f}"
+    low_text, high_text = (f"{v:.2f}".replace("-", "−") for v in (low, high))
+    return low_text if low_text == high_text else f"{low_text} to {high_text}"
 
 
 def study_curve(job):
@@ -453,6 +550,7 @@ def study_curve(job):
 
     def run(x):
         curve[x] = measure(code, decode, x)
+        curve[x].wanted = config.wanted
         p = curve[x]
         print(f"  {config.name:44s} {x:5.2f} dB  BER {p.ber:.2e}  {p.errors:6d} errors  {p.frames:4d} frames", flush=True)
         return p.ber
@@ -478,7 +576,7 @@ def study_curve(job):
 # Frame-error rule at the points around a crossing
 # -----------------------------------------------------------------------------
 # Each point around a crossing is extended by chunks of CHUNK_BATCHES batches
-# until it counts WANTED_FRAME_ERRORS failed frames or MAX_EXTENDED_FRAMES
+# until it counts its wanted failed frames or MAX_EXTENDED_FRAMES
 # frames. Chunks are run in parallel and speculatively, so a point keeps only
 # the chunks up to the first one that settles it, and the result does not
 # depend on the number of processes.
@@ -497,7 +595,7 @@ def chunk_worker(job):
 
 def chunks_wanted(point):
     """Chunks to schedule for an unsettled point, from its failed-frame rate so far."""
-    missing = WANTED_FRAME_ERRORS - point.frame_errors
+    missing = point.wanted - point.frame_errors
     rate = max(point.frame_errors, 1) / max(point.frames, 1)
     frames = min(missing / rate, MAX_EXTENDED_FRAMES - point.frames)
     return int(min(max(np.ceil(frames / (CHUNK_BATCHES * BATCH)), 1), MAX_CHUNKS_PER_ROUND))
@@ -545,17 +643,39 @@ def study_configs(only_j=None, table_file=None):
     # The (3,6) code at the reset set, against its own reference
     configs.append(Config("spa", j=J_MIN, table_file=table_file))
     configs.append(Config("fixed", **base, j=J_MIN, table_file=table_file))
+
+    # Pair issue: the reset set and W = 16 at J = 4, the reset set and the
+    # sets that R = 2 newly fits at J = 3, each of these at three offsets
+    for window, iterations in STUDY_PAIR_SHAPES:
+        configs.append(Config("fixed", **{**base, "window": window, "iterations": iterations}, processors=2))
+    configs.append(Config("fixed", **base, j=J_MIN, table_file=table_file, processors=2))
+    for window, iterations in STUDY_PAIR_J3:
+        for beta in STUDY_PAIR_BETAS:
+            shape = {**base, "window": window, "iterations": iterations, "beta": beta}
+            configs.append(Config("fixed", **shape, j=J_MIN, table_file=table_file, processors=2))
     return [c for c in configs if only_j is None or c.j == only_j]
+
+
+def use_seed(seed):
+    global SEED_BER
+    SEED_BER = seed
 
 
 def run_study(args):
     import multiprocessing
 
+    use_seed(args.seed)
     started = time.time()
     configs = study_configs(args.only_j, args.j3_table)
     jobs = [(c, args.start_spa if c.kind == "spa" else args.start, args.step) for c in configs]
-    with multiprocessing.Pool(args.jobs) as pool:
-        results = pool.map(study_curve, jobs, chunksize=1)
+
+    # The slowest curves are dispatched first, so the pool does not end on one
+    order = sorted(range(len(jobs)), key=lambda n: -configs[n].cost)
+    with multiprocessing.Pool(args.jobs, initializer=use_seed, initargs=(args.seed,)) as pool:
+        finished = pool.map(study_curve, [jobs[n] for n in order], chunksize=1)
+        results = [None] * len(jobs)
+        for n, result in zip(order, finished):
+            results[n] = result
 
         def run_chunks(chunks):
             points = pool.map(chunk_worker, chunks, chunksize=1)
@@ -565,6 +685,15 @@ def run_study(args):
 
         settle_crossings(results, run_chunks)
     elapsed = time.time() - started
+    if args.save:
+        import pickle
+
+        pathlib.Path(args.save).write_bytes(pickle.dumps((results, elapsed, args.jobs)))
+        print(f"saved {args.save}")
+    return write_results(results, elapsed, args.jobs, args.report)
+
+
+def write_results(results, elapsed, jobs, report):
 
     entries = []
     references = {config.j: crossing(curve)[0] for config, curve in results if config.kind == "spa"}
@@ -583,8 +712,8 @@ def run_study(args):
     print()
     print(table)
     print(f"elapsed {elapsed:.0f} s")
-    if args.report:
-        REPORT.write_text(report_text(entries, table, elapsed, args.jobs))
+    if report:
+        REPORT.write_text(report_text(entries, elapsed, jobs))
         print(f"wrote {REPORT}")
     return 0
 
@@ -594,16 +723,28 @@ def table_row(entry):
     at_text = "not reached" if at is None else interval_text(*at)
     counts = (str(frames), str(errors), " + ".join(str(p.frame_errors) for _, p in around) or "-")
     if config.kind == "spa":
-        return (str(config.j), "sum-product", "-", "-", "-", "-", "-", at_text, "-", *counts)
+        return (str(config.j), "sum-product", "-", "-", "-", "-", "-", "-", at_text, "-", *counts)
     gap_text = "-" if gap is None else interval_text(*gap)
-    settings = (config.window, config.iterations, config.delay, config.beta)
+    settings = (config.window, config.iterations, config.processors, config.delay, config.beta)
     return (str(config.j), "windowed min-sum", *map(str, settings), f"{config.scale:g}", at_text, gap_text, *counts)
 
 
-def rst_table(rows):
-    widths = [max(len(r[i]) for r in rows + [HEAD]) for i in range(len(HEAD))]
+def pair_row(entry, reference):
+    config, at, gap, frames, errors, around = entry
+    at_text = "not reached" if at is None else interval_text(*at)
+    reference_text = "not reached" if reference is None else interval_text(*reference)
+    gap_text = "-" if gap is None else interval_text(*gap)
+    target = "not measured" if gap is None else {"meets": "met", "misses": "missed", "may miss": "open"}[outcome_text(*gap)]
+    counts = (str(frames), str(errors), " + ".join(str(p.frame_errors) for _, p in around) or "-")
+    shape = f"W = {config.window}, I = {config.iterations}"
+    return (shape, str(config.j), str(config.beta), at_text, reference_text, gap_text, target, *counts)
+
+
+def rst_table(rows, head=None):
+    head = head or HEAD
+    widths = [max(len(r[i]) for r in rows + [head]) for i in range(len(head))]
     rule = "  ".join("=" * w for w in widths)
-    lines = [rule, "  ".join(h.ljust(w) for h, w in zip(HEAD, widths)).rstrip(), rule]
+    lines = [rule, "  ".join(h.ljust(w) for h, w in zip(head, widths)).rstrip(), rule]
     lines.extend("  ".join(v.ljust(w) for v, w in zip(r, widths)).rstrip() for r in rows)
     lines.append(rule)
     return "\n".join(lines)
@@ -617,12 +758,114 @@ def outcome_text(low, high):
     return "may miss"
 
 
-def report_text(entries, table, elapsed, jobs):
+def pair_verdicts(pairs, single):
+    """Sentences on the R = 2 rows: the (4,8) sets, then the (3,6) gap of known issue K23."""
+    text = []
+    reset_single = {e[0].j: e for e in single if e[0].kind != "spa" and (e[0].window, e[0].iterations, e[0].delay,
+                                                                           e[0].beta, e[0].scale)
+                    == (WINDOW, ITERATIONS, DELAY, BETA, dmg_channel.SCALE)}
+
+    def shape(config):
+        return f"W = {config.window} and I = {config.iterations}"
+
+    for config, at, gap, *_ in [e for e in pairs if e[0].j == J_MAX]:
+        if gap is None:
+            text.append(f"At J = 4 with {shape(config)} one of the two decoders did not reach a BER of 1e-4 in the range run.")
+            continue
+        sentence = (f"At J = 4 with {shape(config)} under pair issue the windowed decoder reaches a BER of 1e-4 at "
+                    f"{interval_text(*at)} dB, a gap of {interval_text(*gap)} dB to the sum-product decoder, so it "
+                    f"{outcome_text(*gap)} the required {TARGET_GAP_DB} dB.")
+        alone = reset_single.get(J_MAX)
+        if (config.window, config.iterations) == (WINDOW, ITERATIONS) and alone and alone[1] is not None:
+            sentence += f" One row processor reaches it at {interval_text(*alone[1])} dB with the same set."
+        text.append(sentence)
+
+    wide_text, text = text, []
+    narrow = [e for e in pairs if e[0].j == J_MIN]
+    for config, at, gap, *_ in narrow:
+        if (config.window, config.iterations, config.beta) != (WINDOW, ITERATIONS, BETA):
+            continue
+        if gap is None:
+            text.append("At J = 3 the reset set under pair issue did not reach a BER of 1e-4 in the range run.")
+            continue
+        sentence = (f"At J = 3 the reset set under pair issue reaches 1e-4 at {interval_text(*at)} dB, a gap of "
+                    f"{interval_text(*gap)} dB, so it {outcome_text(*gap)} the required {TARGET_GAP_DB} dB.")
+        alone = reset_single.get(J_MIN)
+        if alone and alone[1] is not None:
+            sentence += f" One row processor reaches it at {interval_text(*alone[1])} dB."
+        text.append(sentence)
+
+    fresh = [e for e in narrow if (e[0].window, e[0].iterations) in STUDY_PAIR_J3 and e[2] is not None]
+    closing = [e for e in fresh if e[0].beta == BETA and e[2][1] <= TARGET_GAP_DB]
+    other_beta = [e for e in fresh if e[0].beta != BETA and e[2][1] <= TARGET_GAP_DB]
+    open_rows = [e for e in fresh if outcome_text(*e[2]) == "may miss"]
+    if closing:
+        names = " and ".join(f"{shape(e[0])} ({interval_text(*e[2])} dB)" for e in closing)
+        text.append(f"Of the sets run that R = 2 newly fits at P = 16, {names} at β = {BETA} "
+                    f"{'closes' if len(closing) == 1 else 'close'} the (3,6) gap to {TARGET_GAP_DB} dB or less.")
+    elif other_beta:
+        names = " and ".join(f"{shape(e[0])} with β = {e[0].beta} ({interval_text(*e[2])} dB)" for e in other_beta)
+        text.append(f"No set run that R = 2 newly fits at P = 16 closes the (3,6) gap at β = {BETA}. Only another offset "
+                    f"closes it: {names}.")
+    elif fresh:
+        best = min(fresh, key=lambda e: e[2][1])
+        text.append(f"No set run that R = 2 newly fits at P = 16 closes the (3,6) gap at any of the offsets run. The best "
+                    f"figure is {interval_text(*best[2])} dB, with {shape(best[0])} and β = {best[0].beta}.")
+    else:
+        text.append("No set run that R = 2 newly fits at P = 16 reached a BER of 1e-4 at J = 3 in the range run.")
+    for config, _, gap, *_ in fresh:
+        if config.beta == BETA and gap[1] > TARGET_GAP_DB:
+            text.append(f"With {shape(config)} at β = {BETA} the gap is {interval_text(*gap)} dB, so that set "
+                        f"{outcome_text(*gap)} the required {TARGET_GAP_DB} dB.")
+    for window, iterations in STUDY_PAIR_J3:
+        offsets = [e for e in fresh if (e[0].window, e[0].iterations) == (window, iterations)]
+        if len(offsets) > 1:
+            best = min(offsets, key=lambda e: e[1][1])[0]
+            text.append(f"Of the {len(offsets)} offsets run with W = {window} and I = {iterations}, β = {best.beta} "
+                        "gives the lowest crossing.")
+    if any(e[2] is not None and e[2][1] < 0 for e in pairs):
+        wide_text.append(f"A negative gap means that the windowed decoder reaches 1e-4 at a lower Eb/N0 than the "
+                         f"reference, whose flooding schedule stops after {SPA_ITERATIONS} iterations on the whole frame.")
+    if open_rows:
+        names = ", ".join(f"{shape(e[0])} with β = {e[0].beta}" for e in open_rows)
+        text.append(f"The gap interval of {names} contains {TARGET_GAP_DB} dB, so the target is open for "
+                    f"{'that row' if len(open_rows) == 1 else 'those rows'}.")
+    return " ".join(wide_text), " ".join(text)
+
+
+def listed_sets(sets):
+    """W = 8 and 10 with I = 3, and W = 16 with I = 2: sets grouped by I, I falling."""
+    groups = []
+    for iterations in sorted({i for _, i in sets}, reverse=True):
+        windows = sorted(w for w, i in sets if i == iterations)
+        runs = []
+        for w in windows:
+            if runs and w == runs[-1][1] + 1:
+                runs[-1][1] = w
+            else:
+                runs.append([w, w])
+        names = []
+        for a, b in runs:
+            names.extend([str(a)] if a == b else ([str(a), str(b)] if b == a + 1 else [f"{a} to {b}"]))
+        text = names[0] if len(names) == 1 else ", ".join(names[:-1]) + " and " + names[-1]
+        groups.append(f"W = {text} with I = {iterations}")
+    return groups[0] if len(groups) == 1 else ", ".join(groups[:-1]) + ", and " + groups[-1]
+
+
+def report_text(entries, elapsed, jobs):
     import textwrap
 
+    not_run = [s for s in pair_only_sets() if s not in STUDY_PAIR_J3]
+
+    single = [e for e in entries if e[0].kind == "spa" or e[0].processors == 1]
+    pairs = [e for e in entries if e[0].kind != "spa" and e[0].processors == 2]
+    table = rst_table([table_row(entry)[:4] + table_row(entry)[5:] for entry in single], HEAD[:4] + HEAD[5:])
+    references = {e[0].j: e[1] for e in entries if e[0].kind == "spa"}
+    pair_table = rst_table([pair_row(e, references.get(e[0].j)) for e in pairs], PAIR_HEAD)
+
     # (4,8) rows first, reference then reset set, then the (3,6) rows
-    wide = [e for e in entries if e[0].j == J_MAX]
-    narrow = [e for e in entries if e[0].j == J_MIN]
+    wide = [e for e in single if e[0].j == J_MAX]
+    narrow = [e for e in single if e[0].j == J_MIN]
 
     base = wide[1]
     if base[2] is None:
@@ -699,20 +942,27 @@ def report_text(entries, table, elapsed, jobs):
     short = []
     for config, at, _, _, _, around in entries:
         for x, point in around:
-            if point.frame_errors < WANTED_FRAME_ERRORS:
+            if point.frame_errors < point.wanted:
                 short.append((config, x, point))
     notes = ""
     if not short:
         notes += (
-            f"Every crossing in the table rests on at least {WANTED_FRAME_ERRORS} failed frames at each of "
-            "the two points around it."
+            f"Every crossing rests on at least {WANTED_FRAME_ERRORS} failed frames at each of the two points "
+            f"around it in section 2.1, and on at least {PAIR_FRAME_ERRORS} in section 2.2."
         )
     for config, x, point in short:
-        row = "sum-product" if config.kind == "spa" else f"W = {config.window}, I = {config.iterations} windowed"
+        row = "sum-product" if config.kind == "spa" else (
+            f"W = {config.window}, I = {config.iterations}, R = {config.processors}, D = {config.delay}, "
+            f"β = {config.beta}, scale {config.scale:g} windowed")
         notes += (
             f" The point at {x:.2f} dB of the J = {config.j} {row} row counts {point.frame_errors} failed "
             f"frame{'s' if point.frame_errors != 1 else ''} in {point.frames} frames, below the "
-            f"{WANTED_FRAME_ERRORS} of the rule, because the run stops at {MAX_EXTENDED_FRAMES} frames a point."
+            f"{point.wanted} of the rule, because the run stops at {MAX_EXTENDED_FRAMES} frames a point."
+        )
+    if short:
+        notes += (
+            f" Every other crossing rests on at least {WANTED_FRAME_ERRORS} failed frames at each of the two "
+            f"points around it in section 2.1, and on at least {PAIR_FRAME_ERRORS} in section 2.2."
         )
     for reference in (wide[0], narrow[0]):
         if reference[1] is not None and reference[1][0] != reference[1][1]:
@@ -733,7 +983,10 @@ def report_text(entries, table, elapsed, jobs):
             "iterations and an early stop on a zero syndrome. It takes unquantized LLRs, and the tail "
             "information bits are known to it. The other rows are the bit-exact model of the windowed layered "
             f"offset min-sum decoder with P = {SLOT}, fed with 6-bit LLRs. The quantizer scale is given in LSBs "
-            "per unit of channel LLR."
+            "per unit of channel LLR. With one row processor (R = 1) the model issues one window index a cycle. "
+            "With two (R = 2) it issues the window indices in pairs, both row blocks of a pair read the stores "
+            "as they stand at the issue cycle, and their write-backs land together D cycles later, processor 0 "
+            "first, as in the Codec Specification (sections 5.1, 6.3 and 6.4)."
         ),
         (
             "The bit error rate counts the information bits of positions 0 to L−J only, because the tail "
@@ -743,17 +996,27 @@ def report_text(entries, table, elapsed, jobs):
             "interpolated linearly in log BER between the two closest points around it, and the frame and "
             "bit-error counts in the table are the sums over these two points. Errors of a failed frame come "
             "in bursts, so each of the two points is then extended by chunks of "
-            f"{CHUNK_BATCHES} batches until it counts at least {WANTED_FRAME_ERRORS} failed frames or has run "
+            f"{CHUNK_BATCHES} batches until it counts at least {WANTED_FRAME_ERRORS} failed frames ({PAIR_FRAME_ERRORS} "
+            f"for R = 2) or has run "
             f"{MAX_EXTENDED_FRAMES} frames, and the points around the crossing are found again after every "
             "round, because an extended point can move them. The frame-error column gives the failed frames of "
             "the lower and the upper point."
         ),
     ]
     results_intro = (
-        "The table below gives the Eb/N0 at which each decoder reaches a BER of 1e-4 and the gap of every "
-        "windowed row to the sum-product row of the same J. At J = 4 the first windowed row is the reset "
-        "set, and each following row changes one setting. At J = 3 only the reset set is run. Every setting "
-        f"of W and I in the table fits a slot of P = {SLOT} cycles."
+        "The table below gives the Eb/N0 at which each decoder with one row processor reaches a BER of 1e-4 "
+        "and the gap of every windowed row to the sum-product row of the same J. At J = 4 the first windowed "
+        "row is the reset set, and each following row changes one setting. At J = 3 only the reset set is run. "
+        f"Every setting of W and I in the table fits a slot of P = {SLOT} cycles at R = 1."
+    )
+    pair_intro = (
+        f"The table below gives the same figures for two row processors (R = 2) at D = {DELAY} and scale "
+        f"{dmg_channel.SCALE:g}. The reference is the sum-product row of the same J in section 2.1, and the "
+        f"target is a gap of at most {TARGET_GAP_DB} dB. At J = 4 the reset set and W = 16 with I = 2 are run. "
+        f"At J = 3 the reset set is run, and so are {listed_sets(STUDY_PAIR_J3)}, which fit P = {SLOT} only with "
+        f"R = 2, each with β = {', '.join(str(b) for b in STUDY_PAIR_BETAS[:-1])} and {STUDY_PAIR_BETAS[-1]}. "
+        f"The other sets that fit only with R = 2 are not run ({listed_sets(not_run)}). The target column reads "
+        "open when the gap interval contains the target."
     )
     closing = (
         f"The page is written by ``make ber BER_ARGS=--report``, which ran for {elapsed:.0f} s on "
@@ -783,6 +1046,9 @@ def report_text(entries, table, elapsed, jobs):
             "2 Results",
             "=========",
             "",
+            "2.1 One row processor",
+            "---------------------",
+            "",
             fill(results_intro),
             "",
             table,
@@ -790,6 +1056,17 @@ def report_text(entries, table, elapsed, jobs):
             fill(verdict),
             "",
             fill(narrow_verdict),
+            "",
+            "2.2 Two row processors",
+            "----------------------",
+            "",
+            fill(pair_intro),
+            "",
+            pair_table,
+            "",
+            *[part for paragraph in pair_verdicts(pairs, single) for part in (fill(paragraph), "")],
+            "2.3 Counts",
+            "----------",
             "",
             fill(notes),
             "",
@@ -799,7 +1076,10 @@ def report_text(entries, table, elapsed, jobs):
     )
 
 
-HEAD = ("J", "Decoder", "W", "I", "D", "β", "Scale", "Eb/N0 at 1e-4 (dB)", "Gap (dB)", "Frames", "Bit errors", "Frame errors")
+HEAD = ("J", "Decoder", "W", "I", "R", "D", "β", "Scale", "Eb/N0 at 1e-4 (dB)", "Gap (dB)", "Frames", "Bit errors",
+        "Frame errors")
+PAIR_HEAD = ("Set", "J", "β", "Eb/N0 at 1e-4 (dB)", "Reference (dB)", "Gap (dB)", "0.5 dB target", "Frames", "Bit errors",
+             "Frame errors")
 
 
 # -----------------------------------------------------------------------------
@@ -831,9 +1111,14 @@ def check_model_dump(args):
     for key, default in (("W", WINDOW), ("I", ITERATIONS), ("P", SLOT), ("D", DELAY), ("beta", BETA)):
         setting[key] = dmg_code.header_int(header, key, args.dump) if key in header else default
 
+    # R has no default, because the model takes it from its build
+    setting["R"] = dmg_code.header_int(header, "R", args.dump)
+    if setting["R"] not in (1, 2):
+        raise ValueError(f"{args.dump}: R = {setting['R']} is neither 1 nor 2")
+
     # The port runs on the code of circulant size Z, 2Z values a position
     code = dmg_code.Code(table, period, length, z, j)
-    decoder = WindowedDecoder(code, setting["W"], setting["I"], setting["P"], setting["D"], setting["beta"])
+    decoder = WindowedDecoder(code, setting["W"], setting["I"], setting["P"], setting["D"], setting["beta"], setting["R"])
     expected = decoder.decode(llr)
     got = np.array(values, dtype=np.int64).reshape(frames, length, COLS * z)
     failed = 0
@@ -898,32 +1183,145 @@ def selftest():
 
     # Windowed decoder against the cycle-by-cycle model, one setting per row
     settings = (
-        (4, 3, 16, 6, 2, 16, 5, 1, 1.5),
-        (4, 1, 16, 4, 3, 16, 5, 0, 2.0),
-        (4, 4, 17, 8, 2, 16, 5, 2, 1.0),
-        (4, 2, 16, 5, 2, 16, 7, 1, 1.0),
-        (4, 3, 16, 6, 2, 16, 4, 1, 0.5),
-        (4, 3, 20, 8, 8, 80, 5, 1, 1.0),
-        (3, 3, 16, 8, 2, 16, 5, 1, 1.5),
-        (3, 1, 16, 4, 3, 16, 5, 0, 1.0),
-        (3, 4, 17, 5, 2, 16, 7, 2, 1.0),
-        (3, 2, 16, 8, 4, 48, 5, 1, 0.5),
+        (4, 3, 16, 6, 2, 16, 5, 1, 1.5, 1),
+        (4, 1, 16, 4, 3, 16, 5, 0, 2.0, 1),
+        (4, 4, 17, 8, 2, 16, 5, 2, 1.0, 1),
+        (4, 2, 16, 5, 2, 16, 7, 1, 1.0, 1),
+        (4, 3, 16, 6, 2, 16, 4, 1, 0.5, 1),
+        (4, 3, 20, 8, 8, 80, 5, 1, 1.0, 1),
+        (3, 3, 16, 8, 2, 16, 5, 1, 1.5, 1),
+        (3, 1, 16, 4, 3, 16, 5, 0, 1.0, 1),
+        (3, 4, 17, 5, 2, 16, 7, 2, 1.0, 1),
+        (3, 2, 16, 8, 4, 48, 5, 1, 0.5, 1),
+        (4, 3, 16, 8, 2, 16, 5, 1, 1.5, 2),
+        (4, 3, 20, 16, 2, 16, 5, 1, 1.0, 2),
+        (4, 2, 17, 8, 3, 16, 5, 2, 1.0, 2),
+        (4, 3, 16, 5, 2, 16, 5, 0, 2.0, 2),
+        (4, 1, 16, 7, 1, 8, 5, 1, 1.0, 2),
+        (4, 4, 16, 4, 2, 16, 4, 1, 1.5, 2),
+        (3, 3, 20, 16, 2, 16, 5, 2, 1.0, 2),
+        (3, 3, 16, 8, 3, 16, 5, 0, 1.5, 2),
+        (3, 2, 17, 9, 2, 16, 7, 1, 1.0, 2),
     )
-    for j, period, length, window, iterations, slot, delay, beta, ebn0_db in settings:
+    for j, period, length, window, iterations, slot, delay, beta, ebn0_db, processors in settings:
         table = rng.integers(0, 8, size=(period, DL, COLS))
         code = dmg_code.Code(table, period, length, 8, j)
         llr = dmg_channel.quantize(dmg_channel.channel_llr(rng, (2, length, COLS * 8), ebn0_db, code.rate))
         llr[0, 0, :3] = -32
-        got = WindowedDecoder(code, window, iterations, slot, delay, beta).decode(llr)
-        expected = np.array([reference_decode(code, f, window, iterations, slot, delay, beta) for f in llr])
-        expect(np.array_equal(got, expected), f"windowed decoder, J = {j}, T = {period} W = {window} I = {iterations} D = {delay} beta = {beta}")
+        got = WindowedDecoder(code, window, iterations, slot, delay, beta, processors).decode(llr)
+        expected = np.array([reference_decode(code, f, window, iterations, slot, delay, beta, processors) for f in llr])
+        expect(np.array_equal(got, expected),
+               f"windowed decoder, J = {j}, T = {period} W = {window} I = {iterations} D = {delay} beta = {beta} R = {processors}")
 
         # The (3,6) decoder never reads entries j = 3
         if j == J_MIN:
             changed = table.copy()
             changed[:, 3, :] = (changed[:, 3, :] + 3) % 8
-            other = WindowedDecoder(dmg_code.Code(changed, period, length, 8, j), window, iterations, slot, delay, beta)
-            expect(np.array_equal(other.decode(llr), got), f"windowed decoder at J = 3 reads entries j = 3, T = {period}")
+            other = WindowedDecoder(dmg_code.Code(changed, period, length, 8, j), window, iterations, slot, delay, beta, processors)
+            expect(np.array_equal(other.decode(llr), got), f"windowed decoder at J = 3 reads entries j = 3, T = {period} R = {processors}")
+
+    # Pair write-backs whose result depends on the order of the two additions
+    # occur at high Eb/N0, where posteriors reach the rails
+    table = rng.integers(0, 8, size=(3, DL, COLS))
+    code = dmg_code.Code(table, 3, 24, 8, J_MAX)
+    llr = dmg_channel.quantize(dmg_channel.channel_llr(rng, (2, 24, COLS * 8), 6.0, code.rate))
+    got = WindowedDecoder(code, 16, 2, 16, DELAY, BETA, 2).decode(llr)
+    orders = {}
+    expected = np.array([reference_decode(code, f, 16, 2, 16, DELAY, BETA, 2, orders=orders) for f in llr])
+    expect(np.array_equal(got, expected), "windowed decoder at 6 dB, W = 16 I = 2 R = 2")
+    expect(orders.get("sensitive", 0) > 0, f"order-sensitive pair write-backs at 6 dB, {orders}")
+
+    # Pair issue schedule by hand. W = 5, I = 2, R = 2 at P = 16: N = 3 steps,
+    # S = max(3, D) = 5, so slot g issues at A + 0, 1, 2 and A + 5, 6, 7 with
+    # processor 1 idle in step 2. Slot 6 holds row blocks 1 to 5 of L = 16.
+    code = dmg_code.Code(np.zeros((1, DL, COLS), dtype=np.int64), 1, 16, 8, J_MAX)
+    schedule = [entry for entry in WindowedDecoder(code, 5, 2, 16, DELAY, BETA, 2).issues() if entry[1] == 6]
+    expect(schedule == [
+        (98, 6, [(0, 1), (1, 2)]), (99, 6, [(0, 3), (1, 4)]), (100, 6, [(0, 5)]),
+        (103, 6, [(0, 1), (1, 2)]), (104, 6, [(0, 3), (1, 4)]), (105, 6, [(0, 5)]),
+    ], f"pair schedule, W = 5 I = 2 R = 2, slot 6: {schedule}")
+
+    # W = 16, I = 2, R = 2: N = S = 8, steps at A to A + 7 and A + 8 to A + 15,
+    # so the last step of slot g is cycle 1 of slot g + 1. Slot 20 holds row
+    # blocks 4 to 15 at indices 0 to 11 (L = 16), so steps 6 and 7 are bubbles
+    schedule = [entry for entry in WindowedDecoder(code, 16, 2, 16, DELAY, BETA, 2).issues() if entry[1] == 20]
+    expect([entry[0] for entry in schedule] == [322, 323, 324, 325, 326, 327, 330, 331, 332, 333, 334, 335]
+           and schedule[0][2] == [(0, 4), (1, 5)] and schedule[-1][2] == [(0, 14), (1, 15)],
+           f"pair schedule, W = 16 I = 2 R = 2, slot 20: {schedule}")
+    first = [entry for entry in WindowedDecoder(code, 16, 2, 16, DELAY, BETA, 2).issues() if entry[1] == 1]
+    expect(first == [(16 + 2 + 7, 1, [(1, 0)]), (16 + 2 + 15, 1, [(1, 0)])],
+           f"first issue of row block 0 on processor 1 at step 7, W = 16: {first}")
+
+    # Pair write-back by hand, processor 0 first, each addition saturating
+    post = np.array([120, -120, 100, 5, 60], dtype=np.int16).reshape(1, 1, 5)
+    at = (np.zeros((1, 1), dtype=np.int64), np.zeros((1, 1), dtype=np.int64))
+    land_step(post, [(*at, np.array([[0, 1, 2, 3]]), np.array([[20, -20, 30, 3]], dtype=np.int16)),
+                     (*at, np.array([[0, 1, 2, 4]]), np.array([[-20, 20, 10, -62]], dtype=np.int16))])
+    # sat(sat(120 + 20) - 20) = 107, sat(sat(-120 - 20) + 20) = -107,
+    # sat(sat(100 + 30) + 10) = 127, 5 + 3 = 8, 60 - 62 = -2
+    expect(post.reshape(-1).tolist() == [107, -107, 127, 8, -2], f"pair write-back by hand: {post.reshape(-1).tolist()}")
+
+    # Pair reads by hand. J = 4, Z = 8, all shifts 0, so the lanes are alike
+    # and lane 0 is followed. W = 4, I = 2, R = 2, P = 16, D = 5, beta = 1:
+    # N = 2, S = 5. Channel (info, parity): position 0 (10, 4), 1 (-6, 20),
+    # 2 (7, -9).
+    #   cycle 19  row block 0 alone, r = (+3, +9); lands at 24: (13, 13)
+    #   cycle 24  row block 0, q = (10, 4) again, no change
+    #   cycle 35  pair 0 | 1. Block 0 no change. Block 1 first visit,
+    #             q = (-6, 20, 13, 13), r = (+12, -5, -5, -5); lands at 40:
+    #             position 1 (6, 15), position 0 (8, 8)
+    #   cycle 40  pair 0 | 1. Block 0 q = (5, -1), r = (0, +4), delta
+    #             (-3, -5). Block 1 sees no change. Lands at 45: position 0 (5, 3)
+    #   cycle 50  row block 0 alone on processor 1, no change
+    #   cycle 51  pair 1 | 2, both read position 0 (5, 3) and 1 (6, 15).
+    #             Block 1 q = (-6, 20, 10, 8), r = (+7, -5, -5, -5), delta
+    #             -5 on bit 0 of position 1 only. Block 2 first visit,
+    #             q = (7, -9, 6, 15, 5, 3), r = (-2, +2, -2, -2, -2, -4).
+    #             Lands at 56: position 0 (3, -1), 1 (6 - 5 - 2, 13) = (-1, 13),
+    #             2 (5, -7)
+    # Had block 2 seen the -5 of block 1, its minimum would be 1 and every
+    # figure of cycle 56 would differ.
+    llr = np.full((1, 16, COLS * 8), MAG_MAX, dtype=np.int64)
+    for position, (info, parity) in enumerate(((10, 4), (-6, 20), (7, -9))):
+        llr[0, position, :8] = info
+        llr[0, position, 8:] = parity
+    decoder = WindowedDecoder(code, 4, 2, 16, DELAY, BETA, 2)
+    hand = {
+        24: [13, 13, -6, 20, 7, -9],
+        44: [8, 8, 6, 15, 7, -9],
+        45: [5, 3, 6, 15, 7, -9],
+        55: [5, 3, 6, 15, 7, -9],
+        56: [3, -1, -1, 13, 5, -7],
+    }
+    for cycle, values in hand.items():
+        seen = decoder.decode(llr, until=cycle)[0]
+        for lane in (0, 5):
+            got = [int(seen[t, c * 8 + lane]) for t in range(3) for c in range(COLS)]
+            expect(got == values, f"pair reads by hand, cycle {cycle}, lane {lane}: {got}, expected {values}")
+    expect(decoder.issues()[:8] == [(19, 1, [(1, 0)]), (24, 1, [(1, 0)]), (35, 2, [(0, 0), (1, 1)]), (40, 2, [(0, 0), (1, 1)]),
+                                    (50, 3, [(1, 0)]), (51, 3, [(0, 1), (1, 2)]), (55, 3, [(1, 0)]), (56, 3, [(0, 1), (1, 2)])],
+           "pair schedule of the hand case")
+
+    # Fit rules with N = ceil(W / R) and S = max(N, D) by hand. W = 16 and
+    # W = 8 with I = 3 fit P = 16 at R = 2 only (8 + 8 = 16, 2 * 5 + 5 = 15).
+    # FIT_WB fails for W = 8 I = 3 at P = 15 (15 > 14) and W = 7 I = 2 at
+    # P = 10 (10 > 9), FIT_SLOT for W = 16 I = 2 at P = 15 (16 > 15)
+    for window, iterations, slot, processors, good in ((16, 2, 16, 2, True), (16, 1, 16, 1, False), (8, 3, 16, 2, True),
+                                                       (8, 3, 16, 1, False), (8, 3, 15, 2, False), (16, 2, 15, 2, False),
+                                                       (7, 2, 11, 2, True), (7, 2, 10, 2, False), (17, 1, 16, 2, False),
+                                                       (8, 2, 16, 3, False)):
+        try:
+            WindowedDecoder(code, window, iterations, slot, DELAY, BETA, processors)
+            fits = True
+        except ValueError:
+            fits = False
+        expect(fits == good, f"fit of W = {window} I = {iterations} P = {slot} R = {processors}")
+
+    # At P = 16 one processor fits W = 4 and 5 at I = 3 (2 * 5 + 5 = 15) and
+    # no W above 8. Two fit W up to 10 at I = 3 (2 * 5 + 5) and none at I = 4
+    # (3 * 5 + 2 = 17)
+    expect(pair_only_sets() == [(w, 1) for w in range(9, 17)] + [(w, 2) for w in range(9, 17)] + [(w, 3) for w in range(6, 11)],
+           f"sets that fit P = 16 with two row processors only: {pair_only_sets()}")
 
     # Both decoders recover noisy codewords of the reference encoder of each protograph
     for j in (J_MAX, J_MIN):
@@ -939,7 +1337,8 @@ def selftest():
         expect(np.array_equal(flooding, words), f"flooding decoder recovers codewords at 4 dB, J = {j}")
         expect(code.syndrome_index(words.reshape(4, -1)).sum() == 0, f"codewords of the encoder satisfy H, J = {j}")
 
-    # Dump check passes a true dump and fails a changed or unparsed one, and a wrong J
+    # Dump check passes a true dump and fails a changed or unparsed one, a wrong
+    # J or R, and a dump without R
     with tempfile.TemporaryDirectory() as folder:
         llr_path = pathlib.Path(folder) / "llr.hex"
         dump_path = pathlib.Path(folder) / "post.txt"
@@ -948,19 +1347,25 @@ def selftest():
         arguments = argparse.Namespace(dump=str(dump_path), llr=str(llr_path), table_file=str(dmg_code.SHIPPED_FILE))
         table, period = dmg_code.load_shipped(32)
         entries = " ".join(str(v) for v in table.reshape(-1))
-        for j in (J_MAX, J_MIN):
+        for j, processors in ((J_MAX, 1), (J_MIN, 1), (J_MAX, 2), (J_MIN, 2)):
             code = dmg_code.Code(table, period, 16, 32, j)
-            posteriors = WindowedDecoder(code).decode(llr).reshape(-1)
-            plain = f"// M 32\n// L 16\n// frames 2\n// W {WINDOW}\n// I {ITERATIONS}\n// P {SLOT}\n"
-            listed = f"// M = 32\n// W = {WINDOW}\n// I = {ITERATIONS}\n// D = {DELAY}\n// P = {SLOT}\n// L = 16\n// T = {period}\n"
-            listed += f"// S = {entries}\n// frames = 2\n"
+            posteriors = WindowedDecoder(code, processors=processors).decode(llr).reshape(-1)
+            other = WindowedDecoder(code, processors=3 - processors).decode(llr).reshape(-1)
+            expect(not np.array_equal(posteriors, other), f"R = 1 and R = 2 differ on the dump frames, J = {j}")
+            plain = f"// M 32\n// L 16\n// frames 2\n// W {WINDOW}\n// I {ITERATIONS}\n// P {SLOT}\n// R {processors}\n"
+            listed = f"// M = 32\n// R = {processors}\n// W = {WINDOW}\n// I = {ITERATIONS}\n// D = {DELAY}\n// P = {SLOT}\n"
+            listed += f"// L = 16\n// T = {period}\n// S = {entries}\n// frames = 2\n"
             own = f"// J = {j}\n"
+            without = plain.replace(f"// R {processors}\n", "")
             cases = (
                 ("no", plain + own, None, True),
                 ("no, model header", listed + own, None, True),
                 ("no J line", plain, None, j == J_MAX),
                 ("other J", plain + f"// J = {J_MIN + J_MAX - j}\n", None, False),
                 ("J out of range", plain + "// J = 5\n", None, False),
+                ("no R line", without + own, None, False),
+                ("other R", without + f"// R {3 - processors}\n" + own, None, False),
+                ("R out of range", without + "// R 3\n" + own, None, False),
                 ("value", plain + own, "value", False),
                 ("line", plain + own, "line", False),
             )
@@ -975,7 +1380,7 @@ def selftest():
                     result = check_model_dump(arguments) == 0
                 except ValueError:
                     result = False
-                expect(result == good, f"dump check, J = {j}, {what} change")
+                expect(result == good, f"dump check, J = {j}, R = {processors}, {what} change")
 
     # Dump check at Z = M/2 and M/4: channel files and dumps of 2Z values a
     # position, and the slot of 8 cycles that Q = 2 allows
@@ -983,17 +1388,17 @@ def selftest():
         llr_path = pathlib.Path(folder) / "llr_z.hex"
         dump_path = pathlib.Path(folder) / "post_z.txt"
         arguments = argparse.Namespace(dump=str(dump_path), llr=str(llr_path), table_file=str(dmg_code.SHIPPED_FILE))
-        for z, window, iterations, slot in ((16, 4, 1, 8), (8, 6, 2, 16)):
+        for z, window, iterations, slot, processors in ((16, 4, 1, 8, 1), (8, 6, 2, 16, 1), (8, 16, 2, 16, 2), (16, 7, 1, 8, 2)):
             period = 2
             table = rng.integers(0, z, size=(period, DL, COLS))
             entries = " ".join(str(v) for v in table.reshape(-1))
             llr = dmg_channel.frames_llr(32, 16, 2, 2.0, SEED_SELFTEST + z, z=z)
             dmg_channel.write_frames(llr_path, llr, 32, 16, 2.0, SEED_SELFTEST + z, dmg_channel.SCALE, z)
             code = dmg_code.Code(table, period, 16, z, J_MAX)
-            posteriors = WindowedDecoder(code, window, iterations, slot).decode(llr)
-            expected = np.array([reference_decode(code, f, window, iterations, slot, DELAY, BETA) for f in llr])
-            expect(np.array_equal(posteriors, expected), f"windowed decoder at Z = {z}, P = {slot}")
-            header = f"// M = 32\n// Z = {z}\n// W = {window}\n// I = {iterations}\n// P = {slot}\n// L = 16\n"
+            posteriors = WindowedDecoder(code, window, iterations, slot, processors=processors).decode(llr)
+            expected = np.array([reference_decode(code, f, window, iterations, slot, DELAY, BETA, processors) for f in llr])
+            expect(np.array_equal(posteriors, expected), f"windowed decoder at Z = {z}, P = {slot}, R = {processors}")
+            header = f"// M = 32\n// R = {processors}\n// Z = {z}\n// W = {window}\n// I = {iterations}\n// P = {slot}\n// L = 16\n"
             header += f"// T = {period}\n// S = {entries}\n// J = {J_MAX}\n// frames = 2\n"
             cases = (
                 ("no", header, posteriors.reshape(-1), True),
@@ -1007,7 +1412,7 @@ def selftest():
                     result = check_model_dump(arguments) == 0
                 except ValueError:
                     result = False
-                expect(result == good, f"dump check at Z = {z}, {what} change")
+                expect(result == good, f"dump check at Z = {z}, R = {processors}, {what} change")
 
     # Frame-error rule on hard decisions of the channel alone, which cross 1e-4
     # near 12 dB at this rate
@@ -1059,6 +1464,9 @@ def main():
     parser.add_argument("--table-file", default=str(dmg_code.SHIPPED_FILE))
     parser.add_argument("--only-j", type=int, choices=(J_MIN, J_MAX), help="run the study rows of this J alone")
     parser.add_argument("--j3-table", help="include of the recommended (3,6) table form to study at J = 3")
+    parser.add_argument("--seed", type=int, default=SEED_BER, help="noise seed of a study run without --report")
+    parser.add_argument("--save", help="keep the curves of a study run in this file")
+    parser.add_argument("--load", help="write the table (and with --report the page) from curves kept by --save")
     parser.add_argument("--timing", action="store_true", help="time one frame of the windowed decoder")
     parser.add_argument("--selftest", action="store_true", help="check the models, exit 1 on failure")
     args = parser.parse_args()
@@ -1081,9 +1489,14 @@ def main():
         WindowedDecoder(code).decode(llr)
         print(f"windowed min-sum, one frame: {time.time() - started:.2f} s")
         return 0
+    if args.load:
+        import pickle
+
+        results, elapsed, jobs = pickle.loads(pathlib.Path(args.load).read_bytes())
+        return write_results(results, elapsed, jobs, args.report)
     if args.study:
-        if args.report and (args.only_j or args.j3_table):
-            parser.error("--report writes the whole study on the recommended table, without --only-j or --j3-table")
+        if args.report and (args.only_j or args.j3_table or args.seed != SEED_BER):
+            parser.error("--report writes the whole study on the recommended table and seed, without --only-j, --j3-table or --seed")
         return run_study(args)
     parser.error("give --study, --timing or --dump with --llr")
 
