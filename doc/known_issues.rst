@@ -169,7 +169,8 @@ every feature and no known data corruption or hang.
      - The BER target is missed at J = 3 with the reset set and the
        recommended (3,6) table, with one or two row processors. With two
        row processors the sets W = 16, I = 2 and W = 10, I = 3 meet it at
-       P = 16.
+       P = 16, and the Codec Specification (section 3.1) recommends
+       W = 16, I = 2 for J = 3 in such a build.
      - At W = 8, I = 2, P = 16, D = 5 and L = 64 the windowed decoder
        reaches a BER of 1e-4 at 2.16 dB with one row processor and at
        2.39 dB with pair issue (R = 2), and the flooding sum-product

@@ -146,6 +146,16 @@ Phase e S[e][0][0] S[e][0][1] S[e][1][0] S[e][1][1] S[e][2][0] S[e][2][1]
 2       217        17         156        76         211        145
 ======= ========== ========== ========== ========== ========== ==========
 
+Frames at J = 3 are best decoded with a longer window than the reset set
+gives. In a build with two row processors the set W = 16, I = 2 at P = 16 is
+recommended for J = 3, because it meets the error-rate target of the
+requirements there, 0.11 dB from the flooding sum-product decoder at a BER
+of 1e-4 (Deming-LDPC Error-Rate Study), where the reset set misses it.
+W = 16 changes the latency to 18·P and needs an idle decoder to take
+(section 8.3), so links that mix J = 3 and J = 4 frames run both at
+W = 16. A build with one row processor fits no set that meets the target
+at J = 3.
+
 4 Stream Formats
 ================
 
