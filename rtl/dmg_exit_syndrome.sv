@@ -440,12 +440,12 @@ module dmg_exit_syndrome
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  bank_hot_t                                           chan_hot_want;
-  logic        [$clog2(M+1)-1:0]                       lanes_on;
-  logic        [        Z_W-1:0]                       size_q;
-  logic                                                bank_ok;
+  bank_hot_t                                   chan_hot_want;
+  int                                          lanes_on;
+  logic        [Z_W-1:0]                       size_q;
+  logic                                        bank_ok;
 
-  qsn_amount_t [         DL-1:0][COLS-1:0][COPIES-1:0] amounts_want;
+  qsn_amount_t [ DL-1:0][COLS-1:0][COPIES-1:0] amounts_want;
 
   always_comb begin
     chan_hot_want = bank_hot(meta_q[newest_q].bank);
@@ -475,7 +475,7 @@ module dmg_exit_syndrome
 
   a_lane_mask :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (pipe_q != '0) |-> (quarter_q == meta_q[newest_q].quarter) && (int'(lanes_on) == int'(size_q)))
+    (pipe_q != '0) |-> (quarter_q == meta_q[newest_q].quarter) && (lanes_on == int'(size_q)))
   else $error("lane mask unlike Z of the newest capture");
 
   a_shift_copies :
