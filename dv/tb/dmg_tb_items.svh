@@ -70,8 +70,11 @@ class dmg_tb_set;
     Q inside {[1:QUARTERS]};
   }
 
-  // Issue steps of a pass, N = ceil(W / R), with rows fixed for the draw
+  // Issue steps of a pass, N = ceil(W / R), with rows fixed for the draw.
+  // N is bounded first, because int products wrap in the solver as they do
+  // in any expression, and a large negative N would meet every bound below.
   constraint c_steps {
+    N inside {[1:w_most]};
     N * rows >= W;
     N * rows <= W + rows - 1;
   }
@@ -103,12 +106,19 @@ class dmg_tb_set;
   function void post_randomize();
     int draw = pick(0, 9);
     Z = Q * QUARTER;
+    if (N != steps())
+      dmg_tb_log::fail($sformatf("drawn N = %0d at W = %0d and R = %0d, expected %0d", N, W, rows,
+                                 steps()));
     if (draw_kind && corners) kind = draw < 6 ? TABLE_RANDOM : table_kind_e'(draw - 5);
     else if (draw_kind) kind = draw < 7 ? TABLE_RANDOM : TABLE_SHIPPED;
     fill(kind);
 
     // The shipped table taken modulo a small Z can join both columns too
     if (!corners && !no_weight_two()) fill(TABLE_RANDOM);
+
+    // Every drawn set fits
+    if (code() != STATUS_OK)
+      dmg_tb_log::fail($sformatf("drawn set %s is refused with code %0d", describe(), code()));
   endfunction
 
   // Issue steps of a pass and the pass spacing S = max(N, D)
