@@ -141,30 +141,6 @@ every feature and no known data corruption or hang.
        model. The formal proofs hold only their own properties and do not
        prove the RTL's concurrent assertions.
      - ``make test``
-   * - K22
-     - ``t_codec_random`` with seed 38 at M = 32 fails its loopback check.
-       Frame 4 (W = 6, I = 6, P = 47, L = 36, T = 4, J = 4, the shipped
-       table) ends with no position flagged UNSAT, yet the hard decisions
-       of position 15 differ from the information sent.
-     - The RTL matches the model on every beat of the run, and every coded
-       frame passes the H check, so the fault is in the test's premise. The
-       shipped table has T = 3, and its phase 3 entries are all 0. Drawn
-       with T = 4, both columns of every position u with u mod 4 = 3 meet
-       the same checks, so the code has codewords of weight 2, and the
-       decoder settles on one of them without an unsatisfied check. The
-       run drew other sets in release 1.0, because J now joins every
-       random draw. The testbench now fills every phase below T of a
-       drawn table, redraws a random phase until its two columns differ at
-       some offset below J, and keeps the all-equal corner tables out of
-       ``t_codec_random``, so no drawn code of that test has codewords of
-       weight 2. The run is not yet seen to pass, because the reference
-       model does not yet have the 19-slot encoder gap of the RTL (the run
-       fails at cycle 1186 on ``s_info_tready`` at R = 1), and the
-       CAPABILITY register that sizes its sets is not yet in the model or
-       the RTL. It stays in the list, marked ``known:K22``, so its failure
-       is reported as KNOWN and does not fail ``make test``, until it
-       passes.
-     - ``make test``
    * - K23
      - The BER target is missed at J = 3 with the reset set and the
        recommended (3,6) table.
