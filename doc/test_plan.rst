@@ -203,7 +203,12 @@ runs at M = 8, on the R = 2 build unless noted. Each test reads CAPABILITY
 after its first reset and sizes its sets from R and W_MAX, and the tests
 that need two processors fail at once when CAPABILITY gives R = 1. The
 random runs of both variants on these lines draw W up to W_MAX, with the
-fit rules of Codec Specification, section 2, at N = ⌈W/R⌉.
+fit rules of Codec Specification, section 2, at N = ⌈W/R⌉. Every drawn set
+must pass those rules, and a drawn set that the bench's own refusal rules
+would refuse fails the run. On variant A each test ends with information
+frames through the encoder at some of its sets (two frames of each set,
+one frame in t_r_regs), taken by APPLY_ENC alone, so that ENC_ACTIVE is
+read at the last of them and every coded frame is dumped for the H check.
 
 ================ ===================================================================== ==================
 Test             Stimulus                                                              Specification

@@ -32,6 +32,30 @@ virtual class dmg_tb_r_test extends dmg_tb_z_test;
     return set;
   endfunction
 
+  // Variant A: frames of the given sets through the encoder, each set taken
+  // by APPLY_ENC alone at a frame boundary. The coded monitor checks every
+  // frame's information and dumps it for the H check, and ENC_ACTIVE must
+  // show the last set. The coded output is not looped into the decoder.
+  task encode(dmg_tb_set sets[$], int frames, string what);
+    longint checked;
+    if (codec == null) return;
+    foreach (sets[k]) env.budget += first_frame(sets[k]) + longint'(frames + ENC_SLOTS + 1) * sets[k].L * sets[k].P;
+    codec.coded.loop = 0;
+    checked = codec.coded.frames_checked;
+    env.write(REG_CTRL, 32'h3);
+    foreach (sets[k]) begin
+      apply_encoder(sets[k], 0);
+      for (int n = 0; n < frames; n++)
+        codec.driver.send(info_frame(sets[k], n == 0 ? INFO_WALKING : INFO_RANDOM, pick(0, M - 1)));
+    end
+    wait_coded();
+    check_encoder(what);
+    expect_encoder(sets[sets.size() - 1], what);
+    dmg_tb_log::check(codec.coded.frames_checked - checked == longint'(sets.size()) * frames,
+                      $sformatf("%s: %0d coded frames checked, %0d sent", what,
+                                codec.coded.frames_checked - checked, sets.size() * frames));
+  endtask
+
   // Most frames seen with positions between arrival and output at once
   int most_in_flight;
 
@@ -75,6 +99,9 @@ class dmg_t_r_pairs extends dmg_tb_r_test;
       for (int n = 1; n < 3; n++) chained.push_back(n == 1 ? sets[k] : redrawn(sets[k]));
       chain(chained, $sformatf("W = %0d, P = %0d, I = %0d", sets[k].W, sets[k].P, sets[k].I));
     end
+
+    // The tightest slots through the encoder on variant A
+    encode('{sets[0], sets[2]}, 2, "encoder at W = 4 and W = 5, P = 8");
   endtask
 endclass
 
@@ -247,6 +274,9 @@ class dmg_t_r_contexts extends dmg_tb_r_test;
     dmg_tb_log::check(most_in_flight >= 3,
                       $sformatf("at most %0d frames in flight, three expected", most_in_flight));
     $display("contexts: at most %0d frames in flight", most_in_flight);
+
+    // W = 16 through the encoder on variant A, at two of the changed sets
+    encode('{sets[0], sets[3]}, 2, "encoder at W = 16");
   endtask
 endclass
 
@@ -329,8 +359,9 @@ class dmg_t_r_reset extends dmg_tb_r_test;
     env.expect_reg(REG_CFG_W, 32'(dmg_tb_set::w_most), '1, "CFG_W set up in the first cycle after reset");
     env.check_counters("start of frame in the first cycle after reset");
 
-    // And W = 16 once more
+    // And W = 16 once more, and through the encoder on variant A
     run_set(wide, 2);
+    encode('{wide}, 2, "encoder at W = 16 after the resets");
   endtask
 endclass
 
@@ -403,6 +434,10 @@ class dmg_t_r_regs extends dmg_tb_r_test;
     window(8);
     window(16);
     env.check_counters("windows");
+
+    // ENC_ACTIVE shows W[4] of a set that a coded frame took, on variant A
+    if (BUILD_R * WIDE_W >= 16) encode('{sized(4, 16, 1, 24, 16)}, 1, "encoder at W = 16");
+    else encode('{sized(4, BUILD_R * WIDE_W, 1, 24, 16)}, 1, "encoder at W_MAX");
   endtask
 endclass
 
