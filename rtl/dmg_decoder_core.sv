@@ -137,6 +137,7 @@ module dmg_decoder_core
   group_hot_t [     R-1:0]                               wb_hot;
   post_t      [     R-1:0][ GROUPS-1:0][COLS-1:0][M-1:0] wb_data;
   logic       [     R-1:0][ GROUPS-1:0][COLS-1:0]        wb_we;
+  group_hot_t [     R-1:0]                               wb_enable;
   post_t      [     R-1:0][ GROUPS-1:0][COLS-1:0][M-1:0] wb_wdata;
   logic       [BANK_W-1:0]                               exit_bank;
   position_t                                             exit_data;
@@ -167,7 +168,7 @@ module dmg_decoder_core
       .wb_sel    (wb_sel),
       .wb_hot    (wb_hot),
       .wb_data   (wb_data),
-      .wb_we     (wb_we),
+      .wb_enable (wb_enable),
       .wb_wdata  (wb_wdata),
       .exit_bank (exit_bank),
       .exit_hot  (exit_hot),
@@ -208,19 +209,23 @@ module dmg_decoder_core
     );
   end
 
+  // The write-back plans its pair from the issues, D - 1 cycles ahead
   dmg_delta_writeback #(
+      .issue_t    (issue_t),
       .wb_req_t   (wb_req_t),
       .group_sel_t(group_sel_t),
       .group_hot_t(group_hot_t)
   ) u_delta_writeback (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .req     (wb_req),
-      .wb_sel  (wb_sel),
-      .wb_hot  (wb_hot),
-      .wb_data (wb_data),
-      .wb_we   (wb_we),
-      .wb_wdata(wb_wdata)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .issue    (issue),
+      .req      (wb_req),
+      .wb_sel   (wb_sel),
+      .wb_hot   (wb_hot),
+      .wb_data  (wb_data),
+      .wb_we    (wb_we),
+      .wb_enable(wb_enable),
+      .wb_wdata (wb_wdata)
   );
 
   // ---------------------------------------------------------------------------

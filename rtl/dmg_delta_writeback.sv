@@ -5,15 +5,16 @@
 module dmg_delta_writeback
   import dmg_pkg::*;
 #(
+    parameter type issue_t     = dmg_pkg::issue_t,
     parameter type wb_req_t    = dmg_pkg::wb_req_t,
     parameter type group_sel_t = dmg_pkg::group_sel_t,
     parameter type group_hot_t = dmg_pkg::group_hot_t
 ) (
-    // Clock and reset of the checks only
     input logic clk,
     input logic rst_n,
 
-    // Requests of one issue step, processor 0 the older row block
+    // Issues of one step and their requests D - 1 cycles later
+    input issue_t  [R-1:0] issue,
     input wb_req_t [R-1:0] req,
 
     // Store read-modify-write, one port for each processor
@@ -21,15 +22,13 @@ module dmg_delta_writeback
     output group_hot_t [R-1:0]                              wb_hot,
     input  post_t      [R-1:0][GROUPS-1:0][COLS-1:0][M-1:0] wb_data,
     output logic       [R-1:0][GROUPS-1:0][COLS-1:0]        wb_we,
+    output group_hot_t [R-1:0]                              wb_enable,
     output post_t      [R-1:0][GROUPS-1:0][COLS-1:0][M-1:0] wb_wdata
 );
 
   localparam int unsigned SUM_W = POST_W + 1;
-
   localparam logic signed [SUM_W-1:0] SUM_CEILING = SUM_W'(POST_MAX + 1);
   localparam logic signed [SUM_W-1:0] SUM_FLOOR = -SUM_CEILING;
-
-  typedef logic [GROUPS-1:0][COLS-1:0] edge_mask_t;
 
   // The range is symmetric, so -128 saturates to -127 as well
   function automatic post_t saturate(input post_t post, input delta_t delta);
@@ -65,16 +64,90 @@ module dmg_delta_writeback
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Write enables
+  // Write plan
   // ---------------------------------------------------------------------------
-  // Edges that each row block writes, present and not pinned
-  edge_mask_t [R-1:0] own_we;
+  // Every enable and data select of a step is known at its issue. They are
+  // decided there and carried to the write-back in registers, so the store
+  // enables start from flops and not from a compare of the two requests.
+  localparam int unsigned PLAN_LAG = D - 1;
+
+  typedef logic [GROUPS-1:0][COLS-1:0] edge_mask_t;
+  typedef logic [GROUPS-1:0][COLS-1:0][COPIES-1:0] edge_copies_t;
+
+  typedef struct packed {
+    group_sel_t [R-1:0] sel;
+    edge_mask_t [R-1:0] port_we;
+  } plan_t;
+
+  // Edges that each row block writes, present and not pinned, and the port
+  // that writes each of them, which the pair order below decides
+  edge_mask_t [R-1:0] issue_we;
+  edge_mask_t [R-1:0] issue_port_we;
+  plan_t              issue_plan;
 
   always_comb begin
-    foreach (own_we[p, k, c]) begin
-      own_we[p][k][c] = req[p].valid && req[p].edges[k][c].present && !req[p].edges[k][c].pinned;
+    foreach (issue_we[p, k, c]) begin
+      issue_we[p][k][c] = issue[p].valid && issue[p].edges[k][c].present &&
+                          !issue[p].edges[k][c].pinned;
+    end
+    for (int p = 0; p < R; p++) begin
+      issue_plan.sel[p] = issue[p].sel;
+    end
+    issue_plan.port_we = issue_port_we;
+  end
+
+  // Plan delay line, reset with the row processors so that no plan outlives
+  // its issue
+  plan_t [PLAN_LAG-2:0] plan_q;
+  plan_t                plan_due;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      plan_q <= '0;
+    end else begin
+      plan_q[0] <= issue_plan;
+      for (int d = 1; d < PLAN_LAG - 1; d++) begin
+        plan_q[d] <= plan_q[d-1];
+      end
     end
   end
+
+  assign plan_due = plan_q[PLAN_LAG-2];
+
+  // The last register holds the enables decoded to banks, one copy for each
+  // column and lane run, so a bank enable of the store is a flop.
+  group_hot_t [R-1:0] enable_next;
+
+  always_comb begin
+    for (int p = 0; p < R; p++) begin
+      enable_next[p] = group_hot(plan_due.sel[p]);
+      for (int k = 0; k < GROUPS; k++) begin
+        for (int c = 0; c < COLS; c++) begin
+          if (!plan_due.port_we[p][k][c]) begin
+            enable_next[p][k][c] = '0;
+          end
+        end
+      end
+    end
+  end
+
+  // Synthesis would join the equal copies, keep holds them apart
+  (* keep *)
+  group_hot_t [R-1:0] enable_q;
+  edge_mask_t [R-1:0] we_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      enable_q <= '0;
+      we_q     <= '0;
+    end else begin
+      enable_q <= enable_next;
+      we_q     <= plan_due.port_we;
+    end
+  end
+
+  assign wb_enable = enable_q;
+  assign wb_we     = we_q;
 
   for (genvar p = 0; p < R; p++) begin : g_select
     assign wb_sel[p] = req[p].sel;
@@ -82,10 +155,10 @@ module dmg_delta_writeback
   end
 
   // ---------------------------------------------------------------------------
-  // Saturating add
+  // Pair order and saturating add
   // ---------------------------------------------------------------------------
   if (R == 1) begin : g_single
-    assign wb_we = own_we;
+    assign issue_port_we = issue_we;
 
     always_comb begin
       foreach (wb_wdata[p, k, c, n]) begin
@@ -94,19 +167,51 @@ module dmg_delta_writeback
     end
   end else begin : g_pair
     // A bank that both row blocks write takes the pair through port 0, the
-    // delta of processor 0 first. A select of an idle processor may be stale,
-    // so only the write enables decide whether a bank is shared.
+    // delta of processor 0, the older row block, first. A select of an idle
+    // processor may be stale, so only the write enables decide whether a
+    // bank is shared.
     logic       [GROUPS-1:0] shared;
     edge_mask_t              second_add;
 
     always_comb begin
       for (int k = 0; k < GROUPS; k++) begin
-        shared[k] = (req[0].sel[k] == req[1].sel[k]) && (own_we[0][k] != '0) &&
-                    (own_we[1][k] != '0);
+        shared[k] = (issue[0].sel[k] == issue[1].sel[k]) && (issue_we[0][k] != '0) &&
+                    (issue_we[1][k] != '0);
         for (int c = 0; c < COLS; c++) begin
-          second_add[k][c] = shared[k] && own_we[1][k][c];
-          wb_we[0][k][c]   = own_we[0][k][c] || second_add[k][c];
-          wb_we[1][k][c]   = own_we[1][k][c] && !shared[k];
+          second_add[k][c]       = shared[k] && issue_we[1][k][c];
+          issue_port_we[0][k][c] = issue_we[0][k][c] || second_add[k][c];
+          issue_port_we[1][k][c] = issue_we[1][k][c] && !shared[k];
+        end
+      end
+    end
+
+    // Data selects of port 0 beside the plan, the last register a copy for
+    // each lane run
+    edge_mask_t   [PLAN_LAG-2:0] first_line;
+    edge_mask_t   [PLAN_LAG-2:0] second_line;
+    (* keep *)
+    edge_copies_t                first_q;
+    (* keep *)
+    edge_copies_t                second_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        first_line  <= '0;
+        second_line <= '0;
+        first_q     <= '0;
+        second_q    <= '0;
+      end else begin
+        first_line[0]  <= issue_we[0];
+        second_line[0] <= second_add;
+        for (int d = 1; d < PLAN_LAG - 1; d++) begin
+          first_line[d]  <= first_line[d-1];
+          second_line[d] <= second_line[d-1];
+        end
+        for (int k = 0; k < GROUPS; k++) begin
+          for (int c = 0; c < COLS; c++) begin
+            first_q[k][c]  <= {COPIES{first_line[PLAN_LAG-2][k][c]}};
+            second_q[k][c] <= {COPIES{second_line[PLAN_LAG-2][k][c]}};
+          end
         end
       end
     end
@@ -120,8 +225,8 @@ module dmg_delta_writeback
             delta_t first;
             delta_t second;
 
-            first = own_we[0][k][c] ? req[0].delta[k][c][n] : '0;
-            second = second_add[k][c] ? req[1].delta[k][c][n] : '0;
+            first = first_q[k][c][n/COPY_LANES] ? req[0].delta[k][c][n] : '0;
+            second = second_q[k][c][n/COPY_LANES] ? req[1].delta[k][c][n] : '0;
             wb_wdata[0][k][c][n] = saturate_pair(wb_data[0][k][c][n], first, second);
             wb_wdata[1][k][c][n] = saturate(wb_data[1][k][c][n], req[1].delta[k][c][n]);
           end
@@ -137,6 +242,46 @@ module dmg_delta_writeback
   localparam delta_t DELTA_MAX = delta_t'(2 * MAG_MAX);
   localparam delta_t DELTA_MIN = -DELTA_MAX;
   localparam post_t POST_FLOOR = post_t'(-POST_MAX - 1);
+
+  // Enables as the requests give them in the write-back cycle, which the plan
+  // must equal in every cycle
+  edge_mask_t [R-1:0] own_we;
+  edge_mask_t [R-1:0] request_we;
+
+  always_comb begin
+    foreach (own_we[p, k, c]) begin
+      own_we[p][k][c] = req[p].valid && req[p].edges[k][c].present && !req[p].edges[k][c].pinned;
+    end
+  end
+
+  if (R == 1) begin : g_single_request
+    assign request_we = own_we;
+  end else begin : g_pair_request
+    logic       [GROUPS-1:0] shared;
+    edge_mask_t              second_add;
+
+    always_comb begin
+      for (int k = 0; k < GROUPS; k++) begin
+        shared[k] = (req[0].sel[k] == req[1].sel[k]) && (own_we[0][k] != '0) &&
+                    (own_we[1][k] != '0);
+        for (int c = 0; c < COLS; c++) begin
+          second_add[k][c]    = shared[k] && own_we[1][k][c];
+          request_we[0][k][c] = own_we[0][k][c] || second_add[k][c];
+          request_we[1][k][c] = own_we[1][k][c] && !shared[k];
+        end
+      end
+    end
+
+    for (genvar k = 0; k < GROUPS; k++) begin : g_check_group
+      for (genvar c = 0; c < COLS; c++) begin : g_check_col
+        a_plan_select :
+        assert property (@(posedge clk) disable iff (!rst_n)
+          (g_pair.first_q[k][c] == {COPIES{own_we[0][k][c]}}) &&
+          (g_pair.second_q[k][c] == {COPIES{second_add[k][c]}}))
+        else $error("planned data selects of group %0d column %0d unlike the requests", k, c);
+      end
+    end
+  end
 
   logic [     R-1:0][GROUPS-1:0][COLS-1:0] delta_bad;
   logic [     R-1:0][GROUPS-1:0][COLS-1:0] read_bad;
@@ -268,6 +413,28 @@ module dmg_delta_writeback
         assert property (@(posedge clk) disable iff (!rst_n)
           wb_we[p][k][c] |-> !write_floor[p][k][c])
         else $error("write-back of port %0d group %0d column %0d holds -128", p, k, c);
+      end
+    end
+  end
+
+  // Plan against the requests
+  a_plan_we :
+  assert property (@(posedge clk) disable iff (!rst_n) wb_we == request_we)
+  else $error("planned write enables %b unlike those of the requests %b", wb_we, request_we);
+
+  for (genvar p = 0; p < R; p++) begin : g_check_plan
+    for (genvar k = 0; k < GROUPS; k++) begin : g_check_group
+      for (genvar c = 0; c < COLS; c++) begin : g_check_col
+        a_plan_enable :
+        assert property (@(posedge clk) disable iff (!rst_n)
+          wb_enable[p][k][c] == (request_we[p][k][c] ? req[p].hot[k][c] : '0))
+        else
+          $error(
+              "planned bank enables of port %0d group %0d column %0d unlike the request select",
+              p,
+              k,
+              c
+          );
       end
     end
   end

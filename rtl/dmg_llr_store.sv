@@ -23,11 +23,11 @@ module dmg_llr_store
     input  group_hot_t [R-1:0]                              issue_hot,
     output post_t      [R-1:0][GROUPS-1:0][COLS-1:0][M-1:0] issue_data,
 
-    // Write-back read-modify-write of each processor, the same
+    // Write-back read-modify-write of each processor, the same, enables by lane run
     input  group_sel_t [R-1:0]                              wb_sel,
     input  group_hot_t [R-1:0]                              wb_hot,
     output post_t      [R-1:0][GROUPS-1:0][COLS-1:0][M-1:0] wb_data,
-    input  logic       [R-1:0][GROUPS-1:0][COLS-1:0]        wb_we,
+    input  group_hot_t [R-1:0]                              wb_enable,
     input  post_t      [R-1:0][GROUPS-1:0][COLS-1:0][M-1:0] wb_wdata,
 
     // Exit read, the binary bank for the checks only
@@ -75,7 +75,7 @@ module dmg_llr_store
       // No two ports write one bank in a cycle, so port 0 needs no select
       for (genvar r = 0; r < COPIES; r++) begin : g_run
         for (genvar p = 0; p < R; p++) begin : g_port
-          assign wb_hit[b][c][r][p] = wb_we[p][GROUP][c] && wb_hot[p][GROUP][c][r][SEL];
+          assign wb_hit[b][c][r][p] = wb_enable[p][GROUP][c][r][SEL];
         end
 
         always_comb begin
@@ -223,7 +223,7 @@ module dmg_llr_store
 
   // Checked in reset too, because the sources must hold their valids low
   a_no_write_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !commit.valid && (wb_we == '0))
+  assert property (@(posedge clk) !rst_n |-> !commit.valid && (wb_enable == '0))
   else $error("store written during reset");
 
   a_commit_bank_range :
@@ -268,19 +268,35 @@ module dmg_llr_store
         );
 
       a_wb_sel_range :
-      assert property (@(posedge clk) disable iff (!rst_n) (wb_we[p][k] != '0) |-> wb_sel_ok[p][k])
+      assert property (@(posedge clk) disable iff (!rst_n)
+        (wb_enable[p][k] != '0) |-> wb_sel_ok[p][k])
       else $error("write-back select %0d of port %0d group %0d out of range", wb_sel[p][k], p, k);
 
       a_wb_hot :
-      assert property (@(posedge clk) disable iff (!rst_n) (wb_we[p][k] != '0) |-> wb_hot_ok[p][k])
+      assert property (@(posedge clk) disable iff (!rst_n)
+        (wb_enable[p][k] != '0) |-> wb_hot_ok[p][k])
       else
         $error(
             "one-hot write-back select of port %0d group %0d unlike select %0d", p, k, wb_sel[p][k]
         );
 
       for (genvar c = 0; c < COLS; c++) begin : g_check_col
+        // A port writes only the bank that its read-modify-write reads
+        a_wb_enable_read :
+        assert property (@(posedge clk) disable iff (!rst_n)
+          (wb_enable[p][k][c] == '0) || (wb_enable[p][k][c] == wb_hot[p][k][c]))
+        else
+          $error(
+              "write-back enables of port %0d group %0d column %0d off the read select %0d",
+              p,
+              k,
+              c,
+              wb_sel[p][k]
+          );
+
         a_wb_range :
-        assert property (@(posedge clk) disable iff (!rst_n) wb_we[p][k][c] |-> !wb_bad[p][k][c])
+        assert property (@(posedge clk) disable iff (!rst_n)
+          (wb_enable[p][k][c] != '0) |-> !wb_bad[p][k][c])
         else $error("write-back of port %0d group %0d column %0d holds -128 or X", p, k, c);
       end
     end

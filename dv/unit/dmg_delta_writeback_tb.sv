@@ -9,6 +9,7 @@ module dmg_delta_writeback_tb;
   localparam int LIMIT = 127;
   localparam int DELTA_LIMIT = 62;
   localparam int REPORT_MAX = 20;
+  localparam int LAG = D - 1;  // issue to write-back request
 
   // ---------------------------------------------------------------------------
   // Device under test
@@ -23,10 +24,12 @@ module dmg_delta_writeback_tb;
   group_hot_t [     R-1:0]                              wb_hot;
   post_t      [     R-1:0][GROUPS-1:0][COLS-1:0][M-1:0] wb_data;
   logic       [     R-1:0][GROUPS-1:0][COLS-1:0]        wb_we;
+  group_hot_t [     R-1:0]                              wb_enable;
   post_t      [     R-1:0][GROUPS-1:0][COLS-1:0][M-1:0] wb_wdata;
   logic       [BANK_W-1:0]                              exit_bank;
   bank_hot_t                                            exit_hot;
   position_t                                            exit_data;
+  issue_t     [     R-1:0]                              issue;
   wb_req_t    [     R-1:0]                              req;
 
   dmg_llr_store u_store (
@@ -39,7 +42,7 @@ module dmg_delta_writeback_tb;
       .wb_sel    (wb_sel),
       .wb_hot    (wb_hot),
       .wb_data   (wb_data),
-      .wb_we     (wb_we),
+      .wb_enable (wb_enable),
       .wb_wdata  (wb_wdata),
       .exit_bank (exit_bank),
       .exit_hot  (exit_hot),
@@ -47,14 +50,16 @@ module dmg_delta_writeback_tb;
   );
 
   dmg_delta_writeback u_writeback (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .req     (req),
-      .wb_sel  (wb_sel),
-      .wb_hot  (wb_hot),
-      .wb_data (wb_data),
-      .wb_we   (wb_we),
-      .wb_wdata(wb_wdata)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .issue    (issue),
+      .req      (req),
+      .wb_sel   (wb_sel),
+      .wb_hot   (wb_hot),
+      .wb_data  (wb_data),
+      .wb_we    (wb_we),
+      .wb_enable(wb_enable),
+      .wb_wdata (wb_wdata)
   );
 
   // Every bank as it stands, for the check of the whole store after each clock
@@ -78,20 +83,34 @@ module dmg_delta_writeback_tb;
   // information column at +127 and every edge into it is pinned. The writes of
   // a cycle are applied to next[][][] processor by processor, older row block
   // first, so a posterior that both update becomes sat(sat(λ + δ0) + δ1).
-  int model           [  NB] [  COLS] [   M];
-  int next            [  NB] [  COLS] [   M];
+  int model           [  NB] [  COLS] [     M];
+  int next            [  NB] [  COLS] [     M];
   bit written         [  NB] [  COLS];
   bit committed       [  NB];
   bit tail            [  NB];
 
   // Writes of the cycle being driven, by row block
-  bit own_we          [   R] [GROUPS] [COLS];
+  bit own_we          [   R] [GROUPS] [  COLS];
   int own_bank        [   R] [GROUPS];
-  int delta           [   R] [GROUPS] [COLS] [M];
+  int delta           [   R] [GROUPS] [  COLS] [   M];
+
+  // Steps issued and not yet written back, in a ring of D - 1 slots. The
+  // slot of the step due in a cycle takes the step issued in that cycle.
+  bit step_valid      [ LAG] [     R];
+  int step_bank       [ LAG] [     R] [GROUPS];
+  bit step_present    [ LAG] [     R] [GROUPS] [COLS];
+  bit step_pinned     [ LAG] [     R] [GROUPS] [COLS];
+  int step_delta      [ LAG] [     R] [GROUPS] [COLS] [M];
+  int slot;
+
+  // Banks of the issue being driven, and the last write-back select of each
+  // processor, which an idle processor keeps
+  int issue_bank      [   R] [GROUPS];
+  int last_bank       [   R] [GROUPS];
 
   // Port writes that the pair order asks for
-  bit port_we         [   R] [GROUPS] [COLS];
-  int port_data       [   R] [GROUPS] [COLS] [M];
+  bit port_we         [   R] [GROUPS] [  COLS];
+  int port_data       [   R] [GROUPS] [  COLS] [   M];
 
   bit commit_due;
   bit commit_tail;
@@ -115,6 +134,7 @@ module dmg_delta_writeback_tb;
   int hits_shared;
   int hits_unshared;
   int hits_stale;
+  int hits_idle_issue;
   int hits_alone;
   int hits_order_high;
   int hits_order_low;
@@ -198,10 +218,19 @@ module dmg_delta_writeback_tb;
     end
   endtask
 
-  // Banks of each processor for one cycle. A pair is row blocks t and t + 1,
+  // Edge of an idle processor, at the issue or at the write-back
+  function automatic edge_t idle_edge();
+    edge_t value;
+    value.present = 1'($urandom_range(1));
+    value.pinned  = 1'($urandom_range(1));
+    value.shift   = shift_t'($urandom);
+    return value;
+  endfunction
+
+  // Banks of each processor for one issue. A pair is row blocks t and t + 1,
   // which share the banks of positions t - 2 to t, or the selects are drawn
-  // at random, or every group is shared. An idle processor keeps a select that
-  // may equal the other's.
+  // at random, or every group is shared. An idle processor carries a select
+  // that may equal the other's.
   task automatic draw_banks(int kind, bit valid[R]);
     int newest;
 
@@ -213,39 +242,41 @@ module dmg_delta_writeback_tb;
         case (kind)
           0: bank = row_block_bank(newest + p, k);
           1: bank = bank_of(k, pick(0, GROUP_BANKS - 1));
-          2: bank = (p == 0) ? bank_of(k, pick(0, GROUP_BANKS - 1)) : own_bank[0][k];
+          2: bank = (p == 0) ? bank_of(k, pick(0, GROUP_BANKS - 1)) : issue_bank[0][k];
           default:
           bank = ($urandom_range(1) != 0) ? previous_bank[p][k] :
               bank_of(k, pick(0, GROUP_BANKS - 1));
         endcase
         if (!valid[p] && R > 1 && $urandom_range(1) != 0) begin
-          bank = (p == 0) ? bank_of(k, pick(0, GROUP_BANKS - 1)) : own_bank[0][k];
+          bank = (p == 0) ? bank_of(k, pick(0, GROUP_BANKS - 1)) : issue_bank[0][k];
         end
         if (bank == previous_bank[p][k]) begin
           hits_same_bank++;
         end
         previous_bank[p][k] = bank;
-        own_bank[p][k]      = bank;
+        issue_bank[p][k]    = bank;
       end
     end
 
     // Processor 0 idle on the select that processor 1 writes
     if (R > 1 && !valid[0] && valid[1] && $urandom_range(1) != 0) begin
       for (int k = 0; k < GROUPS; k++) begin
-        own_bank[0][k]      = own_bank[1][k];
-        previous_bank[0][k] = own_bank[1][k];
+        issue_bank[0][k]    = issue_bank[1][k];
+        previous_bank[0][k] = issue_bank[1][k];
       end
     end
   endtask
 
-  task automatic drive_writeback(bit allow, bit force_valid);
+  // Issue of one step into the free slot of the ring. The edges of a valid
+  // issue follow the banks as they stand, those of an idle one are drawn at
+  // random.
+  task automatic draw_issue(bit allow, bit force_valid);
     bit valid   [R];
     int kind;
     bit opposite;
     int high;
 
     for (int p = 0; p < R; p++) begin
-      clear_request(p);
       valid[p] = force_valid || (allow && ($urandom_range(7) != 0));
       if (!valid[p]) begin
         hits_idle++;
@@ -260,46 +291,155 @@ module dmg_delta_writeback_tb;
     high     = $urandom_range(1);
 
     for (int p = 0; p < R; p++) begin
-      req[p].valid = valid[p];
-      for (int k = 0; k < GROUPS; k++) begin
-        req[p].sel[k] = GSEL_W'(own_bank[p][k] / GROUPS);
-      end
-      req[p].hot = group_hot(req[p].sel);
-
+      step_valid[slot][p] = valid[p];
+      issue[p].valid      = valid[p];
+      issue[p].first      = 1'($urandom_range(1));
+      issue[p].entry      = ENTRY_W'($urandom);
+      issue[p].quarter    = quarter_t'($urandom);
+      issue[p].forward    = '0;
       for (int k = 0; k < GROUPS; k++) begin
         int bank;
 
-        bank = own_bank[p][k];
+        bank                  = issue_bank[p][k];
+        step_bank[slot][p][k] = bank;
+        issue[p].sel[k]       = GSEL_W'(bank / GROUPS);
         for (int c = 0; c < COLS; c++) begin
-          int mode;
-          bit present;
-          bit pinned;
+          int    mode;
+          edge_t value;
 
-          present = committed[bank] && ($urandom_range(3) != 0);
-          pinned = (c == 0 && tail[bank]) || (!present && ($urandom_range(3) == 0));
-          req[p].edges[k][c].present = present;
-          req[p].edges[k][c].pinned = pinned;
-          req[p].edges[k][c].shift = shift_t'($urandom);
-          own_we[p][k][c] = valid[p] && present && !pinned;
-          if (valid[p] && !present) begin
-            hits_absent++;
+          if (valid[p]) begin
+            value.present = committed[bank] && ($urandom_range(3) != 0);
+            value.pinned  = (c == 0 && tail[bank]) || (!value.present && ($urandom_range(3) == 0));
+            value.shift   = shift_t'($urandom);
+          end else begin
+            value = idle_edge();
           end
-          if (valid[p] && present && pinned) begin
-            hits_pinned++;
-          end
+          issue[p].edges[k][c]        = value;
+          step_present[slot][p][k][c] = value.present;
+          step_pinned[slot][p][k][c]  = value.pinned;
 
-          mode = pick(0, 4);
+          // Deltas, drawn at the issue and applied at the write-back
+          mode                        = pick(0, 4);
           if (opposite) begin
             mode = ((p == 0) == (high != 0)) ? 2 : 3;
           end
           for (int n = 0; n < M; n++) begin
-            delta[p][k][c][n] = delta_value(mode);
+            step_delta[slot][p][k][c][n] = delta_value(mode);
+          end
+        end
+      end
+    end
+
+    // An idle issue on the bank of a valid one, with edges that would write
+    for (int p = 0; p < R; p++) begin
+      for (int k = 0; k < GROUPS; k++) begin
+        int other;
+
+        other = R - 1 - p;
+        if (R > 1 && !valid[p] && valid[other] && issue_bank[p][k] == issue_bank[other][k] &&
+            issue[p].edges[k][0].present && !issue[p].edges[k][0].pinned) begin
+          hits_idle_issue++;
+        end
+      end
+    end
+  endtask
+
+  // Requests of the step issued D - 1 cycles before. An idle processor keeps
+  // its last select, or carries the other's or one at random, with edges and
+  // deltas drawn at random.
+  task automatic present_due();
+    for (int p = 0; p < R; p++) begin
+      clear_request(p);
+      req[p].valid = step_valid[slot][p];
+    end
+    for (int p = 0; p < R; p++) begin
+      for (int k = 0; k < GROUPS; k++) begin
+        int bank;
+        int other;
+        int choice;
+
+        other  = R - 1 - p;
+        choice = pick(0, 2);
+        if (step_valid[slot][p]) begin
+          bank = step_bank[slot][p][k];
+          last_bank[p][k] = bank;
+        end else begin
+          case (choice)
+            0:       bank = last_bank[p][k];
+            1:       bank = step_valid[slot][other] ? step_bank[slot][other][k] : last_bank[p][k];
+            default: bank = bank_of(k, pick(0, GROUP_BANKS - 1));
+          endcase
+        end
+        own_bank[p][k] = bank;
+        req[p].sel[k]  = GSEL_W'(bank / GROUPS);
+      end
+      req[p].hot = group_hot(req[p].sel);
+
+      for (int k = 0; k < GROUPS; k++) begin
+        for (int c = 0; c < COLS; c++) begin
+          if (step_valid[slot][p]) begin
+            req[p].edges[k][c].present = step_present[slot][p][k][c];
+            req[p].edges[k][c].pinned = step_pinned[slot][p][k][c];
+            req[p].edges[k][c].shift = shift_t'($urandom);
+            own_we[p][k][c] = step_present[slot][p][k][c] && !step_pinned[slot][p][k][c];
+            if (!step_present[slot][p][k][c]) begin
+              hits_absent++;
+            end else if (step_pinned[slot][p][k][c]) begin
+              hits_pinned++;
+            end
+            for (int n = 0; n < M; n++) begin
+              delta[p][k][c][n] = step_delta[slot][p][k][c][n];
+            end
+          end else begin
+            req[p].edges[k][c] = idle_edge();
+            own_we[p][k][c]    = 1'b0;
+            for (int n = 0; n < M; n++) begin
+              delta[p][k][c][n] = delta_value(0);
+            end
+          end
+          for (int n = 0; n < M; n++) begin
             req[p].delta[k][c][n] = delta_t'(delta[p][k][c][n]);
           end
         end
       end
     end
-    expect_writes();
+  endtask
+
+  // A bank that a step in flight reads with a present edge keeps its tail
+  // state through a commit, so the pinned flags that were issued still hold
+  // when the step lands.
+  function automatic bit in_flight(int bank);
+    for (int s = 0; s < LAG; s++) begin
+      for (int p = 0; p < R; p++) begin
+        for (int k = 0; k < GROUPS; k++) begin
+          for (int c = 0; c < COLS; c++) begin
+            if (step_valid[s][p] && step_bank[s][p][k] == bank && step_present[s][p][k][c]) begin
+              return 1'b1;
+            end
+          end
+        end
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit steps_pending();
+    for (int s = 0; s < LAG; s++) begin
+      for (int p = 0; p < R; p++) begin
+        if (step_valid[s][p]) begin
+          return 1'b1;
+        end
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  task automatic flush_steps();
+    for (int s = 0; s < LAG; s++) begin
+      for (int p = 0; p < R; p++) begin
+        step_valid[s][p] = 1'b0;
+      end
+    end
   endtask
 
   // Reference of the pair order, bank by bank, and the port writes it asks for
@@ -439,7 +579,7 @@ module dmg_delta_writeback_tb;
 
     // Tail position of a frame of Z = Q M/4, information column held at +127
     // below Z, and both columns committed as 0 from Z up
-    commit_tail = ($urandom_range(5) == 0);
+    commit_tail = in_flight(commit_bank) ? tail[commit_bank] : ($urandom_range(5) == 0);
     if (commit_tail) begin
       int size;
 
@@ -473,19 +613,30 @@ module dmg_delta_writeback_tb;
     exit_hot  = bank_hot(exit_bank);
   endtask
 
-  task automatic drive_cycle(bit allow_writeback, bit allow_commit);
-    drive_writeback(allow_writeback, 1'b0);
+  // Write-back of the step due, then the issue, commit and reads of the cycle
+  task automatic drive_cycle(bit allow_issue, bit force_issue, bit allow_commit);
+    present_due();
+    expect_writes();
+    draw_issue(allow_issue, force_issue);
     drive_commit(allow_commit);
     drive_reads();
   endtask
 
+  // No step may be in flight, because this cycle neither lands nor issues one
   task automatic drive_idle();
+    if (steps_pending()) begin
+      $fatal(1, "idle cycle with steps in flight");
+    end
     for (int p = 0; p < R; p++) begin
       clear_request(p);
+      issue[p]       = '0;
+      issue[p].valid = 1'b0;
       for (int k = 0; k < GROUPS; k++) begin
-        own_bank[p][k] = k;
+        own_bank[p][k]  = k;
+        issue[p].sel[k] = GSEL_W'(pick(0, GROUP_BANKS - 1));
         for (int c = 0; c < COLS; c++) begin
-          own_we[p][k][c] = 1'b0;
+          own_we[p][k][c]      = 1'b0;
+          issue[p].edges[k][c] = idle_edge();
         end
       end
     end
@@ -519,6 +670,7 @@ module dmg_delta_writeback_tb;
 
         for (int c = 0; c < COLS; c++) begin
           bit write_ok;
+          bit enable_ok;
 
           if (committed[issue_bank]) begin
             score(column_equal(issue_data[p][k][c], issue_bank, c), $sformatf(
@@ -530,6 +682,17 @@ module dmg_delta_writeback_tb;
           end
           score(wb_we[p][k][c] == port_we[p][k][c], $sformatf(
                 "wb_we of port %0d group %0d column %0d is %b", p, k, c, wb_we[p][k][c]));
+
+          // Bank enables of every lane run, on the bank of the port alone
+          enable_ok = 1'b1;
+          for (int r = 0; r < COPIES; r++) begin
+            for (int s = 0; s < GROUP_BANKS; s++) begin
+              if (wb_enable[p][k][c][r][s] != (port_we[p][k][c] && bank_of(k, s) == wb_bank)) begin
+                enable_ok = 1'b0;
+              end
+            end
+          end
+          score(enable_ok, $sformatf("bank enables of port %0d group %0d column %0d", p, k, c));
           if (port_we[p][k][c]) begin
             write_ok = 1'b1;
             for (int n = 0; n < M; n++) begin
@@ -568,6 +731,7 @@ module dmg_delta_writeback_tb;
   endtask
 
   task automatic update_model();
+    slot = (slot + 1) % LAG;
     for (int b = 0; b < NB; b++) begin
       for (int c = 0; c < COLS; c++) begin
         for (int n = 0; n < M; n++) begin
@@ -598,8 +762,8 @@ module dmg_delta_writeback_tb;
     check_store();
   endtask
 
-  task automatic run_cycle(bit allow_writeback, bit allow_commit);
-    drive_cycle(allow_writeback, allow_commit);
+  task automatic run_cycle(bit allow_issue, bit allow_commit);
+    drive_cycle(allow_issue, 1'b0, allow_commit);
     finish_cycle();
   endtask
 
@@ -619,11 +783,13 @@ module dmg_delta_writeback_tb;
   endtask
 
   // Reset in mid-traffic. The sources are in reset too, so their valids drop
-  // with rst_n, and the stores must keep their contents.
+  // with rst_n and the steps in flight are lost, and the stores must keep
+  // their contents.
   task automatic reset_pulse(int length);
     @(negedge clk);
     #2;
     rst_n = 1'b0;
+    flush_steps();
     drive_idle();
     repeat (length) begin
       drive_reads();
@@ -656,6 +822,7 @@ module dmg_delta_writeback_tb;
     hits_shared     = 0;
     hits_unshared   = 0;
     hits_stale      = 0;
+    hits_idle_issue = 0;
     hits_alone      = 0;
     hits_order_high = 0;
     hits_order_low  = 0;
@@ -667,8 +834,11 @@ module dmg_delta_writeback_tb;
     for (int p = 0; p < R; p++) begin
       for (int k = 0; k < GROUPS; k++) begin
         previous_bank[p][k] = k;
+        last_bank[p][k]     = k;
       end
     end
+    slot = 0;
+    flush_steps();
 
     if (!$value$plusargs("cycles=%d", total)) begin
       total = (M > 32) ? 300 : 1500;
@@ -707,13 +877,16 @@ module dmg_delta_writeback_tb;
       if (i == total / 3 || i == (2 * total) / 3) begin
         reset_pulse(2 + i % 3);
 
-        // Write-back and commit in the first cycle after the release
-        drive_writeback(1'b1, 1'b1);
-        drive_commit(1'b1);
-        drive_reads();
+        // Issue and commit in the first cycle after the release
+        drive_cycle(1'b1, 1'b1, 1'b1);
         finish_cycle();
       end
       run_cycle(1'b1, 1'b1);
+    end
+
+    // Land the steps in flight, then read every bank
+    repeat (LAG) begin
+      run_cycle(1'b0, 1'b1);
     end
     sweep_banks();
 
@@ -727,10 +900,11 @@ module dmg_delta_writeback_tb;
     end
     if (R > 1) begin
       $display(
-          "pairs: %0d shared, %0d unshared, %0d stale selects, %0d written by processor 1 alone, %0d lanes ordered past +127, %0d past -127",
-          hits_shared, hits_unshared, hits_stale, hits_alone, hits_order_high, hits_order_low);
-      if (hits_shared == 0 || hits_unshared == 0 || hits_stale == 0 || hits_alone == 0 ||
-          hits_order_high == 0 || hits_order_low == 0) begin
+          "pairs: %0d shared, %0d unshared, %0d stale selects, %0d stale issue selects, %0d written by processor 1 alone, %0d lanes ordered past +127, %0d past -127",
+          hits_shared, hits_unshared, hits_stale, hits_idle_issue, hits_alone, hits_order_high,
+          hits_order_low);
+      if (hits_shared == 0 || hits_unshared == 0 || hits_stale == 0 || hits_idle_issue == 0 ||
+          hits_alone == 0 || hits_order_high == 0 || hits_order_low == 0) begin
         failed++;
         $error("a required pair case was never reached");
       end
