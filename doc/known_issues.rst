@@ -24,9 +24,11 @@ every feature and no known data corruption or hang.
        slot-drop target. It is met at the reset set.
      - At the reset set (W = 8, I = 2, P = 16) and the RTL's D = 5, the
        windowed decoder reaches a BER of 1e-4 0.22 dB after the flooding
-       sum-product decoder, against the required 0.5 dB. At W = 6 and I = 2
-       the gap is 0.75 dB, a measured miss of that setting, and W = 7 gives
-       0.33 dB. Every crossing rests on at least 10 failed frames at each of
+       sum-product decoder with one row processor and 0.32 dB with pair
+       issue (R = 2), against the required 0.5 dB. At W = 6 and I = 2 the
+       gap is 0.75 dB with one row processor, a measured miss of that
+       setting, and W = 7 gives 0.33 dB. W = 6 was not rerun under pair
+       issue. Every crossing rests on at least 10 failed frames at each of
        the two points around it.
      - ``make ber``
    * - K6
@@ -220,3 +222,15 @@ every feature and no known data corruption or hang.
        Z for each task, and only the encoder proof changes Z between frames.
        The slot-drop run at P = 8 sends clean codewords.
      - ``make test``, ``make mutants``, ``make formal``
+   * - K28
+     - The order of the two write-backs of a pair shows in a random frame
+       only where an intermediate sum saturates.
+     - sat(sat(λ + δ0) + δ1) differs from the other order only when λ + δ0
+       or λ + δ1 passes a rail and the deltas have opposite signs. A model
+       with the order reversed still matched the NumPy port and the frames
+       of the random runs. The order is checked by the model's self-test
+       on staged rails, by the write-back unit testbench, which compares
+       every bank with its own reference, and by t_r_rails, whose saturated
+       frames reach both rails (every beat against the model). The formal
+       write-back proof drops data values and does not check it.
+     - ``make test``

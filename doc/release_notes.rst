@@ -2,27 +2,64 @@
 Deming-LDPC Release Notes
 ==========================================
 
-.. Ruled banner: release_notes.rst : contents, figures and limits of release 1.2
+.. Ruled banner: release_notes.rst : contents, figures and limits of release 1.3
 
 1 Release
 =========
 
-This is release 1.2 of Deming-LDPC, a streaming codec for a terminated,
+This is release 1.3 of Deming-LDPC, a streaming codec for a terminated,
 periodic time-variant quasi-cyclic spatially coupled LDPC code on the
 (4,8)-regular or, chosen for each frame, the (3,6)-regular protograph, with
 a circulant size Z of 64, 128, 192 or 256 chosen for each frame on
 circulants of M = 256 lanes. The decoder is a windowed layered offset
-min-sum decoder that takes 32 six-bit LLRs per cycle, never stalls, and
-emits every position exactly (W+2)·P cycles after its first beat was due.
+min-sum decoder with two row processors that takes 32 six-bit LLRs per
+cycle, never stalls, and emits every position exactly (W+2)·P cycles after
+its first beat was due.
 The encoder codes each parity column in the slot before the slot that sends
 it. The block runs on one 96 MHz clock in IHP SG13G2.
 
 Software reads the release from the VERSION register at offset 0x01C,
-which holds 0x00000102 (major 1, minor 2) in both variants
-(Deming-LDPC Interface, section 3.2). ``sw/dmg_regs.h`` names it
-``DMG_VERSION``.
+which holds 0x00000103 (major 1, minor 3) in both variants, and the build
+from the CAPABILITY register at 0x050 (Deming-LDPC Interface, section 3.2).
+``sw/dmg_regs.h`` names them ``DMG_VERSION`` and ``DMG_CAPABILITY``.
 
-1.1 Changes from release 1.1
+1.1 Changes from release 1.2
+----------------------------
+
+A build parameter R sets the number of row processors, 1 or 2, and both
+shipped tops are built with R = 2. The changes are listed below.
+
+- W_MAX is 8·R, so W runs from 4 to 16 in the shipped build. The window
+  LLR store holds W_MAX + 4 = 20 banks and the check-message store
+  W_MAX = 16 entries. CFG_W is five bits wide in every build, and APPLY
+  refuses a W above W_MAX with W_RANGE.
+- Pair issue: issue step m of pass i, at cycle A + i·S + m, sends window
+  index R·m + p to processor p, so a pass takes N = ⌈W/R⌉ steps and
+  S = max(N, D). The fit rules use N in place of W (Codec Specification,
+  sections 2 and 5.1). W = 16 with I = 2 fits P = 16.
+- Both row blocks of a pair read the stores as they stand at the issue, and
+  their write-backs land together D cycles later. A posterior that both
+  update becomes sat(sat(λ + δ0) + δ1), processor 0 first (section 6.4).
+  The store has one issue read port and one write-back port per processor,
+  and no bank takes two writes in a cycle.
+- The decoder keeps R + 1 frame contexts, three in the shipped build, so
+  three frames of L = 16 can be in flight at W = 16 (section 8.1).
+- The encoder leaves 19 empty slots after reset and before a set that
+  changes W or P, in every build, so a receiver with two row processors at
+  W = 16 drops no frame of a one-processor transmitter (section 11.4). This
+  is the one change of release 1.2 behaviour in a build with R = 1: the
+  gaps were W_MAX + 3 = 11 slots there.
+- CAPABILITY (0x050) gives R, W_MAX and M. VERSION reads 0x00000103.
+  DEC_ACTIVE and ENC_ACTIVE carry W[4] in bit 11, so they read as before
+  for every W below 16, and PARAM's four-bit W_MAX field reads W_MAX mod 16.
+- For J = 3 the Codec Specification now recommends W = 16, I = 2 in a
+  two-processor build, which meets the error-rate target (section 3.1).
+
+A build with R = 1 decodes exactly as release 1.2. Its regression subset
+(the lines of ``dv/tests.list`` marked ``r1``), lint, elaboration and the
+decoder proofs run in CI besides the shipped R = 2 build.
+
+1.2 Changes from release 1.1
 ----------------------------
 
 The configuration set gains the field Z, the circulant size of a frame,
@@ -66,7 +103,7 @@ release, with the testbench's register expectations updated for VERSION,
 CFG_Z, the Z field of DEC_ACTIVE_L and the P range. The shipped and recommended tables are for
 Z = M, and no table is given for a smaller Z.
 
-1.2 Changes of release 1.1
+1.3 Changes of release 1.1
 --------------------------
 
 The configuration set gains the field J, which selects the protograph of a
