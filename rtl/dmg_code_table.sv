@@ -217,15 +217,19 @@ module dmg_code_table
   // ---------------------------------------------------------------------------
   // Issue edges
   // ---------------------------------------------------------------------------
-  // One lookup for each row processor, from the same lookup registers
+  // One lookup for each row processor, from the same lookup registers. The
+  // edges of every offset are looked up and selected by context first, and the
+  // group offsets, decoded from the bank a clock earlier, rotate them last.
   logic   [R-1:0][GROUPS-1:0][OFFSET_W-1:0] group_offset;
   issue_t [R-1:0]                           issue_next;
 
   for (genvar p = 0; p < R; p++) begin : g_issue
-    logic     [  GROUPS-1:0][BANK_W-1:0] group_bank;
-    edge_t    [CONTEXTS-1:0]             context_edge;
-    quarter_t                            quarter;
-    issue_t                              issue_q;
+    logic        [  GROUPS-1:0][BANK_W-1:0]           group_bank;
+    edge_t       [CONTEXTS-1:0][    DL-1:0][COLS-1:0] context_row;
+    edge_t       [      DL-1:0][  COLS-1:0]           row_edge;
+    qsn_amount_t [      DL-1:0][  COLS-1:0]           row_forward;
+    quarter_t                                         quarter;
+    issue_t                                           issue_q;
 
     always_comb begin
       issue_next[p]       = '0;
@@ -237,9 +241,29 @@ module dmg_code_table
           issue_next[p].quarter = quarter_q[x];
         end
       end
-      quarter      = issue_next[p].quarter;
+      quarter  = issue_next[p].quarter;
 
-      context_edge = '0;
+      // Every context is looked up and the context of the issue selects
+      row_edge = '0;
+      for (int j = 0; j < DL; j++) begin
+        for (int c = 0; c < COLS; c++) begin
+          for (int x = 0; x < CONTEXTS; x++) begin
+            context_row[x][j][c] =
+                table_edge(ctx_id_t'(x), issue_req[p].pos, issue_req[p].phase, OFFSET_W'(j), c);
+          end
+          for (int x = 0; x < CONTEXTS; x++) begin
+            if (issue_req[p].ctx == ctx_id_t'(x)) begin
+              row_edge[j][c] = context_row[x][j][c];
+            end
+          end
+
+          // Forward amounts, which the row processor's networks take from flops
+          // verilog_format: off
+          row_forward[j][c] = qsn_amount(row_edge[j][c].shift, quarter,
+                                         1'b0);
+          // verilog_format: on
+        end
+      end
 
       for (int k = 0; k < GROUPS; k++) begin
         // Offset j of the position that sits in bank group k
@@ -253,23 +277,14 @@ module dmg_code_table
 
         issue_next[p].sel[k] = GSEL_W'(group_bank[k] >> GROUP_W);
 
-        // Every context is looked up and the context of the issue selects last
-        for (int c = 0; c < COLS; c++) begin
-          for (int x = 0; x < CONTEXTS; x++) begin
-            context_edge[x] = table_edge(ctx_id_t'(x), issue_req[p].pos, issue_req[p].phase,
-                                         group_offset[p][k], c);
-          end
-          for (int x = 0; x < CONTEXTS; x++) begin
-            if (issue_req[p].ctx == ctx_id_t'(x)) begin
-              issue_next[p].edges[k][c] = context_edge[x];
+        // Rotation by the one-hot offset of the group
+        for (int j = 0; j < DL; j++) begin
+          for (int c = 0; c < COLS; c++) begin
+            if (issue_req[p].offset_hot[k][j]) begin
+              issue_next[p].edges[k][c]   = issue_next[p].edges[k][c] | row_edge[j][c];
+              issue_next[p].forward[k][c] = issue_next[p].forward[k][c] | row_forward[j][c];
             end
           end
-
-          // The row processor's forward networks start from these flops
-          // verilog_format: off
-          issue_next[p].forward[k][c] = qsn_amount(issue_next[p].edges[k][c].shift, quarter,
-                                                   1'b0);
-          // verilog_format: on
         end
       end
     end
@@ -445,6 +460,25 @@ module dmg_code_table
         end
       end
     end
+
+    // Group k holds the position of offset (bank - k) mod DL
+    logic [GROUPS-1:0][DL-1:0] offset_ref;
+
+    always_comb begin
+      offset_ref = '0;
+      for (int k = 0; k < GROUPS; k++) begin
+        for (int j = 0; j < DL; j++) begin
+          if ((int'(issue_req[p].bank) - k - j) % DL == 0) begin
+            offset_ref[k][j] = 1'b1;
+          end
+        end
+      end
+    end
+
+    a_issue_offsets :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      issue_req[p].valid |-> (issue_req[p].offset_hot == offset_ref))
+    else $error("group offsets of processor %0d unlike bank %0d", p, issue_req[p].bank);
 
     a_issue_tables_current :
     assert property (@(posedge clk) disable iff (!rst_n)

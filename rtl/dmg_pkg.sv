@@ -247,13 +247,14 @@ package dmg_pkg;
   // Sequencer to code table
   // ---------------------------------------------------------------------------
   typedef struct packed {
-    logic               valid;  // not a bubble
-    logic               first;  // first visit, zero message state
-    ctx_id_t            ctx;
-    logic [POS_W-1:0]   pos;    // frame-relative index of the row block
-    logic [PHASE_W-1:0] phase;  // pos mod T
-    logic [BANK_W-1:0]  bank;   // bank of the newest position
-    logic [ENTRY_W-1:0] entry;  // message entry
+    logic                      valid;       // not a bubble
+    logic                      first;       // first visit, zero message state
+    ctx_id_t                   ctx;
+    logic [POS_W-1:0]          pos;         // frame-relative index of the row block
+    logic [PHASE_W-1:0]        phase;       // pos mod T
+    logic [BANK_W-1:0]         bank;        // bank of the newest position
+    logic [ENTRY_W-1:0]        entry;       // message entry
+    logic [GROUPS-1:0][DL-1:0] offset_hot;  // row-block offset of each bank group, one-hot
   } issue_req_t;
 
   // ---------------------------------------------------------------------------

@@ -88,6 +88,24 @@ module dmg_sequencer
     return result;
   endfunction
 
+  // Offset of the row block position in every bank group, one-hot. The
+  // offsets steer every edge lookup of an issue, so they are decoded here and
+  // registered once for each group to keep the bank off the lookup path.
+  localparam int unsigned GROUP_W = $clog2(GROUPS);
+
+  function automatic logic [GROUPS-1:0][DL-1:0] group_offsets(input logic [GROUP_W-1:0] newest);
+    logic [ GROUPS-1:0][DL-1:0] result;
+    logic [GROUP_W-1:0]         offset;
+
+    for (int k = 0; k < GROUPS; k++) begin
+      offset = newest - GROUP_W'(k);
+      for (int j = 0; j < DL; j++) begin
+        result[k][j] = (offset == GROUP_W'(j));
+      end
+    end
+    return result;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Tag history
   // ---------------------------------------------------------------------------
@@ -206,6 +224,7 @@ module dmg_sequencer
       hold_req.pos = hold_block.pos;
       hold_req.phase = hold_block.phase;
       hold_req.bank = hold_block.bank;
+      hold_req.offset_hot = group_offsets(hold_block.bank[GROUP_W-1:0]);
       hold_req.entry = slot_q - ENTRY_W'(window_w_q) + ENTRY_W'(window_index);
     end
 
@@ -225,10 +244,13 @@ module dmg_sequencer
       start_req.pos = start_block.pos;
       start_req.phase = start_block.phase;
       start_req.bank = start_block.bank;
+      start_req.offset_hot = group_offsets(start_block.bank[GROUP_W-1:0]);
       start_req.entry = slot_q + ENTRY_W'(1) - ENTRY_W'(window_w_q) + ENTRY_W'(p);
     end
 
-    // Late select
+    // Late select. The group offsets repeat the four decodes of the bank, and
+    // the copies must stay apart.
+    (* keep *)
     issue_req_t issue_q;
 
     assign issue_sel[p] = tag.strobe ? start_req : hold_req;
@@ -433,6 +455,7 @@ module dmg_sequencer
       issue_ref.pos = block.pos;
       issue_ref.phase = block.phase;
       issue_ref.bank = block.bank;
+      issue_ref.offset_hot = group_offsets(block.bank[GROUP_W-1:0]);
       issue_ref.entry = slot_now - ENTRY_W'(window_w_q) + ENTRY_W'(index_ref);
     end
 
