@@ -93,14 +93,23 @@ module dmg_sequencer
   // registered once for each group to keep the bank off the lookup path.
   localparam int unsigned GROUP_W = $clog2(GROUPS);
 
-  function automatic logic [GROUPS-1:0][DL-1:0] group_offsets(input logic [GROUP_W-1:0] newest);
-    logic [ GROUPS-1:0][DL-1:0] result;
-    logic [GROUP_W-1:0]         offset;
+  // Group of the newest position, one-hot
+  function automatic logic [GROUPS-1:0] newest_group(input logic [GROUP_W-1:0] bank);
+    logic [GROUPS-1:0] result;
 
     for (int k = 0; k < GROUPS; k++) begin
-      offset = newest - GROUP_W'(k);
+      result[k] = (bank == GROUP_W'(k));
+    end
+    return result;
+  endfunction
+
+  // Group k holds offset j when the newest position sits in group j + k
+  function automatic logic [GROUPS-1:0][DL-1:0] group_offsets(input logic [GROUPS-1:0] newest);
+    logic [GROUPS-1:0][DL-1:0] result;
+
+    for (int k = 0; k < GROUPS; k++) begin
       for (int j = 0; j < DL; j++) begin
-        result[k][j] = (offset == GROUP_W'(j));
+        result[k][j] = newest[(j+k)%GROUPS];
       end
     end
     return result;
@@ -127,6 +136,17 @@ module dmg_sequencer
       for (int d = 1; d < HISTORY; d++) begin
         history_q[d] <= history_q[d-1];
       end
+    end
+  end
+
+  // Groups are decoded ahead of the window select, which is the later input
+  logic [GROUPS-1:0] tag_group;
+  logic [GROUPS-1:0] history_group[W_MAX];
+
+  always_comb begin
+    tag_group = newest_group(tag.bank[GROUP_W-1:0]);
+    for (int d = 0; d < W_MAX; d++) begin
+      history_group[d] = newest_group(history_q[d].bank[GROUP_W-1:0]);
     end
   end
 
@@ -202,17 +222,21 @@ module dmg_sequencer
 
     // Row block of a continuing slot
     /* verilator lint_off UNUSEDSIGNAL */
-    slot_tag_t  hold_block;
-    slot_tag_t  start_block;
+    slot_tag_t               hold_block;
+    slot_tag_t               start_block;
     /* verilator lint_on UNUSEDSIGNAL */
-    issue_req_t hold_req;
-    issue_req_t start_req;
+    issue_req_t              hold_req;
+    issue_req_t              start_req;
+    logic       [GROUPS-1:0] hold_group;
+    logic       [GROUPS-1:0] start_group;
 
     always_comb begin
       hold_block = history_q[0];
+      hold_group = history_group[0];
       for (int d = 1; d < W_MAX; d++) begin
         if (W_W'(d) == newest_index_q - window_index) begin
           hold_block = history_q[d];
+          hold_group = history_group[d];
         end
       end
 
@@ -224,16 +248,18 @@ module dmg_sequencer
       hold_req.pos = hold_block.pos;
       hold_req.phase = hold_block.phase;
       hold_req.bank = hold_block.bank;
-      hold_req.offset_hot = group_offsets(hold_block.bank[GROUP_W-1:0]);
+      hold_req.offset_hot = group_offsets(hold_group);
       hold_req.entry = slot_q - ENTRY_W'(window_w_q) + ENTRY_W'(window_index);
     end
 
     // Row block at the start of a slot, pass 0 and window index p
     always_comb begin
       start_block = tag;
+      start_group = tag_group;
       for (int d = 1; d < W_MAX; d++) begin
         if (W_W'(d + p) == newest_index_q) begin
           start_block = history_q[d-1];
+          start_group = history_group[d-1];
         end
       end
 
@@ -244,7 +270,7 @@ module dmg_sequencer
       start_req.pos = start_block.pos;
       start_req.phase = start_block.phase;
       start_req.bank = start_block.bank;
-      start_req.offset_hot = group_offsets(start_block.bank[GROUP_W-1:0]);
+      start_req.offset_hot = group_offsets(start_group);
       start_req.entry = slot_q + ENTRY_W'(1) - ENTRY_W'(window_w_q) + ENTRY_W'(p);
     end
 
@@ -455,8 +481,12 @@ module dmg_sequencer
       issue_ref.pos = block.pos;
       issue_ref.phase = block.phase;
       issue_ref.bank = block.bank;
-      issue_ref.offset_hot = group_offsets(block.bank[GROUP_W-1:0]);
       issue_ref.entry = slot_now - ENTRY_W'(window_w_q) + ENTRY_W'(index_ref);
+      for (int k = 0; k < GROUPS; k++) begin
+        for (int j = 0; j < DL; j++) begin
+          issue_ref.offset_hot[k][j] = (block.bank[GROUP_W-1:0] - GROUP_W'(k) == GROUP_W'(j));
+        end
+      end
     end
 
     a_issue_late_select :
