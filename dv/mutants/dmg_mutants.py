@@ -74,14 +74,22 @@ SKIP = re.compile(r"^\s*(//|`|import|module|endmodule|parameter|localparam|typed
 
 
 def candidates(path):
-    """Lines of logic that one operator of the list can change."""
+    """Lines of logic that one operator of the list can change. The condition
+    of a generate if at module level, up to its begin, is elaboration and no
+    logic, so it is left out."""
     lines = []
     in_checks = False
+    in_generate_if = False
     with open(os.path.join(ROOT, path)) as handle:
         for number, text in enumerate(handle, start=1):
             code = text.split("//")[0].rstrip("\n")
             if re.search(r"^\s*`(ifdef|ifndef)\s+(SYNTHESIS|VERILATOR)|^\s*//\s*Assertions\s*$", text):
                 in_checks = True
+            if re.match(r"^  (if|end else if) \(", code):
+                in_generate_if = True
+            if in_generate_if:
+                in_generate_if = not re.search(r"\bbegin\b", code)
+                continue
             if in_checks or not code.strip() or SKIP.search(code):
                 continue
             if any(re.search(pattern, code) for pattern, _ in OPERATORS):
