@@ -104,15 +104,41 @@ proc registers_of {patterns} {
   return $cells
 }
 
-# Worst path into each stage of the row pipeline, issue read to write-back
-set core u_core.u_row_processor
-set stages [list \
-  issue_read    [list $core.load_post* $core.load_state*] \
-  forward_shift [list $core.g_check*.u_check.sort_q* $core.g_check*.u_check.sort_state*] \
-  minimum       [list $core.g_check*.u_check.update_*] \
-  update        [list $core.result_delta* $core.result_state*] \
-  write_back    [list u_core.u_llr_store.g_bank*.column_q*] \
+# Worst path into each stage of the row pipeline, issue read to write-back,
+# over every row processor. The processors are generate instances, whose
+# names hold brackets (g_processor[0]), so each bracket is matched by ?.
+# Each processor must match every pattern of a stage, so a report that
+# misses one of them fails the run.
+set processors 2
+foreach define $defines {
+  if {[regexp {^DMG_R=([0-9]+)$} $define -> count]} {
+    set processors $count
+  }
+}
+
+set cores {}
+for {set p 0} {$p < $processors} {incr p} {
+  lappend cores u_core.g_processor?$p?.u_row_processor
+}
+
+set stage_patterns [list \
+  issue_read    {load_post* load_state*} \
+  forward_shift {g_check*.u_check.sort_q* g_check*.u_check.sort_state*} \
+  minimum       {g_check*.u_check.update_*} \
+  update        {result_delta* result_state*} \
 ]
+set stages {}
+foreach {stage patterns} $stage_patterns {
+  set ends {}
+  foreach core $cores {
+    foreach pattern $patterns {
+      lappend ends $core.$pattern
+    }
+  }
+  lappend stages $stage $ends
+}
+lappend stages write_back [list u_core.u_llr_store.g_bank*.column_q*]
+
 foreach {stage ends} $stages {
   report_checks -to [registers_of $ends] -path_count 1 > $out_dir/stage_$stage.rpt
 }
