@@ -25,7 +25,8 @@ module dmg_exit_order_invariants
   localparam int unsigned LINE_BEATS = 16 * SET_Z / M;
   localparam int unsigned FIRST_TAIL = LINE_BEATS / 2;
   localparam int unsigned SEND_END = LINE_BEATS - 3;
-  localparam int unsigned NUMBER_W = 4;
+  // Sequence numbers of the model, as wide as its own
+  localparam int unsigned NUMBER_W = $clog2(W_MAX + 3);
   localparam int unsigned CHECKS = 13;
   localparam quarter_t SET_QUARTER = QUARTER_W'(4 * SET_Z / M - 1);
 
