@@ -93,11 +93,13 @@ module dmg_writeback_invariants
     frame_iterations = u_core.u_code_table.context_q[u_core.u_slotter.frame_ctx_q].i;
 
     // A context tag names one of the CONTEXTS contexts, which is not every
-    // value of its field at R = 2
+    // value of its field at R = 2. The context that the next start of frame
+    // takes is held to the same range, or that start loads none of them.
     ok[2] = (!tag.valid || ((tag.bank == bank_back(bank, 1)) && (tag_iterations == I_W'(SET_I)) &&
                             (int'(tag.ctx) < CONTEXTS))) &&
         (!busy || ((frame_iterations == I_W'(SET_I)) &&
-                   (int'(u_core.u_slotter.frame_ctx_q) < CONTEXTS)));
+                   (int'(u_core.u_slotter.frame_ctx_q) < CONTEXTS))) &&
+        (int'(u_core.u_slotter.ctx_next_q) < CONTEXTS);
 
     ok[3] = 1'b1;
     for (int d = 0; d < HISTORY; d++) begin
