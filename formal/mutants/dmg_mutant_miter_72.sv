@@ -16,15 +16,15 @@ module dmg_mutant_miter_72
     input logic [CONTEXTS-1:0][I_W-1:0] ctx_iter
 );
 
-  // Original outputs
-  issue_req_t gold_issue_req;
-  exit_req_t  gold_exit_req;
-  bank_hot_t  gold_exit_hot;
+  // Original outputs, one issue request per row processor
+  issue_req_t [R-1:0] gold_issue_req;
+  exit_req_t          gold_exit_req;
+  bank_hot_t          gold_exit_hot;
 
   // Mutant outputs
-  issue_req_t mut_issue_req;
-  exit_req_t  mut_exit_req;
-  bank_hot_t  mut_exit_hot;
+  issue_req_t [R-1:0] mut_issue_req;
+  exit_req_t          mut_exit_req;
+  bank_hot_t          mut_exit_hot;
 
   dmg_sequencer u_gold (
       .clk      (clk),
