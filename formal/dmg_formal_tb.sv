@@ -172,9 +172,11 @@ module dmg_formal_tb;
     // Two frames back to back, J = 3 then J = 4
     send_frame(3, CLEAN);
     send_frame(4, CLEAN);
-    idle_cycles(3 * SET_P + 5);
+    idle_cycles((SET_W - 1) * SET_P + 5);
 
-    // Missing beat and a start of frame inside the frame
+    // Missing beat and a start of frame inside the frame. The frame's own
+    // start comes off the grid while the decoder drains, and the one at
+    // position 7 finds it idle, at every W.
     faults = '{drop_position: 5, drop_beat: 3, stray_sof_position: 7};
     send_frame(3, faults);
     idle_cycles(DRAIN_SLOTS * SET_P);
