@@ -417,10 +417,10 @@ FORMAL_PROOFS := exit_order writeback encoder exit_order-r1 writeback-r1
 # server of a parallel make instead.
 FORMAL_JOBS   ?= 2
 
-# Proofs behind the mutant table: 20, 47, 57, 67, 69 and 72 are equivalent, and 4 and 6
+# Proofs behind the mutant table: 20, 47, 57, 67, 69, 72 and 88 are equivalent, and 4 and 6
 # differ only in tag bits that no unit reads (their full task fails by design)
 MUTANT_PROOFS := mutant_20: mutant_47: mutant_4:valid_tag mutant_6:valid_tag mutant_57: mutant_67:amounts \
-                 mutant_69: mutant_72:
+                 mutant_69: mutant_72: mutant_88:
 
 # Tasks of a .sby file, those named r1_* when the second argument is r1
 sby_tasks = $$(awk '/^\[tasks\]/ { on = 1; next } /^\[/ { on = 0 } on && NF { print $$1 }' $(1) \
