@@ -686,7 +686,30 @@ row processor and check unit   unit ``row_processor`` unchanged mapping, the uni
 Every test used by a row was run on the unmutated design through the same
 target, and all 16 passed, ``t_z_codec_stall`` at M = 8 as well.
 
-7.3 Results
+7.3 Release 1.3
+---------------
+
+Every row was moved to the line that holds its text on release 1.3 (14 rows
+moved, among them the rows of the files that were formatted). Three rows
+left the table because their lines are gone: row 23 (the message store's
+write hit, now one for each write port), row 28 (the write-back's write
+enable, now planned at the issue) and row 46 (the sequencer's entry of a
+continuing slot, now taken from the window index of each processor).
+
+The draw from the lines release 1.3 added or changed
+(``draw --count 16 --changed f04ac29``) gave rows 76 to 91, eight in
+control units (sequencer, code table, slotter) and eight in data units
+(delta write-back, LLR store, message store). Before that draw the script
+was changed to leave out the conditions of generate blocks at module
+level, which are elaboration checks and no logic. The rows run against
+the units' usual tests, which run at the package default R = 2, so every
+issue of them is a pair. All 16 tests pass on the unmutated design. Rows
+76 to 87 and 89 to 91 are killed by their tests. Row 88 survives and is
+proved equivalent (``formal/mutants/README.rst``): it casts the posterior
+of the pair sum to its own 8 bits, and the sign extension gives the same
+sum.
+
+7.4 Results
 -----------
 
 The measured outcome of ``make mutants`` on release 1.2 is given in the
