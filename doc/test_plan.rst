@@ -215,15 +215,15 @@ Test             Stimulus                                                       
 ================ ===================================================================== ==================
 t_r_pairs        W = 4 and W = 5 at P = 8 with I = 1 and at P = 16 with I = 3, three   5.1, 6.4
                  frames back to back on each, the second and third on a new table
-t_r_odd_w        odd W at the largest I that fits (W_MAX−1 at P = 40, W = 5 at        2, 5.1, 9.2
+t_r_odd_w        odd W at the largest I that fits (W_MAX−1 at P = 40, W = 5 at         2, 5.1, 9.2
                  P = 41 with I = 8, two drawn), one more iteration refused with
                  FIT_SLOT or FIT_WB
 t_r_rails        frames of +31 everywhere, −31 everywhere and saturated codewords      6.1, 6.4
                  with one sign in 32 flipped, at W = 8, 7 and W_MAX with J = 4, the
                  soft output required to reach both +127 and −127 (variant B)
-t_r_contexts     nine frames of L = 16 at W = 16, P = 16 back to back, the table, I,  8.1
+t_r_contexts     nine frames of L = 16 at W = 16, P = 16 back to back, the table, I,   8.1
                  Z or J changed at every frame, three frames required in flight
-t_target         the slot-drop run at W = 16, I = 2, P = 16 over 64 frames, latency   5.3
+t_target         the slot-drop run at W = 16, I = 2, P = 16 over 64 frames, latency    5.3
                  exactly (W+2)·P
 t_r_reset        reset inside a W = 16 frame with an access phase set up in reset,     10,
                  then a start of frame and a CFG_W write set up in the first cycle     Interface 5
@@ -266,7 +266,7 @@ cg_frame     data kind (codeword, noisy, zero, saturated, random), fate         
 cg_error     every cadence error kind                                             10
 cg_output    tail, UNSAT and CADENCE flags, first position, tail by UNSAT         12
 cg_reset     reset while idle and under traffic                                   2
-cg_code      every APPLY status code from OK (0) to FIT_BEATS (11) and the code    13
+cg_code      every APPLY status code from OK (0) to FIT_BEATS (11) and the code   13
              before the first APPLY
 cg_pause     information beat after a pause or at once, at a frame start and      8
              inside a frame, place by pause
@@ -284,10 +284,10 @@ cg_z         Q of every frame the decoder accepts (1 to 4), P class (8, 9 to 15,
 cg_z_change  a Z change between two frames, up or down, at the decoder (accepted  14
              line frames) and the encoder (coded frames), back to back or with a
              gap, direction by side and direction by adjacency
-cg_pair      an issue step of two processors with one row block, with two of     5
+cg_pair      an issue step of two processors with one row block, with two of      5
              different frames, or with two of one frame sharing posteriors, by
              even and odd W (from the positions on the line, sampled at R = 2)
-cg_context   frames with positions between arrival and output, one to three      3
+cg_context   frames with positions between arrival and output, one to three       3
 cg_wide      W of every frame the decoder accepts: 4 to 8, 9 to 15 and 16         3
 ============ ==================================================================== ====
 
