@@ -163,13 +163,28 @@ module dmg_regfile
     return over;
   endfunction
 
+  // Terms of the fit rules that depend on W or I alone
+  typedef struct packed {
+    logic [W_W-1:0] steps;    // N = ceil(W / R)
+    logic [W_W-1:0] spacing;  // S = max(N, D)
+    logic [I_W-1:0] passes;   // I - 1
+  } fit_terms_t;
+
+  function automatic fit_terms_t fit_terms(input logic [W_W-1:0] w, input logic [I_W-1:0] i);
+    fit_terms_t terms;
+    terms.steps   = steps(w);
+    terms.spacing = spacing(w);
+    terms.passes  = i - I_W'(1);
+    return terms;
+  endfunction
+
   // Rules of the refused-set table, first failure wins
-  function automatic apply_status_e check_set(input cfg_t set);
+  function automatic apply_status_e check_set(input cfg_t set, input fit_terms_t terms);
     logic          [SPAN_W-1:0] span;
     logic          [SPAN_W-1:0] period;
     apply_status_e              status;
 
-    span   = SPAN_W'(set.i - I_W'(1)) * SPAN_W'(spacing(set.w));
+    span   = SPAN_W'(terms.passes) * SPAN_W'(terms.spacing);
     period = SPAN_W'(set.p);
 
     // First failed rule
@@ -183,7 +198,7 @@ module dmg_regfile
       status = ST_L_RANGE;
     end else if ((set.t < T_W'(1)) || (set.t > T_W'(T_MAX))) begin
       status = ST_T_RANGE;
-    end else if (span + SPAN_W'(steps(set.w)) > period) begin
+    end else if (span + SPAN_W'(terms.steps) > period) begin
       status = ST_FIT_SLOT;
     end else if (span + SPAN_W'(D) + SPAN_W'(1) > period) begin
       status = ST_FIT_WB;
@@ -225,6 +240,9 @@ module dmg_regfile
   logic          [    CTRL_W-1:0] ctrl_d;
 
   cfg_t                           shadow_q;
+  fit_terms_t                     shadow_terms_q;
+  logic          [       W_W-1:0] shadow_w_next;
+  logic          [       I_W-1:0] shadow_i_next;
   entries_t                       shadow_entries;
   apply_status_e                  shadow_code;
   logic                           apply_dec;
@@ -358,16 +376,30 @@ module dmg_regfile
   end
 
   assign shadow_entries = entries_t'(shadow_q.shifts);
+  assign shadow_w_next  = W_W'(merge(word_t'(shadow_q.w), apb_req.pwdata, write_mask));
+  assign shadow_i_next  = I_W'(merge(word_t'(shadow_q.i), apb_req.pwdata, write_mask));
+
+  // The fit terms of W and I are worked out as the fields are written, which
+  // keeps their adds and compares off the registered check of the set.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_terms_q <= fit_terms(CFG_RESET.w, CFG_RESET.i);
+    end else if (write_select_q[SEL_CFG_W]) begin
+      shadow_terms_q <= fit_terms(shadow_w_next, shadow_q.i);
+    end else if (write_select_q[SEL_CFG_I]) begin
+      shadow_terms_q <= fit_terms(shadow_q.w, shadow_i_next);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       shadow_q <= CFG_RESET;
     end else begin
       if (write_select_q[SEL_CFG_W]) begin
-        shadow_q.w <= W_W'(merge(word_t'(shadow_q.w), apb_req.pwdata, write_mask));
+        shadow_q.w <= shadow_w_next;
       end
       if (write_select_q[SEL_CFG_I]) begin
-        shadow_q.i <= I_W'(merge(word_t'(shadow_q.i), apb_req.pwdata, write_mask));
+        shadow_q.i <= shadow_i_next;
       end
       if (write_select_q[SEL_CFG_P]) begin
         shadow_q.p <= P_W'(merge(word_t'(shadow_q.p), apb_req.pwdata, write_mask));
@@ -402,7 +434,7 @@ module dmg_regfile
     if (!rst_n) begin
       shadow_code <= ST_OK;
     end else begin
-      shadow_code <= check_set(shadow_q);
+      shadow_code <= check_set(shadow_q, shadow_terms_q);
     end
   end
 
@@ -615,17 +647,25 @@ module dmg_regfile
   ))
   else $error("PREADY low or PSLVERR unknown");
 
+  apply_status_e dec_pending_code;
+  apply_status_e enc_pending_code;
+
+  always_comb begin
+    dec_pending_code =
+        check_set(dec_ctrl.pending, fit_terms(dec_ctrl.pending.w, dec_ctrl.pending.i));
+    enc_pending_code =
+        check_set(enc_ctrl.pending, fit_terms(enc_ctrl.pending.w, enc_ctrl.pending.i));
+  end
+
   a_dec_pending_fits :
-  assert property (@(posedge clk) disable iff (!rst_n) dec_ctrl.pending_valid |-> check_set(
-      dec_ctrl.pending
-  ) == ST_OK)
-  else $error("pending decoder set does not fit, code %0d", check_set(dec_ctrl.pending));
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dec_ctrl.pending_valid |-> (dec_pending_code == ST_OK))
+  else $error("pending decoder set does not fit, code %0d", dec_pending_code);
 
   a_enc_pending_fits :
-  assert property (@(posedge clk) disable iff (!rst_n) enc_ctrl.pending_valid |-> check_set(
-      enc_ctrl.pending
-  ) == ST_OK)
-  else $error("pending encoder set does not fit, code %0d", check_set(enc_ctrl.pending));
+  assert property (@(posedge clk) disable iff (!rst_n)
+    enc_ctrl.pending_valid |-> (enc_pending_code == ST_OK))
+  else $error("pending encoder set does not fit, code %0d", enc_pending_code);
 
   a_dec_take :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -659,11 +699,21 @@ module dmg_regfile
   ))
   else $error("pending set holds Z %0d and %0d", dec_pending_q.z, enc_pending_q.z);
 
+  fit_terms_t    shadow_terms_want;
+  apply_status_e shadow_code_want;
+
+  always_comb begin
+    shadow_terms_want = fit_terms(shadow_q.w, shadow_q.i);
+    shadow_code_want  = check_set(shadow_q, shadow_terms_want);
+  end
+
+  a_shadow_terms :
+  assert property (@(posedge clk) disable iff (!rst_n) shadow_terms_q == shadow_terms_want)
+  else $error("fit terms of the shadow set unlike W %0d and I %0d", shadow_q.w, shadow_q.i);
+
   a_shadow_code_current :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (apply_dec || apply_enc) |-> (shadow_code == check_set(
-      shadow_q
-  )))
+    (apply_dec || apply_enc) |-> (shadow_code == shadow_code_want))
   else $error("APPLY met a shadow check that is one write behind");
 
 `endif
