@@ -32,10 +32,11 @@ export CORNERS             = slow fast
 # -----------------------------------------------------------------------------
 # Floorplan
 # -----------------------------------------------------------------------------
-# About 3.0 mm2 of cells at M = 32 on a 6.55 mm2 core, near 46 % before the
-# buffers of repair and the clock tree. The 20 um margin holds the power ring.
-export DIE_AREA            = 0 0 2600 2600
-export CORE_AREA           = 20 20 2580 2580
+# About 7.0 mm2 of cells at M = 32 with two row processors on a 15.3 mm2
+# core, near 46 % before the buffers of repair and the clock tree. The 20 um
+# margin holds the power ring.
+export DIE_AREA            = 0 0 3950 3950
+export CORE_AREA           = 20 20 3930 3930
 
 # -----------------------------------------------------------------------------
 # Placement
