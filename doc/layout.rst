@@ -9,8 +9,9 @@ Deming-LDPC Layout Results
 
 Both shipped tops, variant B (``dmg_rx_top``) and variant A
 (``dmg_codec_top``), are laid out whole at the reduced circulant size
-M = 32. The full size (about 2.3 million cells) is synthesized and timed by
-``make synth`` only. ``make pnr`` runs, for each top in turn:
+M = 32, with the two row processors of the shipped build (R = 2). The full
+size (about 4.9 million cells) is synthesized and timed by ``make synth``
+only. ``make pnr`` runs, for each top in turn:
 
 1. Synthesis at M = 32 with the script and constraints of ``make synth``
    (Deming-LDPC Synthesis Results, section 4). Registers keep the polarity
@@ -38,10 +39,9 @@ is chosen by the Makefile. The settings are listed below.
 =========================== ============================================ =====================================
 Setting                     Value                                        Note
 =========================== ============================================ =====================================
-die                         2600 µm × 2600 µm (6.76 mm²)                 both tops
-core                        20 µm inside the die, 6.54 mm² after         holds the power ring
-                            snapping to the rows (676 rows)
-utilization at floorplan    46 % of the synthesized cells                about 3.0 mm² of cells
+die                         3950 µm × 3950 µm (15.60 mm²)                both tops
+core                        20 µm inside the die                         holds the power ring
+utilization at floorplan    46 % of the synthesized cells                about 7.0 mm² of cells
 placement density           0.60
 routing layers              Metal2 to Metal5                             platform default
 power grid                  ring of TopMetal1 and TopMetal2, 5 µm wide,  platform grid
@@ -89,74 +89,76 @@ from its report and from its metrics, and both must be zero.
 =========
 
 The figures below were measured by ``make pnr`` on the sources of release
-1.2 (commit ``f8afabf``). Later commits change no RTL outside assertions,
-which synthesis does not read. Slacks are those of the routed and extracted
+1.3 (commit ``5de7237``). Slacks are those of the routed and extracted
 layout, at 96 MHz, with the port delays of the constraint file.
 
 =============================== =========================== ===========================
 Figure                          Variant B (``dmg_rx_top``)  Variant A (``dmg_codec_top``)
 =============================== =========================== ===========================
-cells synthesized at M = 32     248,865                     246,022
-cells (without fillers)         294,711                     285,957
-cell area                       3.804 mm²                   3.773 mm²
-utilization                     58.1 %                      57.7 %
-hold buffers of the clock step  20,304                      20,451
-setup, slow, worst              +2.175 ns                   +2.745 ns
+cells synthesized at M = 32     541,182                     535,128
+cells (without fillers)         629,844                     632,516
+cell area                       7.741 mm²                   7.718 mm²
+utilization                     50.7 %                      50.6 %
+hold buffers of the clock step  30,085                      32,375
+setup, slow, worst              +0.439 ns                   +1.061 ns
 setup, slow, total negative     0 ns                        0 ns
-hold, slow, worst               +0.442 ns                   +0.449 ns
-setup, fast, worst              +5.034 ns                   +3.420 ns
+hold, slow, worst               +0.544 ns                   +0.487 ns
+setup, fast, worst              +4.304 ns                   +2.951 ns
 setup, fast, total negative     0 ns                        0 ns
-hold, fast, worst               +0.182 ns                   +0.161 ns
+hold, fast, worst               +0.178 ns                   +0.154 ns
 router DRC violations           0                           0
 nets without wires              0                           0
 antenna violations              0                           0
 slew, capacitance and fan-out   0                           0
 violations
-wire length                     18.66 m                     17.60 m
-worst IR drop, VDD and VSS      1.6 mV, 1.8 mV              2.2 mV, 2.0 mV
-run time, floorplan to GDS      378 s                       449 s
+wire length                     49.96 m                     47.82 m
+worst IR drop, VDD and VSS      1.8 mV, 1.9 mV              1.9 mV, 1.9 mV
+run time, floorplan to GDS      738 s                       757 s
 verdict                         pass                        pass
 =============================== =========================== ===========================
 
-The cells of both tops grew by about 15 % from release 1.1, with the QSN
-shifters, so utilization rose from 52 % to 58 % in the same die. The IR
-drop is the flow's static analysis with its vectorless power estimate,
-which moved by a factor of three between runs of variant A on two sources
-of release 1.0. It shows that the platform grid has margin, and it is no
-power figure. The run time is the wall time of the flow on four threads of
-a machine shared with other work, and synthesis adds about a minute.
+The second row processor, its shifters and the wider store multiplexers
+more than double the cells of release 1.2, so the die grew from 2600 µm to
+3950 µm on a side. The IR drop is the flow's static analysis with its
+vectorless power estimate, which moved by a factor of three between runs
+of variant A on two sources of release 1.0. It shows that the platform
+grid has margin, and it is no power figure. The run time is the wall time
+of the flow on four threads of a machine shared with other work, with both
+tops laid out at once, and synthesis adds about five minutes.
 
 The worst path of each check is listed below, as start and end point.
 
 ======== ====== ========================================= =========================================
 Top      Check  Start                                     End
 ======== ====== ========================================= =========================================
-B        setup, ``rst_n``                                 row processor ``sort_valid``
+B        setup, sequencer ``exit_hot_q[25]``              exit syndrome soft store ``post_q``
          slow
-B        hold,  ``s_line_tdata[23]``                      slotter ``in_data_q[23]``
-         slow
-B        setup, register file ``table_index_q[1]``        ``apb_prdata[0]``
+B        hold,  check unit ``update_sign[2]`` of lane 19  row processor 1 ``result_state[414]``
+         slow   of row processor 1
+B        setup, ``rst_n``                                 row processor 0 ``sort_valid``
          fast
-B        hold,  message store ``state_q[12]`` of entry 7  row processor ``load_state[12]``
+B        hold,  row processor 0 ``update_amount[41]``     row processor 0 ``result_delta[430]``
          fast
-A        setup, ``apb_pwdata[0]``                         register file ``dec_pending_q[81]``
-         slow
-A        hold,  check unit ``update_sign[5]`` of lane 23  row processor ``result_state[501]``
-         slow
+A        setup, check unit ``update_old_min1[0]`` of      row processor 1 ``result_delta[1742]``
+         slow   lane 5 of row processor 1
+A        hold,  row processor 0 ``result_state[299]``     message store ``state_q[299]`` of
+         slow                                             entry 11
 A        setup, ``rst_n``                                 ``s_info_tready`` (its reset term)
          fast
-A        hold,  check unit ``update_sign[5]`` of lane 23  row processor ``result_state[501]``
-         fast
+A        hold,  check unit ``update_first[2]`` of lane    row processor 0 ``result_state[557]``
+         fast   26 of row processor 0
 ======== ====== ========================================= =========================================
 
 The fast hold slack of both tops lies under the margin of 0.2 ns that the
-repair aims at, but above zero. The reset net reaches the registers through
-chains of buffers, and recovery still meets with more than 2 ns to spare at
-the slow corner.
+repair aims at, but above zero. The worst slow setup slack of variant B,
++0.439 ns on the exit capture's bank select, is far smaller than the
++2.175 ns of release 1.2 (known issue K7). The reset net reaches the
+registers through chains of buffers, and recovery meets with more than
+2.9 ns to spare at the fast corner.
 
-The layouts of release 1.1 (commit ``365aa33``) passed as well, with worst
-slow setup slacks of +2.459 ns (B) and +2.355 ns (A) and worst fast hold
-slacks of +0.158 ns and +0.180 ns.
+The layouts of release 1.2 (commit ``f8afabf``, one row processor) passed
+as well, with worst slow setup slacks of +2.175 ns (B) and +2.745 ns (A)
+and worst fast hold slacks of +0.182 ns and +0.161 ns.
 
 5 Equivalence
 =============

@@ -712,18 +712,22 @@ sum.
 7.4 Results
 -----------
 
-The measured outcome of ``make mutants`` on release 1.2 is given in the
-following table.
+The measured outcome of ``make mutants`` on release 1.3 (commit
+``347afdb``) is given in the following table. The rows of release 1.2 were
+rerun on its units and all keep their outcome.
 
 ============================ ======= ======= =====
 Outcome                      Control Data    Total
 ============================ ======= ======= =====
-rows                         33      30      63
-killed by their test         28      27      55
-proved equivalent            3       3       6
+rows                         40      36      76
+killed by their test         35      32      67
+proved equivalent            3       4       7
 waived                       2       0       2
 survived, no build, time-out 0       0       0
 ============================ ======= ======= =====
+
+On release 1.2 the table held 63 rows (55 killed, 6 proved equivalent and
+2 waived), and its results are described below.
 
 In the first run, six rows survived with neither a proof nor a waiver. Row 36 in the encoder input survived
 ``t_codec_random``, whose first line (seed 39) runs at Z = M and which killed
