@@ -181,12 +181,13 @@ Figure                          Variant B (``dmg_rx_top``)  Variant A (``dmg_cod
 =============================== =========================== ===========================
 verdict                         equivalent (exit 0)         equivalent (exit 0)
 outputs compared                73                          58
-registers, reference and        27,291 and 26,752           27,642 and 27,177
+registers, reference and        48,334 and 47,730           48,689 and 48,159
 netlist
-wall time                       75 s on 4 threads           90 s on 4 threads
+wall time                       162 s on 4 threads          152 s on 4 threads
+peak memory                     7.4 GB                      7.7 GB
 =============================== =========================== ===========================
 
-The layouts of release 1.1 were proved equivalent as well.
+The layouts of releases 1.1 and 1.2 were proved equivalent as well.
 
 To show that the job can fail, a copy of the routed netlist of variant B
 of the run on commit ``8dbb9d3``, with one ``sg13g2_nand2_1`` replaced by an
