@@ -37,16 +37,19 @@ every feature and no known data corruption or hang.
      - The requirement is girth 8 or more at M = 256.
      - ``dv/scripts/dmg_girth.py --shipped``
    * - K7
-     - The margins of both tops at M = 256 are small, and no layout was
-       made at that size.
-     - By the layout estimate of ``make synth`` variant B meets 96 MHz by
-       0.23 ns and variant A by 0.09 ns, and neither has a negative endpoint
-       by the static figure (+0.71 ns and +0.11 ns). Runs on intermediate
-       sources moved the estimate of the same nets by up to 0.5 ns. At
-       M = 32 variant B meets the estimate by 0.03 ns and has endpoints at
-       −0.54 ns by the static figure, on the forward rotation, while its
-       routed layout meets with +2.175 ns at the slow corner. Layout is made
-       at M = 32 only (Deming-LDPC Layout Results, section 1).
+     - The margins of both tops at M = 256 are very small, variant A has
+       negative endpoints by the static figure, and no layout was made at
+       that size.
+     - By the layout estimate of ``make synth`` both tops meet 96 MHz by
+       0.04 ns with two row processors. By the static figure variant B has
+       +0.15 ns, and variant A has endpoints down to −0.42 ns (total
+       −5.63 ns), all in the encoder's rotator, which forms Z minus the
+       shift in the cycle of its QSN rotation. Registering those amounts,
+       as the row processor and the exit unit do, was left for a later
+       release. Runs on intermediate sources moved the estimate of the same
+       nets by up to 0.5 ns. At M = 32 both routed layouts meet, variant B
+       with +0.439 ns at the slow corner (+2.175 ns in release 1.2). Layout
+       is made at M = 32 only (Deming-LDPC Layout Results, section 1).
      - ``make synth``, ``make pnr``
    * - K8
      - After an encoder reset, a far decoder that runs frames longer than 64

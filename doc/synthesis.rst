@@ -17,9 +17,11 @@ an equivalence check can pair them. The cells that the layout platform
 bars (``sg13g2_dfrbp_2``, the clock gates and the bus holder) are not used.
 
 ``make synth`` runs the synthesis script in ``tools/`` at M = 256 for each
-top and writes the netlist and the reports into ``build/synth/rx-m256/``
-and ``build/synth/codec-m256/``. ``make synth SYNTH_M=32`` does the same at
-M = 32. A run fails when it infers a memory or links a macro (section 5),
+top, with the two row processors of the shipped build (R = 2), and writes
+the netlist and the reports into ``build/synth/rx-m256/`` and
+``build/synth/codec-m256/``. ``make synth SYNTH_M=32`` does the same at
+M = 32, and ``make synth SYNTH_R=1`` builds one row processor into
+``build/synth/rx-m256-r1/`` and ``build/synth/codec-m256-r1/``. A run fails when it infers a memory or links a macro (section 5),
 when a report names no register, when the layout estimate misses the
 clock, or when its log holds a warning.
 
@@ -59,54 +61,52 @@ hold is timed.
 -----------
 
 The figures below were measured by ``make synth`` on the sources of release
-1.2. Two timing figures are given. The layout estimate adds the wires of a
-rough placement, the clock tree, the buffers at the ports and the repair of
-large fan-out nets, and the run is judged by it. The static figure times
-the netlist with ideal clocks and wire loads by fan-out alone, before any
-repair, so it is pessimistic where a net drives many pins.
+1.3 (commit ``171274c``). Two timing figures are given. The layout estimate
+adds the wires of a rough placement, the clock tree, the buffers at the
+ports and the repair of large fan-out nets, and the run is judged by it.
+The static figure times the netlist with ideal clocks and wire loads by
+fan-out alone, before any repair, so it is pessimistic where a net drives
+many pins.
 
 =============================== =========================================== ===========================================
 Figure                          Variant B (``dmg_rx_top``)                  Variant A (``dmg_codec_top``)
 =============================== =========================================== ===========================================
-cells                           2,260,272                                   2,220,948
-flops                           199,089                                     196,058
-area                            29.03 mm²                                   28.56 mm²
-worst setup slack, estimate     +0.23 ns, clock met                         +0.09 ns, clock met
-worst path, estimate            code table ``issue_q`` to row-processor     encoder ``wrap`` to ``s_info_tready``
-                                ``load_post`` (forward QSN)
-worst setup slack, static       +0.71 ns (total 0 ns)                       +0.11 ns (total 0 ns)
-worst path, static              exit ``corr_group_q`` to ``counts_q``       encoder ``wrap`` to input ``match_cont_q``
+cells                           4,892,935                                   4,822,358
+flops                           360,384                                     357,359
+area                            60.28 mm²                                   59.62 mm²
+worst setup slack, estimate     +0.04 ns, clock met                         +0.04 ns, clock met
+worst path, estimate            sequencer ``exit_q`` to exit syndrome       row processor ``load_first`` to check-unit
+                                ``counts_q``                                ``sort_q`` (load step)
+worst setup slack, static       +0.15 ns (total 0 ns)                       −0.42 ns (total −5.63 ns)
+worst path, static              sequencer ``newest_index_q`` to             encoder ``rotate_shift_q`` to ``ahead_q``
+                                ``issue_q``                                 (the rotator's QSN network)
 inferred memories               0                                           0
 memory or macro cells           0                                           0
-run time                        611 s CPU                                   757 s CPU
+run time                        1,325 s CPU, 15.7 GB peak                   1,646 s CPU, 18.1 GB peak
 =============================== =========================================== ===========================================
 
-Both tops meet the clock at M = 256 by the layout estimate, and neither has
-a negative endpoint by the static figure. Each top has about 0.44 million
-cells more than in release 1.1. The release replaced every barrel shifter
-with a QSN network of two shift networks and a merge (the 16 of the row
-processor, the 8 exit rotations and the encoder's rotator) and added the
-registered amounts below, and no per-unit cell count was taken.
-Every select that reaches a whole bank of the window LLR store is
-registered one-hot, one copy per column and run of 16 lanes, one stage
-ahead of its use, as in release 1.1.
+Both tops meet the clock at M = 256 by the layout estimate, with 0.04 ns
+to spare, so the margin is very small (known issue K7). Variant A has
+negative endpoints by the static figure, all in the encoder's rotator,
+which forms Z minus the shift in the cycle of its rotation where every
+other QSN network takes registered amounts. The layout at M = 32 meets
+setup there with +1.061 ns (Deming-LDPC Layout Results, section 4).
 
-Every QSN rotation takes its amounts, the shift and Z minus the shift,
-from registers. The code table registers the forward amounts of every edge
-with the issue, the row processor registers the inverse amounts in its sort
-step, and the exit unit registers the amounts of its eight rotations at the
-capture. Without them the subtraction of the shift from Z led the rotation,
-and the first runs of this release missed the clock by 0.44 ns (variant B,
-in the exit syndrome) and had endpoints at −0.04 ns by the static figure
-(forward rotation). The exit capture moved from cycle 5 to cycle 4 of the
-slot, the first cycle at which the target is final, and the counts of a
-position are read from its buffer in the cycles of its beats, so that they
-are ready for its first beat at P = 8 (Deming-LDPC Codec Specification,
-section 5.1).
+The second row processor, with its own 16 QSN shifters and 256 check units,
+a second issue port and write-back port of the window LLR store and the
+larger stores (20 banks and 16 message entries) more than double the cells
+of release 1.2 (2.26 M and 2.22 M). Two paths were closed on the way. The
+pair's write-back first decided in its own cycle which bank both row blocks
+share, and the enables of 10,000 flops each waited for that decision (a
+miss of 0.45 ns by the estimate). The write-back now plans its enables and
+data selects at the issue and carries them to the write cycle in
+registers, one copy for each lane run. The register file then held the
+longest path, from the shadow W through ⌈W/R⌉ and S into the fit check
+(a miss of 0.31 ns), and it now keeps those terms in registers that load
+as W and I are written.
 
-Runs on intermediate sources of release 1.0 moved the estimate of the same
-nets by up to 0.5 ns, so the margins of 0.23 ns and 0.09 ns are small
-(known issue K7).
+The release 1.2 build with one row processor is synthesized by ``make synth
+SYNTH_R=1`` (section 3.4).
 
 3.2 Row pipeline
 ----------------
@@ -121,11 +121,11 @@ inverse rotation. The worst static slack into each stage is listed below.
 ====================== ================================== ==================================== =========== ===========
 Stage                  Start (variant B)                  End                                  Variant B   Variant A
 ====================== ================================== ==================================== =========== ===========
-issue read, rotation   code table ``issue_q``             row-processor ``load_post``          +2.42 ns    +1.00 ns
-load step              row-processor ``load_first``       check-unit ``sort_q``                +1.68 ns    +0.98 ns
-sort step              check-unit ``sort_q``              check-unit ``update_min2``           +3.30 ns    +2.61 ns
-update, inverse shift  check-unit ``update_first``        row-processor ``result_delta``       +1.88 ns    +1.49 ns
-write-back             row-processor ``result_hot``       LLR bank flops (``column_q``)        +2.20 ns    +2.48 ns
+issue read, rotation   code table ``issue_q``             row-processor ``load_post``          +1.99 ns    +0.20 ns
+load step              row-processor ``load_first``       check-unit ``sort_q``                +2.11 ns    +1.36 ns
+sort step              check-unit ``sort_q``              check-unit ``update_min2``           +3.48 ns    +2.40 ns
+update, inverse shift  check-unit ``update_old_hot``      row-processor ``result_delta``       +1.92 ns    +1.27 ns
+write-back             row-processor ``result_hot``       LLR bank flops (``column_q``)        +0.40 ns    +0.69 ns
 ====================== ================================== ==================================== =========== ===========
 
 3.3 Other units
@@ -137,53 +137,55 @@ outputs, is listed below for both tops.
 =============== ====================================== ========================================== =========== ===========
 Unit            Start (variant B / variant A)          End                                        Variant B   Variant A
 =============== ====================================== ========================================== =========== ===========
-encoder         encoder ``wrap``                       encoder input ``match_cont_q``             none        +0.11 ns
-register file   ``shadow_q`` / encoder ``wrap``        ``shadow_code`` / events ``irq_q``         +1.45 ns    +0.36 ns
-code table      sequencer ``issue_q`` / encoder        ``issue_q`` / encoder ``newest_q``         +1.48 ns    +1.83 ns
+encoder         encoder ``rotate_shift_q``             encoder ``ahead_q``                        none        −0.42 ns
+sequencer       sequencer ``newest_index_q``           sequencer ``issue_q``                      +0.15 ns    +1.12 ns
+exit            exit ``syndrome_q``                    ``counts_q``                               +0.43 ns    +1.08 ns
+code table      sequencer ``issue_q``                  code table ``issue_q``                     +0.66 ns    +1.13 ns
+register file   ``write_select_q`` / event             event counter ``high_next_q``              +2.69 ns    +1.17 ns
+                ``carry_q``
+outputs         APB ``table_index_q`` / encoder        ``apb_prdata`` / ``s_info_tready``         +2.82 ns    +2.44 ns
                 ``wrap``
-exit            exit ``corr_group_q`` /                ``counts_q``                               +0.71 ns    +0.52 ns
-                ``syndrome_q``
-outputs         APB ``table_index_q`` / encoder        ``apb_prdata`` / ``s_info_tready``         +2.79 ns    +1.95 ns
-                ``wrap``
-sequencer       sequencer ``index_q`` /                sequencer ``issue_q``                      +2.61 ns    +2.43 ns
-                ``window_w_q``
-slotter         code table ``applied_q`` / slotter     stage data ``data_q``                      +3.20 ns    +3.26 ns
-                ``first_q``
-message store   row processor ``result_valid``         entry flops (``state_q``)                  +6.66 ns    +6.61 ns
+slotter         slotter ``idle_q`` / ``first_q``       stage data ``data_q``                      +2.79 ns    +2.76 ns
+message store   row processor ``result_valid``         entry flops (``state_q``)                  +4.88 ns    +4.54 ns
 =============== ====================================== ========================================== =========== ===========
 
-The paths of variant A with the least static slack start in the encoder's
-slot wrap, which decides the cutoff two slots ahead and fans out to the
-information input, the code table's encoder context and the interrupt.
+The paths of variant A with the least static slack end in the encoder's
+parity (``ahead_q``), after the QSN network of its rotator. Registering the
+rotator's amounts, as the row processor and the exit unit do, would take
+the subtraction of the shift from Z off that path. It was left for a later
+release, because the layout estimate meets the clock and the layout,
+equivalence and gate-level runs were made on the sources of this release.
 
 4 Results at M = 32
 ===================
 
 The reduced size used for layout was synthesized by ``make pnr`` (the
-synthesis of ``make synth SYNTH_M=32``) on the sources of release 1.2. Its
-figures are listed below.
+synthesis of ``make synth SYNTH_M=32``) on the sources of release 1.3
+(commit ``5de7237``, whose RTL is that of section 3). Its figures are
+listed below.
 
 =============================== =========================================== ===========================================
 Figure                          Variant B (``dmg_rx_top``)                  Variant A (``dmg_codec_top``)
 =============================== =========================================== ===========================================
-cells                           248,865                                     246,022
-flops                           26,752                                      27,177
-area                            3.38 mm²                                    3.37 mm²
-worst setup slack, estimate     +0.03 ns, clock met                         +0.19 ns, clock met
-worst path, estimate            code table ``issue_q`` to row-processor     code table ``issue_q`` to row-processor
-                                ``load_post`` (forward QSN)                 ``load_post`` (forward QSN)
-worst setup slack, static       −0.54 ns (total −25.6 ns, 119 endpoints)    +0.89 ns (total 0 ns)
+cells                           541,182                                     535,128
+flops                           47,730                                      48,159
+area                            6.99 mm²                                    6.94 mm²
+worst setup slack, estimate     +0.44 ns, clock met                         +0.08 ns, clock met
+worst path, estimate            row-processor ``load_first`` to check-unit  row-processor ``load_first`` to check-unit
+                                ``sort_q`` (load step)                      ``sort_q`` (load step)
+worst setup slack, static       +1.19 ns (total 0 ns)                       +0.85 ns (total 0 ns)
 inferred memories               0                                           0
-run time                        64 s CPU                                    61 s CPU
+run time                        158 s CPU                                   168 s CPU
 =============================== =========================================== ===========================================
 
-Both tops meet the clock at M = 32 by the layout estimate and infer no
-memory. Variant B has negative endpoints by the static figure at this
-size, all on the forward rotation from the registered amounts of the code
-table, whose single copy drives every lane before the buffers of layout
-exist. The routed layout of the same netlist meets setup with +2.175 ns at
-the slow corner (Deming-LDPC Layout Results, section 4), and at M = 256 the
-same stage has +2.42 ns by the static figure.
+Both tops meet the clock at M = 32 by the layout estimate and by the
+static figure, and infer no memory. The first run of this release at
+M = 32 missed the clock by 2.09 ns by the estimate, on the issue request
+from the sequencer to the code table, whose bank bits set the offset of
+every group and fanned out to every shift, tail and presence lookup of
+three contexts and two processors. The sequencer now carries each group's
+offset decoded one-hot and registered, one copy per group, and the code
+table applies it last as a rotation of the looked-up edges.
 
 5 Memory Check
 ==============
