@@ -154,30 +154,34 @@ missed are listed in `doc/known_issues.rst` with their best figure.
 | target run                               | W = 6, I = 2, P = 16, L = 64, M = 256 | 64 frames, 4096 positions in order, no slot dropped, latency 128 cycles min and max | `make test` (t_target) |
 | target run at the reset set              | W = 8, I = 2, P = 16, L = 64, M = 256 | 64 frames, 4096 positions in order, no slot dropped, latency 160 cycles min and max | `make test` (t_target) |
 | slot-drop run at P = 8                   | Z = M/2, W = 8, I = 1, P = 8, M = 32 | 64 frames, no slot dropped, latency 80 cycles for every position | `make test` (t_z_target) |
+| slot-drop run at the widest window       | W = 16, I = 2, P = 16, L = 64, M = 32, R = 2 | 64 frames, 4096 positions, no slot dropped, latency 288 cycles min and max | `make test` (t_target) |
+| one-processor transmitter into a two-processor receiver | R = 1 encoder, P changed, replayed into R = 2 decoder at W = 16, M = 32 | no frame dropped, every frame against the model; with two empty slots removed the frame is dropped | `make test` (lb_record, lb_replay) |
 | bit-exact against the model              | 140 top-level runs (58 variant B, 30 variant A, 52 loopback), J = 3 and 4, every Z, P from 8, M = 8, 32, 256 | every output beat and its cycle, TUSER, TLAST, TREADY, `irq` and every APB read | `make test`     |
 | H·c = 0 of every coded frame             | every variant A and loopback run, at the J and Z of each frame | every frame seen on `m_coded` checked by the galois H builder | `make test`     |
 | looped frames against the information    | loopback runs at M = 32         | every frame without UNSAT compared bit for bit with the information sent | `make test` |
 | model against NumPy port and galois H    | 9 sets each at M = 32 and 256, J = 3 and 4, Z = M/4 to M | bit-exact, every codeword H·c = 0        | `make test` (xcheck) |
 | QSN shifter against a rotation of its own | every Z and shift at M = 8 and 32, 3,000 draws at M = 256, forward and inverse | every lane below Z | `make test` (unit-qsn_shifter) |
-| BER gap to flooding sum-product at 1e-4  | reset set, W = 8, I = 2, P = 16, D = 5, L = 64, J = 4, Z = M | 0.22 dB (required 0.5 dB, met), release 1.1 figure, the decoder at Z = M is unchanged | `make ber`      |
-| BER gap to flooding sum-product at 1e-4  | reset set, L = 64, J = 3, recommended (3,6) table | 0.60 dB, a miss (required 0.5 dB, known issue K23), release 1.1 figure | `make ber` |
-| BER gap to flooding sum-product at 1e-4  | W = 6, I = 2, P = 16, D = 5, L = 64, J = 4 | 0.75 dB, a miss of that setting (required 0.5 dB), release 1.1 figure | `make ber` |
+| BER gap to flooding sum-product at 1e-4  | reset set, W = 8, I = 2, P = 16, D = 5, L = 64, J = 4, pair issue (R = 2) | 0.32 dB (required 0.5 dB, met); 0.22 dB with one processor | `make ber`      |
+| BER gap to flooding sum-product at 1e-4  | W = 16, I = 2, P = 16, L = 64, J = 4, R = 2 | −0.11 dB (met; the reference stops after 50 iterations) | `make ber` |
+| BER gap to flooding sum-product at 1e-4  | W = 16, I = 2, P = 16, L = 64, J = 3, R = 2, recommended (3,6) table | 0.11 dB (met), the set the Codec Specification recommends for J = 3 | `make ber` |
+| BER gap to flooding sum-product at 1e-4  | reset set, L = 64, J = 3, recommended (3,6) table | 0.82 dB with R = 2 and 0.60 dB with one processor, a miss (required 0.5 dB, known issue K23) | `make ber` |
+| BER gap to flooding sum-product at 1e-4  | W = 6, I = 2, P = 16, D = 5, L = 64, J = 4, one processor | 0.75 dB, a miss of that setting (required 0.5 dB, known issue K2), release 1.1 figure | `make ber` |
 | shipped T = 3 table girth                | M = 256, J = 4                  | 8                                        | `dmg_girth.py --shipped` |
 | recommended (3,6) table girth            | M = 256, J = 3                  | 10                                       | `dmg_girth.py --shipped` |
 | line and branch coverage of `rtl/`       | M = 32, 100 top-level and 9 unit runs, both tops | 100 % and 100 % after exclusions (98.6 % of branches without) | `make coverage` |
 | cover point bins of the test plan        | M = 32, same runs               | 199 of 199 reachable bins hit, 3 bins that the beat rule refuses excluded | `make coverage` |
-| exit order, exactly-once write-back, copy of W | M = 8, sets at J = 3, 4 and J changing, Z = 2 to 8, P = 8 | proved (complete k-induction) | `make formal`   |
+| exit order, exactly-once write-back, copy of W | M = 8, R = 2 (W up to 16) and R = 1, sets at J = 3, 4 and J changing, Z = 2 to 8, P = 8 | proved (complete k-induction) | `make formal`   |
 | encoder beat order and coded grid        | M = 8, J = 3, 4 and J changing, Z below M and Z changing | proved (complete k-induction) | `make formal`   |
-| mutants                                  | 63 one-line faults              | 55 killed, 6 proved equivalent, 2 waived | `make mutants`  |
-| synthesis at 96 MHz, slow corner, variant B | M = 256                      | 2.26 M cells, 29.0 mm², met by 0.23 ns (layout estimate), static +0.71 ns | `make synth` |
-| synthesis at 96 MHz, slow corner, variant A | M = 256                      | 2.22 M cells, 28.6 mm², met by 0.09 ns (layout estimate), static +0.11 ns | `make synth` |
-| layout at 96 MHz, variant B              | M = 32, slow and fast corners   | 294,711 cells, every net routed, 0 DRC, setup +2.18 ns, hold +0.18 ns | `make pnr` |
-| layout at 96 MHz, variant A              | M = 32, slow and fast corners   | 285,957 cells, every net routed, 0 DRC, setup +2.75 ns, hold +0.16 ns | `make pnr` |
-| routed netlist against RTL               | both tops, M = 32               | equivalent                               | `make eqcheck`  |
-| synthesized netlist from X               | both tops, M = 32, 7 runs, one at every Z | every run passes against the model, control outputs known from the first cycle after reset | `make gls` |
+| mutants                                  | 76 one-line faults              | 67 killed, 7 proved equivalent, 2 waived | `make mutants`  |
+| synthesis at 96 MHz, slow corner, variant B | M = 256, R = 2               | 4.89 M cells, 60.3 mm², met by 0.04 ns (layout estimate), static +0.15 ns | `make synth` |
+| synthesis at 96 MHz, slow corner, variant A | M = 256, R = 2               | 4.82 M cells, 59.6 mm², met by 0.04 ns (layout estimate), static −0.42 ns in the encoder's rotator (known issue K7) | `make synth` |
+| layout at 96 MHz, variant B              | M = 32, R = 2, slow and fast corners | 629,844 cells, every net routed, 0 DRC, setup +0.44 ns, hold +0.18 ns | `make pnr` |
+| layout at 96 MHz, variant A              | M = 32, R = 2, slow and fast corners | 632,516 cells, every net routed, 0 DRC, setup +1.06 ns, hold +0.15 ns | `make pnr` |
+| routed netlist against RTL               | both tops, M = 32, R = 2        | equivalent                               | `make eqcheck`  |
+| synthesized netlist from X               | both tops, M = 32, R = 2, 8 runs, one at every Z and one at W = 16 | every run passes against the model, control outputs known from the first cycle after reset | `make gls` |
 
 Synthesis, layout, coverage and formal details are on their own pages:
 `doc/synthesis.rst`, `doc/layout.rst`, `doc/coverage.rst` and
-`formal/README.rst`. The release notes of version 1.2 are in
+`formal/README.rst`. The release notes of version 1.3 are in
 `doc/release_notes.rst`. The design review and its covering tests are in
 `doc/design_review.rst`, and the test plan in `doc/test_plan.rst`.
