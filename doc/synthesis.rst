@@ -156,6 +156,31 @@ the subtraction of the shift from Z off that path. It was left for a later
 release, because the layout estimate meets the clock and the layout,
 equivalence and gate-level runs were made on the sources of this release.
 
+3.4 One row processor
+---------------------
+
+A build with one row processor (R = 1, the decoder of release 1.2) was
+synthesized once, for variant B, by ``make synth SYNTH_R=1`` on the same
+sources. Its figures are listed below.
+
+=============================== ===========================================
+Figure                          Variant B (``dmg_rx_top``), R = 1
+=============================== ===========================================
+cells                           2,259,621
+flops                           199,527
+area                            29.07 mm²
+worst setup slack, estimate     +0.02 ns, clock met
+worst path, estimate            row-processor ``load_first`` to check-unit
+                                ``sort_q`` (load step)
+worst setup slack, static       +0.50 ns (total 0 ns)
+worst path, static              exit ``corr_group_q`` to ``counts_q``
+inferred memories               0
+run time                        639 s CPU, 7.0 GB peak
+=============================== ===========================================
+
+The build meets the clock by the estimate and has no negative endpoint.
+Variant A was not synthesized at R = 1.
+
 4 Results at M = 32
 ===================
 
