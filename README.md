@@ -175,6 +175,7 @@ missed are listed in `doc/known_issues.rst` with their best figure.
 | mutants                                  | 76 one-line faults              | 67 killed, 7 proved equivalent, 2 waived | `make mutants`  |
 | synthesis at 96 MHz, slow corner, variant B | M = 256, R = 2               | 4.89 M cells, 60.3 mm², met by 0.04 ns (layout estimate), static +0.15 ns | `make synth` |
 | synthesis at 96 MHz, slow corner, variant A | M = 256, R = 2               | 4.82 M cells, 59.6 mm², met by 0.04 ns (layout estimate), static −0.42 ns in the encoder's rotator (known issue K7) | `make synth` |
+| synthesis at 96 MHz, slow corner, one row processor | M = 256, R = 1, variant B | 2.26 M cells, 29.1 mm², met by 0.02 ns (layout estimate), static +0.50 ns | `make synth SYNTH_R=1` |
 | layout at 96 MHz, variant B              | M = 32, R = 2, slow and fast corners | 629,844 cells, every net routed, 0 DRC, setup +0.44 ns, hold +0.18 ns | `make pnr` |
 | layout at 96 MHz, variant A              | M = 32, R = 2, slow and fast corners | 632,516 cells, every net routed, 0 DRC, setup +1.06 ns, hold +0.15 ns | `make pnr` |
 | routed netlist against RTL               | both tops, M = 32, R = 2        | equivalent                               | `make eqcheck`  |
