@@ -102,7 +102,7 @@ index 3. The entries below were in force.
 =============================================== ====== ===========================================
 Entry                                           Points Reason
 =============================================== ====== ===========================================
-every ```ifndef SYNTHESIS`` region of ``rtl/``  182    assertions and the checker logic that feeds
+every ```ifndef SYNTHESIS`` region of ``rtl/``  240    assertions and the checker logic that feeds
                                                        only them, outside the netlist
 ``cg_z.q_by_p.values[3]_x_least``               1      APPLY refuses Q = 4 at P = 8 with
                                                        FIT_BEATS (4Q > P), so no frame is
@@ -121,60 +121,64 @@ that guard and an entry that matches no point fails the report.
 ===================
 
 The figures below were measured by ``make coverage`` in ``.ci/run`` on a
-clean clone of the sources of release 1.2, with eight jobs. The line and
-the branch figures are 100 % after the exclusions, every file with logic
-has points, every bin that is not excluded is hit, and every one of the
-109 runs passed. A dash stands for a file without points of that type.
+clean clone of the sources of release 1.3, with eight jobs, in the shipped
+build with two row processors (R = 2). The lines of ``dv/tests.list`` that
+run at R = 1 are not in these runs. The line figure is 99.0 % and the
+branch figure 99.5 % after the exclusions, every file with logic has
+points, every bin that is not excluded is hit, and every one of the 120
+runs passed. A dash stands for a file without points of that type.
 
 ============================= ================= ================= ========
 File                          Line              Branch            Excluded
 ============================= ================= ================= ========
 ``dmg_check_unit.sv``         25/25, 100.0 %    18/18, 100.0 %    4
-``dmg_code_table.sv``         30/30, 100.0 %    22/22, 100.0 %    13
+``dmg_code_table.sv``         36/36, 100.0 %    30/30, 100.0 %    18
 ``dmg_codec_top.sv``          0/0, −            0/0, −            0
-``dmg_decoder_core.sv``       0/0, −            0/0, −            13
-``dmg_delta_writeback.sv``    10/10, 100.0 %    0/0, −            12
+``dmg_decoder_core.sv``       0/0, −            0/0, −            24
+``dmg_delta_writeback.sv``    25/29, 86.2 %     18/20, 90.0 %     34
 ``dmg_enc_input.sv``          33/33, 100.0 %    62/62, 100.0 %    0
 ``dmg_encoder.sv``            36/36, 100.0 %    64/64, 100.0 %    5
 ``dmg_exit.sv``               11/11, 100.0 %    20/20, 100.0 %    13
-``dmg_exit_syndrome.sv``      49/49, 100.0 %    38/38, 100.0 %    0
-``dmg_llr_store.sv``          9/9, 100.0 %      4/4, 100.0 %      15
-``dmg_msg_store.sv``          3/3, 100.0 %      6/6, 100.0 %      4
+``dmg_exit_syndrome.sv``      49/49, 100.0 %    38/38, 100.0 %    1
+``dmg_llr_store.sv``          11/11, 100.0 %    6/6, 100.0 %      21
+``dmg_msg_store.sv``          6/6, 100.0 %      8/8, 100.0 %      9
 ``dmg_pkg.sv``                0/0, −            0/0, −            0
 ``dmg_qsn_network.sv``        0/0, −            10/10, 100.0 %    0
 ``dmg_qsn_shifter.sv``        0/0, −            0/0, −            8
 ``dmg_reg_events.sv``         10/10, 100.0 %    16/16, 100.0 %    7
 ``dmg_reg_pkg.sv``            0/0, −            0/0, −            0
-``dmg_regfile.sv``            57/57, 100.0 %    44/44, 100.0 %    0
+``dmg_regfile.sv``            62/62, 100.0 %    46/46, 100.0 %    2
 ``dmg_row_processor.sv``      15/15, 100.0 %    16/16, 100.0 %    44
 ``dmg_rx_top.sv``             0/0, −            0/0, −            0
-``dmg_sequencer.sv``          25/25, 100.0 %    26/26, 100.0 %    33
+``dmg_sequencer.sv``          34/34, 100.0 %    28/28, 100.0 %    39
 ``dmg_shipped_table.svh``     0/0, −            0/0, −            0
-``dmg_slotter.sv``            47/47, 100.0 %    56/56, 100.0 %    11
-**total**                     360/360, 100.0 %  402/402, 100.0 %  182
-total without exclusions      446/446, 100.0 %  491/498, 98.6 %
+``dmg_slotter.sv``            47/47, 100.0 %    58/58, 100.0 %    11
+**total**                     400/404, 99.0 %   438/440, 99.5 %   240
+total without exclusions      528/532, 99.2 %   542/552, 98.2 %
 ============================= ================= ================= ========
 
-The encoder's files (``dmg_enc_input.sv`` and ``dmg_encoder.sv``) count
-in the totals. ``dmg_codec_top.sv``, ``dmg_rx_top.sv`` and
-``dmg_shipped_table.svh`` hold no logic under the rule of section 1, and
-the functions of the packages (``dmg_pkg.sv`` and ``dmg_reg_pkg.sv``) are
-not counted. Every point of ``dmg_decoder_core.sv`` and of
-``dmg_qsn_shifter.sv`` lies inside ```ifndef SYNTHESIS``. The QSN shifter
-and network are built from continuous assignments, which carry no line
-points, so only the ten branch points of the conditional operators in
-``dmg_qsn_network.sv`` measure them, each summed over every lane, stage and
-instance. Their data paths are checked by the ``qsn_shifter`` unit bench
-and by the model comparison of every decoded frame, not by these figures.
+The points that no run hit are the floor arms of the two saturating adds
+of ``dmg_delta_writeback.sv``: the ``else if (sum <= SUM_FLOOR)`` arm and
+its branch of the single add (lines 37 and 39) and the three floor arms and
+their branch of the pair's add (lines 54 to 60). The write-back unit
+testbench drives deltas that push posteriors past −127 and compares every
+bank with its own reference in the simulator, and ``t_r_rails`` reaches
+−127 at the soft output, yet the merged data shows no hit of these arms.
+Why was not traced (known issue K29). The encoder's files count in the
+totals, and the rules of section 1 on files without logic, package
+functions and ```ifndef SYNTHESIS`` regions are unchanged.
 
 The bins of the covergroups are counted in the table below. The groups
-``cg_z`` and ``cg_z_change`` and the bins of status codes 9 to 11
-(Z_RANGE, SHIFT_RANGE and FIT_BEATS) in ``cg_code`` are new in release 1.2.
+``cg_pair``, ``cg_context`` and ``cg_wide`` are new in release 1.3: an issue
+step with one row block, with two of different frames and with two of one
+frame sharing posteriors, by even and odd W; one to three frames in flight;
+and W of 4 to 8, 9 to 15 and 16.
 
 =========== =========== ========
 Group       Bins hit    Excluded
 =========== =========== ========
 cg_code     13/13       0
+cg_context  3/3         0
 cg_error    10/10       0
 cg_frame    11/11       0
 cg_info     8/8         0
@@ -182,17 +186,15 @@ cg_j        14/14       0
 cg_j_change 14/14       0
 cg_j_edge   20/20       0
 cg_output   12/12       0
+cg_pair     5/5         0
 cg_pause    8/8         0
 cg_reset    2/2         0
 cg_set      52/52       0
+cg_wide     3/3         0
 cg_z        21/21       3
 cg_z_change 14/14       0
-**total**   199/199     3
+**total**   210/210     3
 =========== =========== ========
-
-Every bin of ``cg_z_change`` and the other 21 bins of ``cg_z`` are hit.
-Q = 2 with P above 16 (``cg_z.q_by_p.values[1]_x_long_``) was hit by no
-run of release 1.2, and ``t_z_long_period`` now hits it by construction.
 
 4 Runs
 ======
@@ -202,8 +204,16 @@ target even when the figures are met. The unit benches are control, delta
 write-back, encoder, events, exit, message store, QSN shifter, register
 file and row processor. Verilator draws other random values than the
 simulator, so a run can fail here and pass in ``make test`` or the other
-way round. In this measurement the twelve builds and 109 runs took 507 s, and
-the loopback testbench is the longest build.
+way round. In this measurement the twelve builds and 120 runs took 1,953 s
+within ``.ci/run``, sharing the machine with the other checks, and the
+loopback testbench is the longest build (441 s).
+
+Release 1.3 added eleven runs, all passed: ``t_r_pairs`` (seeds 111, and
+112 on variant A), ``t_r_odd_w`` (113), ``t_r_rails`` (115),
+``t_r_contexts`` (117), ``t_target`` at W = 16 (119), ``t_r_reset`` (120,
+and 121 on variant A), ``t_r_regs`` (122), ``t_random`` (124) and
+``t_codec_random`` (125). The table lists the runs of release 1.2, which
+all passed again.
 
 ======================== ==== ================================== ========
 Run                      Seed Testbench                          Result

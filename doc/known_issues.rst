@@ -237,3 +237,22 @@ every feature and no known data corruption or hang.
        frames reach both rails (every beat against the model). The formal
        write-back proof drops data values and does not check it.
      - ``make test``
+   * - K29
+     - The floor arms of the two saturating adds of the delta write-back
+       have no hit in the coverage data.
+     - The ``else if (sum <= SUM_FLOOR)`` arms of the single and the pair
+       add (``dmg_delta_writeback.sv``, lines 37 to 60) are the only RTL
+       points that no coverage run hit (line 99.0 %, branch 99.5 %). The
+       write-back unit testbench drives deltas past −127 and compares every
+       bank with its own reference in the simulator, and t_r_rails reaches
+       −127 at the soft output, so the arms are exercised by reasoning and
+       by those checks, but why Verilator records no hit was not traced.
+     - ``make coverage``
+   * - K30
+     - ``.ci/run`` takes longer than the half hour that the requirements
+       aim at.
+     - On a clean clone with an empty HOME and eight cores it took 2,219 s
+       (37 minutes) with every check in one pool of eight jobs. The runs
+       at R = 2 are slower than at R = 1, and the R = 2 write-back proof
+       alone takes about 14 minutes. The 120-minute limit is met.
+     - ``.ci/run``

@@ -153,11 +153,12 @@ window LLR store            W+4 positions of 512 posteriors, in flops        ``d
 check-message store         min1, min2, index and signs per check, in flops  ``dmg_msg_store.sv``
 QSN shifters                rotation of lanes 0 to Z−1 by any shift below Z  ``dmg_qsn_shifter.sv``,
                                                                              ``dmg_qsn_network.sv``
-row processor               256 offset min-sum check units of degree 8,      ``dmg_row_processor.sv``,
-                            D = 5                                            ``dmg_check_unit.sv``
-delta write-back            saturating adds of new minus old messages        ``dmg_delta_writeback.sv``
-schedule sequencer          W·I row blocks per slot, window slide, frame     ``dmg_sequencer.sv``
-                            edges
+row processors              R = 2 of 256 offset min-sum check units of       ``dmg_row_processor.sv``,
+                            degree 8, D = 5                                  ``dmg_check_unit.sv``
+delta write-back            saturating adds of new minus old messages, the   ``dmg_delta_writeback.sv``
+                            pair order planned at the issue
+schedule sequencer          W·I row blocks per slot in pairs, window slide,  ``dmg_sequencer.sv``
+                            frame edges
 exit unit                   capture, hard decisions, syndrome, corrected     ``dmg_exit_syndrome.sv``,
                             bits, output format                              ``dmg_exit.sv``
 streaming encoder           information buffer of 8 beats, parity, coded     ``dmg_enc_input.sv``,
@@ -166,9 +167,10 @@ register file               APB4 access, shadow set, counters, interrupt     ``d
                                                                              ``dmg_reg_events.sv``
 =========================== ================================================ =======================================
 
-The RTL is about 7,600 lines of SystemVerilog in ``rtl/``. Both stores are
-built from flops, not from SRAM macros, because every issue reads four
-whole banks while the write-back rewrites four others in the same cycle.
+The RTL is about 8,600 lines of SystemVerilog in ``rtl/``. Both stores are
+built from flops, not from SRAM macros, because every issue step reads up
+to five whole banks while the write-back rewrites up to five others in the
+same cycle.
 
 3 Variants
 ==========
@@ -189,60 +191,139 @@ B         ``dmg_rx_top``     ``m_soft`` (32 posteriors of 8 bits per cycle, both
 
 The file lists are ``rtl/dmg_codec.f`` and ``rtl/dmg_rx.f``. The macro
 ``DMG_M`` sets the circulant size (256 shipped, 32 for layout, 8 for
-proofs).
+proofs), and ``DMG_R`` the number of row processors (2 shipped, 1 for a
+smaller build).
 
 4 Measured Figures
 ==================
 
-The figures below were measured on the sources of this release. Each
+The figures below were measured on the sources of this release, in the
+shipped build with two row processors unless the setting names R = 1. Each
 names the make target that measured it.
 
-======================================== ======================================= ====================================== ========================
-Figure                                   Setting                                 Result                                 Target
-======================================== ======================================= ====================================== ========================
-regression                               unit, model, script, proof-check and    165 runs passed, 0 failed, 1 run       ``make test``
-                                         140 top-level runs at M = 8, 32, 256    failing as known issue K22
-latency of every position                every run of ``dv/tests.list``          exactly (W+2)·P, variation 0 cycles    ``make test``
-slot-drop target                         W = 6, I = 2, P = 16, L = 64, M = 256   64 frames, no slot dropped, latency    ``make test`` (t_target)
-                                                                                 128 cycles min and max
-slot-drop run at P = 8                   Z = M/2, W = 8, I = 1, P = 8, M = 32    64 frames, no slot dropped, latency    ``make test``
-                                                                                 80 cycles                              (t_z_target)
-bit-exact against the model              every top-level run, J = 3 and 4,       every output beat and its cycle,       ``make test``
-                                         every Z, P from 8                       TUSER, TLAST, TREADY, ``irq`` and
-                                                                                 every APB read
-H·c = 0 of every coded frame             every variant A and loopback run        every frame checked at its J and Z     ``make test``
-BER gap to flooding sum-product at 1e-4  reset set, L = 64, J = 4, Z = M         0.22 dB (required 0.5 dB), release     ``make ber``
-                                                                                 1.1 figure
-BER gap to flooding sum-product at 1e-4  reset set, L = 64, J = 3, recommended   0.60 dB, missed (known issue K23),     ``make ber``
-                                         (3,6) table                             release 1.1 figure
-BER gap to flooding sum-product at 1e-4  W = 6, I = 2, P = 16, L = 64, J = 4     0.75 dB, missed (known issue K2),      ``make ber``
-                                                                                 release 1.1 figure
-girth of the recommended (3,6) table     M = 256, J = 3                          10                                     ``dmg_girth.py --shipped``
-line and branch coverage                 M = 32, 100 top-level and 9 unit runs   100 % and 100 % after exclusions       ``make coverage``
-cover point bins                         same runs                               199 of 199 reachable bins              ``make coverage``
-exit order, write-back, copy of W        M = 8, J = 3, 4 and changing, Z = 2 to  proved (complete k-induction)          ``make formal``
-                                         8, P = 8
-encoder beat order and grid              M = 8, J = 3, 4 and changing, Z below   proved (complete k-induction)          ``make formal``
-                                         M and changing
-mutants                                  63 one-line faults                      55 killed, 6 proved equivalent,        ``make mutants``
-                                                                                 2 waived
-synthesis, variant B                     M = 256, slow corner, 96 MHz            2.26 M cells, 29.0 mm², met by 0.23    ``make synth``
-                                                                                 ns (layout estimate), static +0.71 ns
-synthesis, variant A                     M = 256, slow corner, 96 MHz            2.22 M cells, 28.6 mm², met by 0.09    ``make synth``
-                                                                                 ns (layout estimate), static +0.11 ns
-layout, variant B                        M = 32, slow and fast corners           every net routed, 0 DRC, setup         ``make pnr``
-                                                                                 +2.175 ns, hold +0.182 ns (fast)
-layout, variant A                        M = 32, slow and fast corners           every net routed, 0 DRC, setup         ``make pnr``
-                                                                                 +2.745 ns, hold +0.161 ns (fast)
-routed netlist against RTL               both tops, M = 32                       equivalent                             ``make eqcheck``
-gate-level tests                         both tops, M = 32, from X, every Z      7 runs passed, control outputs known   ``make gls``
-                                                                                 after reset
-======================================== ======================================= ====================================== ========================
+.. list-table:: Measured figures
+   :header-rows: 1
+   :widths: 26 30 30 14
 
-The BER study was not rerun for this release, because the decoder at
-Z = M is unchanged and no table is given for a smaller Z. The details are
-in the Deming-LDPC Synthesis Results, the Deming-LDPC Layout Results, the
-Deming-LDPC Coverage Results and ``formal/README.rst``.
+   * - Figure
+     - Setting
+     - Result
+     - Target
+   * - regression
+     - unit, model, script, proof-check, 167 top-level runs (12 of them at
+       R = 1) and 3 replay runs at M = 8, 32 and 256
+     - 197 runs passed, 0 failed, no known issue
+     - ``make test``
+   * - latency of every position
+     - every run of ``dv/tests.list``
+     - exactly (W+2)·P, variation 0 cycles
+     - ``make test``
+   * - slot-drop target
+     - W = 6, I = 2, P = 16, L = 64, M = 256
+     - 64 frames, no slot dropped, latency 128 cycles min and max
+     - ``make test`` (t_target)
+   * - slot-drop run at the widest window
+     - W = 16, I = 2, P = 16, L = 64, M = 32
+     - 64 frames, no slot dropped, latency 288 cycles min and max
+     - ``make test`` (t_target)
+   * - slot-drop run at P = 8
+     - Z = M/2, W = 8, I = 1, P = 8, M = 32
+     - 64 frames, no slot dropped, latency 80 cycles
+     - ``make test`` (t_z_target)
+   * - one-processor transmitter into a two-processor receiver
+     - coded stream of an R = 1 build across a change of P, replayed into
+       an R = 2 decoder at W = 16, M = 32
+     - no frame dropped, every frame against the model; with two empty
+       slots removed the frame is dropped and counted
+     - ``make test`` (lb_record, lb_replay)
+   * - bit-exact against the model
+     - every top-level run, R = 2 and the R = 1 subset, J = 3 and 4, every
+       Z, P from 8
+     - every output beat and its cycle, TUSER, TLAST, TREADY, ``irq`` and
+       every APB read
+     - ``make test``
+   * - H·c = 0 of every coded frame
+     - every variant A and loopback run
+     - every frame checked at its J and Z
+     - ``make test``
+   * - BER gap to flooding sum-product at 1e-4
+     - reset set, L = 64, J = 4, pair issue
+     - 0.32 dB (required 0.5 dB); 0.22 dB with one processor
+     - ``make ber``
+   * - BER gap to flooding sum-product at 1e-4
+     - W = 16, I = 2, P = 16, L = 64, J = 4
+     - −0.11 dB, met (the reference stops after 50 iterations)
+     - ``make ber``
+   * - BER gap to flooding sum-product at 1e-4
+     - W = 16, I = 2, P = 16, L = 64, J = 3, recommended (3,6) table
+     - 0.11 dB, met
+     - ``make ber``
+   * - BER gap to flooding sum-product at 1e-4
+     - reset set, L = 64, J = 3, recommended (3,6) table
+     - 0.82 dB (0.60 dB with one processor), missed (known issue K23)
+     - ``make ber``
+   * - BER gap to flooding sum-product at 1e-4
+     - W = 6, I = 2, P = 16, L = 64, J = 4, one processor
+     - 0.75 dB, missed (known issue K2), release 1.1 figure
+     - ``make ber``
+   * - line and branch coverage
+     - M = 32, R = 2, 111 top-level and 9 unit runs
+     - 99.0 % and 99.5 % after exclusions (known issue K29)
+     - ``make coverage``
+   * - cover point bins
+     - same runs
+     - 210 of 210 reachable bins
+     - ``make coverage``
+   * - exit order, write-back, copy of W
+     - M = 8, R = 2 (W up to 16) and R = 1, J = 3, 4 and changing, Z = 2
+       to 8, P = 8
+     - proved (complete k-induction)
+     - ``make formal``
+   * - encoder beat order and grid
+     - M = 8, J = 3, 4 and changing, Z below M and changing
+     - proved (complete k-induction)
+     - ``make formal``
+   * - mutants
+     - 76 one-line faults, 16 drawn from this release's lines
+     - 67 killed, 7 proved equivalent, 2 waived
+     - ``make mutants``
+   * - synthesis, variant B
+     - M = 256, slow corner, 96 MHz
+     - 4.89 M cells, 60.3 mm², met by 0.04 ns (layout estimate), static
+       +0.15 ns
+     - ``make synth``
+   * - synthesis, variant A
+     - M = 256, slow corner, 96 MHz
+     - 4.82 M cells, 59.6 mm², met by 0.04 ns (layout estimate), static
+       −0.42 ns in the encoder's rotator (known issue K7)
+     - ``make synth``
+   * - synthesis, variant B, one row processor
+     - M = 256, R = 1, slow corner, 96 MHz
+     - 2.26 M cells, 29.1 mm², met by 0.02 ns (layout estimate), static
+       +0.50 ns
+     - ``make synth SYNTH_R=1``
+   * - layout, variant B
+     - M = 32, slow and fast corners
+     - 629,844 cells, every net routed, 0 DRC, setup +0.439 ns, hold
+       +0.178 ns (fast)
+     - ``make pnr``
+   * - layout, variant A
+     - M = 32, slow and fast corners
+     - 632,516 cells, every net routed, 0 DRC, setup +1.061 ns, hold
+       +0.154 ns (fast)
+     - ``make pnr``
+   * - routed netlist against RTL
+     - both tops, M = 32
+     - equivalent
+     - ``make eqcheck``
+   * - gate-level tests
+     - both tops, M = 32, from X, every Z and W = 16
+     - 8 runs passed, control outputs known after reset
+     - ``make gls``
+
+The details are in the Deming-LDPC Synthesis Results, the Deming-LDPC
+Layout Results, the Deming-LDPC Coverage Results, the Deming-LDPC
+Error-Rate Study and ``formal/README.rst``.
 
 5 Known Issues
 ==============
@@ -256,8 +337,9 @@ Id   Issue                                          Why it stays
 ==== ============================================== ==========================================================
 K2   BER target missed at W = 6, I = 2, P = 16      a decoding margin of that setting, met at the reset set
 K6   shipped table has girth 6 at M = 8             the requirement is girth 8 at M = 256, which is met
-K7   small timing margins at M = 256, no layout     both tops meet by the estimate and the static figure at
-     at that size                                   M = 256, and the layout at M = 32 meets with +2 ns
+K7   very small timing margins at M = 256, static   both tops meet by the estimate at M = 256, and both
+     endpoints of variant A in the encoder, no      layouts at M = 32 meet at both corners
+     layout at that size
 K8   a far decoder in a long old frame drops the    the early start of frame is a counted cadence error, and
      encoder's first frames after its reset         the decoder takes the next one that finds it idle
 K9   first frame after an encoder reset coded with  a rule of use stated in the Codec Specification, 8.4
@@ -272,13 +354,17 @@ K19  variant A far decoder's UNSAT checked by the   a test limit
 K20  ``$past`` in generate loops under Verilator    no assertion of the release uses the pattern
 K21  two timing rearrangements checked by           every simulation checks them, and every output is
      assertions, not proved                         compared with the model
-K22  one random loopback run decodes a weight-2     the code of that drawn set has weight-2 codewords; the
-     codeword of a degenerate drawn code            RTL matches the model on every beat
-K23  BER target missed at J = 3                     a decoding margin of the (3,6) code with the offset and
-                                                    D chosen for (4,8); J = 4 meets it
+K23  BER target missed at J = 3 with the reset set  W = 16, I = 2, recommended for J = 3 with two row
+                                                    processors, meets it
 K26  no table and no error rate for Z below M       the tables are for Z = M, and software brings its own
 K27  some checks of the circulant sizes rest on     a test limit; every beat is compared with the model
      the model, on assertions or on one Z per proof
+K28  the order of a pair's write-backs shows in a   a test limit; staged rails and t_r_rails check it
+     random frame only where a sum saturates
+K29  the floor arms of the write-back's saturating  a test limit; the unit testbench checks the rails against
+     adds have no coverage hit                      its own reference
+K30  ``.ci/run`` takes 37 minutes on 8 cores        above the half-hour aim of the requirements, inside the
+                                                    120-minute limit
 ==== ============================================== ==========================================================
 
 No listed issue corrupts data or hangs the block when the rules of use in
@@ -292,15 +378,16 @@ The following checks were not run for this release:
 
 - Layout, hold timing, the fast corner and equivalence at M = 256. Only
   synthesis and its estimate cover the full size.
+- Synthesis of variant A with one row processor, and layout, equivalence
+  and gate-level runs of any build with one row processor.
 - KLayout DRC and LVS with the kit's decks. The router's DRC and antenna
   checks are the only physical checks.
 - Gate-level runs with timing (SDF), of the routed netlist, of the
   loopback bench, and at M = 8 and 256. No gate-level run was chosen to
   decode frames at J = 3.
-- The BER study of this release. The figures are those of release 1.1,
-  whose decoder at Z = M is unchanged, and no Z below M was studied.
-- A proof of the encoder's parity values. The encoder proof covers beat
-  order, the coded grid and that no offset-3 contribution enters a J = 3
-  frame.
-- The BER study at J = 3 at any setting other than the reset set.
+- The BER study at W = 6, I = 2 with pair issue, at any Z below M, and of
+  the (3,6) sets that R = 2 fits other than W = 8 with I = 3, W = 10 with
+  I = 3 and W = 16 with I = 2.
+- A proof of the encoder's parity values or of the pair's write-back
+  values. The proofs drop data values.
 - A measured power figure. The layout gives the flow's estimate only.

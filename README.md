@@ -126,7 +126,9 @@ The checks run from the repository root and write only into `build/`.
 
 CI runs `.ci/run`, which installs the Python packages and then runs
 `make --keep-going -j$(nproc) test formal mutants coverage elab lint`, so
-every simulation, proof and mutant run shares one pool of jobs. Where `python3`
+every simulation, proof and mutant run shares one pool of jobs. On a clean
+clone with eight cores it took 37 minutes, above the half hour that the
+requirements aim at (known issue K30). Where `python3`
 refuses package installs, or `DMG_CI_VENV=1` is set, it installs NumPy and
 galois into a virtual environment under `build/` and runs with that. Every test run
 leaves its log under `build/test/`, and `make test` ends with one line that
@@ -149,14 +151,14 @@ missed are listed in `doc/known_issues.rst` with their best figure.
 
 | Figure                                   | Setting                         | Result                                   | Target          |
 |------------------------------------------|---------------------------------|------------------------------------------|-----------------|
-| regression                               | unit, model, script, proof-check and 140 top-level runs at M = 8, 32 and 256 | 165 runs passed, 0 failed, 1 failing run listed as known issue K22 | `make test` |
+| regression                               | unit, model, script, proof-check, 167 top-level runs (12 at R = 1) and 3 replay runs at M = 8, 32 and 256 | 197 runs passed, 0 failed, no known issue | `make test` |
 | latency of every position, every test    | all runs of `dv/tests.list`     | exactly (W+2)·P, variation 0 cycles      | `make test`     |
 | target run                               | W = 6, I = 2, P = 16, L = 64, M = 256 | 64 frames, 4096 positions in order, no slot dropped, latency 128 cycles min and max | `make test` (t_target) |
 | target run at the reset set              | W = 8, I = 2, P = 16, L = 64, M = 256 | 64 frames, 4096 positions in order, no slot dropped, latency 160 cycles min and max | `make test` (t_target) |
 | slot-drop run at P = 8                   | Z = M/2, W = 8, I = 1, P = 8, M = 32 | 64 frames, no slot dropped, latency 80 cycles for every position | `make test` (t_z_target) |
 | slot-drop run at the widest window       | W = 16, I = 2, P = 16, L = 64, M = 32, R = 2 | 64 frames, 4096 positions, no slot dropped, latency 288 cycles min and max | `make test` (t_target) |
 | one-processor transmitter into a two-processor receiver | R = 1 encoder, P changed, replayed into R = 2 decoder at W = 16, M = 32 | no frame dropped, every frame against the model; with two empty slots removed the frame is dropped | `make test` (lb_record, lb_replay) |
-| bit-exact against the model              | 140 top-level runs (58 variant B, 30 variant A, 52 loopback), J = 3 and 4, every Z, P from 8, M = 8, 32, 256 | every output beat and its cycle, TUSER, TLAST, TREADY, `irq` and every APB read | `make test`     |
+| bit-exact against the model              | 167 top-level runs (74 variant B, 41 variant A, 52 loopback), R = 2 and 1, J = 3 and 4, every Z, P from 8, M = 8, 32, 256 | every output beat and its cycle, TUSER, TLAST, TREADY, `irq` and every APB read | `make test`     |
 | H·c = 0 of every coded frame             | every variant A and loopback run, at the J and Z of each frame | every frame seen on `m_coded` checked by the galois H builder | `make test`     |
 | looped frames against the information    | loopback runs at M = 32         | every frame without UNSAT compared bit for bit with the information sent | `make test` |
 | model against NumPy port and galois H    | 9 sets each at M = 32 and 256, J = 3 and 4, Z = M/4 to M | bit-exact, every codeword H·c = 0        | `make test` (xcheck) |
@@ -168,8 +170,8 @@ missed are listed in `doc/known_issues.rst` with their best figure.
 | BER gap to flooding sum-product at 1e-4  | W = 6, I = 2, P = 16, D = 5, L = 64, J = 4, one processor | 0.75 dB, a miss of that setting (required 0.5 dB, known issue K2), release 1.1 figure | `make ber` |
 | shipped T = 3 table girth                | M = 256, J = 4                  | 8                                        | `dmg_girth.py --shipped` |
 | recommended (3,6) table girth            | M = 256, J = 3                  | 10                                       | `dmg_girth.py --shipped` |
-| line and branch coverage of `rtl/`       | M = 32, 100 top-level and 9 unit runs, both tops | 100 % and 100 % after exclusions (98.6 % of branches without) | `make coverage` |
-| cover point bins of the test plan        | M = 32, same runs               | 199 of 199 reachable bins hit, 3 bins that the beat rule refuses excluded | `make coverage` |
+| line and branch coverage of `rtl/`       | M = 32, R = 2, 111 top-level and 9 unit runs, both tops | 99.0 % and 99.5 % after exclusions; the floor arms of the write-back's saturating adds are not hit (known issue K29) | `make coverage` |
+| cover point bins of the test plan        | M = 32, same runs               | 210 of 210 reachable bins hit, 3 bins that the beat rule refuses excluded | `make coverage` |
 | exit order, exactly-once write-back, copy of W | M = 8, R = 2 (W up to 16) and R = 1, sets at J = 3, 4 and J changing, Z = 2 to 8, P = 8 | proved (complete k-induction) | `make formal`   |
 | encoder beat order and coded grid        | M = 8, J = 3, 4 and J changing, Z below M and Z changing | proved (complete k-induction) | `make formal`   |
 | mutants                                  | 76 one-line faults              | 67 killed, 7 proved equivalent, 2 waived | `make mutants`  |
