@@ -314,12 +314,12 @@ Case    Test                                                                 Run
 R3      encoder to decoder round trip with walking-one and random            t_codec_walk,
         information, checked bit by bit against the lane rule                t_codec_random
 R4      variant A loopback with APPLY_ENC and APPLY_DEC changing W or P,     lb_wp_change
-        with the W_MAX+3 empty slots and one lost frame at most
+        with the 19 empty slots and one lost frame at most
 R5      random pauses of the information source between and inside           every variant A
         frames, every coded frame checked for H·c = 0 by ``dmg_code.py``     test, lb_pauses
 S1      encoder marks the first frame of a new set, far decoder with         lb_sync_set
         SYNC_SET and a line delay longer than one frame
-S2      encoder reset under traffic with L+W_MAX+3 empty slots before its    lb_tx_reset
+S2      encoder reset under traffic with L+19 empty slots before its         lb_tx_reset
         first frame, far decoder loses no frame after it
 S3      a late information beat discarded, later beats in their own          t_codec_tlast,
         places, TLAST honoured on a discarded beat                           lb_info_errors
