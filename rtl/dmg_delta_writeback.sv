@@ -79,21 +79,60 @@ module dmg_delta_writeback
     edge_mask_t [R-1:0] port_we;
   } plan_t;
 
+  typedef struct packed {
+    edge_mask_t [R-1:0] port_we;     // edges that each port writes
+    edge_mask_t         second_add;  // edges of a shared bank that add δ1 on port 0
+  } pair_order_t;
+
+  // A bank that both row blocks write takes the pair through port 0, the
+  // delta of processor 0, the older row block, first. A select of an idle
+  // processor may be stale, so only the write masks decide whether a bank is
+  // shared. The plan takes this at the issue and the checks again from the
+  // requests of the write-back cycle.
+  function automatic pair_order_t pair_order(input group_sel_t [R-1:0] sel,
+                                             input edge_mask_t [R-1:0] issue_we);
+    pair_order_t              order;
+    edge_mask_t  [     R-1:0] issue_port_we;
+    edge_mask_t               second_add;
+    logic        [GROUPS-1:0] shared;
+
+    issue_port_we = issue_we;
+    second_add    = '0;
+    for (int p = 1; p < R; p++) begin
+      for (int k = 0; k < GROUPS; k++) begin
+        shared[k] = (sel[0][k] == sel[p][k]) && (issue_we[0][k] != '0) && (issue_we[p][k] != '0);
+        for (int c = 0; c < COLS; c++) begin
+          second_add[k][c]       = shared[k] && issue_we[p][k][c];
+          issue_port_we[0][k][c] = issue_we[0][k][c] || second_add[k][c];
+          issue_port_we[p][k][c] = issue_we[p][k][c] && !shared[k];
+        end
+      end
+    end
+    order.port_we    = issue_port_we;
+    order.second_add = second_add;
+    return order;
+  endfunction
+
   // Edges that each row block writes, present and not pinned, and the port
-  // that writes each of them, which the pair order below decides
-  edge_mask_t [R-1:0] issue_we;
-  edge_mask_t [R-1:0] issue_port_we;
-  plan_t              issue_plan;
+  // that writes each of them in the pair order
+  edge_mask_t  [R-1:0] issue_writes;
+  group_sel_t  [R-1:0] issue_sel;
+  /* verilator lint_off UNUSEDSIGNAL */
+  pair_order_t         issue_order;  // no shared bank with one processor
+  /* verilator lint_on UNUSEDSIGNAL */
+  plan_t               issue_plan;
 
   always_comb begin
-    foreach (issue_we[p, k, c]) begin
-      issue_we[p][k][c] = issue[p].valid && issue[p].edges[k][c].present &&
+    foreach (issue_writes[p, k, c]) begin
+      issue_writes[p][k][c] = issue[p].valid && issue[p].edges[k][c].present &&
                           !issue[p].edges[k][c].pinned;
     end
     for (int p = 0; p < R; p++) begin
-      issue_plan.sel[p] = issue[p].sel;
+      issue_sel[p] = issue[p].sel;
     end
-    issue_plan.port_we = issue_port_we;
+    issue_order        = pair_order(issue_sel, issue_writes);
+    issue_plan.sel     = issue_sel;
+    issue_plan.port_we = issue_order.port_we;
   end
 
   // Plan delay line, reset with the row processors so that no plan outlives
@@ -158,33 +197,12 @@ module dmg_delta_writeback
   // Pair order and saturating add
   // ---------------------------------------------------------------------------
   if (R == 1) begin : g_single
-    assign issue_port_we = issue_we;
-
     always_comb begin
       foreach (wb_wdata[p, k, c, n]) begin
         wb_wdata[p][k][c][n] = saturate(wb_data[p][k][c][n], req[p].delta[k][c][n]);
       end
     end
   end else begin : g_pair
-    // A bank that both row blocks write takes the pair through port 0, the
-    // delta of processor 0, the older row block, first. A select of an idle
-    // processor may be stale, so only the write enables decide whether a
-    // bank is shared.
-    logic       [GROUPS-1:0] shared;
-    edge_mask_t              second_add;
-
-    always_comb begin
-      for (int k = 0; k < GROUPS; k++) begin
-        shared[k] = (issue[0].sel[k] == issue[1].sel[k]) && (issue_we[0][k] != '0) &&
-                    (issue_we[1][k] != '0);
-        for (int c = 0; c < COLS; c++) begin
-          second_add[k][c]       = shared[k] && issue_we[1][k][c];
-          issue_port_we[0][k][c] = issue_we[0][k][c] || second_add[k][c];
-          issue_port_we[1][k][c] = issue_we[1][k][c] && !shared[k];
-        end
-      end
-    end
-
     // Data selects of port 0 beside the plan, the last register a copy for
     // each lane run
     edge_mask_t   [PLAN_LAG-2:0] first_line;
@@ -201,8 +219,8 @@ module dmg_delta_writeback
         first_q     <= '0;
         second_q    <= '0;
       end else begin
-        first_line[0]  <= issue_we[0];
-        second_line[0] <= second_add;
+        first_line[0]  <= issue_writes[0];
+        second_line[0] <= issue_order.second_add;
         for (int d = 1; d < PLAN_LAG - 1; d++) begin
           first_line[d]  <= first_line[d-1];
           second_line[d] <= second_line[d-1];
@@ -254,30 +272,26 @@ module dmg_delta_writeback
     end
   end
 
-  if (R == 1) begin : g_single_request
-    assign request_we = own_we;
-  end else begin : g_pair_request
-    logic       [GROUPS-1:0] shared;
-    edge_mask_t              second_add;
+  group_sel_t  [R-1:0] request_sel;
+  /* verilator lint_off UNUSEDSIGNAL */
+  pair_order_t         request_order;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-    always_comb begin
-      for (int k = 0; k < GROUPS; k++) begin
-        shared[k] = (req[0].sel[k] == req[1].sel[k]) && (own_we[0][k] != '0) &&
-                    (own_we[1][k] != '0);
-        for (int c = 0; c < COLS; c++) begin
-          second_add[k][c]    = shared[k] && own_we[1][k][c];
-          request_we[0][k][c] = own_we[0][k][c] || second_add[k][c];
-          request_we[1][k][c] = own_we[1][k][c] && !shared[k];
-        end
-      end
+  always_comb begin
+    for (int p = 0; p < R; p++) begin
+      request_sel[p] = req[p].sel;
     end
+    request_order = pair_order(request_sel, own_we);
+    request_we    = request_order.port_we;
+  end
 
+  if (R == 2) begin : g_pair_request
     for (genvar k = 0; k < GROUPS; k++) begin : g_check_group
       for (genvar c = 0; c < COLS; c++) begin : g_check_col
         a_plan_select :
         assert property (@(posedge clk) disable iff (!rst_n)
           (g_pair.first_q[k][c] == {COPIES{own_we[0][k][c]}}) &&
-          (g_pair.second_q[k][c] == {COPIES{second_add[k][c]}}))
+          (g_pair.second_q[k][c] == {COPIES{request_order.second_add[k][c]}}))
         else $error("planned data selects of group %0d column %0d unlike the requests", k, c);
       end
     end
