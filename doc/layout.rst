@@ -89,8 +89,11 @@ from its report and from its metrics, and both must be zero.
 =========
 
 The figures below were measured by ``make pnr`` on the sources of release
-1.3 (commit ``5de7237``). Slacks are those of the routed and extracted
-layout, at 96 MHz, with the port delays of the constraint file.
+1.3 (commit ``5de7237``). A later commit moved the write-back's pair
+order into one shared function, whose module a miter proved equal to this
+one (Deming-LDPC Synthesis Results, section 3.1). Slacks are those of the
+routed and extracted layout, at 96 MHz, with the port delays of the
+constraint file.
 
 =============================== =========================== ===========================
 Figure                          Variant B (``dmg_rx_top``)  Variant A (``dmg_codec_top``)

@@ -108,6 +108,11 @@ as W and I are written.
 The release 1.2 build with one row processor is synthesized by ``make synth
 SYNTH_R=1`` (section 3.4).
 
+After these runs the write-back's pair order was moved into one function
+that the plan and its check share. A miter of the delta write-back at
+M = 8 proved the new text equal to the synthesized one at every output, at
+R = 2 and R = 1, so synthesis, layout and equivalence were not rerun.
+
 3.2 Row pipeline
 ----------------
 
