@@ -116,7 +116,7 @@ Offset  Name            Access Fields
 0x010   STATUS          RO     see 3.3
 0x014   IRQ_STATUS      W1C    see 3.4
 0x018   IRQ_ENABLE      RW     same bits as IRQ_STATUS, reset 0
-0x01C   VERSION         RO     bits 7:0 minor, 15:8 major, reads 0x00000103 (1.3)
+0x01C   VERSION         RO     bits 7:0 minor, 15:8 major, reads 0x00000104 (1.4)
 0x020   CFG_W           RW     bits 4:0, reset 8
 0x024   CFG_I           RW     bits 3:0, reset 2
 0x028   CFG_P           RW     bits 7:0, reset 16
@@ -124,7 +124,8 @@ Offset  Name            Access Fields
 0x030   CFG_T           RW     bits 2:0, reset 3
 0x034   CFG_J           RW     bits 2:0, reset 4
 0x038   CFG_Z           RW     bits log2(M):0, reset M
-0x040   DEC_ACTIVE      RO     applied decoder set: 3:0 W[3:0], 7:4 I, 10:8 T, 11 W[4], 14:12 J, 23:16 P
+0x03C   CFG_ES          RW     bit 0 ES, reset 0
+0x040   DEC_ACTIVE      RO     applied decoder set: 3:0 W[3:0], 7:4 I, 10:8 T, 11 W[4], 14:12 J, 15 ES, 23:16 P
 0x044   DEC_ACTIVE_L    RO     applied decoder set: 9:0 L, 16+log2(M):16 Z
 0x048   ENC_ACTIVE      RO     set of the newest encoder frame, as DEC_ACTIVE (variant A)
 0x04C   ENC_ACTIVE_L    RO     set of the newest encoder frame, as DEC_ACTIVE_L (variant A)
@@ -137,11 +138,12 @@ Offset  Name            Access Fields
 0x094   CNT_UNSAT_POS   RC     positions emitted with the UNSAT flag
 0x098   CNT_ENC_LATE    RC     information beats encoded as zero (variant A)
 0x09C   CNT_ENC_LAST    RC     information TLAST errors (variant A)
+0x0A0   CNT_SKIP        RC     row blocks skipped by early stopping
 0x100   TABLE[n]        RW     32 entries at 0x100 + 4n, n = 8e + 2j + c, bits log2(M)−1:0
 ======= =============== ====== ==========================================================================
 
 VERSION gives the release of the block, major and minor, and reads the same
-in both variants. This release is 1.3.
+in both variants. This release is 1.4.
 
 CAPABILITY gives the build: the number of row processors R (1 or 2), the
 largest window W_MAX = 8·R and the circulant size M. Software and
@@ -149,6 +151,9 @@ testbenches size their sets from it. PARAM keeps its release 1.0 layout,
 so its 4-bit W_MAX field reads 0 in an R = 2 build. W is five bits wide in
 every build. DEC_ACTIVE and ENC_ACTIVE keep W[3:0] in bits 3:0 and carry
 W[4] in bit 11, so they read as in release 1.2 for every W below 16.
+Bit 15 of DEC_ACTIVE is the ES of the applied decoder set, and bit 15 of
+ENC_ACTIVE the ES of the newest encoder frame's set, which the encoder
+carries with the set but does not use (Codec Specification, section 12).
 
 TABLE holds the shadow shift table S[e][j][c] and resets to the shipped
 table. The CFG registers and TABLE are the shadow set, and software changes
@@ -299,6 +304,8 @@ decoder becomes idle           line       DEC_IDLE set, DEC_WAIT cleared        
 position emitted               output     IRQ_STATUS.UNSAT set if the position is flagged   1
 position emitted               output     CNT_POSITIONS, CNT_CORRECTED, CNT_UNSAT and       2
                                           CNT_UNSAT_POS add the position's counts
+issue skipped                  line       CNT_SKIP adds the row blocks skipped in the       3
+                                          issue step (1 or 2)
 APPLY_DEC or APPLY_ENC         access     DEC_CODE or ENC_CODE written, DEC_PENDING or      1
                                           ENC_PENDING set if accepted, IRQ_STATUS.REFUSED
                                           set if refused

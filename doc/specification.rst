@@ -46,6 +46,7 @@ D        issue read to visible write-back, in cycles    5
 A        cycle of the first issue of a slot             2
 C        commit at cycle C−1 of the next slot           2
 X        exit capture cycle                             4
+F        last issue of a pass to its known clean state  6
 β        min-sum offset                                 1
 ======== ============================================== =========
 
@@ -67,13 +68,15 @@ L            16 to 512    64
 T            1 to 4       3
 J            3 or 4       4
 Z            Q·M/4        M
+ES           0 or 1       0
 S[e][j][c]   0 to Z−1     the shipped T = 3 table
 ============ ============ ==================================
 
 J selects the protograph of a frame, 4 for the (4,8) protograph and 3 for
 the (3,6) protograph. Z is the circulant size of a frame, Q·M/4 with Q = 1
 to 4 (64, 128, 192 or 256 at M = 256, 8 to 32 at M = 32 and 2 to 8 at
-M = 8). Q is used below as the number of quarters, Q = 4Z/M. Only the
+M = 8). Q is used below as the number of quarters, Q = 4Z/M. ES enables early stopping for the frames decoded with
+the set (section 12), and the encoder does not use it. Only the
 entries in use (e < T and j < J) must be below Z. With J = 4 and Z = M every
 rule below is that of release 1.0, except the encoder cutoff (section 11.2).
 
@@ -434,7 +437,7 @@ Q all-zero beats in variant A, starting at cycle 2Q.
 8.1 Frame contexts
 ------------------
 
-A frame context holds the table, T, J, Z, L and I. The decoder keeps R+1
+A frame context holds the table, T, J, Z, L, I and ES. The decoder keeps R+1
 contexts and loads them in turn, one at each accepted start of frame. Two
 serve a one-processor build, because the window can hold the end of one
 frame and the start of the next. With R = 2 a frame of L = 16 at W = 16 lies
@@ -721,3 +724,78 @@ section 3.2).
 Reset empties the buffer, ends every frame in progress without output,
 restarts the grid at slot 0 with P_E = 16 and leaves the input waiting for
 the first beat of a frame. Every encoded frame satisfies H·c = 0.
+
+12 Early Stopping
+=================
+
+12.1 Clean passes
+-----------------
+
+Early stopping skips the remaining issues of a slot once a pass of that slot
+has changed nothing. It is enabled per frame by the field ES of the frame's
+set, which travels in the frame context, so frames with ES set and clear can
+be in the window together. With ES = 0 in every frame the decoder behaves as
+in release 1.3.
+
+Every issued row block of a pass yields two flags, formed from the values of
+section 6.3 at the Z of its frame:
+
+- The read flag is satisfied when, for every check lane r below Z, the XOR
+  over the present edges of the sign bits of λe (bit 7, so 1 for a negative
+  posterior) is 0, and no λe of a present edge is 0 in any lane below Z. A
+  pinned column reads +127 and counts as sign 0. A posterior of exactly 0
+  carries no decision, so it makes the row block unsatisfied.
+- The write-back flag is raised when the write-back of the row block changes
+  a hard decision. In every lane below Z of every column that the row block
+  writes (present and not pinned), bit 7 of the value written is compared
+  with bit 7 of the value stored before the write. For a posterior that both
+  row blocks of a pair update, the value written is sat(sat(λ + δ0) + δ1) of
+  section 6.4, so the pair is compared once, before and after both deltas.
+
+A pass is clean when the read flag of every row block that it issued, on
+every processor and of every frame in the window, is satisfied and no
+write-back flag of those row blocks is raised. Bubbles and skipped issues
+add nothing, so a pass that issues no row block is clean. The read flags
+alone are not enough, because a row update can break a check whose read
+signs were satisfied.
+
+12.2 Skipped issues
+-------------------
+
+Pass i of slot g has its last issue step at cycle A + i·S + N − 1, and its
+state is known at
+
+    c_i = A + i·S + N − 1 + F,
+
+with F = 6, after the write-back of that step (F ≥ D). Let i be the first
+clean pass of slot g. Every issue of slot g at cycle c_i + 1 or later whose
+row block belongs to a frame with ES = 1 is skipped, including issues in the
+middle of a pass and issues of the last pass that fall into cycles 0 to
+A−1 of slot g+1. Issues of frames with ES = 0 are never skipped, so at R = 2
+one processor can skip while the other issues in the same step. The state
+of slot g applies to the issues of slot g alone. Pass 0 always runs, because
+c_0 + 1 comes after its last step. With I = 1 nothing is skipped.
+
+A skipped issue is a bubble (section 5.2): it reads neither store, writes
+no message and no posterior, and no other issue moves. The row block keeps
+its message state and posteriors, and its next issue reads the stores as
+they stand. Every pipeline register of the shifters, the row processors,
+the check units and the write-back loads only with a valid issue, and the
+store read selects hold their value through a bubble, so the datapath does
+not toggle while it idles. No clock gate is used, so the clock tree and the
+registers of the datapath are still clocked.
+
+The commit, the exit capture, the syndrome, the hard decisions, the output
+and the (W+2)·P latency are the same as without early stopping. Because the
+first issue of a row block (pass 0 at index W−1) always runs, the first-visit
+rule of section 5.2 is unchanged. A row block of a frame with ES = 1 is
+issued at most W·I times, and every skipped issue counts once in CNT_SKIP
+(Deming-LDPC Interface, section 3.2).
+
+With W = 8, I = 2 and R = 2 (the reset set), S = 5 and N = 4, so c_0 is cycle
+A + 9 while pass 1 ends at cycle A + 8, and nothing is skipped. Early
+stopping saves issues when the passes after a clean pass extend past its
+c_i, that is with more iterations or longer passes, such as W = 16, I = 2
+(N = S = 8, so the last two steps of pass 1 can be skipped) or I = 4 at a
+longer P.
+

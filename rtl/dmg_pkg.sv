@@ -55,6 +55,7 @@ package dmg_pkg;
   localparam int unsigned ISSUE_A     = 2;              // pass 0, index 0
   localparam int unsigned COMMIT_C    = 2;              // commit at cycle C - 1 of the next slot
   localparam int unsigned CAPTURE_X   = 4;              // exit capture of the target
+  localparam int unsigned ES_F        = 6;              // last issue of a pass to its known clean state
 
   // Number formats
   localparam int unsigned LLR_W       = 6;
@@ -126,6 +127,7 @@ package dmg_pkg;
   typedef shift_t [T_MAX-1:0][DL-1:0][COLS-1:0] table_t;
 
   typedef struct packed {
+    logic           es;      // early stopping
     table_t         shifts;
     logic [Z_W-1:0] z;
     logic [J_W-1:0] j;
@@ -138,6 +140,7 @@ package dmg_pkg;
 
   // Frame context: what may differ between two frames in flight
   typedef struct packed {
+    logic           es;
     table_t         shifts;
     logic [Z_W-1:0] z;
     logic [J_W-1:0] j;
@@ -150,6 +153,7 @@ package dmg_pkg;
   `include "dmg_shipped_table.svh"
 
   localparam cfg_t CFG_RESET = '{
+      es    : 1'b0,
       shifts: SHIPPED_TABLE,
       z     : Z_W'(M),
       j     : J_W'(J_MAX),
@@ -314,10 +318,12 @@ package dmg_pkg;
 
   typedef struct packed {
     logic         valid;
+    quarter_t     quarter;     // Z of the row block's frame
+    logic         read_unsat;  // read signs leave a check unsatisfied or read a posterior of 0
     group_sel_t   sel;
-    group_hot_t   hot;    // sel, one-hot
-    issue_edges_t edges;  // present and pinned decide the writes
-    delta_row_t   delta;  // in bit order, after the inverse shift
+    group_hot_t   hot;         // sel, one-hot
+    issue_edges_t edges;       // present and pinned decide the writes
+    delta_row_t   delta;       // in bit order, after the inverse shift
   } wb_req_t;
 
   // ---------------------------------------------------------------------------
@@ -355,14 +361,18 @@ package dmg_pkg;
     logic sync_set;       // take a set only at a start of frame marked new set
   } dec_ctrl_t;
 
+  // Row blocks skipped in one issue step, 0 to R
+  localparam int unsigned SKIP_W = $clog2(R + 1);
+
   typedef struct packed {
-    logic take;         // pending set taken this clock
-    logic frame_start;
-    logic cadence_err;
-    logic recon_drop;
-    logic idle;
-    logic wait_idle;    // a W or P change waits for idle
-    cfg_t applied;
+    logic              take;         // pending set taken this clock
+    logic              frame_start;
+    logic              cadence_err;
+    logic              recon_drop;
+    logic              idle;
+    logic              wait_idle;    // a W or P change waits for idle
+    logic [SKIP_W-1:0] skipped;      // row blocks skipped by early stopping
+    cfg_t              applied;
   } dec_status_t;
 
   // APB4 slave
