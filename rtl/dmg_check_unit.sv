@@ -16,6 +16,10 @@ module dmg_check_unit
     input state_t             state,
     input post_t  [EDGES-1:0] lambda,
 
+    // Read flag of the load step, over the edges present in a lane below Z
+    input  logic [EDGES-1:0] load_present,
+    output logic             read_unsat,
+
     // Sort step
     input logic             sort_enable,
     input logic [EDGES-1:0] sort_present,
@@ -89,6 +93,19 @@ module dmg_check_unit
       load_q[e].magnitude = q[Q_W-1] ? negative_clip : positive_clip;
     end
   end
+
+  // Read signs and zero posteriors
+  logic [EDGES-1:0] read_negative;
+  logic [EDGES-1:0] read_zero;
+
+  always_comb begin
+    for (int e = 0; e < EDGES; e++) begin
+      read_negative[e] = lambda[e][POST_W-1];
+      read_zero[e]     = lambda[e] == '0;
+    end
+  end
+
+  assign read_unsat = (^(read_negative & load_present)) || ((read_zero & load_present) != '0);
 
   // Data registers carry no reset, the row processor qualifies them. q leaves
   // the load step as its sign and its magnitude clipped to MAG_MAX.
@@ -293,6 +310,30 @@ module dmg_check_unit
   a_sort_known :
   assert property (@(posedge clk) disable iff (!rst_n) sort_enable |-> present_known)
   else $error("check unit magnitude of a present edge unknown");
+
+  // Registers hold through a clock whose stage has no issue
+  logic [$bits({sort_q, sort_state})-1:0] sort_regs;
+  logic [4*MAG_W+4*EDGES-1:0] update_regs;
+
+  assign sort_regs = {sort_q, sort_state};
+  assign update_regs = {
+    update_min1,
+    update_min2,
+    update_first,
+    update_sign,
+    update_old_min1,
+    update_old_min2,
+    update_old_hot,
+    update_old_sign
+  };
+
+  a_sort_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) !$past(load_enable) |-> $stable(sort_regs))
+  else $error("check unit sort registers changed without an issue");
+
+  a_update_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) !$past(sort_enable) |-> $stable(update_regs))
+  else $error("check unit update registers changed without an issue");
 `endif
 
 endmodule

@@ -23,7 +23,11 @@ module dmg_delta_writeback
     input  post_t      [R-1:0][GROUPS-1:0][COLS-1:0][M-1:0] wb_data,
     output logic       [R-1:0][GROUPS-1:0][COLS-1:0]        wb_we,
     output group_hot_t [R-1:0]                              wb_enable,
-    output post_t      [R-1:0][GROUPS-1:0][COLS-1:0][M-1:0] wb_wdata
+    output post_t      [R-1:0][GROUPS-1:0][COLS-1:0][M-1:0] wb_wdata,
+
+    // The step that landed in the last clock read an unsatisfied check or
+    // changed a hard decision
+    output logic dirty
 );
 
   localparam int unsigned SUM_W = POST_W + 1;
@@ -61,6 +65,22 @@ module dmg_delta_writeback
       return post_t'(-POST_MAX);
     end
     return post_t'(total);
+  endfunction
+
+  // Bit 7 of each saturated result is the sign of the sum before saturation,
+  // also for a pair, because no delta reaches back across zero from ±127.
+  // The sums are written as in the adds above so that synthesis shares them.
+  function automatic logic negative_sum(input post_t post, input delta_t delta);
+    logic signed [SUM_W-1:0] sum;
+    sum = SUM_W'(post) + SUM_W'(delta);
+    return sum[SUM_W-1];
+  endfunction
+
+  function automatic logic negative_pair(input post_t post, input delta_t first,
+                                         input delta_t second);
+    logic signed [SUM_W:0] total;
+    total = (SUM_W + 1)'(post) + (SUM_W + 1)'(first) + (SUM_W + 1)'(second);
+    return total[SUM_W];
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -135,23 +155,48 @@ module dmg_delta_writeback
     issue_plan.port_we = issue_order.port_we;
   end
 
-  // Plan delay line, reset with the row processors so that no plan outlives
-  // its issue
+  // Step valids, reset with the row processors so that no plan outlives its
+  // issue. Bit d is the step issued d + 1 clocks earlier, so bit PLAN_LAG - 1
+  // is the step that lands and bit PLAN_LAG the one that landed.
+  logic                 issue_step;
+  logic  [  PLAN_LAG:0] step_valid_q;
+  logic                 plan_valid;
   plan_t [PLAN_LAG-2:0] plan_q;
   plan_t                plan_due;
 
+  always_comb begin
+    issue_step = 1'b0;
+    for (int p = 0; p < R; p++) begin
+      issue_step = issue_step || issue[p].valid;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step_valid_q <= '0;
+    end else begin
+      step_valid_q <= {step_valid_q[PLAN_LAG-1:0], issue_step};
+    end
+  end
+
+  // The plan moves only with a step, so it holds through bubbles
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       plan_q <= '0;
     end else begin
-      plan_q[0] <= issue_plan;
+      if (issue_step) begin
+        plan_q[0] <= issue_plan;
+      end
       for (int d = 1; d < PLAN_LAG - 1; d++) begin
-        plan_q[d] <= plan_q[d-1];
+        if (step_valid_q[d-1]) begin
+          plan_q[d] <= plan_q[d-1];
+        end
       end
     end
   end
 
-  assign plan_due = plan_q[PLAN_LAG-2];
+  assign plan_due   = plan_q[PLAN_LAG-2];
+  assign plan_valid = step_valid_q[PLAN_LAG-2];
 
   // The last register holds the enables decoded to banks, one copy for each
   // column and lane run, so a bank enable of the store is a flop.
@@ -162,7 +207,7 @@ module dmg_delta_writeback
       enable_next[p] = group_hot(plan_due.sel[p]);
       for (int k = 0; k < GROUPS; k++) begin
         for (int c = 0; c < COLS; c++) begin
-          if (!plan_due.port_we[p][k][c]) begin
+          if (!plan_valid || !plan_due.port_we[p][k][c]) begin
             enable_next[p][k][c] = '0;
           end
         end
@@ -170,7 +215,9 @@ module dmg_delta_writeback
     end
   end
 
-  // Synthesis would join the equal copies, keep holds them apart
+  // The store enables clear in a bubble, where a held enable would write
+  // again, and stay at zero while the datapath idles. Synthesis would join
+  // the equal copies, keep holds them apart.
   (* keep *)
   group_hot_t [R-1:0] enable_q;
   edge_mask_t [R-1:0] we_q;
@@ -181,7 +228,7 @@ module dmg_delta_writeback
       we_q     <= '0;
     end else begin
       enable_q <= enable_next;
-      we_q     <= plan_due.port_we;
+      we_q     <= plan_valid ? plan_due.port_we : '0;
     end
   end
 
@@ -196,10 +243,13 @@ module dmg_delta_writeback
   // ---------------------------------------------------------------------------
   // Pair order and saturating add
   // ---------------------------------------------------------------------------
+  logic [R-1:0][GROUPS-1:0][COLS-1:0][M-1:0] written_negative;
+
   if (R == 1) begin : g_single
     always_comb begin
       foreach (wb_wdata[p, k, c, n]) begin
-        wb_wdata[p][k][c][n] = saturate(wb_data[p][k][c][n], req[p].delta[k][c][n]);
+        wb_wdata[p][k][c][n]         = saturate(wb_data[p][k][c][n], req[p].delta[k][c][n]);
+        written_negative[p][k][c][n] = negative_sum(wb_data[p][k][c][n], req[p].delta[k][c][n]);
       end
     end
   end else begin : g_pair
@@ -219,16 +269,22 @@ module dmg_delta_writeback
         first_q     <= '0;
         second_q    <= '0;
       end else begin
-        first_line[0]  <= issue_writes[0];
-        second_line[0] <= issue_order.second_add;
+        if (issue_step) begin
+          first_line[0]  <= issue_writes[0];
+          second_line[0] <= issue_order.second_add;
+        end
         for (int d = 1; d < PLAN_LAG - 1; d++) begin
-          first_line[d]  <= first_line[d-1];
-          second_line[d] <= second_line[d-1];
+          if (step_valid_q[d-1]) begin
+            first_line[d]  <= first_line[d-1];
+            second_line[d] <= second_line[d-1];
+          end
         end
         for (int k = 0; k < GROUPS; k++) begin
           for (int c = 0; c < COLS; c++) begin
-            first_q[k][c]  <= {COPIES{first_line[PLAN_LAG-2][k][c]}};
-            second_q[k][c] <= {COPIES{second_line[PLAN_LAG-2][k][c]}};
+            if (plan_valid) begin
+              first_q[k][c]  <= {COPIES{first_line[PLAN_LAG-2][k][c]}};
+              second_q[k][c] <= {COPIES{second_line[PLAN_LAG-2][k][c]}};
+            end
           end
         end
       end
@@ -247,11 +303,67 @@ module dmg_delta_writeback
             second = second_q[k][c][n/COPY_LANES] ? req[1].delta[k][c][n] : '0;
             wb_wdata[0][k][c][n] = saturate_pair(wb_data[0][k][c][n], first, second);
             wb_wdata[1][k][c][n] = saturate(wb_data[1][k][c][n], req[1].delta[k][c][n]);
+            written_negative[0][k][c][n] = negative_pair(wb_data[0][k][c][n], first, second);
+            written_negative[1][k][c][n] = negative_sum(wb_data[1][k][c][n], req[1].delta[k][c][n]);
           end
         end
       end
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Hard-decision changes
+  // ---------------------------------------------------------------------------
+  // Sign changes of the lanes below Z of every port write are joined by lane
+  // run into flops at the write, and to one bit in the clock after it. Lanes
+  // at and above Z are masked a quarter at a time, so no run is longer than a
+  // quarter.
+  localparam int unsigned MASK_LANES = (QUARTER < COPY_LANES) ? QUARTER : COPY_LANES;
+  localparam int unsigned MASK_RUNS = M / MASK_LANES;
+
+  typedef logic [GROUPS-1:0][COLS-1:0][MASK_RUNS-1:0] run_flags_t;
+
+  logic               land_valid;
+  logic               read_next;
+  run_flags_t [R-1:0] changed_next;
+
+  assign land_valid = step_valid_q[PLAN_LAG-1];
+
+  always_comb begin
+    read_next = 1'b0;
+    for (int p = 0; p < R; p++) begin
+      logic [QUARTERS-1:0] used;
+
+      used      = quarter_mask(req[p].quarter);
+      read_next = read_next || (req[p].valid && req[p].read_unsat);
+      for (int k = 0; k < GROUPS; k++) begin
+        for (int c = 0; c < COLS; c++) begin
+          for (int n = 0; n < MASK_RUNS; n++) begin
+            logic [MASK_LANES-1:0] flips;
+
+            for (int l = 0; l < MASK_LANES; l++) begin
+              flips[l] = written_negative[p][k][c][n*MASK_LANES+l] ^
+                  wb_data[p][k][c][n*MASK_LANES+l][POST_W-1];
+            end
+            changed_next[p][k][c][n] = (flips != '0) && we_q[p][k][c] && used[n*MASK_LANES/QUARTER];
+          end
+        end
+      end
+    end
+  end
+
+  // Data registers, loaded only by a step that lands
+  run_flags_t [R-1:0] changed_q;
+  logic               read_q;
+
+  always_ff @(posedge clk) begin
+    if (land_valid) begin
+      changed_q <= changed_next;
+      read_q    <= read_next;
+    end
+  end
+
+  assign dirty = step_valid_q[PLAN_LAG] && (read_q || (changed_q != '0));
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -290,8 +402,8 @@ module dmg_delta_writeback
       for (genvar c = 0; c < COLS; c++) begin : g_check_col
         a_plan_select :
         assert property (@(posedge clk) disable iff (!rst_n)
-          (g_pair.first_q[k][c] == {COPIES{own_we[0][k][c]}}) &&
-          (g_pair.second_q[k][c] == {COPIES{request_order.second_add[k][c]}}))
+          land_valid |-> (g_pair.first_q[k][c] == {COPIES{own_we[0][k][c]}}) &&
+              (g_pair.second_q[k][c] == {COPIES{request_order.second_add[k][c]}}))
         else $error("planned data selects of group %0d column %0d unlike the requests", k, c);
       end
     end
@@ -457,6 +569,138 @@ module dmg_delta_writeback
     a_bank_one_port :
     assert property (@(posedge clk) disable iff (!rst_n) ports_apart[k])
     else $error("two write-back ports on one bank of group %0d", k);
+  end
+
+  // Dirty flag rebuilt from bit 7 of the written and the stored values
+  logic written_sign_ok;
+  logic dirty_next;
+  logic dirty_want;
+  logic request_step;
+
+  always_comb begin
+    written_sign_ok = 1'b1;
+    dirty_next      = 1'b0;
+    request_step    = 1'b0;
+    for (int p = 0; p < R; p++) begin
+      logic [Z_W-1:0] size;
+
+      size         = size_of(req[p].quarter);
+      request_step = request_step || req[p].valid;
+      dirty_next   = dirty_next || (req[p].valid && req[p].read_unsat);
+      for (int k = 0; k < GROUPS; k++) begin
+        for (int c = 0; c < COLS; c++) begin
+          for (int n = 0; n < M; n++) begin
+            logic written_bit;
+
+            written_bit = wb_wdata[p][k][c][n][POST_W-1];
+            if (wb_we[p][k][c] && (written_negative[p][k][c][n] !== written_bit)) begin
+              written_sign_ok = 1'b0;
+            end
+            if (wb_we[p][k][c] && (Z_W'(n) < size) &&
+                (written_bit != wb_data[p][k][c][n][POST_W-1])) begin
+              dirty_next = 1'b1;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dirty_want <= 1'b0;
+    end else begin
+      dirty_want <= dirty_next;
+    end
+  end
+
+  a_written_sign :
+  assert property (@(posedge clk) disable iff (!rst_n) written_sign_ok)
+  else $error("written sign unlike bit 7 of the saturated write");
+
+  a_dirty :
+  assert property (@(posedge clk) disable iff (!rst_n) dirty == dirty_want)
+  else $error("dirty flag %b unlike the written and stored sign bits", dirty);
+
+  a_land_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) land_valid == request_step)
+  else $error("landing step valid %b unlike the request valids", land_valid);
+
+  // A shared bank holds one position, so both row blocks are of its frame
+  if (R == 2) begin : g_pair_frame
+    a_pair_quarter :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (request_order.second_add != '0) |-> (req[0].quarter == req[1].quarter))
+    else
+      $error(
+          "row blocks of a shared bank with Z quarters %0d and %0d", req[0].quarter, req[1].quarter
+      );
+  end
+
+  // Plan and flag registers hold through a clock without a step in their
+  // stage. The store enables are zero there instead.
+  a_plan_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) !$past(issue_step) |-> $stable(plan_q[0]))
+  else $error("first plan register changed without a step");
+
+  for (genvar d = 1; d < PLAN_LAG - 1; d++) begin : g_plan_quiet
+    a_plan_line_quiet :
+    assert property (@(posedge clk) disable iff (!rst_n) !$past(
+        step_valid_q[d-1]
+    ) |-> $stable(
+        plan_q[d]
+    ))
+    else $error("plan register %0d changed without a step", d);
+  end
+
+  a_enable_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) !$past(
+      plan_valid
+  ) |-> (enable_q == '0) && (we_q == '0))
+  else $error("store enables set without a step");
+
+  a_flag_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) !$past(
+      land_valid
+  ) |-> $stable(
+      changed_q
+  ) && $stable(
+      read_q
+  ))
+  else $error("dirty flag registers changed without a step");
+
+  if (R == 2) begin : g_pair_quiet
+    a_select_quiet :
+    assert property (@(posedge clk) disable iff (!rst_n) !$past(
+        plan_valid
+    ) |-> $stable(
+        g_pair.first_q
+    ) && $stable(
+        g_pair.second_q
+    ))
+    else $error("pair data selects changed without a step");
+
+    a_first_line_quiet :
+    assert property (@(posedge clk) disable iff (!rst_n) !$past(
+        issue_step
+    ) |-> $stable(
+        g_pair.first_line[0]
+    ) && $stable(
+        g_pair.second_line[0]
+    ))
+    else $error("first pair select register changed without a step");
+
+    for (genvar d = 1; d < PLAN_LAG - 1; d++) begin : g_line_quiet
+      a_line_quiet :
+      assert property (@(posedge clk) disable iff (!rst_n) !$past(
+          step_valid_q[d-1]
+      ) |-> $stable(
+          g_pair.first_line[d]
+      ) && $stable(
+          g_pair.second_line[d]
+      ))
+      else $error("pair select register %0d changed without a step", d);
+    end
   end
 `endif
 

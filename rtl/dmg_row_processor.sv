@@ -175,6 +175,8 @@ module dmg_row_processor
   (* keep *)
   logic            [COPIES-1:0] load_first;
   (* keep *)
+  live_copies_t                 load_live;
+  (* keep *)
   present_copies_t              sort_present;
   (* keep *)
   inverse_amount_t              update_amount;
@@ -185,6 +187,7 @@ module dmg_row_processor
   always_ff @(posedge clk) begin
     if (issue.valid) begin
       load_first <= {COPIES{issue.first}};
+      load_live  <= live_edges(issue.edges, issue.quarter);
     end
     if (load_valid) begin
       sort_present <= {COPIES{present_edges(load_edges)}};
@@ -201,6 +204,7 @@ module dmg_row_processor
   // ---------------------------------------------------------------------------
   delta_lanes_t [EDGES-1:0] check_delta;
   msg_row_t                 check_state;
+  logic         [    M-1:0] lane_unsat;
 
   for (genvar r = 0; r < M; r++) begin : g_check
     post_t  [EDGES-1:0] lane_lambda;
@@ -218,12 +222,38 @@ module dmg_row_processor
         .first         (load_first[r/COPY_LANES]),
         .state         (load_state[r]),
         .lambda        (lane_lambda),
+        .load_present  (load_live[r/MASK_LANES]),
+        .read_unsat    (lane_unsat[r]),
         .sort_enable   (sort_valid),
         .sort_present  (sort_present[r/COPY_LANES]),
         .update_present(update_present[r/MASK_LANES]),
         .delta         (lane_delta),
         .state_new     (check_state[r])
     );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Read flag
+  // ---------------------------------------------------------------------------
+  // The lane flags are joined by mask run in the load step and to one bit in
+  // the sort step. Both steps are short beside the subtraction and the sort.
+  logic [MASK_RUNS-1:0] load_unsat;
+  logic [MASK_RUNS-1:0] sort_unsat;
+  logic                 update_read_unsat;
+
+  always_comb begin
+    for (int n = 0; n < MASK_RUNS; n++) begin
+      load_unsat[n] = lane_unsat[n*MASK_LANES+:MASK_LANES] != '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (load_valid) begin
+      sort_unsat <= load_unsat;
+    end
+    if (sort_valid) begin
+      update_read_unsat <= sort_unsat != '0;
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -263,6 +293,8 @@ module dmg_row_processor
   // Output registers
   // ---------------------------------------------------------------------------
   logic         [ENTRY_W-1:0] result_entry;
+  quarter_t                   result_quarter;
+  logic                       result_read_unsat;
   group_sel_t                 result_sel;
   issue_edges_t               result_edges;
   delta_row_t                 result_delta;
@@ -274,21 +306,25 @@ module dmg_row_processor
 
   always_ff @(posedge clk) begin
     if (update_valid) begin
-      result_entry <= update_entry;
-      result_sel   <= update_sel;
-      result_hot   <= group_hot(update_sel);
-      result_edges <= update_edges;
-      result_delta <= update_delta;
-      result_state <= check_state;
+      result_entry      <= update_entry;
+      result_quarter    <= update_quarter;
+      result_read_unsat <= update_read_unsat;
+      result_sel        <= update_sel;
+      result_hot        <= group_hot(update_sel);
+      result_edges      <= update_edges;
+      result_delta      <= update_delta;
+      result_state      <= check_state;
     end
   end
 
   always_comb begin
-    wb_req.valid = result_valid;
-    wb_req.sel   = result_sel;
-    wb_req.hot   = result_hot;
-    wb_req.edges = result_edges;
-    wb_req.delta = result_delta;
+    wb_req.valid      = result_valid;
+    wb_req.quarter    = result_quarter;
+    wb_req.read_unsat = result_read_unsat;
+    wb_req.sel        = result_sel;
+    wb_req.hot        = result_hot;
+    wb_req.edges      = result_edges;
+    wb_req.delta      = result_delta;
   end
 
   // Message write leaves with the write-back
@@ -495,6 +531,88 @@ module dmg_row_processor
   a_state_consistent :
   assert property (@(posedge clk) disable iff (!rst_n) msg_write.valid |-> state_ok)
   else $error("message state inconsistent");
+
+  // A pinned column reads +127 in every check lane below Z, so its sign is 0
+  // and it is never a zero posterior.
+  logic pinned_ok;
+
+  always_comb begin
+    logic [Z_W-1:0] size;
+
+    size      = size_of(load_quarter);
+    pinned_ok = 1'b1;
+    for (int k = 0; k < GROUPS; k++) begin
+      for (int c = 0; c < COLS; c++) begin
+        for (int r = 0; r < M; r++) begin
+          if (load_edges[k][c].present && load_edges[k][c].pinned && (Z_W'(r) < size) &&
+              (load_post[k][c][r] !== post_t'(POST_MAX))) begin
+            pinned_ok = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  a_pinned_read :
+  assert property (@(posedge clk) disable iff (!rst_n) load_valid |-> pinned_ok)
+  else $error("pinned column does not read +127 below Z = %0d", size_of(load_quarter));
+
+  // Registers of each step, which hold through a clock without an issue
+  localparam int unsigned LOAD_W = $bits({load_entry, load_quarter, load_sel, load_edges});
+  localparam int unsigned LOAD_LANES_W = $bits({load_first, load_live, load_post, load_state});
+  localparam int unsigned SORT_W = $bits({sort_entry, sort_quarter, sort_sel, sort_edges});
+  localparam int unsigned SORT_LANES_W = $bits({sort_present, sort_unsat});
+  localparam int unsigned UPDATE_W = $bits({update_entry, update_sel, update_edges});
+  localparam int unsigned UPDATE_LANES_W = $bits({update_quarter, update_amount, update_present});
+  localparam int unsigned RESULT_W = $bits({result_entry, result_quarter, result_read_unsat});
+  localparam int unsigned RESULT_LANES_W = $bits({result_sel, result_hot, result_edges});
+
+  logic [LOAD_W+LOAD_LANES_W-1:0] load_regs;
+  logic [SORT_W+SORT_LANES_W-1:0] sort_regs;
+  logic [UPDATE_W+UPDATE_LANES_W:0] update_regs;
+  logic [RESULT_W+RESULT_LANES_W-1:0] result_regs;
+
+  assign load_regs = {
+    load_entry, load_quarter, load_sel, load_edges, load_first, load_live, load_post, load_state
+  };
+  assign sort_regs = {sort_entry, sort_quarter, sort_sel, sort_edges, sort_present, sort_unsat};
+  assign update_regs = {
+    update_entry,
+    update_sel,
+    update_edges,
+    update_quarter,
+    update_amount,
+    update_present,
+    update_read_unsat
+  };
+  assign result_regs = {
+    result_entry, result_quarter, result_read_unsat, result_sel, result_hot, result_edges
+  };
+
+  a_load_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) !$past(issue.valid) |-> $stable(load_regs))
+  else $error("load registers changed without an issue");
+
+  a_sort_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) !$past(load_valid) |-> $stable(sort_regs))
+  else $error("sort registers changed without an issue");
+
+  a_update_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) !$past(sort_valid) |-> $stable(update_regs))
+  else $error("update registers changed without an issue");
+
+  // Deltas and message state apart, being the widest
+  a_result_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(update_valid) || $stable(result_regs))
+  else $error("result registers changed without an issue");
+
+  a_result_data_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(update_valid) || $stable(result_delta))
+  else $error("result deltas changed without an issue");
+
+  a_result_state_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(update_valid) || $stable(result_state))
+  else $error("result message state changed without an issue");
   // verilator lint_on SYNCASYNCNET
 `endif
 

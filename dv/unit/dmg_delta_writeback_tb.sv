@@ -31,6 +31,7 @@ module dmg_delta_writeback_tb;
   position_t                                            exit_data;
   issue_t     [     R-1:0]                              issue;
   wb_req_t    [     R-1:0]                              req;
+  logic                                                 dirty;
 
   dmg_llr_store u_store (
       .clk       (clk),
@@ -59,7 +60,8 @@ module dmg_delta_writeback_tb;
       .wb_data  (wb_data),
       .wb_we    (wb_we),
       .wb_enable(wb_enable),
-      .wb_wdata (wb_wdata)
+      .wb_wdata (wb_wdata),
+      .dirty    (dirty)
   );
 
   // Every bank as it stands, for the check of the whole store after each clock
@@ -101,7 +103,17 @@ module dmg_delta_writeback_tb;
   bit step_present    [ LAG] [     R] [GROUPS] [COLS];
   bit step_pinned     [ LAG] [     R] [GROUPS] [COLS];
   int step_delta      [ LAG] [     R] [GROUPS] [COLS] [M];
+  int step_quarter    [ LAG] [     R];
+  bit step_read       [ LAG] [     R];
+  int step_mode       [ LAG];
   int slot;
+
+  // Quarter of each request and the dirty flag due one clock after the
+  // write-back
+  int own_quarter     [   R];
+  bit dirty_next;
+  bit dirty_want;
+  int due_mode;
 
   // Banks of the issue being driven, and the last write-back select of each
   // processor, which an idle processor keeps
@@ -138,6 +150,24 @@ module dmg_delta_writeback_tb;
   int hits_alone;
   int hits_order_high;
   int hits_order_low;
+  int hits_clean;
+  int hits_read_only;
+  int hits_above_only;
+  int hits_flip_written;
+  int hits_flip_back;
+  int hits_joint_flip;
+  int hits_idle_read;
+
+  // Deltas of a step, steered at its write-back from the values it meets
+  typedef enum int {
+    STEER_NONE,
+    STEER_KEEP,
+    STEER_ABOVE,
+    STEER_ONE,
+    STEER_BACK,
+    STEER_JOINT,
+    STEER_MODES
+  } steer_e;
 
   function automatic int saturate(int value);
     if (value > LIMIT) begin
@@ -207,8 +237,10 @@ module dmg_delta_writeback_tb;
   // Field by field, because a fill of the whole request is wider than some
   // tools accept at M = 256
   task automatic clear_request(int p);
-    req[p].valid = 1'b0;
-    req[p].sel   = '0;
+    req[p].valid      = 1'b0;
+    req[p].quarter    = '0;
+    req[p].read_unsat = 1'b0;
+    req[p].sel        = '0;
     req[p].hot   = group_hot('0);
     req[p].edges = '0;
     for (int k = 0; k < GROUPS; k++) begin
@@ -290,12 +322,28 @@ module dmg_delta_writeback_tb;
     opposite = (R > 1) && ($urandom_range(2) == 0);
     high     = $urandom_range(1);
 
+    // Row blocks that share a bank are of one frame, with one Z
+    step_mode[slot] = (pick(0, 2) == 0) ? int'(STEER_NONE) : pick(STEER_KEEP, STEER_MODES - 1);
+    for (int p = 0; p < R; p++) begin
+      bit shared;
+
+      shared = 1'b0;
+      for (int q = 0; q < p; q++) begin
+        for (int k = 0; k < GROUPS; k++) begin
+          shared = shared || (issue_bank[p][k] == issue_bank[q][k]);
+        end
+      end
+      step_quarter[slot][p] = shared ? step_quarter[slot][0] : pick(0, QUARTERS - 1);
+      step_read[slot][p] = (step_mode[slot] == STEER_NONE) ? ($urandom_range(1) == 1) :
+          ($urandom_range(4) == 0);
+    end
+
     for (int p = 0; p < R; p++) begin
       step_valid[slot][p] = valid[p];
       issue[p].valid      = valid[p];
       issue[p].first      = 1'($urandom_range(1));
       issue[p].entry      = ENTRY_W'($urandom);
-      issue[p].quarter    = quarter_t'($urandom);
+      issue[p].quarter    = quarter_t'(step_quarter[slot][p]);
       issue[p].forward    = '0;
       for (int k = 0; k < GROUPS; k++) begin
         int bank;
@@ -348,9 +396,18 @@ module dmg_delta_writeback_tb;
   // its last select, or carries the other's or one at random, with edges and
   // deltas drawn at random.
   task automatic present_due();
+    due_mode = step_mode[slot];
     for (int p = 0; p < R; p++) begin
       clear_request(p);
       req[p].valid = step_valid[slot][p];
+      if (step_valid[slot][p]) begin
+        own_quarter[p]    = step_quarter[slot][p];
+        req[p].read_unsat = step_read[slot][p];
+      end else begin
+        own_quarter[p]    = pick(0, QUARTERS - 1);
+        req[p].read_unsat = 1'($urandom_range(1));
+      end
+      req[p].quarter = quarter_t'(own_quarter[p]);
     end
     for (int p = 0; p < R; p++) begin
       for (int k = 0; k < GROUPS; k++) begin
@@ -439,6 +496,229 @@ module dmg_delta_writeback_tb;
       for (int p = 0; p < R; p++) begin
         step_valid[s][p] = 1'b0;
       end
+    end
+  endtask
+
+  // A delta that keeps the sign of a stored value, in the pair too
+  function automatic int keep_delta(int lambda);
+    return (lambda < 0) ? -pick(0, DELTA_LIMIT) : pick(0, DELTA_LIMIT);
+  endfunction
+
+  // A delta that takes a value of at most 61 across zero
+  function automatic int cross_delta(int lambda);
+    return (lambda < 0) ? DELTA_LIMIT : -DELTA_LIMIT;
+  endfunction
+
+  function automatic bit crossable(int lambda);
+    return (lambda >= -DELTA_LIMIT) && (lambda < DELTA_LIMIT);
+  endfunction
+
+  // Steers the deltas of the landing step from the values stored now. All
+  // but STEER_NONE keep every sign below Z, and then STEER_ABOVE crosses
+  // signs at and above Z only, STEER_ONE one sign below Z, STEER_BACK takes
+  // a posterior of a shared column across zero with the first delta and back
+  // with the second, and STEER_JOINT takes one across with the two together.
+  task automatic steer_deltas();
+    int  pair_k;
+    int  pair_c;
+    bit  found;
+
+    if (due_mode == STEER_NONE) begin
+      return;
+    end
+    for (int p = 0; p < R; p++) begin
+      for (int k = 0; k < GROUPS; k++) begin
+        for (int c = 0; c < COLS; c++) begin
+          if (own_we[p][k][c]) begin
+            int size;
+
+            size = QUARTER * (own_quarter[p] + 1);
+            for (int n = 0; n < M; n++) begin
+              int lambda;
+
+              lambda = model[own_bank[p][k]][c][n];
+              delta[p][k][c][n] = keep_delta(lambda);
+              if ((due_mode == STEER_ABOVE) && (n >= size) && crossable(lambda)) begin
+                delta[p][k][c][n] = (p == 0) ? cross_delta(lambda) : 0;
+              end
+            end
+          end
+        end
+      end
+    end
+
+    if (due_mode == STEER_ONE) begin
+      int p;
+      int k;
+      int c;
+
+      p = pick(0, R - 1);
+      k = pick(0, GROUPS - 1);
+      c = pick(0, COLS - 1);
+      if (own_we[p][k][c]) begin
+        int n;
+        int lambda;
+
+        n      = pick(0, QUARTER * (own_quarter[p] + 1) - 1);
+        lambda = model[own_bank[p][k]][c][n];
+        if (crossable(lambda)) begin
+          delta[p][k][c][n] = cross_delta(lambda);
+          for (int q = 0; q < R; q++) begin
+            for (int j = 0; j < GROUPS; j++) begin
+              if ((q != p) && own_we[q][j][c] && (own_bank[q][j] == own_bank[p][k])) begin
+                delta[q][j][c][n] = 0;
+              end
+            end
+          end
+        end
+      end
+    end
+
+    // A column of one bank that both row blocks write
+    found = 1'b0;
+    if (R > 1) begin
+      for (int k = 0; k < GROUPS && !found; k++) begin
+        for (int c = 0; c < COLS && !found; c++) begin
+          if (own_we[0][k][c] && own_we[R-1][k][c] && (own_bank[0][k] == own_bank[R-1][k])) begin
+            found  = 1'b1;
+            pair_k = k;
+            pair_c = c;
+          end
+        end
+      end
+    end
+    if (found && (due_mode == STEER_BACK || due_mode == STEER_JOINT)) begin
+      int n;
+      int lambda;
+
+      n      = pick(0, QUARTER * (own_quarter[0] + 1) - 1);
+      lambda = model[own_bank[0][pair_k]][pair_c][n];
+      if (due_mode == STEER_BACK && crossable(lambda)) begin
+        delta[0][pair_k][pair_c][n]   = cross_delta(lambda);
+        delta[R-1][pair_k][pair_c][n] = -cross_delta(lambda);
+      end else if (due_mode == STEER_JOINT && lambda >= -60 && lambda <= 60) begin
+        // Neither delta alone crosses zero, the two together do
+        if (lambda >= 0) begin
+          delta[0][pair_k][pair_c][n]   = -(lambda / 2);
+          delta[R-1][pair_k][pair_c][n] = -(lambda - lambda / 2 + 1);
+        end else begin
+          delta[0][pair_k][pair_c][n]   = (-lambda - 1) / 2;
+          delta[R-1][pair_k][pair_c][n] = -lambda - (-lambda - 1) / 2;
+        end
+      end
+    end
+
+    for (int p = 0; p < R; p++) begin
+      for (int k = 0; k < GROUPS; k++) begin
+        for (int c = 0; c < COLS; c++) begin
+          for (int n = 0; n < M; n++) begin
+            req[p].delta[k][c][n] = delta_t'(delta[p][k][c][n]);
+          end
+        end
+      end
+    end
+  endtask
+
+  // Dirty flag of the landing step, from the specification: a read flag of a
+  // valid row block, or bit 7 of a posterior below Z of a column that a row
+  // block writes, before the step and after both deltas
+  task automatic expect_dirty();
+    bit landing;
+    bit read;
+    bit below;
+    bit above;
+    int crossed;
+    int back;
+    int joint;
+    bit counted[NB][COLS];
+
+    landing = 1'b0;
+    read    = 1'b0;
+    below   = 1'b0;
+    above   = 1'b0;
+    crossed = 0;
+    back    = 0;
+    joint   = 0;
+    for (int b = 0; b < NB; b++) begin
+      counted[b] = '{default: 1'b0};
+    end
+    for (int p = 0; p < R; p++) begin
+      landing = landing || req[p].valid;
+      read    = read || (req[p].valid && req[p].read_unsat);
+      if (!req[p].valid && req[p].read_unsat) begin
+        hits_idle_read++;
+      end
+      for (int k = 0; k < GROUPS; k++) begin
+        for (int c = 0; c < COLS; c++) begin
+          if (own_we[p][k][c]) begin
+            int bank;
+            int size;
+
+            bank = own_bank[p][k];
+            size = QUARTER * (own_quarter[p] + 1);
+            for (int n = 0; n < M; n++) begin
+              if ((next[bank][c][n] < 0) != (model[bank][c][n] < 0)) begin
+                if (n < size) begin
+                  below = 1'b1;
+                  crossed += counted[bank][c] ? 0 : 1;
+                end else begin
+                  above = 1'b1;
+                end
+              end
+            end
+            counted[bank][c] = 1'b1;
+          end
+        end
+      end
+    end
+
+    // Shared posteriors, after the first delta alone
+    if (R > 1) begin
+      for (int k = 0; k < GROUPS; k++) begin
+        for (int c = 0; c < COLS; c++) begin
+          if (own_we[0][k][c] && own_we[R-1][k][c] && (own_bank[0][k] == own_bank[R-1][k])) begin
+            for (int n = 0; n < QUARTER * (own_quarter[0] + 1); n++) begin
+              int  lambda;
+              int  middle;
+              bit  first_cross;
+              bit  both_cross;
+
+              lambda      = model[own_bank[0][k]][c][n];
+              middle      = saturate(lambda + delta[0][k][c][n]);
+              first_cross = (middle < 0) != (lambda < 0);
+              both_cross  = (next[own_bank[0][k]][c][n] < 0) != (lambda < 0);
+              if (first_cross && !both_cross) begin
+                back++;
+              end
+              if (!first_cross && both_cross && ((lambda + delta[R-1][k][c][n] < 0) == (lambda < 0))) begin
+                joint++;
+              end
+            end
+          end
+        end
+      end
+    end
+
+    dirty_next = landing && (read || below);
+    // A posterior taken across zero and back leaves the step clean, and one
+    // taken across by both deltas together is the only change of its step
+    if (landing && !read && !below && (back != 0)) begin
+      hits_flip_back++;
+    end
+    if (landing && !read && (crossed == 1) && (joint == 1)) begin
+      hits_joint_flip++;
+    end
+    if (landing && !read && !below) begin
+      hits_clean++;
+      if (above) begin
+        hits_above_only++;
+      end
+    end
+    if (landing && read && !below) begin
+      hits_read_only++;
+    end
+    if (landing && !read && below) begin
+      hits_flip_written++;
     end
   endtask
 
@@ -542,6 +822,7 @@ module dmg_delta_writeback_tb;
         end
       end
     end
+    expect_dirty();
   endtask
 
   task automatic drive_commit(bit allow);
@@ -616,6 +897,7 @@ module dmg_delta_writeback_tb;
   // Write-back of the step due, then the issue, commit and reads of the cycle
   task automatic drive_cycle(bit allow_issue, bit force_issue, bit allow_commit);
     present_due();
+    steer_deltas();
     expect_writes();
     draw_issue(allow_issue, force_issue);
     drive_commit(allow_commit);
@@ -627,6 +909,7 @@ module dmg_delta_writeback_tb;
     if (steps_pending()) begin
       $fatal(1, "idle cycle with steps in flight");
     end
+    due_mode = STEER_NONE;
     for (int p = 0; p < R; p++) begin
       clear_request(p);
       issue[p]       = '0;
@@ -658,6 +941,7 @@ module dmg_delta_writeback_tb;
   endfunction
 
   task automatic check_outputs();
+    score(dirty === dirty_want, $sformatf("dirty is %b, expected %b", dirty, dirty_want));
     for (int p = 0; p < R; p++) begin
       for (int k = 0; k < GROUPS; k++) begin
         int issue_bank;
@@ -731,7 +1015,8 @@ module dmg_delta_writeback_tb;
   endtask
 
   task automatic update_model();
-    slot = (slot + 1) % LAG;
+    slot       = (slot + 1) % LAG;
+    dirty_want = dirty_next;
     for (int b = 0; b < NB; b++) begin
       for (int c = 0; c < COLS; c++) begin
         for (int n = 0; n < M; n++) begin
@@ -789,6 +1074,7 @@ module dmg_delta_writeback_tb;
     @(negedge clk);
     #2;
     rst_n = 1'b0;
+    dirty_want = 1'b0;
     flush_steps();
     drive_idle();
     repeat (length) begin
@@ -826,10 +1112,27 @@ module dmg_delta_writeback_tb;
     hits_alone      = 0;
     hits_order_high = 0;
     hits_order_low  = 0;
+    hits_clean        = 0;
+    hits_read_only    = 0;
+    hits_above_only   = 0;
+    hits_flip_written = 0;
+    hits_flip_back    = 0;
+    hits_joint_flip   = 0;
+    hits_idle_read    = 0;
+    dirty_next        = 1'b0;
+    dirty_want        = 1'b0;
+    due_mode          = STEER_NONE;
     commit_tail     = 1'b0;
     for (int b = 0; b < NB; b++) begin
       committed[b] = 1'b0;
       tail[b]      = 1'b0;
+    end
+    for (int s = 0; s < LAG; s++) begin
+      step_mode[s] = STEER_NONE;
+      for (int p = 0; p < R; p++) begin
+        step_quarter[s][p] = 0;
+        step_read[s][p]    = 1'b0;
+      end
     end
     for (int p = 0; p < R; p++) begin
       for (int k = 0; k < GROUPS; k++) begin
@@ -907,6 +1210,23 @@ module dmg_delta_writeback_tb;
           hits_alone == 0 || hits_order_high == 0 || hits_order_low == 0) begin
         failed++;
         $error("a required pair case was never reached");
+      end
+    end
+
+    $display(
+        "dirty: %0d clean steps, %0d set by a read flag alone, %0d clean with signs changed at and above Z only, %0d set by a written sign alone, %0d idle read flags",
+        hits_clean, hits_read_only, hits_above_only, hits_flip_written, hits_idle_read);
+    if (hits_clean == 0 || hits_read_only == 0 || hits_above_only == 0 ||
+        hits_flip_written == 0 || (R > 1 && hits_idle_read == 0)) begin
+      failed++;
+      $error("a required dirty case was never reached");
+    end
+    if (R > 1) begin
+      $display("dirty pairs: %0d clean steps across zero and back, %0d steps across by both deltas only",
+               hits_flip_back, hits_joint_flip);
+      if (hits_flip_back == 0 || hits_joint_flip == 0) begin
+        failed++;
+        $error("a required dirty pair case was never reached");
       end
     end
 

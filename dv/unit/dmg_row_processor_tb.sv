@@ -36,6 +36,9 @@ module dmg_row_processor_tb;
     POST_MINUS,
     POST_SATURATED,
     POST_ZERO,
+    POST_EVEN,
+    POST_EVEN_FLIP,
+    POST_EVEN_ZERO,
     POST_MODES
   } post_mode_e;
 
@@ -74,6 +77,10 @@ module dmg_row_processor_tb;
     msg_row_t                           state;
     logic [M-1:0][EDGES-1:0][MAG_W-1:0] magnitude;
     logic [M-1:0][MAG_W-1:0]            smallest;
+    quarter_t                           quarter;
+    bit                                 read_unsat;
+    bit                                 odd_lane;
+    bit                                 zero_lane;
   } expect_t;
 
   // ---------------------------------------------------------------------------
@@ -120,6 +127,12 @@ module dmg_row_processor_tb;
   int unsigned zero_shift_seen[QUARTERS];
   int unsigned last_shift_seen[QUARTERS];
   int unsigned masked_checked = 0;
+  int unsigned read_satisfied = 0;
+  int unsigned read_satisfied_small = 0;
+  int unsigned read_satisfied_pinned = 0;
+  int unsigned read_satisfied_absent = 0;
+  int unsigned read_odd_only = 0;
+  int unsigned read_zero_only = 0;
 
   expect_t expected[$];
 
@@ -150,11 +163,39 @@ module dmg_row_processor_tb;
     want.entry    = in.entry;
     want.state    = '0;
     want.smallest = '0;
+    want.quarter  = in.quarter;
+    want.odd_lane  = 1'b0;
+    want.zero_lane = 1'b0;
     for (int k = 0; k < GROUPS; k++) begin
       for (int c = 0; c < COLS; c++) begin
         want.delta[k][c] = '0;
       end
     end
+
+    // Read flag: sign parity and zero posteriors over the present edges of
+    // every check below Z
+    for (int r = 0; r < size; r++) begin
+      bit parity;
+
+      parity = 1'b0;
+      for (int e = 0; e < EDGES; e++) begin
+        edge_t link;
+        int    lambda;
+
+        link = in.edges[e/COLS][e%COLS];
+        if (link.present) begin
+          lambda = int'(post[e/COLS][e%COLS][(r+int'(link.shift))%size]);
+          parity ^= (lambda < 0);
+          if (lambda == 0) begin
+            want.zero_lane = 1'b1;
+          end
+        end
+      end
+      if (parity) begin
+        want.odd_lane = 1'b1;
+      end
+    end
+    want.read_unsat = want.odd_lane || want.zero_lane;
 
     for (int r = 0; r < size; r++) begin
       bit live[EDGES];
@@ -321,15 +362,18 @@ module dmg_row_processor_tb;
   function automatic post_row_t make_post(input scenario_t scenario, input issue_edges_t edges);
     post_row_t post;
     int        constant;
+    int        size;
 
     constant = random_post(-POST_MAX, POST_MAX);
+    size     = QUARTER * (int'(scenario.quarter) + 1);
     for (int k = 0; k < GROUPS; k++) begin
       for (int c = 0; c < COLS; c++) begin
         for (int n = 0; n < M; n++) begin
           int value;
-          if (!edges[k][c].present) begin
-            // Absent columns hold whatever the bank holds
-            value = random_post(-POST_MAX - 1, POST_MAX);
+          if (!edges[k][c].present || (n >= size)) begin
+            // Absent columns and bits at and above Z hold whatever the bank
+            // holds, zero and -128 included
+            value = ($urandom_range(3) == 0) ? 0 : random_post(-POST_MAX - 1, POST_MAX);
           end else if (edges[k][c].pinned) begin
             value = POST_MAX;
           end else begin
@@ -347,7 +391,67 @@ module dmg_row_processor_tb;
         end
       end
     end
+    if (scenario.post_mode inside {POST_EVEN, POST_EVEN_FLIP, POST_EVEN_ZERO}) begin
+      make_even(scenario, edges, post);
+    end
     return post;
+  endfunction
+
+  // Every check below Z gets nonzero posteriors of even sign parity on its
+  // present columns that are not pinned. One check may then get one sign
+  // flipped or one posterior of 0 with the parity kept.
+  function automatic void make_even(input scenario_t scenario, input issue_edges_t edges,
+                                    inout post_row_t post);
+    int size;
+    int defect;
+
+    size   = QUARTER * (int'(scenario.quarter) + 1);
+    defect = int'($urandom_range(size - 1));
+    for (int r = 0; r < size; r++) begin
+      int free  [$];
+      int value [EDGES];
+      bit parity;
+
+      for (int e = 0; e < EDGES; e++) begin
+        if (edges[e/COLS][e%COLS].present && !edges[e/COLS][e%COLS].pinned) begin
+          free.push_back(e);
+        end
+      end
+      parity = 1'b0;
+      foreach (free[i]) begin
+        int magnitude;
+
+        magnitude = random_post(1, POST_MAX);
+        if (i == free.size() - 1) begin
+          value[free[i]] = parity ? -magnitude : magnitude;
+        end else begin
+          value[free[i]] = ($urandom_range(1) == 1) ? -magnitude : magnitude;
+        end
+        parity ^= (value[free[i]] < 0);
+      end
+
+      if ((r == defect) && (free.size() != 0)) begin
+        int pick;
+
+        pick = int'($urandom_range(free.size() - 1));
+        if (scenario.post_mode == POST_EVEN_FLIP) begin
+          value[free[pick]] = -value[free[pick]];
+        end else if (scenario.post_mode == POST_EVEN_ZERO) begin
+          // A negative one taken to 0 takes another sign with it
+          if (value[free[pick]] < 0) begin
+            value[free[(pick+1)%free.size()]] = -value[free[(pick+1)%free.size()]];
+          end
+          value[free[pick]] = 0;
+        end
+      end
+
+      foreach (free[i]) begin
+        edge_t link;
+
+        link = edges[free[i]/COLS][free[i]%COLS];
+        post[free[i]/COLS][free[i]%COLS][(r+int'(link.shift))%size] = post_t'(value[free[i]]);
+      end
+    end
   endfunction
 
   function automatic msg_row_t make_state(input scenario_t scenario, input issue_edges_t edges);
@@ -471,6 +575,33 @@ module dmg_row_processor_tb;
     end
     if (tally(msg_write.entry === want.entry)) begin
       $display("MISMATCH cycle %0d: entry %0d, expected %0d", cycle, msg_write.entry, want.entry);
+    end
+    if (tally(wb_req.quarter === want.quarter)) begin
+      $display("MISMATCH cycle %0d: quarter %0d, expected %0d", cycle, wb_req.quarter,
+               want.quarter);
+    end
+    if (tally(wb_req.read_unsat === want.read_unsat)) begin
+      $display("MISMATCH cycle %0d: read_unsat %b, expected %b (odd lane %b, zero lane %b)", cycle,
+               wb_req.read_unsat, want.read_unsat, want.odd_lane, want.zero_lane);
+    end
+    if (!want.read_unsat) begin
+      read_satisfied++;
+      if (want.size < M) begin
+        read_satisfied_small++;
+      end
+      if (present != '1) begin
+        read_satisfied_absent++;
+      end
+      foreach (want.edges[k, c]) begin
+        if (want.edges[k][c].present && want.edges[k][c].pinned) begin
+          read_satisfied_pinned++;
+          break;
+        end
+      end
+    end else if (!want.zero_lane) begin
+      read_odd_only++;
+    end else if (!want.odd_lane) begin
+      read_zero_only++;
     end
 
     for (int k = 0; k < GROUPS; k++) begin
@@ -704,6 +835,15 @@ module dmg_row_processor_tb;
     if (tally(masked_checked != 0)) begin
       $display("MISMATCH: no issue below Z = M had its masked lanes checked");
     end
+    if (tally(
+            (read_satisfied_small != 0) && (read_satisfied_pinned != 0) &&
+            (read_satisfied_absent != 0) && (read_odd_only != 0) && (read_zero_only != 0)
+        )) begin
+      $display("MISMATCH: read flag cases missing, %0d satisfied below Z = M, %0d with a pinned",
+               read_satisfied_small, read_satisfied_pinned);
+      $display("MISMATCH: column, %0d with an absent edge, %0d odd only, %0d zero only",
+               read_satisfied_absent, read_odd_only, read_zero_only);
+    end
 
     $display("dmg_row_processor_tb M=%0d: %0d issues, %0d dropped by reset", M, issued, dropped);
     $display("dmg_row_processor_tb M=%0d: issues at Q = 1/2/3/4 %0d/%0d/%0d/%0d, %0d masked checks",
@@ -712,6 +852,9 @@ module dmg_row_processor_tb;
              degree_seen[4], degree_seen[6], degree_seen[8]);
     $display("dmg_row_processor_tb M=%0d: %0d tie lanes, %0d clipped lanes", M, tie_lanes,
              clipped_lanes);
+    $display("dmg_row_processor_tb M=%0d: read flag satisfied %0d (%0d below Z = M, %0d pinned, %0d absent), unsatisfied by parity alone %0d, by a zero alone %0d",
+             M, read_satisfied, read_satisfied_small, read_satisfied_pinned,
+             read_satisfied_absent, read_odd_only, read_zero_only);
     $display("dmg_row_processor_tb M=%0d: %0d passed, %0d failed", M, passed, failed);
     if (failed != 0) begin
       $fatal(1, "dmg_row_processor_tb failed");
