@@ -12,6 +12,7 @@ class dmg_cfg;
   int T;
   int J;
   int Z;
+  int ES;
   int shift[T_MAX][DL][COLS];
 
   // R is the row-processor count of the decoder that checks and runs the
@@ -32,6 +33,7 @@ class dmg_cfg;
     T = int'(SHIPPED_T);
     J = DL;
     Z = M;
+    ES = 0;
     foreach (shift[e, j, c]) shift[e][j][c] = int'(SHIPPED_TABLE[e][j][c]);
   endfunction
 
@@ -44,6 +46,7 @@ class dmg_cfg;
     other.T = T;
     other.J = J;
     other.Z = Z;
+    other.ES = ES;
     other.shift = shift;
     return other;
   endfunction
@@ -54,7 +57,7 @@ class dmg_cfg;
 
   function bit equals(dmg_cfg other);
     return other.W == W && other.I == I && other.P == P && other.L == L && other.T == T &&
-           other.J == J && other.Z == Z && other.shift == shift;
+           other.J == J && other.Z == Z && other.ES == ES && other.shift == shift;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -146,8 +149,10 @@ class dmg_cfg;
     foreach (shift[e, j, c]) shift[e][j][c] = $urandom_range(Z - 1);
   endfunction
 
+  // ES shows only when set, so messages of release 1.3 sets read as before
   function string describe();
-    return $sformatf("R=%0d W=%0d I=%0d P=%0d L=%0d T=%0d J=%0d Z=%0d", R, W, I, P, L, T, J, Z);
+    return {$sformatf("R=%0d W=%0d I=%0d P=%0d L=%0d T=%0d J=%0d Z=%0d", R, W, I, P, L, T, J, Z),
+            ES != 0 ? " ES=1" : ""};
   endfunction
 
   // Dump header lines, table entries in phase, offset, column order

@@ -12,6 +12,39 @@ class dmg_position_record;
   int       corrected;
 endclass
 
+// -----------------------------------------------------------------------------
+// Early-stopping events for cover points
+// -----------------------------------------------------------------------------
+// Flags and events are formed whatever the ES of a frame, only skips need it
+typedef enum int {
+  ES_FIRST_CLEAN,      // at c_i of the first clean pass of a slot, if it issued
+  ES_MID_PASS_SKIP,    // first skip of a pass after an earlier step issued
+  ES_SPLIT_STEP,       // one processor skips and the other issues
+  ES_FLIP_READ_CLEAN,  // at c_i, reads satisfied but a decision changed
+  ES_ZERO_READ,        // an issue read a posterior of 0
+  ES_SINGLE_PASS       // a frame accepted with ES = 1 and I = 1
+} dmg_es_kind_e;
+
+localparam int ES_KINDS = 6;
+
+// A struct, not a class, because creating an object draws on the random
+// generator of the calling thread and would change the testbench's stimulus.
+// processor and frame are -1 where the event has none.
+typedef struct {
+  dmg_es_kind_e kind;
+  longint       cycle;
+  int           slot;
+  int           pass;
+  int           processor;
+  int           frame;
+} dmg_es_event;
+
+// Early-stopping API, counts since construction: issued_of(f) and
+// skipped_of(f) by the frame number of the records, total_issued and
+// total_skipped, processor_issued[p] (valid issues alone), step_issued and
+// step_skipped (bit p, of the cycle last ticked), and the events in order
+// through num_es_events(), get_es_event(k) and es_event_count[kind].
+//
 // Register changes land at the delays of the Deming-LDPC Interface, section
 // 4.6, counted from the line, output or access cycle of their event. Two
 // changes that the interface does not order are settled here: a drop in the
@@ -147,6 +180,34 @@ class dmg_model;
   int                  exit_quarters[2];
   longint              exit_reference[2];
 
+  // ---------------------------------------------------------------------------
+  // Early stopping
+  // ---------------------------------------------------------------------------
+  // Pass state of the slots whose issues or write-backs are still under way,
+  // indexed by slot modulo ES_SLOTS. es_stop is the offset of c_i from cycle A
+  // of the slot for its first clean pass i, -1 until one is known.
+  localparam int ES_SLOTS = 4;
+  localparam int ISSUE_BUBBLE  = 0;
+  localparam int ISSUE_VALID   = 1;
+  localparam int ISSUE_SKIPPED = 2;
+
+  int                  es_owner[ES_SLOTS];
+  int                  es_issued[ES_SLOTS][I_MAX];
+  bit                  es_read_unsat[ES_SLOTS][I_MAX];
+  bit                  es_flip[ES_SLOTS][I_MAX];
+  bit                  es_cut[ES_SLOTS][I_MAX];
+  int                  es_stop[ES_SLOTS];
+
+  longint              frame_issued[int];
+  longint              frame_skipped[int];
+  longint              total_issued;
+  longint              total_skipped;
+  longint              processor_issued[R_MOST];
+  bit [R_MOST-1:0]     step_issued;
+  bit [R_MOST-1:0]     step_skipped;
+  dmg_es_event         es_events[$];
+  longint              es_event_count[ES_KINDS];
+
   function new(bit variant_a, int rows = R_BUILD);
     if ((M & (M - 1)) != 0 || M < 8) $fatal(1, "dmg_model: M = %0d is not a power of two", M);
     if (rows < 1 || rows > R_MOST) $fatal(1, "dmg_model: R = %0d", rows);
@@ -164,6 +225,10 @@ class dmg_model;
     cycle          = 0;
     positions_out  = 0;
     frames_accepted = 0;
+    total_issued   = 0;
+    total_skipped  = 0;
+    foreach (processor_issued[p]) processor_issued[p] = 0;
+    foreach (es_event_count[k]) es_event_count[k] = 0;
     reset_state();
     clear_outputs();
   endfunction
@@ -174,6 +239,22 @@ class dmg_model;
 
   function dmg_position_record get_record(int k);
     return records[k];
+  endfunction
+
+  function longint issued_of(int frame);
+    return frame_issued.exists(frame) ? frame_issued[frame] : 0;
+  endfunction
+
+  function longint skipped_of(int frame);
+    return frame_skipped.exists(frame) ? frame_skipped[frame] : 0;
+  endfunction
+
+  function int num_es_events();
+    return es_events.size();
+  endfunction
+
+  function dmg_es_event get_es_event(int k);
+    return es_events[k];
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -206,6 +287,9 @@ class dmg_model;
     last_position     = 0;
     invalidate_frames();
     engine.drop_pending();
+    foreach (es_owner[k]) es_owner[k] = -1;
+    step_issued  = '0;
+    step_skipped = '0;
     encoder.reset();
   endfunction
 
@@ -286,7 +370,9 @@ class dmg_model;
 
     // An access phase whose setup phase fell in reset has no effect
     bus_access(psel && penable && bus_armed, pwrite, paddr, pwdata, pstrb);
-    bus_armed = 1;
+    bus_armed    = 1;
+    step_issued  = '0;
+    step_skipped = '0;
     line_step(now, line_valid, line_data, line_user, line_last);
     if (!idle) datapath_step(now);
     if (variant_a) encoder.step(this, now, info_valid, info_data, info_last);
@@ -325,6 +411,7 @@ class dmg_model;
       ADDR_CFG_T:        return 32'(shadow.T);
       ADDR_CFG_J:        return 32'(shadow.J);
       ADDR_CFG_Z:        return 32'(shadow.Z);
+      ADDR_CFG_ES:       return 32'(shadow.ES);
       ADDR_DEC_ACTIVE:   return active_value(shown_active);
       ADDR_DEC_ACTIVE_L: return active_l_value(shown_active);
       ADDR_ENC_ACTIVE:   return variant_a ? active_value(enc_applied) : '0;
@@ -340,7 +427,7 @@ class dmg_model;
   // W[4] sits in bit 11, so W below 16 reads as in release 1.2
   function bit [31:0] active_value(dmg_cfg set);
     return 32'(set.W % 16) | (32'(set.I) << 4) | (32'(set.T) << 8) | (32'(set.W / 16 % 2) << 11) |
-           (32'(set.J) << 12) | (32'(set.P) << 16);
+           (32'(set.J) << 12) | (32'(set.ES % 2) << 15) | (32'(set.P) << 16);
   endfunction
 
   function bit [31:0] active_l_value(dmg_cfg set);
@@ -443,6 +530,7 @@ class dmg_model;
       ADDR_CFG_T: shadow.T = int'(merge(32'(shadow.T), write_data, write_strb) & 32'h7);
       ADDR_CFG_J: shadow.J = int'(merge(32'(shadow.J), write_data, write_strb) & 32'h7);
       ADDR_CFG_Z: shadow.Z = int'(merge(32'(shadow.Z), write_data, write_strb) & ((32'd1 << Z_W) - 1));
+      ADDR_CFG_ES: shadow.ES = int'(merge(32'(shadow.ES), write_data, write_strb) & 32'h1);
       default: ;
     endcase
   endfunction
@@ -475,6 +563,7 @@ class dmg_model;
     frame_cfg[f]    = applied.copy();
     frames_accepted++;
     last_position   = start + applied.L - 1;
+    if (applied.ES != 0 && applied.I == 1) es_event(ES_SINGLE_PASS, slot, 0, -1, frame_number[f]);
   endfunction
 
   // The set a start of frame would take: the newest accepted set whose
@@ -602,22 +691,47 @@ class dmg_model;
     int     offset;
 
     engine.land(now);
+    es_take_flags();
 
     if (phase == C - 1 && slot >= 1) commit(slot - 1);
+    if (phase == A) es_open(slot);
 
     // The last pass of the previous slot may spill into cycles 0 to A-1. Step
     // m issues window index R m + p on processor p, processor 0 first.
     source = phase >= A ? slot : slot - 1;
     offset = phase >= A ? phase - A : phase + period - A;
-    if (source >= 0 && offset % spacing < applied.steps())
-      for (int p = 0; p < rows; p++) begin
-        int index = rows * (offset % spacing) + p;
-        if (index < applied.W) issue_row(now, source, offset / spacing, index, p);
-      end
+    if (source >= 0 && offset % spacing < applied.steps()) issue_step(now, source, offset);
+
+    // Pass states known in this cycle, of this slot and of the one before
+    if (phase >= A) es_evaluate(now, slot, phase - A);
+    if (slot >= 1) es_evaluate(now, slot - 1, phase + period - A);
 
     if (phase == X) exit_capture(now, slot - 1 - applied.W);
   endfunction
 
+  function void issue_step(longint now, int source, int offset);
+    int spacing = applied.spacing();
+    int pass    = offset / spacing;
+    int ring    = source % ES_SLOTS;
+    int earlier = pass < I_MAX ? es_issued[ring][pass] : 0;
+    int skipped = 0;
+    int issued  = 0;
+
+    for (int p = 0; p < rows; p++) begin
+      int index = rows * (offset % spacing) + p;
+      int outcome;
+      if (index >= applied.W) continue;
+      outcome = issue_row(now, source, pass, index, p, offset);
+      if (outcome == ISSUE_VALID) issued++;
+      if (outcome == ISSUE_SKIPPED) skipped++;
+    end
+    if (skipped == 0) return;
+
+    due_increment[land(now, 3)][CNT_SKIP] += longint'(skipped);
+    if (issued > 0) es_event(ES_SPLIT_STEP, source, pass, -1, -1);
+    if (earlier > 0 && !es_cut[ring][pass]) es_event(ES_MID_PASS_SKIP, source, pass, -1, -1);
+    es_cut[ring][pass] = 1;
+  endfunction
   // Bank bit b is bit b of the position, as on the line. Bits 2Z and above
   // stand for lanes Z to M-1 of both columns and are committed as 0.
   function void commit(int position);
@@ -636,18 +750,28 @@ class dmg_model;
     end
   endfunction
 
-  function void issue_row(longint now, int source, int pass, int index, int processor);
+  function int issue_row(longint now, int source, int pass, int index, int processor, int offset);
     int rb = source - applied.W + index;
+    int ring = source % ES_SLOTS;
     int f;
     int t;
+    int frame;
     dmg_cfg set;
 
-    if (rb < 0) return;
+    if (rb < 0) return ISSUE_BUBBLE;
     f = frame_of(rb);
-    if (f < 0) return;
+    if (f < 0) return ISSUE_BUBBLE;
     set = frame_cfg[f];
-    if (pass >= set.I) return;
-    t = rb - frame_start[f];
+    if (pass >= set.I) return ISSUE_BUBBLE;
+    t     = rb - frame_start[f];
+    frame = frame_number[f];
+
+    if (set.ES != 0 && es_stop[ring] >= 0 && offset > es_stop[ring]) begin
+      step_skipped[processor] = 1;
+      total_skipped++;
+      frame_skipped[frame] = skipped_of(frame) + 1;
+      return ISSUE_SKIPPED;
+    end
 
     engine.clear_edges();
     engine.z = set.Z;
@@ -662,7 +786,64 @@ class dmg_model;
         engine.shift[e]    = set.shift[(t - j) % set.T][j][c];
       end
     end
+    engine.tag = ring * I_MAX + pass;
     engine.issue(now, rb % W_MOST, pass == 0 && index == applied.W - 1, processor, rb);
+
+    es_issued[ring][pass]++;
+    if (!engine.read_satisfied) es_read_unsat[ring][pass] = 1;
+    if (engine.read_zero) es_event(ES_ZERO_READ, source, pass, processor, frame);
+    step_issued[processor] = 1;
+    total_issued++;
+    processor_issued[processor]++;
+    frame_issued[frame] = issued_of(frame) + 1;
+    return ISSUE_VALID;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Early stopping
+  // ---------------------------------------------------------------------------
+  function void es_open(int source);
+    int ring = source % ES_SLOTS;
+    es_owner[ring] = source;
+    es_stop[ring]  = -1;
+    for (int i = 0; i < I_MAX; i++) begin
+      es_issued[ring][i]     = 0;
+      es_read_unsat[ring][i] = 0;
+      es_flip[ring][i]       = 0;
+      es_cut[ring][i]        = 0;
+    end
+  endfunction
+
+  function void es_take_flags();
+    while (engine.landed_tag.size() > 0) begin
+      int tag = engine.landed_tag.pop_front();
+      if (engine.landed_flip.pop_front()) es_flip[tag / I_MAX][tag % I_MAX] = 1;
+    end
+  endfunction
+
+  // Pass i of a slot is known at offset i S + N - 1 + F from its cycle A. Its
+  // last write-back landed F - D cycles before, so its flags are all in.
+  function void es_evaluate(longint now, int source, int offset);
+    int ring  = source % ES_SLOTS;
+    int known = offset - (applied.steps() - 1 + F);
+    int pass;
+    bit clean;
+
+    if (source < 0 || es_owner[ring] != source || known < 0 || known % applied.spacing() != 0) return;
+    pass = known / applied.spacing();
+    if (pass >= I_MAX) return;
+
+    clean = !es_read_unsat[ring][pass] && !es_flip[ring][pass];
+    if (es_issued[ring][pass] > 0 && !es_read_unsat[ring][pass] && es_flip[ring][pass])
+      es_event(ES_FLIP_READ_CLEAN, source, pass, -1, -1);
+    if (!clean || es_stop[ring] >= 0) return;
+    es_stop[ring] = offset;
+    if (es_issued[ring][pass] > 0) es_event(ES_FIRST_CLEAN, source, pass, -1, -1);
+  endfunction
+
+  function void es_event(dmg_es_kind_e kind, int source, int pass, int processor, int frame);
+    es_events.push_back('{kind, longint'(cycle), source, pass, processor, frame});
+    es_event_count[int'(kind)]++;
   endfunction
 
   // ---------------------------------------------------------------------------

@@ -3,7 +3,8 @@
 // =============================================================================
 
 class dmg_engine;
-  localparam int RING = 32;
+  localparam int RING      = 32;
+  localparam int SLOT_RING = 4;
 
   // ---------------------------------------------------------------------------
   // Stores
@@ -29,19 +30,44 @@ class dmg_engine;
   int  base[EDGES];
   int  shift[EDGES];
 
+  // Early-stopping flags (Codec Specification, section 12.1). The caller
+  // tags an issue, and every write-back that lands reports its tag and its
+  // flag in landed_tag and landed_flip until the caller takes them. Tags
+  // below 0 report nothing.
+  int  tag;
+  bit  read_satisfied;
+  bit  read_zero;
+  int  landed_tag[$];
+  bit  landed_flip[$];
+
+  // Issues and skips of decode_frame
+  longint issued_count;
+  longint skipped_count;
+
   // Pending write-backs, oldest at head
   longint wb_land[RING];
   bit     wb_write[RING][EDGES];
   int     wb_base[RING][EDGES];
   int     wb_shift[RING][EDGES];
   int     wb_z[RING];
+  int     wb_tag[RING];
   byte    wb_delta[RING * EDGES * M];
   int     wb_head;
   int     wb_count;
 
+  // Posteriors as they stood before the write-backs of one landing cycle,
+  // valid where prior_stamp holds that cycle's group number
+  byte    prior[L_MAX * BITS];
+  int     prior_stamp[L_MAX * BITS];
+  int     group;
+
   function new(int delay = D);
     this.delay = delay;
     tracing    = 0;
+    tag        = -1;
+    group      = 0;
+    issued_count  = 0;
+    skipped_count = 0;
     drop_pending();
   endfunction
 
@@ -54,6 +80,8 @@ class dmg_engine;
   function void drop_pending();
     wb_head  = 0;
     wb_count = 0;
+    landed_tag.delete();
+    landed_flip.delete();
   endfunction
 
   function void clear_edges();
@@ -71,19 +99,34 @@ class dmg_engine;
   // ---------------------------------------------------------------------------
   // Applies, in issue order, every write-back visible to a read at cycle now
   function void land(longint now);
-    while (wb_count > 0 && wb_land[wb_head] <= now) begin
-      apply(wb_head);
-      wb_head  = (wb_head + 1) % RING;
-      wb_count = wb_count - 1;
-    end
+    while (wb_count > 0 && wb_land[wb_head] <= now) land_group();
   endfunction
 
   function void land_all();
-    while (wb_count > 0) begin
-      apply(wb_head);
-      wb_head  = (wb_head + 1) % RING;
-      wb_count = wb_count - 1;
+    while (wb_count > 0) land_group();
+  endfunction
+
+  // The write-backs of one issue step land together. A posterior that both
+  // row blocks of a pair update is compared once, before the first delta and
+  // after the second, so a sign that the first delta flips and the second
+  // flips back raises no flag.
+  function void land_group();
+    int first = wb_head;
+    int count = 1;
+    while (count < wb_count && wb_land[(first + count) % RING] == wb_land[first]) count++;
+
+    group++;
+    for (int k = 0; k < count; k++) apply((first + k) % RING);
+
+    for (int k = 0; k < count; k++) begin
+      int entry = (first + k) % RING;
+      if (wb_tag[entry] < 0) continue;
+      landed_tag.push_back(wb_tag[entry]);
+      landed_flip.push_back(flipped(entry));
     end
+
+    wb_head  = (first + count) % RING;
+    wb_count = wb_count - count;
   endfunction
 
   function void apply(int slot);
@@ -96,11 +139,27 @@ class dmg_engine;
       for (int r = 0; r < wb_z[slot]; r++) begin
         int address = to + (r + wb_shift[slot][e]) % wb_z[slot];
         int value   = int'(lam[address]) + int'(wb_delta[from + r]);
+        if (prior_stamp[address] != group) begin
+          prior_stamp[address] = group;
+          prior[address]       = lam[address];
+        end
         if (value > LLR_MAX) value = LLR_MAX;
         if (value < -LLR_MAX) value = -LLR_MAX;
         lam[address] = byte'(value);
       end
     end
+  endfunction
+
+  // Write-back flag: bit 7 of a written lane below Z differs from before
+  function bit flipped(int slot);
+    for (int e = 0; e < EDGES; e++) begin
+      if (!wb_write[slot][e]) continue;
+      for (int r = 0; r < wb_z[slot]; r++) begin
+        int address = wb_base[slot][e] + r;
+        if ((prior[address] < 0) != (lam[address] < 0)) return 1;
+      end
+    end
+    return 0;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -127,6 +186,8 @@ class dmg_engine;
       trace_processor.push_back(processor);
       trace_row.push_back(row);
     end
+    read_satisfied = 1;
+    read_zero      = 0;
 
     // Check lanes Z and above are masked
     for (int r = 0; r < z; r++) begin
@@ -139,6 +200,7 @@ class dmg_engine;
       int old_min2;
       int old_idx;
       int old_signs;
+      int read_signs = 0;
 
       state     = entry * M + r;
       old_min1  = int'(min1[state]);
@@ -152,6 +214,8 @@ class dmg_engine;
         int mag;
         if (!present[e]) continue;
         value = int'(lam[base[e] + (r + shift[e]) % z]);
+        read_signs ^= int'(value < 0);
+        if (value == 0) read_zero = 1;
         if (first) r_old[e] = 0;
         else begin
           mag      = (e == old_idx) ? old_min2 : old_min1;
@@ -169,6 +233,7 @@ class dmg_engine;
           holder = e;
         end else if (mag < second) second = mag;
       end
+      if (read_signs != 0) read_satisfied = 0;
 
       for (int e = 0; e < EDGES; e++) begin
         int mag;
@@ -191,8 +256,10 @@ class dmg_engine;
       signs[state] = byte'(new_bits);
     end
 
+    if (read_zero) read_satisfied = 0;
     wb_land[slot] = now + longint'(delay);
     wb_z[slot]    = z;
+    wb_tag[slot]  = tag;
     for (int e = 0; e < EDGES; e++) begin
       wb_write[slot][e] = present[e] && writable[e];
       wb_base[slot][e]  = base[e];
@@ -213,12 +280,14 @@ class dmg_engine;
     dmg_engine engine;
     int        status;
     int        s_step;
+    bit        unclean[SLOT_RING][I_MAX];
 
     status = cfg.code(delay);
     post   = new[cfg.L * BITS];
     if (status != CODE_OK) return status;
     if (delay < 1 || cfg.R * delay >= RING) return CODE_FIT_WB;
     if (llr.size() < cfg.L * BITS) $fatal(1, "decode_frame: %0d channel values for L = %0d", llr.size(), cfg.L);
+    if (cfg.ES != 0 && delay > F) $fatal(1, "decode_frame: early stopping needs D <= F, D = %0d", delay);
 
     // A given engine keeps its trace setting, for the self-test
     if (given == null) engine = new(delay);
@@ -227,6 +296,8 @@ class dmg_engine;
       engine.delay = delay;
       engine.drop_pending();
     end
+    engine.issued_count  = 0;
+    engine.skipped_count = 0;
     s_step = cfg.spacing(delay);
 
     // Commit every position up front: no read of a position precedes its commit
@@ -247,26 +318,57 @@ class dmg_engine;
       longint capture  = wide(s * cfg.P + X);
       bit     captured = target < 0 || target >= cfg.L;
 
+      for (int i = 0; i < I_MAX; i++) unclean[s % SLOT_RING][i] = 0;
       for (int i = 0; i < cfg.I; i++)
         for (int m = 0; m < cfg.steps(); m++) begin
-          longint at = wide(s * cfg.P + A + i * s_step + m);
+          int     offset = i * s_step + m;
+          longint at     = wide(s * cfg.P + A + offset);
+          bit     stop;
           if (!captured && at >= capture) begin
             engine.exit_copy(target, capture, post);
             captured = 1;
           end
           engine.land(at);
+          take_flags(engine, unclean);
+          stop = cfg.ES != 0 && stopped(unclean, s % SLOT_RING, offset, cfg.steps(), s_step);
           for (int p = 0; p < cfg.R; p++) begin
             int k  = cfg.R * m + p;
             int rb = s - cfg.W + k;
             if (k >= cfg.W || rb < 0 || rb >= cfg.L) continue;
+            if (stop) begin
+              engine.skipped_count++;
+              continue;
+            end
             engine.stage_frame_row(cfg, rb);
+            engine.tag = (s % SLOT_RING) * I_MAX + i;
             engine.issue(at, rb % W_MOST, i == 0 && k == cfg.W - 1, p, rb);
+            engine.issued_count++;
+            if (!engine.read_satisfied) unclean[s % SLOT_RING][i] = 1;
           end
         end
 
       if (!captured) engine.exit_copy(target, capture, post);
     end
+    engine.tag = -1;
     return CODE_OK;
+  endfunction
+
+  // Write-back flags landed so far, into the pass state of their slot
+  static function void take_flags(dmg_engine engine, ref bit unclean[SLOT_RING][I_MAX]);
+    while (engine.landed_tag.size() > 0) begin
+      int tag = engine.landed_tag.pop_front();
+      if (engine.landed_flip.pop_front()) unclean[tag / I_MAX][tag % I_MAX] = 1;
+    end
+  endfunction
+
+  // An issue at offset (cycles after cycle A of its slot) is skipped when some
+  // pass k was clean and its state was known before it, k S + N - 1 + F below
+  // the offset. A pass that issued nothing is clean.
+  static function bit stopped(const ref bit unclean[SLOT_RING][I_MAX], input int ring, int offset, int steps,
+                              int spacing);
+    for (int k = 0; k < I_MAX && k * spacing + steps - 1 + F < offset; k++)
+      if (!unclean[ring][k]) return 1;
+    return 0;
   endfunction
 
   function void stage_frame_row(dmg_cfg cfg, int rb);

@@ -34,6 +34,7 @@ package dmg_model_pkg;
   localparam int A          = 2;
   localparam int C          = 2;
   localparam int X          = 4;
+  localparam int F          = 6;
   localparam int BETA       = 1;
 
   localparam int DL         = 4;
@@ -76,6 +77,7 @@ package dmg_model_pkg;
   localparam int        ADDR_CFG_T        = 'h030;
   localparam int        ADDR_CFG_J        = 'h034;
   localparam int        ADDR_CFG_Z        = 'h038;
+  localparam int        ADDR_CFG_ES       = 'h03C;
   localparam int        ADDR_DEC_ACTIVE   = 'h040;
   localparam int        ADDR_DEC_ACTIVE_L = 'h044;
   localparam int        ADDR_ENC_ACTIVE   = 'h048;
@@ -85,7 +87,7 @@ package dmg_model_pkg;
   localparam int        ADDR_TABLE        = 'h100;
 
   localparam bit [31:0] ID_VALUE          = 32'h444D_4701;
-  localparam bit [31:0] VERSION_VALUE     = 32'h0000_0103;
+  localparam bit [31:0] VERSION_VALUE     = 32'h0000_0104;
 
   localparam int CNT_POSITIONS  = 0;
   localparam int CNT_CORRECTED  = 1;
@@ -95,7 +97,8 @@ package dmg_model_pkg;
   localparam int CNT_UNSAT_POS  = 5;
   localparam int CNT_ENC_LATE   = 6;
   localparam int CNT_ENC_LAST   = 7;
-  localparam int COUNTERS       = 8;
+  localparam int CNT_SKIP       = 8;
+  localparam int COUNTERS       = 9;
 
   localparam int IRQ_REFUSED    = 0;
   localparam int IRQ_CADENCE    = 1;

@@ -171,8 +171,10 @@ module dmg_model_selftest;
       int t;
       for (int kind = FAULT_MISSING; kind <= FAULT_EXTRA; kind++) begin
         int k;
+        // At P = 4Q an extra beat fits only in a tail position, so the other
+        // faults leave position L-1 free for it
         if (kind == FAULT_EXTRA && cfg.P == beats()) t = cfg.L - 1 - $urandom_range(cfg.J - 2);
-        else t = 1 + $urandom_range(cfg.L - 2);
+        else t = 1 + $urandom_range(cfg.L - (cfg.P == beats() ? 3 : 2));
         if (t inside {taken}) begin
           kind--;
           continue;
@@ -226,8 +228,17 @@ module dmg_model_selftest;
     int         beat_errors;
     string      first_error;
 
+    // Processors that issued and skipped in each cycle, while log_steps is set
+    bit              log_steps;
+    int              shadow_es;
+    longint          step_cycle[$];
+    bit [R_MOST-1:0] step_issued[$];
+    bit [R_MOST-1:0] step_skipped[$];
+
     function new(bit variant_a = 0, int rows = R_BUILD);
       model       = new(variant_a, rows);
+      log_steps   = 0;
+      shadow_es   = 0;
       cycle       = 0;
       bus_access  = 0;
       beat_errors = 0;
@@ -240,6 +251,7 @@ module dmg_model_selftest;
     endfunction
 
     function void reset(int cycles = 2);
+      shadow_es = 0;
       repeat (cycles) begin
         model.tick(0, 0, '0, '0, 0, 1, 1, 1, 12'(ADDR_CFG_W), 32'h9, 4'hF, 0, '0, 0);
         if (model.exp_soft_valid || model.exp_hard_valid || model.exp_irq || model.exp_prdata != 0 || model.exp_pslverr)
@@ -279,6 +291,8 @@ module dmg_model_selftest;
       write(ADDR_CFG_T, cfg.T);
       write(ADDR_CFG_J, cfg.J);
       write(ADDR_CFG_Z, cfg.Z);
+      if (cfg.ES != shadow_es) write(ADDR_CFG_ES, cfg.ES);
+      shadow_es = cfg.ES;
       for (int n = 0; n < 32; n++) write(ADDR_TABLE + 4 * n, cfg.entry(n));
     endfunction
 
@@ -344,6 +358,11 @@ module dmg_model_selftest;
       end
 
       model.tick(1, valid, data, user, last, psel, penable, pwrite, paddr, pwdata, 4'hF, 0, '0, 0);
+      if (log_steps && (model.step_issued != 0 || model.step_skipped != 0)) begin
+        step_cycle.push_back(cycle);
+        step_issued.push_back(model.step_issued);
+        step_skipped.push_back(model.step_skipped);
+      end
 
       if (psel && penable) begin
         if (!ops[0].write) begin
@@ -679,7 +698,7 @@ module dmg_model_selftest;
     b.read(ADDR_DEC_ACTIVE);
     b.read(ADDR_DEC_ACTIVE_L);
     b.read(ADDR_CFG_W);
-    b.read('h03C);
+    b.read('h058);
     b.read(ADDR_TABLE + 4 * 9);
     b.read(ADDR_COMMAND);
     b.read(ADDR_ENC_ACTIVE);
@@ -699,7 +718,7 @@ module dmg_model_selftest;
     check(b.reads[8] == 32'(set.entry(9)), "TABLE[9] holds the shipped entry");
     check(b.reads[9] == 0 && !b.read_errors[9], "COMMAND reads 0");
     check(b.reads[10] == 0 && !b.read_errors[10], "ENC_ACTIVE reads 0 in variant B");
-    check(b.reads[11] == 32'h0000_0103 && !b.read_errors[11], $sformatf("VERSION reads %h", b.reads[11]));
+    check(b.reads[11] == 32'h0000_0104 && !b.read_errors[11], $sformatf("VERSION reads %h", b.reads[11]));
     check(b.reads[12] == 4 && !b.read_errors[12], $sformatf("CFG_J reads %h after reset", b.reads[12]));
     check(b.reads[13] == M && !b.read_errors[13], $sformatf("CFG_Z reads %h after reset", b.reads[13]));
     check(b.reads[14] == (capability_fields(R_BUILD) | 32'(M) << 16) && !b.read_errors[14],
@@ -710,7 +729,7 @@ module dmg_model_selftest;
     check(b.model.exp_pslverr == 1, "write to ID errors");
     void'(b.access_now(1, ADDR_VERSION, 32'hFFFF_FFFF));
     check(b.model.exp_pslverr == 1, "write to VERSION errors");
-    check(b.access_now(0, ADDR_VERSION) == 32'h0000_0103, "VERSION after a write");
+    check(b.access_now(0, ADDR_VERSION) == 32'h0000_0104, "VERSION after a write");
     void'(b.access_now(1, ADDR_CAPABILITY, 0));
     check(b.model.exp_pslverr == 1, "write to CAPABILITY errors");
     void'(b.access_now(1, ADDR_CFG_W, 32'h0000_00FF));
@@ -1397,6 +1416,7 @@ module dmg_model_selftest;
 
   `include "dmg_model_selftest_encoder.svh"
   `include "dmg_model_selftest_pairs.svh"
+  `include "dmg_model_selftest_es.svh"
 
   initial begin
     int    seed;
@@ -1411,7 +1431,8 @@ module dmg_model_selftest;
 
     check(R_BUILD == dmg_pkg::R && W_MAX == dmg_pkg::W_MAX && NB == dmg_pkg::NB && D == dmg_pkg::D &&
           A == dmg_pkg::ISSUE_A && C == dmg_pkg::COMMIT_C && X == dmg_pkg::CAPTURE_X &&
-          L_RESET == dmg_pkg::L_RESET && ENC_GAP == dmg_pkg::ENC_GAP && ENC_GAP + 1 == dmg_pkg::CHANGE_GAP,
+          L_RESET == dmg_pkg::L_RESET && ENC_GAP == dmg_pkg::ENC_GAP && ENC_GAP + 1 == dmg_pkg::CHANGE_GAP &&
+          F == dmg_pkg::ES_F,
           $sformatf("build constants: R = %0d, W_MAX = %0d in the model, R = %0d, W_MAX = %0d in the design package",
                     R_BUILD, W_MAX, dmg_pkg::R, dmg_pkg::W_MAX));
 
@@ -1453,6 +1474,19 @@ module dmg_model_selftest;
       test_encoder_protographs();
       test_encoder_enable_reset();
       test_encoder_small_period();
+      test_es_registers();
+      test_es_encoder_active();
+      test_es_engine();
+      test_es_pair_flags();
+      test_es_boundary_pair();
+      test_es_boundary_single();
+      test_es_noiseless_four(0);
+      test_es_noiseless_four(1);
+      test_es_staged_flip();
+      test_es_mixed(0);
+      test_es_mixed(1);
+      test_es_single_pass();
+      test_es_random(6);
       if ($value$plusargs("dump=%s", stem)) write_dumps(stem);
     end
 
