@@ -48,6 +48,10 @@ module dmg_reg_events
     $error("counter increment of %0d bits needs a wider low part", INC_W);
   end
 
+  if (SKIP_W > INC_W) begin : g_check_skip_width
+    $error("skip count of %0d bits is wider than a counter increment", SKIP_W);
+  end
+
   // ---------------------------------------------------------------------------
   // Declarations
   // ---------------------------------------------------------------------------
@@ -116,6 +120,7 @@ module dmg_reg_events
     end
     increment[CNT_CADENCE]    = INC_W'(dec_status.cadence_err);
     increment[CNT_RECON_DROP] = INC_W'(dec_status.recon_drop);
+    increment[CNT_SKIP]       = INC_W'(dec_status.skipped);
     if (VARIANT_A) begin
       increment[CNT_ENC_LATE] = INC_W'(enc_status.late_beats);
       increment[CNT_ENC_LAST] = INC_W'(enc_status.last_err);
@@ -213,6 +218,41 @@ module dmg_reg_events
       {event_req.clear, event_req.irq_status_write, event_req.irq_enable_write}
   ))
   else $error("more than one event register written in one clock");
+
+  // Skip counter
+
+  // A count above R is representable only when R + 1 is no power of two
+  if ((2 ** SKIP_W) - 1 > R) begin : g_check_skip_range
+    a_skip_range :
+    assert property (@(posedge clk) disable iff (!rst_n) dec_status.skipped <= SKIP_W'(R))
+    else $error("%0d row blocks skipped in one issue step, R is %0d", dec_status.skipped, R);
+  end
+
+  a_skip_same_path :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    1'b1 |=> increment_q[CNT_SKIP] == INC_W'($past(
+      dec_status.skipped
+  )))
+  else $error("skip count not registered with the cadence error");
+
+  a_skip_rises :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !event_req.clear[CNT_SKIP] |=> count[CNT_SKIP] >= $past(
+      count[CNT_SKIP]
+  ))
+  else $error("CNT_SKIP decreased without a clear");
+
+  a_skip_cleared :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    event_req.clear[CNT_SKIP] |=> count[CNT_SKIP] == word_t'($past(
+      increment_q[CNT_SKIP]
+  )))
+  else $error("CNT_SKIP after a clear is not the increment of its clock");
+
+  a_skip_saturates :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (count[CNT_SKIP] == '1) && !event_req.clear[CNT_SKIP] |=> count[CNT_SKIP] == '1)
+  else $error("CNT_SKIP left saturation without a clear");
 
   for (genvar k = 0; k < COUNTERS; k++) begin : g_check_counter
     word_t                expected_count;

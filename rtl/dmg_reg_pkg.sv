@@ -20,7 +20,8 @@ package dmg_reg_pkg;
   localparam int unsigned CNT_UNSAT_POS  = 5;
   localparam int unsigned CNT_ENC_LATE   = 6;
   localparam int unsigned CNT_ENC_LAST   = 7;
-  localparam int unsigned COUNTERS       = 8;
+  localparam int unsigned CNT_SKIP       = 8;
+  localparam int unsigned COUNTERS       = 9;
 
   // IRQ_STATUS bits
   localparam int unsigned IRQ_REFUSED    = 0;

@@ -71,6 +71,7 @@ module dmg_regfile
   localparam addr_t ADDR_CFG_T        = 12'h030;
   localparam addr_t ADDR_CFG_J        = 12'h034;
   localparam addr_t ADDR_CFG_Z        = 12'h038;
+  localparam addr_t ADDR_CFG_ES       = 12'h03C;
   localparam addr_t ADDR_DEC_ACTIVE   = 12'h040;
   localparam addr_t ADDR_DEC_ACTIVE_L = 12'h044;
   localparam addr_t ADDR_ENC_ACTIVE   = 12'h048;
@@ -81,7 +82,7 @@ module dmg_regfile
 
   localparam word_t      ID_VALUE      = 32'h444D_4701;
   localparam logic [7:0] VERSION_MAJOR = 8'd1;
-  localparam logic [7:0] VERSION_MINOR = 8'd3;
+  localparam logic [7:0] VERSION_MINOR = 8'd4;
 
   // Listed registers, one select bit each, counters last
   localparam int unsigned SEL_ID           = 0;
@@ -105,7 +106,8 @@ module dmg_regfile
   localparam int unsigned SEL_CFG_J        = 18;
   localparam int unsigned SEL_CFG_Z        = 19;
   localparam int unsigned SEL_CAPABILITY   = 20;
-  localparam int unsigned SEL_COUNTERS     = 21;
+  localparam int unsigned SEL_CFG_ES       = 21;
+  localparam int unsigned SEL_COUNTERS     = 22;
   localparam int unsigned SELECTS          = SEL_COUNTERS + COUNTERS;
 
   // CTRL bits
@@ -124,6 +126,7 @@ module dmg_regfile
   localparam int unsigned BYTES     = APB_DATA_W / 8;
   localparam int unsigned ACTIVE_Z  = 16;          // Z in DEC_ACTIVE_L and ENC_ACTIVE_L
   localparam int unsigned ACTIVE_W4 = 11;          // W[4] in DEC_ACTIVE and ENC_ACTIVE
+  localparam int unsigned ACTIVE_ES = 15;          // ES in DEC_ACTIVE and ENC_ACTIVE
 
   localparam logic [CTRL_W-1:0] CTRL_RESET    = {1'b0, VARIANT_A, 1'b1};
   localparam logic [CTRL_W-1:0] CTRL_WRITABLE = {1'b1, VARIANT_A, 1'b1};
@@ -178,8 +181,11 @@ module dmg_regfile
     return terms;
   endfunction
 
-  // Rules of the refused-set table, first failure wins
+  // Rules of the refused-set table, first failure wins. ES has no rule,
+  // because both of its values are in range.
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic apply_status_e check_set(input cfg_t set, input fit_terms_t terms);
+    /* verilator lint_on UNUSEDSIGNAL */
     logic          [SPAN_W-1:0] span;
     logic          [SPAN_W-1:0] period;
     apply_status_e              status;
@@ -304,6 +310,7 @@ module dmg_regfile
       ADDR_CFG_T:      select[SEL_CFG_T] = 1'b1;
       ADDR_CFG_J:      select[SEL_CFG_J] = 1'b1;
       ADDR_CFG_Z:      select[SEL_CFG_Z] = 1'b1;
+      ADDR_CFG_ES:     select[SEL_CFG_ES] = 1'b1;
       ADDR_DEC_ACTIVE: begin
         select[SEL_DEC_ACTIVE] = 1'b1;
         read_only              = 1'b1;
@@ -415,6 +422,9 @@ module dmg_regfile
       end
       if (write_select_q[SEL_CFG_Z]) begin
         shadow_q.z <= Z_W'(merge(word_t'(shadow_q.z), apb_req.pwdata, write_mask));
+      end
+      if (write_select_q[SEL_CFG_ES]) begin
+        shadow_q.es <= 1'(merge(word_t'(shadow_q.es), apb_req.pwdata, write_mask));
       end
       if (write_select_q[SEL_TABLE]) begin
         shadow_q.shifts[table_phase][table_offset][table_column] <=
@@ -555,11 +565,13 @@ module dmg_regfile
     read_value[SEL_CFG_T][T_W-1:0]              = shadow_q.t;
     read_value[SEL_CFG_J][J_W-1:0]              = shadow_q.j;
     read_value[SEL_CFG_Z][Z_W-1:0]              = shadow_q.z;
+    read_value[SEL_CFG_ES][0]                   = shadow_q.es;
     read_value[SEL_DEC_ACTIVE][3:0]             = dec_status.applied.w[3:0];
     read_value[SEL_DEC_ACTIVE][ACTIVE_W4]       = dec_status.applied.w[4];
     read_value[SEL_DEC_ACTIVE][7:4]             = dec_status.applied.i;
     read_value[SEL_DEC_ACTIVE][10:8]            = dec_status.applied.t;
     read_value[SEL_DEC_ACTIVE][14:12]           = dec_status.applied.j;
+    read_value[SEL_DEC_ACTIVE][ACTIVE_ES]       = dec_status.applied.es;
     read_value[SEL_DEC_ACTIVE][23:16]           = dec_status.applied.p;
     read_value[SEL_DEC_ACTIVE_L][L_W-1:0]       = dec_status.applied.l;
     read_value[SEL_DEC_ACTIVE_L][ACTIVE_Z+:Z_W] = dec_status.applied.z;
@@ -572,6 +584,7 @@ module dmg_regfile
       read_value[SEL_ENC_ACTIVE][7:4]             = enc_status.applied.i;
       read_value[SEL_ENC_ACTIVE][10:8]            = enc_status.applied.t;
       read_value[SEL_ENC_ACTIVE][14:12]           = enc_status.applied.j;
+      read_value[SEL_ENC_ACTIVE][ACTIVE_ES]       = enc_status.applied.es;
       read_value[SEL_ENC_ACTIVE][23:16]           = enc_status.applied.p;
       read_value[SEL_ENC_ACTIVE_L][L_W-1:0]       = enc_status.applied.l;
       read_value[SEL_ENC_ACTIVE_L][ACTIVE_Z+:Z_W] = enc_status.applied.z;
@@ -698,6 +711,27 @@ module dmg_regfile
       enc_pending_q.z
   ))
   else $error("pending set holds Z %0d and %0d", dec_pending_q.z, enc_pending_q.z);
+
+  // An accepted APPLY captures the whole shadow set, ES and table included
+  a_dec_capture :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    apply_dec && accepted |=> dec_pending_q == $past(
+      shadow_q
+  ))
+  else $error("decoder pending set differs from the shadow set it captured");
+
+  a_enc_capture :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    apply_enc && accepted |=> enc_pending_q == $past(
+      shadow_q
+  ))
+  else $error("encoder pending set differs from the shadow set it captured");
+
+  a_shadow_es_held :
+  assert property (@(posedge clk) disable iff (!rst_n) !write_select_q[SEL_CFG_ES] |=> $stable(
+      shadow_q.es
+  ))
+  else $error("shadow ES changed without a CFG_ES write");
 
   fit_terms_t    shadow_terms_want;
   apply_status_e shadow_code_want;

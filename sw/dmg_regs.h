@@ -25,6 +25,7 @@
 #define DMG_CFG_T               0x030u
 #define DMG_CFG_J               0x034u
 #define DMG_CFG_Z               0x038u
+#define DMG_CFG_ES              0x03Cu
 #define DMG_DEC_ACTIVE          0x040u
 #define DMG_DEC_ACTIVE_L        0x044u
 #define DMG_ENC_ACTIVE          0x048u
@@ -38,6 +39,7 @@
 #define DMG_CNT_UNSAT_POS       0x094u
 #define DMG_CNT_ENC_LATE        0x098u
 #define DMG_CNT_ENC_LAST        0x09Cu
+#define DMG_CNT_SKIP            0x0A0u
 #define DMG_TABLE_BASE          0x100u
 
 /* TABLE entry n = 8e + 2j + c holds S[e][j][c] */
@@ -56,7 +58,7 @@
 #define DMG_VERSION_MINOR_MASK  0x000000FFu
 #define DMG_VERSION_MAJOR_SHIFT 8u
 #define DMG_VERSION_MAJOR_MASK  0x0000FF00u
-#define DMG_VERSION_VALUE       0x00000103u
+#define DMG_VERSION_VALUE       0x00000104u
 
 #define DMG_PARAM_M_SHIFT       0u
 #define DMG_PARAM_M_MASK        0x0000FFFFu
@@ -161,6 +163,8 @@
 #define DMG_CFG_J_MASK          0x00000007u
 #define DMG_CFG_Z_SHIFT         0u
 #define DMG_CFG_Z_MASK(m)       ((2u * (unsigned)(m)) - 1u)
+#define DMG_CFG_ES_SHIFT        0u
+#define DMG_CFG_ES_MASK         0x00000001u
 
 #define DMG_CFG_W_RESET         8u
 #define DMG_CFG_I_RESET         2u
@@ -169,6 +173,7 @@
 #define DMG_CFG_T_RESET         3u
 #define DMG_CFG_J_RESET         4u
 #define DMG_CFG_Z_RESET(m)      ((unsigned)(m))
+#define DMG_CFG_ES_RESET        0u
 
 /* Z = Q M/4 with Q = 1 to 4, and a position takes 4Q line beats */
 #define DMG_Z_OF(q, m)          ((unsigned)(q) * ((unsigned)(m) / 4u))
@@ -193,6 +198,8 @@
 #define DMG_ACTIVE_T_MASK       0x00000700u
 #define DMG_ACTIVE_J_SHIFT      12u
 #define DMG_ACTIVE_J_MASK       0x00007000u
+#define DMG_ACTIVE_ES_SHIFT     15u
+#define DMG_ACTIVE_ES_MASK      0x00008000u
 #define DMG_ACTIVE_P_SHIFT      16u
 #define DMG_ACTIVE_P_MASK       0x00FF0000u
 #define DMG_ACTIVE_L_SHIFT      0u

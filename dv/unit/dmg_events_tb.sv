@@ -27,6 +27,7 @@ module dmg_events_tb;
   localparam addr_t ADDR_CFG_T        = 12'h030;
   localparam addr_t ADDR_CFG_J        = 12'h034;
   localparam addr_t ADDR_CFG_Z        = 12'h038;
+  localparam addr_t ADDR_CFG_ES       = 12'h03C;
   localparam addr_t ADDR_DEC_ACTIVE   = 12'h040;
   localparam addr_t ADDR_DEC_ACTIVE_L = 12'h044;
   localparam addr_t ADDR_COUNTERS     = 12'h080;
@@ -44,8 +45,10 @@ module dmg_events_tb;
   localparam int R_CFG_T        = 9;
   localparam int R_CFG_J        = 10;
   localparam int R_CFG_Z        = 11;
-  localparam int R_COUNTERS     = 12;
-  localparam int REGS           = R_COUNTERS + 8;
+  localparam int R_CFG_ES       = 12;
+  localparam int R_COUNTERS     = 13;
+  localparam int COUNTERS       = 9;
+  localparam int REGS           = R_COUNTERS + COUNTERS;
 
   // Counters, in address order
   localparam int CNT_POSITIONS  = 0;
@@ -54,6 +57,7 @@ module dmg_events_tb;
   localparam int CNT_CADENCE    = 3;
   localparam int CNT_RECON_DROP = 4;
   localparam int CNT_UNSAT_POS  = 5;
+  localparam int CNT_SKIP       = 8;
 
   // IRQ_STATUS bits
   localparam int IRQ_REFUSED    = 0;
@@ -68,6 +72,9 @@ module dmg_events_tb;
   localparam int ST_IDLE        = 10;
   localparam int ST_WAIT        = 11;
 
+  // ES in DEC_ACTIVE
+  localparam int ACTIVE_ES      = 15;
+
   // Delays of the Deming-LDPC Interface, section 4.6
   localparam int DELAY_LINE_FLAG  = 2;
   localparam int DELAY_LINE_COUNT = 3;
@@ -75,6 +82,11 @@ module dmg_events_tb;
   localparam int DELAY_OUT_FLAG   = 1;
   localparam int DELAY_OUT_COUNT  = 2;
   localparam int DELAY_ACCESS     = 1;
+
+  // The slotter presents a line event to the register file one cycle after
+  // its reference, and the decoder presents a skip with the cadence error of
+  // the same reference.
+  localparam int STATUS_LAG       = 1;
 
   // Events, in the order in which changes that land in one cycle apply
   localparam int K_WRITE    = 0;
@@ -88,7 +100,8 @@ module dmg_events_tb;
   localparam int K_DROP_CNT = 8;
   localparam int K_POS_IRQ  = 9;
   localparam int K_POS_CNT  = 10;
-  localparam int KINDS      = 11;
+  localparam int K_SKIP_CNT = 11;
+  localparam int KINDS      = 12;
 
   // Scenario sets and frame lengths
   localparam int P1 = 17;
@@ -100,6 +113,9 @@ module dmg_events_tb;
 
   // Every frame here runs at the reset J
   localparam int TAIL_COUNT = int'(tails(J_W'(J_MAX)));
+
+  // CNT_SKIP is preset close to saturation in every fourth pass
+  localparam word_t SKIP_BASE = 32'hFFFF_FFF6;
   // verilog_format: on
 
   typedef struct {
@@ -110,6 +126,7 @@ module dmg_events_tb;
     int t;
     int j;
     int z;
+    int es;
   } set_t;
 
   typedef struct {
@@ -203,6 +220,22 @@ module dmg_events_tb;
   always @(posedge clk) cycle <= cycle + 1;
 
   // ---------------------------------------------------------------------------
+  // Skips at the register file
+  // ---------------------------------------------------------------------------
+  // Skips are forced onto the status input of the register file, so the test
+  // does not depend on early stopping in the decoder. Every other field
+  // passes through from the decoder.
+  logic        [SKIP_W-1:0] skip_now;
+  dec_status_t              status_forced;
+
+  always_comb begin
+    status_forced         = dut.dec_status;
+    status_forced.skipped = skip_now;
+  end
+
+  initial force dut.u_regfile.dec_status = status_forced;
+
+  // ---------------------------------------------------------------------------
   // Checks
   // ---------------------------------------------------------------------------
   int unsigned passed;
@@ -231,26 +264,30 @@ module dmg_events_tb;
   int                         idle1;
   int                         frame3_start;
   int                         idle3;
+  word_t                      skip_base;
 
-  logic                       line_valid   [int];
-  logic                       line_sof     [int];
-  logic                       line_last    [int];
-  logic          [LINE_W-1:0] line_data    [int];
+  logic                       line_valid     [int];
+  logic                       line_sof       [int];
+  logic                       line_last      [int];
+  logic          [LINE_W-1:0] line_data      [int];
 
-  int                         committed    [    2] [L_MAX_USED] [2*M];
-  int                         cadence      [    $];
-  int                         expected_out [    $];
+  int                         committed      [    2] [L_MAX_USED] [2*M];
+  int                         cadence        [    $];
+  int                         skip_at        [int];
+  bit                         cadence_seen   [int];
+  int                         expected_out   [    $];
 
-  change_t                    changes      [    $];
-  access_t                    accesses     [    $];
-  bit                         busy         [int];
-  read_t                      reads        [    $];
-  bit                         irq_seen     [int];
-  position_out_t              outputs      [    $];
+  change_t                    changes        [    $];
+  access_t                    accesses       [    $];
+  bit                         busy           [int];
+  read_t                      reads          [    $];
+  bit                         irq_seen       [int];
+  position_out_t              outputs        [    $];
 
-  bit                         hit_at       [KINDS] [      REGS];
-  bit                         hit_before   [KINDS] [      REGS];
-  bit                         codes_seen   [   16];
+  bit                         hit_at         [KINDS] [      REGS];
+  bit                         hit_before     [KINDS] [      REGS];
+  bit                         codes_seen     [   16];
+  bit                         skip_full_read;
 
   // Registers that an event kind changes, and the bits that show it
   function automatic word_t affected(input int kind, input int reg_index);
@@ -275,6 +312,7 @@ module dmg_events_tb;
         endcase
       end
       K_DROP_CNT: return (reg_index == R_COUNTERS + CNT_RECON_DROP) ? '1 : '0;
+      K_SKIP_CNT: return (reg_index == R_COUNTERS + CNT_SKIP) ? '1 : '0;
       K_IDLE:     return (reg_index == R_STATUS) ? ((32'h1 << ST_IDLE) | (32'h1 << ST_WAIT)) : '0;
       K_POS_IRQ:  return (reg_index == R_IRQ_STATUS) ? (32'h1 << IRQ_UNSAT) : '0;
       K_POS_CNT: begin
@@ -293,7 +331,7 @@ module dmg_events_tb;
   function automatic int delay_of(input int kind);
     case (kind)
       K_CAD_IRQ, K_TAKE, K_ACCEPT, K_DROP_IRQ: return DELAY_LINE_FLAG;
-      K_CAD_CNT, K_DROP_CNT:                   return DELAY_LINE_COUNT;
+      K_CAD_CNT, K_DROP_CNT, K_SKIP_CNT:       return DELAY_LINE_COUNT;
       K_IDLE:                                  return DELAY_IDLE;
       K_POS_IRQ:                               return DELAY_OUT_FLAG;
       K_POS_CNT:                               return DELAY_OUT_COUNT;
@@ -315,6 +353,7 @@ module dmg_events_tb;
       R_CFG_T:        return ADDR_CFG_T;
       R_CFG_J:        return ADDR_CFG_J;
       R_CFG_Z:        return ADDR_CFG_Z;
+      R_CFG_ES:       return ADDR_CFG_ES;
       default:        return ADDR_COUNTERS + addr_t'(4 * (reg_index - R_COUNTERS));
     endcase
   endfunction
@@ -362,6 +401,14 @@ module dmg_events_tb;
   function automatic void must_write(input int access, input addr_t addr, input word_t data);
     check(write_at(access, addr, data), $sformatf("write %h at cycle %0d not placed", addr, access
           ));
+  endfunction
+
+  function automatic void must_read(input int access, input int reg_index);
+    if (bus_free(access)) begin
+      place(access, 1'b0, reg_index, address_of(reg_index), '0);
+    end else begin
+      check(1'b0, $sformatf("read of %h at cycle %0d not placed", address_of(reg_index), access));
+    end
   endfunction
 
   // Probe of one event: a read of one of its registers in the cycle before it
@@ -478,6 +525,8 @@ module dmg_events_tb;
     irq_seen.delete();
     outputs.delete();
     cadence.delete();
+    skip_at.delete();
+    cadence_seen.delete();
     expected_out.delete();
     for (int f = 0; f < 2; f++) begin
       for (int t = 0; t < L_MAX_USED; t++) begin
@@ -486,6 +535,7 @@ module dmg_events_tb;
     end
     foreach (occurrence[k]) occurrence[k] = 0;
 
+    skip_base    = (pass % 4 == 3) ? SKIP_BASE : '0;
     frame1_start = start + 60;
     drop1        = frame1_start + L1 * P1;
     drop2        = drop1 + 5 * P1;
@@ -543,6 +593,24 @@ module dmg_events_tb;
       add_change(K_CAD_CNT, cadence[n]);
     end
 
+    // Skips by line reference: with every other cadence error, alone, and
+    // back to back. Every fourth pass starts CNT_SKIP at SKIP_BASE, which the
+    // skips of frame 1 saturate.
+    foreach (cadence[n]) begin
+      if (n % 2 == 0) skip_at[cadence[n]] = (n / 2) % R + 1;
+    end
+    skip_at[frame1_start+3*P1+7] = R;
+    for (int k = 0; k < 4; k++) skip_at[frame1_start+5*P1+2+k] = k % R + 1;
+    skip_at[frame1_start+7*P1+11] = 1;
+    skip_at[frame1_start+9*P1+4]  = R;
+    skip_at[frame1_start+11*P1+8] = R;
+    skip_at[frame3_start+3*P3+6]  = R;
+    for (int k = 0; k < 3; k++) skip_at[frame3_start+5*P3+10+k] = R;
+    skip_at[frame3_start+8*P3+2]   = 1;
+    skip_at[frame3_start+10*P3+12] = R;
+    skip_at[frame3_start+12*P3+9]  = 1;
+    foreach (skip_at[reference]) add_change(K_SKIP_CNT, reference, skip_at[reference]);
+
     for (t = 0; t < L1; t++) expected_out.push_back(output_cycle(frame1_start, P1, L1, t));
     for (t = 0; t < L3; t++) expected_out.push_back(output_cycle(frame3_start, P3, L3, t));
 
@@ -574,8 +642,10 @@ module dmg_events_tb;
     must_write(start + 53, ADDR_CFG_P, P1);
     must_write(frame1_start + 30, ADDR_CFG_P, P3);
     must_write(frame1_start + 34, ADDR_CFG_L, L3);
+    must_write(frame1_start + 38, ADDR_CFG_ES, 1);
     must_write(frame1_start + 46, ADDR_COMMAND, 1);
     must_write(frame3_start - 20, ADDR_CFG_I, 2);
+    must_write(frame3_start - 16, ADDR_CFG_ES, 32'hFFFF_FFFE);
 
     // Writes that land with an event: APPLY with a take, W1C with a setting
     // event, a clear with an increment, and clears one cycle off
@@ -587,6 +657,19 @@ module dmg_events_tb;
     must_write(expected_out[5], ADDR_COUNTERS + 4 * CNT_CORRECTED, '0);
     must_write(expected_out[7], ADDR_IRQ_STATUS, 32'h1 << IRQ_UNSAT);
 
+    // Every IRQ_STATUS bit cleared ahead of the skips of frame 3, which must
+    // set none
+    must_write(frame3_start + 2 * P3 + 10, ADDR_IRQ_STATUS, IRQ_BITS);
+
+    // Clears of CNT_SKIP that land with a skip, one cycle before it and one
+    // cycle after it
+    must_write(frame3_start + 3 * P3 + 6 + 2, ADDR_COUNTERS + 4 * CNT_SKIP, '0);
+    must_read(frame3_start + 3 * P3 + 6 + 4, R_COUNTERS + CNT_SKIP);
+    must_write(frame3_start + 8 * P3 + 2 + 1, ADDR_COUNTERS + 4 * CNT_SKIP, '1);
+    must_read(frame3_start + 8 * P3 + 2 + 3, R_COUNTERS + CNT_SKIP);
+    must_write(frame3_start + 12 * P3 + 9 + 3, ADDR_COUNTERS + 4 * CNT_SKIP, '0);
+    must_read(frame3_start + 12 * P3 + 9 + 5, R_COUNTERS + CNT_SKIP);
+
     // The drops are probed in the first half of the passes
     if (pass >= PASSES / 2) begin
       must_write(drop1 + 1, ADDR_IRQ_STATUS, 32'h1 << IRQ_RECON_DROP);
@@ -596,11 +679,11 @@ module dmg_events_tb;
     void'(write_at(frame1_start + 150, ADDR_IRQ_ENABLE, IRQ_BITS));
 
     // Probes next to every event, cadence errors alternating between the bit
-    // and the counter
+    // and the counter, and skips last
     foreach (changes[n]) begin
       int kind;
       kind = changes[n].kind;
-      if (!(kind inside {K_CAD_IRQ, K_CAD_CNT})) begin
+      if (!(kind inside {K_CAD_IRQ, K_CAD_CNT, K_SKIP_CNT})) begin
         probe(kind, changes[n].land, occurrence[kind]);
         occurrence[kind]++;
       end
@@ -611,6 +694,10 @@ module dmg_events_tb;
       end else begin
         probe(K_CAD_CNT, cadence[n] + DELAY_LINE_COUNT, n / 2);
       end
+    end
+    foreach (skip_at[reference]) begin
+      probe(K_SKIP_CNT, reference + DELAY_LINE_COUNT, occurrence[K_SKIP_CNT]);
+      occurrence[K_SKIP_CNT]++;
     end
 
     // Positions alternate between the bit and the counters
@@ -645,6 +732,22 @@ module dmg_events_tb;
     beats = 0;
     while (cycle <= finish) begin
       @(negedge clk);
+
+      // Skips, presented with the cadence errors of the same reference
+      skip_now = skip_at.exists(cycle - STATUS_LAG) ? SKIP_W'(skip_at[cycle-STATUS_LAG]) : '0;
+
+      // CNT_SKIP preset before the first access. The counter assertions are
+      // off for the clock of the deposit, because the jump is no counter step.
+      if ((cycle == start + 1) && (skip_base != '0)) begin
+        $assertkill(0, dut.u_regfile.u_events);
+        dut.u_regfile.u_events.g_counter[CNT_SKIP].low_q       = skip_base[11:0];
+        dut.u_regfile.u_events.g_counter[CNT_SKIP].high_q      = skip_base[31:12];
+        dut.u_regfile.u_events.g_counter[CNT_SKIP].high_next_q = skip_base[31:12] + 20'd1;
+        dut.u_regfile.u_events.g_counter[CNT_SKIP].carry_q     = 1'b0;
+        dut.u_regfile.u_events.g_counter[CNT_SKIP].full_q      = 1'b0;
+      end else if (cycle == start + 2) begin
+        $asserton(0, dut.u_regfile.u_events);
+      end
 
       // Line
       s_line_tvalid = line_valid.exists(cycle);
@@ -685,6 +788,9 @@ module dmg_events_tb;
       end
 
       irq_seen[cycle] = irq;
+      if (dut.dec_status.cadence_err) begin
+        cadence_seen[cycle] = 1'b1;
+      end
 
       // Soft output, one record per position
       if (m_soft_tvalid) begin
@@ -708,6 +814,7 @@ module dmg_events_tb;
     s_line_tvalid = 1'b0;
     apb_psel      = 1'b0;
     apb_penable   = 1'b0;
+    skip_now      = '0;
   endtask
 
   // ---------------------------------------------------------------------------
@@ -790,7 +897,7 @@ module dmg_events_tb;
   endfunction
 
   function automatic void check_pass();
-    int    by_land     [int] [$];
+    int    by_land     [int]      [$];
     regs_t held        [int];
     word_t status_code;
     bit    pending;
@@ -801,7 +908,7 @@ module dmg_events_tb;
     set_t  active;
     word_t irq_status;
     word_t irq_enable;
-    word_t count       [8];
+    word_t count       [COUNTERS];
     int    read_next;
 
     position_changes();
@@ -811,12 +918,29 @@ module dmg_events_tb;
     pending     = 1'b0;
     idle        = 1'b1;
     waiting     = 1'b0;
-    shadow      = '{w: 8, i: 2, p: 16, l: 64, t: 3, j: 4, z: M};
+    shadow      = '{w: 8, i: 2, p: 16, l: 64, t: 3, j: 4, z: M, es: 0};
     pending_set = shadow;
     active      = shadow;
     irq_status  = '0;
     irq_enable  = '0;
     foreach (count[k]) count[k] = '0;
+    count[CNT_SKIP] = skip_base;
+
+    // Every cadence error reaches the register file STATUS_LAG cycles after
+    // its reference, the cycle in which the skips of that reference are
+    // forced
+    foreach (cadence[n]) begin
+      check(cadence_seen.exists(cadence[n] + STATUS_LAG), $sformatf(
+            "cadence error of cycle %0d not presented in cycle %0d",
+            cadence[n],
+            cadence[n] + STATUS_LAG
+            ));
+    end
+    foreach (cadence_seen[c]) begin
+      int found[$];
+      found = cadence.find_first_index with (item + STATUS_LAG == c);
+      check(found.size() != 0, $sformatf("cadence error presented in cycle %0d, not expected", c));
+    end
 
     for (int c = start; c <= finish + 4; c++) begin
       regs_t now;
@@ -840,8 +964,9 @@ module dmg_events_tb;
                   ADDR_CFG_T:      shadow.t = merge_field(change.b, T_W);
                   ADDR_CFG_J:      shadow.j = merge_field(change.b, J_W);
                   ADDR_CFG_Z:      shadow.z = merge_field(change.b, Z_W);
+                  ADDR_CFG_ES:     shadow.es = merge_field(change.b, 1);
                   default: begin
-                    for (int k = 0; k < 8; k++) begin
+                    for (int k = 0; k < COUNTERS; k++) begin
                       if (addr_t'(change.a) == ADDR_COUNTERS + addr_t'(4 * k)) count[k] = '0;
                     end
                   end
@@ -875,6 +1000,11 @@ module dmg_events_tb;
                 if (change.a[0]) waiting = 1'b1;
               end
               K_DROP_CNT: count[CNT_RECON_DROP]++;
+              K_SKIP_CNT: begin
+                logic [32:0] sum;
+                sum = {1'b0, count[CNT_SKIP]} + 33'(change.a);
+                count[CNT_SKIP] = sum[32] ? '1 : sum[31:0];
+              end
               K_POS_IRQ:  if (change.a[0]) irq_status[IRQ_UNSAT] = 1'b1;
               K_POS_CNT: begin
                 count[CNT_POSITIONS]++;
@@ -894,7 +1024,8 @@ module dmg_events_tb;
       now[R_IRQ_ENABLE] = irq_enable;
       now[R_DEC_ACTIVE]   = word_t'(active.w[3:0]) | (word_t'(active.i) << 4) |
                             (word_t'(active.t) << 8) | (word_t'(active.w[4]) << 11) |
-                            (word_t'(active.j) << 12) | (word_t'(active.p) << 16);
+                            (word_t'(active.j) << 12) | (word_t'(active.es) << ACTIVE_ES) |
+                            (word_t'(active.p) << 16);
       now[R_DEC_ACTIVE_L] = word_t'(active.l) | (word_t'(active.z) << 16);
       now[R_CFG_W] = word_t'(shadow.w);
       now[R_CFG_I] = word_t'(shadow.i);
@@ -903,7 +1034,8 @@ module dmg_events_tb;
       now[R_CFG_T] = word_t'(shadow.t);
       now[R_CFG_J] = word_t'(shadow.j);
       now[R_CFG_Z] = word_t'(shadow.z);
-      for (int k = 0; k < 8; k++) now[R_COUNTERS+k] = count[k];
+      now[R_CFG_ES] = word_t'(shadow.es);
+      for (int k = 0; k < COUNTERS; k++) now[R_COUNTERS+k] = count[k];
       held[c] = now;
 
       if (irq_seen.exists(c)) begin
@@ -921,6 +1053,9 @@ module dmg_events_tb;
     foreach (reads[n]) begin
       read_t read;
       read = reads[n];
+      if ((read.reg_index == R_COUNTERS + CNT_SKIP) && (read.data === '1)) begin
+        skip_full_read = 1'b1;
+      end
       check(read.data === held[read.cycle][read.reg_index], $sformatf(
             "read of %h in cycle %0d returned %h, expected %h",
             address_of(
@@ -967,7 +1102,9 @@ module dmg_events_tb;
     apb_pwdata    = '0;
     apb_pstrb     = '0;
     apb_pprot     = '0;
+    skip_now      = '0;
     foreach (codes_seen[k]) codes_seen[k] = 1'b0;
+    skip_full_read = 1'b0;
     for (int k = 0; k < KINDS; k++) begin
       for (int r = 0; r < REGS; r++) begin
         hit_at[k][r]     = 1'b0;
@@ -1002,6 +1139,8 @@ module dmg_events_tb;
               ));
       end
     end
+
+    check(skip_full_read, "no read of CNT_SKIP found it saturated");
 
     // The scenario reaches the accepted set and the refusals it aims at
     foreach (codes_seen[k]) begin

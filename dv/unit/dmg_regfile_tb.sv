@@ -38,6 +38,7 @@ module dmg_regfile_tb;
   localparam addr_t CFG_T          = 12'h030;
   localparam addr_t CFG_J          = 12'h034;
   localparam addr_t CFG_Z          = 12'h038;
+  localparam addr_t CFG_ES         = 12'h03C;
   localparam addr_t DEC_ACTIVE     = 12'h040;
   localparam addr_t DEC_ACTIVE_L   = 12'h044;
   localparam addr_t ENC_ACTIVE     = 12'h048;
@@ -51,10 +52,11 @@ module dmg_regfile_tb;
   localparam addr_t CNT_UNSAT_POS  = 12'h094;
   localparam addr_t CNT_ENC_LATE   = 12'h098;
   localparam addr_t CNT_ENC_LAST   = 12'h09C;
+  localparam addr_t CNT_SKIP       = 12'h0A0;
   localparam addr_t TABLE          = 12'h100;
 
   localparam word_t ID_VALUE   = 32'h444D_4701;
-  localparam word_t RELEASE    = 32'h0000_0103;
+  localparam word_t RELEASE    = 32'h0000_0104;
   localparam word_t CODES_NONE = 32'h0000_00FF;
 
   localparam int unsigned IRQ_CADENCE  = 1;
@@ -76,6 +78,11 @@ module dmg_regfile_tb;
   // Largest window and the W[4] bit of DEC_ACTIVE and ENC_ACTIVE
   localparam int W_LARGEST = 8 * R;
   localparam int ACTIVE_W4 = 11;
+  localparam int ACTIVE_ES = 15;
+
+  // Counters from CNT_POSITIONS to CNT_SKIP, and the index of CNT_SKIP
+  localparam int COUNTER_COUNT = 9;
+  localparam int SKIP_INDEX    = 8;
   // verilog_format: on
 
   // ---------------------------------------------------------------------------
@@ -197,6 +204,16 @@ module dmg_regfile_tb;
     check(actual === expected, $sformatf("%s: read %h, expected %h", what, actual, expected));
   endfunction
 
+  // Field of width bits after a write of data with the byte strobes given
+  function automatic word_t strobed(input word_t current, input word_t data,
+                                    input logic [3:0] strobe, input int width);
+    word_t result;
+    for (int n = 0; n < 4; n++) begin
+      result[n*8+:8] = strobe[n] ? data[n*8+:8] : current[n*8+:8];
+    end
+    return result & ((word_t'(1) << width) - 1);
+  endfunction
+
   // PARAM keeps a 4-bit W_MAX field, which reads W_MAX mod 16
   function automatic word_t param_value();
     return word_t'(M) | (word_t'(5) << 16) | (word_t'(W_LARGEST % 16) << 20) |
@@ -243,17 +260,19 @@ module dmg_regfile_tb;
   // values would take too long. The counter assertions of the clock around
   // the deposit are killed, since the jump is no step of the counter.
   task automatic preset_counter(input int unsigned index, input word_t value);
-    logic [3:0] target;
-    target = {variant, 3'(index)};
+    logic [4:0] target;
+    target = {variant, 4'(index)};
     @(negedge clk);
     $assertkill(0, dut_a.u_events);
     $assertkill(0, dut_b.u_events);
     case (target)
-      4'b1_000: `DMG_PRESET(dut_a, 0, value)
-      4'b1_001: `DMG_PRESET(dut_a, 1, value)
-      4'b0_000: `DMG_PRESET(dut_b, 0, value)
-      4'b0_001: `DMG_PRESET(dut_b, 1, value)
-      default:  $fatal(1, "no preset for counter %0d", index);
+      5'b1_0000: `DMG_PRESET(dut_a, 0, value)
+      5'b1_0001: `DMG_PRESET(dut_a, 1, value)
+      5'b1_1000: `DMG_PRESET(dut_a, 8, value)
+      5'b0_0000: `DMG_PRESET(dut_b, 0, value)
+      5'b0_0001: `DMG_PRESET(dut_b, 1, value)
+      5'b0_1000: `DMG_PRESET(dut_b, 8, value)
+      default:   $fatal(1, "no preset for counter %0d", index);
     endcase
     @(negedge clk);
     $asserton(0, dut_a.u_events);
@@ -323,6 +342,7 @@ module dmg_regfile_tb;
     dec_status.frame_start = 1'b0;
     dec_status.cadence_err = 1'b0;
     dec_status.recon_drop  = 1'b0;
+    dec_status.skipped     = '0;
     enc_status.take        = 1'b0;
     enc_status.frame_start = 1'b0;
     enc_status.late_beats  = '0;
@@ -403,8 +423,9 @@ module dmg_regfile_tb;
     check_reg(CFG_T, 32'd3);
     check_reg(CFG_J, 32'd4);
     check_reg(CFG_Z, word_t'(M));
+    check_reg(CFG_ES, 32'h0);
     shadow_table = SHIPPED_TABLE;
-    for (int k = 0; k < 8; k++) begin
+    for (int k = 0; k < COUNTER_COUNT; k++) begin
       check_reg(CNT_POSITIONS + addr_t'(4 * k), 32'h0);
     end
     for (int n = 0; n < 32; n++) begin
@@ -500,6 +521,14 @@ module dmg_regfile_tb;
     check(error === 1'b0, "PSLVERR on a CFG_Z write set up in reset");
     check_reg(CFG_Z, word_t'(M));
 
+    access_across_release(1'b1, CFG_ES, 32'h1, 4'hF, data, error);
+    check(error === 1'b0, "PSLVERR on a CFG_ES write set up in reset");
+    check_reg(CFG_ES, 32'h0);
+
+    access_across_release(1'b0, CNT_SKIP, '0, 4'h0, data, error);
+    expect_equal("CNT_SKIP read set up in reset", data, 32'h0);
+    check(error === 1'b0, "PSLVERR on a CNT_SKIP read set up in reset");
+
     access_across_release(1'b0, PARAM, '0, 4'h0, data, error);
     expect_equal("read set up in reset", data, 32'h0);
     check(error === 1'b0, "PSLVERR on a read set up in reset");
@@ -538,6 +567,15 @@ module dmg_regfile_tb;
     check(error === 1'b0, "first CFG_Z write after reset refused");
     check_reg(CFG_Z, word_t'(Z2));
     write_reg(CFG_Z, word_t'(M));
+
+    access_after_release(1'b1, CFG_ES, 32'h1, data, error);
+    check(error === 1'b0, "first CFG_ES write after reset refused");
+    check_reg(CFG_ES, 32'h1);
+    write_reg(CFG_ES, 32'h0);
+
+    access_after_release(1'b0, CNT_SKIP, '0, data, error);
+    expect_equal("first CNT_SKIP read after reset", data, 32'h0);
+    check(error === 1'b0, "PSLVERR on the first CNT_SKIP read after reset");
 
     access_after_release(1'b0, PARAM, '0, data, error);
     expect_equal("first read after reset", data, param_value());
@@ -682,8 +720,10 @@ module dmg_regfile_tb;
                            shifts);
       seen[code]++;
 
-      // The last shadow write completes just before the APPLY
+      // The last shadow write completes just before the APPLY. ES has no
+      // rule, so it alternates and never changes the code.
       write_reg(IRQ_STATUS, 32'h3F);
+      write_reg(CFG_ES, word_t'(n % 2));
       write_table(shifts);
       write_set(set.w, set.i, set.p, set.l, set.t, set.j, set.z);
       previous = dec_ctrl.pending;
@@ -702,7 +742,7 @@ module dmg_regfile_tb;
               dec_ctrl.pending.i === I_W'(set.i) && dec_ctrl.pending.p === P_W'(set.p) &&
               dec_ctrl.pending.l === L_W'(set.l) && dec_ctrl.pending.t === T_W'(set.t) &&
               dec_ctrl.pending.j === J_W'(set.j) && dec_ctrl.pending.z === Z_W'(set.z) &&
-              dec_ctrl.pending.shifts === shifts,
+              dec_ctrl.pending.es === 1'(n % 2) && dec_ctrl.pending.shifts === shifts,
             $sformatf("set %0d accepted but not pending", n));
         expect_equal("pending bits", (status >> 8) & 32'h3, variant ? 32'h3 : 32'h1);
         check(
@@ -721,6 +761,24 @@ module dmg_regfile_tb;
     end
     write_table(SHIPPED_TABLE);
     write_reg(CFG_Z, word_t'(M));
+
+    // ES alone differs between two APPLYs, and each side keeps the ES of its
+    // own APPLY
+    write_reg(CFG_ES, 32'h1);
+    write_reg(COMMAND, 32'h3);
+    check(dec_ctrl.pending_valid === 1'b1 && dec_ctrl.pending.es === 1'b1,
+          "APPLY_DEC did not capture ES = 1");
+    check(!variant || (enc_ctrl.pending_valid === 1'b1 && enc_ctrl.pending.es === 1'b1),
+          "APPLY_ENC did not capture ES = 1");
+    write_reg(CFG_ES, 32'h0);
+    check(dec_ctrl.pending.es === 1'b1, "shadow ES write changed the pending set");
+    write_reg(COMMAND, 32'h1);
+    check(dec_ctrl.pending.es === 1'b0, "APPLY_DEC did not capture ES = 0");
+    check(!variant || enc_ctrl.pending.es === 1'b1, "APPLY_DEC changed the encoder ES");
+    write_reg(COMMAND, 32'h2);
+    check(!variant || enc_ctrl.pending.es === 1'b0, "APPLY_ENC did not capture ES = 0");
+    read_reg(STATUS, status);
+    expect_equal("codes after ES alone changed", status & 32'hFF, variant ? 32'h00 : 32'hF0);
 
     // Refused while a set is pending leaves it pending
     write_set(6, 2, 16, 64, 3);
@@ -760,6 +818,7 @@ module dmg_regfile_tb;
     int          seen   [16];
     int unsigned z_kind;
     string       name;
+    bit          es;
 
     foreach (seen[k]) seen[k] = 0;
     for (int n = 0; n < count; n++) begin
@@ -785,15 +844,21 @@ module dmg_regfile_tb;
       end
       code = expected_code(w, i, p, l, t, j, z, shifts);
       seen[code]++;
+      es = 1'($urandom_range(0, 1));
 
       write_table(shifts);
+      write_reg(CFG_ES, word_t'(es));
       write_set(w, i, p, l, t, j, z);
       write_reg(COMMAND, 32'h1);
       read_reg(STATUS, status);
       name = $sformatf("random set %0d (W %0d I %0d P %0d L %0d T %0d J %0d Z %0d) code", n, w, i,
                        p, l, t, j, z);
       expect_equal(name, status & 32'hF, word_t'(code));
+      if (code == 0) begin
+        check(dec_ctrl.pending.es === es, $sformatf("random set %0d pending ES", n));
+      end
     end
+    write_reg(CFG_ES, 32'h0);
     for (int k = 0; k <= 11; k++) begin
       check(seen[k] > 0, $sformatf("no random set gave code %0d", k));
     end
@@ -975,11 +1040,13 @@ module dmg_regfile_tb;
     set_stats(3, 9);
     dec_status.cadence_err = 1'b1;
     dec_status.recon_drop  = 1'b1;
+    dec_status.skipped     = SKIP_W'(R);
     enc_status.late_beats  = LATE_W'(HD_BEATS);
     enc_status.last_err    = 1'b1;
     pulse_cycle();
     @(negedge clk);
     set_stats(0, 4);
+    dec_status.skipped = SKIP_W'(1);
     pulse_cycle();
     check_reg(CNT_POSITIONS, 32'd2);
     check_reg(CNT_CORRECTED, 32'd13);
@@ -989,9 +1056,53 @@ module dmg_regfile_tb;
     check_reg(CNT_UNSAT_POS, 32'd1);
     check_reg(CNT_ENC_LATE, variant ? 32'(HD_BEATS) : 32'd0);
     check_reg(CNT_ENC_LAST, variant ? 32'd1 : 32'd0);
+    check_reg(CNT_SKIP, word_t'(R + 1));
     check_reg(IRQ_STATUS,
               (32'h1 << IRQ_CADENCE) | (32'h1 << IRQ_RECON) | (32'h1 << IRQ_UNSAT) |
               (word_t'(variant) << IRQ_ENC_ERR));
+
+    // Skips set no IRQ_STATUS bit and leave irq low with every bit enabled
+    write_reg(IRQ_STATUS, 32'h3F);
+    write_reg(IRQ_ENABLE, 32'h3F);
+    for (int c = 0; c < 4; c++) begin
+      @(negedge clk);
+      dec_status.skipped = SKIP_W'(R);
+      pulse_cycle();
+      check(irq === 1'b0, "irq high after a skip");
+    end
+    repeat (2) @(negedge clk);
+    check(irq === 1'b0, "irq high after skips");
+    check_reg(IRQ_STATUS, 32'h0);
+    check_reg(CNT_SKIP, word_t'(5 * R + 1));
+    write_reg(IRQ_ENABLE, 32'h0);
+
+    // CNT_SKIP cleared in the clock of a skip keeps that skip, and a write
+    // with any PSTRB clears it
+    apb_setup(1'b1, CNT_SKIP, 32'h0, 4'h0);
+    apb_enable();
+    dec_status.skipped = SKIP_W'(R);
+    apb_complete(data, error);
+    check(error === 1'b0, "PSLVERR on a CNT_SKIP write");
+    check_reg(CNT_SKIP, word_t'(R));
+    write_reg(CNT_SKIP, 32'h1234_5678, 4'b0010);
+    check_reg(CNT_SKIP, 32'h0);
+
+    // CNT_SKIP saturates and a clear with a skip leaves that skip
+    preset_counter(SKIP_INDEX, 32'hFFFF_FFFE);
+    @(negedge clk);
+    dec_status.skipped = SKIP_W'(R);
+    pulse_cycle();
+    check_reg(CNT_SKIP, 32'hFFFF_FFFF);
+    @(negedge clk);
+    dec_status.skipped = SKIP_W'(R);
+    pulse_cycle();
+    check_reg(CNT_SKIP, 32'hFFFF_FFFF);
+    apb_setup(1'b1, CNT_SKIP, 32'hFFFF_FFFF, 4'hF);
+    apb_enable();
+    dec_status.skipped = SKIP_W'(1);
+    apb_complete(data, error);
+    check_reg(CNT_SKIP, 32'd1);
+    write_reg(CNT_SKIP, 32'h0);
 
     // Clear in the clock of an increment keeps the increment
     apb_setup(1'b1, CNT_CORRECTED, 32'hDEAD_BEEF, 4'hF);
@@ -1030,24 +1141,29 @@ module dmg_regfile_tb;
     check_reg(CNT_CORRECTED, 32'd2);
   endtask
 
-  // Back-to-back positions on a counter preset to base, with a read or, at
-  // clear_access, a clearing write in every other cycle from phase on. Every
-  // read is checked against the counter as held in its cycle, which takes
-  // each count two cycles after its event and a clear one cycle after its
-  // access, the clear first.
+  // Back-to-back positions, or skipped issues when skip is set, on a counter
+  // preset to base, with a read or, at clear_access, a clearing write in
+  // every other cycle from phase on. Every read is checked against the
+  // counter as held in its cycle, which takes each count two cycles after its
+  // event and a clear one cycle after its access, the clear first.
   task automatic counter_stream(input word_t base, input int cycles, input int phase,
-                                input int clear_access, input int unsigned max_increment);
+                                input int clear_access, input int unsigned max_increment,
+                                input bit skip = 1'b0);
     int unsigned        increments[];
     word_t              held      [];
     logic        [32:0] sum;
     bit                 setup;
     bit                 access;
     word_t              data;
+    addr_t              counter;
+    string              name;
 
+    counter    = skip ? CNT_SKIP : CNT_CORRECTED;
+    name       = skip ? "CNT_SKIP" : "CNT_CORRECTED";
     increments = new[cycles];
     held       = new[cycles];
     foreach (increments[c]) increments[c] = $urandom_range(0, max_increment);
-    increments[0]        = $urandom_range(8, max_increment);
+    increments[0]        = (max_increment > 8) ? $urandom_range(8, max_increment) : max_increment;
     increments[cycles-2] = 0;
     increments[cycles-1] = 0;
     for (int c = 0; c < cycles; c++) begin
@@ -1061,30 +1177,34 @@ module dmg_regfile_tb;
       end
     end
 
-    preset_counter(1, base);
+    preset_counter(skip ? SKIP_INDEX : 1, base);
     for (int c = 0; c < cycles; c++) begin
       @(negedge clk);
       clear_events();
-      set_stats(0, increments[c]);
+      if (skip) begin
+        dec_status.skipped = SKIP_W'(increments[c]);
+      end else begin
+        set_stats(0, increments[c]);
+      end
       setup           = (c >= phase) && ((c - phase) % 2 == 0) && (c + 1 < cycles - 2);
       access          = (c > phase) && ((c - phase) % 2 == 1) && (c < cycles - 2);
       apb_req.psel    = setup || access;
       apb_req.penable = access;
       apb_req.pwrite  = (c + 1 == clear_access) || (c == clear_access);
-      apb_req.paddr   = CNT_CORRECTED;
+      apb_req.paddr   = counter;
       apb_req.pwdata  = 32'hFFFF_FFFF;
       apb_req.pstrb   = 4'hF;
       #(PERIOD / 2 - 1);
       if (access && !apb_req.pwrite) begin
         data = apb_rsp.prdata;
-        expect_equal($sformatf("CNT_CORRECTED from %h, cycle %0d", base, c), data, held[c]);
+        expect_equal($sformatf("%s from %h, cycle %0d", name, base, c), data, held[c]);
       end
     end
     @(negedge clk);
     clear_events();
     apb_req.psel    = 1'b0;
     apb_req.penable = 1'b0;
-    check_reg(CNT_CORRECTED, held[cycles-1]);
+    check_reg(counter, held[cycles-1]);
   endtask
 
   task automatic test_counter_carries();
@@ -1108,6 +1228,18 @@ module dmg_regfile_tb;
     counter_stream(32'hFFFF_FFF0, 24, 0, -1, 2 * M);
     counter_stream(32'hFFFF_FFE0, 24, 1, 16, 2 * M);
     write_reg(CNT_CORRECTED, 32'h0);
+
+    // The same on CNT_SKIP, whose increments are 0 to R: carries, clears
+    // around a carry, the last carry into the high part and saturation
+    for (int phase = 0; phase < 2; phase++) begin
+      counter_stream(32'h0000_0FF8, 24, phase, -1, R, 1'b1);
+      counter_stream(32'hFFFF_EFFA, 16, phase, -1, R, 1'b1);
+      counter_stream(32'hFFFF_FFF8, 32, phase, -1, R, 1'b1);
+    end
+    counter_stream(32'h0000_0FFF, 12, 0, 1, R, 1'b1);
+    counter_stream(32'h0000_0FFF, 12, 1, 2, R, 1'b1);
+    counter_stream(32'hFFFF_FFFC, 24, 1, 14, R, 1'b1);
+    write_reg(CNT_SKIP, 32'h0);
   endtask
 
   task automatic test_interrupts();
@@ -1166,6 +1298,7 @@ module dmg_regfile_tb;
 
   task automatic test_strobes_and_errors();
     word_t data;
+    word_t z_field;
 
     // Byte strobes on a two-byte field
     write_reg(CFG_L, 32'h0000_02AB, 4'b0001);
@@ -1203,12 +1336,30 @@ module dmg_regfile_tb;
     check_reg(CFG_Z, word_t'(Z2));
     write_reg(CFG_Z, 32'hFFFF_FFFF);
     check_reg(CFG_Z, word_t'((1 << Z_BITS) - 1));
+
+    // At M = 256 the field reaches byte 1, so the strobes below split it
+    z_field = strobed(word_t'((1 << Z_BITS) - 1), word_t'(Z1), 4'b1110, Z_BITS);
     write_reg(CFG_Z, word_t'(Z1), 4'b1110);
-    check_reg(CFG_Z, word_t'((1 << Z_BITS) - 1));
+    check_reg(CFG_Z, z_field);
+    z_field = strobed(z_field, word_t'(Z1), 4'b0001, Z_BITS);
     write_reg(CFG_Z, word_t'(Z1), 4'b0001);
-    check_reg(CFG_Z, word_t'((1 << Z_BITS) - 1) & ~32'hFF | word_t'(Z1 & 8'hFF));
+    check_reg(CFG_Z, z_field);
     write_reg(CFG_Z, word_t'(M));
     check_reg(CFG_Z, word_t'(M));
+
+    // CFG_ES holds bit 0 alone
+    write_reg(CFG_ES, 32'hFFFF_FFFE);
+    check_reg(CFG_ES, 32'h0);
+    write_reg(CFG_ES, 32'hFFFF_FFFF);
+    check_reg(CFG_ES, 32'h1);
+    write_reg(CFG_ES, 32'h0, 4'b1110);
+    check_reg(CFG_ES, 32'h1);
+    write_reg(CFG_ES, 32'h0000_0100, 4'b0011);
+    check_reg(CFG_ES, 32'h0);
+    write_reg(CFG_ES, 32'h1, 4'b0001);
+    check_reg(CFG_ES, 32'h1);
+    write_reg(CFG_ES, 32'h0);
+    check_reg(CFG_ES, 32'h0);
 
     // CTRL bits
     write_reg(CTRL, 32'h4);
@@ -1228,15 +1379,20 @@ module dmg_regfile_tb;
     check_reg(IRQ_STATUS, 32'h0);
     write_reg(CFG_W, 32'd8);
 
-    // Unlisted addresses
-    check_reg(12'h03C, 32'h0, 1'b1);
+    // Unlisted addresses, the word after CNT_SKIP among them
     check_reg(12'h054, 32'h0, 1'b1);
     check_reg(12'h07C, 32'h0, 1'b1);
-    check_reg(12'h0A0, 32'h0, 1'b1);
+    check_reg(12'h0A4, 32'h0, 1'b1);
+    check_reg(12'h0FC, 32'h0, 1'b1);
     check_reg(12'h180, 32'h0, 1'b1);
     check_reg(12'hFFC, 32'h0, 1'b1);
-    write_reg(12'h03C, 32'hFFFF_FFFF, 4'hF, 1'b1);
+    write_reg(12'h0A4, 32'hFFFF_FFFF, 4'hF, 1'b1);
     write_reg(12'h180, 32'hFFFF_FFFF, 4'hF, 1'b1);
+
+    // CFG_ES and CNT_SKIP are listed
+    check_reg(CFG_ES, 32'h0);
+    check_reg(CNT_SKIP, 32'h0);
+    write_reg(CNT_SKIP, 32'hFFFF_FFFF);
 
     // Read-only registers
     write_reg(ID, 32'h0, 4'hF, 1'b1);
@@ -1304,6 +1460,20 @@ module dmg_regfile_tb;
     check_reg(DEC_ACTIVE, 32'h00C8_4458);
     read_reg(DEC_ACTIVE, data);
     expect_equal("DEC_ACTIVE W[4]", (data >> ACTIVE_W4) & 32'h1, 32'h0);
+
+    // ES in bit 15 of each side, apart from the other side
+    dec_status.applied.es = 1'b1;
+    check_reg(DEC_ACTIVE, 32'h00C8_C458);
+    check_reg(ENC_ACTIVE, variant ? 32'h00FF_3A10 : 32'h0);
+    check_reg(DEC_ACTIVE_L, 32'd500 | (word_t'(Z1) << ACTIVE_Z));
+    enc_status.applied.es = 1'b1;
+    check_reg(ENC_ACTIVE, variant ? 32'h00FF_BA10 : 32'h0);
+    check_reg(ENC_ACTIVE_L, variant ? 32'd16 | (word_t'(M) << ACTIVE_Z) : 32'h0);
+    dec_status.applied.es = 1'b0;
+    read_reg(DEC_ACTIVE, data);
+    expect_equal("DEC_ACTIVE ES", (data >> ACTIVE_ES) & 32'h1, 32'h0);
+    read_reg(ENC_ACTIVE, data);
+    expect_equal("ENC_ACTIVE ES", (data >> ACTIVE_ES) & 32'h1, word_t'(variant));
     dec_status.applied   = CFG_RESET;
     enc_status.applied   = CFG_RESET;
 
@@ -1354,6 +1524,11 @@ module dmg_regfile_tb;
   localparam int EV_ENC_LATE = 4;
   localparam int EV_ENC_LAST = 5;
   localparam int EV_ENC_TAKE = 6;
+  localparam int EV_SKIP     = 7;
+  localparam int EV_CAD_SKIP = 8;
+
+  // Delay that no event reaches, for a register that must not change
+  localparam int NEVER       = 99;
   // verilog_format: on
 
   function automatic void drive_event(input int kind);
@@ -1370,6 +1545,11 @@ module dmg_regfile_tb;
       EV_ENC_TAKE: begin
         enc_status.take        = 1'b1;
         enc_status.frame_start = 1'b1;
+      end
+      EV_SKIP:     dec_status.skipped = SKIP_W'(R);
+      EV_CAD_SKIP: begin
+        dec_status.cadence_err = 1'b1;
+        dec_status.skipped     = SKIP_W'(1);
       end
       default:     ;
     endcase
@@ -1413,7 +1593,7 @@ module dmg_regfile_tb;
     for (int offset = 0; offset <= 3; offset++) begin
       // Clean start: bits and counters clear, sets pending on both sides
       write_reg(IRQ_STATUS, 32'h3F);
-      for (int k = 0; k < 8; k++) begin
+      for (int k = 0; k < COUNTER_COUNT; k++) begin
         write_reg(CNT_POSITIONS + addr_t'(4 * k), 32'h0);
       end
       write_reg(COMMAND, 32'h3);
@@ -1450,6 +1630,15 @@ module dmg_regfile_tb;
     check_event_delay(EV_STATS, "CNT_UNSAT_POS", CNT_UNSAT_POS, '1, 32'd0, 32'd1, 2, 1'b0);
     check_event_delay(EV_DEC_TAKE, "DEC_TAKE bit", IRQ_STATUS, 32'h20, 32'h0, 32'h20, 1, 1'b1);
     check_event_delay(EV_DEC_TAKE, "DEC_PENDING", STATUS, 32'h100, 32'h100, 32'h0, 1, 1'b0);
+
+    // A skip is a line event like a cadence error, and it sets no IRQ_STATUS
+    // bit
+    check_event_delay(EV_SKIP, "CNT_SKIP", CNT_SKIP, '1, 32'd0, word_t'(R), 2, 1'b0);
+    check_event_delay(EV_SKIP, "IRQ_STATUS, skip", IRQ_STATUS, '1, 32'h0, 32'h0, NEVER, 1'b1);
+    check_event_delay(EV_CAD_SKIP, "CNT_SKIP with a cadence error", CNT_SKIP, '1, 32'd0, 32'd1, 2,
+                      1'b0);
+    check_event_delay(EV_CAD_SKIP, "CNT_CADENCE with a skip", CNT_CADENCE, '1, 32'd0, 32'd1, 2,
+                      1'b0);
 
     // The encoder rows, variant A only
     if (variant) begin
