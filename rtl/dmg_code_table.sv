@@ -28,10 +28,13 @@ module dmg_code_table
     output cfg_t                         applied,
     output logic [CONTEXTS-1:0][I_W-1:0] ctx_iter,
 
-    // Issue, registered, with the select decoded for the store read
+    // Issue, registered, with the select decoded for the store read. A
+    // request of a frame with early stopping is skipped while skip is high.
     input  issue_req_t [R-1:0] issue_req,
+    input  logic               skip,
     output issue_t     [R-1:0] issue,
     output group_hot_t [R-1:0] issue_hot,
+    output logic       [R-1:0] skipped,
 
     // Syndrome query of the exit unit, combinational, reads ctx, pos and phase
     /* verilator lint_off UNUSEDSIGNAL */
@@ -61,6 +64,7 @@ module dmg_code_table
   function automatic ctx_t context_of(input cfg_t set);
     ctx_t result;
 
+    result.es     = set.es;
     result.shifts = set.shifts;
     result.z      = set.z;
     result.j      = set.j;
@@ -161,9 +165,12 @@ module dmg_code_table
 
   assign applied = applied_q;
 
+  logic [CONTEXTS-1:0] ctx_stop;
+
   always_comb begin
     for (int x = 0; x < CONTEXTS; x++) begin
       ctx_iter[x] = context_q[x].i;
+      ctx_stop[x] = context_q[x].es;
     end
   end
 
@@ -229,7 +236,10 @@ module dmg_code_table
     edge_t       [      DL-1:0][  COLS-1:0]           row_edge;
     qsn_amount_t [      DL-1:0][  COLS-1:0]           row_forward;
     quarter_t                                         quarter;
+    logic                                             stop;
+    logic                                             load;
     issue_t                                           issue_q;
+    logic                                             skipped_q;
 
     always_comb begin
       issue_next[p]       = '0;
@@ -289,6 +299,18 @@ module dmg_code_table
       end
     end
 
+    // Skip, from flops only. A skipped issue leaves every field in place, so
+    // the stores and the datapath behind them see a bubble.
+    always_comb begin
+      stop = 1'b0;
+      for (int x = 0; x < CONTEXTS; x++) begin
+        if (issue_req[p].ctx == ctx_id_t'(x)) begin
+          stop = ctx_stop[x];
+        end
+      end
+      load = issue_req[p].valid && !(skip && stop);
+    end
+
     // Each lane run of the store reads its own copy of the select
     (* keep *)
     group_hot_t issue_hot_q;
@@ -297,9 +319,11 @@ module dmg_code_table
       if (!rst_n) begin
         issue_q     <= '0;
         issue_hot_q <= group_hot('0);
+        skipped_q   <= 1'b0;
       end else begin
-        issue_q.valid <= issue_next[p].valid;
-        if (issue_next[p].valid) begin
+        issue_q.valid <= load;
+        skipped_q     <= issue_req[p].valid && skip && stop;
+        if (load) begin
           issue_q     <= issue_next[p];
           issue_hot_q <= group_hot(issue_next[p].sel);
         end
@@ -308,6 +332,7 @@ module dmg_code_table
 
     assign issue[p]     = issue_q;
     assign issue_hot[p] = issue_hot_q;
+    assign skipped[p]   = skipped_q;
   end
 
   // ---------------------------------------------------------------------------
@@ -529,6 +554,50 @@ module dmg_code_table
           $error("issue shift %0d not below Z %0d", issue_next[p].edges[k][c].shift, issue_ctx.z);
       end
     end
+
+    // Every request becomes one issue or one skip, a skip only of a frame
+    // with early stopping, and a register without a valid issue holds
+    logic       request_q;
+    ctx_id_t    request_ctx_q;
+    issue_t     held_q;
+    group_hot_t held_hot_q;
+    issue_t     issue_fields;
+    issue_t     held_fields;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        request_q     <= 1'b0;
+        request_ctx_q <= '0;
+        held_q        <= '0;
+        held_hot_q    <= group_hot('0);
+      end else begin
+        request_q     <= issue_req[p].valid;
+        request_ctx_q <= issue_req[p].ctx;
+        held_q        <= issue[p];
+        held_hot_q    <= issue_hot[p];
+      end
+    end
+
+    always_comb begin
+      issue_fields       = issue[p];
+      issue_fields.valid = 1'b0;
+      held_fields        = held_q;
+      held_fields.valid  = 1'b0;
+    end
+
+    a_issue_or_skip :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (issue[p].valid || skipped[p]) == request_q && !(issue[p].valid && skipped[p]))
+    else $error("request of processor %0d neither issued nor skipped once", p);
+
+    a_skip_stop :
+    assert property (@(posedge clk) disable iff (!rst_n) skipped[p] |-> context_q[request_ctx_q].es)
+    else $error("issue of context %0d skipped without early stopping", request_ctx_q);
+
+    a_issue_hold :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !issue[p].valid |-> (issue_fields == held_fields) && (issue_hot[p] == held_hot_q))
+    else $error("issue register of processor %0d changed without a valid issue", p);
 
     a_issue_newest_present :
     assert property (@(posedge clk) disable iff (!rst_n)

@@ -51,6 +51,10 @@ module dmg_decoder_core
   issue_req_t   [       R-1:0]          issue_req;
   issue_t       [       R-1:0]          issue;
   group_hot_t   [       R-1:0]          issue_hot;
+  logic                                 skip;
+  logic         [       R-1:0]          skipped;
+  logic                                 wb_dirty;
+  dec_status_t                          slot_status;
   exit_req_t                            exit_req;
   bank_hot_t                            exit_hot;
   exit_req_t                            query;
@@ -73,7 +77,7 @@ module dmg_decoder_core
       .line_last  (line_last),
       .ctrl       (ctrl),
       .applied    (applied),
-      .status     (status),
+      .status     (slot_status),
       .frame_start(frame_start),
       .grid       (grid),
       .tag        (tag),
@@ -100,13 +104,25 @@ module dmg_decoder_core
       .applied    (applied),
       .ctx_iter   (ctx_iter),
       .issue_req  (issue_req),
+      .skip       (skip),
       .issue      (issue),
       .issue_hot  (issue_hot),
+      .skipped    (skipped),
       .query_req  (query),
       .query_edges(query_edges),
       .enc_req    (enc_req),
       .enc_rsp    (enc_rsp)
   );
+
+  // Skipped row blocks are counted in the clock of their issue cycle, where
+  // a cadence error of that line cycle is counted too
+  always_comb begin
+    status         = slot_status;
+    status.skipped = '0;
+    for (int p = 0; p < R; p++) begin
+      status.skipped = status.skipped + SKIP_W'(skipped[p]);
+    end
+  end
 
   dmg_sequencer #(
       .cfg_t      (cfg_t),
@@ -120,10 +136,12 @@ module dmg_decoder_core
       .rst_n    (rst_n),
       .grid     (grid),
       .tag      (tag),
-      .idle     (status.idle),
+      .idle     (slot_status.idle),
       .applied  (applied),
       .ctx_iter (ctx_iter),
+      .dirty    (wb_dirty),
       .issue_req(issue_req),
+      .skip     (skip),
       .exit_req (exit_req),
       .exit_hot (exit_hot)
   );
@@ -225,7 +243,8 @@ module dmg_decoder_core
       .wb_data  (wb_data),
       .wb_we    (wb_we),
       .wb_enable(wb_enable),
-      .wb_wdata (wb_wdata)
+      .wb_wdata (wb_wdata),
+      .dirty    (wb_dirty)
   );
 
   // ---------------------------------------------------------------------------
@@ -433,6 +452,73 @@ module dmg_decoder_core
     assert property (@(posedge clk) disable iff (!rst_n) msg_write[p].valid |-> entry_ok)
     else $error("message write of processor %0d to another entry than its issue read", p);
   end
+
+  // Every request is issued or skipped once, so a row block leaves the window
+  // after W I issues and skips of its frame, counted from its first visit
+  issue_req_t [    R-1:0]      request_q;
+  logic       [    R-1:0]      outcome;
+  logic       [W_MAX-1:0][7:0] visit_count_q;
+  logic       [W_MAX-1:0][7:0] visit_expect_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      request_q <= '0;
+    end else begin
+      request_q <= issue_req;
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < R; p++) begin
+      outcome[p] = issue[p].valid || skipped[p];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      visit_count_q  <= '0;
+      visit_expect_q <= '0;
+    end else begin
+      for (int p = 0; p < R; p++) begin
+        if (outcome[p] && request_q[p].first) begin
+          visit_count_q[request_q[p].entry]  <= 8'd1;
+          visit_expect_q[request_q[p].entry] <= 8'(applied.w * ctx_iter[request_q[p].ctx]);
+        end else if (outcome[p]) begin
+          visit_count_q[request_q[p].entry] <= visit_count_q[request_q[p].entry] + 8'd1;
+        end
+      end
+    end
+  end
+
+  for (genvar p = 0; p < R; p++) begin : g_visit_check
+    a_visit_outcome :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (outcome[p] == request_q[p].valid) && !(issue[p].valid && skipped[p]) &&
+        (!issue[p].valid || ((issue[p].entry == request_q[p].entry) &&
+                             (issue[p].first == request_q[p].first))))
+    else $error("request of processor %0d lost, doubled or issued unlike itself", p);
+
+    a_visit_first_runs :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (outcome[p] && request_q[p].first) |-> issue[p].valid)
+    else $error("first visit of entry %0d skipped", request_q[p].entry);
+
+    a_visit_count :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (outcome[p] && request_q[p].first) |->
+        (visit_count_q[request_q[p].entry] == visit_expect_q[request_q[p].entry]))
+    else
+      $error(
+          "row block of entry %0d left after %0d of %0d issues and skips",
+          request_q[p].entry,
+          visit_count_q[request_q[p].entry],
+          visit_expect_q[request_q[p].entry]
+      );
+  end
+
+  a_skip_status :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(status.skipped) == $countones(skipped))
+  else $error("skip count %0d unlike the skipped issues", status.skipped);
 
   // Output stream
   a_quiet_in_reset :

@@ -7,8 +7,9 @@ module dmg_control_tb;
 
   localparam int CLOCK_PERIOD = 10;
   localparam int REPORT_MAX = 30;
-  localparam int FRAMES = 8;
-  localparam int GRIDS = 4;
+  localparam int FRAMES = 14;
+  localparam int GRIDS = 8;
+  localparam int SLOT_SPAN = 1000;  // slot key = grid * SLOT_SPAN + slot
   localparam int CHECK_END = 100000;
 
   // ---------------------------------------------------------------------------
@@ -34,6 +35,9 @@ module dmg_control_tb;
   exit_req_t                               exit_req;
   bank_hot_t                               exit_hot;
   query_edges_t                            query_edges;
+  logic                                    dirty;
+  logic                                    skip;
+  logic         [          R-1:0]          skipped;
 
   dmg_slotter u_slotter (
       .clk        (clk),
@@ -59,8 +63,10 @@ module dmg_control_tb;
       .applied    (applied),
       .ctx_iter   (ctx_iter),
       .issue_req  (issue_req),
+      .skip       (skip),
       .issue      (issue),
       .issue_hot  (issue_hot),
+      .skipped    (skipped),
       .query_req  (exit_req),
       .query_edges(query_edges)
   );
@@ -73,7 +79,9 @@ module dmg_control_tb;
       .idle     (status.idle),
       .applied  (applied),
       .ctx_iter (ctx_iter),
+      .dirty    (dirty),
       .issue_req(issue_req),
+      .skip     (skip),
       .exit_req (exit_req),
       .exit_hot (exit_hot)
   );
@@ -100,6 +108,7 @@ module dmg_control_tb;
     int     q;        // quarters of M in Z
     int     sf;       // grid slot of position 0
     int     ctx;
+    int     es;       // early stopping
     int     stop;     // no event expected from this clock on
     table_t shifts;
   } frame_m_t;
@@ -124,6 +133,20 @@ module dmg_control_tb;
   bit                     exp_take      [int];
   int                     exp_ctx       [int];
   bit                     exp_recon     [int];
+
+  // Early stopping, by issue key: slot key, pass, slot cycle of the issue,
+  // W and ES of its frame, a dirty write-back and the expected skip
+  int                     exp_slot      [int];
+  int                     exp_pass      [int];
+  int                     exp_cycle     [int];
+  int                     exp_w         [int];
+  int                     exp_p         [int];
+  int                     exp_iter      [int];
+  bit                     exp_es        [int];
+  bit                     exp_dirty     [int];
+  bit                     exp_skip      [int];
+  int                     slot_issues   [int][$];
+  bit                     dirty_at      [int];
 
   // Grid spans [first, end) of clocks with a known slot cycle
   int                     span_first    [ GRIDS];
@@ -225,6 +248,7 @@ module dmg_control_tb;
     set.l      = L_W'(l);
     set.t      = T_W'(t);
     set.shifts = random_table(q);
+    set.es     = 1'b0;
     return set;
   endfunction
 
@@ -242,6 +266,7 @@ module dmg_control_tb;
     frame.q       = int'(set.z) / QUARTER;
     frame.sf      = sf;
     frame.ctx     = ctx;
+    frame.es      = int'(set.es);
     frame.stop    = CHECK_END;
     frame.shifts  = set.shifts;
     return frame;
@@ -462,8 +487,148 @@ module dmg_control_tb;
             exp_issue[key] = model_issue(frame, pos, (s == block + 1) && (i == 0));
             exp_block[key] = block;
             exp_grid[key]  = frame.grid_id;
+            exp_slot[key]  = frame.grid_id * SLOT_SPAN + s;
+            exp_pass[key]  = i;
+            exp_cycle[key] = ISSUE_A + i * spacing_m + k / R;
+            exp_w[key]     = frame.w;
+            exp_p[key]     = frame.p;
+            exp_iter[key]  = frame.i;
+            exp_es[key]    = (frame.es != 0);
+            exp_skip[key]  = 1'b0;
+            // The write-back of an issue lost in a reset raises no flag
+            exp_dirty[key] = 1'b0;
+            if (clock + D < frame.stop) begin
+              exp_dirty[key] = 1'b1;
+            end
+            slot_issues[exp_slot[key]].push_back(key);
           end
         end
+      end
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Early stopping model
+  // ---------------------------------------------------------------------------
+  int cover_skips;     // skipped issues
+  int cover_boundary;  // skipped in cycles 0 to A - 1 of the next slot
+  int cover_edge;      // an issue at c_i runs and one at c_i + 1 is skipped
+  int cover_mixed;     // one processor skips while another issues
+  int cover_late;      // clean state known at cycle A - 1 of the next slot
+  int cover_single;    // issues of frames with ES = 1 and I = 1
+
+  // Half of the passes are clean. A dirty pass has a flag on a random part
+  // of its issues, at least one, and only issues whose write-back lands can
+  // raise one.
+  function automatic void plan_dirty();
+    foreach (slot_issues[slot]) begin
+      int here[$];
+
+      here = slot_issues[slot];
+      for (int i = 0; i < I_MAX; i++) begin
+        int keys[$];
+        bit clean;
+        bit marked;
+
+        foreach (here[n]) begin
+          if ((exp_pass[here[n]] == i) && exp_dirty[here[n]]) begin
+            keys.push_back(here[n]);
+          end
+        end
+        // The odd slots of grid 4 hold the steps that pair row blocks of
+        // frames 7 and 8, and of 8 and 9, after c_0, so their pass 0 is clean
+        clean  = ($urandom_range(1) == 0) || ((slot / SLOT_SPAN == 4) && (slot % 2 == 1) && (i == 0));
+        marked = 1'b0;
+        foreach (keys[n]) begin
+          exp_dirty[keys[n]] = !clean && ($urandom_range(2) == 0);
+          marked = marked || exp_dirty[keys[n]];
+        end
+        if (!clean && !marked && (keys.size() != 0)) begin
+          exp_dirty[keys[$urandom_range(keys.size()-1)]] = 1'b1;
+        end
+      end
+    end
+  endfunction
+
+  // Section 12.2: the first clean pass i of slot g is known at
+  // c_i = A + i S + N - 1 + F, and every issue of slot g of a frame with
+  // ES = 1 at cycle c_i + 1 or later is skipped. Skipped issues raise no flag.
+  function automatic void expect_skips();
+    foreach (slot_issues[slot]) begin
+      int here[$];
+      int next[$];
+      int first_key;
+      int steps_m;
+      int spacing_m;
+      int period;
+
+      here      = slot_issues[slot];
+      next      = {};
+      if (slot_issues.exists(slot + 1)) begin
+        next = slot_issues[slot+1];
+      end
+      first_key = here[0];
+      steps_m   = steps_of(exp_w[first_key]);
+      spacing_m = spacing_of(exp_w[first_key]);
+      period    = exp_p[first_key];
+      for (int i = 0; i < I_MAX; i++) begin
+        bit clean;
+        int known;
+        bit runs_at;
+        bit skips_after;
+
+        clean = 1'b1;
+        foreach (here[n]) begin
+          if ((exp_pass[here[n]] == i) && exp_dirty[here[n]]) begin
+            clean = 1'b0;
+          end
+        end
+        if (!clean) begin
+          continue;
+        end
+
+        known       = ISSUE_A + i * spacing_m + steps_m - 1 + ES_F;
+        runs_at     = 1'b0;
+        skips_after = 1'b0;
+        foreach (here[n]) begin
+          int key;
+
+          key = here[n];
+          if (exp_es[key] && (exp_cycle[key] >= known + 1)) begin
+            exp_skip[key] = 1'b1;
+            cover_skips++;
+            if (exp_cycle[key] >= period) begin
+              cover_boundary++;
+            end
+          end
+          runs_at     = runs_at || (exp_es[key] && (exp_cycle[key] == known));
+          skips_after = skips_after || (exp_es[key] && (exp_cycle[key] == known + 1));
+        end
+        if (runs_at && skips_after) begin
+          cover_edge++;
+        end
+        if (known == period + ISSUE_A - 1) begin
+          foreach (next[n]) begin
+            if (exp_es[next[n]]) begin
+              cover_late++;
+              break;
+            end
+          end
+        end
+        break;
+      end
+    end
+
+    foreach (exp_dirty[key]) begin
+      if (exp_dirty[key] && !exp_skip[key]) begin
+        dirty_at[key/R+D] = 1'b1;
+      end
+      if (exp_es[key] && (exp_iter[key] == 1)) begin
+        cover_single++;
+      end
+      if ((key % R == 0) && (R > 1) && exp_skip.exists(key + 1) &&
+          (exp_skip[key] != exp_skip[key+1])) begin
+        cover_mixed++;
       end
     end
   endfunction
@@ -496,11 +661,34 @@ module dmg_control_tb;
   cfg_t set_c;
   cfg_t set_d;
   cfg_t set_e;
+  cfg_t set_f;
+  cfg_t set_g;
+  cfg_t set_h;
+  cfg_t set_i;
+  cfg_t set_j;
+  cfg_t set_k;
 
   function automatic void schedule_apply(int clock, cfg_t set, bit sync);
     apply_clock.push_back(clock);
     apply_set.push_back(set);
     apply_sync.push_back(sync);
+  endfunction
+
+  // Frame f alone on grid grid_id, started at clock origin with its own set
+  function automatic int lone_frame(int f, int grid_id, int origin, cfg_t set);
+    schedule_apply(origin - 8, set, 1'b0);
+    frames[f] = make_frame(grid_id, origin, set, 0, next_ctx());
+    expect_start(origin, frames[f].ctx, 1'b1);
+    for (int pos = 0; pos < frames[f].l; pos++) begin
+      send_position(f, pos, -1, -1, -1, -1);
+    end
+    expect_issues(f);
+    busy_first.push_back(origin + 2);
+    busy_end.push_back(idle_clock(frames[f]));
+    span_first[grid_id]  = origin + 1;
+    span_origin[grid_id] = origin;
+    span_p[grid_id]      = int'(set.p);
+    return idle_clock(frames[f]);
   endfunction
 
   int quarters[4];
@@ -513,6 +701,10 @@ module dmg_control_tb;
     int dropped;
     int restart;
     int g4;
+    int g5;
+    int g6;
+    int g7;
+    int g8;
     int j_first;
     int q_ab;
 
@@ -531,6 +723,7 @@ module dmg_control_tb;
     set_c = make_set(W_MAX, fit_i(W_MAX, p_c, 2), p_c, 16, 3, $urandom_range(J_MAX, J_MIN),
                      quarters[2]);
     set_d = make_set(5, 1, 17, 18, 1, $urandom_range(J_MAX, J_MIN), $urandom_range(4, 1));
+    set_c.es = 1'b1;
 
     // Frame 0: start of frame in the first clock after reset
     g1 = 0;
@@ -644,6 +837,7 @@ module dmg_control_tb;
 
     // Frame 5: SYNC_SET takes a long-slot set at a start of frame marked new set
     set_e = make_set(W_MAX - 1, 3, 40, 16, 4, $urandom_range(J_MAX, J_MIN), quarters[3]);
+    set_e.es = 1'b1;
     schedule_apply(enable_clock + 5, set_e, 1'b1);
     g4 = enable_clock + 20;
     span_end[2] = g4 + 1;
@@ -659,8 +853,65 @@ module dmg_control_tb;
     span_first[3]  = g4 + 1;
     span_origin[3] = g4;
     span_p[3]      = 40;
-    end_clock      = idle_clock(frames[5]) + 50;
-    span_end[3]    = end_clock;
+
+    // Frames 7 to 10 at W = W_MAX, I = 2 and P = 16, where c_0 is cycle 15 and
+    // the last two steps of pass 1, at cycles 0 and 1 of the next slot, come
+    // after it. ES and I change from frame to frame, so the window mixes them.
+    set_f    = make_set(W_MAX, 2, 16, 16, 3, $urandom_range(J_MAX, J_MIN), $urandom_range(4, 1));
+    set_g    = make_set(W_MAX, 2, 16, 16, 2, $urandom_range(J_MAX, J_MIN), $urandom_range(4, 1));
+    set_h    = make_set(W_MAX, 1, 16, 16, 1, $urandom_range(J_MAX, J_MIN), $urandom_range(4, 1));
+    set_f.es = 1'b1;
+    set_h.es = 1'b1;
+    g5 = idle_clock(frames[5]) + 10;
+    span_end[3] = g5 + 1;
+    schedule_apply(g5 - 8, set_f, 1'b0);
+    frames[7] = make_frame(4, g5, set_f, 0, next_ctx());
+    expect_start(g5, frames[7].ctx, 1'b1);
+    schedule_apply(slot_clock(frames[7], 2), set_g, 1'b0);
+    frames[8] = make_frame(4, g5, set_g, 16, next_ctx());
+    expect_start(slot_clock(frames[8], 16), frames[8].ctx, 1'b1);
+    schedule_apply(slot_clock(frames[7], 18), set_f, 1'b0);
+    frames[9] = make_frame(4, g5, set_f, 32, next_ctx());
+    expect_start(slot_clock(frames[9], 32), frames[9].ctx, 1'b1);
+    schedule_apply(slot_clock(frames[7], 34), set_h, 1'b0);
+    frames[10] = make_frame(4, g5, set_h, 48, next_ctx());
+    expect_start(slot_clock(frames[10], 48), frames[10].ctx, 1'b1);
+    for (int f = 7; f <= 10; f++) begin
+      for (int pos = 0; pos < frames[f].l; pos++) begin
+        send_position(f, pos, -1, -1, -1, -1);
+      end
+      expect_issues(f);
+    end
+    busy_first.push_back(g5 + 2);
+    busy_end.push_back(idle_clock(frames[10]));
+    span_first[4]  = g5 + 1;
+    span_origin[4] = g5;
+    span_p[4]      = 16;
+
+    // Frame 11: N = S = 7 at P = 14, so c_0 is cycle 0 of the next slot and the
+    // last step of pass 1, at cycle A - 1 of that slot, is skipped
+    set_i    = make_set(7 * R, 2, 14, 24, 3, $urandom_range(J_MAX, J_MIN), $urandom_range(3, 1));
+    set_i.es = 1'b1;
+    g6 = idle_clock(frames[10]) + 10;
+    span_end[4] = g6 + 1;
+    g7 = lone_frame(11, 5, g6, set_i) + 10;
+    span_end[5] = g7 + 1;
+
+    // Frame 12: N = S = 6 at P = 12, so c_0 is cycle A - 1 of the next slot,
+    // too late for any issue of its own slot
+    set_j    = make_set(6 * R, 2, 12, 24, 2, $urandom_range(J_MAX, J_MIN), $urandom_range(3, 1));
+    set_j.es = 1'b1;
+    g8 = lone_frame(12, 6, g7, set_j) + 10;
+    span_end[6] = g8 + 1;
+
+    // Frame 13: eight passes of four row blocks in a long slot
+    set_k    = make_set(4, 8, 44, 16, 4, $urandom_range(J_MAX, J_MIN), $urandom_range(4, 1));
+    set_k.es = 1'b1;
+    end_clock = lone_frame(13, 7, g8, set_k) + 50;
+    span_end[7] = end_clock;
+
+    plan_dirty();
+    expect_skips();
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -668,6 +919,11 @@ module dmg_control_tb;
   // ---------------------------------------------------------------------------
   int applies_done;
   bit took;
+  int seen_skips;
+
+  issue_t     prev_issue[R];
+  group_hot_t prev_hot  [R];
+  bit         prev_known[R];
 
   task automatic drive(int clock);
     line_valid = beat_valid.exists(clock) && (clock < reset_clock || clock >= release_clock);
@@ -689,6 +945,7 @@ module dmg_control_tb;
       ctrl.pending_valid = 1'b0;
       ctrl.sync_set      = 1'b0;
     end
+    dirty            = dirty_at.exists(clock);
     ctrl.enable      = !((clock >= disable_clock) && (clock < enable_clock));
     ctrl.enable_next = !((clock + 1 >= disable_clock) && (clock + 1 < enable_clock));
   endtask
@@ -727,7 +984,36 @@ module dmg_control_tb;
       int key;
 
       key = clock * R + p;
-      if (exp_issue.exists(key)) begin
+
+      // A register that loads no valid issue holds every field
+      if (!issue[p].valid && prev_known[p] && !in_reset) begin
+        issue_t held;
+        issue_t fields;
+
+        held         = prev_issue[p];
+        fields       = issue[p];
+        held.valid   = 1'b0;
+        fields.valid = 1'b0;
+        score((fields == held) && (issue_hot[p] == prev_hot[p]), $sformatf(
+              "processor %0d issue register changed without a valid issue", p));
+      end
+      prev_issue[p] = issue[p];
+      prev_hot[p]   = issue_hot[p];
+      prev_known[p] = !in_reset && (clock != reset_clock);
+
+      if (exp_issue.exists(key) && exp_skip[key]) begin
+        score(!issue[p].valid && skipped[p], $sformatf(
+              "processor %0d valid %0b skipped %0b, expected a skip of row block %0d pass %0d at cycle %0d",
+              p,
+              issue[p].valid,
+              skipped[p],
+              exp_block[key],
+              exp_pass[key],
+              exp_cycle[key]
+              ));
+        score(exp_pass[key] != 0, "model skips in pass 0");
+        seen_skips++;
+      end else if (exp_issue.exists(key)) begin
         issue_t     want;
         group_hot_t want_hot;
         int         g;
@@ -735,6 +1021,13 @@ module dmg_control_tb;
         want     = exp_issue[key];
         want_hot = group_hot(want.sel);
         g        = exp_grid[key];
+        score(!skipped[p], $sformatf(
+              "processor %0d skipped row block %0d pass %0d at cycle %0d",
+              p,
+              exp_block[key],
+              exp_pass[key],
+              exp_cycle[key]
+              ));
         score(issue[p].valid && (issue[p].first == want.first), $sformatf(
               "processor %0d issue valid %0b first %0b, expected row block %0d first %0b",
               p,
@@ -790,7 +1083,8 @@ module dmg_control_tb;
           end
         end
       end else begin
-        score(!issue[p].valid, $sformatf("unexpected issue on processor %0d", p));
+        score(!issue[p].valid && !skipped[p], $sformatf(
+              "unexpected issue or skip on processor %0d", p));
       end
     end
 
@@ -869,6 +1163,8 @@ module dmg_control_tb;
     ctrl             = '0;
     ctrl.enable      = 1'b1;
     ctrl.enable_next = 1'b1;
+    dirty            = 1'b0;
+    seen_skips       = 0;
     passed           = 0;
     failed           = 0;
     starts           = 0;
@@ -912,6 +1208,21 @@ module dmg_control_tb;
              set_c.w, set_e.w);
     $display("dmg_control_tb: M=%0d, %0d issues and %0d commits expected", M, exp_issue.size(),
              exp_commit.size());
+    $display(
+        "dmg_control_tb: M=%0d R=%0d, %0d skips, %0d after the slot end, %0d at c_i + 1 after an issue at c_i, %0d steps mixed, %0d late clean states, %0d issues of I = 1",
+        M, R, cover_skips, cover_boundary, cover_edge, cover_mixed, cover_late, cover_single);
+
+    // Every early-stopping case must have been met
+    score(seen_skips == cover_skips, "skip checks unlike the skips expected");
+    score(cover_skips != 0, "no issue skipped");
+    score(cover_boundary != 0, "no skip in cycles 0 to A - 1 of the next slot");
+    score(cover_edge != 0, "no slot with an issue at c_i and a skip at c_i + 1");
+    score(cover_late != 0, "no clean state known at cycle A - 1 of the next slot");
+    score(cover_single != 0, "no issue of a frame with ES = 1 and I = 1");
+    if (R > 1) begin
+      score(cover_mixed != 0, "no step where one processor skips while another issues");
+    end
+
     if (failed != 0) begin
       $error("dmg_control_tb failed");
     end
