@@ -86,10 +86,10 @@ t_reconfig       APPLY in mid-frame changing the table, I, W or P, gap-free and 
 t_reset          reset in mid-traffic at the reset set and at a restored set, an       8.4, 10
                  ignored access phase, a setup phase and a start of frame in the
                  first cycle after reset
-t_regs           every register (VERSION and CFG_J included), PSTRB, PSLVERR on        Interface 3, 4
-                 unlisted addresses and on writes to every read-only register, W1C,
-                 counter clears against increments, every refusal code, APPLY
-                 while pending
+t_regs           every register (VERSION, CFG_J, CFG_ES and CNT_SKIP included),        Interface 3, 4
+                 PSTRB, PSLVERR on unlisted addresses and on writes to every
+                 read-only register, W1C, counter clears against increments,
+                 every refusal code, APPLY while pending
 t_counters       counters, STATUS and IRQ_STATUS read back to back through cadence     Interface 3, 4.6
                  errors, UNSAT positions and reconfiguration drops, clearing and
                  W1C writes one cycle before, with and after an event, a start of
@@ -126,7 +126,7 @@ t_j_regs         CFG_J reset value 4, read and write of every value, bits above 
                  and byte strobes, APPLY_DEC refusing J = 0, 1, 2, 5, 6 and 7 with     Codec 9.2
                  J_RANGE (8), each earlier code winning over a bad J, a pending set
                  kept by a J_RANGE refusal, DEC_ACTIVE and on variant A ENC_ACTIVE
-                 bits 14:12, APPLY_ENC refusing J, VERSION 0x00000101
+                 bits 14:12, APPLY_ENC refusing J, VERSION 0x00000104
 ================ ===================================================================== ==================
 
 The variant A tests below run on the variant A build (the word ``codec`` in
@@ -228,7 +228,7 @@ t_target         the slot-drop run at W = 16, I = 2, P = 16 over 64 frames, late
 t_r_reset        reset inside a W = 16 frame with an access phase set up in reset,     10,
                  then a start of frame and a CFG_W write set up in the first cycle     Interface 5
                  after a second reset, W = 16 restored after each
-t_r_regs         CAPABILITY, VERSION 0x00000103, PARAM with W_MAX mod 16, CFG_W        Interface 3.2,
+t_r_regs         CAPABILITY, VERSION 0x00000104, PARAM with W_MAX mod 16, CFG_W        Interface 3.2,
                  bits 4:0, W = 16, 9, 15 and 8 applied and read back in DEC_ACTIVE     Codec 9.2
                  with W[4] in bit 11, W = 17 and 31 refused (at R = 1 W = 9 to 16
                  as well), on both builds and both R
@@ -245,11 +245,108 @@ draws only random and shipped tables, because it compares the decoded
 information with the information sent, and a table whose two columns meet
 the same checks has codewords of weight 2.
 
+Early stopping (Codec Specification, section 12) is covered by the tests
+below, on both variants at M = 32 unless noted. Every test reads CAPABILITY
+and sizes its sets from it, and t_es_mixed fails at once on a build of one
+row processor. With ES = 0 the decoder must behave as in release 1.3, so
+every line of the earlier releases runs unchanged: a bench that writes no
+set of ES = 1 makes the register accesses of release 1.3 and never writes
+CFG_ES or reads CNT_SKIP.
+
+================ ===================================================================== ==================
+Test             Stimulus                                                              Specification
+================ ===================================================================== ==================
+t_es_clean       noise-free frames of ES = 1 (codeword and saturated) at the reset     12.2,
+                 set, where nothing is skipped at R = 2, at W = W_MAX and I = 2, whose Interface 3.2
+                 issue at c_0 runs and whose issue at c_0 + 1 is the first skip, at
+                 W = 8 with I = 4 and I = 8 on the shortest fitting slot, at I = 1,
+                 and the W_MAX set again with ES = 0; at R = 2, M = 8 and R = 1
+t_es_mixed       nine frames of L = 16 at W = 16, I = 2, P = 16 back to back with ES   8.1, 12.1, 12.2
+                 set and clear next to each other in both orders, three in flight,
+                 CNT_SKIP read in a drawn cycle of seven frames; then ES set and
+                 cleared by an APPLY_DEC inside a frame of L = 48, taken by the next
+                 frame, DEC_ACTIVE bit 15 read inside the frame and after the boundary
+t_es_zero        codewords of ES = 1 with a channel value of 0 in a parity bit of      12.1 (L8)
+                 every position at W = W_MAX, I = 2, so that the first clean pass of
+                 every slot that reads a new position is the last one, then random
+                 information with one zero in a drawn position at I = 2 and two at
+                 I = 4
+t_es_flip        a frame of ES = 1 at W = 4, I = 8 on the all-zero table with every    12.1 (L7)
+                 lane alike, strong values and weak or wrong bits around one position,
+                 drawn until a model of its own shows a pass of satisfied reads in
+                 which a write-back changes a hard decision
+t_es_passes      frames of I = 1 to 8 back to back at W = 8 on the all-zero table,     12.1, 12.2
+                 each but the last with a whole position of 0 at L−J, whose messages
+                 stay 0, so the slots between a frame of I = k and the next have their
+                 first clean pass at pass k, required for every pass 0 to 7; then
+                 ``+FRAMES`` noisy frames at I = 8 through the 1.0 and 2.5 dB cases,
+                 variant B only
+t_es_reset       reset inside a frame of ES = 1 at W = W_MAX after a CNT_SKIP read, an 10, 12,
+                 access phase set up in reset, CNT_SKIP, CFG_ES and DEC_ACTIVE after   Interface 5
+                 it, then a start of frame and a CFG_ES write set up in the first
+                 cycle after a second reset, the written ES applied after it
+t_es_regs        CFG_ES reset value, bit 0 alone, byte strobes, VERSION 0x00000104,    Interface 3,
+                 CNT_SKIP cleared while idle and by writes without strobes one cycle   4.6
+                 before, in and after the cycle of an increment, DEC_ACTIVE bit 15, no
+                 IRQ_STATUS bit or ``irq`` from skips, and on variant A ENC_ACTIVE bit
+                 15; also at M = 256
+================ ===================================================================== ==================
+
+The scoreboard compares every CNT_SKIP read with the model, as it does every
+other read. The bench also predicts skips apart from the model, from the
+frames on the line. A frame of codeword or saturated data without errors
+never changes a hard decision, so the first clean pass of every slot is pass
+0, and a zero in the parity column of position t makes it pass 1 in slot
+t + 1, where row block t reads the zero first. From these, the skip plan
+marks every issue of a frame of ES = 1 at cycle c_i + 1 or later of its slot
+(F = 6) with its slot cycle, and counts the valid issues of each processor.
+A slot whose window holds any other frame next to a row block of ES = 1 makes
+the plan inexact, and then only the model is compared. Where the plan is
+exact, the bench compares CNT_SKIP at every counter check, every CNT_SKIP read
+during traffic against the skips whose increments landed three cycles after
+their issue, and the skips of every frame in the model. For every whole
+frame the model's issued and skipped row blocks must add up to W·I·L.
+
+The issue probe (``dv/tb/dmg_tb_issue_probe.sv``) is bound into the testbench
+top of the RTL builds. It counts, at every falling clock edge out of reset,
+the cycles in which ``u_dut.u_core.g_processor[p].u_row_processor.issue.valid``
+is high for p = 0 to R−1, the only internal names that the testbench reads.
+At every counter check of a test with early stopping, the count of each
+processor since the last check must equal the model's valid issues (issued
+minus skipped, bubbles left out) and, where exact, the skip plan's. A reset
+restarts the count at its release, because issues cut off by a reset differ
+between the pipelines of the design and the model. The netlist runs bind no
+probe, and a check of the counts fails there.
+
+The random runs marked ``+ESRANDOM=1`` draw ES with the rest of each set,
+and the seeds were chosen so that sets of ES = 1 skip issues. The early
+stopping lines of ``dv/tests.list`` are listed below with their reasons.
+
+===================== ========== ====================================================================
+Line                  Bench      Reason
+===================== ========== ====================================================================
+t_es_clean 161        B          every clean-pass case with exact skip and issue counts
+t_es_clean 162        A          the same on variant A, with ENC_ACTIVE bit 15
+t_es_clean 163        B, M = 8   the smallest build, where the lanes of a bank are fewest
+t_es_clean 164        B, R = 1   one processor, whose reset set does skip the last steps of pass 1
+t_es_mixed 165, 166   B, A       ES mixed in the window, split pairs, mid-frame ES change
+t_es_zero 167, 168    B, A       L8 and the first clean pass as the last pass
+t_es_flip 169, 170    B, A       L7, the pass after a flip must run
+t_es_passes 5         B          every first-clean-pass index, then noise at I = 8
+t_es_reset 172, 173   B, A       reset in mid-traffic with ES = 1 and the first cycle after it
+t_es_regs 174, 175    B, A       register rules of CFG_ES and CNT_SKIP
+t_es_regs 176         B, M = 256 the shipped M, one frame at W = 16
+t_random 171          B          drawn sets with ES, noise and set changes
+t_codec_random 181    A          drawn sets with ES through the encoder loop and SYNC_SET
+lb_pauses 194         loopback   ES drawn on a link, far variant B
+lb_z_back_to_back 195 loopback   ES drawn per frame with Z, far variant A
+===================== ========== ====================================================================
+
 3 Cover Points
 ==============
 
-The top-level testbench samples the sixteen covergroups listed below, and
-``make coverage`` requires every one of their 213 bins to be hit in the
+The top-level testbench samples the eighteen covergroups listed below, and
+``make coverage`` requires every one of their 227 bins to be hit in the
 merged data of its runs, unless an exclusion with its reason leaves the bin
 out. Verilator returns 0 from ``get_coverage()``, so the figures that a run
 prints at its end are not used, and the bins are read from the merged
@@ -289,6 +386,13 @@ cg_pair      an issue step of two processors with one row block, with two of    
              even and odd W (from the positions on the line, sampled at R = 2)
 cg_context   frames with positions between arrival and output, one to three       3
 cg_wide      W of every frame the decoder accepts: 4 to 8, 9 to 15 and 16         3
+cg_es_pass   first clean pass of a slot that issued a row block in it, at pass    8
+             0 to 7 (from the model's events)
+cg_es        a skip after an issue of the same pass (mid_pass), a step in which   6
+             processor 0 skips while processor 1 issues (first_skips) and the
+             reverse (second_skips), a write-back that changes a hard decision
+             in a pass of satisfied reads (flip), a read of a posterior of 0
+             (zero), a frame of ES = 1 at I = 1 (one_pass)
 ============ ==================================================================== ====
 
 Three bins of ``cg_z.q_by_p`` cannot be hit, because APPLY refuses a set
@@ -561,6 +665,16 @@ lb_info_errors,
 lb_tx_reset
 =================== ============================================================ ==========================
 
+5.7 Early Stopping
+------------------
+
+With ``+ESRANDOM=1`` every loopback draw takes ES as well, and the bench
+writes CFG_ES on a side only when its value changes, so the lines without
+it make the accesses of release 1.3. The far decoder's CNT_SKIP is read at
+the end and compared with the far model. The encoder carries ES with its
+set and does not use it, so the coded frames and ENC_ACTIVE are checked as
+before.
+
 6 Gate-Level Tests
 ==================
 
@@ -620,8 +734,9 @@ phase in reset.
 The following are not checked at gate level:
 
 - The assertions inside the RTL modules, which the netlist does not hold.
-  The testbench itself reads the design only at its ports, so nothing of it
-  is left out.
+  The testbench reads the design only at its ports, apart from the issue
+  probe of the RTL builds (section 2), which the netlist runs do not bind,
+  and none of those runs uses early stopping.
 - Timing. Setup, hold and delays are the layout's checks.
 - The routed netlist, the loopback bench and the builds at M = 8 and 256.
 - TLAST in reset, which the Interface does not define, and the TDATA and

@@ -25,6 +25,11 @@ class dmg_lb_env;
   int                               delay;
   bit                               replay;
 
+  // CFG_ES as last written on each side, written only when it changes, so
+  // that lines without early stopping make the accesses of release 1.3
+  int                               tx_es;
+  int                               far_es;
+
   function new(bit far_a, virtual dmg_ctl_if tx_ctl, virtual dmg_ctl_if far_ctl,
                virtual dmg_apb_if tx_apb_if, virtual dmg_apb_if far_apb_if,
                virtual dmg_info_if #(INFO_LANES) info_if, virtual dmg_coded_if #(LANES) coded_if,
@@ -149,6 +154,7 @@ class dmg_lb_env;
     if (release_at >= 0) wait_cycle(release_at - count);
     else @(tx_ctl.drv_cb);
     tx_ctl.rst_n <= 1'b0;
+    tx_es = 0;
     repeat (count) @(tx_ctl.drv_cb);
     tx_ctl.rst_n <= 1'b1;
     tx_release = now();
@@ -159,6 +165,7 @@ class dmg_lb_env;
     if (release_at >= 0) wait_cycle(release_at - count);
     else @(far_ctl.drv_cb);
     far_ctl.rst_n <= 1'b0;
+    far_es = 0;
     repeat (count) @(far_ctl.drv_cb);
     far_ctl.rst_n <= 1'b1;
     far_release = now();
@@ -169,6 +176,8 @@ class dmg_lb_env;
     @(tx_ctl.drv_cb);
     tx_ctl.rst_n  <= 1'b0;
     far_ctl.rst_n <= 1'b0;
+    tx_es  = 0;
+    far_es = 0;
     repeat (count) @(tx_ctl.drv_cb);
     tx_ctl.rst_n  <= 1'b1;
     far_ctl.rst_n <= 1'b1;
@@ -215,6 +224,10 @@ class dmg_lb_env;
     for (int k = 0; k < 7; k++)
       if (tx) tx_write(addr[k], 32'(value[k]));
       else far_write(addr[k], 32'(value[k]));
+    if (tx && set.ES != tx_es) tx_write(REG_CFG_ES, 32'(set.ES));
+    if (!tx && set.ES != far_es) far_write(REG_CFG_ES, 32'(set.ES));
+    if (tx) tx_es = set.ES;
+    else far_es = set.ES;
     for (int n = 0; n < TABLE_ENTRIES; n++)
       if (tx) tx_write(REG_TABLE + 12'(4 * n), 32'(set.entry(n)));
       else far_write(REG_TABLE + 12'(4 * n), 32'(set.entry(n)));
@@ -307,6 +320,13 @@ class dmg_lb_env;
     if (cadence_free) begin
       far_apb.read(REG_CNT_CADENCE, data, error);
       dmg_tb_log::check(data == 0, $sformatf("far CNT_CADENCE is %0d on a whole line", data));
+    end
+
+    // Skips, compared with the far model like every other read
+    if (dmg_tb_test::plusarg("ESRANDOM", 0) != 0) begin
+      far_apb.read(REG_CNT_SKIP, data, error);
+      dmg_tb_log::note($sformatf("far CNT_SKIP %0d, %0d row blocks skipped in the far model", data,
+                                 dmg_tb_es_model::skipped(far_model.model)));
     end
 
     dmg_tb_log::note($sformatf("coded: %0d frames, %0d beats, %0d dumped, %0d cut off by a reset",

@@ -31,11 +31,13 @@ virtual class dmg_lb_test;
   // A fitting set of the build's R and W_MAX with a random table, Z and J,
   // P and L kept small for run time. +J, +L and +Q hold every drawn set to
   // that protograph, length and circulant size, and q does so for one draw.
+  // +ESRANDOM=1 draws early stopping too.
   function dmg_cfg draw(int p_most = 40, int l_most = 40, int q = 0);
     dmg_cfg set = new();
     if (q == 0) q = dmg_tb_test::plusarg("Q", 0);
     dmg_lb_build::draw(set, p_most, 16, l_most, q);
     set.L = dmg_tb_test::plusarg("L", set.L);
+    if (dmg_tb_test::plusarg("ESRANDOM", 0) != 0) set.ES = pick(0, 1);
     if (dmg_tb_test::plusarg("J", 0) != 0) protograph(set, dmg_tb_test::plusarg("J", 0));
     return set;
   endfunction

@@ -4,6 +4,7 @@
 
 typedef class dmg_tb_latency;
 typedef class dmg_tb_coverage;
+typedef class dmg_tb_es_check;
 
 // -----------------------------------------------------------------------------
 // Line driver
@@ -23,6 +24,7 @@ class dmg_tb_line_driver;
   virtual dmg_line_if #(LANES) vif;
   dmg_tb_latency    latency;
   dmg_tb_coverage   coverage;
+  dmg_tb_es_check   es;
 
   dmg_tb_frame      queue[$];
   dmg_tb_frame      current;
@@ -45,6 +47,7 @@ class dmg_tb_line_driver;
   int               grid_p;
   longint           last_slot;
   bit               recon_wait;
+  bit               fresh_grid;
   bit               dec_enabled = 1;
   dmg_tb_record     slot_record[longint];
 
@@ -163,6 +166,8 @@ class dmg_tb_line_driver;
       accepted_z    = frame.set.Z;
       accepted_end  = start + longint'(L) * P;
       first_slot    = (start - base) / grid_p;
+      frame.accepted_number = int'(accepted_frames) - 1;
+      if (es != null) es.plan.accepted(frame, base, int'(first_slot), fresh_grid);
       frame.records = new[L];
       for (int t = 0; t < L; t++) begin
         dmg_tb_record position = new();
@@ -273,6 +278,7 @@ class dmg_tb_line_driver;
     if (frame.fate != FATE_ACCEPTED) return;
 
     accepted_frames++;
+    fresh_grid = idle;
     if (idle) begin
       busy       = 1;
       base       = start;

@@ -249,7 +249,39 @@ class dmg_tb_coverage;
     }
   endgroup
 
+  // Early stopping, from the events of the model
+  localparam int ES_MID_PASS     = 1;
+  localparam int ES_FIRST_SKIPS  = 2;
+  localparam int ES_SECOND_SKIPS = 3;
+  localparam int ES_FLIP         = 4;
+  localparam int ES_ZERO         = 5;
+  localparam int ES_ONE_PASS     = 6;
+
+  // First clean pass of a slot that issued a row block in it
+  covergroup cg_es_pass with function sample(int pass);
+    cp_pass: coverpoint pass {
+      bins values[] = {[0:7]};
+    }
+  endgroup
+
+  // A skip after an issue of the same pass, a step of a pair in which
+  // processor 0 or processor 1 skips while the other issues, a write-back
+  // that changes a hard decision in a pass whose read flags were all
+  // satisfied, a read of a posterior of 0, and a frame of ES = 1 at I = 1
+  covergroup cg_es with function sample(int kind);
+    cp_kind: coverpoint kind {
+      bins mid_pass     = {ES_MID_PASS};
+      bins first_skips  = {ES_FIRST_SKIPS};
+      bins second_skips = {ES_SECOND_SKIPS};
+      bins flip         = {ES_FLIP};
+      bins zero         = {ES_ZERO};
+      bins one_pass     = {ES_ONE_PASS};
+    }
+  endgroup
+
   function new();
+    cg_es_pass  = new();
+    cg_es       = new();
     cg_pair     = new();
     cg_context  = new();
     cg_wide     = new();
@@ -352,6 +384,8 @@ class dmg_tb_coverage;
              cg_z_change.get_coverage());
     $display("coverage: pairs %0.1f%%, contexts %0.1f%%, windows %0.1f%%", cg_pair.get_coverage(),
              cg_context.get_coverage(), cg_wide.get_coverage());
+    $display("coverage: first clean passes %0.1f%%, early-stopping events %0.1f%%", cg_es_pass.get_coverage(),
+             cg_es.get_coverage());
     if (VARIANT_A)
       $display("coverage: information pauses %0.1f%%, information frames %0.1f%%", cg_pause.get_coverage(),
                cg_info.get_coverage());

@@ -22,6 +22,12 @@ class dmg_tb_env;
   dmg_tb_set                       shadow;
   int                              dec_code = STATUS_NONE;
   int                              shadow_z = M;
+  int                              shadow_es;
+
+  // Set once a set with ES = 1 was written since reset, so that tests that
+  // never use early stopping keep their register accesses of release 1.3
+  bit                              es_used;
+  dmg_tb_es_check                  es;
 
   function new(virtual dmg_ctl_if ctl, virtual dmg_line_if #(LANES) line_if,
                virtual dmg_apb_if apb_if, virtual dmg_out_if #(OUT_WIDTH) out_if);
@@ -48,6 +54,9 @@ class dmg_tb_env;
       latency.run();
       scoreboard.run();
       watchdog();
+    join_none
+    if (es != null) fork
+      es.run();
     join_none
     if (codec != null) codec.start();
   endtask
@@ -91,10 +100,14 @@ class dmg_tb_env;
     shadow             = new();
     dec_code           = STATUS_NONE;
     shadow_z           = M;
+    shadow_es          = 0;
+    es_used            = 0;
+    if (es != null) es.on_reset();
     dmg_tb_log::setting = applied.describe();
     repeat (count) @(ctl.drv_cb);
     ctl.rst_n <= 1'b1;
     release_cycle = now();
+    if (es != null) es.mark();
     dmg_tb_log::note($sformatf("reset released, cycle %0d is the first after it", release_cycle));
   endtask
 
@@ -148,6 +161,7 @@ class dmg_tb_env;
     if ((rows == 1 || rows == 2) && w_most == 8 * rows && int'(data[31:16]) == M) begin
       dmg_tb_set::rows   = rows;
       dmg_tb_set::w_most = w_most;
+      if (es != null) es.set_rows(rows);
       dmg_tb_log::note($sformatf("CAPABILITY 0x%08h: R = %0d, W_MAX = %0d", data, rows, w_most));
     end else begin
       dmg_tb_log::fail($sformatf("CAPABILITY 0x%08h gives no build of M = %0d", data, M));
@@ -167,6 +181,9 @@ class dmg_tb_env;
     // the accesses of a build without it
     if (set.Z != shadow_z) write(REG_CFG_Z, 32'(set.Z));
     shadow_z = set.Z;
+    if (set.ES != shadow_es) write(REG_CFG_ES, 32'(set.ES));
+    shadow_es = set.ES;
+    if (set.ES != 0) es_used = 1;
     for (int n = 0; n < TABLE_ENTRIES; n++) write(REG_TABLE + 12'(4 * n), 32'(set.entry(n)));
     if (apply) begin
       apply_dec();
@@ -208,8 +225,17 @@ class dmg_tb_env;
     read(REG_CNT_CORRECTED, data);
     read(REG_CNT_UNSAT, data);
     read(REG_CNT_UNSAT_POS, data);
-    for (int k = 0; k < 8; k++) write(REG_CNT_POSITIONS + 12'(4 * k), $urandom());
-    for (int k = 0; k < 8; k++) expect_reg(REG_CNT_POSITIONS + 12'(4 * k), 0, '1, "cleared counter");
+    if (es_used) begin
+      read(REG_CNT_SKIP, data);
+      if (es != null) begin
+        es.check_skip_count(data, what);
+        es.checkpoint(what);
+      end
+    end
+    for (int k = 0; k < (es_used ? COUNTER_REGS : 8); k++) write(REG_CNT_POSITIONS + 12'(4 * k), $urandom());
+    for (int k = 0; k < (es_used ? COUNTER_REGS : 8); k++)
+      expect_reg(REG_CNT_POSITIONS + 12'(4 * k), 0, '1, "cleared counter");
+    if (es_used && es != null) es.cleared();
     latency.emitted_since_clear = 0;
     line.cadence_expected       = 0;
     line.recon_expected         = 0;
@@ -272,5 +298,6 @@ class dmg_tb_env;
     dmg_tb_log::note($sformatf("scoreboard: %0d cycles, %0d output beats, %0d APB accesses compared with the model",
                                scoreboard.cycles, scoreboard.beats, scoreboard.accesses));
     if (codec != null) codec.report();
+    if (es != null && es_used) dmg_tb_log::note(es.figures());
   endtask
 endclass

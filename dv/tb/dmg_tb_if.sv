@@ -110,3 +110,13 @@ interface dmg_coded_if #(
   logic [1:0]       tuser;
   logic             tlast;
 endinterface
+
+// -----------------------------------------------------------------------------
+// Row processor issues
+// -----------------------------------------------------------------------------
+// Cycles with a valid issue in each row processor, counted by the probe that
+// RTL builds bind into the testbench top. A netlist has no probe.
+interface dmg_issue_if (input logic clk);
+  bit     probed;
+  longint count[2];
+endinterface

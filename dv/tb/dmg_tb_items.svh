@@ -46,6 +46,10 @@ class dmg_tb_set;
   // weight 2, so it clears corners to draw only random and shipped tables
   static bit        corners = 1;
 
+  // Random tests set es_random to draw early stopping, every other set keeps
+  // ES = 0 unless a test sets it
+  static bit        es_random;
+
   rand int          W;
   rand int          I;
   rand int          P;
@@ -55,6 +59,7 @@ class dmg_tb_set;
   rand int          Q;
   rand int          N;
   int               Z;
+  int               ES;
   bit               draw_z;
   table_kind_e      kind;
   bit               draw_kind = 1;
@@ -106,6 +111,7 @@ class dmg_tb_set;
   function void post_randomize();
     int draw = pick(0, 9);
     Z = Q * QUARTER;
+    if (es_random) ES = pick(0, 1);
     if (N != steps())
       dmg_tb_log::fail($sformatf("drawn N = %0d at W = %0d and R = %0d, expected %0d", N, W, rows,
                                  steps()));
@@ -209,6 +215,7 @@ class dmg_tb_set;
     other.Q      = Q;
     other.N      = N;
     other.Z      = Z;
+    other.ES     = ES;
     other.draw_z = draw_z;
     other.kind   = kind;
     other.shift  = shift;
@@ -271,6 +278,7 @@ class dmg_tb_set;
     word[10:8]  = 3'(T);
     word[ACTIVE_W_HIGH] = W >= 16;
     word[14:12] = 3'(J);
+    word[ACTIVE_ES] = ES != 0;
     word[23:16] = 8'(P);
     return word;
   endfunction
@@ -288,12 +296,13 @@ class dmg_tb_set;
     cfg.T     = T;
     cfg.J     = J;
     cfg.Z     = Z;
+    cfg.ES    = ES;
     cfg.shift = shift;
     return cfg;
   endfunction
 
   function string describe();
-    return $sformatf("W=%0d I=%0d P=%0d L=%0d T=%0d J=%0d Z=%0d table=%s", W, I, P, L, T, J, Z,
+    return $sformatf("W=%0d I=%0d P=%0d L=%0d T=%0d J=%0d Z=%0d ES=%0d table=%s", W, I, P, L, T, J, Z, ES,
                      kind.name());
   endfunction
 endclass
@@ -356,6 +365,14 @@ class dmg_tb_frame;
 
   byte           llr[];
   dmg_tb_error   errors[$];
+
+  // Positions whose parity column carries a channel value of 0, and a frame
+  // with a whole position of 0 that keeps every pass of its row blocks unclean
+  bit            zero_parity[int];
+  bit            held_zero;
+
+  // Number of the frame among those the decoder accepted since the start
+  int            accepted_number = -1;
 
   // Filled when the line driver schedules the frame
   bit            scheduled;

@@ -111,20 +111,26 @@ package dmg_tb_pkg;
   localparam bit [11:0] REG_CNT_UNSAT_POS   = 12'h094;
   localparam bit [11:0] REG_CNT_ENC_LATE    = 12'h098;
   localparam bit [11:0] REG_CNT_ENC_LAST    = 12'h09C;
+  localparam bit [11:0] REG_CNT_SKIP        = 12'h0A0;
   localparam bit [11:0] REG_TABLE           = 12'h100;
 
   localparam bit [11:0] REG_CFG_J           = 12'h034;
   localparam bit [11:0] REG_CFG_Z           = 12'h038;
+  localparam bit [11:0] REG_CFG_ES          = 12'h03C;
   localparam bit [11:0] REG_CAPABILITY      = 12'h050;
   localparam bit [31:0] CFG_Z_MASK          = 32'((2 * M) - 1);
 
   localparam int        TABLE_ENTRIES       = 32;
   localparam bit [31:0] ID_EXPECTED         = 32'h444D_4701;
-  localparam bit [31:0] VERSION_EXPECTED    = 32'h0000_0103;
+  localparam bit [31:0] VERSION_EXPECTED    = 32'h0000_0104;
 
   // DEC_ACTIVE and ENC_ACTIVE fields
-  localparam bit [31:0] ACTIVE_MASK         = 32'h00FF_7FFF;
+  localparam bit [31:0] ACTIVE_MASK         = 32'h00FF_FFFF;
   localparam int        ACTIVE_W_HIGH       = 11;
+  localparam int        ACTIVE_ES           = 15;
+
+  // Counters from CNT_POSITIONS up, CNT_SKIP last
+  localparam int        COUNTER_REGS        = 9;
 
   // STATUS fields
   localparam int        STATUS_DEC_PENDING  = 8;
@@ -244,6 +250,7 @@ package dmg_tb_pkg;
   `include "dmg_tb_agents.svh"
   `include "dmg_tb_codec.svh"
   `include "dmg_tb_checkers.svh"
+  `include "dmg_tb_es.svh"
   `include "dmg_tb_env.svh"
   `include "dmg_tb_tests.svh"
   `include "dmg_tb_tests_extra.svh"
@@ -255,5 +262,6 @@ package dmg_tb_pkg;
   `include "dmg_tb_tests_mutants_z.svh"
   `include "dmg_tb_tests_cover_z.svh"
   `include "dmg_tb_tests_r.svh"
+  `include "dmg_tb_tests_es.svh"
 
 endpackage

@@ -684,15 +684,16 @@ class dmg_t_regs extends dmg_tb_test;
     env.expect_reg(REG_DEC_ACTIVE, 32'h0010_4328, '1, "DEC_ACTIVE");
     env.expect_reg(REG_CFG_Z, M, '1, "CFG_Z");
     env.expect_reg(REG_DEC_ACTIVE_L, 64 | (M << 16), '1, "DEC_ACTIVE_L");
-    for (int k = 0; k < 8; k++) env.expect_reg(REG_CNT_POSITIONS + 12'(4 * k), 0, '1, "counter");
+    env.expect_reg(REG_CFG_ES, 0, '1, "CFG_ES");
+    for (int k = 0; k < COUNTER_REGS; k++) env.expect_reg(REG_CNT_POSITIONS + 12'(4 * k), 0, '1, "counter");
     for (int n = 0; n < TABLE_ENTRIES; n++)
       env.expect_reg(REG_TABLE + 12'(4 * n), 32'(env.applied.entry(n)), '1, $sformatf("TABLE[%0d]", n));
   endtask
 
   task read_write();
-    bit [11:0] addr[8]  = '{REG_CFG_W, REG_CFG_I, REG_CFG_P, REG_CFG_L, REG_CFG_T, REG_CFG_J,
-                            REG_CFG_Z, REG_IRQ_ENABLE};
-    bit [31:0] width[8] = '{32'h1F, 32'hF, 32'hFF, 32'h3FF, 32'h7, 32'h7, CFG_Z_MASK, 32'h3F};
+    bit [11:0] addr[9]  = '{REG_CFG_W, REG_CFG_I, REG_CFG_P, REG_CFG_L, REG_CFG_T, REG_CFG_J,
+                            REG_CFG_Z, REG_CFG_ES, REG_IRQ_ENABLE};
+    bit [31:0] width[9] = '{32'h1F, 32'hF, 32'hFF, 32'h3FF, 32'h7, 32'h7, CFG_Z_MASK, 32'h1, 32'h3F};
     for (int round = 0; round < 3; round++) begin
       foreach (addr[k]) begin
         bit [31:0] value = round == 0 ? '1 : $urandom();
@@ -706,6 +707,7 @@ class dmg_t_regs extends dmg_tb_test;
       end
     end
     env.write(REG_IRQ_ENABLE, 0);
+    env.write(REG_CFG_ES, 0);
 
     // CTRL, with the encoder enable read as 0 in variant B
     env.write(REG_CTRL, 32'h4);
@@ -733,7 +735,7 @@ class dmg_t_regs extends dmg_tb_test;
   endtask
 
   task errors();
-    bit [11:0] unmapped[10] = '{12'h054, 12'h0E0, 12'h03C, 12'h058, 12'h07C, 12'h0A0, 12'h0FC,
+    bit [11:0] unmapped[10] = '{12'h054, 12'h0E0, 12'h05C, 12'h058, 12'h07C, 12'h0A4, 12'h0FC,
                                 12'h180, 12'h200, 12'hFFC};
     bit [11:0] readonly[9]  = '{REG_ID, REG_PARAM, REG_STATUS, REG_VERSION, REG_DEC_ACTIVE,
                                 REG_DEC_ACTIVE_L, REG_ENC_ACTIVE, REG_ENC_ACTIVE_L, REG_CAPABILITY};

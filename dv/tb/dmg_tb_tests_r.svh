@@ -458,6 +458,6 @@ function automatic dmg_tb_test make_r_test(string name, dmg_tb_env env);
     "t_r_contexts": begin contexts = new(env); return contexts; end
     "t_r_reset":    begin reset    = new(env); return reset;    end
     "t_r_regs":     begin regs     = new(env); return regs;     end
-    default:        return null;
+    default:        return make_es_test(name, env);
   endcase
 endfunction

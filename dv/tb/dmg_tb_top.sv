@@ -21,6 +21,7 @@ module dmg_tb_top;
   dmg_line_if  #(LANES)        line_if (clk);
   dmg_apb_if                   apb_if  (clk);
   dmg_out_if   #(OUT_WIDTH)    out_if  (clk);
+  dmg_issue_if                 issue_if(clk);
 `ifdef DMG_VARIANT_A
   dmg_info_if  #(HARD_LANES)   info_if (clk);
   dmg_coded_if #(LANES)        coded_if(clk);
@@ -117,8 +118,11 @@ module dmg_tb_top;
     dmg_tb_log::test_name  = name;
     dmg_tb_log::fail_limit = dmg_tb_test::plusarg("MAX_FAILS", 1);
     dmg_tb_set::z_random   = dmg_tb_test::plusarg("ZRANDOM", 0) != 0;
+    dmg_tb_set::es_random  = dmg_tb_test::plusarg("ESRANDOM", 0) != 0;
 
     env = new(ctl_if, line_if, apb_if, out_if);
+    env.es      = new(issue_if, env.scoreboard.model, env.coverage);
+    env.line.es = env.es;
 `ifdef DMG_VARIANT_A
     env.scoreboard.info  = info_if;
     env.scoreboard.coded = coded_if;
