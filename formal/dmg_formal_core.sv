@@ -21,10 +21,11 @@ module dmg_formal_core
     input logic clk,
     input logic rst_n,
 
-    // CTRL.DEC_EN as left by a write completing in this cycle, and the J of
-    // the pending set, 3 or 4
+    // CTRL.DEC_EN as left by a write completing in this cycle, the J of the
+    // pending set, 3 or 4, and its ES
     input logic           enable,
     input logic [J_W-1:0] frame_j,
+    input logic           frame_es,
 
     // Line input
     input logic                   line_valid,
@@ -52,12 +53,14 @@ module dmg_formal_core
   // Register file side
   // ---------------------------------------------------------------------------
   // The set stays pending, so the first start of frame takes it and every
-  // later one takes it again, which leaves the applied set unchanged.
+  // later one takes it again, which leaves the applied set unchanged but for
+  // J and ES.
   dec_ctrl_t                ctrl;
   logic                     enable_q;
   logic        [   J_W-1:0] pending_j;
 
-  // Status, counts and output data are not checked here
+  // Counts and output data are not checked here, and of the status only the
+  // skip count
   /* verilator lint_off UNUSEDSIGNAL */
   dec_status_t              status;
   exit_stats_t              stats;
@@ -79,6 +82,7 @@ module dmg_formal_core
     ctrl.pending_valid = 1'b1;
     ctrl.pending       = SET;
     ctrl.pending.j     = pending_j;
+    ctrl.pending.es    = frame_es;
     ctrl.enable        = enable_q;
     ctrl.enable_next   = enable;
     ctrl.sync_set      = 1'b0;
@@ -177,6 +181,39 @@ module dmg_formal_core
     ) u_writeback_invariants (
         .clk  (clk),
         .rst_n(rst_n)
+    );
+
+    // ES of the frame context that each request names
+    logic [R-1:0] request_es;
+
+    always_comb begin
+      for (int p = 0; p < R; p++) begin
+        request_es[p] = 1'b0;
+        for (int x = 0; x < CONTEXTS; x++) begin
+          if (u_core.issue_req[p].ctx == ctx_id_t'(x)) begin
+            request_es[p] = u_core.u_code_table.context_q[x].es;
+          end
+        end
+      end
+    end
+
+    dmg_skip_props #(
+        .SET_W(SET_W)
+    ) u_skip_props (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .grid     (u_core.grid),
+        .applied  (u_core.applied),
+        .issue_req(u_core.issue_req),
+        .skip     (u_core.skip),
+        .es       (request_es),
+        .issue    (u_core.issue),
+        .issue_hot(u_core.issue_hot),
+        .wb_req   (u_core.wb_req),
+        .msg_write(u_core.msg_write),
+        .wb_we    (u_core.wb_we),
+        .wb_enable(u_core.wb_enable),
+        .skipped  (status.skipped)
     );
   end
 

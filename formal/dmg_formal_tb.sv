@@ -7,14 +7,18 @@ module dmg_formal_tb;
 
   localparam int CLOCK_PERIOD = 10;
 
-  // The largest window of two row processors holds three frames of L = 16
+  // The largest window of two row processors holds three frames of L = 16.
+  // One processor needs three passes for a skip, two processors W = 16.
   localparam int SET_W = (R == 1) ? 4 : 16;
-  localparam int SET_I = 2;
+  localparam int SET_I = (R == 1) ? 3 : 2;
   localparam int SET_P = 16;
   localparam int SET_L = 16;
   localparam int SET_T = 1;
   localparam int DRAIN_SLOTS = SET_W + 4;
   localparam int BEAT_W = $clog2(BEATS);
+
+  // Channel value of every bit of a clean frame, the all-zero codeword
+  localparam int CLEAN_LLR = 20;
 
   // ---------------------------------------------------------------------------
   // Device
@@ -23,6 +27,7 @@ module dmg_formal_tb;
   logic                   rst_n;
   logic                   enable;
   logic [        J_W-1:0] frame_j;
+  logic                   frame_es;
   logic                   line_valid;
   logic [     LINE_W-1:0] line_data;
   logic [LINE_USER_W-1:0] line_user;
@@ -45,6 +50,7 @@ module dmg_formal_tb;
       .rst_n     (rst_n),
       .enable    (enable),
       .frame_j   (frame_j),
+      .frame_es  (frame_es),
       .line_valid(line_valid),
       .line_data (line_data),
       .line_user (line_user),
@@ -66,9 +72,17 @@ module dmg_formal_tb;
     int drop_position;       // position with a missing beat, or -1
     int drop_beat;
     int stray_sof_position;  // position whose beat 0 also carries a start of frame
+    bit codeword;            // the all-zero codeword instead of random values
+    bit es;                  // ES of the set that the frame takes
   } faults_t;
 
-  localparam faults_t CLEAN = '{drop_position: -1, drop_beat: 0, stray_sof_position: -1};
+  localparam faults_t CLEAN = '{
+      drop_position: -1,
+      drop_beat: 0,
+      stray_sof_position: -1,
+      codeword: 1'b0,
+      es: 1'b0
+  };
 
   task automatic idle_cycles(input int cycles);
     repeat (cycles) begin
@@ -79,7 +93,7 @@ module dmg_formal_tb;
     end
   endtask
 
-  // The frame's J is pending from its start of frame to the next frame
+  // The frame's J and ES are pending from its start of frame to the next frame
   task automatic send_frame(input int j, input faults_t faults);
     for (int position = 0; position < SET_L; position++) begin
       for (int cycle = 0; cycle < SET_P; cycle++) begin
@@ -88,12 +102,14 @@ module dmg_formal_tb;
         tail = position >= SET_L - j + 1;
         @(negedge clk);
         frame_j = J_W'(j);
+        frame_es = faults.es;
         line_valid = (cycle < BEATS) && (!tail || (cycle >= TAIL_BEAT)) &&
                      !((position == faults.drop_position) && (cycle == faults.drop_beat));
         line_user = '0;
         line_last = line_valid && (position == SET_L - 1) && (cycle == BEATS - 1);
         for (int lane = 0; lane < LANES; lane++) begin
-          line_data[lane*LLR_W+:LLR_W] = LLR_W'($urandom_range(63));
+          line_data[lane*LLR_W+:LLR_W] = faults.codeword ? LLR_W'(CLEAN_LLR) :
+              LLR_W'($urandom_range(63));
         end
         line_user[USER_SOF] = line_valid && (cycle == 0) &&
                               ((position == 0) || (position == faults.stray_sof_position));
@@ -109,6 +125,7 @@ module dmg_formal_tb;
   int                frames;
   int                lasts;
   int                tails_seen;
+  int                skips;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -138,6 +155,15 @@ module dmg_formal_tb;
     end
   end
 
+  // Row blocks skipped, from the status that feeds CNT_SKIP
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      skips <= 0;
+    end else begin
+      skips <= skips + int'(u_formal_core.status.skipped);
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
@@ -153,14 +179,25 @@ module dmg_formal_tb;
     end
   endtask
 
+  task automatic check_some(input string what, input int seen);
+    if (seen > 0) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("dmg_formal_tb: no %s", what);
+    end
+  endtask
+
   initial begin
     faults_t faults;
+    int      skips_before;
 
     passed     = 0;
     failed     = 0;
     rst_n      = 1'b0;
     enable     = 1'b1;
     frame_j    = J_W'(J_MAX);
+    frame_es   = 1'b0;
     line_valid = 1'b0;
     line_data  = '0;
     line_user  = '0;
@@ -177,7 +214,10 @@ module dmg_formal_tb;
     // Missing beat and a start of frame inside the frame. The frame's own
     // start comes off the grid while the decoder drains, and the one at
     // position 7 finds it idle, at every W.
-    faults = '{drop_position: 5, drop_beat: 3, stray_sof_position: 7};
+    faults = CLEAN;
+    faults.drop_position = 5;
+    faults.drop_beat = 3;
+    faults.stray_sof_position = 7;
     send_frame(3, faults);
     idle_cycles(DRAIN_SLOTS * SET_P);
 
@@ -188,11 +228,35 @@ module dmg_formal_tb;
     idle_cycles(11);
     send_frame(3, CLEAN);
     idle_cycles(DRAIN_SLOTS * SET_P);
+    check("skips with ES = 0", skips, 0);
 
-    check("positions emitted", positions, 4 * SET_L);
-    check("frames emitted", frames, 4);
-    check("TLAST beats", lasts, 4);
-    check("tail positions", tails_seen, 2 + 3 + 2 + 2);
+    // The codeword alone, clean passes without early stopping
+    faults = CLEAN;
+    faults.codeword = 1'b1;
+    send_frame(4, faults);
+    idle_cycles(DRAIN_SLOTS * SET_P);
+    check("skips of a clean frame with ES = 0", skips, 0);
+
+    // The codeword with early stopping, then a random frame and the
+    // codeword without it, back to back, so the window mixes both ES
+    faults.es = 1'b1;
+    send_frame(4, faults);
+    idle_cycles(DRAIN_SLOTS * SET_P);
+    check_some("skips of a clean frame with ES = 1", skips);
+    skips_before = skips;
+    send_frame(3, faults);
+    faults.codeword = 1'b0;
+    send_frame(4, faults);
+    faults.codeword = 1'b1;
+    faults.es = 1'b0;
+    send_frame(3, faults);
+    idle_cycles(DRAIN_SLOTS * SET_P);
+    check_some("skips with both ES in the window", skips - skips_before);
+
+    check("positions emitted", positions, 9 * SET_L);
+    check("frames emitted", frames, 9);
+    check("TLAST beats", lasts, 9);
+    check("tail positions", tails_seen, 2 + 3 + 2 + 2 + 3 + 3 + 2 + 3 + 2);
     $display("dmg_formal_tb: %0d passed, %0d failed", passed, failed);
     $finish;
   end

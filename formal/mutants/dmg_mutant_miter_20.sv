@@ -12,6 +12,7 @@ module dmg_mutant_miter_20
     input logic                   first,
     input msg_state_t             state,
     input post_t      [EDGES-1:0] lambda,
+    input logic       [EDGES-1:0] load_present,
 
     input logic             sort_enable,
     input logic [EDGES-1:0] sort_present,
@@ -20,10 +21,12 @@ module dmg_mutant_miter_20
 );
 
   // Original outputs
+  logic                   gold_read_unsat;
   delta_t     [EDGES-1:0] gold_delta;
   msg_state_t             gold_state_new;
 
   // Mutant outputs
+  logic                   mut_read_unsat;
   delta_t     [EDGES-1:0] mut_delta;
   msg_state_t             mut_state_new;
 
@@ -34,6 +37,8 @@ module dmg_mutant_miter_20
       .first         (first),
       .state         (state),
       .lambda        (lambda),
+      .load_present  (load_present),
+      .read_unsat    (gold_read_unsat),
       .sort_enable   (sort_enable),
       .sort_present  (sort_present),
       .update_present(update_present),
@@ -48,6 +53,8 @@ module dmg_mutant_miter_20
       .first         (first),
       .state         (state),
       .lambda        (lambda),
+      .load_present  (load_present),
+      .read_unsat    (mut_read_unsat),
       .sort_enable   (sort_enable),
       .sort_present  (sort_present),
       .update_present(update_present),
@@ -71,6 +78,7 @@ module dmg_mutant_miter_20
   // Every output equal after reset
   always_comb begin
     if (!init_q) begin
+      a_read_unsat : assert (gold_read_unsat == mut_read_unsat);
       a_delta : assert (gold_delta == mut_delta);
       a_state_new : assert (gold_state_new == mut_state_new);
     end

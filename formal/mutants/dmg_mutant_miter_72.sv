@@ -13,16 +13,19 @@ module dmg_mutant_miter_72
     input logic      idle,
     input cfg_t      applied,
 
-    input logic [CONTEXTS-1:0][I_W-1:0] ctx_iter
+    input logic [CONTEXTS-1:0][I_W-1:0] ctx_iter,
+    input logic                         dirty
 );
 
   // Original outputs, one issue request per row processor
   issue_req_t [R-1:0] gold_issue_req;
+  logic               gold_skip;
   exit_req_t          gold_exit_req;
   bank_hot_t          gold_exit_hot;
 
   // Mutant outputs
   issue_req_t [R-1:0] mut_issue_req;
+  logic               mut_skip;
   exit_req_t          mut_exit_req;
   bank_hot_t          mut_exit_hot;
 
@@ -34,7 +37,9 @@ module dmg_mutant_miter_72
       .idle     (idle),
       .applied  (applied),
       .ctx_iter (ctx_iter),
+      .dirty    (dirty),
       .issue_req(gold_issue_req),
+      .skip     (gold_skip),
       .exit_req (gold_exit_req),
       .exit_hot (gold_exit_hot)
   );
@@ -47,7 +52,9 @@ module dmg_mutant_miter_72
       .idle     (idle),
       .applied  (applied),
       .ctx_iter (ctx_iter),
+      .dirty    (dirty),
       .issue_req(mut_issue_req),
+      .skip     (mut_skip),
       .exit_req (mut_exit_req),
       .exit_hot (mut_exit_hot)
   );
@@ -69,6 +76,7 @@ module dmg_mutant_miter_72
   always_comb begin
     if (!init_q) begin
       a_issue_req : assert (gold_issue_req == mut_issue_req);
+      a_skip : assert (gold_skip == mut_skip);
       a_exit_req : assert (gold_exit_req == mut_exit_req);
       a_exit_hot : assert (gold_exit_hot == mut_exit_hot);
     end

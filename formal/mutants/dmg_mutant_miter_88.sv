@@ -19,6 +19,7 @@ module dmg_mutant_miter_88
   logic       [R-1:0][GROUPS-1:0][COLS-1:0]        gold_we;
   group_hot_t [R-1:0]                              gold_enable;
   post_t      [R-1:0][GROUPS-1:0][COLS-1:0][M-1:0] gold_wdata;
+  logic                                            gold_dirty;
 
   // Mutant outputs
   group_sel_t [R-1:0]                              mut_sel;
@@ -26,6 +27,7 @@ module dmg_mutant_miter_88
   logic       [R-1:0][GROUPS-1:0][COLS-1:0]        mut_we;
   group_hot_t [R-1:0]                              mut_enable;
   post_t      [R-1:0][GROUPS-1:0][COLS-1:0][M-1:0] mut_wdata;
+  logic                                            mut_dirty;
 
   dmg_delta_writeback u_gold (
       .clk      (clk),
@@ -37,7 +39,8 @@ module dmg_mutant_miter_88
       .wb_data  (wb_data),
       .wb_we    (gold_we),
       .wb_enable(gold_enable),
-      .wb_wdata (gold_wdata)
+      .wb_wdata (gold_wdata),
+      .dirty    (gold_dirty)
   );
 
   dmg_delta_writeback_mut u_mut (
@@ -50,7 +53,8 @@ module dmg_mutant_miter_88
       .wb_data  (wb_data),
       .wb_we    (mut_we),
       .wb_enable(mut_enable),
-      .wb_wdata (mut_wdata)
+      .wb_wdata (mut_wdata),
+      .dirty    (mut_dirty)
   );
 
   // Reset in the first cycle
@@ -74,6 +78,7 @@ module dmg_mutant_miter_88
       a_we : assert (gold_we == mut_we);
       a_enable : assert (gold_enable == mut_enable);
       a_wdata : assert (gold_wdata == mut_wdata);
+      a_dirty : assert (gold_dirty == mut_dirty);
     end
   end
 

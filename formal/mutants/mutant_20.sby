@@ -10,8 +10,8 @@ abc pdr
 
 [script]
 # Mutant copy
-!sed -e "s/^module dmg_check_unit$/module dmg_check_unit_mut/" -e "242s/state_new      = '0;/state_new      = '1;/" rtl/dmg_check_unit.sv > dmg_check_unit_mut.sv
-!sed -n 242p dmg_check_unit_mut.sv | grep -qF "state_new      = '1;"
+!sed -e "s/^module dmg_check_unit$/module dmg_check_unit_mut/" -e "259s/state_new      = '0;/state_new      = '1;/" rtl/dmg_check_unit.sv > dmg_check_unit_mut.sv
+!sed -n 259p dmg_check_unit_mut.sv | grep -qF "state_new      = '1;"
 !test "$(diff rtl/dmg_check_unit.sv dmg_check_unit_mut.sv | grep -c '^[<>]')" = 4
 read_slang -DDMG_M=8 -DSYNTHESIS -I rtl rtl/dmg_pkg.sv rtl/dmg_check_unit.sv dmg_check_unit_mut.sv dmg_mutant_miter_20.sv --top dmg_mutant_miter_20
 prep -top dmg_mutant_miter_20
