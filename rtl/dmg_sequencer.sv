@@ -640,31 +640,36 @@ module dmg_sequencer
 
   // Early stopping. Skipping starts at the known clean state c_i of a pass of
   // its own slot, never in pass 0, and ends with the slot.
-  logic [W_W-1:0] first_clean;
-  logic [   31:0] skip_run_q;
-  logic           skip_prev_q;
-  logic           dirty_prev_q;
-  int             rise_cycle;
-  logic           rise_known;
+  logic [    W_W-1:0] first_clean;
+  logic [       31:0] skip_run_q;
+  logic               skip_prev_q;
+  logic               dirty_prev_q;
+  logic [CYCLE_W-1:0] cycle_prev_q;
+  int                 rise_cycle;
+  logic               rise_known;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       skip_run_q   <= '0;
       skip_prev_q  <= 1'b0;
       dirty_prev_q <= 1'b0;
+      cycle_prev_q <= '0;
     end else begin
       skip_prev_q  <= skip;
       dirty_prev_q <= dirty;
+      cycle_prev_q <= grid.cycle;
       if (!skip) begin
         skip_run_q <= run_q;
       end
     end
   end
 
-  // A state known at cycle P is seen at cycle 0 of the next slot
+  // A state known at the end of a slot is seen at cycle 0 of the next one.
+  // A realign cuts the old slot short, so its length is the cycle before the
+  // realign plus one, not P. W and its copies still hold the old grid there.
   always_comb begin
     first_clean = W_W'(ISSUE_A) + last_step_q + W_W'(ES_F);
-    rise_cycle = grid.first ? int'(applied.p) : int'(grid.cycle);
+    rise_cycle = grid.first ? int'(cycle_prev_q) + 1 : int'(grid.cycle);
     rise_known  = (rise_cycle >= int'(first_clean)) && !dirty_prev_q &&
         ((rise_cycle - int'(first_clean)) % int'(spacing(window_w_q)) == 0);
   end
@@ -675,7 +680,7 @@ module dmg_sequencer
 
   a_skip_known_clean :
   assert property (@(posedge clk) disable iff (!rst_n) (skip && !skip_prev_q) |-> rise_known)
-  else $error("skipping started at cycle %0d, not at the known state of a clean pass", rise_cycle);
+  else $error("skipping started at cycle %0d, not at a known clean state", $sampled(rise_cycle));
 
   for (genvar p = 0; p < R; p++) begin : g_check_skip
     a_skip_own_slot :
