@@ -254,3 +254,35 @@ built names the feature that will carry its covering tests.
        decoder at W = 16, with no frame dropped and every frame
        bit-exact, and a copy with two empty slots removed must drop its
        frame (``make test``)
+   * - L7
+     - A check with min1 = 0, min2 = 3 and idx = e0 reads λ(e0) = +1 with
+       r_old = +3 and λ(e1) = +1 with r_old = 0, the rest +20. Every read
+       sign is 0, so a flag of read signs alone calls the pass clean, but
+       the update writes λ'(e0) = −2, and the pass that would repair the
+       check is skipped.
+     - medium
+     - A pass is clean only when the read signs of every row block satisfy
+       its checks and none of its write-backs changed a hard decision, so
+       its state is known after its last write-back, F = 6 cycles after
+       its last issue (Specification 12).
+     - t_es_flip on both variants (a pass whose reads were all satisfied
+       while a write-back flipped a decision, after which the next pass
+       runs, every beat and CNT_SKIP against the model), the model
+       self-test on the staged state of this row, the write-back unit
+       testbench on the same case, and the cover point of a sign change
+       in a pass with satisfied reads (``make test``, ``make coverage``)
+   * - L8
+     - ES = 1 on the all-zero codeword. A bit that gains no information
+       stays at 0 and is decided 0, so it reads as correct and its checks
+       as satisfied, and the error rate and skipped fraction describe no
+       real traffic.
+     - medium
+     - A posterior of exactly 0 makes the read flag of its row block
+       unsatisfied, and the study of early stopping runs on random
+       information encoded by the reference encoder.
+     - t_es_zero on both variants (codewords of random information with a
+       channel value of 0, where no pass with the zero may be called
+       clean), the model self-test, the row processor unit testbench, and
+       the early-stopping rows of the error-rate study (``make test``,
+       ``make ber``)
+

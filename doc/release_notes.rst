@@ -2,12 +2,12 @@
 Deming-LDPC Release Notes
 ==========================================
 
-.. Ruled banner: release_notes.rst : contents, figures and limits of release 1.3
+.. Ruled banner: release_notes.rst : contents, figures and limits of release 1.4
 
 1 Release
 =========
 
-This is release 1.3 of Deming-LDPC, a streaming codec for a terminated,
+This is release 1.4 of Deming-LDPC, a streaming codec for a terminated,
 periodic time-variant quasi-cyclic spatially coupled LDPC code on the
 (4,8)-regular or, chosen for each frame, the (3,6)-regular protograph, with
 a circulant size Z of 64, 128, 192 or 256 chosen for each frame on
@@ -19,11 +19,47 @@ The encoder codes each parity column in the slot before the slot that sends
 it. The block runs on one 96 MHz clock in IHP SG13G2.
 
 Software reads the release from the VERSION register at offset 0x01C,
-which holds 0x00000103 (major 1, minor 3) in both variants, and the build
+which holds 0x00000104 (major 1, minor 4) in both variants, and the build
 from the CAPABILITY register at 0x050 (Deming-LDPC Interface, section 3.2).
 ``sw/dmg_regs.h`` names them ``DMG_VERSION`` and ``DMG_CAPABILITY``.
 
-1.1 Changes from release 1.2
+1.1 Changes from release 1.3
+----------------------------
+
+The configuration set gains the field ES, which enables early stopping for
+the frames decoded with the set. The changes are listed below.
+
+- ES belongs to the frame context with J, Z and the table, so frames with
+  ES set and clear run back to back with no idle decoder, and a window can
+  hold both (Codec Specification, section 12). The encoder carries ES with
+  its set and does not use it.
+- Every issued row block yields a read flag, formed from the signs that its
+  check units see (lanes below Z, present edges, a posterior of 0 counting
+  as unsatisfied), and the write-back finds whether it changed a hard
+  decision. A pass is clean when no row block of it, on either processor
+  and of any frame, raised either flag. Its state is known F = 6 cycles
+  after its last issue step, and every later issue of the slot whose frame
+  has ES set is skipped. Pass 0 always runs, and a frame with ES clear is
+  never skipped.
+- A skipped issue is a bubble. The issue register, the store selects and
+  every pipeline register of the shifters, row processors, check units and
+  write-back hold their value, so the datapath does not toggle. No clock
+  gate is used. Capture, syndrome, output and the (W+2)·P latency are
+  unchanged.
+- CFG_ES (0x03C, reset 0) joins the shadow set, DEC_ACTIVE and ENC_ACTIVE
+  show ES in bit 15, CNT_SKIP (0x0A0) counts the skipped row blocks three
+  cycles after their issue cycle, and VERSION reads 0x00000104
+  (Deming-LDPC Interface, section 3.2).
+- With W = 8, I = 2 and two row processors (the reset set) the state of
+  pass 0 is known only after pass 1 has issued its last step, so nothing
+  is skipped there. Skips come with longer passes or more iterations, for
+  example the last two steps of pass 1 at W = 16, I = 2.
+
+With ES = 0 every output of release 1.3 is unchanged, and every line of the
+release 1.3 regression passes with the register expectations updated for
+VERSION and the two new addresses.
+
+1.2 Changes from release 1.2
 ----------------------------
 
 A build parameter R sets the number of row processors, 1 or 2, and both
@@ -59,7 +95,7 @@ A build with R = 1 decodes exactly as release 1.2. Its regression subset
 (the lines of ``dv/tests.list`` marked ``r1``), lint, elaboration and the
 decoder proofs run in CI besides the shipped R = 2 build.
 
-1.2 Changes from release 1.1
+1.3 Changes from release 1.1
 ----------------------------
 
 The configuration set gains the field Z, the circulant size of a frame,
@@ -103,7 +139,7 @@ release, with the testbench's register expectations updated for VERSION,
 CFG_Z, the Z field of DEC_ACTIVE_L and the P range. The shipped and recommended tables are for
 Z = M, and no table is given for a smaller Z.
 
-1.3 Changes of release 1.1
+1.4 Changes of release 1.1
 --------------------------
 
 The configuration set gains the field J, which selects the protograph of a

@@ -1,6 +1,7 @@
 -f dv/model/model.f
 +define+DMG_VARIANT_A
 +incdir+dv/tb
++define+DMG_TB_GATES
 dv/tb/dmg_tb_if.sv
 dv/tb/dmg_tb_pkg.sv
 dv/tb/dmg_tb_stream_check.sv

@@ -1,5 +1,6 @@
 -f dv/model/model.f
 +incdir+dv/tb
++define+DMG_TB_GATES
 dv/tb/dmg_tb_if.sv
 dv/tb/dmg_tb_pkg.sv
 dv/tb/dmg_tb_stream_check.sv

@@ -332,6 +332,12 @@ class dmg_tb_es_check;
   // at a quiet decoder, against the model and, where exact, the plan
   function void checkpoint(string what);
     plan.finish_grid();
+`ifdef DMG_TB_GATES
+    // A netlist has no row processor to probe. The outputs and registers
+    // are still compared with the model, the issue counts are not.
+    $display("%s: issue counts not compared on a netlist", what);
+    return;
+`endif
     if (!issue.probed) begin
       dmg_tb_log::fail($sformatf("%s: no issue probe is bound into this build, so issues cannot be counted", what));
       return;
