@@ -125,7 +125,7 @@ LIST_RUNS     += $(if $(wildcard $(TB_LIST)),,missing-testbench)
 # NumPy port of the decoder, on the sets that dv/xcheck draws
 XCHECK_M      ?= 32 256
 XCHECK_SEED   ?= 1
-XCHECK_SETS   := 0 1 2 3 4 5 6 7 8
+XCHECK_SETS   := 0 1 2 3 4 5 6 7 8 9 10 11 12 13
 XCHECK_RUNS   := $(foreach m,$(XCHECK_M),xcheck-m$(m))
 comma         := ,
 empty         :=

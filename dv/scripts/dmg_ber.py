@@ -6,6 +6,7 @@
 import argparse
 import os
 import pathlib
+import re
 import sys
 import time
 
@@ -27,6 +28,7 @@ SLOT = 16
 DELAY = 5
 ISSUE_A = 2
 CAPTURE_X = 4
+SETTLE_F = 6
 BETA = 1
 PROCESSORS = 1
 WINDOW_PER_PROCESSOR = 8
@@ -44,6 +46,7 @@ TARGET_GAP_DB = 0.5
 SCALE_TIE_DB = 0.05
 SEED_BER = 50_501
 SEED_SELFTEST = 50_502
+SEED_WORDS = 50_503
 BATCH = 32
 MIN_FRAMES = 32
 MAX_FRAMES = 256
@@ -64,6 +67,7 @@ STUDY_SHAPES = ((6, 2), (7, 2), (5, 3))   # (W, I) that fit a slot of 16 cycles
 STUDY_PAIR_SHAPES = ((8, 2), (16, 2))      # (W, I) at R = 2 and J = 4
 STUDY_PAIR_J3 = ((8, 3), (10, 3), (16, 2)) # (W, I) that R = 2 newly fits at P = 16, J = 3
 STUDY_PAIR_BETAS = (0, 1, 2)
+STUDY_STOPPING = ((J_MAX, 8, 2, 0), (J_MAX, 8, 2, 1), (J_MAX, 16, 2, 1), (J_MIN, 16, 2, 1))  # (J, W, I, ES) at R = 2
 
 REPO = pathlib.Path(__file__).resolve().parents[2]
 REPORT = REPO / "doc" / "ber_study.rst"
@@ -133,10 +137,14 @@ class FloodingDecoder:
 # Fixed-point windowed layered offset min-sum decoder
 # -----------------------------------------------------------------------------
 class WindowedDecoder:
-    """Bit-exact port of the row update and slot timing of the specification."""
+    """Bit-exact port of the row update, slot timing and early stopping of the specification.
+
+    early_stop is the ES of one frame, or a sequence of ES values of frames
+    decoded back to back on one grid (a stream), each frame on the same code.
+    """
 
     def __init__(self, code, window=WINDOW, iterations=ITERATIONS, slot=SLOT, delay=DELAY, beta=BETA,
-                 processors=PROCESSORS):
+                 processors=PROCESSORS, early_stop=0):
         self.code = code
         self.window = window
         self.iterations = iterations
@@ -154,17 +162,27 @@ class WindowedDecoder:
         if not fits(window, iterations, slot, delay, processors):
             raise ValueError(f"W = {window}, I = {iterations}, D = {delay}, R = {processors} do not fit a slot of {slot} cycles")
 
-        # Read and write index of every row block: position, column, lane per edge
+        # ES of every frame of the stream
+        self.early_stop = tuple(int(v) for v in (early_stop if np.iterable(early_stop) else (early_stop,)))
+        if not self.early_stop or any(v not in (0, 1) for v in self.early_stop):
+            raise ValueError(f"ES {early_stop} is not 0 or 1 for every frame")
+        if any(self.early_stop) and delay > SETTLE_F:
+            raise ValueError(f"D = {delay} is above F = {SETTLE_F}, so a pass is not known at c_i")
+        self.stream = len(self.early_stop)
+        self.total = self.stream * length
+
+        # Read and write index of every row block of the stream: position, column, lane per edge
         lanes = np.arange(m)
         self.rows = []
-        for t in range(length):
+        for block in range(self.total):
+            frame, t = divmod(block, length)
             positions, columns, index, written = [], [], [], []
             for j in range(code.j):
                 if t - j < 0:
                     continue
                 for c in range(COLS):
                     shift = code.table[(t - j) % code.period][j][c]
-                    positions.append(t - j)
+                    positions.append(frame * length + t - j)
                     columns.append(c)
                     index.append((lanes + shift) % m)
                     written.append(not (c == 0 and t - j >= length - code.tails))
@@ -177,74 +195,119 @@ class WindowedDecoder:
                 )
             )
 
-    def issues(self):
-        """(cycle, slot, [(processor, row block)]) of every issue step with a row block, in issue order.
-
-        A bubble leaves its processor idle and moves no other issue.
-        """
-        length, window, processors = self.code.length, self.window, self.processors
-        schedule = []
-        for g in range(1, length + window):
+    def schedule(self):
+        """(cycle, slot, pass, [(processor, row block)]) of every issue step with a row block, in issue order."""
+        window, processors = self.window, self.processors
+        steps = []
+        for g in range(1, self.total + window):
             for i in range(self.iterations):
                 for step in range(self.steps):
                     rows = []
                     for p in range(processors):
                         k = processors * step + p
                         row = g - window + k
-                        if k < window and 0 <= row < length:
+                        if k < window and 0 <= row < self.total:
                             rows.append((p, row))
                     if rows:
-                        schedule.append((g * self.slot + ISSUE_A + i * self.spacing + step, g, rows))
-        return schedule
+                        steps.append((g * self.slot + ISSUE_A + i * self.spacing + step, g, i, rows))
+        return steps
 
-    def decode(self, llr, until=None):
-        """llr: 6-bit channel values shaped (frames, L, 2M). Returns exit posteriors, same shape.
+    def issues(self):
+        """(cycle, slot, [(processor, row block)]) of every issue step with a row block, in issue order.
+
+        A bubble leaves its processor idle and moves no other issue.
+        """
+        return [(cycle, g, rows) for cycle, g, _, rows in self.schedule()]
+
+    def known_at(self, g, i):
+        """Cycle c_i at which pass i of slot g is known clean or not."""
+        return g * self.slot + ISSUE_A + i * self.spacing + self.steps - 1 + SETTLE_F
+
+    def decode(self, llr, until=None, counts=None, trace=None):
+        """llr: 6-bit channel values shaped (frames, stream L, 2M). Returns exit posteriors, same shape.
 
         With until given, returns the posteriors instead as an issue at that
         cycle reads them. Arrays keep frames as the last axis, so one issue
-        works on (edge, lane, frame).
+        works on (edge, lane, frame). counts, a dict, receives the issued and
+        skipped row blocks of every frame of the stream, shaped (stream,
+        frames). trace, a dict, receives the skipped issues and the read and
+        write-back flags of every pass.
         """
         code = self.code
         m, length = code.m, code.length
         frames = llr.shape[0]
         beta = self.beta
+        stopping = any(self.early_stop)
 
-        post = np.maximum(llr, -MAG_MAX).astype(np.int16).reshape(frames, length, COLS, m)
+        post = np.maximum(llr, -MAG_MAX).astype(np.int16).reshape(frames, self.total, COLS, m)
         post = np.ascontiguousarray(post.transpose(1, 2, 3, 0))
-        post[length - code.tails :, 0] = POST_MAX
+        for frame in range(self.stream):
+            post[(frame + 1) * length - code.tails : (frame + 1) * length, 0] = POST_MAX
         exits = np.zeros_like(post)
 
-        min1 = np.zeros((length, m, frames), dtype=np.int16)
-        min2 = np.zeros((length, m, frames), dtype=np.int16)
-        idx = np.zeros((length, m, frames), dtype=np.int16)
-        sign = np.zeros((length, EDGES, m, frames), dtype=bool)
-        visited = np.zeros(length, dtype=bool)
+        min1 = np.zeros((self.total, m, frames), dtype=np.int16)
+        min2 = np.zeros((self.total, m, frames), dtype=np.int16)
+        idx = np.zeros((self.total, m, frames), dtype=np.int16)
+        sign = np.zeros((self.total, EDGES, m, frames), dtype=bool)
+        visited = np.zeros(self.total, dtype=bool)
 
-        pending = []      # (issue cycle, slot, writes of processor 0 first)
+        issued = np.zeros((self.stream, frames), dtype=np.int64)
+        skipped = np.zeros((self.stream, frames), dtype=np.int64)
+        unread = {}       # (slot, pass): read flag not satisfied, per frame
+        flipped = {}      # (slot, pass): a write-back changed a hard decision, per frame
+        none = np.zeros(frames, dtype=bool)
+        if trace is not None:
+            trace.setdefault("skipped", [])
+            trace.setdefault("passes", {})
+
+        pending = []      # (issue cycle, slot, pass, writes of processor 0 first)
         captured = 0      # every target of a slot below this is captured
 
         def capture(g):
             target = g - self.window
-            if 0 <= target < length:
+            if 0 <= target < self.total:
                 exits[target] = post[target]
 
         def land(upto):
             nonlocal captured
             while pending and pending[0][0] <= upto:
-                _, g, writes = pending.pop(0)
+                _, g, i, writes = pending.pop(0)
                 while captured < g:
                     capture(captured)
                     captured += 1
-                land_step(post, writes)
+                changed = land_step(post, writes, stopping)
+                if changed is not None:
+                    flipped[g, i] = flipped.get((g, i), none) | changed
 
-        for cycle, g, rows in self.issues():
+        def stopped(g, cycle):
+            """Frames whose slot g had a clean pass known before this cycle."""
+            clean = none.copy()
+            for i in range(self.iterations):
+                if self.known_at(g, i) + 1 > cycle:
+                    break
+                clean |= ~(unread.get((g, i), none) | flipped.get((g, i), none))
+            return clean
+
+        for cycle, g, i, rows in self.schedule():
             if until is not None and cycle >= until:
                 break
             land(cycle - self.delay)
+            halted = stopped(g, cycle) if stopping else none
 
             # Every row block of the step reads the stores before any of them lands
             writes = []
-            for _, row in rows:
+            for processor, row in rows:
+                frame = row // length
+                skip = halted if self.early_stop[frame] else none
+                run = ~skip
+                issued[frame] += run
+                skipped[frame] += skip
+                if skip.any() and trace is not None:
+                    trace["skipped"].append((cycle, g, processor, row, np.nonzero(skip)[0].tolist()))
+                if skip.all():
+                    continue
+                partial = skip.any()
+
                 positions, columns, index, written = self.rows[row]
                 count = len(written)
                 edges = np.arange(count, dtype=np.int16)[:, None, None]
@@ -257,6 +320,11 @@ class WindowedDecoder:
                 else:
                     r_old = np.zeros_like(lam)
                 visited[row] = True
+
+                # Read flag: odd sign parity or a posterior of 0 in some lane
+                if stopping:
+                    odd = np.bitwise_xor.reduce(lam < 0, axis=0) | (lam == 0).any(axis=0)
+                    unread[g, i] = unread.get((g, i), none) | (odd.any(axis=0) & run)
 
                 # Row minimum and signs
                 q = lam - r_old
@@ -272,25 +340,38 @@ class WindowedDecoder:
                 new_sign = s ^ parity
                 new_mag = np.where(edges == first, out2, out1)
                 r_new = np.where(new_sign, -new_mag, new_mag)
+                delta = r_new - r_old
 
+                # A skipped frame keeps its message state and writes a delta of 0
+                if partial:
+                    out1 = np.where(run, out1, min1[row])
+                    out2 = np.where(run, out2, min2[row])
+                    first = np.where(run, first, idx[row])
+                    new_sign = np.where(run, new_sign, sign[row, :count])
+                    delta = np.where(run, delta, 0)
                 min1[row], min2[row], idx[row] = out1, out2, first
                 sign[row, :count] = new_sign
 
                 # Pinned columns write nothing
-                delta = (r_new - r_old)[written]
-                writes.append((positions[written], columns[written], index[written], delta))
+                writes.append((positions[written], columns[written], index[written], delta[written]))
 
             # The step lands D cycles later
-            pending.append((cycle, g, writes))
+            pending.append((cycle, g, i, writes))
 
+        if counts is not None:
+            counts["issued"] = issued
+            counts["skipped"] = skipped
+        if trace is not None:
+            for key in sorted(set(unread) | set(flipped)):
+                trace["passes"][key] = (unread.get(key, none), flipped.get(key, none))
         if until is not None:
             land(until - self.delay)
-            return post.transpose(3, 0, 1, 2).reshape(frames, length, COLS * m)
+            return post.transpose(3, 0, 1, 2).reshape(frames, self.total, COLS * m)
         land(np.inf)
-        while captured <= length - 1 + self.window:
+        while captured <= self.total - 1 + self.window:
             capture(captured)
             captured += 1
-        return exits.transpose(3, 0, 1, 2).reshape(frames, length, COLS * m)
+        return exits.transpose(3, 0, 1, 2).reshape(frames, self.total, COLS * m)
 
 
 def fits(window, iterations, slot, delay, processors):
@@ -310,50 +391,75 @@ def pair_only_sets(slot=SLOT, delay=DELAY):
     ]
 
 
-def land_step(post, writes):
+def land_step(post, writes, flags=False):
     """Write-back of one issue step, processor 0 first, each addition saturating.
 
     A posterior that both row blocks of a pair update becomes
     sat(sat(λ + δ0) + δ1). Within one row block every index is distinct.
+    With flags, returns per frame whether a written sign bit differs after
+    the whole step from before it, so a pair's shared posterior is compared
+    once.
     """
+    before = [post[positions, columns, index] < 0 for positions, columns, index, delta in writes if len(delta)] if flags else []
     for positions, columns, index, delta in writes:
         if len(delta):
             total = post[positions, columns, index] + delta
             post[positions, columns, index] = np.clip(total, -POST_MAX, POST_MAX)
+    if not flags:
+        return None
+    changed = np.zeros(post.shape[-1], dtype=bool)
+    written = [w for w in writes if len(w[3])]
+    for (positions, columns, index, _), old in zip(written, before):
+        changed |= ((post[positions, columns, index] < 0) != old).reshape(-1, post.shape[-1]).any(axis=0)
+    return changed
 
 
 def reference_decode(code, llr, window, iterations, slot, delay, beta, processors=PROCESSORS, capture_x=CAPTURE_X,
-                     orders=None):
-    """Cycle-by-cycle scalar model of one frame, for the self-test only.
+                     orders=None, early_stop=0, counts=None):
+    """Cycle-by-cycle scalar model of one frame or stream, for the self-test only.
 
     Written apart from WindowedDecoder: it steps every cycle, maps each window
     index to its step and processor, captures the target at cycle X as the
     exit unit does, and numbers edges by 2 * (position mod 4) + c. With orders
     given (a dict), it counts the pair write-backs whose result depends on the
-    order of the two additions.
+    order of the two additions. early_stop is the ES of the frame, or a list
+    for frames back to back (llr then holds every position of the stream).
+    counts, a dict, receives issued and skipped row blocks of each frame.
     """
     m, length = code.m, code.length
-    spacing = max((window + processors - 1) // processors, delay)
+    stops = list(early_stop) if np.iterable(early_stop) else [early_stop]
+    total = len(stops) * length
+    steps = (window + processors - 1) // processors
+    spacing = max(steps, delay)
     post = {}
-    for t in range(length):
+    for t in range(total):
         for c in range(COLS):
             for b in range(m):
-                pinned = c == 0 and t >= length - code.tails
+                pinned = c == 0 and t % length >= length - code.tails
                 post[t, c, b] = POST_MAX if pinned else max(int(llr[t, c * m + b]), -MAG_MAX)
     state = {}
     writes = []
-    exits = np.zeros((length, COLS * m), dtype=np.int64)
+    exits = np.zeros((total, COLS * m), dtype=np.int64)
     issue_at = {}
-    for g in range(1, length + window):
+    for g in range(1, total + window):
         for i in range(iterations):
             for k in range(window):
-                if 0 <= g - window + k < length:
+                if 0 <= g - window + k < total:
                     cycle = g * slot + ISSUE_A + i * spacing + k // processors
-                    issue_at.setdefault(cycle, []).append((k % processors, g - window + k))
-    last = (length + window + 1) * slot + capture_x + 1
+                    issue_at.setdefault(cycle, []).append((k % processors, g - window + k, g, i))
+    last = (total + window + 1) * slot + capture_x + 1
+    dirty = {}
+    tally = {"issued": [0] * len(stops), "skipped": [0] * len(stops)}
 
     def sat(value):
         return min(max(value, -POST_MAX), POST_MAX)
+
+    def halted(g, cycle):
+        for i in range(iterations):
+            known = g * slot + ISSUE_A + i * spacing + steps - 1 + SETTLE_F
+            if cycle >= known + 1 and not dirty.get((g, i), False):
+                return True
+        return False
 
     for cycle in range(last):
         landing = []
@@ -361,7 +467,7 @@ def reference_decode(code, llr, window, iterations, slot, delay, beta, processor
             landing.append(writes.pop(0))
         if orders is not None:
             by_key = {}
-            for _, key, delta in landing:
+            for _, key, delta, _ in landing:
                 by_key.setdefault(key, []).append(delta)
             for key, deltas in by_key.items():
                 if len(deltas) == 2:
@@ -370,36 +476,54 @@ def reference_decode(code, llr, window, iterations, slot, delay, beta, processor
                     swapped = sat(sat(post[key] + second) + first)
                     orders["pairs"] = orders.get("pairs", 0) + 1
                     orders["sensitive"] = orders.get("sensitive", 0) + (kept != swapped)
-        for _, key, delta in landing:
+
+        # Signs before and after every delta of the cycle, which is one step
+        before = {key: post[key] < 0 for _, key, _, _ in landing}
+        for _, key, delta, _ in landing:
             post[key] = sat(post[key] + delta)
+        for _, key, _, owner in landing:
+            if (post[key] < 0) != before[key]:
+                dirty[owner] = True
 
         if cycle % slot == capture_x:
             target = cycle // slot - 1 - window
-            if 0 <= target < length:
+            if 0 <= target < total:
                 for c in range(COLS):
                     for b in range(m):
                         exits[target, c * m + b] = post[target, c, b]
 
         # Every row block of the cycle reads before any of them writes
         updates = []
-        for processor, row in sorted(issue_at.get(cycle, [])):
+        for processor, row, g, i in sorted(issue_at.get(cycle, [])):
+            frame, local = divmod(row, length)
+            if stops[frame] and halted(g, cycle):
+                tally["skipped"][frame] += 1
+                continue
+            tally["issued"][frame] += 1
             edges = []
             for j in range(code.j):
-                if row - j >= 0:
+                if local - j >= 0:
                     for c in range(COLS):
-                        edges.append((2 * ((row - j) % DL) + c, row - j, c, int(code.table[(row - j) % code.period][j][c])))
+                        edges.append((2 * ((row - j) % DL) + c, row - j, c, int(code.table[(local - j) % code.period][j][c])))
             for r in range(m):
                 stored = state.get((row, r))
                 q = {}
                 r_old = {}
+                odd = False
                 for e, position, c, shift in edges:
+                    value = post[position, c, (r + shift) % m]
+                    odd ^= value < 0
+                    if value == 0:
+                        dirty[g, i] = True
                     if stored is None:
                         r_old[e] = 0
                     else:
                         low1, low2, idx, signs = stored
                         magnitude = low2 if e == idx else low1
                         r_old[e] = -magnitude if signs[e] else magnitude
-                    q[e] = post[position, c, (r + shift) % m] - r_old[e]
+                    q[e] = value - r_old[e]
+                if odd:
+                    dirty[g, i] = True
                 mags = {e: min(abs(v), MAG_MAX) for e, v in q.items()}
                 idx = min(mags, key=lambda e: (mags[e], -e))
                 low1 = mags[idx]
@@ -411,10 +535,12 @@ def reference_decode(code, llr, window, iterations, slot, delay, beta, processor
                     magnitude = out2 if e == idx else out1
                     signs[e] = negative
                     r_new = -magnitude if negative else magnitude
-                    if not (c == 0 and position >= length - code.tails):
-                        updates.append((cycle, (position, c, (r + shift) % m), r_new - r_old[e]))
+                    if not (c == 0 and position % length >= length - code.tails):
+                        updates.append((cycle, (position, c, (r + shift) % m), r_new - r_old[e], (g, i)))
                 state[row, r] = (out1, out2, idx, signs)
         writes.extend(updates)
+    if counts is not None:
+        counts.update(tally)
     return exits
 
 
@@ -428,6 +554,8 @@ class Point:
         self.bits = 0
         self.errors = 0
         self.frame_errors = 0
+        self.issued = 0
+        self.skipped = 0
 
     @property
     def ber(self):
@@ -442,12 +570,22 @@ class Point:
         self.bits += other.bits
         self.errors += other.errors
         self.frame_errors += other.frame_errors
+        self.issued += other.issued
+        self.skipped += other.skipped
+
+    @property
+    def skipped_fraction(self):
+        """Skipped row blocks over all row blocks due, issued or skipped."""
+        due = self.issued + self.skipped
+        return self.skipped / due if due else float("nan")
 
 
 class Config:
     def __init__(self, kind, window=WINDOW, iterations=ITERATIONS, delay=DELAY, beta=BETA, scale=dmg_channel.SCALE, j=J_MAX,
-                 table_file=None, processors=PROCESSORS):
+                 table_file=None, processors=PROCESSORS, early_stop=0, random_words=False):
         self.kind = kind
+        self.early_stop = early_stop
+        self.random_words = random_words
         self.processors = processors
         self.window = window
         self.iterations = iterations
@@ -463,7 +601,14 @@ class Config:
         if self.kind == "spa":
             return code + "sum-product"
         pair = f" R={self.processors}" if self.processors != 1 else ""
-        return code + f"min-sum W={self.window} I={self.iterations} D={self.delay} beta={self.beta} scale={self.scale:g}{pair}"
+        stop = f" ES={self.early_stop}" if self.early_stop else ""
+        words = " random" if self.random_words else ""
+        return code + f"min-sum W={self.window} I={self.iterations} D={self.delay} beta={self.beta} scale={self.scale:g}{pair}{stop}{words}"
+
+    @property
+    def stopping_row(self):
+        """A row of the early-stopping section, on random codewords."""
+        return self.random_words or bool(self.early_stop)
 
     @property
     def wanted(self):
@@ -473,15 +618,22 @@ class Config:
     @property
     def cost(self):
         """Rough decode time of a batch, for the order of dispatch."""
-        return 40 if self.kind == "spa" else self.window * self.iterations
+        return 40 if self.kind == "spa" else self.window * self.iterations * (2 if self.random_words else 1)
 
     def decoder(self, code):
-        """Function from float LLRs (frames, L, 2M) to hard decisions."""
+        """Function from float LLRs (frames, L, 2M) to hard decisions, with the issued and skipped row blocks."""
         if self.kind == "spa":
             flooding = FloodingDecoder(code)
-            return lambda llr: flooding.decode(llr.reshape(llr.shape[0], -1)).reshape(llr.shape)
-        windowed = WindowedDecoder(code, self.window, self.iterations, SLOT, self.delay, self.beta, self.processors)
-        return lambda llr: (windowed.decode(dmg_channel.quantize(llr, self.scale)) < 0).astype(np.uint8)
+            return lambda llr: (flooding.decode(llr.reshape(llr.shape[0], -1)).reshape(llr.shape), 0, 0)
+        windowed = WindowedDecoder(code, self.window, self.iterations, SLOT, self.delay, self.beta, self.processors,
+                                   self.early_stop)
+
+        def decode(llr):
+            counts = {}
+            hard = (windowed.decode(dmg_channel.quantize(llr, self.scale), counts=counts) < 0).astype(np.uint8)
+            return hard, int(counts["issued"].sum()), int(counts["skipped"].sum())
+
+        return decode
 
 
 def study_code(j=J_MAX, table_file=None):
@@ -493,10 +645,14 @@ def study_code(j=J_MAX, table_file=None):
     return dmg_code.Code(table, period, STUDY_L, STUDY_M, j)
 
 
-def measure(code, decode, ebn0_db, first_batch=0, batches=None):
+def measure(code, decode, ebn0_db, first_batch=0, batches=None, random_words=False):
     """Batches of the same seeded noise for every decoder, until enough errors or frames.
 
     With batches given, exactly that many batches are run from first_batch on.
+    decode returns hard decisions, or hard decisions with the issued and
+    skipped row blocks. With random_words, every frame carries seeded random
+    information through the reference encoder, and the noise is that of the
+    all-zero codeword with the sign of every 1 bit turned.
     """
     mask = code.info.reshape(code.length, COLS * code.m)
     point = Point()
@@ -511,7 +667,18 @@ def measure(code, decode, ebn0_db, first_batch=0, batches=None):
         rng = np.random.default_rng([SEED_BER, int(round(ebn0_db * 1000)), batch])
         batch += 1
         llr = dmg_channel.channel_llr(rng, (BATCH, code.length, COLS * code.m), ebn0_db, code.rate)
-        wrong = decode(llr)[:, mask]
+        sent = np.zeros(llr.shape, dtype=np.uint8)
+        if random_words:
+            words = np.random.default_rng([SEED_BER, int(round(ebn0_db * 1000)), batch - 1, SEED_WORDS])
+            info = words.integers(0, 2, size=(BATCH, code.length - code.tails, code.m), dtype=np.uint8)
+            sent = dmg_code.encode(code.table, code.period, code.length, code.m, info, code.j).reshape(llr.shape)
+            llr = np.where(sent == 1, -llr, llr)
+        decided = decode(llr)
+        if isinstance(decided, tuple):
+            decided, issued, skipped = decided
+            point.issued += issued
+            point.skipped += skipped
+        wrong = (decided != sent)[:, mask]
         point.frames += BATCH
         point.bits += wrong.size
         point.errors += int(wrong.sum())
@@ -549,7 +716,7 @@ def study_curve(job):
     curve = {}
 
     def run(x):
-        curve[x] = measure(code, decode, x)
+        curve[x] = measure(code, decode, x, random_words=config.random_words)
         curve[x].wanted = config.wanted
         p = curve[x]
         print(f"  {config.name:44s} {x:5.2f} dB  BER {p.ber:.2e}  {p.errors:6d} errors  {p.frames:4d} frames", flush=True)
@@ -590,7 +757,7 @@ def chunk_worker(job):
         code = study_code(config.j, config.table_file)
         _decoders[config.name] = (code, config.decoder(code))
     code, decode = _decoders[config.name]
-    return measure(code, decode, ebn0_db, first_batch, batches)
+    return measure(code, decode, ebn0_db, first_batch, batches, config.random_words)
 
 
 def chunks_wanted(point):
@@ -628,8 +795,10 @@ def settle_crossings(results, run_chunks, per_round=MAX_CHUNKS_PER_ROUND):
                 target.add(point)
 
 
-def study_configs(only_j=None, table_file=None):
+def study_configs(only_j=None, table_file=None, stopping_only=False):
     base = dict(window=WINDOW, iterations=ITERATIONS, delay=DELAY, beta=BETA, scale=dmg_channel.SCALE)
+    if stopping_only:
+        return stopping_configs(table_file)
     configs = [Config("spa"), Config("fixed", **base)]
     for delay in STUDY_DELAYS:
         configs.append(Config("fixed", **{**base, "delay": delay}))
@@ -653,7 +822,22 @@ def study_configs(only_j=None, table_file=None):
         for beta in STUDY_PAIR_BETAS:
             shape = {**base, "window": window, "iterations": iterations, "beta": beta}
             configs.append(Config("fixed", **shape, j=J_MIN, table_file=table_file, processors=2))
+
+    configs.extend(stopping_configs(table_file)[3:])
     return [c for c in configs if only_j is None or c.j == only_j]
+
+
+def stopping_configs(table_file=None):
+    """Both references, the reset set under pair issue on the all-zero codeword, then the early-stopping rows."""
+    base = dict(window=WINDOW, iterations=ITERATIONS, delay=DELAY, beta=BETA, scale=dmg_channel.SCALE)
+    configs = [Config("spa"), Config("spa", j=J_MIN, table_file=table_file), Config("fixed", **base, processors=2)]
+
+    # Early stopping on random codewords, with the reset set also without it
+    for j, window, iterations, early_stop in STUDY_STOPPING:
+        shape = {**base, "window": window, "iterations": iterations}
+        configs.append(Config("fixed", **shape, j=j, table_file=table_file if j == J_MIN else None, processors=2,
+                              early_stop=early_stop, random_words=True))
+    return configs
 
 
 def use_seed(seed):
@@ -666,7 +850,7 @@ def run_study(args):
 
     use_seed(args.seed)
     started = time.time()
-    configs = study_configs(args.only_j, args.j3_table)
+    configs = study_configs(args.only_j, args.j3_table, args.only_stopping)
     jobs = [(c, args.start_spa if c.kind == "spa" else args.start, args.step) for c in configs]
 
     # The slowest curves are dispatched first, so the pool does not end on one
@@ -685,15 +869,16 @@ def run_study(args):
 
         settle_crossings(results, run_chunks)
     elapsed = time.time() - started
+    options = {"only_stopping": args.only_stopping, "start": args.start}
     if args.save:
         import pickle
 
-        pathlib.Path(args.save).write_bytes(pickle.dumps((results, elapsed, args.jobs)))
+        pathlib.Path(args.save).write_bytes(pickle.dumps((results, elapsed, args.jobs, options)))
         print(f"saved {args.save}")
-    return write_results(results, elapsed, args.jobs, args.report)
+    return write_results(results, elapsed, args.jobs, args.report, options)
 
 
-def write_results(results, elapsed, jobs, report):
+def write_results(results, elapsed, jobs, report, options=None):
 
     entries = []
     references = {config.j: crossing(curve)[0] for config, curve in results if config.kind == "spa"}
@@ -706,31 +891,35 @@ def write_results(results, elapsed, jobs, report):
             gap = (at[0] - reference[1], at[1] - reference[0])
         counts = [sum(getattr(p, name) for p in bracket) for name in ("frames", "errors")]
         around = [(x, curve[x]) for x in (x0, x1) if x is not None]
-        entries.append((config, at, gap, *counts, around))
+        entries.append((config, at, gap, *counts, around, curve))
 
     table = rst_table([table_row(entry) for entry in entries])
     print()
     print(table)
     print(f"elapsed {elapsed:.0f} s")
     if report:
-        REPORT.write_text(report_text(entries, elapsed, jobs))
+        if options and options.get("only_stopping"):
+            REPORT.write_text(splice_stopping(REPORT.read_text(), entries, elapsed, jobs, options))
+        else:
+            REPORT.write_text(report_text(entries, elapsed, jobs))
         print(f"wrote {REPORT}")
     return 0
 
 
 def table_row(entry):
-    config, at, gap, frames, errors, around = entry
+    config, at, gap, frames, errors, around, _ = entry
     at_text = "not reached" if at is None else interval_text(*at)
     counts = (str(frames), str(errors), " + ".join(str(p.frame_errors) for _, p in around) or "-")
     if config.kind == "spa":
         return (str(config.j), "sum-product", "-", "-", "-", "-", "-", "-", at_text, "-", *counts)
     gap_text = "-" if gap is None else interval_text(*gap)
     settings = (config.window, config.iterations, config.processors, config.delay, config.beta)
-    return (str(config.j), "windowed min-sum", *map(str, settings), f"{config.scale:g}", at_text, gap_text, *counts)
+    decoder = "windowed min-sum" + (" ES" if config.early_stop else "") + (" random" if config.random_words else "")
+    return (str(config.j), decoder, *map(str, settings), f"{config.scale:g}", at_text, gap_text, *counts)
 
 
 def pair_row(entry, reference):
-    config, at, gap, frames, errors, around = entry
+    config, at, gap, frames, errors, around, _ = entry
     at_text = "not reached" if at is None else interval_text(*at)
     reference_text = "not reached" if reference is None else interval_text(*reference)
     gap_text = "-" if gap is None else interval_text(*gap)
@@ -833,6 +1022,114 @@ def pair_verdicts(pairs, single):
     return " ".join(wide_text), " ".join(text)
 
 
+def skipped_at(at, around):
+    """Skipped fraction at the crossing, linear in Eb/N0 between the two points around it, as (low, high)."""
+    if at is None or len(around) != 2:
+        return None
+    (x0, p0), (x1, p1) = around
+    f0, f1 = p0.skipped_fraction, p1.skipped_fraction
+    if at[0] != at[1]:
+        return (min(f0, f1), max(f0, f1))
+    value = f0 + (at[0] - x0) * (f1 - f0) / (x1 - x0)
+    return (value, value)
+
+
+def fine_text(at):
+    """A crossing to a thousandth of a dB, for comparing two crossings."""
+    low, high = (f"{v:.3f}" for v in at)
+    return low if low == high else f"{low} to {high}"
+
+
+def percent_text(low, high):
+    if high == 0:
+        return "0"
+    low_text, high_text = (f"{100 * v:.2f}" for v in (low, high))
+    return low_text if low_text == high_text else f"{low_text} to {high_text}"
+
+
+def stopping_row(entry, reference):
+    config, at, _, _, _, around, _ = entry
+    row = pair_row(entry, reference)
+    skipped = skipped_at(at, around)
+    skipped_text = "-" if skipped is None else percent_text(*skipped)
+    return (row[0], row[1], str(config.early_stop), *row[3:7], skipped_text, *row[7:])
+
+
+def stopping_verdicts(stopping, pairs):
+    """Sentences on the early-stopping rows: codeword, timing rule of the reset set, then each ES = 1 row."""
+    text = []
+
+    def find(rows, j, window, iterations, early_stop=0):
+        for entry in rows:
+            config = entry[0]
+            if (config.j, config.window, config.iterations, config.beta, config.early_stop) == (j, window, iterations, BETA, early_stop):
+                return entry
+        return None
+
+    random_reset = find(stopping, J_MAX, WINDOW, ITERATIONS)
+    zero_reset = find(pairs, J_MAX, WINDOW, ITERATIONS)
+    if random_reset and zero_reset and random_reset[1] is not None and zero_reset[1] is not None:
+        at_random, at_zero = random_reset[1], zero_reset[1]
+        difference = max(abs(at_random[1] - at_zero[0]), abs(at_random[0] - at_zero[1]))
+        spacing = max(entry[5][1][0] - entry[5][0][0] for entry in (random_reset, zero_reset))
+        sentence = (f"With ES = 0 the reset set at J = 4 reaches 1e-4 at {fine_text(at_random)} dB on random "
+                    f"codewords and at {fine_text(at_zero)} dB on the all-zero codeword, a difference of "
+                    f"{difference:.3f} dB.")
+        if difference <= spacing:
+            sentence += (f" The two crossings agree within the {spacing:.4g} dB between the two points around a "
+                         "crossing, so the codeword does not change the crossing at the resolution of the study.")
+        else:
+            sentence += (f" The difference is larger than the {spacing:.4g} dB between the two points around a "
+                         "crossing, so the codeword changes the crossing at the resolution of the study.")
+        text.append(sentence)
+    else:
+        text.append("The crossing of the reset set at J = 4 with ES = 0 is not known for both codewords, so the "
+                    "two codewords are not compared.")
+
+    stopped_reset = find(stopping, J_MAX, WINDOW, ITERATIONS, 1)
+    steps = -(-WINDOW // 2)
+    spacing = max(steps, DELAY)
+    if stopped_reset:
+        skipped = sum(p.skipped for p in stopped_reset[6].values())
+        sentence = (f"With W = {WINDOW}, I = {ITERATIONS} and R = 2 the pass spacing S is {spacing} and N is {steps}, so "
+                    f"pass 0 of a slot is known at cycle A + {steps - 1 + SETTLE_F}, after the last issue of pass 1 at "
+                    f"cycle A + {spacing + steps - 1}, and the timing rule skips nothing. The study counts {skipped} "
+                    f"skipped row block{'s' if skipped != 1 else ''} on every point of the reset set with ES = 1")
+        same = random_reset is not None and sorted(stopped_reset[6]) == sorted(random_reset[6]) and all(
+            (p.frames, p.errors) == (random_reset[6][x].frames, random_reset[6][x].errors) for x, p in stopped_reset[6].items())
+        if skipped == 0 and same:
+            sentence += ", and every point of it counts the same errors as with ES = 0."
+        elif skipped == 0:
+            sentence += ", yet its points differ from those with ES = 0."
+        else:
+            sentence += ", against none expected."
+        text.append(sentence)
+
+    for entry in stopping:
+        config, at, gap, _, _, around, _ = entry
+        if not config.early_stop or (config.window, config.iterations) == (WINDOW, ITERATIONS):
+            continue
+        shape = f"W = {config.window}, I = {config.iterations} and ES = 1"
+        if gap is None:
+            text.append(f"At J = {config.j} with {shape} one of the two decoders did not reach a BER of 1e-4 in the range run.")
+            continue
+        skipped = skipped_at(at, around)
+        sentence = (f"At J = {config.j} with {shape} the decoder reaches 1e-4 at {interval_text(*at)} dB, a gap of "
+                    f"{interval_text(*gap)} dB, so it {outcome_text(*gap)} the required {TARGET_GAP_DB} dB, and "
+                    + (f"{percent_text(*skipped)} % of the row blocks due are skipped at the crossing." if skipped[1] > 0
+                       else "no row block is skipped at the two points around the crossing."))
+        plain = find(pairs, config.j, config.window, config.iterations)
+        if plain and plain[1] is not None:
+            sentence += (f" Section 2.2 gives {interval_text(*plain[1])} dB for the same set without early stopping "
+                         "on the all-zero codeword.")
+        text.append(sentence)
+    if len(text) > 2:
+        text.append("Pass 0 of a slot includes the first visit of the row block at window index W−1, which reads "
+                    "the newest position as committed, with its channel errors, so pass 0 is seldom clean while the "
+                    "positions of a frame still arrive.")
+    return " ".join(text[:2]), " ".join(text[2:])
+
+
 def listed_sets(sets):
     """W = 8 and 10 with I = 3, and W = 16 with I = 2: sets grouped by I, I falling."""
     groups = []
@@ -852,13 +1149,125 @@ def listed_sets(sets):
     return groups[0] if len(groups) == 1 else ", ".join(groups[:-1]) + ", and " + groups[-1]
 
 
+def method_paragraphs():
+    """Paragraphs of section 1, which do not depend on the results."""
+    return [
+        (
+            f"The study decodes two codes at M = {STUDY_M} and L = {STUDY_L} over BPSK and AWGN with the "
+            "all-zero codeword, except in section 2.3. The (4,8) code is the shipped T = 3 table at J = 4 "
+            f"(rate {dmg_channel.rate(STUDY_L, J_MAX):.4f}), and the (3,6) code is the recommended T = 3 table at "
+            f"J = 3 (rate {dmg_channel.rate(STUDY_L, J_MIN):.4f}). Every decoder of a code sees the same seeded "
+            "noise at a given Eb/N0. The reference of each code is a floating-point "
+            f"flooding sum-product decoder on the whole frame of that code, with at most {SPA_ITERATIONS} "
+            "iterations and an early stop on a zero syndrome. It takes unquantized LLRs, and the tail "
+            "information bits are known to it. The other rows are the bit-exact model of the windowed layered "
+            f"offset min-sum decoder with P = {SLOT}, fed with 6-bit LLRs. The quantizer scale is given in LSBs "
+            "per unit of channel LLR. With one row processor (R = 1) the model issues one window index a cycle. "
+            "With two (R = 2) it issues the window indices in pairs, both row blocks of a pair read the stores "
+            "as they stand at the issue cycle, and their write-backs land together D cycles later, processor 0 "
+            "first, as in the Codec Specification (sections 5.1, 6.3 and 6.4)."
+        ),
+        (
+            "The bit error rate counts the information bits of positions 0 to L−J only, because the tail "
+            f"information bits are known. Each Eb/N0 point runs batches of {BATCH} frames until {WANTED_ERRORS} "
+            f"bit errors or {MAX_FRAMES} frames. A curve is stepped by 0.25 dB until it crosses 1e-4 and is then "
+            "bisected twice, and again while the point above the crossing has no error. The crossing is "
+            "interpolated linearly in log BER between the two closest points around it, and the frame and "
+            "bit-error counts in the table are the sums over these two points. Errors of a failed frame come "
+            "in bursts, so each of the two points is then extended by chunks of "
+            f"{CHUNK_BATCHES} batches until it counts at least {WANTED_FRAME_ERRORS} failed frames ({PAIR_FRAME_ERRORS} "
+            f"for R = 2) or has run "
+            f"{MAX_EXTENDED_FRAMES} frames, and the points around the crossing are found again after every "
+            "round, because an extended point can move them. The frame-error column gives the failed frames of "
+            "the lower and the upper point."
+        ),
+    ]
+
+
+def stopping_section(stopping, pairs, references, note=None):
+    """Lines of section 2.3, with note as its last paragraph when given."""
+    stopping_intro = (
+        "The table below gives the figures of early stopping (Codec Specification, section 12) with two row "
+        f"processors at D = {DELAY}, β = {BETA} and scale {dmg_channel.SCALE:g}. These rows send random "
+        "information, drawn from a seed of its own for every batch and encoded by the reference encoder, "
+        "because a posterior of 0 is decided 0 and would read as a correct bit of the all-zero codeword. The "
+        "noise is that of the other rows with the sign turned on every 1 bit. The reference is the sum-product "
+        f"row of the same J in section 2.1, and the target is a gap of at most {TARGET_GAP_DB} dB. The reset set "
+        "is run at J = 4 with ES = 0 and ES = 1, and W = 16 with I = 2 is run with ES = 1 at J = 4 and at J = 3 "
+        "on the recommended table. The skipped column gives the issues of row blocks that were skipped as a "
+        "share of all issues due, interpolated linearly in Eb/N0 between the two points around the crossing."
+    )
+    table = rst_table([stopping_row(e, references.get(e[0].j)) for e in stopping], STOPPING_HEAD)
+    paragraphs = [p for p in (*stopping_verdicts(stopping, pairs), note) if p]
+    lines = ["2.3 Early stopping", "------------------", "", fill_text(stopping_intro), "", table, ""]
+    for paragraph in paragraphs:
+        lines.extend([fill_text(paragraph), ""])
+    return lines
+
+
+def reached_text(at):
+    return "not reached" if at is None else f"{interval_text(*at)} dB"
+
+
+def fill_text(text):
+    import textwrap
+
+    return textwrap.fill(text, width=76, break_on_hyphens=False)
+
+
+def splice_stopping(page, entries, elapsed, jobs, options):
+    """The page with section 2.3 and the method written from a run of the early-stopping rows alone.
+
+    Every other section is kept as it stands.
+    """
+    references = {e[0].j: e[1] for e in entries if e[0].kind == "spa"}
+    pairs = [e for e in entries if e[0].kind != "spa" and e[0].processors == 2 and not e[0].stopping_row]
+    stopping = [e for e in entries if e[0].kind != "spa" and e[0].stopping_row]
+    short = [(e[0], x, p) for e in stopping for x, p in e[5] if p.frame_errors < p.wanted]
+    note = " ".join(
+        f"The point at {x:.2f} dB of the J = {config.j} W = {config.window}, I = {config.iterations}, ES = "
+        f"{config.early_stop} row counts {point.frame_errors} failed frames in {point.frames} frames, below the "
+        f"{point.wanted} of the rule, because the run stops at {MAX_EXTENDED_FRAMES} frames a point."
+        for config, x, point in short)
+    if not short:
+        note = (f"Every crossing of this section rests on at least {PAIR_FRAME_ERRORS} failed frames at each of the "
+                "two points around it.")
+    loaded = options.get("loaded", False)
+    arguments = f"--only-stopping --start {options['start']:g} " + ("--save FILE" if loaded else "--report")
+    note += (
+        f" The rows of this section, the sum-product rows and the pair-issue reset set at J = 4 were measured by "
+        f"``make ber BER_JOBS={jobs} BER_ARGS=\"{arguments}\"``, which ran for {elapsed:.0f} s on {jobs} "
+        f"process{'es' if jobs != 1 else ''}"
+        + (", and the section was written from that file by ``make ber BER_ARGS=\"--load FILE --report\"``."
+           if loaded else ".")
+        + " That run gave the sum-product crossings "
+        f"{reached_text(references[J_MAX])} at J = 4 and {reached_text(references[J_MIN])} at J = 3, "
+        "which are the references of this section, and "
+        f"{reached_text(pairs[0][1] if pairs else None)} for the pair-issue reset set on the all-zero "
+        "codeword. The other rows of the page were not run again."
+    )
+    section = "\n".join(stopping_section(stopping, pairs, references, note))
+
+    method = fill_text(method_paragraphs()[0])
+    page, count = re.subn(r"(1 Method\n=+\n\n).*?(\n\n)", lambda m: m.group(1) + method + m.group(2), page, count=1,
+                          flags=re.S)
+    if count != 1:
+        raise ValueError(f"{REPORT}: no method section")
+    page = re.sub(r"2\.3 Early stopping\n-+\n.*?(?=2\.\d Counts\n)", "", page, flags=re.S)
+    page, count = re.subn(r"2\.\d Counts\n-+\n", lambda m: section + "\n2.4 Counts\n----------\n", page, count=1)
+    if count != 1:
+        raise ValueError(f"{REPORT}: no counts section")
+    return page
+
+
 def report_text(entries, elapsed, jobs):
     import textwrap
 
     not_run = [s for s in pair_only_sets() if s not in STUDY_PAIR_J3]
 
     single = [e for e in entries if e[0].kind == "spa" or e[0].processors == 1]
-    pairs = [e for e in entries if e[0].kind != "spa" and e[0].processors == 2]
+    pairs = [e for e in entries if e[0].kind != "spa" and e[0].processors == 2 and not e[0].stopping_row]
+    stopping = [e for e in entries if e[0].kind != "spa" and e[0].stopping_row]
     table = rst_table([table_row(entry)[:4] + table_row(entry)[5:] for entry in single], HEAD[:4] + HEAD[5:])
     references = {e[0].j: e[1] for e in entries if e[0].kind == "spa"}
     pair_table = rst_table([pair_row(e, references.get(e[0].j)) for e in pairs], PAIR_HEAD)
@@ -940,7 +1349,7 @@ def report_text(entries, elapsed, jobs):
         )
 
     short = []
-    for config, at, _, _, _, around in entries:
+    for config, at, _, _, _, around, _ in entries:
         for x, point in around:
             if point.frame_errors < point.wanted:
                 short.append((config, x, point))
@@ -948,7 +1357,7 @@ def report_text(entries, elapsed, jobs):
     if not short:
         notes += (
             f"Every crossing rests on at least {WANTED_FRAME_ERRORS} failed frames at each of the two points "
-            f"around it in section 2.1, and on at least {PAIR_FRAME_ERRORS} in section 2.2."
+            f"around it in section 2.1, and on at least {PAIR_FRAME_ERRORS} in sections 2.2 and 2.3."
         )
     for config, x, point in short:
         row = "sum-product" if config.kind == "spa" else (
@@ -962,7 +1371,7 @@ def report_text(entries, elapsed, jobs):
     if short:
         notes += (
             f" Every other crossing rests on at least {WANTED_FRAME_ERRORS} failed frames at each of the two "
-            f"points around it in section 2.1, and on at least {PAIR_FRAME_ERRORS} in section 2.2."
+            f"points around it in section 2.1, and on at least {PAIR_FRAME_ERRORS} in sections 2.2 and 2.3."
         )
     for reference in (wide[0], narrow[0]):
         if reference[1] is not None and reference[1][0] != reference[1][1]:
@@ -972,37 +1381,7 @@ def report_text(entries, elapsed, jobs):
             )
     notes = notes.strip()
 
-    paragraphs = [
-        (
-            f"The study decodes two codes at M = {STUDY_M} and L = {STUDY_L} over BPSK and AWGN with the "
-            "all-zero codeword. The (4,8) code is the shipped T = 3 table at J = 4 "
-            f"(rate {dmg_channel.rate(STUDY_L, J_MAX):.4f}), and the (3,6) code is the recommended T = 3 table at "
-            f"J = 3 (rate {dmg_channel.rate(STUDY_L, J_MIN):.4f}). Every decoder of a code sees the same seeded "
-            "noise at a given Eb/N0. The reference of each code is a floating-point "
-            f"flooding sum-product decoder on the whole frame of that code, with at most {SPA_ITERATIONS} "
-            "iterations and an early stop on a zero syndrome. It takes unquantized LLRs, and the tail "
-            "information bits are known to it. The other rows are the bit-exact model of the windowed layered "
-            f"offset min-sum decoder with P = {SLOT}, fed with 6-bit LLRs. The quantizer scale is given in LSBs "
-            "per unit of channel LLR. With one row processor (R = 1) the model issues one window index a cycle. "
-            "With two (R = 2) it issues the window indices in pairs, both row blocks of a pair read the stores "
-            "as they stand at the issue cycle, and their write-backs land together D cycles later, processor 0 "
-            "first, as in the Codec Specification (sections 5.1, 6.3 and 6.4)."
-        ),
-        (
-            "The bit error rate counts the information bits of positions 0 to L−J only, because the tail "
-            f"information bits are known. Each Eb/N0 point runs batches of {BATCH} frames until {WANTED_ERRORS} "
-            f"bit errors or {MAX_FRAMES} frames. A curve is stepped by 0.25 dB until it crosses 1e-4 and is then "
-            "bisected twice, and again while the point above the crossing has no error. The crossing is "
-            "interpolated linearly in log BER between the two closest points around it, and the frame and "
-            "bit-error counts in the table are the sums over these two points. Errors of a failed frame come "
-            "in bursts, so each of the two points is then extended by chunks of "
-            f"{CHUNK_BATCHES} batches until it counts at least {WANTED_FRAME_ERRORS} failed frames ({PAIR_FRAME_ERRORS} "
-            f"for R = 2) or has run "
-            f"{MAX_EXTENDED_FRAMES} frames, and the points around the crossing are found again after every "
-            "round, because an extended point can move them. The frame-error column gives the failed frames of "
-            "the lower and the upper point."
-        ),
-    ]
+    paragraphs = method_paragraphs()
     results_intro = (
         "The table below gives the Eb/N0 at which each decoder with one row processor reaches a BER of 1e-4 "
         "and the gap of every windowed row to the sum-product row of the same J. At J = 4 the first windowed "
@@ -1065,7 +1444,8 @@ def report_text(entries, elapsed, jobs):
             pair_table,
             "",
             *[part for paragraph in pair_verdicts(pairs, single) for part in (fill(paragraph), "")],
-            "2.3 Counts",
+            *stopping_section(stopping, pairs, references),
+            "2.4 Counts",
             "----------",
             "",
             fill(notes),
@@ -1078,6 +1458,8 @@ def report_text(entries, elapsed, jobs):
 
 HEAD = ("J", "Decoder", "W", "I", "R", "D", "β", "Scale", "Eb/N0 at 1e-4 (dB)", "Gap (dB)", "Frames", "Bit errors",
         "Frame errors")
+STOPPING_HEAD = ("Set", "J", "ES", "Eb/N0 at 1e-4 (dB)", "Reference (dB)", "Gap (dB)", "0.5 dB target",
+                 "Skipped at 1e-4 (%)", "Frames", "Bit errors", "Frame errors")
 PAIR_HEAD = ("Set", "J", "β", "Eb/N0 at 1e-4 (dB)", "Reference (dB)", "Gap (dB)", "0.5 dB target", "Frames", "Bit errors",
              "Frame errors")
 
@@ -1116,20 +1498,61 @@ def check_model_dump(args):
     if setting["R"] not in (1, 2):
         raise ValueError(f"{args.dump}: R = {setting['R']} is neither 1 nor 2")
 
-    # The port runs on the code of circulant size Z, 2Z values a position
+    # ES of every frame, 0 for a dump without it. A dump with ES = 1 in some
+    # frame must give its issued and skipped row blocks.
+    stops = header_list(header, "ES", frames, args.dump, [0])
+    if any(v not in (0, 1) for v in stops):
+        raise ValueError(f"{args.dump}: ES {stops} is not 0 or 1")
+    model_counts = {key: header_list(header, key, frames, args.dump, None) for key in ("issued", "skipped")}
+    if any(stops) and None in model_counts.values():
+        raise ValueError(f"{args.dump}: ES = 1 without the issued and skipped row blocks of every frame")
+
+    # The port runs on the code of circulant size Z, 2Z values a position,
+    # each frame alone with its own ES
     code = dmg_code.Code(table, period, length, z, j)
-    decoder = WindowedDecoder(code, setting["W"], setting["I"], setting["P"], setting["D"], setting["beta"], setting["R"])
-    expected = decoder.decode(llr)
+    expected = np.zeros((frames, length, COLS * z), dtype=np.int64)
+    port_counts = {"issued": np.zeros(frames, dtype=np.int64), "skipped": np.zeros(frames, dtype=np.int64)}
+    for stop in sorted(set(stops)):
+        chosen = np.array([f for f in range(frames) if stops[f] == stop])
+        decoder = WindowedDecoder(code, setting["W"], setting["I"], setting["P"], setting["D"], setting["beta"], setting["R"],
+                                  stop)
+        counts = {}
+        expected[chosen] = decoder.decode(llr[chosen], counts=counts)
+        for key in port_counts:
+            port_counts[key][chosen] = counts[key][0]
     got = np.array(values, dtype=np.int64).reshape(frames, length, COLS * z)
     failed = 0
     for f in range(frames):
         wrong = np.argwhere(got[f] != expected[f])
+        counted = [(key, model_counts[key][f], int(port_counts[key][f])) for key in port_counts
+                   if model_counts[key] is not None and model_counts[key][f] != port_counts[key][f]]
         if len(wrong):
-            failed += 1
             t, b = wrong[0]
-            print(f"frame {f}: FAIL, {len(wrong)} posteriors differ, first at position {t} bit {b}: model {got[f, t, b]}, port {expected[f, t, b]}")
-    print(f"{args.dump}: M = {m}, Z = {z}, L = {length}, T = {period}, J = {j}, {setting}, {frames} frames, {frames - failed} passed, {failed} failed")
+            print(f"frame {f}: FAIL, ES = {stops[f]}, {len(wrong)} posteriors differ, first at position {t} bit {b}: "
+                  f"model {got[f, t, b]}, port {expected[f, t, b]}")
+        for key, model, port in counted:
+            print(f"frame {f}: FAIL, ES = {stops[f]}, {key} row blocks: model {model}, port {port}")
+        failed += bool(len(wrong) or counted)
+    skipped = int(port_counts["skipped"].sum())
+    print(f"{args.dump}: M = {m}, Z = {z}, L = {length}, T = {period}, J = {j}, {setting}, ES {stops}, "
+          f"{skipped} of {skipped + int(port_counts['issued'].sum())} row blocks skipped, {frames} frames, "
+          f"{frames - failed} passed, {failed} failed")
     return 1 if failed else 0
+
+
+def header_list(header, key, frames, path, default):
+    """Integers of a header line, one for every frame or one for all; default when the line is absent."""
+    if key not in header:
+        return None if default is None else default * frames
+    try:
+        numbers = [int(v) for v in header[key].split()]
+    except ValueError as error:
+        raise ValueError(f"{path}: header {key} is not a list of integers") from error
+    if len(numbers) == 1:
+        numbers = numbers * frames
+    if len(numbers) != frames:
+        raise ValueError(f"{path}: header {key} holds {len(numbers)} values for {frames} frames")
+    return numbers
 
 
 # -----------------------------------------------------------------------------
@@ -1414,6 +1837,166 @@ def selftest():
                     result = False
                 expect(result == good, f"dump check at Z = {z}, R = {processors}, {what} change")
 
+    # Dump check with early stopping: ES per frame or one for all, and the
+    # issued and skipped row blocks of every frame
+    with tempfile.TemporaryDirectory() as folder:
+        llr_path = pathlib.Path(folder) / "llr_es.hex"
+        dump_path = pathlib.Path(folder) / "post_es.txt"
+        arguments = argparse.Namespace(dump=str(dump_path), llr=str(llr_path), table_file=str(dmg_code.SHIPPED_FILE))
+        table, period = dmg_code.load_shipped(32)
+        entries = " ".join(str(v) for v in table.reshape(-1))
+        code = dmg_code.Code(table, period, 16, 32, J_MAX)
+        llr = dmg_channel.frames_llr(32, 16, 3, 4.0, SEED_SELFTEST)
+        dmg_channel.write_frames(llr_path, llr, 32, 16, 4.0, SEED_SELFTEST, dmg_channel.SCALE)
+        stops = (1, 0, 1)
+        posteriors, issued, skipped = [], [], []
+        for f, stop in enumerate(stops):
+            counts = {}
+            posteriors.append(WindowedDecoder(code, 8, 4, 32, DELAY, BETA, 2, stop).decode(llr[f : f + 1], counts=counts)[0])
+            issued.append(int(counts["issued"][0, 0]))
+            skipped.append(int(counts["skipped"][0, 0]))
+        expect(skipped[0] > 0 and skipped[1] == 0, f"dump frames at 4 dB skip with ES = 1 only: {skipped}")
+        header = f"// M = 32\n// R = 2\n// W = 8\n// I = 4\n// P = 32\n// L = 16\n// T = {period}\n// S = {entries}\n"
+        header += f"// J = {J_MAX}\n// frames = 3\n"
+        listed = f"// ES = {' '.join(map(str, stops))}\n"
+        counted = f"// issued = {' '.join(map(str, issued))}\n// skipped = {' '.join(map(str, skipped))}\n"
+        wrong = f"// issued = {' '.join(map(str, issued))}\n// skipped = {skipped[0] - 1} {skipped[1]} {skipped[2]}\n"
+        cases = (
+            ("per frame", header + listed + counted, True),
+            ("ES = 0 for all", header + "// ES = 0\n", False),
+            ("ES = 1 for all", header + "// ES = 1\n" + counted, False),
+            ("no ES line", header + counted, False),
+            ("no counts", header + listed, False),
+            ("wrong skip count", header + listed + wrong, False),
+            ("two ES values for three frames", header + "// ES = 1 0\n" + counted, False),
+        )
+        for what, text, good in cases:
+            dump_path.write_text(text + "\n".join(str(v) for v in np.array(posteriors).reshape(-1)) + "\n")
+            try:
+                result = check_model_dump(arguments) == 0
+            except ValueError:
+                result = False
+            expect(result == good, f"dump check with early stopping, {what}")
+
+    # Early stopping against the cycle-by-cycle model, alone and in streams
+    # of frames back to back with ES set and clear
+    stopping_settings = (
+        (4, 3, 16, 16, 2, 16, 2, 3.5, (1,)),
+        (3, 2, 16, 16, 3, 32, 2, 4.0, (1,)),
+        (4, 1, 17, 8, 4, 32, 1, 4.0, (1,)),
+        (4, 3, 16, 9, 3, 32, 2, 5.0, (1,)),
+        (3, 3, 16, 8, 3, 16, 2, 4.0, (1,)),
+        (4, 2, 16, 16, 2, 16, 2, 4.0, (1, 0)),
+        (4, 3, 16, 16, 2, 16, 2, 5.0, (0, 1, 1)),
+        (3, 3, 16, 7, 3, 24, 2, 4.5, (1, 0, 1)),
+    )
+    for j, period, length, window, iterations, slot, processors, ebn0_db, stops in stopping_settings:
+        table = rng.integers(0, 8, size=(period, DL, COLS))
+        code = dmg_code.Code(table, period, length, 8, j)
+        llr = dmg_channel.quantize(dmg_channel.channel_llr(rng, (2, len(stops) * length, COLS * 8), ebn0_db, code.rate))
+        counts = {}
+        got = WindowedDecoder(code, window, iterations, slot, DELAY, BETA, processors, stops).decode(llr, counts=counts)
+        for f in range(2):
+            expected_counts = {}
+            expected = reference_decode(code, llr[f], window, iterations, slot, DELAY, BETA, processors, early_stop=stops,
+                                        counts=expected_counts)
+            seen = {key: counts[key][:, f].tolist() for key in ("issued", "skipped")}
+            expect(np.array_equal(got[f], expected) and seen == expected_counts,
+                   f"early stopping, J = {j} W = {window} I = {iterations} P = {slot} R = {processors} ES {stops}, frame {f}: "
+                   f"{seen}, expected {expected_counts}")
+        expect(sum(counts["skipped"].sum(axis=1)) > 0, f"early stopping skips something, W = {window} I = {iterations} ES {stops}")
+
+    # Timing boundary. W = 16, I = 2, R = 2 at P = 16: N = S = 8, so c_0 is
+    # A + 7 + F = A + 13 and, once pass 0 is clean, exactly the steps at A + 14
+    # and A + 15 are skipped. Channel values of +31 keep every pass clean.
+    code = dmg_code.Code(np.zeros((1, DL, COLS), dtype=np.int64), 1, 16, 8, J_MAX)
+    strong = np.full((1, 16, COLS * 8), MAG_MAX, dtype=np.int64)
+    decoder = WindowedDecoder(code, 16, 2, 16, DELAY, BETA, 2, 1)
+    trace = {}
+    counts = {}
+    decoder.decode(strong, counts=counts, trace=trace)
+    late = {(cycle, row) for cycle, g, _, rows in decoder.schedule() for _, row in rows
+            if cycle - g * 16 - ISSUE_A in (14, 15)}
+    skipped = {(cycle, row) for cycle, _, _, row, _ in trace["skipped"]}
+    expect(skipped == late and len(late) > 0, f"ES = 1, W = 16 I = 2 R = 2 skips exactly A + 14 and A + 15: "
+           f"{sorted(skipped - late)[:4]} extra, {sorted(late - skipped)[:4]} missing")
+    expect(int(counts["skipped"].sum()) == len(late) and int(counts["issued"].sum()) + len(late) == 16 * 16 * 2,
+           f"issued and skipped row blocks, W = 16 I = 2: {counts}")
+    expect(decoder.known_at(20, 0) == 20 * 16 + ISSUE_A + 13, f"c_0 of slot 20 is A + 13: {decoder.known_at(20, 0)}")
+    for window, iterations, processors, stops, what in ((16, 2, 2, 0, "ES = 0"), (8, 2, 2, 1, "the reset set"),
+                                                       (16, 1, 2, 1, "I = 1"), (8, 1, 1, 1, "I = 1, R = 1")):
+        counts = {}
+        plain = WindowedDecoder(code, window, iterations, 16, DELAY, BETA, processors).decode(strong)
+        posteriors = WindowedDecoder(code, window, iterations, 16, DELAY, BETA, processors, stops).decode(strong, counts=counts)
+        expect(int(counts["skipped"].sum()) == 0 and int(counts["issued"].sum()) == 16 * window * iterations
+               and np.array_equal(posteriors, plain), f"nothing skipped with {what}: {counts}")
+
+    # Back to back at the frame boundary, frame 0 with ES = 1 and frame 1 with
+    # ES = 0: in slot 17 the step at A + 15 holds row block 15 of frame 0 on
+    # processor 0, which skips, and row block 0 of frame 1 on processor 1,
+    # which issues. Frame 1 decodes as it does alone.
+    stream = np.concatenate([strong, strong], axis=1)
+    trace = {}
+    counts = {}
+    decoder = WindowedDecoder(code, 16, 2, 16, DELAY, BETA, 2, (1, 0))
+    posteriors = decoder.decode(stream, counts=counts, trace=trace)
+    boundary = [(processor, row) for cycle, g, processor, row, _ in trace["skipped"] if cycle == 17 * 16 + ISSUE_A + 15]
+    step = [rows for cycle, _, _, rows in decoder.schedule() if cycle == 17 * 16 + ISSUE_A + 15]
+    expect(boundary == [(0, 15)] and step == [[(0, 15), (1, 16)]], f"one processor skips and the other issues: {boundary}, {step}")
+    alone = WindowedDecoder(code, 16, 2, 16, DELAY, BETA, 2).decode(strong)
+    expect(np.array_equal(posteriors[:, 16:], alone) and int(counts["skipped"][1].sum()) == 0,
+           f"frame with ES = 0 after a frame with ES = 1: {counts}")
+    plain = WindowedDecoder(code, 16, 2, 16, DELAY, BETA, 2, (0, 0)).decode(stream)
+    expect(np.array_equal(plain, np.concatenate([alone, alone], axis=1)), "frames back to back with ES = 0 decode as alone")
+
+    # Review case L7: a pass whose read signs are all satisfied but whose
+    # write-back flips a sign is not clean, so the passes after it run. Such
+    # passes are rare, so they are found in seeded frames at W = 8, I = 4,
+    # P = 32, where c_0 to c_2 come before the last issue of the slot. The
+    # slots taken are those where no pass is clean for the frame, so the
+    # flip alone keeps the later issues.
+    table, period = dmg_code.load_shipped(32)
+    code = dmg_code.Code(table, period, 24, 32, J_MAX)
+    seeded = np.random.default_rng([SEED_SELFTEST, 7])
+    llr = dmg_channel.quantize(dmg_channel.channel_llr(seeded, (128, 24, COLS * 32), 4.0, code.rate))
+    decoder = WindowedDecoder(code, 8, 4, 32, DELAY, BETA, 2, 1)
+    trace = {}
+    decoder.decode(llr, trace=trace)
+    last = {}
+    for cycle, g, _, _ in decoder.schedule():
+        last[g] = max(last.get(g, cycle), cycle)
+    halted = {(g, frame) for _, g, _, _, frames in trace["skipped"] for frame in frames}
+    clean = {(g, frame) for (g, i), (unread, flipped) in trace["passes"].items() if decoder.known_at(g, i) < last[g]
+             for frame in np.nonzero(~unread & ~flipped)[0]}
+    flips = {(g, frame) for (g, i), (unread, flipped) in trace["passes"].items() if decoder.known_at(g, i) < last[g]
+             for frame in np.nonzero(~unread & flipped)[0]} - clean
+    expect(len(flips) > 0 and not halted & flips, f"L7: {len(flips)} slots with read signs satisfied and a flip, "
+           f"{len(halted & flips)} of them with skips")
+    expect(len(clean) > 0 and clean == halted, f"a clean pass before the last issue skips: {len(clean)} clean, "
+           f"{len(clean ^ halted)} differ")
+
+    # Review case L8: two posteriors of 0 in one check stay 0, because every
+    # message of that check has magnitude 0. Every slot that issues one of
+    # row blocks 5 to 8 reads them, so none of those slots skips, yet the
+    # all-zero codeword decodes without error. With +1 instead of 0 every
+    # slot skips.
+    code = dmg_code.Code(np.zeros((1, DL, COLS), dtype=np.int64), 1, 32, 8, J_MAX)
+    decoder = WindowedDecoder(code, 16, 2, 16, DELAY, BETA, 2, 1)
+    late = {g for cycle, g, _, _ in decoder.schedule() if cycle - g * 16 - ISSUE_A in (14, 15)}
+    for value in (0, 1):
+        weak = np.full((1, 32, COLS * 8), MAG_MAX, dtype=np.int64)
+        weak[0, 5, 3] = value
+        weak[0, 5, 8 + 3] = value
+        trace = {}
+        posteriors = decoder.decode(weak, trace=trace)
+        halted = {g for _, g, _, _, _ in trace["skipped"]}
+        reading = set(range(6, 25)) & late
+        if value == 0:
+            expect(not halted & reading and halted and posteriors[0, 5, 3] == 0 and (posteriors >= 0).all(),
+                   f"L8: slots {sorted(halted & reading)} skip, posterior {posteriors[0, 5, 3]}")
+        else:
+            expect(halted == late, f"L8 control with +1: slots {sorted(late ^ halted)} differ")
+
     # Frame-error rule on hard decisions of the channel alone, which cross 1e-4
     # near 12 dB at this rate
     table, period = dmg_code.load_shipped(8)
@@ -1463,6 +2046,8 @@ def main():
     parser.add_argument("--llr", help="channel file the model decoded")
     parser.add_argument("--table-file", default=str(dmg_code.SHIPPED_FILE))
     parser.add_argument("--only-j", type=int, choices=(J_MIN, J_MAX), help="run the study rows of this J alone")
+    parser.add_argument("--only-stopping", action="store_true",
+                        help="run the early-stopping rows with the references they need, and with --report write only their section")
     parser.add_argument("--j3-table", help="include of the recommended (3,6) table form to study at J = 3")
     parser.add_argument("--seed", type=int, default=SEED_BER, help="noise seed of a study run without --report")
     parser.add_argument("--save", help="keep the curves of a study run in this file")
@@ -1492,8 +2077,9 @@ def main():
     if args.load:
         import pickle
 
-        results, elapsed, jobs = pickle.loads(pathlib.Path(args.load).read_bytes())
-        return write_results(results, elapsed, jobs, args.report)
+        results, elapsed, jobs, *options = pickle.loads(pathlib.Path(args.load).read_bytes())
+        options = {**options[0], "loaded": True} if options else None
+        return write_results(results, elapsed, jobs, args.report, options)
     if args.study:
         if args.report and (args.only_j or args.j3_table or args.seed != SEED_BER):
             parser.error("--report writes the whole study on the recommended table and seed, without --only-j, --j3-table or --seed")

@@ -14,13 +14,20 @@ program dmg_xcheck;
     int    sets;
     int    noisy_frames;
     int    random_frames;
+    int    quiet_frames;
     int    forced_low;
     int    l_max;
     int    p_max;
   } dmg_xcheck_cfg_t;
 
-  localparam int LLR_LOW  = -32;
-  localparam int LLR_HIGH = 31;
+  localparam int LLR_LOW   = -32;
+  localparam int LLR_HIGH  = 31;
+  localparam int QUIET_LOW = 6;
+
+  // Early-stopping sets
+  localparam int FIRST_ES_SET = 9;
+  localparam int TIMING_SET   = 9;
+  localparam int MIXED_SET    = 11;
 
   int passed;
   int failed;
@@ -47,6 +54,7 @@ program dmg_xcheck;
     cfg.sets          = plusarg("SETS", 5);
     cfg.noisy_frames  = plusarg("FRAMES", 2);
     cfg.random_frames = plusarg("RANDOM_FRAMES", 1);
+    cfg.quiet_frames  = plusarg("QUIET_FRAMES", 3);
     cfg.forced_low    = plusarg("FORCED_LOW", 8);
     cfg.l_max         = plusarg("L_MAX", 24);
     cfg.p_max         = plusarg("P_MAX", 64);
@@ -142,7 +150,10 @@ program dmg_xcheck;
   // where the last pass spills into the next slot, and a random odd W, where
   // processor 1 is idle in the last step of a pass. Sets 5 to 8 are below M:
   // Q = 1, 2 and 3 at random, then Q = 2 at P = 8. Further sets are random at
-  // every Q. Every set runs on the build's R.
+  // every Q, except sets 9 to 13, which carry early stopping: W = 8R and
+  // I = 2 at P = 16, where the last two steps of pass 1 can be skipped, the
+  // most iterations at J = 3, ES set in every other frame, I = 1 and the reset
+  // set. Every set runs on the build's R.
   function automatic dmg_cfg make_set(int index, dmg_xcheck_cfg_t cfg);
     dmg_cfg set = new();
     case (index)
@@ -187,12 +198,43 @@ program dmg_xcheck;
         set.P = P_MIN;
         set.J = 3;
       end
+      TIMING_SET: begin
+        set.draw(cfg.p_max, 16, cfg.l_max, 4);
+        set.W = set.w_max();
+        set.I = 2;
+        set.P = 16;
+        set.J = 4;
+      end
+      10: begin
+        set.draw(cfg.p_max, 16, cfg.l_max, 4);
+        set.I = I_MAX;
+        set.P = (I_MAX - 1) * set.spacing() + max_int(set.steps(), D + 1);
+        set.J = 3;
+      end
+      MIXED_SET: begin
+        set.draw(cfg.p_max, 16, cfg.l_max, 2);
+        set.J = 4;
+      end
+      12: begin
+        set.draw(cfg.p_max, 16, cfg.l_max);
+        set.I = 1;
+        set.J = 3;
+      end
+      13: ;
       default: begin
         set.draw(cfg.p_max, 16, cfg.l_max);
         set.J = index % 2 == 1 ? 3 : 4;
       end
     endcase
+    if (index >= FIRST_ES_SET) set.ES = 1;
     return set;
+  endfunction
+
+  // ES of one frame: every other frame of the mixed set clears it
+  function automatic int frame_es(int index, int frame);
+    if (index < FIRST_ES_SET) return 0;
+    if (index == MIXED_SET) return frame % 2;
+    return 1;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -212,6 +254,25 @@ program dmg_xcheck;
     foreach (magnitude[k]) magnitude[k] = byte'(LLR_LOW + int'($urandom_range(LLR_HIGH - LLR_LOW)));
     dmg_code::map_word(word, magnitude, llr);
     for (int n = 0; n < forced; n++) llr[$urandom_range(llr.size() - 1)] = byte'(LLR_LOW);
+  endfunction
+
+  // Strong channel values around a codeword, so that passes come out clean,
+  // with a few weak wrong signs and, from the second quiet frame on, a few
+  // values of 0, which read as no decision
+  function automatic void quiet_llr(const ref position_t word[], input int set_z, int quiet, output byte llr[]);
+    byte magnitude[] = new[word.size() * BITS];
+    foreach (magnitude[k]) magnitude[k] = byte'(QUIET_LOW + int'($urandom_range(LLR_HIGH - QUIET_LOW)));
+    for (int n = 0; n <= quiet; n++) begin
+      int k = pick_bit(word.size(), set_z);
+      magnitude[k] = byte'(-1 - int'($urandom_range(2)));
+    end
+    for (int n = 0; n < quiet; n++) magnitude[pick_bit(word.size(), set_z)] = 0;
+    dmg_code::map_word(word, magnitude, llr);
+  endfunction
+
+  // A bit below 2Z of a random position
+  function automatic int pick_bit(int positions, int set_z);
+    return int'($urandom_range(positions - 1)) * BITS + int'($urandom_range(2 * set_z - 1));
   endfunction
 
   function automatic int count_low(const ref byte llr[]);
@@ -252,11 +313,22 @@ program dmg_xcheck;
   endfunction
 
   // Posterior dump: the run-time set and R, so that the checker takes D and
-  // the offset from its own constants rather than from the model's
-  function automatic bit write_posteriors(string path, dmg_cfg set, const ref byte frames[$][]);
-    int    fd      = $fopen(path, "w");
-    string entries = "";
+  // the offset from its own constants rather than from the model's, then the
+  // ES, issued and skipped row blocks of every frame
+  function automatic bit write_posteriors(string path, dmg_cfg set, const ref byte frames[$][],
+                                          const ref int stops[$], const ref longint issued[$],
+                                          const ref longint skipped[$]);
+    int    fd           = $fopen(path, "w");
+    string entries      = "";
+    string es_list      = "";
+    string issued_list  = "";
+    string skipped_list = "";
     if (fd == 0) return 0;
+    foreach (stops[f]) begin
+      es_list      = {es_list, $sformatf(" %0d", stops[f])};
+      issued_list  = {issued_list, $sformatf(" %0d", issued[f])};
+      skipped_list = {skipped_list, $sformatf(" %0d", skipped[f])};
+    end
     for (int e = 0; e < set.T; e++)
       for (int j = 0; j < DL; j++)
         for (int c = 0; c < COLS; c++) entries = {entries, $sformatf(" %0d", set.shift[e][j][c])};
@@ -271,6 +343,9 @@ program dmg_xcheck;
     $fdisplay(fd, "// J = %0d", set.J);
     $fdisplay(fd, "// S =%s", entries);
     $fdisplay(fd, "// frames = %0d", frames.size());
+    $fdisplay(fd, "// ES =%s", es_list);
+    $fdisplay(fd, "// issued =%s", issued_list);
+    $fdisplay(fd, "// skipped =%s", skipped_list);
     foreach (frames[f, k])
       if (k % BITS < 2 * set.Z) $fdisplay(fd, "%0d", frames[f][k]);
     $fclose(fd);
@@ -286,8 +361,15 @@ program dmg_xcheck;
     position_t      words[$][];
     byte            channel[$][];
     byte            posteriors[$][];
+    int             stops[$];
+    longint         issued[$];
+    longint         skipped[$];
+    longint         skipped_total = 0;
+    longint         skipped_clear = 0;
     string          stem = $sformatf("%s/set%0d", cfg.out, index);
     int             lows = 0;
+    int             quiet = index >= FIRST_ES_SET ? cfg.quiet_frames : 0;
+    dmg_engine      engine = new(D);
 
     check(set.code() == CODE_OK, $sformatf("set %0d, %s: status %0d", index, set.describe(), set.code()));
     foreach (cases[c]) if (cases[c].length >= set.L) fitting.push_back(cases[c]);
@@ -295,7 +377,7 @@ program dmg_xcheck;
                                         set.describe(), set.L));
     if (fitting.size() == 0) return;
 
-    for (int f = 0; f < cfg.noisy_frames + cfg.random_frames; f++) begin
+    for (int f = 0; f < cfg.noisy_frames + cfg.random_frames + quiet; f++) begin
       position_t word[];
       byte       llr[];
       byte       post[];
@@ -309,25 +391,43 @@ program dmg_xcheck;
         dmg_xcheck_case source = fitting[(index + f) % fitting.size()];
         source.take((index + f) / fitting.size(), set.L, noise);
         dmg_code::map_word(word, noise, llr);
-      end else begin
+      end else if (f < cfg.noisy_frames + cfg.random_frames) begin
         random_llr(word, cfg.forced_low, llr);
         lows += count_low(llr);
+      end else begin
+        quiet_llr(word, set.Z, f - cfg.noisy_frames - cfg.random_frames, llr);
       end
 
-      status = dmg_engine::decode_frame(set, llr, post, D);
+      set.ES = frame_es(index, f);
+      status = dmg_engine::decode_frame(set, llr, post, D, engine);
       check(status == CODE_OK, $sformatf("set %0d frame %0d: decode_frame returned %0d", index, f, status));
       words.push_back(word);
       channel.push_back(llr);
       posteriors.push_back(post);
+      stops.push_back(set.ES);
+      issued.push_back(engine.issued_count);
+      skipped.push_back(engine.skipped_count);
+      check(engine.issued_count + engine.skipped_count == longint'(set.L) * set.W * set.I,
+            $sformatf("set %0d frame %0d: %0d issued and %0d skipped row blocks, W I L = %0d", index, f,
+                      engine.issued_count, engine.skipped_count, set.L * set.W * set.I));
+      skipped_total += engine.skipped_count;
+      if (set.ES == 0) skipped_clear += engine.skipped_count;
     end
     if (cfg.random_frames > 0 && cfg.forced_low > 0)
       check(lows > 0, $sformatf("set %0d: no channel value of -32 in the random frames", index));
 
+    // Issues of frames with ES = 0 are never skipped, and the quiet frames
+    // of the timing set have clean passes
+    check(skipped_clear == 0, $sformatf("set %0d: %0d skipped row blocks in frames with ES = 0", index, skipped_clear));
+    if (index == TIMING_SET && quiet > 0)
+      check(skipped_total > 0, $sformatf("set %0d, %s: nothing skipped", index, set.describe()));
+
     check(write_words({stem, "_code.txt"}, set, words), $sformatf("%s_code.txt cannot be written", stem));
     check(write_channel({stem, "_llr.hex"}, set, channel), $sformatf("%s_llr.hex cannot be written", stem));
-    check(write_posteriors({stem, "_post.txt"}, set, posteriors), $sformatf("%s_post.txt cannot be written", stem));
-    $display("set %0d: %s, %0d frames, %0d values of -32, dumps %s_*", index, set.describe(), words.size(),
-             lows, stem);
+    check(write_posteriors({stem, "_post.txt"}, set, posteriors, stops, issued, skipped),
+          $sformatf("%s_post.txt cannot be written", stem));
+    $display("set %0d: %s, %0d frames, %0d values of -32, %0d row blocks skipped, dumps %s_*", index,
+             set.describe(), words.size(), lows, skipped_total, stem);
   endtask
 
   // ---------------------------------------------------------------------------
