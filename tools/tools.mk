@@ -8,9 +8,14 @@
 SIM         ?= poppy
 SIM_THREADS ?= 1
 
+# Runs of one file list, top and defines share one build, which the first run
+# leaves in SIM_CACHE. Builds are keyed by their sources and options, so a
+# changed file or a mutant on a copy gets a build of its own.
+SIM_CACHE   ?= $(BUILD)/sim-cache
+
 # $(call sim_run,file list,top,seed,defines and plusargs)
 sim_run = $(SIM) sim --threads $(SIM_THREADS) --build-threads $(SIM_THREADS) \
-          -f $(1) --top $(2) --seed $(3) $(4)
+          $(if $(SIM_CACHE),--cache $(SIM_CACHE)) -f $(1) --top $(2) --seed $(3) $(4)
 
 # Random start state of every flop in the named module, drawn from the seed
 # $(call sim_random_init,module,seed)
