@@ -254,13 +254,24 @@ def read_equivalent():
     return proofs
 
 
-def prove(proof, work):
+def prove(proof, work, results=None):
     """Run one SymbiYosys proof, given as FILE or FILE TASK; only a pass counts.
-    Without a task every task of the file runs, each in its own folder."""
+    Without a task every task of the file runs, each in its own folder. With
+    results, the proof is not run again: the result that make formal left for
+    it there must be a pass of the same file and task."""
     path, _, task = proof.partition(" ")
-    folder = os.path.join(work, "proof_" + os.path.basename(path).replace(".sby", ""))
-    result = subprocess.run(["sby", "-f", "--prefix", folder, os.path.join(ROOT, path)] + task.split(),
-                            cwd=ROOT, capture_output=True, text=True)
+    name = os.path.basename(path).replace(".sby", "")
+    if results:
+        try:
+            with open(os.path.join(results, name + ".result")) as handle:
+                verdict = handle.readline()
+        except OSError:
+            return False
+        return verdict.startswith(f"PASS proved {proof},")
+    folder = os.path.join(work, "proof_" + name)
+    environment = {key: value for key, value in os.environ.items() if key not in ("MAKEFLAGS", "MFLAGS")}
+    result = subprocess.run(["sby", "-f", "-j", "1", "--prefix", folder, os.path.join(ROOT, path)] + task.split(),
+                            cwd=ROOT, capture_output=True, text=True, env=environment)
     return result.returncode == 0
 
 
@@ -298,7 +309,7 @@ def run(args):
             killed += 1
         elif verdict in ("line moved or gone", "no build"):
             broken += 1
-        elif row["id"] in proofs and prove(proofs[row["id"]], args.work):
+        elif row["id"] in proofs and prove(proofs[row["id"]], args.work, args.proofs):
             verdict += f", proved equivalent by {proofs[row['id']]}"
             killed += 1
         elif row["id"] in waivers:
@@ -329,6 +340,8 @@ def main():
     parser_run.add_argument("--work", default=os.path.join(ROOT, "build", "mutants"))
     parser_run.add_argument("--only", nargs="*")
     parser_run.add_argument("--jobs", type=int, default=4)
+    parser_run.add_argument("--proofs", metavar="FOLDER",
+                            help="take the equivalence proofs from the results of make formal in FOLDER")
     args = parser.parse_args()
     if args.command == "draw":
         draw(args)
