@@ -151,7 +151,7 @@ RESULTS       := $(addprefix $(TEST_DIR)/,$(addsuffix .result,$(RUNS)))
 define sim_verdict
 awk -v rc=$(1) '/(^|[^0-9])[0-9]+ passed, [0-9]+ failed[[:space:]]*$$/ { passed = $$(NF - 3); failed = $$(NF - 1); seen = 1 } \
   END { \
-    if (rc == 124) print "FAIL time-out"; \
+    if (rc == 124 || rc == 137) print "FAIL time-out"; \
     else if (rc != 0) print "FAIL exit code " rc; \
     else if (!seen) print "FAIL no closing count"; \
     else if (failed != 0) print "FAIL " failed " failed"; \
@@ -240,10 +240,10 @@ $(BUILD)/lint/%.ok: FORCE
 	@mkdir -p $(@D)
 	@list=$(LIST_$(call build_name,$*)); top=$(TOP_$(call build_name,$*)); \
 	test -f $$list || { echo "lint $*: $$list is missing"; exit 1; }; \
-	$(VERILATOR) --lint-only -Wall --top-module $$top $(call build_lint,$*) \
+	timeout -k 30 $(TEST_TIMEOUT) $(VERILATOR) --lint-only -Wall --top-module $$top $(call build_lint,$*) \
 	  $(LINT_WAIVERS) -f $$list > $(@D)/$*.verilator.log 2>&1 \
 	  || { cat $(@D)/$*.verilator.log; echo "lint $*: Verilator failed"; exit 1; }; \
-	$(SLANG) -q --error-limit=0 -Wextra $(SLANG_WAIVERS) -Werror --top $$top $(call build_lint,$*) \
+	timeout -k 30 $(TEST_TIMEOUT) $(SLANG) -q --error-limit=0 -Wextra $(SLANG_WAIVERS) -Werror --top $$top $(call build_lint,$*) \
 	  -f $$list > $(@D)/$*.slang.log 2>&1 \
 	  || { cat $(@D)/$*.slang.log; echo "lint $*: slang failed"; exit 1; }; \
 	touch $@; echo "lint $* clean"
@@ -262,7 +262,7 @@ $(BUILD)/elab/%.ok: FORCE
 	@list=$(LIST_$(call build_name,$*)); top=$(TOP_$(call build_name,$*)); \
 	log=$(@D)/$*.log; \
 	test -f $$list || { echo "elab $*: $$list is missing"; exit 1; }; \
-	$(call syn_elab,$$list $(call build_define,$*),$$top,$(call PORTS_$(call build_name,$*),$(call build_m,$*))) \
+	timeout -k 30 $(TEST_TIMEOUT) $(call syn_elab,$$list $(call build_define,$*),$$top,$(call PORTS_$(call build_name,$*),$(call build_m,$*))) \
 	  > $$log 2>&1 \
 	  || { cat $$log; echo "elab $*: refused"; exit 1; }; \
 	if grep -E '$(SYN_FINDING)' $$log; then echo "elab $*: findings in $$log"; exit 1; fi; \
@@ -298,14 +298,14 @@ test-runs: $(RESULTS)
 
 $(TEST_DIR)/unit-%.result:
 	@log=$(TEST_DIR)/unit-$*.log; rc=0; \
-	timeout $(TEST_TIMEOUT) $(call sim_run,dv/unit/$(call stem_name,$*).f,$(call unit_top,$(call stem_name,$*)),$(UNIT_SEED),$(R_DEFINE) +define+DMG_M=$(call stem_m,$*)) \
+	timeout -k 30 $(TEST_TIMEOUT) $(call sim_run,dv/unit/$(call stem_name,$*).f,$(call unit_top,$(call stem_name,$*)),$(UNIT_SEED),$(R_DEFINE) +define+DMG_M=$(call stem_m,$*)) \
 	  > $$log 2>&1 || rc=$$?; \
 	verdict=$$($(call sim_verdict,$$rc,$$log)); \
 	$(report)
 
 $(TEST_DIR)/model-%.result:
 	@log=$(TEST_DIR)/model-$*.log; rc=0; \
-	timeout $(TEST_TIMEOUT) $(call sim_run,$(MODEL_SOURCES),$(MODEL_TOP),$(UNIT_SEED),$(R_DEFINE) +define+DMG_M=$(MODEL_M)) \
+	timeout -k 30 $(TEST_TIMEOUT) $(call sim_run,$(MODEL_SOURCES),$(MODEL_TOP),$(UNIT_SEED),$(R_DEFINE) +define+DMG_M=$(MODEL_M)) \
 	  > $$log 2>&1 || rc=$$?; \
 	verdict=$$($(call sim_verdict,$$rc,$$log)); \
 	$(report)
@@ -313,15 +313,15 @@ $(TEST_DIR)/model-%.result:
 $(TEST_DIR)/py-%.result:
 	@log=$(TEST_DIR)/py-$*.log; rc=0; \
 	script=$(filter %/$*.py,$(PY_SCRIPTS)); \
-	timeout $(TEST_TIMEOUT) $(PYTHON) $$script --selftest > $$log 2>&1 || rc=$$?; \
-	if [ $$rc -eq 0 ]; then verdict=PASS; elif [ $$rc -eq 124 ]; then verdict="FAIL time-out"; \
+	timeout -k 30 $(TEST_TIMEOUT) $(PYTHON) $$script --selftest > $$log 2>&1 || rc=$$?; \
+	if [ $$rc -eq 0 ]; then verdict=PASS; elif [ $$rc -eq 124 ] || [ $$rc -eq 137 ]; then verdict="FAIL time-out"; \
 	else verdict="FAIL exit code $$rc"; fi; \
 	$(report)
 
 $(TEST_DIR)/xcheck-m%.result:
 	@log=$(TEST_DIR)/xcheck-m$*.log; out=$(TEST_DIR)/xcheck-m$*; rc=0; \
 	rm -rf $$out; mkdir -p $$out; \
-	{ timeout $(TEST_TIMEOUT) $(call sim_run,dv/xcheck/xcheck.f,dmg_xcheck,$(XCHECK_SEED),$(R_DEFINE) +define+DMG_M=$* +OUT=$$out +SETS=$(words $(XCHECK_SETS)) +CASES=$(call xcheck_cases,$*)) \
+	{ timeout -k 30 $(TEST_TIMEOUT) $(call sim_run,dv/xcheck/xcheck.f,dmg_xcheck,$(XCHECK_SEED),$(R_DEFINE) +define+DMG_M=$* +OUT=$$out +SETS=$(words $(XCHECK_SETS)) +CASES=$(call xcheck_cases,$*)) \
 	  && $(PYTHON) dv/scripts/dmg_code.py $(foreach s,$(XCHECK_SETS),$$out/set$(s)_code.txt) \
 	  && $(foreach s,$(XCHECK_SETS),$(PYTHON) dv/scripts/dmg_ber.py --dump $$out/set$(s)_post.txt --llr $$out/set$(s)_llr.hex &&) true; \
 	} > $$log 2>&1 || rc=$$?; \
@@ -330,21 +330,21 @@ $(TEST_DIR)/xcheck-m%.result:
 
 $(TEST_DIR)/formal-sim-m8.result:
 	@mkdir -p $(@D); log=$(TEST_DIR)/formal-sim-m8.log; rc=0; \
-	timeout $(TEST_TIMEOUT) $(call sim_run,formal/dmg_formal.f formal/dmg_formal_tb.sv,dmg_formal_tb,$(UNIT_SEED),$(R_DEFINE) +define+DMG_M=8) \
+	timeout -k 30 $(TEST_TIMEOUT) $(call sim_run,formal/dmg_formal.f formal/dmg_formal_tb.sv,dmg_formal_tb,$(UNIT_SEED),$(R_DEFINE) +define+DMG_M=8) \
 	  > $$log 2>&1 || rc=$$?; \
 	verdict=$$($(call sim_verdict,$$rc,$$log)); \
 	$(report)
 
 $(TEST_DIR)/formal-sim-m8-r1.result:
 	@mkdir -p $(@D); log=$(TEST_DIR)/formal-sim-m8-r1.log; rc=0; \
-	timeout $(TEST_TIMEOUT) $(call sim_run,formal/dmg_formal.f formal/dmg_formal_tb.sv,dmg_formal_tb,$(UNIT_SEED),+define+DMG_R=1 +define+DMG_M=8) \
+	timeout -k 30 $(TEST_TIMEOUT) $(call sim_run,formal/dmg_formal.f formal/dmg_formal_tb.sv,dmg_formal_tb,$(UNIT_SEED),+define+DMG_R=1 +define+DMG_M=8) \
 	  > $$log 2>&1 || rc=$$?; \
 	verdict=$$($(call sim_verdict,$$rc,$$log)); \
 	$(report)
 
 $(TEST_DIR)/formal-enc-sim-m8.result:
 	@mkdir -p $(@D); log=$(TEST_DIR)/formal-enc-sim-m8.log; rc=0; \
-	timeout $(TEST_TIMEOUT) $(call sim_run,formal/dmg_enc_formal.f formal/dmg_enc_formal_tb.sv,dmg_enc_formal_tb,$(UNIT_SEED),$(R_DEFINE) +define+DMG_M=8) \
+	timeout -k 30 $(TEST_TIMEOUT) $(call sim_run,formal/dmg_enc_formal.f formal/dmg_enc_formal_tb.sv,dmg_enc_formal_tb,$(UNIT_SEED),$(R_DEFINE) +define+DMG_M=8) \
 	  > $$log 2>&1 || rc=$$?; \
 	verdict=$$($(call sim_verdict,$$rc,$$log)); \
 	$(report)
@@ -369,7 +369,7 @@ $(TEST_DIR)/list-%.result:
 	  esac; \
 	done; \
 	rm -rf $$out; mkdir -p $$out; \
-	timeout $(TEST_TIMEOUT) $(call sim_run,$$list,$$top,$$seed,$$rows +define+DMG_M=$$m +TEST=$$name +OUT=$$out $$args $$init) \
+	timeout -k 30 $(TEST_TIMEOUT) $(call sim_run,$$list,$$top,$$seed,$$rows +define+DMG_M=$$m +TEST=$$name +OUT=$$out $$args $$init) \
 	  > $$log 2>&1 || rc=$$?; \
 	verdict=$$($(call sim_verdict,$$rc,$$log)); \
 	if [ $$coded -eq 1 ] && [ "$${verdict%% *}" = PASS ]; then \
@@ -408,66 +408,113 @@ include dv/loopback/loopback.mk
 # Formal
 # -----------------------------------------------------------------------------
 SBY           ?= sby
+FORMAL_DIR    := $(BUILD)/formal
 
 # Each proof runs the tasks of formal/dmg_NAME.sby at R = 2, and NAME-r1 the
 # tasks named r1_* of the same file at R = 1.
 FORMAL_PROOFS := exit_order writeback encoder exit_order-r1 writeback-r1
 
-# Solver processes of one proof. Left empty, sby takes its share from the job
-# server of a parallel make instead.
-FORMAL_JOBS   ?= 2
+# Every task is a make target of its own, so its time limit starts when the
+# task starts. FORMAL_JOBS is the number of solver processes of one task, and
+# with 1 the base case and the induction step run one after the other in the
+# one job slot that make gave the task.
+FORMAL_JOBS    ?= 1
+FORMAL_TIMEOUT ?= 1800
 
 # Proofs behind the mutant table: 20, 47, 57, 67, 69, 72 and 88 are equivalent, and 4 and 6
 # differ only in tag bits that no unit reads (their full task fails by design)
 MUTANT_PROOFS := mutant_20: mutant_47: mutant_4:valid_tag mutant_6:valid_tag mutant_57: mutant_67:amounts \
                  mutant_69: mutant_72: mutant_88:
 
-# Tasks of a .sby file, those named r1_* when the second argument is r1
-sby_tasks = $$(awk '/^\[tasks\]/ { on = 1; next } /^\[/ { on = 0 } on && NF { print $$1 }' $(1) \
-              | $(if $(filter r1,$(2)),grep '^r1_',grep -v '^r1_') || true)
+# Tasks of a proof, those named r1_* for a proof NAME-r1
+proof_file    = formal/dmg_$(word 1,$(subst -, ,$(1))).sby
+proof_tasks   = $(shell awk '/^\[tasks\]/ { on = 1; next } /^\[/ { on = 0 } on && NF { print $$1 }' $(call proof_file,$(1)) \
+                  2> /dev/null | $(if $(filter r1,$(word 2,$(subst -, ,$(1)))),grep '^r1_',grep -v '^r1_'))
 
-.PHONY: formal
-formal: $(foreach p,$(FORMAL_PROOFS),$(BUILD)/formal/$(p).ok) \
-        $(foreach p,$(MUTANT_PROOFS),$(BUILD)/formal/$(word 1,$(subst :, ,$(p))).proof)
-	@echo "formal passed: $(FORMAL_PROOFS) $(MUTANT_PROOFS)"
+# The tasks that took longest in the last full run go first, so a parallel
+# make does not end on them.
+FORMAL_LONG   := writeback/w16_i2 writeback/p8_z4_w16_i1 writeback/w12_i2_jx writeback/w9_i3 \
+                 exit_order/w16_i2 exit_order/w16_i2_jx exit_order/p8_z4_w16_i1 exit_order/w9_i3
+FORMAL_ALL    := $(foreach p,$(FORMAL_PROOFS),$(addprefix $(p)/,$(or $(call proof_tasks,$(p)),no-task)))
+FORMAL_TASKS  := $(filter $(FORMAL_LONG),$(FORMAL_ALL)) $(filter-out $(FORMAL_LONG),$(FORMAL_ALL))
+FORMAL_MUTANT := $(foreach p,$(MUTANT_PROOFS),$(word 1,$(subst :, ,$(p))))
+FORMAL_RUNS   := $(FORMAL_TASKS) $(FORMAL_MUTANT)
+
+# Runs sby with the log $(1) and the arguments $(2) under FORMAL_TIMEOUT and
+# sets rc. sby starts every solver in a process group of its own, which a
+# signal to the group of timeout misses, so the run gets a session of its own
+# and whatever is left in that session afterwards is killed. MAKEFLAGS is
+# removed, so that sby takes no slot of the job server of make.
+define formal_run
+session=$$(mktemp); rc=0; \
+env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL setsid -w sh -c 'echo $$$$ > "$$0"; exec timeout -k 20 "$$@"' \
+  $$session $(FORMAL_TIMEOUT) $(SBY) -f -j $(FORMAL_JOBS) $(2) > $(1) 2>&1 || rc=$$?; \
+if [ -s $$session ]; then pkill -KILL -s $$(cat $$session) 2> /dev/null || true; fi; \
+rm -f $$session
+endef
+
+.PHONY: formal formal-encoder
+
+# Every task and mutant proof leaves a result, and a missing or failed one
+# fails the target by name. Each proof also gets a summary, one line a task.
+formal: $(addprefix $(FORMAL_DIR)/,$(addsuffix .result,$(FORMAL_RUNS)))
+	@$(call formal_report,$(FORMAL_RUNS))
 
 # The encoder proof alone, also part of make formal
-.PHONY: formal-encoder
-formal-encoder: $(BUILD)/formal/encoder.ok
+formal-encoder: $(addprefix $(FORMAL_DIR)/,$(addsuffix .result,$(filter encoder/%,$(FORMAL_TASKS))))
+	@$(call formal_report,$(filter encoder/%,$(FORMAL_TASKS)))
 
-$(BUILD)/formal/mutant_%.proof: FORCE
-	@mkdir -p $(@D); rm -f $@; log=$(@D)/mutant_$*.log; \
-	task=$(word 2,$(subst :, ,$(filter mutant_$*:%,$(MUTANT_PROOFS)))); \
-	$(SBY) -f $(if $(FORMAL_JOBS),-j $(FORMAL_JOBS)) --prefix $(@D)/mutant_$* formal/mutants/mutant_$*.sby $$task > $$log 2>&1 \
-	  || { grep -E 'DONE|failed assertion' $$log; echo "formal mutant_$* $$task: failed"; exit 1; }; \
-	touch $@; echo "formal mutant_$* $$task proved"
+define formal_report
+failed=0; \
+for proof in $(sort $(foreach r,$(1),$(if $(findstring /,$(r)),$(patsubst %/,%,$(dir $(r)))))); do \
+  : > $(FORMAL_DIR)/$$proof.summary; \
+done; \
+for run in $(1); do \
+  result=$$(cat $(FORMAL_DIR)/$$run.result 2> /dev/null || echo "FAIL no result"); \
+  case $$run in */*) echo "formal $${run%%/*} $${run#*/}: $$result" >> $(FORMAL_DIR)/$${run%%/*}.summary ;; esac; \
+  case $$result in PASS*) ;; *) failed=$$((failed + 1)); echo "failed: formal $$run ($$result)" ;; esac; \
+done; \
+echo "formal: $$(($(words $(1)) - failed)) of $(words $(1)) tasks and mutant proofs passed, $$failed failed"; \
+test $$failed -eq 0
+endef
 
-# A proof passes when every task of its set ends in PASS. Each task states
-# its engine's verdict, complete for k-induction or bounded to its depth.
-$(BUILD)/formal/%.ok: FORCE
-	@mkdir -p $(@D); rm -f $@ $(@D)/$*.summary; log=$(@D)/$*.log; \
-	proof=$(word 1,$(subst -, ,$*)); file=formal/dmg_$$proof.sby; \
-	test -f $$file || { echo "formal $*: $$file is missing"; exit 1; }; \
-	tasks=$(call sby_tasks,$$file,$(word 2,$(subst -, ,$*))); \
-	test -n "$$tasks" || { echo "formal $*: no task in $$file"; exit 1; }; \
-	start=$$(date +%s); rc=0; \
-	$(SBY) -f $(if $(FORMAL_JOBS),-j $(FORMAL_JOBS)) --prefix $(@D)/$* $$file $$tasks > $$log 2>&1 || rc=$$?; \
+# A task passes when its status is PASS and its log names the proof method,
+# complete by k-induction at the depth of the task or another complete method.
+$(FORMAL_DIR)/%.result: FORCE
+	@mkdir -p $(@D); rm -f $@; proof=$(patsubst %/,%,$(dir $*)); task=$(notdir $*); \
+	file=$(call proof_file,$(patsubst %/,%,$(dir $*))); log=$(FORMAL_DIR)/$*.log; folder=$(@D)/sby_$$task; \
+	if [ $$task = no-task ]; then \
+	  verdict="FAIL no task of $$proof in $$file"; \
+	else \
+	  rm -rf $$folder; start=$$(date +%s); \
+	  $(call formal_run,$$log,--prefix $(@D)/sby $$file $$task); \
+	  seconds=$$(($$(date +%s) - start)); \
+	  status=$$(cat $$folder/status 2> /dev/null || echo "no status"); \
+	  depth=$$(awk '$$1 == "depth" { print $$2 }' $$folder/config.sby 2> /dev/null); \
+	  how=$$(sed -n 's/.*summary: successful proof by \(.*\)\.$$/\1/p' $$folder/logfile.txt 2> /dev/null | head -n 1); \
+	  if [ $$rc -eq 124 ] || [ $$rc -eq 137 ]; then verdict="FAIL time-out, stopped after $$seconds s (limit $(FORMAL_TIMEOUT) s)"; \
+	  elif [ "$${status%% *}" != PASS ]; then verdict="FAIL $$status, exit code $$rc, $$seconds s"; \
+	  elif [ -z "$$how" ]; then verdict="FAIL $$status, no proof method in the log"; \
+	  elif [ "$$how" = k-induction ]; then verdict="PASS complete by k-induction at depth $$depth, $$seconds s"; \
+	  else verdict="PASS complete by $$how, $$seconds s"; fi; \
+	fi; \
+	echo "$$verdict" > $@; echo "formal $$proof $$task: $$verdict"
+
+# A mutant proof, whose engine is PDR, passes on the exit code 0 of sby.
+# Without a task every task of its file runs.
+$(FORMAL_DIR)/mutant_%.result: FORCE
+# The verdict names the file and task, which the mutant table compares with
+# its own list of equivalence proofs.
+$(FORMAL_DIR)/mutant_%.result: FORCE
+	@mkdir -p $(@D); rm -f $@; log=$(FORMAL_DIR)/mutant_$*.log; \
+	task=$(word 2,$(subst :, ,$(filter mutant_$*:%,$(MUTANT_PROOFS)))); start=$$(date +%s); \
+	proof="formal/mutants/mutant_$*.sby$${task:+ $$task}"; \
+	$(call formal_run,$$log,--prefix $(FORMAL_DIR)/mutant_$* $$proof); \
 	seconds=$$(($$(date +%s) - start)); \
-	for task in $$tasks; do \
-	  folder=$(@D)/$*_$$task; \
-	  status=$$(cat $$folder/status 2>/dev/null || echo "no status"); \
-	  depth=$$(awk '$$1 == "depth" { print $$2 }' $$folder/config.sby 2>/dev/null); \
-	  how=$$(sed -n 's/.*summary: successful proof by \(.*\)\.$$/\1/p' $$folder/logfile.txt 2>/dev/null | head -n 1); \
-	  case $$status in \
-	    PASS*) if [ -z "$$how" ]; then rc=1; status="$$status, no proof method in the log"; \
-	           elif [ "$$how" = k-induction ]; then status="$$status, complete by k-induction at depth $$depth"; \
-	           else status="$$status, complete by $$how"; fi ;; \
-	    *)     rc=1 ;; \
-	  esac; \
-	  echo "formal $* $$task: $$status" | tee -a $(@D)/$*.summary; \
-	done; \
-	if [ $$rc -ne 0 ]; then grep -E 'DONE|failed assertion' $$log | head -n 20; echo "formal $*: failed after $$seconds s"; exit 1; fi; \
-	touch $@; echo "formal $* proved, $$(echo $$tasks | wc -w) tasks in $$seconds s"
+	if [ $$rc -eq 124 ] || [ $$rc -eq 137 ]; then verdict="FAIL time-out, stopped after $$seconds s (limit $(FORMAL_TIMEOUT) s)"; \
+	elif [ $$rc -ne 0 ]; then verdict="FAIL exit code $$rc, $$seconds s"; grep -E 'DONE|failed assertion' $$log || true; \
+	else verdict="PASS proved $$proof, $$seconds s"; fi; \
+	echo "$$verdict" > $@; echo "formal mutant_$*: $$verdict"
 
 # -----------------------------------------------------------------------------
 # Mutants
@@ -488,18 +535,20 @@ MUTANT_OUT  ?= $(BUILD)/mutant-out
 # the other checks. Their copies of the repository leave out the folders
 # build and build-*, which is why BUILD must be named so here. Every test of
 # the table also runs once on the sources as they are, and must pass there,
-# because a test that fails without a mutant would kill every mutant.
+# because a test that fails without a mutant would kill every mutant. A
+# survivor of dv/mutants/equivalent.tsv takes its proof from make formal,
+# whose result the run waits for, so one make runs each proof once.
 MUTANT_TABLE := dv/mutants/mutants.tsv
+MUTANT_EQUAL := dv/mutants/equivalent.tsv
 MUTANT_DIR   := $(BUILD)/mutants
 MUTANT_IDS   := $(if $(wildcard $(MUTANT_TABLE)),$(shell awk -F '\t' '!/^\#/ && $$1 ~ /^[0-9]+$$/ { print $$1 }' $(MUTANT_TABLE)))
 MUTANT_BASES := $(if $(wildcard $(MUTANT_TABLE)),$(sort $(shell awk -F '\t' '!/^\#/ && $$1 ~ /^[0-9]+$$/ { sub(":", "-", $$7); print $$7 }' $(MUTANT_TABLE))))
+MUTANT_PROVED := $(if $(wildcard $(MUTANT_EQUAL)),$(shell awk '!/^\#/ && $$1 ~ /^[0-9]+$$/ { print $$1 }' $(MUTANT_EQUAL)))
 
-mutants:
+mutants: $(foreach base,$(MUTANT_BASES),$(MUTANT_DIR)/base_$(base).result) \
+         $(foreach id,$(MUTANT_IDS),$(MUTANT_DIR)/mutant_$(id).result)
 	@case "$(notdir $(BUILD))" in build|build-*) ;; *) echo "mutants: BUILD must be build or build-NAME"; exit 1 ;; esac
 	@test -n "$(strip $(MUTANT_IDS))" || { echo "mutants: no row in $(MUTANT_TABLE)"; exit 1; }
-	@rm -rf $(MUTANT_DIR)
-	@mkdir -p $(MUTANT_DIR)
-	@$(MAKE) --no-print-directory -k $(call sub_jobs,$(JOBS)) mutant-runs || true
 	@passed=0; failed=0; \
 	for base in $(MUTANT_BASES); do \
 	  result=$$(cat $(MUTANT_DIR)/base_$$base.result 2>/dev/null || echo "FAIL no result"); \
@@ -514,12 +563,10 @@ mutants:
 	echo "$$passed passed, $$failed failed"; \
 	test $$failed -eq 0
 
-.PHONY: mutant-runs
-mutant-runs: $(foreach base,$(MUTANT_BASES),$(MUTANT_DIR)/base_$(base).result) \
-             $(foreach id,$(MUTANT_IDS),$(MUTANT_DIR)/mutant_$(id).result)
+$(foreach id,$(filter $(MUTANT_PROVED),$(MUTANT_IDS)),$(eval $(MUTANT_DIR)/mutant_$(id).result: $(FORMAL_DIR)/mutant_$(id).result))
 
-$(MUTANT_DIR)/base_%.result:
-	@mkdir -p $(@D); rc=0; \
+$(MUTANT_DIR)/base_%.result: FORCE
+	@mkdir -p $(@D); rm -f $@; rc=0; \
 	$(MAKE) --no-print-directory mutant-test MUTANT_TEST=$(subst -,:,$*) MUTANT_LOG=$(@D)/base_$*.log \
 	  MUTANT_OUT=$(@D)/base_$* > $(@D)/base_$*.out 2>&1 || rc=$$?; \
 	last=$$(tail -n 1 $(@D)/base_$*.out); \
@@ -528,8 +575,9 @@ $(MUTANT_DIR)/base_%.result:
 	else verdict="FAIL $$last without a mutant"; fi; \
 	$(report)
 
-$(MUTANT_DIR)/mutant_%.result:
-	@mkdir -p $(@D); rc=0; $(PYTHON) dv/mutants/dmg_mutants.py run --only $* --jobs 1 --work $(MUTANT_DIR) \
+$(MUTANT_DIR)/mutant_%.result: FORCE
+	@mkdir -p $(@D); rm -f $@; rc=0; \
+	$(PYTHON) dv/mutants/dmg_mutants.py run --only $* --jobs 1 --work $(MUTANT_DIR) --proofs $(FORMAL_DIR) \
 	  > $(MUTANT_DIR)/mutant_$*.out 2>&1 || rc=$$?; \
 	if [ $$rc -eq 0 ]; then verdict=PASS; else verdict="FAIL exit code $$rc"; fi; \
 	$(report)
@@ -549,8 +597,8 @@ mutant-test:
 	  esac; done; \
 	  command="$(call sim_run,$$list,$$top,$$seed,$(R_DEFINE) +define+DMG_M=32 +TEST=$$name $$args)"; \
 	fi; \
-	rc=0; timeout $(TEST_TIMEOUT) $$command > $(MUTANT_LOG) 2>&1 || rc=$$?; \
-	if [ $$rc -eq 124 ]; then echo MUTANT-TIME-OUT; exit 0; fi; \
+	rc=0; timeout -k 30 $(TEST_TIMEOUT) $$command > $(MUTANT_LOG) 2>&1 || rc=$$?; \
+	if [ $$rc -eq 124 ] || [ $$rc -eq 137 ]; then echo MUTANT-TIME-OUT; exit 0; fi; \
 	if ! grep -qE '[0-9]+ passed, [0-9]+ failed' $(MUTANT_LOG) && grep -qE ': error:' $(MUTANT_LOG); then \
 	  grep -E ': error:' $(MUTANT_LOG) | head -n 3; echo MUTANT-NO-BUILD; exit 0; fi; \
 	verdict=$$($(call sim_verdict,$$rc,$(MUTANT_LOG))); echo "$$verdict"; \

@@ -105,7 +105,7 @@ if ! grep -qs '^PASS' $(COV_BUILD_DIR)/$(1).result; then \
   verdict="FAIL testbench $(1) did not build"; \
 else \
   rm -rf $$data $$out; mkdir -p $$out; \
-  timeout $(TEST_TIMEOUT) $(COV_BUILD_DIR)/$(1)/tb +verilator+seed+$(2) +OUT=$$out $(3) \
+  timeout -k 30 $(TEST_TIMEOUT) $(COV_BUILD_DIR)/$(1)/tb +verilator+seed+$(2) +OUT=$$out $(3) \
     +verilator+coverage+file+$$data > $$log 2>&1 || rc=$$?; \
   verdict=$$($(call sim_verdict,$$rc,$$log)); \
   errors=$$(grep -c '%Error' $$log || true); \
@@ -177,7 +177,7 @@ $(COV_BUILD_DIR)/%.result:
 	if [ ! -f "$$list" ]; then \
 	  verdict="FAIL file list $$list is missing"; \
 	else \
-	  $(VERILATOR) $(COV_FLAGS) -j 1 +define+DMG_R=$(COV_R) +define+DMG_M=$(COV_M) -f $$list \
+	  timeout -k 30 $(TEST_TIMEOUT) $(VERILATOR) $(COV_FLAGS) -j 1 +define+DMG_R=$(COV_R) +define+DMG_M=$(COV_M) -f $$list \
 	    --top-module $(call cov_top,$*) --Mdir $(COV_BUILD_DIR)/$* -o tb > $$log 2>&1 || rc=$$?; \
 	  if [ $$rc -eq 0 ] && [ -x $(COV_BUILD_DIR)/$*/tb ]; then verdict="PASS built in $$(($$(date +%s) - start)) s"; \
 	  else verdict="FAIL exit code $$rc, see $$log"; fi; \

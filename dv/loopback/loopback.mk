@@ -20,7 +20,7 @@ test-runs: $(addprefix $(TEST_DIR)/,$(addsuffix .result,$(LB_STREAM_RUNS)))
 $(TEST_DIR)/lb-r1-record-m%.result:
 	@mkdir -p $(@D); log=$(TEST_DIR)/lb-r1-record-m$*.log; out=$(TEST_DIR)/lb-r1-record-m$*; rc=0; \
 	rm -rf $$out; mkdir -p $$out; \
-	timeout $(TEST_TIMEOUT) $(call sim_run,$(TB_LIST_loopback),$(TB_TOP_loopback),$(LB_RECORD_SEED),+define+DMG_R=1 +define+DMG_M=$* +TEST=lb_record +OUT=$$out) \
+	timeout -k 30 $(TEST_TIMEOUT) $(call sim_run,$(TB_LIST_loopback),$(TB_TOP_loopback),$(LB_RECORD_SEED),+define+DMG_R=1 +define+DMG_M=$* +TEST=lb_record +OUT=$$out) \
 	  > $$log 2>&1 || rc=$$?; \
 	verdict=$$($(call sim_verdict,$$rc,$$log)); \
 	if [ "$${verdict%% *}" = PASS ]; then \
@@ -41,7 +41,7 @@ rm -rf $$out; mkdir -p $$out; \
 if ! grep -q '^PASS' $(TEST_DIR)/lb-r1-record-m$(1).result; then \
   verdict="FAIL the R = 1 recording did not pass, so there is no stream to replay"; \
 else \
-  timeout $(TEST_TIMEOUT) $(call sim_run,$(TB_LIST_loopback),$(TB_TOP_loopback),$(LB_REPLAY_SEED),+define+DMG_R=2 +define+DMG_M=$(1) +TEST=lb_replay +STREAM=$$stream +OUT=$$out $(3)) \
+  timeout -k 30 $(TEST_TIMEOUT) $(call sim_run,$(TB_LIST_loopback),$(TB_TOP_loopback),$(LB_REPLAY_SEED),+define+DMG_R=2 +define+DMG_M=$(1) +TEST=lb_replay +STREAM=$$stream +OUT=$$out $(3)) \
     > $$log 2>&1 || rc=$$?; \
   verdict=$$($(call sim_verdict,$$rc,$$log)); \
 fi; \
