@@ -61,9 +61,12 @@ r1_z4_w8_i2: read_slang -DDMG_M=8 -DDMG_R=1 -DFORMAL -f formal/dmg_formal.f --to
 r1_z6_w5_i3_jx: read_slang -DDMG_M=8 -DDMG_R=1 -DFORMAL -f formal/dmg_formal.f --top dmg_formal_core -G EXIT_ORDER=0 -G SET_W=5 -G SET_I=3 -G SET_T=3 -G SET_Z=6 -G SWITCH_J=1
 r1_p8_z4_w4_i1: read_slang -DDMG_M=8 -DDMG_R=1 -DFORMAL -f formal/dmg_formal.f --top dmg_formal_core -G EXIT_ORDER=0 -G SET_W=4 -G SET_I=1 -G SET_T=3 -G SET_P=8 -G SET_Z=4
 r1_p8_z2_w4_i1_j3: read_slang -DDMG_M=8 -DDMG_R=1 -DFORMAL -f formal/dmg_formal.f --top dmg_formal_core -G EXIT_ORDER=0 -G SET_W=4 -G SET_I=1 -G SET_T=3 -G SET_P=8 -G SET_Z=2 -G SET_J=3
-prep -top dmg_formal_core
+hierarchy -top dmg_formal_core
+proc
 flatten
 delete -output
+opt_clean
+prep -top dmg_formal_core
 opt -full
 memory_map
 opt_clean
