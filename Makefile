@@ -137,9 +137,9 @@ xcheck_cases   = $(subst $(space),$(comma),$(wildcard dv/tests/cases/llr_m$(1)_*
 FORMAL_RUNS   := formal-sim-m8 formal-sim-m8-r1 formal-enc-sim-m8
 
 # The long runs go first, so a parallel make does not end on them: those that
-# took four minutes or more in the last full regression, then the list runs at
-# M = 256
-LONG_RUNS     := unit-exit-% list-%-t_codec_regs-s42-m32 list-%-t_z_reset-s107-m32
+# took over a minute in the last full regression, then the list runs at M = 256
+LONG_RUNS     := list-%-lb_sync_set-s38-m256 list-%-t_target-s28-m256 list-%-lb_wp_change-s43-m256 \
+                 list-%-t_target-s5-m256 list-%-lb_pauses-s41-m256 list-%-lb_info_errors-s53-m256
 ALL_RUNS      := $(filter %-m256,$(LIST_RUNS)) $(UNIT_RUNS) $(MODEL_RUNS) $(PY_RUNS) $(XCHECK_RUNS) \
                  $(FORMAL_RUNS) $(filter-out %-m256,$(LIST_RUNS))
 RUNS          := $(filter $(LONG_RUNS),$(ALL_RUNS)) $(filter-out $(LONG_RUNS),$(ALL_RUNS))
@@ -438,7 +438,7 @@ FORMAL_LONG   := writeback/w16_i2 writeback/p8_z4_w16_i1 writeback/w12_i2_jx wri
 FORMAL_ALL    := $(foreach p,$(FORMAL_PROOFS),$(addprefix $(p)/,$(or $(call proof_tasks,$(p)),no-task)))
 FORMAL_TASKS  := $(filter $(FORMAL_LONG),$(FORMAL_ALL)) $(filter-out $(FORMAL_LONG),$(FORMAL_ALL))
 FORMAL_MUTANT := $(foreach p,$(MUTANT_PROOFS),$(word 1,$(subst :, ,$(p))))
-FORMAL_RUNS   := $(FORMAL_TASKS) $(FORMAL_MUTANT)
+PROOF_RUNS    := $(FORMAL_TASKS) $(FORMAL_MUTANT)
 
 # Runs sby with the log $(1) and the arguments $(2) under FORMAL_TIMEOUT and
 # sets rc. sby starts every solver in a process group of its own, which a
@@ -457,8 +457,8 @@ endef
 
 # Every task and mutant proof leaves a result, and a missing or failed one
 # fails the target by name. Each proof also gets a summary, one line a task.
-formal: $(addprefix $(FORMAL_DIR)/,$(addsuffix .result,$(FORMAL_RUNS)))
-	@$(call formal_report,$(FORMAL_RUNS))
+formal: $(addprefix $(FORMAL_DIR)/,$(addsuffix .result,$(PROOF_RUNS)))
+	@$(call formal_report,$(PROOF_RUNS))
 
 # The encoder proof alone, also part of make formal
 formal-encoder: $(addprefix $(FORMAL_DIR)/,$(addsuffix .result,$(filter encoder/%,$(FORMAL_TASKS))))
