@@ -490,8 +490,8 @@ $(FORMAL_DIR)/%.result: FORCE
 	  $(call formal_run,$$log,--prefix $(@D)/sby $$file $$task); \
 	  seconds=$$(($$(date +%s) - start)); \
 	  status=$$(cat $$folder/status 2> /dev/null || echo "no status"); \
-	  depth=$$(awk '$$1 == "depth" { print $$2 }' $$folder/config.sby 2> /dev/null); \
-	  how=$$(sed -n 's/.*summary: successful proof by \(.*\)\.$$/\1/p' $$folder/logfile.txt 2> /dev/null | head -n 1); \
+	  depth=$$(awk '$$1 == "depth" { print $$2 }' $$folder/config.sby 2> /dev/null || true); \
+	  how=$$(sed -n 's/.*summary: successful proof by \(.*\)\.$$/\1/p' $$folder/logfile.txt 2> /dev/null | head -n 1 || true); \
 	  if [ $$rc -eq 124 ] || [ $$rc -eq 137 ]; then verdict="FAIL time-out, stopped after $$seconds s (limit $(FORMAL_TIMEOUT) s)"; \
 	  elif [ "$${status%% *}" != PASS ]; then verdict="FAIL $$status, exit code $$rc, $$seconds s"; \
 	  elif [ -z "$$how" ]; then verdict="FAIL $$status, no proof method in the log"; \
