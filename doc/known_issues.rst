@@ -249,10 +249,25 @@ every feature and no known data corruption or hang.
        by those checks, but why Verilator records no hit was not traced.
      - ``make coverage``
    * - K30
-     - ``.ci/run`` takes longer than the half hour that the requirements
-       aim at.
-     - On a clean clone with an empty HOME and eight cores it took 2,219 s
-       (37 minutes) with every check in one pool of eight jobs. The runs
-       at R = 2 are slower than at R = 1, and the R = 2 write-back proof
-       alone takes about 14 minutes. The 120-minute limit is met.
-     - ``.ci/run``
+     - ``.ci/run`` takes longer than the requirements allow on two cores
+       (90 minutes) and than the 120-minute limit of CI, and the half hour
+       aimed at on eight cores is not shown.
+     - On a clean clone with an empty HOME, limited to two cores with
+       ``taskset -c 0,1`` (``nproc`` gives 2), the run of commit cb4cf0e
+       was stopped unfinished after 67 minutes, with every job on one
+       core from its start to its end. By then the regression had passed
+       (197 runs in 49 minutes of one core), the twelve coverage builds
+       had taken 56 minutes of one core (the loopback testbench alone
+       18), the lint about 14, and five of the ten synthesis lint builds
+       had passed within a minute. Only 19 of the 120 coverage runs had
+       ended, at about 38 s each on the unoptimized build, which puts
+       all 120 at over an hour of one core, and no proof task or mutant
+       had started. A proof task takes 20 s to 3.5 minutes on one core
+       by the tasks measured alone, the R = 2 write-back tasks the
+       longest, which puts the 60 tasks and nine mutant proofs above an
+       hour. The coverage runs and builds are more than half of the work
+       and are the next place to cut. The eight-core time of these
+       changes has not been measured (2,219 s, 37 minutes, was measured
+       before them).
+     - ``env -i PATH="$PATH" HOME="$(mktemp -d)" TERM=dumb taskset -c 0,1
+       ./.ci/run`` on a fresh clone

@@ -124,11 +124,16 @@ The checks run from the repository root and write only into `build/`.
 | `make pnr`  | layout of both tops at M = 32 to a routed, filled GDS, slow and fast corners, outside CI |
 | `make eqcheck` | equivalence of each routed netlist with its RTL, after `make pnr`, outside CI |
 
-CI runs `.ci/run`, which installs the Python packages and then runs
-`make --keep-going -j$(nproc) test formal mutants coverage elab lint`, so
-every simulation, proof and mutant run shares one pool of jobs. On a clean
-clone with eight cores it took 37 minutes, above the half hour that the
-requirements aim at (known issue K30). Where `python3`
+CI runs `.ci/run`, which installs the packages that it uses and then runs
+`make --keep-going -j$(nproc) coverage test lint elab formal mutants`, so
+every simulation, build, proof task and mutant is one job of one pool, with
+the longest jobs of each check named first. Each job has a time limit
+that starts when the job starts (`TEST_TIMEOUT` for a run, `FORMAL_TIMEOUT`
+for a proof task, 1,800 s each), and a job that reaches it is killed with
+everything that it started and fails under its name. Simulation runs of one
+build share that build, and the mutant run takes its equivalence proofs
+from `make formal`. The time that CI takes is given under the measured
+results below (known issue K30). Where `python3`
 refuses package installs, or `DMG_CI_VENV=1` is set, it installs NumPy and
 galois into a virtual environment under `build/` and runs with that. Every test run
 leaves its log under `build/test/`, and `make test` ends with one line that
@@ -182,6 +187,8 @@ missed are listed in `doc/known_issues.rst` with their best figure.
 | layout at 96 MHz, variant A              | M = 32, R = 2, slow and fast corners | 632,516 cells, every net routed, 0 DRC, setup +1.06 ns, hold +0.15 ns | `make pnr` |
 | routed netlist against RTL               | both tops, M = 32, R = 2        | equivalent                               | `make eqcheck`  |
 | synthesized netlist from X               | both tops, M = 32, R = 2, 8 runs, one at every Z and one at W = 16 | every run passes against the model, control outputs known from the first cycle after reset | `make gls` |
+| CI on two cores                          | fresh clone of commit cb4cf0e, empty HOME, `taskset -c 0,1` (`nproc` 2), other cores loaded | not met: stopped unfinished after 67 minutes, with the regression passed and 19 of 120 coverage runs, no proof task and no mutant done (limit 90 minutes, known issue K30) | `env -i PATH="$PATH" HOME="$(mktemp -d)" TERM=dumb taskset -c 0,1 ./.ci/run` |
+| CI on eight cores                        | fresh clone, empty HOME, eight cores | not measured for these changes, to be measured (aim 30 minutes, known issue K30) | `env -i PATH="$PATH" HOME="$(mktemp -d)" TERM=dumb ./.ci/run` |
 
 Synthesis, layout, coverage and formal details are on their own pages:
 `doc/synthesis.rst`, `doc/layout.rst`, `doc/coverage.rst` and
