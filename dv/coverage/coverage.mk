@@ -41,7 +41,9 @@ COV_GROUPS    := cg_set \
                  cg_z_change \
                  cg_pair \
                  cg_context \
-                 cg_wide
+                 cg_wide \
+                 cg_es_pass \
+                 cg_es
 
 # Unoptimized C++ builds several times faster, and the runs are short.
 COV_FLAGS     := --binary --timing --assert --coverage-line --coverage-user \

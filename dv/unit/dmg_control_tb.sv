@@ -633,6 +633,79 @@ module dmg_control_tb;
     end
   endfunction
 
+  // ---------------------------------------------------------------------------
+  // Skip state model
+  // ---------------------------------------------------------------------------
+  int state_checks;       // clocks with a known skip state
+  int state_high;         // of those, expected high
+  int state_after_reset;  // expected high in slot 0 of a grid started by a reset
+  int clean_cycle[int];   // c_i of the first clean pass, by slot key
+
+  // W of grid s, taken from a frame that runs on it
+  function automatic int grid_w(int s);
+    for (int f = 0; f < FRAMES; f++) begin
+      if ((frames[f].p != 0) && (frames[f].grid_id == s)) begin
+        return frames[f].w;
+      end
+    end
+    return int'(CFG_RESET.w);
+  endfunction
+
+  // A grid that does not follow another one directly was started after a reset
+  function automatic bit after_reset(int s);
+    return (s == 0) || (span_end[s-1] != span_first[s]);
+  endfunction
+
+  // Passes go on over the whole slot, issued or not. A pass is clean when no
+  // flag came for its issues, so one without issues is clean, and a skipped
+  // issue sends no flag.
+  function automatic int first_clean(int s, int slot);
+    int key;
+    int here[$];
+    int w;
+
+    key = s * SLOT_SPAN + slot;
+    if (clean_cycle.exists(key)) begin
+      return clean_cycle[key];
+    end
+    if (slot_issues.exists(key)) begin
+      here = slot_issues[key];
+    end
+    w = grid_w(s);
+    for (int i = 0; i <= I_MAX; i++) begin
+      bit clean;
+
+      clean = 1'b1;
+      foreach (here[n]) begin
+        if ((exp_pass[here[n]] == i) && exp_dirty[here[n]] && !exp_skip[here[n]]) begin
+          clean = 1'b0;
+        end
+      end
+      if (clean) begin
+        clean_cycle[key] = ISSUE_A + i * spacing_of(w) + steps_of(w) - 1 + ES_F;
+        break;
+      end
+    end
+    return clean_cycle[key];
+  endfunction
+
+  // The state seen in slot cycle m decides the issue of cycle m + 1. It is
+  // high from c_i of the first clean pass and stays up through cycle 0 of the
+  // next slot, whose issue at cycle 1 still belongs to this slot.
+  function automatic bit state_at(int s, int clock);
+    int offset;
+    int slot;
+    int cycle;
+
+    offset = clock - 1 - span_origin[s];
+    slot   = offset / span_p[s];
+    cycle  = offset % span_p[s];
+    if (cycle >= first_clean(s, slot)) begin
+      return 1'b1;
+    end
+    return (cycle == 0) && (slot > 0) && (first_clean(s, slot - 1) <= span_p[s]);
+  endfunction
+
   function automatic void expect_start(int port_clock, int ctx, bit take);
     exp_start[port_clock+1] = 1'b1;
     exp_take[port_clock+1]  = take;
@@ -950,6 +1023,64 @@ module dmg_control_tb;
     ctrl.enable_next = !((clock + 1 >= disable_clock) && (clock + 1 < enable_clock));
   endtask
 
+  // The skip port in every clock of a grid span, low in reset and in the
+  // clock after it. At a realign the old slot is cut, and its state is still
+  // seen in cycle 0 of the new grid.
+  task automatic check_state(int clock, bit in_reset);
+    bit known;
+    bit want;
+    int grid_id;
+    int offset;
+    int w_old;
+
+    known   = in_reset || (clock == 0) || (clock == release_clock);
+    want    = 1'b0;
+    grid_id = -1;
+    offset  = 0;
+    for (int s = 0; s < GRIDS; s++) begin
+      if ((span_p[s] == 0) || (clock < span_first[s]) || (clock >= span_end[s])) begin
+        continue;
+      end
+      grid_id = s;
+      offset  = clock - 1 - span_origin[s];
+      known   = 1'b1;
+      w_old   = after_reset(s) ? int'(CFG_RESET.w) : grid_w(s - 1);
+      if ((clock == span_first[s]) && !after_reset(s)) begin
+        want = state_at(s - 1, clock);
+      end else begin
+        want = state_at(s, clock);
+      end
+
+      // The sequencer copies W a clock after the set is taken in cycle 0. At
+      // a realign that changes W, a pass 0 of two steps ends on the old copy
+      // and the state of slot 0 can come a pass late, so slot 0 and the
+      // cycle 0 after it are left out there.
+      if ((offset >= 1) && (offset <= span_p[s]) && (steps_of(grid_w(s)) == 2) &&
+          (grid_w(s) != w_old)) begin
+        known = 1'b0;
+      end
+    end
+    if (!known) begin
+      return;
+    end
+
+    state_checks++;
+    if (want) begin
+      state_high++;
+      if ((grid_id >= 0) && after_reset(grid_id) && (offset < span_p[grid_id])) begin
+        state_after_reset++;
+      end
+    end
+    score(skip == want, $sformatf(
+          "skip %0b, expected %0b in slot %0d cycle %0d of grid %0d",
+          skip,
+          want,
+          (grid_id >= 0) ? offset / span_p[grid_id] : 0,
+          (grid_id >= 0) ? offset % span_p[grid_id] : 0,
+          grid_id
+          ));
+  endtask
+
   task automatic check(int clock);
     bit in_reset;
 
@@ -1088,6 +1219,9 @@ module dmg_control_tb;
       end
     end
 
+    // Skip state
+    check_state(clock, in_reset);
+
     // Tags and exits
     if (exp_tag.exists(clock)) begin
       score(tag.strobe && (tag == exp_tag[clock]), $sformatf(
@@ -1155,21 +1289,24 @@ module dmg_control_tb;
   // Run
   // ---------------------------------------------------------------------------
   initial begin
-    rst_n            = 1'b0;
-    line_valid       = 1'b0;
-    line_data        = '0;
-    line_user        = '0;
-    line_last        = 1'b0;
-    ctrl             = '0;
-    ctrl.enable      = 1'b1;
-    ctrl.enable_next = 1'b1;
-    dirty            = 1'b0;
-    seen_skips       = 0;
-    passed           = 0;
-    failed           = 0;
-    starts           = 0;
-    applies_done     = 0;
-    took             = 1'b0;
+    rst_n             = 1'b0;
+    line_valid        = 1'b0;
+    line_data         = '0;
+    line_user         = '0;
+    line_last         = 1'b0;
+    ctrl              = '0;
+    ctrl.enable       = 1'b1;
+    ctrl.enable_next  = 1'b1;
+    dirty             = 1'b0;
+    seen_skips        = 0;
+    state_checks      = 0;
+    state_high        = 0;
+    state_after_reset = 0;
+    passed            = 0;
+    failed            = 0;
+    starts            = 0;
+    applies_done      = 0;
+    took              = 1'b0;
     for (int f = 0; f < FRAMES; f++) begin
       frames[f].p = 0;
     end
@@ -1211,6 +1348,9 @@ module dmg_control_tb;
     $display(
         "dmg_control_tb: M=%0d R=%0d, %0d skips, %0d after the slot end, %0d at c_i + 1 after an issue at c_i, %0d steps mixed, %0d late clean states, %0d issues of I = 1",
         M, R, cover_skips, cover_boundary, cover_edge, cover_mixed, cover_late, cover_single);
+    $display(
+        "dmg_control_tb: M=%0d R=%0d, skip port checked in %0d clocks, %0d high, %0d high in the first slot after a reset",
+        M, R, state_checks, state_high, state_after_reset);
 
     // Every early-stopping case must have been met
     score(seen_skips == cover_skips, "skip checks unlike the skips expected");
@@ -1219,6 +1359,7 @@ module dmg_control_tb;
     score(cover_edge != 0, "no slot with an issue at c_i and a skip at c_i + 1");
     score(cover_late != 0, "no clean state known at cycle A - 1 of the next slot");
     score(cover_single != 0, "no issue of a frame with ES = 1 and I = 1");
+    score(state_after_reset != 0, "skip never expected high in the first slot after a reset");
     if (R > 1) begin
       score(cover_mixed != 0, "no step where one processor skips while another issues");
     end
