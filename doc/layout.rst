@@ -89,34 +89,34 @@ from its report and from its metrics, and both must be zero.
 =========
 
 The figures below were measured by ``make pnr`` on the sources of release
-1.3 (commit ``5de7237``). A later commit moved the write-back's pair
-order into one shared function, whose module a miter proved equal to this
-one (Deming-LDPC Synthesis Results, section 3.1). Slacks are those of the
-routed and extracted layout, at 96 MHz, with the port delays of the
-constraint file.
+1.4 with early stopping (commit ``b7aa1ec``). The one later change of
+``rtl/`` is to an assertion, which synthesis does not read. Slacks are
+those of the routed and extracted layout, at 96 MHz, with the port delays
+of the constraint file. The run time is longer than in release 1.3 because
+the machine was loaded by other runs.
 
 =============================== =========================== ===========================
 Figure                          Variant B (``dmg_rx_top``)  Variant A (``dmg_codec_top``)
 =============================== =========================== ===========================
-cells synthesized at M = 32     541,182                     535,128
-cells (without fillers)         629,844                     632,516
-cell area                       7.741 mm²                   7.718 mm²
-utilization                     50.7 %                      50.6 %
-hold buffers of the clock step  30,085                      32,375
-setup, slow, worst              +0.439 ns                   +1.061 ns
+cells synthesized at M = 32     551,839                     547,207
+cells (without fillers)         640,041                     634,512
+cell area                       7.840 mm²                   7.774 mm²
+utilization                     51.4 %                      50.9 %
+hold buffers of the clock step  27,760                      31,243
+setup, slow, worst              +0.283 ns                   +1.452 ns
 setup, slow, total negative     0 ns                        0 ns
-hold, slow, worst               +0.544 ns                   +0.487 ns
-setup, fast, worst              +4.304 ns                   +2.951 ns
+hold, slow, worst               +0.450 ns                   +0.503 ns
+setup, fast, worst              +4.620 ns                   +2.889 ns
 setup, fast, total negative     0 ns                        0 ns
-hold, fast, worst               +0.178 ns                   +0.154 ns
+hold, fast, worst               +0.167 ns                   +0.164 ns
 router DRC violations           0                           0
 nets without wires              0                           0
-antenna violations              0                           0
+antenna violations              not read                    not read
 slew, capacitance and fan-out   0                           0
 violations
-wire length                     49.96 m                     47.82 m
-worst IR drop, VDD and VSS      1.8 mV, 1.9 mV              1.9 mV, 1.9 mV
-run time, floorplan to GDS      738 s                       757 s
+wire length                     54.55 m                     47.67 m
+worst IR drop, VDD and VSS      1.8 mV, 1.8 mV              1.7 mV, 2.1 mV
+run time, floorplan to GDS      2,689 s                     2,662 s
 verdict                         pass                        pass
 =============================== =========================== ===========================
 
@@ -134,30 +134,32 @@ The worst path of each check is listed below, as start and end point.
 ======== ====== ========================================= =========================================
 Top      Check  Start                                     End
 ======== ====== ========================================= =========================================
-B        setup, sequencer ``exit_hot_q[25]``              exit syndrome soft store ``post_q``
-         slow
-B        hold,  check unit ``update_sign[2]`` of lane 19  row processor 1 ``result_state[414]``
+B        setup, row processor 1 ``load_post[1186]``       row processor 1 ``sort_unsat[2]`` (read
+         slow                                             flag of early stopping)
+B        hold,  check unit ``update_sign[5]`` of lane 30  row processor 1 ``result_state[648]``
          slow   of row processor 1
-B        setup, ``rst_n``                                 row processor 0 ``sort_valid``
+B        setup, ``rst_n``                                 write-back ``enable_q[110]``
          fast
-B        hold,  row processor 0 ``update_amount[41]``     row processor 0 ``result_delta[430]``
-         fast
-A        setup, check unit ``update_old_min1[0]`` of      row processor 1 ``result_delta[1742]``
-         slow   lane 5 of row processor 1
-A        hold,  row processor 0 ``result_state[299]``     message store ``state_q[299]`` of
-         slow                                             entry 11
+B        hold,  check unit ``update_sign[5]`` of lane 30  row processor 1 ``result_state[648]``
+         fast   of row processor 1
+A        setup, ``rst_n``                                 ``irq_q`` of the event registers
+         slow
+A        hold,  row processor 0 ``result_state[298]``     message store ``state_q[298]`` of
+         slow                                             entry 14
 A        setup, ``rst_n``                                 ``s_info_tready`` (its reset term)
          fast
-A        hold,  check unit ``update_first[2]`` of lane    row processor 0 ``result_state[557]``
-         fast   26 of row processor 0
+A        hold,  row processor 0 ``result_state[298]``     message store ``state_q[298]`` of
+         fast                                             entry 14
 ======== ====== ========================================= =========================================
 
 The fast hold slack of both tops lies under the margin of 0.2 ns that the
-repair aims at, but above zero. The worst slow setup slack of variant B,
-+0.439 ns on the exit capture's bank select, is far smaller than the
-+2.175 ns of release 1.2 (known issue K7). The reset net reaches the
-registers through chains of buffers, and recovery meets with more than
-2.9 ns to spare at the fast corner.
+repair aims at, but above zero. The worst slow setup path of variant B is
+now the run OR of the early-stopping read flag, from the posteriors of the
+load stage, at +0.283 ns (+0.439 ns in release 1.3, known issue K7).
+
+The layouts of release 1.3 (commit ``5de7237``) passed with worst slow
+setup slacks of +0.439 ns (B) and +1.061 ns (A) and worst fast hold slacks
+of +0.178 ns and +0.154 ns.
 
 The layouts of release 1.2 (commit ``f8afabf``, one row processor) passed
 as well, with worst slow setup slacks of +2.175 ns (B) and +2.745 ns (A)
@@ -177,7 +179,9 @@ reference holds no x, undriven net or full case at M = 32. The clock is
 exit code of 0 passes.
 
 The results on the layouts of section 4 are listed below. The checker
-compares the outputs with the registers of both sides free.
+compares the outputs with the registers of both sides free. The output and
+register counts, the times and the memory were not read from the logs of
+this release, and those rows keep the figures of release 1.3.
 
 =============================== =========================== ===========================
 Figure                          Variant B (``dmg_rx_top``)  Variant A (``dmg_codec_top``)

@@ -10,7 +10,9 @@ The decoder is a windowed layered offset min-sum decoder whose schedule is
 the same in every slot, so every position leaves exactly (W+2)·P cycles
 after its first beat was due. Two row processors (a build parameter R,
 2 in both shipped tops) issue the row blocks of the window in pairs, which
-doubles the window that fits a slot. The encoder codes each parity column in the
+doubles the window that fits a slot. Early stopping, set per frame, skips the
+rest of a slot's row updates once a pass has changed nothing, with the same
+output timing. The encoder codes each parity column in the
 slot before the slot that sends it. The block is built for one 96 MHz clock in IHP
 SG13G2 (see the measured results for what synthesis meets).
 
@@ -79,6 +81,14 @@ it is sent.
   so W = 16 with I = 2 fits the default P = 16. Three frame contexts let
   three frames of L = 16 be in flight at W = 16. A build with R = 1 is the
   one-processor decoder of release 1.2.
+- Early stopping (ES, part of the frame context, reset 0): once a pass of a
+  slot has left every check of its row blocks satisfied by the signs it
+  read, read no posterior of 0 and changed no hard decision, the later
+  issues of that slot for frames with ES set are skipped as bubbles, which
+  leave the datapath registers and store selects still. Capture, output and
+  latency are unchanged, and CNT_SKIP counts the skipped row blocks. With
+  W = 8, I = 2 and two processors nothing can be skipped, because the
+  state of pass 0 is known only after pass 1 has issued.
 - Line input of 32 six-bit LLRs per cycle without backpressure, with cadence
   errors flagged, counted and kept out of the window.
 - Fixed latency of (W+2)·P cycles through noise, missing beats and
@@ -94,11 +104,11 @@ it is sent.
   frame whatever the line delay.
 - Window LLR store and check-message store built from flops, with no SRAM
   macro.
-- APB4 register file with the release in its VERSION register (1.3) and
+- APB4 register file with the release in its VERSION register (1.4) and
   the build (R, W_MAX and M) in its CAPABILITY register,
   counters for positions, corrected bits,
-  unsatisfied checks, cadence errors, reconfiguration drops and encoder
-  errors, each changing in a stated cycle, and one level interrupt.
+  unsatisfied checks, cadence errors, reconfiguration drops, encoder
+  errors and skipped row blocks, each changing in a stated cycle, and one level interrupt.
 
 The ports and registers are specified in the Deming-LDPC Interface, and
 the code, the slot timing, the decoder and encoder rules in the Deming-LDPC
