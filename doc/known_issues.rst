@@ -271,3 +271,40 @@ every feature and no known data corruption or hang.
        before them).
      - ``env -i PATH="$PATH" HOME="$(mktemp -d)" TERM=dumb taskset -c 0,1
        ./.ci/run`` on a fresh clone
+   * - K31
+     - Early stopping skips few row updates at the sets of the error-rate
+       study.
+     - Pass 0 of every slot includes the first visit of the newest row
+       block, which reads channel values with their errors, so pass 0 is
+       rarely clean while a frame arrives, and a later pass is known too
+       late (F = 6) to skip much. At the reset set with two processors the
+       state of pass 0 is known after pass 1 ends, so nothing is skipped.
+       At W = 16, I = 2 the fraction skipped at a BER of 1e-4 is 0.02 %
+       at J = 4 and 0 at J = 3, and in a side run the skips fell in the
+       slots after a frame's last position. The feature is built as the
+       architecture states it, and the error rate with ES = 1 is the same
+       as without.
+     - ``make ber``
+   * - K32
+     - After a start of frame that finds the decoder idle and changes W
+       to 4 at R = 2, the sequencer's skip state rises at c_1 instead of
+       c_0 in slot 0.
+     - The sequencer drops the pass-end marker formed in the clock after
+       the realign, when its copy of W is one clock old, and at W = 4 and
+       R = 2 that marker is the one of pass 0. Slot 0 of a new grid holds
+       no valid issue, so no issue, output or count differs. The control
+       unit testbench, which checks the skip state in every clock, leaves
+       that slot out, and says so.
+     - ``make test`` (unit-control)
+   * - K33
+     - The decoder proofs leave the early-stopping flags free.
+     - The write-back's dirty flag is cut to a free input in every proof
+       task, so the proofs show where skips may fall, that a skipped issue
+       reads and writes no store and that exit order and exactly-once
+       write-back hold with any skips, but not that the read and
+       write-back flags are right or that a clean pass starts skipping.
+       Those are checked in simulation against the model, the NumPy port
+       and the unit testbenches. The top-level case of review row L7 is
+       found by a seeded search of the model rather than built by hand.
+     - ``make formal``, ``make test``
+

@@ -706,6 +706,10 @@ t_codec_reset    A       resets with the encoder, its buffer and the decoder bus
 t_regs           A       every register and access rule on variant A
 t_z_back_to_back B       frames of every Z back to back, Z going up and down, at P = 16
                          and P = 12
+t_target         B       W = 16, I = 2, two frames at the widest window
+t_es_clean       B, A    early stopping on clean codewords, with CNT_SKIP and every output
+                         against the model; the issue counts of the row processors, which
+                         need the RTL probe, are not compared on a netlist
 ================ ======= ====================================================================
 
 6.2 Checks
@@ -735,8 +739,9 @@ The following are not checked at gate level:
 
 - The assertions inside the RTL modules, which the netlist does not hold.
   The testbench reads the design only at its ports, apart from the issue
-  probe of the RTL builds (section 2), which the netlist runs do not bind,
-  and none of those runs uses early stopping.
+  probe of the RTL builds (section 2), which the netlist runs do not bind.
+  Their file lists define ``DMG_TB_GATES``, with which the early-stopping
+  tests log that the issue counts are not compared and compare the rest.
 - Timing. Setup, hold and delays are the layout's checks.
 - The routed netlist, the loopback bench and the builds at M = 8 and 256.
 - TLAST in reset, which the Interface does not define, and the TDATA and
@@ -824,18 +829,35 @@ proved equivalent (``formal/mutants/README.rst``): it casts the posterior
 of the pair sum to its own 8 bits, and the sign extension gives the same
 sum.
 
-7.4 Results
+7.4 Release 1.4
+---------------
+
+Early stopping moved 39 rows to new lines, found through the changes of the
+units since release 1.3 rather than by their text, and none left the table.
+Every row of release 1.3 was run again on the units of release 1.4 and kept
+its outcome. The draw from the lines that early stopping added or changed
+(``draw --count 10 --changed e719ab4 --seed 2026``) gave rows 92 to 101, five
+in control units (register file, sequencer, code table) and five in data
+units (row processor, delta write-back), each run against the unit
+testbench of its unit. Row 93 (the reset value of the sequencer's pass
+dirty flag) first survived, because no issue is requested in the slot that
+it changes. A miter did not close in 25 minutes, and the control unit
+testbench now checks the sequencer's skip state in every clock, idle slots
+included, which kills it. Row 100 is killed only by a design assertion of
+the write-back.
+
+7.5 Results
 -----------
 
-The measured outcome of ``make mutants`` on release 1.3 (commit
-``347afdb``) is given in the following table. The rows of release 1.2 were
-rerun on its units and all keep their outcome.
+The outcome of the rows on release 1.4 is given in the following table,
+from the runs of each row described above. On release 1.3 the table held
+76 rows (67 killed, 7 proved equivalent and 2 waived).
 
 ============================ ======= ======= =====
 Outcome                      Control Data    Total
 ============================ ======= ======= =====
-rows                         40      36      76
-killed by their test         35      32      67
+rows                         45      41      86
+killed by their test         40      37      77
 proved equivalent            3       4       7
 waived                       2       0       2
 survived, no build, time-out 0       0       0
