@@ -126,7 +126,7 @@ The checks run from the repository root and write only into `build/`.
 | `make test` | unit testbenches, model self-test, script self-tests and `dv/tests.list` (variant B, variant A and loopback runs at R = 2, a named subset at R = 1, every coded frame H-checked) |
 | `make coverage` | Verilator coverage at M = 32 and R = 2: at least 90 % of the lines and branches of `rtl/`, and every cover point bin of the test plan |
 | `make formal` | SymbiYosys proofs of exit order, exactly-once write-back, the sequencer's copy of W (at R = 2 and R = 1) and the encoder's beat order and coded grid at M = 8 |
-| `make mutants` | the 63 deliberate one-line RTL faults of `dv/mutants`, each against its test or its equivalence proof |
+| `make mutants` | the 86 deliberate one-line RTL faults of `dv/mutants`, each against its test or its equivalence proof |
 | `make synth` | synthesis of both tops at M = 256, slow corner, 96 MHz, outside CI (`SYNTH_R=1` for one row processor) |
 | `make ber`  | BER study of the model against a floating-point sum-product decoder, outside CI |
 | `make formal-encoder` | the encoder proof of `make formal` alone |
@@ -176,27 +176,31 @@ missed are listed in `doc/known_issues.rst` with their best figure.
 | bit-exact against the model              | 167 top-level runs (74 variant B, 41 variant A, 52 loopback), R = 2 and 1, J = 3 and 4, every Z, P from 8, M = 8, 32, 256 | every output beat and its cycle, TUSER, TLAST, TREADY, `irq` and every APB read | `make test`     |
 | H·c = 0 of every coded frame             | every variant A and loopback run, at the J and Z of each frame | every frame seen on `m_coded` checked by the galois H builder | `make test`     |
 | looped frames against the information    | loopback runs at M = 32         | every frame without UNSAT compared bit for bit with the information sent | `make test` |
-| model against NumPy port and galois H    | 9 sets each at M = 32 and 256, J = 3 and 4, Z = M/4 to M | bit-exact, every codeword H·c = 0        | `make test` (xcheck) |
+| model against NumPy port and galois H    | 14 sets each at M = 32 and 256, five of them with early stopping, J = 3 and 4, Z = M/4 to M | bit-exact, every codeword H·c = 0        | `make test` (xcheck) |
 | QSN shifter against a rotation of its own | every Z and shift at M = 8 and 32, 3,000 draws at M = 256, forward and inverse | every lane below Z | `make test` (unit-qsn_shifter) |
 | BER gap to flooding sum-product at 1e-4  | reset set, W = 8, I = 2, P = 16, D = 5, L = 64, J = 4, pair issue (R = 2) | 0.32 dB (required 0.5 dB, met); 0.22 dB with one processor | `make ber`      |
 | BER gap to flooding sum-product at 1e-4  | W = 16, I = 2, P = 16, L = 64, J = 4, R = 2 | −0.11 dB (met; the reference stops after 50 iterations) | `make ber` |
 | BER gap to flooding sum-product at 1e-4  | W = 16, I = 2, P = 16, L = 64, J = 3, R = 2, recommended (3,6) table | 0.11 dB (met), the set the Codec Specification recommends for J = 3 | `make ber` |
 | BER gap to flooding sum-product at 1e-4  | reset set, L = 64, J = 3, recommended (3,6) table | 0.82 dB with R = 2 and 0.60 dB with one processor, a miss (required 0.5 dB, known issue K23) | `make ber` |
 | BER gap to flooding sum-product at 1e-4  | W = 6, I = 2, P = 16, D = 5, L = 64, J = 4, one processor | 0.75 dB, a miss of that setting (required 0.5 dB, known issue K2), release 1.1 figure | `make ber` |
+| BER gap with early stopping, random codewords | reset set, ES = 1, L = 64, J = 4, R = 2 | 0.33 dB (met), no row block skipped, as the timing rule gives | `make ber` |
+| BER gap with early stopping, random codewords | W = 16, I = 2, ES = 1, J = 4, R = 2 | −0.11 dB (met), 0.02 % of row blocks skipped at 1e-4 (known issue K31) | `make ber` |
+| BER gap with early stopping, random codewords | W = 16, I = 2, ES = 1, J = 3, recommended (3,6) table, R = 2 | 0.13 dB (met), no row block skipped at 1e-4 (known issue K31) | `make ber` |
+| random against all-zero codeword         | reset set, ES = 0, J = 4, R = 2 | crossing at 2.195 dB and 2.186 dB, inside the 0.0625 dB step of the study | `make ber` |
 | shipped T = 3 table girth                | M = 256, J = 4                  | 8                                        | `dmg_girth.py --shipped` |
 | recommended (3,6) table girth            | M = 256, J = 3                  | 10                                       | `dmg_girth.py --shipped` |
 | line and branch coverage of `rtl/`       | M = 32, R = 2, 111 top-level and 9 unit runs, both tops | 99.0 % and 99.5 % after exclusions; the floor arms of the write-back's saturating adds are not hit (known issue K29) | `make coverage` |
 | cover point bins of the test plan        | M = 32, same runs               | 210 of 210 reachable bins hit, 3 bins that the beat rule refuses excluded | `make coverage` |
 | exit order, exactly-once write-back, copy of W | M = 8, R = 2 (W up to 16) and R = 1, sets at J = 3, 4 and J changing, Z = 2 to 8, P = 8 | proved (complete k-induction) | `make formal`   |
 | encoder beat order and coded grid        | M = 8, J = 3, 4 and J changing, Z below M and Z changing | proved (complete k-induction) | `make formal`   |
-| mutants                                  | 76 one-line faults              | 67 killed, 7 proved equivalent, 2 waived | `make mutants`  |
+| mutants                                  | 86 one-line faults              | 77 killed, 7 proved equivalent, 2 waived | `make mutants`  |
 | synthesis at 96 MHz, slow corner, variant B | M = 256, R = 2               | 4.89 M cells, 60.3 mm², met by 0.04 ns (layout estimate), static +0.15 ns | `make synth` |
 | synthesis at 96 MHz, slow corner, variant A | M = 256, R = 2               | 4.82 M cells, 59.6 mm², met by 0.04 ns (layout estimate), static −0.42 ns in the encoder's rotator (known issue K7) | `make synth` |
 | synthesis at 96 MHz, slow corner, one row processor | M = 256, R = 1, variant B | 2.26 M cells, 29.1 mm², met by 0.02 ns (layout estimate), static +0.50 ns | `make synth SYNTH_R=1` |
-| layout at 96 MHz, variant B              | M = 32, R = 2, slow and fast corners | 629,844 cells, every net routed, 0 DRC, setup +0.44 ns, hold +0.18 ns | `make pnr` |
-| layout at 96 MHz, variant A              | M = 32, R = 2, slow and fast corners | 632,516 cells, every net routed, 0 DRC, setup +1.06 ns, hold +0.15 ns | `make pnr` |
+| layout at 96 MHz, variant B              | M = 32, R = 2, slow and fast corners | 640,041 cells, every net routed, 0 DRC, setup +0.28 ns, hold +0.17 ns | `make pnr` |
+| layout at 96 MHz, variant A              | M = 32, R = 2, slow and fast corners | 634,512 cells, every net routed, 0 DRC, setup +1.45 ns, hold +0.16 ns | `make pnr` |
 | routed netlist against RTL               | both tops, M = 32, R = 2        | equivalent                               | `make eqcheck`  |
-| synthesized netlist from X               | both tops, M = 32, R = 2, 8 runs, one at every Z and one at W = 16 | every run passes against the model, control outputs known from the first cycle after reset | `make gls` |
+| synthesized netlist from X               | both tops, M = 32, R = 2, 10 runs, one at every Z, one at W = 16 and two with early stopping | every run passes against the model, control outputs known from the first cycle after reset | `make gls` |
 | CI on two cores                          | fresh clone of commit cb4cf0e, empty HOME, `taskset -c 0,1` (`nproc` 2), other cores loaded | not met: stopped unfinished after 67 minutes, with the regression passed and 19 of 120 coverage runs, no proof task and no mutant done (limit 90 minutes, known issue K30) | `env -i PATH="$PATH" HOME="$(mktemp -d)" TERM=dumb taskset -c 0,1 ./.ci/run` |
 | CI on eight cores                        | fresh clone, empty HOME, eight cores | not measured for these changes, to be measured (aim 30 minutes, known issue K30) | `env -i PATH="$PATH" HOME="$(mktemp -d)" TERM=dumb ./.ci/run` |
 
