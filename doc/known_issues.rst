@@ -37,19 +37,24 @@ every feature and no known data corruption or hang.
      - The requirement is girth 8 or more at M = 256.
      - ``dv/scripts/dmg_girth.py --shipped``
    * - K7
-     - The margins of both tops at M = 256 are very small, variant A has
-       negative endpoints by the static figure, and no layout was made at
-       that size.
-     - By the layout estimate of ``make synth`` both tops meet 96 MHz by
-       0.04 ns with two row processors. By the static figure variant B has
-       +0.15 ns, and variant A has endpoints down to −0.42 ns (total
-       −5.63 ns), all in the encoder's rotator, which forms Z minus the
-       shift in the cycle of its QSN rotation. Registering those amounts,
-       as the row processor and the exit unit do, was left for a later
-       release. Runs on intermediate sources moved the estimate of the same
-       nets by up to 0.5 ns. At M = 32 both routed layouts meet, variant B
-       with +0.439 ns at the slow corner (+2.175 ns in release 1.2). Layout
-       is made at M = 32 only (Deming-LDPC Layout Results, section 1).
+     - The margins of both tops at M = 256 are very small, both have
+       negative endpoints by the static figure, variant A was not
+       synthesized at M = 256 with early stopping, and no layout was made
+       at that size.
+     - With early stopping, variant B meets 96 MHz by the layout estimate
+       of ``make synth`` by 0.001 ns, and by the static figure one
+       endpoint misses by 0.033 ns, the write-back's data into a bank of
+       the LLR store (a miss of the feature's static target, measured once
+       with no time for a second attempt). Release 1.3 met by 0.04 ns with
+       a static +0.15 ns. Variant A keeps its release 1.3 figures, met by
+       0.04 ns with endpoints down to −0.42 ns (total −5.63 ns) in the
+       encoder's rotator, which forms Z minus the shift in the cycle of its
+       QSN rotation; its synthesis at M = 256 was not rerun, because it
+       needs 18 GB and the machine was shared. At M = 32 both routed
+       layouts of release 1.4 meet at both corners, variant B with
+       +0.283 ns of setup at the slow corner, on the early-stopping read
+       flag. Layout is made at M = 32 only (Deming-LDPC Layout Results,
+       section 1).
      - ``make synth``, ``make pnr``
    * - K8
      - After an encoder reset, a far decoder that runs frames longer than 64

@@ -60,8 +60,24 @@ hold is timed.
 3.1 Summary
 -----------
 
+Release 1.4 (early stopping) was synthesized for variant B only, by ``make
+synth VARIANTS=rx`` on commit ``472d24a``, on a machine shared with a full
+CI run, after two runs had been stopped by the kernel for lack of memory.
+It has 5,089,356 cells with 361,049 flops and 61.72 mm², and meets 96 MHz
+by the layout estimate with 0.001 ns to spare. By the static figure one
+endpoint misses by 0.033 ns (total −0.033 ns): the write-back's data into
+bank 14 of the LLR store, from row processor 0's decoded select
+``result_hot``, a path of the write-back that early stopping changed (its
+sums now also feed the compare of the signs). The cause was not traced
+further. This is a miss of the static target of the feature, listed as known
+issue K7 with this figure. It was measured once, and there was no time for
+a second attempt. Variant A was not synthesized at M = 256 for release 1.4,
+for the same reason, and its figures below are those of release 1.3. The
+layout at M = 32 of both tops meets setup and hold at both corners
+(Deming-LDPC Layout Results, section 4).
+
 The figures below were measured by ``make synth`` on the sources of release
-1.3 (commit ``171274c``). Two timing figures are given. The layout estimate
+1.3 (commit ``171274c``), before early stopping. Two timing figures are given. The layout estimate
 adds the wires of a rough placement, the clock tree, the buffers at the
 ports and the repair of large fan-out nets, and the run is judged by it.
 The static figure times the netlist with ideal clocks and wire loads by

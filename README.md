@@ -194,8 +194,8 @@ missed are listed in `doc/known_issues.rst` with their best figure.
 | exit order, exactly-once write-back, copy of W | M = 8, R = 2 (W up to 16) and R = 1, sets at J = 3, 4 and J changing, Z = 2 to 8, P = 8 | proved (complete k-induction) | `make formal`   |
 | encoder beat order and coded grid        | M = 8, J = 3, 4 and J changing, Z below M and Z changing | proved (complete k-induction) | `make formal`   |
 | mutants                                  | 86 one-line faults              | 77 killed, 7 proved equivalent, 2 waived | `make mutants`  |
-| synthesis at 96 MHz, slow corner, variant B | M = 256, R = 2               | 4.89 M cells, 60.3 mm², met by 0.04 ns (layout estimate), static +0.15 ns | `make synth` |
-| synthesis at 96 MHz, slow corner, variant A | M = 256, R = 2               | 4.82 M cells, 59.6 mm², met by 0.04 ns (layout estimate), static −0.42 ns in the encoder's rotator (known issue K7) | `make synth` |
+| synthesis at 96 MHz, slow corner, variant B | M = 256, R = 2, release 1.4  | 5.09 M cells, 61.7 mm², met by 0.001 ns (layout estimate), static −0.033 ns at one endpoint of the write-back (a miss, known issue K7) | `make synth` |
+| synthesis at 96 MHz, slow corner, variant A | M = 256, R = 2, release 1.3, not rerun for 1.4 | 4.82 M cells, 59.6 mm², met by 0.04 ns (layout estimate), static −0.42 ns in the encoder's rotator (known issue K7) | `make synth` |
 | synthesis at 96 MHz, slow corner, one row processor | M = 256, R = 1, variant B | 2.26 M cells, 29.1 mm², met by 0.02 ns (layout estimate), static +0.50 ns | `make synth SYNTH_R=1` |
 | layout at 96 MHz, variant B              | M = 32, R = 2, slow and fast corners | 640,041 cells, every net routed, 0 DRC, setup +0.28 ns, hold +0.17 ns | `make pnr` |
 | layout at 96 MHz, variant A              | M = 32, R = 2, slow and fast corners | 634,512 cells, every net routed, 0 DRC, setup +1.45 ns, hold +0.16 ns | `make pnr` |
