@@ -121,12 +121,17 @@ that guard and an entry that matches no point fails the report.
 ===================
 
 The figures below were measured by ``make coverage`` in ``.ci/run`` on a
-clean clone of the sources of release 1.3, with eight jobs, in the shipped
-build with two row processors (R = 2). The lines of ``dv/tests.list`` that
-run at R = 1 are not in these runs. The line figure is 99.0 % and the
-branch figure 99.5 % after the exclusions, every file with logic has
-points, every bin that is not excluded is hit, and every one of the 120
-runs passed. A dash stands for a file without points of that type.
+clean clone of the sources of release 1.4 (commit ``472d24a``), in the
+shipped build with two row processors (R = 2). The lines of
+``dv/tests.list`` that run at R = 1 are not in these runs. The line figure
+is 99.1 % (431 of 435) and the branch figure 99.6 % (466 of 468) after the
+exclusions, every bin that is not excluded is hit (224 of 224, with the 14
+of ``cg_es`` and ``cg_es_pass``), and every one of the 137 runs passed. The per-file table below is that of release 1.3, and the
+release 1.4 figures of the changed files are ``dmg_check_unit.sv`` 27/27
+and 18/18, ``dmg_code_table.sv`` 38/38 and 32/32, ``dmg_delta_writeback.sv``
+38/42 and 34/36, ``dmg_row_processor.sv`` 18/18 and 20/20 and
+``dmg_sequencer.sv`` 42/42 and 32/32 (lines and branches). A dash stands
+for a file without points of that type.
 
 ============================= ================= ================= ========
 File                          Line              Branch            Excluded

@@ -255,27 +255,26 @@ every feature and no known data corruption or hang.
      - ``make coverage``
    * - K30
      - ``.ci/run`` takes longer than the requirements allow on two cores
-       (90 minutes) and than the 120-minute limit of CI, and the half hour
-       aimed at on eight cores is not shown.
+       (90 minutes), and the half hour aimed at on eight cores is not
+       shown.
      - On a clean clone with an empty HOME, limited to two cores with
-       ``taskset -c 0,1`` (``nproc`` gives 2), the run of commit cb4cf0e
-       was stopped unfinished after 67 minutes, with every job on one
-       core from its start to its end. By then the regression had passed
-       (197 runs in 49 minutes of one core), the twelve coverage builds
-       had taken 56 minutes of one core (the loopback testbench alone
-       18), the lint about 14, and five of the ten synthesis lint builds
-       had passed within a minute. Only 19 of the 120 coverage runs had
-       ended, at about 38 s each on the unoptimized build, which puts
-       all 120 at over an hour of one core, and no proof task or mutant
-       had started. A proof task takes 20 s to 3.5 minutes on one core
-       by the tasks measured alone, the R = 2 write-back tasks the
-       longest, which puts the 60 tasks and nine mutant proofs above an
-       hour. The coverage runs and builds are more than half of the work
-       and are the next place to cut. The eight-core time of these
-       changes has not been measured (2,219 s, 37 minutes, was measured
-       before them).
+       ``taskset -c 0,1`` (``nproc`` gives 2), the run of commit cb4cf0e,
+       before early stopping, was stopped unfinished after 67 minutes.
+       By then the regression had passed (197 runs in 49 minutes of one
+       core), the twelve coverage builds had taken 56 minutes of one core
+       (the loopback testbench alone 18) and the lint about 14, and 19 of
+       the 120 coverage runs had ended at about 38 s each on the
+       unoptimized build. With the proof tasks (20 s to 5 minutes each on
+       one core) and the mutants, the whole is estimated at about 135
+       minutes on two cores. Two attempts were made, and the first was
+       invalid because another process moved its jobs to other cores. The
+       coverage builds and runs are more than half of the work and are
+       the next place to cut. On the eight-core machine the run of
+       release 1.4 (commit 472d24a), with ``nproc`` at 6 and a synthesis
+       run beside it, passed in 4,562 s (76 minutes), within the
+       120-minute limit.
      - ``env -i PATH="$PATH" HOME="$(mktemp -d)" TERM=dumb taskset -c 0,1
-       ./.ci/run`` on a fresh clone
+       ./.ci/run`` and ``./.ci/run`` on fresh clones
    * - K31
      - Early stopping skips few row updates at the sets of the error-rate
        study.

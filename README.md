@@ -125,7 +125,7 @@ The checks run from the repository root and write only into `build/`.
 | `make elab` | synthesis lint at R = 2 and R = 1: no latch, combinational loop, undriven or multiply driven net, and the ports of the interface |
 | `make test` | unit testbenches, model self-test, script self-tests and `dv/tests.list` (variant B, variant A and loopback runs at R = 2, a named subset at R = 1, every coded frame H-checked) |
 | `make coverage` | Verilator coverage at M = 32 and R = 2: at least 90 % of the lines and branches of `rtl/`, and every cover point bin of the test plan |
-| `make formal` | SymbiYosys proofs of exit order, exactly-once write-back, the sequencer's copy of W (at R = 2 and R = 1) and the encoder's beat order and coded grid at M = 8 |
+| `make formal` | SymbiYosys proofs of exit order, exactly-once write-back, skipped issues, the sequencer's copy of W (at R = 2 and R = 1) and the encoder's beat order and coded grid at M = 8, one make target for each task |
 | `make mutants` | the 86 deliberate one-line RTL faults of `dv/mutants`, each against its test or its equivalence proof |
 | `make synth` | synthesis of both tops at M = 256, slow corner, 96 MHz, outside CI (`SYNTH_R=1` for one row processor) |
 | `make ber`  | BER study of the model against a floating-point sum-product decoder, outside CI |
@@ -166,7 +166,7 @@ missed are listed in `doc/known_issues.rst` with their best figure.
 
 | Figure                                   | Setting                         | Result                                   | Target          |
 |------------------------------------------|---------------------------------|------------------------------------------|-----------------|
-| regression                               | unit, model, script, proof-check, 167 top-level runs (12 at R = 1) and 3 replay runs at M = 8, 32 and 256 | 197 runs passed, 0 failed, no known issue | `make test` |
+| regression                               | unit, model, script, proof-check, top-level and replay runs at M = 8, 32 and 256, R = 2 and the R = 1 subset, 20 of the top-level runs with early stopping | 217 runs passed, 0 failed, no known issue | `make test` |
 | latency of every position, every test    | all runs of `dv/tests.list`     | exactly (W+2)·P, variation 0 cycles      | `make test`     |
 | target run                               | W = 6, I = 2, P = 16, L = 64, M = 256 | 64 frames, 4096 positions in order, no slot dropped, latency 128 cycles min and max | `make test` (t_target) |
 | target run at the reset set              | W = 8, I = 2, P = 16, L = 64, M = 256 | 64 frames, 4096 positions in order, no slot dropped, latency 160 cycles min and max | `make test` (t_target) |
@@ -189,9 +189,9 @@ missed are listed in `doc/known_issues.rst` with their best figure.
 | random against all-zero codeword         | reset set, ES = 0, J = 4, R = 2 | crossing at 2.195 dB and 2.186 dB, inside the 0.0625 dB step of the study | `make ber` |
 | shipped T = 3 table girth                | M = 256, J = 4                  | 8                                        | `dmg_girth.py --shipped` |
 | recommended (3,6) table girth            | M = 256, J = 3                  | 10                                       | `dmg_girth.py --shipped` |
-| line and branch coverage of `rtl/`       | M = 32, R = 2, 111 top-level and 9 unit runs, both tops | 99.0 % and 99.5 % after exclusions; the floor arms of the write-back's saturating adds are not hit (known issue K29) | `make coverage` |
-| cover point bins of the test plan        | M = 32, same runs               | 210 of 210 reachable bins hit, 3 bins that the beat rule refuses excluded | `make coverage` |
-| exit order, exactly-once write-back, copy of W | M = 8, R = 2 (W up to 16) and R = 1, sets at J = 3, 4 and J changing, Z = 2 to 8, P = 8 | proved (complete k-induction) | `make formal`   |
+| line and branch coverage of `rtl/`       | M = 32, R = 2, 137 runs (top-level and unit), both tops | 99.1 % and 99.6 % after exclusions; the floor arms of the write-back's saturating adds are not hit (known issue K29) | `make coverage` |
+| cover point bins of the test plan        | M = 32, same runs               | 224 of 224 reachable bins hit, among them the 14 of early stopping, 3 bins that the beat rule refuses excluded | `make coverage` |
+| exit order, exactly-once write-back, skipped issues, copy of W | M = 8, R = 2 (W up to 16) and R = 1, ES and the write-back's dirty flag free, sets at J = 3, 4 and J changing, Z = 2 to 8, P = 8 | 50 decoder tasks proved (complete k-induction), 81 to 315 s a task | `make formal`   |
 | encoder beat order and coded grid        | M = 8, J = 3, 4 and J changing, Z below M and Z changing | proved (complete k-induction) | `make formal`   |
 | mutants                                  | 86 one-line faults              | 77 killed, 7 proved equivalent, 2 waived | `make mutants`  |
 | synthesis at 96 MHz, slow corner, variant B | M = 256, R = 2, release 1.4  | 5.09 M cells, 61.7 mm², met by 0.001 ns (layout estimate), static −0.033 ns at one endpoint of the write-back (a miss, known issue K7) | `make synth` |
@@ -201,8 +201,8 @@ missed are listed in `doc/known_issues.rst` with their best figure.
 | layout at 96 MHz, variant A              | M = 32, R = 2, slow and fast corners | 634,512 cells, every net routed, 0 DRC, setup +1.45 ns, hold +0.16 ns | `make pnr` |
 | routed netlist against RTL               | both tops, M = 32, R = 2        | equivalent                               | `make eqcheck`  |
 | synthesized netlist from X               | both tops, M = 32, R = 2, 10 runs, one at every Z, one at W = 16 and two with early stopping | every run passes against the model, control outputs known from the first cycle after reset | `make gls` |
-| CI on two cores                          | fresh clone of commit cb4cf0e, empty HOME, `taskset -c 0,1` (`nproc` 2), other cores loaded | not met: stopped unfinished after 67 minutes, with the regression passed and 19 of 120 coverage runs, no proof task and no mutant done (limit 90 minutes, known issue K30) | `env -i PATH="$PATH" HOME="$(mktemp -d)" TERM=dumb taskset -c 0,1 ./.ci/run` |
-| CI on eight cores                        | fresh clone, empty HOME, eight cores | not measured for these changes, to be measured (aim 30 minutes, known issue K30) | `env -i PATH="$PATH" HOME="$(mktemp -d)" TERM=dumb ./.ci/run` |
+| CI on two cores                          | fresh clone of commit cb4cf0e (before early stopping), empty HOME, `taskset -c 0,1` (`nproc` 2), other cores loaded | not met: stopped unfinished after 67 minutes, with the regression passed and 19 of 120 coverage runs, no proof task and no mutant done; about 135 minutes estimated (limit 90 minutes, known issue K30) | `env -i PATH="$PATH" HOME="$(mktemp -d)" TERM=dumb taskset -c 0,1 ./.ci/run` |
+| CI on the eight-core machine             | fresh clone of commit 472d24a, empty HOME; `nproc` gave 6 (an affinity mask left by another run) and a synthesis run shared the machine | passed in 4,562 s (76 minutes), every check green; half an hour not shown (known issue K30) | `env -i PATH="$PATH" HOME="$(mktemp -d)" TERM=dumb ./.ci/run` |
 
 Synthesis, layout, coverage and formal details are on their own pages:
 `doc/synthesis.rst`, `doc/layout.rst`, `doc/coverage.rst` and
