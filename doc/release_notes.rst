@@ -234,8 +234,10 @@ smaller build).
 ==================
 
 The figures below were measured on the sources of this release, in the
-shipped build with two row processors unless the setting names R = 1. Each
-names the make target that measured it.
+shipped build with two row processors unless the setting names R = 1, up
+to the gate-level runs. The rows after them were measured on release 1.3
+and were not rerun, except where the README's measured results say
+otherwise. Each names the make target that measured it.
 
 .. list-table:: Measured figures
    :header-rows: 1
@@ -246,10 +248,47 @@ names the make target that measured it.
      - Result
      - Target
    * - regression
-     - unit, model, script, proof-check, 167 top-level runs (12 of them at
-       R = 1) and 3 replay runs at M = 8, 32 and 256
-     - 197 runs passed, 0 failed, no known issue
+     - unit, model, script, proof-check, top-level and replay runs at
+       M = 8, 32 and 256, 20 top-level runs with early stopping
+     - 217 runs passed, 0 failed, no known issue
      - ``make test``
+   * - early stopping against the model
+     - clean, mixed, zero, flipped, reset and register runs on both
+       variants, random and loopback runs with ES drawn, M = 8, 32, 256
+     - every output beat, CNT_SKIP and the issue count of each row
+       processor equal to the model
+     - ``make test`` (t_es_*)
+   * - BER with early stopping, random codewords
+     - reset set, and W = 16, I = 2 at J = 4 and 3, ES = 1, R = 2
+     - 0.33, −0.11 and 0.13 dB (met); 0 %, 0.02 % and 0 % of row blocks
+       skipped at 1e-4 (known issue K31)
+     - ``make ber``
+   * - coverage
+     - M = 32, R = 2, 137 runs
+     - lines 99.1 %, branches 99.6 %, bins 224 of 224
+     - ``make coverage``
+   * - proofs
+     - 60 tasks at M = 8 with ES free, and 9 mutant proofs
+     - all complete by k-induction or PDR
+     - ``make formal``
+   * - mutants
+     - 86 rows
+     - 77 killed, 7 proved equivalent, 2 waived
+     - ``make mutants``
+   * - synthesis of variant B at 96 MHz
+     - M = 256, R = 2, release 1.4
+     - met by 0.001 ns by the layout estimate, static −0.033 ns at one
+       endpoint (a miss, known issue K7); variant A not rerun
+     - ``make synth``
+   * - layout at 96 MHz, release 1.4
+     - M = 32, R = 2, both tops, slow and fast corners
+     - routed, 0 DRC, setup +0.283 ns (B) and +1.452 ns (A), hold
+       +0.167 ns and +0.164 ns, both equivalent to the RTL
+     - ``make pnr``, ``make eqcheck``
+   * - gate-level runs
+     - both tops at M = 32, 10 runs, two with early stopping
+     - every run passes against the model
+     - ``make gls``
    * - latency of every position
      - every run of ``dv/tests.list``
      - exactly (W+2)·P, variation 0 cycles
