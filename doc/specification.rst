@@ -46,7 +46,7 @@ D        issue read to visible write-back, in cycles    5
 A        cycle of the first issue of a slot             2
 C        commit at cycle C−1 of the next slot           2
 X        exit capture cycle                             4
-F        last issue of a pass to its known clean state  6
+F        issue of a visit to its flags known            6
 β        min-sum offset                                 1
 ======== ============================================== =========
 
@@ -728,74 +728,119 @@ the first beat of a frame. Every encoded frame satisfies H·c = 0.
 12 Early Stopping
 =================
 
-12.1 Clean passes
+12.1 Flags of a visit
+---------------------
+
+Early stopping leaves out the issues of row blocks that have settled, that
+is whose checks are satisfied and around which no hard decision is
+changing. It is enabled per frame by the field ES of the frame's set, which
+travels in the frame context, so frames with ES set and clear can be in the
+window together. With ES = 0 in every frame the decoder behaves as in
+release 1.3.
+
+Every issue that is not skipped is a visit of its row block. A visit
+yields two flags, formed from the values of section 6.3 at the Z of its
+frame, whatever the ES of its frame:
+
+- The read flag is unsatisfied when, for some check lane r below Z, the XOR
+  over the present edges of the sign bits of λe (bit 7, so 1 for a
+  negative posterior) is 1, or when some λe of a present edge is 0 in a
+  lane below Z. A pinned column reads +127 and counts as sign 0. A
+  posterior of exactly 0 carries no decision, so it makes the row block
+  unsatisfied.
+- The changed flag is raised when the write-back of the visit changes a
+  hard decision or writes a posterior of exactly 0. In every lane below Z
+  of every column that the visit writes (present and not pinned), bit 7 of
+  the value written is compared with bit 7 of the value stored before the
+  write, and the value written is compared with 0. For a posterior that
+  both row blocks of a pair update, the value written is
+  sat(sat(λ + δ0) + δ1) of section 6.4, so it is compared once, before and
+  after both deltas, and the result counts for both row blocks of the pair.
+
+A visit disturbs when its read flag is unsatisfied or its changed flag is
+raised. The flags of a visit issued at cycle c are known at cycle c + F,
+with F = 6, one cycle after its write-back becomes visible at c + D. Flags
+known at cycle k act on the issues at cycles k + 1 and later. The read
+flags alone are not enough, because a row update can break a check whose
+read signs were satisfied, and the changed flag alone is not enough,
+because an unsatisfied check can change only magnitudes (Deming-LDPC
+Design Review, rows L7 and L13).
+
+12.2 Settled bits
 -----------------
 
-Early stopping skips the remaining issues of a slot once a pass of that slot
-has changed nothing. It is enabled per frame by the field ES of the frame's
-set, which travels in the frame context, so frames with ES set and clear can
-be in the window together. With ES = 0 in every frame the decoder behaves as
-in release 1.3.
+Every row block of the window holds a settled bit. Row block g enters the
+window at cycle 0 of slot g+1 with its bit clear, and leaves it at cycle 0
+of slot g+W+1. The neighbours of row block b are the row blocks b−3 to b−1
+and b+1 to b+3 of the grid that are in the window, of any frame. At J = 4
+they are the row blocks that share a position with b, and the rule is
+conservative at J = 3 and across a frame boundary.
 
-Every issued row block of a pass yields two flags, formed from the values of
-section 6.3 at the Z of its frame:
+When the flags of a visit v of row block b, issued at cycle c_v, are known
+at cycle k_v = c_v + F, the bits change as follows, rule 1 winning over
+rule 2 in the same cycle:
 
-- The read flag is satisfied when, for every check lane r below Z, the XOR
-  over the present edges of the sign bits of λe (bit 7, so 1 for a negative
-  posterior) is 0, and no λe of a present edge is 0 in any lane below Z. A
-  pinned column reads +127 and counts as sign 0. A posterior of exactly 0
-  carries no decision, so it makes the row block unsatisfied.
-- The write-back flag is raised when the write-back of the row block changes
-  a hard decision. In every lane below Z of every column that the row block
-  writes (present and not pinned), bit 7 of the value written is compared
-  with bit 7 of the value stored before the write. For a posterior that both
-  row blocks of a pair update, the value written is sat(sat(λ + δ0) + δ1) of
-  section 6.4, so the pair is compared once, before and after both deltas.
+1. If v disturbs, b and every neighbour of b lose their bits.
+2. If v does not disturb, b gains its bit, unless a visit u of b or of a
+   neighbour of b disturbed with flags known at a cycle k_u such that
+   c_v < k_u ≤ k_v. A later visit of b that is still in flight does not
+   prevent the gain. If it disturbs, rule 1 clears the bit when its flags
+   are known.
+3. Otherwise every bit holds, through bubbles, skips, passes and the slide
+   of the window at a slot boundary.
 
-A pass is clean when the read flag of every row block that it issued, on
-every processor and of every frame in the window, is satisfied and no
-write-back flag of those row blocks is raised. Bubbles and skipped issues
-add nothing, so a pass that issues no row block is clean. The read flags
-alone are not enough, because a row update can break a check whose read
-signs were satisfied.
+Flags known at a cycle at which their row block is no longer in the window
+are dropped. They neither set nor clear any bit and do not count as u in
+rule 2, so they never reach the row block that takes the same place in the
+window, and a first visit always runs. A reset clears every bit, and so does
+a start of frame that is counted as a reconfiguration drop (section 8.3),
+in its own cycle, winning over every gain of that cycle. At the start of a
+new grid the window is empty.
 
-12.2 Skipped issues
+12.3 Skipped issues
 -------------------
 
-Pass i of slot g has its last issue step at cycle A + i·S + N − 1, and its
-state is known at
+An issue of row block b at cycle c is skipped when all of the following
+hold:
 
-    c_i = A + i·S + N − 1 + F,
+- the frame of b has ES = 1,
+- the settled bit of b is set, after every flag known at cycle c−1 and
+  earlier has acted,
+- no neighbour of b has a visit issued at a cycle c_u with
+  c − F ≤ c_u ≤ c − D, that is whose write-back is visible to the issue
+  while its flags are not yet known (Deming-LDPC Design Review, row L10).
+  A pair partner is a neighbour, and a neighbour's visit counts here
+  whether or not that neighbour is still in the window.
 
-with F = 6, after the write-back of that step (F ≥ D). Let i be the first
-clean pass of slot g. Every issue of slot g at cycle c_i + 1 or later whose
-row block belongs to a frame with ES = 1 is skipped, including issues in the
-middle of a pass and issues of the last pass that fall into cycles 0 to
-A−1 of slot g+1. Issues of frames with ES = 0 are never skipped, so at R = 2
-one processor can skip while the other issues in the same step. The state
-of slot g applies to the issues of slot g alone. Pass 0 always runs, because
-c_0 + 1 comes after its last step. With I = 1 nothing is skipped.
+Issues of frames with ES = 0 are never skipped, so at R = 2 one processor
+can skip while the other issues in the same step. A first visit is never
+skipped, because the bit of a row block is gained only by flags of its own
+visits. Skips fall in any pass and in any slot, and with I = 1 a row block
+can be skipped in every slot after its first.
 
 A skipped issue is a bubble (section 5.2): it reads neither store, writes
-no message and no posterior, and no other issue moves. The row block keeps
-its message state and posteriors, and its next issue reads the stores as
-they stand. Every pipeline register of the shifters, the row processors,
-the check units and the write-back loads only with a valid issue, and the
-store read selects hold their value through a bubble, so the datapath does
-not toggle while it idles. No clock gate is used, so the clock tree and the
-registers of the datapath are still clocked.
+no message and no posterior, yields no flags and moves no other issue. The
+row block keeps its message state and posteriors, and its next issue reads
+the stores as they stand. Every pipeline register of the shifters, the row
+processors, the check units and the write-back loads only with a valid
+issue, and the store read selects hold their value through a bubble, so
+the datapath does not toggle while it idles. No clock gate is used, so the
+clock tree and the registers of the datapath are still clocked.
 
 The commit, the exit capture, the syndrome, the hard decisions, the output
-and the (W+2)·P latency are the same as without early stopping. Because the
-first issue of a row block (pass 0 at index W−1) always runs, the first-visit
-rule of section 5.2 is unchanged. A row block of a frame with ES = 1 is
-issued at most W·I times, and every skipped issue counts once in CNT_SKIP
-(Deming-LDPC Interface, section 3.2).
+and the (W+2)·P latency are the same as without early stopping. Every
+skipped issue counts once in CNT_SKIP (Deming-LDPC Interface, section 3.2).
 
-With W = 8, I = 2 and R = 2 (the reset set), S = 5 and N = 4, so c_0 is cycle
-A + 9 while pass 1 ends at cycle A + 8, and nothing is skipped. Early
-stopping saves issues when the passes after a clean pass extend past its
-c_i, that is with more iterations or longer passes, such as W = 16, I = 2
-(N = S = 8, so the last two steps of pass 1 can be skipped) or I = 4 at a
-longer P.
+12.4 Noise-free frames
+----------------------
 
+On a noise-free frame no visit disturbs, so a row block settles after its
+first visit and every later issue is skipped unless a neighbour's visit is
+in the window of the third rule of section 12.3. At the reset set (W = 8,
+I = 2, R = 2, P = 16, so N = 4 and S = 5) a row block away from the frame
+edges is issued 13 times of 16. It runs both issues of its first slot, at
+index W−1 and cycles A+3 and A+8. In its second slot it sits at index 6
+and is the pair partner of the newest row block, whose first visit at cycle
+A+3 is visible to the pass-1 issue at cycle A+8 while its flags are known
+only at A+9, so that issue runs too. Every later issue is skipped, so 13
+issues of 16 are skipped, one fewer than the first slot alone would leave.
