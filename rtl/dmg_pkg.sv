@@ -326,6 +326,13 @@ package dmg_pkg;
     delta_row_t   delta;       // in bit order, after the inverse shift
   } wb_req_t;
 
+  // Early-stopping flags of the visit on one processor, D clocks after its
+  // issue. Both row blocks of a pair see a change of a shared posterior.
+  typedef struct packed {
+    logic valid;    // the write-back of a visit lands in this clock
+    logic disturb;  // read unsatisfied, a hard decision changed or a zero written
+  } visit_flags_t;
+
   // ---------------------------------------------------------------------------
   // Exit
   // ---------------------------------------------------------------------------
