@@ -792,10 +792,12 @@ rule 2 in the same cycle:
 Flags known at a cycle at which their row block is no longer in the window
 are dropped. They neither set nor clear any bit and do not count as u in
 rule 2, so they never reach the row block that takes the same place in the
-window, and a first visit always runs. A reset clears every bit, and so does
-a start of frame that is counted as a reconfiguration drop (section 8.3),
-in its own cycle, winning over every gain of that cycle. At the start of a
-new grid the window is empty.
+window, and a first visit always runs. A reset clears every bit. A start of
+frame at cycle k that is counted as a reconfiguration drop (section 8.3)
+clears every bit as it stands after the flags known at cycle k+1, so the
+issues at cycles k+2 and later see it clear, and flags known at k+2 and
+later act on the cleared bits as usual. At the start of a new grid the
+window is empty.
 
 12.3 Skipped issues
 -------------------

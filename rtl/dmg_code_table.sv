@@ -29,9 +29,9 @@ module dmg_code_table
     output logic [CONTEXTS-1:0][I_W-1:0] ctx_iter,
 
     // Issue, registered, with the select decoded for the store read. A
-    // request of a frame with early stopping is skipped while skip is high.
+    // request of a frame with early stopping is skipped while its skip is high.
     input  issue_req_t [R-1:0] issue_req,
-    input  logic               skip,
+    input  logic       [R-1:0] skip,
     output issue_t     [R-1:0] issue,
     output group_hot_t [R-1:0] issue_hot,
     output logic       [R-1:0] skipped,
@@ -299,7 +299,7 @@ module dmg_code_table
       end
     end
 
-    // Skip, from flops only. A skipped issue leaves every field in place, so
+    // Skip of the settle unit. A skipped issue leaves every field in place, so
     // the stores and the datapath behind them see a bubble.
     always_comb begin
       stop = 1'b0;
@@ -308,7 +308,7 @@ module dmg_code_table
           stop = ctx_stop[x];
         end
       end
-      load = issue_req[p].valid && !(skip && stop);
+      load = issue_req[p].valid && !(skip[p] && stop);
     end
 
     // Each lane run of the store reads its own copy of the select
@@ -322,7 +322,7 @@ module dmg_code_table
         skipped_q   <= 1'b0;
       end else begin
         issue_q.valid <= load;
-        skipped_q     <= issue_req[p].valid && skip && stop;
+        skipped_q     <= issue_req[p].valid && skip[p] && stop;
         if (load) begin
           issue_q     <= issue_next[p];
           issue_hot_q <= group_hot(issue_next[p].sel);

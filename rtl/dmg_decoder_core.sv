@@ -51,9 +51,10 @@ module dmg_decoder_core
   issue_req_t   [       R-1:0]          issue_req;
   issue_t       [       R-1:0]          issue;
   group_hot_t   [       R-1:0]          issue_hot;
-  logic                                 skip;
+  settle_req_t  [       R-1:0]          settle_req;
+  logic         [       R-1:0]          skip;
   logic         [       R-1:0]          skipped;
-  logic                                 wb_dirty;
+  visit_flags_t [       R-1:0]          wb_flags;
   dec_status_t                          slot_status;
   exit_req_t                            exit_req;
   bank_hot_t                            exit_hot;
@@ -125,25 +126,50 @@ module dmg_decoder_core
   end
 
   dmg_sequencer #(
-      .cfg_t      (cfg_t),
-      .grid_t     (grid_t),
-      .slot_tag_t (slot_tag_t),
-      .issue_req_t(issue_req_t),
-      .exit_req_t (exit_req_t),
-      .bank_hot_t (bank_hot_t)
+      .cfg_t       (cfg_t),
+      .grid_t      (grid_t),
+      .slot_tag_t  (slot_tag_t),
+      .issue_req_t (issue_req_t),
+      .settle_req_t(settle_req_t),
+      .exit_req_t  (exit_req_t),
+      .bank_hot_t  (bank_hot_t)
   ) u_sequencer (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .grid     (grid),
-      .tag      (tag),
-      .idle     (slot_status.idle),
-      .applied  (applied),
-      .ctx_iter (ctx_iter),
-      .dirty    (wb_dirty),
-      .issue_req(issue_req),
-      .skip     (skip),
-      .exit_req (exit_req),
-      .exit_hot (exit_hot)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .grid      (grid),
+      .tag       (tag),
+      .idle      (slot_status.idle),
+      .applied   (applied),
+      .ctx_iter  (ctx_iter),
+      .issue_req (issue_req),
+      .settle_req(settle_req),
+      .exit_req  (exit_req),
+      .exit_hot  (exit_hot)
+  );
+
+  logic [R-1:0] visit;
+
+  always_comb begin
+    for (int p = 0; p < R; p++) begin
+      visit[p] = issue[p].valid;
+    end
+  end
+
+  dmg_settle #(
+      .grid_t       (grid_t),
+      .settle_req_t (settle_req_t),
+      .visit_flags_t(visit_flags_t)
+  ) u_settle (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .grid      (grid),
+      .window_w  (applied.w),
+      .recon_drop(slot_status.recon_drop),
+      .req       (settle_req),
+      .visit     (visit),
+      .skipped   (skipped),
+      .flags     (wb_flags),
+      .skip      (skip)
   );
 
   // ---------------------------------------------------------------------------
@@ -244,7 +270,7 @@ module dmg_decoder_core
       .wb_we    (wb_we),
       .wb_enable(wb_enable),
       .wb_wdata (wb_wdata),
-      .dirty    (wb_dirty)
+      .flags    (wb_flags)
   );
 
   // ---------------------------------------------------------------------------

@@ -11,7 +11,11 @@ module dmg_delta_writeback
     parameter type group_hot_t = dmg_pkg::group_hot_t
 ) (
     input logic clk,
+    // The assertions sample rst_n through disable iff, which lint takes for a
+    // synchronous use of the asynchronous reset.
+    /* verilator lint_off SYNCASYNCNET */
     input logic rst_n,
+    /* verilator lint_on SYNCASYNCNET */
 
     // Issues of one step and their requests D - 1 cycles later
     input issue_t  [R-1:0] issue,
@@ -25,9 +29,8 @@ module dmg_delta_writeback
     output group_hot_t [R-1:0]                              wb_enable,
     output post_t      [R-1:0][GROUPS-1:0][COLS-1:0][M-1:0] wb_wdata,
 
-    // The step that landed in the last clock read an unsatisfied check or
-    // changed a hard decision
-    output logic dirty
+    // Early-stopping flags of the visits that landed in the last clock
+    output visit_flags_t [R-1:0] flags
 );
 
   localparam int unsigned SUM_W = POST_W + 1;
@@ -81,6 +84,37 @@ module dmg_delta_writeback
     logic signed [SUM_W:0] total;
     total = (SUM_W + 1)'(post) + (SUM_W + 1)'(first) + (SUM_W + 1)'(second);
     return total[SUM_W];
+  endfunction
+
+  // A saturated result is 0 exactly when the sum before saturation is 0, for
+  // a pair too, because ±127 + δ1 never reaches 0. A sum a + b is 0 exactly
+  // when a ^ b equals a | b shifted up by one bit, so the test needs no carry
+  // chain and is shorter than the sign. Three terms pass a carry-save stage
+  // first.
+  function automatic logic zero_sum(input post_t post, input delta_t delta);
+    logic [SUM_W-1:0] left;
+    logic [SUM_W-1:0] right;
+    logic [SUM_W-2:0] either;
+    left   = SUM_W'(post);
+    right  = SUM_W'(delta);
+    either = left[SUM_W-2:0] | right[SUM_W-2:0];
+    return (left ^ right) == {either, 1'b0};
+  endfunction
+
+  function automatic logic zero_pair(input post_t post, input delta_t first, input delta_t second);
+    logic [SUM_W-1:0] a;
+    logic [SUM_W-1:0] b;
+    logic [SUM_W-1:0] d;
+    logic [  SUM_W:0] partial;
+    logic [  SUM_W:0] carry_up;
+    logic [SUM_W-1:0] either;
+    a        = SUM_W'(post);
+    b        = SUM_W'(first);
+    d        = SUM_W'(second);
+    partial  = {a[SUM_W-1], a} ^ {b[SUM_W-1], b} ^ {d[SUM_W-1], d};
+    carry_up = {(a & b) | (a & d) | (b & d), 1'b0};
+    either   = partial[SUM_W-1:0] | carry_up[SUM_W-1:0];
+    return (partial ^ carry_up) == {either, 1'b0};
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -155,27 +189,33 @@ module dmg_delta_writeback
     issue_plan.port_we = issue_order.port_we;
   end
 
-  // Step valids, reset with the row processors so that no plan outlives its
-  // issue. Bit d is the step issued d + 1 clocks earlier, so bit PLAN_LAG - 1
-  // is the step that lands and bit PLAN_LAG the one that landed.
-  logic                 issue_step;
-  logic  [  PLAN_LAG:0] step_valid_q;
-  logic                 plan_valid;
-  plan_t [PLAN_LAG-2:0] plan_q;
-  plan_t                plan_due;
+  // Visit valids of each processor, reset with the row processors so that no
+  // plan outlives its issue. Entry d is the step issued d + 1 clocks earlier,
+  // so entry PLAN_LAG - 1 is the step that lands and entry PLAN_LAG the one
+  // that landed.
+  logic  [       R-1:0]        issue_valid;
+  logic                        issue_step;
+  logic  [  PLAN_LAG:0][R-1:0] visit_q;
+  logic  [  PLAN_LAG:0]        step_valid;
+  logic                        plan_valid;
+  plan_t [PLAN_LAG-2:0]        plan_q;
+  plan_t                       plan_due;
 
   always_comb begin
-    issue_step = 1'b0;
     for (int p = 0; p < R; p++) begin
-      issue_step = issue_step || issue[p].valid;
+      issue_valid[p] = issue[p].valid;
+    end
+    issue_step = issue_valid != '0;
+    for (int d = 0; d <= PLAN_LAG; d++) begin
+      step_valid[d] = visit_q[d] != '0;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      step_valid_q <= '0;
+      visit_q <= '0;
     end else begin
-      step_valid_q <= {step_valid_q[PLAN_LAG-1:0], issue_step};
+      visit_q <= {visit_q[PLAN_LAG-1:0], issue_valid};
     end
   end
 
@@ -188,7 +228,7 @@ module dmg_delta_writeback
         plan_q[0] <= issue_plan;
       end
       for (int d = 1; d < PLAN_LAG - 1; d++) begin
-        if (step_valid_q[d-1]) begin
+        if (step_valid[d-1]) begin
           plan_q[d] <= plan_q[d-1];
         end
       end
@@ -196,7 +236,7 @@ module dmg_delta_writeback
   end
 
   assign plan_due   = plan_q[PLAN_LAG-2];
-  assign plan_valid = step_valid_q[PLAN_LAG-2];
+  assign plan_valid = step_valid[PLAN_LAG-2];
 
   // The last register holds the enables decoded to banks, one copy for each
   // column and lane run, so a bank enable of the store is a flop.
@@ -243,13 +283,27 @@ module dmg_delta_writeback
   // ---------------------------------------------------------------------------
   // Pair order and saturating add
   // ---------------------------------------------------------------------------
-  logic [R-1:0][GROUPS-1:0][COLS-1:0][M-1:0] written_negative;
+  // Sign and zero of every written lane, and by mask run the port writes and
+  // the row-block writes that change a lane below Z
+  typedef logic [GROUPS-1:0][COLS-1:0][MASK_RUNS-1:0] run_flags_t;
+
+  logic       [R-1:0][GROUPS-1:0][COLS-1:0][M-1:0] written_negative;
+  logic       [R-1:0][GROUPS-1:0][COLS-1:0][M-1:0] written_zero;
+  run_flags_t [R-1:0]                              port_changed;
+  run_flags_t [R-1:0]                              changed_next;
 
   if (R == 1) begin : g_single
     always_comb begin
       foreach (wb_wdata[p, k, c, n]) begin
         wb_wdata[p][k][c][n]         = saturate(wb_data[p][k][c][n], req[p].delta[k][c][n]);
         written_negative[p][k][c][n] = negative_sum(wb_data[p][k][c][n], req[p].delta[k][c][n]);
+        written_zero[p][k][c][n]     = zero_sum(wb_data[p][k][c][n], req[p].delta[k][c][n]);
+      end
+    end
+
+    always_comb begin
+      foreach (changed_next[p, k, c, n]) begin
+        changed_next[p][k][c][n] = port_changed[p][k][c][n] && we_q[p][k][c];
       end
     end
   end else begin : g_pair
@@ -274,7 +328,7 @@ module dmg_delta_writeback
           second_line[0] <= issue_order.second_add;
         end
         for (int d = 1; d < PLAN_LAG - 1; d++) begin
-          if (step_valid_q[d-1]) begin
+          if (step_valid[d-1]) begin
             first_line[d]  <= first_line[d-1];
             second_line[d] <= second_line[d-1];
           end
@@ -305,6 +359,23 @@ module dmg_delta_writeback
             wb_wdata[1][k][c][n] = saturate(wb_data[1][k][c][n], req[1].delta[k][c][n]);
             written_negative[0][k][c][n] = negative_pair(wb_data[0][k][c][n], first, second);
             written_negative[1][k][c][n] = negative_sum(wb_data[1][k][c][n], req[1].delta[k][c][n]);
+            written_zero[0][k][c][n] = zero_pair(wb_data[0][k][c][n], first, second);
+            written_zero[1][k][c][n] = zero_sum(wb_data[1][k][c][n], req[1].delta[k][c][n]);
+          end
+        end
+      end
+    end
+
+    // Port 0 carries the writes of processor 0 and those of processor 1 into
+    // a shared bank, and a shared posterior counts for both.
+    always_comb begin
+      for (int k = 0; k < GROUPS; k++) begin
+        for (int c = 0; c < COLS; c++) begin
+          for (int n = 0; n < MASK_RUNS; n++) begin
+            changed_next[0][k][c][n] = port_changed[0][k][c][n] &&
+                first_q[k][c][n*MASK_LANES/COPY_LANES];
+            changed_next[1][k][c][n] = (port_changed[1][k][c][n] && we_q[1][k][c]) ||
+                (port_changed[0][k][c][n] && second_q[k][c][n*MASK_LANES/COPY_LANES]);
           end
         end
       end
@@ -312,40 +383,34 @@ module dmg_delta_writeback
   end
 
   // ---------------------------------------------------------------------------
-  // Hard-decision changes
+  // Visit flags
   // ---------------------------------------------------------------------------
-  // Sign changes of the lanes below Z of every port write are joined by lane
-  // run into flops at the write, and to one bit in the clock after it. Lanes
-  // at and above Z are masked a quarter at a time, so no run is longer than a
-  // quarter.
-  localparam int unsigned MASK_LANES = (QUARTER < COPY_LANES) ? QUARTER : COPY_LANES;
-  localparam int unsigned MASK_RUNS = M / MASK_LANES;
+  // A lane of a port write changes when its sign flips or it is written as 0.
+  // The lanes below Z are joined by mask run into flops at the write, and to
+  // one bit for each processor in the clock after it.
+  logic         land_valid;
+  logic [R-1:0] read_next;
 
-  typedef logic [GROUPS-1:0][COLS-1:0][MASK_RUNS-1:0] run_flags_t;
-
-  logic               land_valid;
-  logic               read_next;
-  run_flags_t [R-1:0] changed_next;
-
-  assign land_valid = step_valid_q[PLAN_LAG-1];
+  assign land_valid = step_valid[PLAN_LAG-1];
 
   always_comb begin
-    read_next = 1'b0;
     for (int p = 0; p < R; p++) begin
       logic [QUARTERS-1:0] used;
 
-      used      = quarter_mask(req[p].quarter);
-      read_next = read_next || (req[p].valid && req[p].read_unsat);
+      used         = quarter_mask(req[p].quarter);
+      read_next[p] = req[p].read_unsat;
       for (int k = 0; k < GROUPS; k++) begin
         for (int c = 0; c < COLS; c++) begin
           for (int n = 0; n < MASK_RUNS; n++) begin
             logic [MASK_LANES-1:0] flips;
+            logic [MASK_LANES-1:0] zeros;
 
             for (int l = 0; l < MASK_LANES; l++) begin
               flips[l] = written_negative[p][k][c][n*MASK_LANES+l] ^
                   wb_data[p][k][c][n*MASK_LANES+l][POST_W-1];
+              zeros[l] = written_zero[p][k][c][n*MASK_LANES+l];
             end
-            changed_next[p][k][c][n] = (flips != '0) && we_q[p][k][c] && used[n*MASK_LANES/QUARTER];
+            port_changed[p][k][c][n] = ((flips | zeros) != '0) && used[n*MASK_LANES/QUARTER];
           end
         end
       end
@@ -354,7 +419,7 @@ module dmg_delta_writeback
 
   // Data registers, loaded only by a step that lands
   run_flags_t [R-1:0] changed_q;
-  logic               read_q;
+  logic       [R-1:0] read_q;
 
   always_ff @(posedge clk) begin
     if (land_valid) begin
@@ -363,7 +428,10 @@ module dmg_delta_writeback
     end
   end
 
-  assign dirty = step_valid_q[PLAN_LAG] && (read_q || (changed_q != '0));
+  for (genvar p = 0; p < R; p++) begin : g_flags
+    assign flags[p].valid   = visit_q[PLAN_LAG][p];
+    assign flags[p].disturb = visit_q[PLAN_LAG][p] && (read_q[p] || (changed_q[p] != '0));
+  end
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -571,46 +639,70 @@ module dmg_delta_writeback
     else $error("two write-back ports on one bank of group %0d", k);
   end
 
-  // Dirty flag rebuilt from bit 7 of the written and the stored values
-  logic written_sign_ok;
-  logic dirty_next;
-  logic dirty_want;
-  logic request_step;
+  // Flags of each visit rebuilt from the values written and stored in the
+  // write-back cycle. A column of a shared bank is found on port 0.
+  logic                 written_sign_ok;
+  logic                 written_zero_ok;
+  logic         [R-1:0] request_valid;
+  visit_flags_t [R-1:0] flags_next;
+  visit_flags_t [R-1:0] flags_want;
 
   always_comb begin
     written_sign_ok = 1'b1;
-    dirty_next      = 1'b0;
-    request_step    = 1'b0;
+    written_zero_ok = 1'b1;
     for (int p = 0; p < R; p++) begin
-      logic [Z_W-1:0] size;
-
-      size         = size_of(req[p].quarter);
-      request_step = request_step || req[p].valid;
-      dirty_next   = dirty_next || (req[p].valid && req[p].read_unsat);
       for (int k = 0; k < GROUPS; k++) begin
         for (int c = 0; c < COLS; c++) begin
           for (int n = 0; n < M; n++) begin
-            logic written_bit;
+            post_t written;
 
-            written_bit = wb_wdata[p][k][c][n][POST_W-1];
-            if (wb_we[p][k][c] && (written_negative[p][k][c][n] !== written_bit)) begin
+            written = wb_wdata[p][k][c][n];
+            if (wb_we[p][k][c] && (written_negative[p][k][c][n] !== written[POST_W-1])) begin
               written_sign_ok = 1'b0;
             end
-            if (wb_we[p][k][c] && (Z_W'(n) < size) &&
-                (written_bit != wb_data[p][k][c][n][POST_W-1])) begin
-              dirty_next = 1'b1;
+            if (wb_we[p][k][c] && (written_zero[p][k][c][n] !== (written == '0))) begin
+              written_zero_ok = 1'b0;
             end
           end
         end
       end
     end
+
+    for (int p = 0; p < R; p++) begin
+      logic [Z_W-1:0] size;
+      logic           changed;
+
+      size             = size_of(req[p].quarter);
+      changed          = 1'b0;
+      request_valid[p] = req[p].valid;
+      for (int k = 0; k < GROUPS; k++) begin
+        for (int c = 0; c < COLS; c++) begin
+          int port;
+
+          port = request_we[p][k][c] ? p : 0;
+          for (int n = 0; n < M; n++) begin
+            post_t written;
+            post_t stored;
+
+            written = wb_wdata[port][k][c][n];
+            stored  = wb_data[port][k][c][n];
+            if (own_we[p][k][c] && (Z_W'(n) < size) &&
+                ((written[POST_W-1] != stored[POST_W-1]) || (written == '0))) begin
+              changed = 1'b1;
+            end
+          end
+        end
+      end
+      flags_next[p].valid   = req[p].valid;
+      flags_next[p].disturb = req[p].valid && (req[p].read_unsat || changed);
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      dirty_want <= 1'b0;
+      flags_want <= '0;
     end else begin
-      dirty_want <= dirty_next;
+      flags_want <= flags_next;
     end
   end
 
@@ -618,13 +710,28 @@ module dmg_delta_writeback
   assert property (@(posedge clk) disable iff (!rst_n) written_sign_ok)
   else $error("written sign unlike bit 7 of the saturated write");
 
-  a_dirty :
-  assert property (@(posedge clk) disable iff (!rst_n) dirty == dirty_want)
-  else $error("dirty flag %b unlike the written and stored sign bits", dirty);
+  a_written_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) written_zero_ok)
+  else $error("zero test of a written lane unlike the saturated write");
+
+  for (genvar p = 0; p < R; p++) begin : g_check_flags
+    a_flags :
+    assert property (@(posedge clk) disable iff (!rst_n) flags[p] == flags_want[p])
+    else
+      $error(
+          "flags of processor %0d are %b, the written and stored values give %b",
+          p,
+          flags[p],
+          flags_want[p]
+      );
+  end
 
   a_land_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) land_valid == request_step)
-  else $error("landing step valid %b unlike the request valids", land_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) visit_q[PLAN_LAG-1] == request_valid)
+  else
+    $error(
+        "landing visit valids %b unlike the request valids %b", visit_q[PLAN_LAG-1], request_valid
+    );
 
   // A shared bank holds one position, so both row blocks are of its frame
   if (R == 2) begin : g_pair_frame
@@ -646,7 +753,7 @@ module dmg_delta_writeback
   for (genvar d = 1; d < PLAN_LAG - 1; d++) begin : g_plan_quiet
     a_plan_line_quiet :
     assert property (@(posedge clk) disable iff (!rst_n) !$past(
-        step_valid_q[d-1]
+        step_valid[d-1]
     ) |-> $stable(
         plan_q[d]
     ))
@@ -667,7 +774,7 @@ module dmg_delta_writeback
   ) && $stable(
       read_q
   ))
-  else $error("dirty flag registers changed without a step");
+  else $error("visit flag registers changed without a step");
 
   if (R == 2) begin : g_pair_quiet
     a_select_quiet :
@@ -693,7 +800,7 @@ module dmg_delta_writeback
     for (genvar d = 1; d < PLAN_LAG - 1; d++) begin : g_line_quiet
       a_line_quiet :
       assert property (@(posedge clk) disable iff (!rst_n) !$past(
-          step_valid_q[d-1]
+          step_valid[d-1]
       ) |-> $stable(
           g_pair.first_line[d]
       ) && $stable(

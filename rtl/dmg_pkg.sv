@@ -55,7 +55,7 @@ package dmg_pkg;
   localparam int unsigned ISSUE_A     = 2;              // pass 0, index 0
   localparam int unsigned COMMIT_C    = 2;              // commit at cycle C - 1 of the next slot
   localparam int unsigned CAPTURE_X   = 4;              // exit capture of the target
-  localparam int unsigned ES_F        = 6;              // last issue of a pass to its known clean state
+  localparam int unsigned ES_F        = 6;              // issue of a visit to its flags known
 
   // Number formats
   localparam int unsigned LLR_W       = 6;
@@ -230,6 +230,13 @@ package dmg_pkg;
   localparam int unsigned COPIES     = M / COPY_LANES;
   // verilog_format: on
 
+  // Lanes at and above Z are masked a quarter at a time, so a mask run is no
+  // longer than a quarter or a copy run.
+  // verilog_format: off
+  localparam int unsigned MASK_LANES = (QUARTER < COPY_LANES) ? QUARTER : COPY_LANES;
+  localparam int unsigned MASK_RUNS  = M / MASK_LANES;
+  // verilog_format: on
+
   // Issue and write-back select one bank of each group
   typedef logic [GROUPS-1:0][GSEL_W-1:0] group_sel_t;
 
@@ -260,6 +267,17 @@ package dmg_pkg;
     logic [ENTRY_W-1:0]        entry;       // message entry
     logic [GROUPS-1:0][DL-1:0] offset_hot;  // row-block offset of each bank group, one-hot
   } issue_req_t;
+
+  // ---------------------------------------------------------------------------
+  // Sequencer to settle unit
+  // ---------------------------------------------------------------------------
+  // Step formed in this clock, two clocks ahead of its issue. The index is
+  // that of the window of this clock, whatever slot the issue falls in.
+  typedef struct packed {
+    logic           valid;  // window index below W
+    logic           first;  // pass 0 at the newest index
+    logic [W_W-1:0] index;
+  } settle_req_t;
 
   // ---------------------------------------------------------------------------
   // Code table to datapath

@@ -26,11 +26,6 @@ module dmg_row_processor
   // Issue to result registers, the write-back adds the last cycle of D
   localparam int unsigned LATENCY = 4;
 
-  // Check lanes at and above Z are masked a quarter at a time, so the mask
-  // runs are no longer than a quarter.
-  localparam int unsigned MASK_LANES = (QUARTER < COPY_LANES) ? QUARTER : COPY_LANES;
-  localparam int unsigned MASK_RUNS = M / MASK_LANES;
-
   // The first flag, the present flags, the inverse shift amounts and sizes
   // and the write-back select steer every lane, so each run of lanes reads
   // its own register copy.
@@ -562,14 +557,16 @@ module dmg_row_processor
   localparam int unsigned LOAD_LANES_W = $bits({load_first, load_live, load_post, load_state});
   localparam int unsigned SORT_W = $bits({sort_entry, sort_quarter, sort_sel, sort_edges});
   localparam int unsigned SORT_LANES_W = $bits({sort_present, sort_unsat});
-  localparam int unsigned UPDATE_W = $bits({update_entry, update_sel, update_edges});
+  localparam int unsigned UPDATE_W = $bits(
+      {update_entry, update_sel, update_edges, update_read_unsat}
+  );
   localparam int unsigned UPDATE_LANES_W = $bits({update_quarter, update_amount, update_present});
   localparam int unsigned RESULT_W = $bits({result_entry, result_quarter, result_read_unsat});
   localparam int unsigned RESULT_LANES_W = $bits({result_sel, result_hot, result_edges});
 
   logic [LOAD_W+LOAD_LANES_W-1:0] load_regs;
   logic [SORT_W+SORT_LANES_W-1:0] sort_regs;
-  logic [UPDATE_W+UPDATE_LANES_W:0] update_regs;
+  logic [UPDATE_W+UPDATE_LANES_W-1:0] update_regs;
   logic [RESULT_W+RESULT_LANES_W-1:0] result_regs;
 
   assign load_regs = {

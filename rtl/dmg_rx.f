@@ -11,6 +11,7 @@ rtl/dmg_delta_writeback.sv
 rtl/dmg_code_table.sv
 rtl/dmg_slotter.sv
 rtl/dmg_sequencer.sv
+rtl/dmg_settle.sv
 rtl/dmg_exit_syndrome.sv
 rtl/dmg_exit.sv
 rtl/dmg_decoder_core.sv

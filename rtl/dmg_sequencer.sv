@@ -5,12 +5,13 @@
 module dmg_sequencer
   import dmg_pkg::*;
 #(
-    parameter type cfg_t       = dmg_pkg::cfg_t,
-    parameter type grid_t      = dmg_pkg::grid_t,
-    parameter type slot_tag_t  = dmg_pkg::slot_tag_t,
-    parameter type issue_req_t = dmg_pkg::issue_req_t,
-    parameter type exit_req_t  = dmg_pkg::exit_req_t,
-    parameter type bank_hot_t  = dmg_pkg::bank_hot_t
+    parameter type cfg_t        = dmg_pkg::cfg_t,
+    parameter type grid_t       = dmg_pkg::grid_t,
+    parameter type slot_tag_t   = dmg_pkg::slot_tag_t,
+    parameter type issue_req_t  = dmg_pkg::issue_req_t,
+    parameter type settle_req_t = dmg_pkg::settle_req_t,
+    parameter type exit_req_t   = dmg_pkg::exit_req_t,
+    parameter type bank_hot_t   = dmg_pkg::bank_hot_t
 ) (
     input logic clk,
     input logic rst_n,
@@ -29,14 +30,11 @@ module dmg_sequencer
     /* verilator lint_on UNUSEDSIGNAL */
     input logic [CONTEXTS-1:0][I_W-1:0] ctx_iter,
 
-    // Write-back of the issue step D clocks before changed or read unsatisfied
-    input logic dirty,
-
     // One clock ahead of the issue cycle
     output issue_req_t [R-1:0] issue_req,
 
-    // Early stopping, for the issue loaded in this clock
-    output logic skip,
+    // Window index of the step formed in this clock, for early stopping
+    output settle_req_t [R-1:0] settle_req,
 
     // At the capture cycle, with the bank decoded for the store read
     output exit_req_t exit_req,
@@ -72,12 +70,6 @@ module dmg_sequencer
   if ((ISSUE_A + 3 / R - 1 > CAPTURE_X) || (CAPTURE_X >= ISSUE_A + D) ||
       (COMMIT_C - 1 >= ISSUE_A)) begin : g_capture_check
     $error("the exit capture or the commit is not between the write-backs around it");
-  end
-
-  // A clean state known at c_i skips the issue loaded at the end of c_i, so
-  // it follows the pass's last write-back by exactly one flop.
-  if (ES_F != D + 1) begin : g_stop_check
-    $error("the clean state of a pass must be known one clock after its last write-back");
   end
 
   // The window index of a processor is the step shifted left, with p below
@@ -172,19 +164,16 @@ module dmg_sequencer
   logic [W_W-1:0] window_w_q;
   logic [W_W-1:0] newest_index_q;
   logic [W_W-1:0] last_index_q;
-  logic [W_W-1:0] last_step_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       window_w_q     <= CFG_RESET.w;
       newest_index_q <= CFG_RESET.w - W_W'(1);
       last_index_q   <= spacing(CFG_RESET.w) - W_W'(1);
-      last_step_q    <= steps(CFG_RESET.w) - W_W'(1);
     end else begin
       window_w_q     <= applied.w;
       newest_index_q <= applied.w - W_W'(1);
       last_index_q   <= spacing(applied.w) - W_W'(1);
-      last_step_q    <= steps(applied.w) - W_W'(1);
     end
   end
 
@@ -312,60 +301,15 @@ module dmg_sequencer
   // ---------------------------------------------------------------------------
   // Early stopping
   // ---------------------------------------------------------------------------
-  // The last step of every pass leaves a marker that reaches the end of the
-  // delay line in the clock of that step's dirty flag, whether the step was
-  // issued, a bubble or skipped. A slot start withdraws the markers in flight
-  // from skipping, because their passes end too late for any issue of their
-  // own slot, but they still close the dirty flags of their pass. In the
-  // clock after a realign the copy of W can be stale, and a marker formed
-  // from it must not skip either.
-  localparam int unsigned MARK_DEPTH = ISSUE_LEAD + D;
-
-  logic [MARK_DEPTH-1:0] mark_end_q;
-  logic [MARK_DEPTH-1:0] mark_live_q;
-  logic                  pass_dirty_q;
-  logic                  skip_q;
-  logic                  pass_clean;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      mark_end_q  <= '0;
-      mark_live_q <= '0;
-    end else begin
-      mark_end_q <= {mark_end_q[MARK_DEPTH-2:0], index_now == last_step_q};
-      mark_live_q <= {
-        mark_live_q[MARK_DEPTH-2:0] & {(MARK_DEPTH - 1) {!grid.first}}, window_w_q == applied.w
-      };
+  // Formed from the counters alone, ahead of the late select, so the skip of
+  // the settle unit is a flop when the code table loads the issue.
+  always_comb begin
+    for (int p = 0; p < R; p++) begin
+      settle_req[p].index = (index_now << $clog2(R)) | W_W'(p);
+      settle_req[p].valid = settle_req[p].index <= newest_index_q;
+      settle_req[p].first = (pass_now == '0) && (settle_req[p].index == newest_index_q);
     end
   end
-
-  // Dirty flags of the pass in progress
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pass_dirty_q <= 1'b0;
-    end else if (mark_end_q[MARK_DEPTH-1]) begin
-      pass_dirty_q <= 1'b0;
-    end else begin
-      pass_dirty_q <= pass_dirty_q || dirty;
-    end
-  end
-
-  assign pass_clean = mark_end_q[MARK_DEPTH-1] && mark_live_q[MARK_DEPTH-1] && !pass_dirty_q &&
-      !dirty;
-
-  // The issue loaded at cycle 0 still belongs to the previous slot, so the
-  // state clears at the end of that clock, before the first issue at cycle A.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      skip_q <= 1'b0;
-    end else if (grid.first) begin
-      skip_q <= 1'b0;
-    end else if (pass_clean) begin
-      skip_q <= 1'b1;
-    end
-  end
-
-  assign skip = skip_q;
 
   // ---------------------------------------------------------------------------
   // Exit request
@@ -567,6 +511,12 @@ module dmg_sequencer
       (issue_sel[p].valid == issuing_ref) && (!issuing_ref || (issue_sel[p] == issue_ref)))
     else $error("late-selected issue of processor %0d unlike index %0d", p, index_ref);
 
+    a_settle_step :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (settle_req[p].index == index_ref) &&
+        (!issue_sel[p].valid || (settle_req[p].valid && (settle_req[p].first == issue_sel[p].first))))
+    else $error("early-stopping step of processor %0d unlike its issue", p);
+
     a_issue_in_window :
     assert property (@(posedge clk) disable iff (!rst_n)
       issue_req[p].valid |-> (issue_index < applied.w) && (issue_pass_q < I_W'(I_MAX)))
@@ -636,57 +586,6 @@ module dmg_sequencer
             issue_req[p].entry
         );
     end
-  end
-
-  // Early stopping. Skipping starts at the known clean state c_i of a pass of
-  // its own slot, never in pass 0, and ends with the slot.
-  logic [    W_W-1:0] first_clean;
-  logic [       31:0] skip_run_q;
-  logic               skip_prev_q;
-  logic               dirty_prev_q;
-  logic [CYCLE_W-1:0] cycle_prev_q;
-  int                 rise_cycle;
-  logic               rise_known;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      skip_run_q   <= '0;
-      skip_prev_q  <= 1'b0;
-      dirty_prev_q <= 1'b0;
-      cycle_prev_q <= '0;
-    end else begin
-      skip_prev_q  <= skip;
-      dirty_prev_q <= dirty;
-      cycle_prev_q <= grid.cycle;
-      if (!skip) begin
-        skip_run_q <= run_q;
-      end
-    end
-  end
-
-  // A state known at the end of a slot is seen at cycle 0 of the next one.
-  // A realign cuts the old slot short, so its length is the cycle before the
-  // realign plus one, not P. W and its copies still hold the old grid there.
-  always_comb begin
-    first_clean = W_W'(ISSUE_A) + last_step_q + W_W'(ES_F);
-    rise_cycle = grid.first ? int'(cycle_prev_q) + 1 : int'(grid.cycle);
-    rise_known  = (rise_cycle >= int'(first_clean)) && !dirty_prev_q &&
-        ((rise_cycle - int'(first_clean)) % int'(spacing(window_w_q)) == 0);
-  end
-
-  a_skip_clears :
-  assert property (@(posedge clk) disable iff (!rst_n) grid.first |=> !skip)
-  else $error("skip state kept past cycle 0 of a slot");
-
-  a_skip_known_clean :
-  assert property (@(posedge clk) disable iff (!rst_n) (skip && !skip_prev_q) |-> rise_known)
-  else $error("skipping started at cycle %0d, not at a known clean state", $sampled(rise_cycle));
-
-  for (genvar p = 0; p < R; p++) begin : g_check_skip
-    a_skip_own_slot :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      (skip && issue_req[p].valid) |-> (issue_pass_q != '0) && (issue_run_q == skip_run_q))
-    else $error("skip reaches pass %0d or another slot on processor %0d", issue_pass_q, p);
   end
 
   // The copy of W lags the applied set only where no decision reads it

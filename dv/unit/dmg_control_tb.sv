@@ -1,5 +1,5 @@
 // =============================================================================
-// dmg_control_tb.sv : slotter, sequencer and code table directed test
+// dmg_control_tb.sv : slotter, sequencer, settle unit and code table test
 // =============================================================================
 
 module dmg_control_tb;
@@ -7,8 +7,8 @@ module dmg_control_tb;
 
   localparam int CLOCK_PERIOD = 10;
   localparam int REPORT_MAX = 30;
-  localparam int FRAMES = 14;
-  localparam int GRIDS = 8;
+  localparam int FRAMES = 17;
+  localparam int GRIDS = 11;
   localparam int SLOT_SPAN = 1000;  // slot key = grid * SLOT_SPAN + slot
   localparam int CHECK_END = 100000;
 
@@ -35,8 +35,10 @@ module dmg_control_tb;
   exit_req_t                               exit_req;
   bank_hot_t                               exit_hot;
   query_edges_t                            query_edges;
-  logic                                    dirty;
-  logic                                    skip;
+  settle_req_t  [          R-1:0]          settle_req;
+  visit_flags_t [          R-1:0]          flags;
+  logic         [          R-1:0]          visit;
+  logic         [          R-1:0]          skip;
   logic         [          R-1:0]          skipped;
 
   dmg_slotter u_slotter (
@@ -72,18 +74,36 @@ module dmg_control_tb;
   );
 
   dmg_sequencer u_sequencer (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .grid     (grid),
-      .tag      (tag),
-      .idle     (status.idle),
-      .applied  (applied),
-      .ctx_iter (ctx_iter),
-      .dirty    (dirty),
-      .issue_req(issue_req),
-      .skip     (skip),
-      .exit_req (exit_req),
-      .exit_hot (exit_hot)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .grid      (grid),
+      .tag       (tag),
+      .idle      (status.idle),
+      .applied   (applied),
+      .ctx_iter  (ctx_iter),
+      .issue_req (issue_req),
+      .settle_req(settle_req),
+      .exit_req  (exit_req),
+      .exit_hot  (exit_hot)
+  );
+
+  always_comb begin
+    for (int p = 0; p < R; p++) begin
+      visit[p] = issue[p].valid;
+    end
+  end
+
+  dmg_settle u_settle (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .grid      (grid),
+      .window_w  (applied.w),
+      .recon_drop(status.recon_drop),
+      .req       (settle_req),
+      .visit     (visit),
+      .skipped   (skipped),
+      .flags     (flags),
+      .skip      (skip)
   );
 
   initial begin
@@ -109,6 +129,7 @@ module dmg_control_tb;
     int     sf;       // grid slot of position 0
     int     ctx;
     int     es;       // early stopping
+    int     noise;    // percent of visits that disturb
     int     stop;     // no event expected from this clock on
     table_t shifts;
   } frame_m_t;
@@ -134,19 +155,14 @@ module dmg_control_tb;
   int                     exp_ctx       [int];
   bit                     exp_recon     [int];
 
-  // Early stopping, by issue key: slot key, pass, slot cycle of the issue,
-  // W and ES of its frame, a dirty write-back and the expected skip
-  int                     exp_slot      [int];
+  // Early stopping, by issue key: frame, pass, slot cycle of the issue and
+  // P, I and ES of its frame
+  int                     exp_frame     [int];
   int                     exp_pass      [int];
   int                     exp_cycle     [int];
-  int                     exp_w         [int];
   int                     exp_p         [int];
   int                     exp_iter      [int];
   bit                     exp_es        [int];
-  bit                     exp_dirty     [int];
-  bit                     exp_skip      [int];
-  int                     slot_issues   [int][$];
-  bit                     dirty_at      [int];
 
   // Grid spans [first, end) of clocks with a known slot cycle
   int                     span_first    [ GRIDS];
@@ -267,6 +283,7 @@ module dmg_control_tb;
     frame.sf      = sf;
     frame.ctx     = ctx;
     frame.es      = int'(set.es);
+    frame.noise   = 0;
     frame.stop    = CHECK_END;
     frame.shifts  = set.shifts;
     return frame;
@@ -487,20 +504,12 @@ module dmg_control_tb;
             exp_issue[key] = model_issue(frame, pos, (s == block + 1) && (i == 0));
             exp_block[key] = block;
             exp_grid[key]  = frame.grid_id;
-            exp_slot[key]  = frame.grid_id * SLOT_SPAN + s;
+            exp_frame[key] = f;
             exp_pass[key]  = i;
             exp_cycle[key] = ISSUE_A + i * spacing_m + k / R;
-            exp_w[key]     = frame.w;
             exp_p[key]     = frame.p;
             exp_iter[key]  = frame.i;
             exp_es[key]    = (frame.es != 0);
-            exp_skip[key]  = 1'b0;
-            // The write-back of an issue lost in a reset raises no flag
-            exp_dirty[key] = 1'b0;
-            if (clock + D < frame.stop) begin
-              exp_dirty[key] = 1'b1;
-            end
-            slot_issues[exp_slot[key]].push_back(key);
           end
         end
       end
@@ -508,138 +517,53 @@ module dmg_control_tb;
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Early stopping model
+  // Early stopping reference
   // ---------------------------------------------------------------------------
-  int cover_skips;     // skipped issues
-  int cover_boundary;  // skipped in cycles 0 to A - 1 of the next slot
-  int cover_edge;      // an issue at c_i runs and one at c_i + 1 is skipped
-  int cover_mixed;     // one processor skips while another issues
-  int cover_late;      // clean state known at cycle A - 1 of the next slot
-  int cover_single;    // issues of frames with ES = 1 and I = 1
+  // Section 12 of the specification in clock numbers. Row blocks are keyed by
+  // grid and grid row-block number, not by window index, and the flags of
+  // every visit are drawn here at the noise of its frame.
+  localparam int REACH = 3;  // neighbours b - 3 to b + 3
+  localparam int F = 6;  // issue of a visit to its flags known
 
-  // Half of the passes are clean. A dirty pass has a flag on a random part
-  // of its issues, at least one, and only issues whose write-back lands can
-  // raise one.
-  function automatic void plan_dirty();
-    foreach (slot_issues[slot]) begin
-      int here[$];
+  typedef struct {
+    int clock;
+    int grid_id;
+    int block;
+    bit disturb;
+  } visit_m_t;
 
-      here = slot_issues[slot];
-      for (int i = 0; i < I_MAX; i++) begin
-        int keys[$];
-        bit clean;
-        bit marked;
+  typedef struct {
+    int known;
+    int grid_id;
+    int block;
+  } disturb_m_t;
 
-        foreach (here[n]) begin
-          if ((exp_pass[here[n]] == i) && exp_dirty[here[n]]) begin
-            keys.push_back(here[n]);
-          end
-        end
-        // The odd slots of grid 4 hold the steps that pair row blocks of
-        // frames 7 and 8, and of 8 and 9, after c_0, so their pass 0 is clean
-        clean  = ($urandom_range(1) == 0) || ((slot / SLOT_SPAN == 4) && (slot % 2 == 1) && (i == 0));
-        marked = 1'b0;
-        foreach (keys[n]) begin
-          exp_dirty[keys[n]] = !clean && ($urandom_range(2) == 0);
-          marked = marked || exp_dirty[keys[n]];
-        end
-        if (!clean && !marked && (keys.size() != 0)) begin
-          exp_dirty[keys[$urandom_range(keys.size()-1)]] = 1'b1;
-        end
-      end
-    end
+  bit           ref_settled  [int];  // by grid * SLOT_SPAN + row block
+  visit_m_t     ref_visits   [$];
+  disturb_m_t   ref_disturbs [$];
+  bit           drop_cleared [int];  // bits cleared by the last drop
+  int           drop_clock;
+  bit           drop_last;  // a drop in the previous clock, whose clear is due
+  visit_flags_t flags_at     [int];  // by clock * R + processor
+  int           block_issues [int];
+  int           block_skips  [int];
+
+  int cover_skips;      // skipped issues
+  int cover_boundary;   // skipped in cycles 0 to A - 1 of the next slot
+  int cover_pending;    // settled with ES = 1, run for a neighbour's pending visit
+  int cover_blocked;    // clean flags kept from a gain by an earlier disturb
+  int cover_left;       // flags dropped because their row block had left
+  int cover_mixed;      // one processor skips while another issues
+  int cover_single;     // skips of frames with I = 1
+  int cover_drop;       // set bits cleared by a reconfiguration drop
+  int cover_drop_next;  // issue in the clock after a drop that cleared its bit
+  int cover_reset;      // set bits cleared by the reset
+  int cover_first;      // first visits of frames with ES = 1
+  int settle_checks;    // clocks with the settled bits compared
+
+  function automatic int block_key(int grid_id, int block);
+    return grid_id * SLOT_SPAN + block;
   endfunction
-
-  // Section 12.2: the first clean pass i of slot g is known at
-  // c_i = A + i S + N - 1 + F, and every issue of slot g of a frame with
-  // ES = 1 at cycle c_i + 1 or later is skipped. Skipped issues raise no flag.
-  function automatic void expect_skips();
-    foreach (slot_issues[slot]) begin
-      int here[$];
-      int next[$];
-      int first_key;
-      int steps_m;
-      int spacing_m;
-      int period;
-
-      here      = slot_issues[slot];
-      next      = {};
-      if (slot_issues.exists(slot + 1)) begin
-        next = slot_issues[slot+1];
-      end
-      first_key = here[0];
-      steps_m   = steps_of(exp_w[first_key]);
-      spacing_m = spacing_of(exp_w[first_key]);
-      period    = exp_p[first_key];
-      for (int i = 0; i < I_MAX; i++) begin
-        bit clean;
-        int known;
-        bit runs_at;
-        bit skips_after;
-
-        clean = 1'b1;
-        foreach (here[n]) begin
-          if ((exp_pass[here[n]] == i) && exp_dirty[here[n]]) begin
-            clean = 1'b0;
-          end
-        end
-        if (!clean) begin
-          continue;
-        end
-
-        known       = ISSUE_A + i * spacing_m + steps_m - 1 + ES_F;
-        runs_at     = 1'b0;
-        skips_after = 1'b0;
-        foreach (here[n]) begin
-          int key;
-
-          key = here[n];
-          if (exp_es[key] && (exp_cycle[key] >= known + 1)) begin
-            exp_skip[key] = 1'b1;
-            cover_skips++;
-            if (exp_cycle[key] >= period) begin
-              cover_boundary++;
-            end
-          end
-          runs_at     = runs_at || (exp_es[key] && (exp_cycle[key] == known));
-          skips_after = skips_after || (exp_es[key] && (exp_cycle[key] == known + 1));
-        end
-        if (runs_at && skips_after) begin
-          cover_edge++;
-        end
-        if (known == period + ISSUE_A - 1) begin
-          foreach (next[n]) begin
-            if (exp_es[next[n]]) begin
-              cover_late++;
-              break;
-            end
-          end
-        end
-        break;
-      end
-    end
-
-    foreach (exp_dirty[key]) begin
-      if (exp_dirty[key] && !exp_skip[key]) begin
-        dirty_at[key/R+D] = 1'b1;
-      end
-      if (exp_es[key] && (exp_iter[key] == 1)) begin
-        cover_single++;
-      end
-      if ((key % R == 0) && (R > 1) && exp_skip.exists(key + 1) &&
-          (exp_skip[key] != exp_skip[key+1])) begin
-        cover_mixed++;
-      end
-    end
-  endfunction
-
-  // ---------------------------------------------------------------------------
-  // Skip state model
-  // ---------------------------------------------------------------------------
-  int state_checks;       // clocks with a known skip state
-  int state_high;         // of those, expected high
-  int state_after_reset;  // expected high in slot 0 of a grid started by a reset
-  int clean_cycle[int];   // c_i of the first clean pass, by slot key
 
   // W of grid s, taken from a frame that runs on it
   function automatic int grid_w(int s);
@@ -651,60 +575,151 @@ module dmg_control_tb;
     return int'(CFG_RESET.w);
   endfunction
 
-  // A grid that does not follow another one directly was started after a reset
-  function automatic bit after_reset(int s);
-    return (s == 0) || (span_end[s-1] != span_first[s]);
+  // Row block b of grid s is in the window from cycle 0 of slot b + 1 up to
+  // cycle 0 of slot b + W + 1
+  function automatic bit in_window(int s, int block, int clock);
+    int enter;
+    int leave;
+
+    if ((span_p[s] == 0) || (clock < span_first[s]) || (clock >= span_end[s])) begin
+      return 1'b0;
+    end
+    enter = span_origin[s] + (block + 1) * span_p[s] + 1;
+    leave = span_origin[s] + (block + grid_w(s) + 1) * span_p[s] + 1;
+    return (clock >= enter) && (clock < leave);
   endfunction
 
-  // Passes go on over the whole slot, issued or not. A pass is clean when no
-  // flag came for its issues, so one without issues is clean, and a skipped
-  // issue sends no flag.
-  function automatic int first_clean(int s, int slot);
+  function automatic bit settled_of(int s, int block, int clock);
     int key;
-    int here[$];
-    int w;
 
-    key = s * SLOT_SPAN + slot;
-    if (clean_cycle.exists(key)) begin
-      return clean_cycle[key];
-    end
-    if (slot_issues.exists(key)) begin
-      here = slot_issues[key];
-    end
-    w = grid_w(s);
-    for (int i = 0; i <= I_MAX; i++) begin
-      bit clean;
+    key = block_key(s, block);
+    return in_window(s, block, clock) && ref_settled.exists(key) && ref_settled[key];
+  endfunction
 
-      clean = 1'b1;
-      foreach (here[n]) begin
-        if ((exp_pass[here[n]] == i) && exp_dirty[here[n]] && !exp_skip[here[n]]) begin
-          clean = 1'b0;
+  function automatic bit near(int a, int b);
+    return (a - b >= -REACH) && (a - b <= REACH);
+  endfunction
+
+  // A neighbour's visit whose write-back the issue at clock sees while its
+  // flags are not known, in or out of the window
+  function automatic bit pending_of(int s, int block, int clock);
+    foreach (ref_visits[n]) begin
+      if ((ref_visits[n].grid_id == s) && (ref_visits[n].block != block) &&
+          near(ref_visits[n].block, block) && (ref_visits[n].clock >= clock - F) &&
+          (ref_visits[n].clock <= clock - D)) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // Flags known at clock act: rule 1 for every disturb, rule 2 for every
+  // clean visit without an earlier disturb around it in flight, rule 1 last
+  function automatic void settle_update(int clock);
+    int clears[$];
+    int gains [$];
+
+    foreach (ref_visits[n]) begin
+      if ((ref_visits[n].clock == clock - F) && ref_visits[n].disturb &&
+          in_window(ref_visits[n].grid_id, ref_visits[n].block, clock)) begin
+        ref_disturbs.push_back('{clock, ref_visits[n].grid_id, ref_visits[n].block});
+        for (int d = -REACH; d <= REACH; d++) begin
+          clears.push_back(block_key(ref_visits[n].grid_id, ref_visits[n].block + d));
         end
       end
-      if (clean) begin
-        clean_cycle[key] = ISSUE_A + i * spacing_of(w) + steps_of(w) - 1 + ES_F;
-        break;
+    end
+
+    foreach (ref_visits[n]) begin
+      bit blocked;
+      bit earlier;
+
+      if (ref_visits[n].clock != clock - F) begin
+        continue;
+      end
+      if (!in_window(ref_visits[n].grid_id, ref_visits[n].block, clock)) begin
+        cover_left++;
+        continue;
+      end
+      if (ref_visits[n].disturb) begin
+        continue;
+      end
+      blocked = 1'b0;
+      earlier = 1'b0;
+      foreach (ref_disturbs[m]) begin
+        if ((ref_disturbs[m].grid_id == ref_visits[n].grid_id) &&
+            near(ref_disturbs[m].block, ref_visits[n].block) &&
+            (ref_disturbs[m].known > ref_visits[n].clock) && (ref_disturbs[m].known <= clock)) begin
+          blocked = 1'b1;
+          earlier = earlier || (ref_disturbs[m].known < clock);
+        end
+      end
+      if (earlier) begin
+        cover_blocked++;
+      end
+      if (!blocked) begin
+        gains.push_back(block_key(ref_visits[n].grid_id, ref_visits[n].block));
       end
     end
-    return clean_cycle[key];
-  endfunction
 
-  // The state seen in slot cycle m decides the issue of cycle m + 1. It is
-  // high from c_i of the first clean pass and stays up through cycle 0 of the
-  // next slot, whose issue at cycle 1 still belongs to this slot.
-  function automatic bit state_at(int s, int clock);
-    int offset;
-    int slot;
-    int cycle;
-
-    offset = clock - 1 - span_origin[s];
-    slot   = offset / span_p[s];
-    cycle  = offset % span_p[s];
-    if (cycle >= first_clean(s, slot)) begin
-      return 1'b1;
+    foreach (gains[n]) begin
+      ref_settled[gains[n]] = 1'b1;
     end
-    return (cycle == 0) && (slot > 0) && (first_clean(s, slot - 1) <= span_p[s]);
+    foreach (clears[n]) begin
+      ref_settled[clears[n]] = 1'b0;
+    end
+
+    // Keep what a visit issued F clocks ago can still need
+    while ((ref_visits.size() != 0) && (ref_visits[0].clock < clock - F - 1)) begin
+      void'(ref_visits.pop_front());
+    end
+    while ((ref_disturbs.size() != 0) && (ref_disturbs[0].known < clock - F - 1)) begin
+      void'(ref_disturbs.pop_front());
+    end
   endfunction
+
+  // Set bits of row blocks in the window, cleared by a drop or a reset
+  function automatic int clear_all(int clock);
+    int count;
+
+    count = 0;
+    drop_cleared.delete();
+    foreach (ref_settled[key]) begin
+      if (ref_settled[key] && in_window(key / SLOT_SPAN, key % SLOT_SPAN, clock)) begin
+        count++;
+        drop_cleared[key] = 1'b1;
+      end
+    end
+    ref_settled.delete();
+    return count;
+  endfunction
+
+  // Settled bits of the unit by window index against the reference
+  task automatic check_settled(int clock);
+    for (int s = 0; s < GRIDS; s++) begin
+      int slot;
+      int w;
+
+      if ((span_p[s] == 0) || (clock < span_first[s]) || (clock >= span_end[s])) begin
+        continue;
+      end
+      slot = (clock - 1 - span_origin[s]) / span_p[s];
+      w    = grid_w(s);
+      settle_checks++;
+      for (int k = 0; k < W_MAX; k++) begin
+        bit want;
+
+        want = (k < w) && settled_of(s, slot - w + k, clock);
+        score(u_settle.settled_q[k] == want, $sformatf(
+              "settled bit %0d is %0b, expected %0b for row block %0d of grid %0d",
+              k,
+              u_settle.settled_q[k],
+              want,
+              slot - w + k,
+              s
+              ));
+      end
+    end
+  endtask
 
   function automatic void expect_start(int port_clock, int ctx, bit take);
     exp_start[port_clock+1] = 1'b1;
@@ -740,6 +755,9 @@ module dmg_control_tb;
   cfg_t set_i;
   cfg_t set_j;
   cfg_t set_k;
+  cfg_t set_l;
+  cfg_t set_m;
+  cfg_t set_n;
 
   function automatic void schedule_apply(int clock, cfg_t set, bit sync);
     apply_clock.push_back(clock);
@@ -778,6 +796,9 @@ module dmg_control_tb;
     int g6;
     int g7;
     int g8;
+    int g9;
+    int g10;
+    int g11;
     int j_first;
     int q_ab;
 
@@ -798,6 +819,10 @@ module dmg_control_tb;
     set_d = make_set(5, 1, 17, 18, 1, $urandom_range(J_MAX, J_MIN), $urandom_range(4, 1));
     set_c.es = 1'b1;
 
+    // Frame 1 is noise-free with early stopping, so the drops after it clear
+    // settled bits of its last row blocks
+    set_b.es = 1'b1;
+
     // Frame 0: start of frame in the first clock after reset
     g1 = 0;
     frames[0] = make_frame(0, g1, set_a, 0, next_ctx());
@@ -811,6 +836,7 @@ module dmg_control_tb;
     expect_issues(0);
 
     // Frame 1: back to back, takes a set of the same W and P
+    frames[0].noise = 30;
     frames[1] = make_frame(0, g1, set_b, 16, next_ctx());
     expect_start(slot_clock(frames[1], 16), frames[1].ctx, 1'b1);
     for (int pos = 0; pos < frames[1].l; pos++) begin
@@ -847,6 +873,7 @@ module dmg_control_tb;
     span_origin[1] = g2;
     span_p[1]      = p_c;
     frames[2]      = make_frame(1, g2, set_c, 0, next_ctx());
+    frames[2].noise = 20;
     reset_clock    = slot_clock(frames[2], 52) + 5;
     release_clock  = reset_clock + 3;
     frames[2].stop = reset_clock;
@@ -862,12 +889,14 @@ module dmg_control_tb;
     // Frames 3 and 6: SYNC_SET holds set D back, so the applied set runs
     // again, back to back, so three frames share the window at W = 16
     frames[3] = make_frame(1, g2, set_c, 16, next_ctx());
+    frames[3].noise = 20;
     frames[3].stop = reset_clock;
     expect_start(slot_clock(frames[3], 16), frames[3].ctx, 1'b0);
     for (int pos = 0; pos < frames[3].l; pos++) begin
       send_position(3, pos, -1, -1, -1, -1);
     end
     frames[6] = make_frame(1, g2, set_c, 32, next_ctx());
+    frames[6].noise = 20;
     frames[6].stop = reset_clock;
     expect_start(slot_clock(frames[6], 32), frames[6].ctx, 1'b0);
     for (int pos = 0; pos < frames[6].l; pos++) begin
@@ -891,6 +920,7 @@ module dmg_control_tb;
     // Frame 4: reset set, start of frame in the first clock after the release
     restart = release_clock;
     frames[4] = make_frame(2, restart, CFG_RESET, 0, next_ctx());
+    frames[4].noise = 30;
     expect_start(restart, frames[4].ctx, 1'b0);
     for (int pos = 0; pos < frames[4].l; pos++) begin
       send_position(4, pos, -1, -1, -1, -1);
@@ -915,6 +945,7 @@ module dmg_control_tb;
     g4 = enable_clock + 20;
     span_end[2] = g4 + 1;
     frames[5] = make_frame(3, g4, set_e, 0, next_ctx());
+    frames[5].noise = 25;
     expect_start(g4, frames[5].ctx, 1'b1);
     for (int pos = 0; pos < frames[5].l; pos++) begin
       send_position(5, pos, (pos == 9) ? 0 : -1, -1, -1, (pos == 10) ? 39 : -1);
@@ -927,9 +958,10 @@ module dmg_control_tb;
     span_origin[3] = g4;
     span_p[3]      = 40;
 
-    // Frames 7 to 10 at W = W_MAX, I = 2 and P = 16, where c_0 is cycle 15 and
-    // the last two steps of pass 1, at cycles 0 and 1 of the next slot, come
-    // after it. ES and I change from frame to frame, so the window mixes them.
+    // Frames 7 to 10 at W = W_MAX, I = 2 and P = 16, where the last two steps
+    // of pass 1 fall at cycles 0 and 1 of the next slot and the flags of index
+    // 0 in pass 1 come after it has left. ES, I and the noise change from
+    // frame to frame, so the window mixes them.
     set_f    = make_set(W_MAX, 2, 16, 16, 3, $urandom_range(J_MAX, J_MIN), $urandom_range(4, 1));
     set_g    = make_set(W_MAX, 2, 16, 16, 2, $urandom_range(J_MAX, J_MIN), $urandom_range(4, 1));
     set_h    = make_set(W_MAX, 1, 16, 16, 1, $urandom_range(J_MAX, J_MIN), $urandom_range(4, 1));
@@ -942,9 +974,11 @@ module dmg_control_tb;
     expect_start(g5, frames[7].ctx, 1'b1);
     schedule_apply(slot_clock(frames[7], 2), set_g, 1'b0);
     frames[8] = make_frame(4, g5, set_g, 16, next_ctx());
+    frames[8].noise = 30;
     expect_start(slot_clock(frames[8], 16), frames[8].ctx, 1'b1);
     schedule_apply(slot_clock(frames[7], 18), set_f, 1'b0);
     frames[9] = make_frame(4, g5, set_f, 32, next_ctx());
+    frames[9].noise = 10;
     expect_start(slot_clock(frames[9], 32), frames[9].ctx, 1'b1);
     schedule_apply(slot_clock(frames[7], 34), set_h, 1'b0);
     frames[10] = make_frame(4, g5, set_h, 48, next_ctx());
@@ -961,30 +995,51 @@ module dmg_control_tb;
     span_origin[4] = g5;
     span_p[4]      = 16;
 
-    // Frame 11: N = S = 7 at P = 14, so c_0 is cycle 0 of the next slot and the
-    // last step of pass 1, at cycle A - 1 of that slot, is skipped
+    // Frame 11: N = S = 7 at P = 14, so the last step of pass 1 falls at cycle
+    // A - 1 of the next slot
     set_i    = make_set(7 * R, 2, 14, 24, 3, $urandom_range(J_MAX, J_MIN), $urandom_range(3, 1));
     set_i.es = 1'b1;
     g6 = idle_clock(frames[10]) + 10;
     span_end[4] = g6 + 1;
     g7 = lone_frame(11, 5, g6, set_i) + 10;
+    frames[11].noise = 20;
     span_end[5] = g7 + 1;
 
-    // Frame 12: N = S = 6 at P = 12, so c_0 is cycle A - 1 of the next slot,
-    // too late for any issue of its own slot
+    // Frame 12: N = S = 6 at P = 12, so the last step of pass 1 falls at cycle
+    // A - 1 of its own slot
     set_j    = make_set(6 * R, 2, 12, 24, 2, $urandom_range(J_MAX, J_MIN), $urandom_range(3, 1));
     set_j.es = 1'b1;
     g8 = lone_frame(12, 6, g7, set_j) + 10;
+    frames[12].noise = 20;
     span_end[6] = g8 + 1;
 
     // Frame 13: eight passes of four row blocks in a long slot
     set_k    = make_set(4, 8, 44, 16, 4, $urandom_range(J_MAX, J_MIN), $urandom_range(4, 1));
     set_k.es = 1'b1;
-    end_clock = lone_frame(13, 7, g8, set_k) + 50;
-    span_end[7] = end_clock;
+    g9 = lone_frame(13, 7, g8, set_k) + 10;
+    frames[13].noise = 15;
+    span_end[7] = g9 + 1;
 
-    plan_dirty();
-    expect_skips();
+    // Frame 14: W = 8, I = 3 and P = 16 where the set fits, with few disturbs
+    set_l    = make_set(8, fit_i(8, 16, 3), 16, 24, 3, $urandom_range(J_MAX, J_MIN),
+                        $urandom_range(4, 1));
+    set_l.es = 1'b1;
+    g10 = lone_frame(14, 8, g9, set_l) + 10;
+    frames[14].noise = 10;
+    span_end[8] = g10 + 1;
+
+    // Frame 15: W = W_MAX, I = 1 and P = 8, noise-free, so every issue after
+    // the first visit of a row block can be skipped
+    set_m    = make_set(W_MAX, 1, 8, 24, 2, $urandom_range(J_MAX, J_MIN), $urandom_range(2, 1));
+    set_m.es = 1'b1;
+    g11 = lone_frame(15, 9, g10, set_m) + 10;
+    span_end[9] = g11 + 1;
+
+    // Frame 16: W = 8, I = 2 and P = 16, noise-free, for section 12.4
+    set_n    = make_set(8, 2, 16, 32, 3, $urandom_range(J_MAX, J_MIN), $urandom_range(4, 1));
+    set_n.es = 1'b1;
+    end_clock = lone_frame(16, 10, g11, set_n) + 50;
+    span_end[10] = end_clock;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -992,7 +1047,7 @@ module dmg_control_tb;
   // ---------------------------------------------------------------------------
   int applies_done;
   bit took;
-  int seen_skips;
+  bit [R-1:0] want_skip;
 
   issue_t     prev_issue[R];
   group_hot_t prev_hot  [R];
@@ -1018,67 +1073,11 @@ module dmg_control_tb;
       ctrl.pending_valid = 1'b0;
       ctrl.sync_set      = 1'b0;
     end
-    dirty            = dirty_at.exists(clock);
+    for (int p = 0; p < R; p++) begin
+      flags[p] = flags_at.exists(clock * R + p) ? flags_at[clock*R+p] : '0;
+    end
     ctrl.enable      = !((clock >= disable_clock) && (clock < enable_clock));
     ctrl.enable_next = !((clock + 1 >= disable_clock) && (clock + 1 < enable_clock));
-  endtask
-
-  // The skip port in every clock of a grid span, low in reset and in the
-  // clock after it. At a realign the old slot is cut, and its state is still
-  // seen in cycle 0 of the new grid.
-  task automatic check_state(int clock, bit in_reset);
-    bit known;
-    bit want;
-    int grid_id;
-    int offset;
-    int w_old;
-
-    known   = in_reset || (clock == 0) || (clock == release_clock);
-    want    = 1'b0;
-    grid_id = -1;
-    offset  = 0;
-    for (int s = 0; s < GRIDS; s++) begin
-      if ((span_p[s] == 0) || (clock < span_first[s]) || (clock >= span_end[s])) begin
-        continue;
-      end
-      grid_id = s;
-      offset  = clock - 1 - span_origin[s];
-      known   = 1'b1;
-      w_old   = after_reset(s) ? int'(CFG_RESET.w) : grid_w(s - 1);
-      if ((clock == span_first[s]) && !after_reset(s)) begin
-        want = state_at(s - 1, clock);
-      end else begin
-        want = state_at(s, clock);
-      end
-
-      // The sequencer copies W a clock after the set is taken in cycle 0. At
-      // a realign that changes W, a pass 0 of two steps ends on the old copy
-      // and the state of slot 0 can come a pass late, so slot 0 and the
-      // cycle 0 after it are left out there.
-      if ((offset >= 1) && (offset <= span_p[s]) && (steps_of(grid_w(s)) == 2) &&
-          (grid_w(s) != w_old)) begin
-        known = 1'b0;
-      end
-    end
-    if (!known) begin
-      return;
-    end
-
-    state_checks++;
-    if (want) begin
-      state_high++;
-      if ((grid_id >= 0) && after_reset(grid_id) && (offset < span_p[grid_id])) begin
-        state_after_reset++;
-      end
-    end
-    score(skip == want, $sformatf(
-          "skip %0b, expected %0b in slot %0d cycle %0d of grid %0d",
-          skip,
-          want,
-          (grid_id >= 0) ? offset / span_p[grid_id] : 0,
-          (grid_id >= 0) ? offset % span_p[grid_id] : 0,
-          grid_id
-          ));
   endtask
 
   task automatic check(int clock);
@@ -1110,6 +1109,32 @@ module dmg_control_tb;
       score(!commit.valid, "unexpected commit");
     end
 
+    // Early stopping, from the bits after every flag known at clock - 1
+    for (int p = 0; p < R; p++) begin
+      int key;
+      bit settled;
+      bit pending;
+
+      key          = clock * R + p;
+      want_skip[p] = 1'b0;
+      if (!exp_issue.exists(key) || in_reset) begin
+        continue;
+      end
+      settled = settled_of(exp_grid[key], exp_block[key], clock - 1);
+      pending = pending_of(exp_grid[key], exp_block[key], clock);
+      want_skip[p] = exp_es[key] && settled && !pending;
+      if (exp_es[key] && settled && pending) begin
+        cover_pending++;
+      end
+      if (exp_es[key] && exp_issue[key].first) begin
+        cover_first++;
+      end
+      if (exp_es[key] && (drop_clock == clock - 1) &&
+          drop_cleared.exists(block_key(exp_grid[key], exp_block[key]))) begin
+        cover_drop_next++;
+      end
+    end
+
     // Issues, one check for each processor
     for (int p = 0; p < R; p++) begin
       int key;
@@ -1132,7 +1157,7 @@ module dmg_control_tb;
       prev_hot[p]   = issue_hot[p];
       prev_known[p] = !in_reset && (clock != reset_clock);
 
-      if (exp_issue.exists(key) && exp_skip[key]) begin
+      if (exp_issue.exists(key) && want_skip[p]) begin
         score(!issue[p].valid && skipped[p], $sformatf(
               "processor %0d valid %0b skipped %0b, expected a skip of row block %0d pass %0d at cycle %0d",
               p,
@@ -1142,8 +1167,13 @@ module dmg_control_tb;
               exp_pass[key],
               exp_cycle[key]
               ));
-        score(exp_pass[key] != 0, "model skips in pass 0");
-        seen_skips++;
+        cover_skips++;
+        if (exp_cycle[key] >= exp_p[key]) begin
+          cover_boundary++;
+        end
+        if (exp_iter[key] == 1) begin
+          cover_single++;
+        end
       end else if (exp_issue.exists(key)) begin
         issue_t     want;
         group_hot_t want_hot;
@@ -1219,8 +1249,53 @@ module dmg_control_tb;
       end
     end
 
-    // Skip state
-    check_state(clock, in_reset);
+    // Visits draw their flags, and only a write-back that lands before a
+    // reset raises them
+    for (int p = 0; p < R; p++) begin
+      int key;
+
+      key = clock * R + p;
+      if (!exp_issue.exists(key) || in_reset) begin
+        continue;
+      end
+      block_issues[block_key(exp_grid[key], exp_block[key])]++;
+      if (skipped[p]) begin
+        block_skips[block_key(exp_grid[key], exp_block[key])]++;
+      end
+      if (issue[p].valid) begin
+        visit_m_t v;
+
+        v.clock   = clock;
+        v.grid_id = exp_grid[key];
+        v.block   = exp_block[key];
+        v.disturb = ($urandom_range(99) < frames[exp_frame[key]].noise);
+        ref_visits.push_back(v);
+        if ((clock + D < frames[exp_frame[key]].stop) &&
+            !((clock < reset_clock) && (clock + D >= reset_clock))) begin
+          flags_at[(clock+D)*R+p] = '{valid: 1'b1, disturb: v.disturb};
+        end
+      end
+    end
+    if ((R > 1) && (skipped != '0) && ((issue[0].valid || issue[R-1].valid))) begin
+      cover_mixed++;
+    end
+
+    // Settled bits after the flags known in this clock, then the clear of a
+    // drop in the previous clock
+    if (clock == reset_clock) begin
+      cover_reset += clear_all(clock - 1);
+      ref_visits.delete();
+      ref_disturbs.delete();
+      drop_last = 1'b0;
+    end else if (!in_reset) begin
+      settle_update(clock);
+      check_settled(clock);
+      if (drop_last) begin
+        cover_drop += clear_all(clock);
+        drop_clock = clock;
+      end
+      drop_last = status.recon_drop;
+    end
 
     // Tags and exits
     if (exp_tag.exists(clock)) begin
@@ -1297,11 +1372,9 @@ module dmg_control_tb;
     ctrl              = '0;
     ctrl.enable       = 1'b1;
     ctrl.enable_next  = 1'b1;
-    dirty             = 1'b0;
-    seen_skips        = 0;
-    state_checks      = 0;
-    state_high        = 0;
-    state_after_reset = 0;
+    flags             = '0;
+    drop_clock        = -1;
+    drop_last         = 1'b0;
     passed            = 0;
     failed            = 0;
     starts            = 0;
@@ -1346,20 +1419,42 @@ module dmg_control_tb;
     $display("dmg_control_tb: M=%0d, %0d issues and %0d commits expected", M, exp_issue.size(),
              exp_commit.size());
     $display(
-        "dmg_control_tb: M=%0d R=%0d, %0d skips, %0d after the slot end, %0d at c_i + 1 after an issue at c_i, %0d steps mixed, %0d late clean states, %0d issues of I = 1",
-        M, R, cover_skips, cover_boundary, cover_edge, cover_mixed, cover_late, cover_single);
+        "dmg_control_tb: M=%0d R=%0d, %0d skips, %0d after the slot end, %0d of I = 1, %0d steps mixed",
+        M, R, cover_skips, cover_boundary, cover_single, cover_mixed);
     $display(
-        "dmg_control_tb: M=%0d R=%0d, skip port checked in %0d clocks, %0d high, %0d high in the first slot after a reset",
-        M, R, state_checks, state_high, state_after_reset);
+        "dmg_control_tb: M=%0d R=%0d, %0d runs for a pending neighbour, %0d gains blocked, %0d flags after the row block left",
+        M, R, cover_pending, cover_blocked, cover_left);
+    $display(
+        "dmg_control_tb: M=%0d R=%0d, %0d bits cleared by drops, %0d issues after a drop, %0d by the reset, %0d first visits, settled bits compared in %0d clocks",
+        M, R, cover_drop, cover_drop_next, cover_reset, cover_first, settle_checks);
+
+    // Section 12.4: at W = 8, I = 2 and P = 16 with R = 2, a row block of a
+    // noise-free frame away from its edges is skipped 13 times of 16
+    if (R == 2) begin
+      for (int pos = 8; pos < frames[16].l - 8; pos++) begin
+        int key;
+
+        key = block_key(frames[16].grid_id, frames[16].sf + pos);
+        score(block_issues[key] == 16 && block_skips[key] == 13, $sformatf(
+              "row block %0d of the noise-free frame skipped %0d of %0d",
+              pos,
+              block_skips[key],
+              block_issues[key]
+              ));
+      end
+    end
 
     // Every early-stopping case must have been met
-    score(seen_skips == cover_skips, "skip checks unlike the skips expected");
     score(cover_skips != 0, "no issue skipped");
     score(cover_boundary != 0, "no skip in cycles 0 to A - 1 of the next slot");
-    score(cover_edge != 0, "no slot with an issue at c_i and a skip at c_i + 1");
-    score(cover_late != 0, "no clean state known at cycle A - 1 of the next slot");
-    score(cover_single != 0, "no issue of a frame with ES = 1 and I = 1");
-    score(state_after_reset != 0, "skip never expected high in the first slot after a reset");
+    score(cover_single != 0, "no skip of a frame with I = 1");
+    score(cover_pending != 0, "no settled issue run for a pending neighbour");
+    score(cover_blocked != 0, "no gain blocked by an earlier disturb");
+    score(cover_left != 0, "no flags dropped after their row block left");
+    score(cover_drop != 0, "no settled bit cleared by a reconfiguration drop");
+    score(cover_drop_next != 0, "no issue in the clock after a drop that cleared its bit");
+    score(cover_reset != 0, "no settled bit cleared by the reset");
+    score(cover_first != 0, "no first visit of a frame with ES = 1");
     if (R > 1) begin
       score(cover_mixed != 0, "no step where one processor skips while another issues");
     end

@@ -31,7 +31,7 @@ module dmg_delta_writeback_tb;
   position_t                                            exit_data;
   issue_t     [     R-1:0]                              issue;
   wb_req_t    [     R-1:0]                              req;
-  logic                                                 dirty;
+  visit_flags_t [   R-1:0]                              flags;
 
   dmg_llr_store u_store (
       .clk       (clk),
@@ -61,7 +61,7 @@ module dmg_delta_writeback_tb;
       .wb_we    (wb_we),
       .wb_enable(wb_enable),
       .wb_wdata (wb_wdata),
-      .dirty    (dirty)
+      .flags    (flags)
   );
 
   // Every bank as it stands, for the check of the whole store after each clock
@@ -108,11 +108,10 @@ module dmg_delta_writeback_tb;
   int step_mode       [ LAG];
   int slot;
 
-  // Quarter of each request and the dirty flag due one clock after the
-  // write-back
+  // Quarter of each request and the flags due one clock after the write-back
   int own_quarter     [   R];
-  bit dirty_next;
-  bit dirty_want;
+  visit_flags_t [R-1:0] flags_next;
+  visit_flags_t [R-1:0] flags_want;
   int due_mode;
 
   // Banks of the issue being driven, and the last write-back select of each
@@ -154,6 +153,15 @@ module dmg_delta_writeback_tb;
   int hits_read_only;
   int hits_above_only;
   int hits_flip_written;
+  int hits_zero_written;
+  int hits_magnitude;
+  int hits_absent_masked;
+  int hits_pinned_clear;
+  int hits_bubble;
+  int hits_idle_visit;
+  int hits_one_side   [   R];
+  int hits_shared_both;
+  int hits_alone_change;
   int hits_flip_back;
   int hits_joint_flip;
   int hits_idle_read;
@@ -164,6 +172,7 @@ module dmg_delta_writeback_tb;
     STEER_KEEP,
     STEER_ABOVE,
     STEER_ONE,
+    STEER_ZERO,
     STEER_BACK,
     STEER_JOINT,
     STEER_MODES
@@ -515,9 +524,10 @@ module dmg_delta_writeback_tb;
 
   // Steers the deltas of the landing step from the values stored now. All
   // but STEER_NONE keep every sign below Z, and then STEER_ABOVE crosses
-  // signs at and above Z only, STEER_ONE one sign below Z, STEER_BACK takes
-  // a posterior of a shared column across zero with the first delta and back
-  // with the second, and STEER_JOINT takes one across with the two together.
+  // signs at and above Z only, STEER_ONE one sign below Z, STEER_ZERO writes
+  // a positive posterior below Z as 0, STEER_BACK takes a posterior of a
+  // shared column across zero with the first delta and back with the second,
+  // and STEER_JOINT takes one across with the two together.
   task automatic steer_deltas();
     int  pair_k;
     int  pair_c;
@@ -547,7 +557,7 @@ module dmg_delta_writeback_tb;
       end
     end
 
-    if (due_mode == STEER_ONE) begin
+    if (due_mode == STEER_ONE || due_mode == STEER_ZERO) begin
       int p;
       int k;
       int c;
@@ -558,11 +568,20 @@ module dmg_delta_writeback_tb;
       if (own_we[p][k][c]) begin
         int n;
         int lambda;
+        bit steered;
 
-        n      = pick(0, QUARTER * (own_quarter[p] + 1) - 1);
-        lambda = model[own_bank[p][k]][c][n];
-        if (crossable(lambda)) begin
+        n       = pick(0, QUARTER * (own_quarter[p] + 1) - 1);
+        lambda  = model[own_bank[p][k]][c][n];
+        steered = 1'b0;
+        if (due_mode == STEER_ONE && crossable(lambda)) begin
           delta[p][k][c][n] = cross_delta(lambda);
+          steered = 1'b1;
+        end
+        if (due_mode == STEER_ZERO && lambda > 0 && lambda <= DELTA_LIMIT) begin
+          delta[p][k][c][n] = -lambda;
+          steered = 1'b1;
+        end
+        if (steered) begin
           for (int q = 0; q < R; q++) begin
             for (int j = 0; j < GROUPS; j++) begin
               if ((q != p) && own_we[q][j][c] && (own_bank[q][j] == own_bank[p][k])) begin
@@ -619,69 +638,152 @@ module dmg_delta_writeback_tb;
     end
   endtask
 
-  // Dirty flag of the landing step, from the specification: a read flag of a
-  // valid row block, or bit 7 of a posterior below Z of a column that a row
-  // block writes, before the step and after both deltas
-  task automatic expect_dirty();
+  // Flags of each landing visit, from the specification: the read flag of a
+  // valid row block, or a lane below Z of a column that it writes whose bit 7
+  // differs before the step and after both deltas, or that is written as 0.
+  // A posterior that both row blocks write counts for both.
+  function automatic bit lane_changed(int stored, int result);
+    return ((result < 0) != (stored < 0)) || (result == 0);
+  endfunction
+
+  function automatic bit pair_writes(int p, int k, int c);
+    int other;
+
+    other = R - 1 - p;
+    return (R > 1) && own_we[p][k][c] && own_we[other][k][c] &&
+        (own_bank[p][k] == own_bank[other][k]);
+  endfunction
+
+  function automatic bit bank_shared(int p, int k);
+    int other;
+    bit mine;
+    bit theirs;
+
+    other  = R - 1 - p;
+    mine   = 1'b0;
+    theirs = 1'b0;
+    for (int c = 0; c < COLS; c++) begin
+      mine   = mine || own_we[p][k][c];
+      theirs = theirs || own_we[other][k][c];
+    end
+    return (R > 1) && mine && theirs && (own_bank[p][k] == own_bank[other][k]);
+  endfunction
+
+  task automatic expect_flags();
     bit landing;
-    bit read;
-    bit below;
-    bit above;
-    int crossed;
+    bit any_read;
+    bit any_changed;
+    bit read          [R];
+    bit changed       [R];
+    bit flipped       [R];
+    bit zeroed        [R];
+    bit moved         [R];
+    bit above         [R];
+    bit pair_changed  [R];
+    bit alone_changed [R];
+    bit own_changed   [R];
+    bit masked        [R];
+    bit pinned        [R];
     int back;
     int joint;
-    bit counted[NB][COLS];
+    int crossed;
+    bit counted       [NB] [COLS];
 
-    landing = 1'b0;
-    read    = 1'b0;
-    below   = 1'b0;
-    above   = 1'b0;
-    crossed = 0;
-    back    = 0;
-    joint   = 0;
+    landing     = 1'b0;
+    any_read    = 1'b0;
+    any_changed = 1'b0;
+    back        = 0;
+    joint       = 0;
+    crossed     = 0;
     for (int b = 0; b < NB; b++) begin
       counted[b] = '{default: 1'b0};
     end
     for (int p = 0; p < R; p++) begin
-      landing = landing || req[p].valid;
-      read    = read || (req[p].valid && req[p].read_unsat);
+      int size;
+
+      size             = QUARTER * (own_quarter[p] + 1);
+      read[p]          = req[p].valid && req[p].read_unsat;
+      changed[p]       = 1'b0;
+      flipped[p]       = 1'b0;
+      zeroed[p]        = 1'b0;
+      moved[p]         = 1'b0;
+      above[p]         = 1'b0;
+      pair_changed[p]  = 1'b0;
+      alone_changed[p] = 1'b0;
+      own_changed[p]   = 1'b0;
+      masked[p]        = 1'b0;
+      pinned[p]        = 1'b0;
+      landing          = landing || req[p].valid;
+      any_read         = any_read || read[p];
       if (!req[p].valid && req[p].read_unsat) begin
         hits_idle_read++;
       end
       for (int k = 0; k < GROUPS; k++) begin
         for (int c = 0; c < COLS; c++) begin
-          if (own_we[p][k][c]) begin
-            int bank;
-            int size;
+          int bank;
 
-            bank = own_bank[p][k];
-            size = QUARTER * (own_quarter[p] + 1);
+          bank = own_bank[p][k];
+          if (own_we[p][k][c]) begin
             for (int n = 0; n < M; n++) begin
-              if ((next[bank][c][n] < 0) != (model[bank][c][n] < 0)) begin
-                if (n < size) begin
-                  below = 1'b1;
-                  crossed += counted[bank][c] ? 0 : 1;
+              int stored;
+              int result;
+
+              stored = model[bank][c][n];
+              result  = next[bank][c][n];
+              if (n >= size) begin
+                above[p] = above[p] || lane_changed(stored, result);
+              end else if (lane_changed(stored, result)) begin
+                changed[p] = 1'b1;
+                flipped[p] = flipped[p] || ((result < 0) != (stored < 0));
+                zeroed[p]  = zeroed[p] || (result == 0);
+                if (pair_writes(p, k, c)) begin
+                  pair_changed[p] = 1'b1;
+                end else if (bank_shared(p, k)) begin
+                  alone_changed[p] = 1'b1;
                 end else begin
-                  above = 1'b1;
+                  own_changed[p] = 1'b1;
                 end
+                if (!counted[bank][c] && ((result < 0) != (stored < 0))) begin
+                  crossed++;
+                end
+              end else if (result != stored) begin
+                moved[p] = 1'b1;
               end
             end
             counted[bank][c] = 1'b1;
+          end else if (req[p].valid) begin
+            // A column left unwritten that the delta would have changed
+            if (req[p].edges[k][c].present) begin
+              pinned[p] = 1'b1;
+            end
+            if (!req[p].edges[k][c].present && committed[bank]) begin
+              for (int n = 0; n < size; n++) begin
+                int stored;
+
+                stored = model[bank][c][n];
+                if (lane_changed(stored, saturate(stored + delta[p][k][c][n]))) begin
+                  masked[p] = 1'b1;
+                end
+              end
+            end
           end
         end
       end
+      any_changed = any_changed || changed[p];
+      flags_next[p].valid   = req[p].valid;
+      flags_next[p].disturb = req[p].valid && (read[p] || changed[p]);
     end
 
-    // Shared posteriors, after the first delta alone
+    // Shared posteriors, result the first delta alone
     if (R > 1) begin
       for (int k = 0; k < GROUPS; k++) begin
         for (int c = 0; c < COLS; c++) begin
-          if (own_we[0][k][c] && own_we[R-1][k][c] && (own_bank[0][k] == own_bank[R-1][k])) begin
+          if (pair_writes(0, k, c)) begin
             for (int n = 0; n < QUARTER * (own_quarter[0] + 1); n++) begin
-              int  lambda;
-              int  middle;
-              bit  first_cross;
-              bit  both_cross;
+              int lambda;
+              int middle;
+              bit first_cross;
+              bit both_cross;
 
               lambda      = model[own_bank[0][k]][c][n];
               middle      = saturate(lambda + delta[0][k][c][n]);
@@ -699,26 +801,64 @@ module dmg_delta_writeback_tb;
       end
     end
 
-    dirty_next = landing && (read || below);
-    // A posterior taken across zero and back leaves the step clean, and one
-    // taken across by both deltas together is the only change of its step
-    if (landing && !read && !below && (back != 0)) begin
-      hits_flip_back++;
+    // Cases reached, by visit and by step
+    if (!landing) begin
+      hits_bubble++;
     end
-    if (landing && !read && (crossed == 1) && (joint == 1)) begin
-      hits_joint_flip++;
-    end
-    if (landing && !read && !below) begin
-      hits_clean++;
-      if (above) begin
-        hits_above_only++;
+    for (int p = 0; p < R; p++) begin
+      int other;
+
+      other = R - 1 - p;
+      if (!req[p].valid) begin
+        if (req[other].valid) begin
+          hits_idle_visit++;
+        end
+        continue;
+      end
+      if (!read[p] && !changed[p]) begin
+        hits_clean++;
+        if (above[p]) begin
+          hits_above_only++;
+        end
+        if (moved[p]) begin
+          hits_magnitude++;
+        end
+        if (masked[p]) begin
+          hits_absent_masked++;
+        end
+        if (pinned[p]) begin
+          hits_pinned_clear++;
+        end
+      end
+      if (read[p] && !changed[p]) begin
+        hits_read_only++;
+      end
+      if (!read[p] && flipped[p]) begin
+        hits_flip_written++;
+      end
+      if (!read[p] && zeroed[p] && !flipped[p]) begin
+        hits_zero_written++;
+      end
+      if (R > 1 && req[other].valid && changed[p] && !read[other] && !changed[other]) begin
+        hits_one_side[p]++;
+      end
+      if (R > 1 && p == 0 && pair_changed[0] && !read[0] && !read[1] &&
+          ((!own_changed[0] && !alone_changed[0]) || (!own_changed[1] && !alone_changed[1]))) begin
+        hits_shared_both++;
+      end
+      if (R > 1 && alone_changed[p] && !own_changed[p] && !pair_changed[p] && !read[other] &&
+          !changed[other]) begin
+        hits_alone_change++;
       end
     end
-    if (landing && read && !below) begin
-      hits_read_only++;
+
+    // A posterior taken across zero and back leaves the step clean, and one
+    // taken across by both deltas together is the only change of its step
+    if (landing && !any_read && !any_changed && (back != 0)) begin
+      hits_flip_back++;
     end
-    if (landing && !read && below) begin
-      hits_flip_written++;
+    if (landing && !any_read && (crossed == 1) && (joint == 1)) begin
+      hits_joint_flip++;
     end
   endtask
 
@@ -822,7 +962,7 @@ module dmg_delta_writeback_tb;
         end
       end
     end
-    expect_dirty();
+    expect_flags();
   endtask
 
   task automatic drive_commit(bit allow);
@@ -941,7 +1081,10 @@ module dmg_delta_writeback_tb;
   endfunction
 
   task automatic check_outputs();
-    score(dirty === dirty_want, $sformatf("dirty is %b, expected %b", dirty, dirty_want));
+    for (int p = 0; p < R; p++) begin
+      score(flags[p] === flags_want[p], $sformatf(
+            "flags of processor %0d are %b, expected %b", p, flags[p], flags_want[p]));
+    end
     for (int p = 0; p < R; p++) begin
       for (int k = 0; k < GROUPS; k++) begin
         int issue_bank;
@@ -1016,7 +1159,7 @@ module dmg_delta_writeback_tb;
 
   task automatic update_model();
     slot       = (slot + 1) % LAG;
-    dirty_want = dirty_next;
+    flags_want = flags_next;
     for (int b = 0; b < NB; b++) begin
       for (int c = 0; c < COLS; c++) begin
         for (int n = 0; n < M; n++) begin
@@ -1074,7 +1217,7 @@ module dmg_delta_writeback_tb;
     @(negedge clk);
     #2;
     rst_n = 1'b0;
-    dirty_want = 1'b0;
+    flags_want = '0;
     flush_steps();
     drive_idle();
     repeat (length) begin
@@ -1116,11 +1259,20 @@ module dmg_delta_writeback_tb;
     hits_read_only    = 0;
     hits_above_only   = 0;
     hits_flip_written = 0;
+    hits_zero_written = 0;
+    hits_magnitude    = 0;
+    hits_absent_masked = 0;
+    hits_pinned_clear = 0;
+    hits_bubble       = 0;
+    hits_idle_visit   = 0;
+    hits_shared_both  = 0;
+    hits_alone_change = 0;
     hits_flip_back    = 0;
     hits_joint_flip   = 0;
     hits_idle_read    = 0;
-    dirty_next        = 1'b0;
-    dirty_want        = 1'b0;
+    hits_one_side     = '{default: 0};
+    flags_next        = '0;
+    flags_want        = '0;
     due_mode          = STEER_NONE;
     commit_tail     = 1'b0;
     for (int b = 0; b < NB; b++) begin
@@ -1214,19 +1366,28 @@ module dmg_delta_writeback_tb;
     end
 
     $display(
-        "dirty: %0d clean steps, %0d set by a read flag alone, %0d clean with signs changed at and above Z only, %0d set by a written sign alone, %0d idle read flags",
-        hits_clean, hits_read_only, hits_above_only, hits_flip_written, hits_idle_read);
+        "flags: %0d clean visits, %0d set by a read flag alone, %0d clean with changes at and above Z only, %0d set by a written sign, %0d set by a 0 written alone, %0d clean with magnitudes changed, %0d clean beside an absent column that would change, %0d clean with a pinned column",
+        hits_clean, hits_read_only, hits_above_only, hits_flip_written, hits_zero_written,
+        hits_magnitude, hits_absent_masked, hits_pinned_clear);
+    $display(
+        "bubbles: %0d steps without a visit, %0d idle processors beside a visit, %0d idle read flags",
+        hits_bubble, hits_idle_visit, hits_idle_read);
     if (hits_clean == 0 || hits_read_only == 0 || hits_above_only == 0 ||
-        hits_flip_written == 0 || (R > 1 && hits_idle_read == 0)) begin
+        hits_flip_written == 0 || hits_zero_written == 0 || hits_magnitude == 0 ||
+        hits_absent_masked == 0 || hits_pinned_clear == 0 || hits_bubble == 0 ||
+        (R > 1 && (hits_idle_visit == 0 || hits_idle_read == 0))) begin
       failed++;
-      $error("a required dirty case was never reached");
+      $error("a required flag case was never reached");
     end
     if (R > 1) begin
-      $display("dirty pairs: %0d clean steps across zero and back, %0d steps across by both deltas only",
-               hits_flip_back, hits_joint_flip);
-      if (hits_flip_back == 0 || hits_joint_flip == 0) begin
+      $display(
+          "flag pairs: %0d set on processor 0 alone, %0d on processor 1 alone, %0d shared posteriors setting both, %0d set by a column of a shared bank that one row block writes, %0d clean steps across zero and back, %0d steps across by both deltas only",
+          hits_one_side[0], hits_one_side[R-1], hits_shared_both, hits_alone_change,
+          hits_flip_back, hits_joint_flip);
+      if (hits_one_side[0] == 0 || hits_one_side[R-1] == 0 || hits_shared_both == 0 ||
+          hits_alone_change == 0 || hits_flip_back == 0 || hits_joint_flip == 0) begin
         failed++;
-        $error("a required dirty pair case was never reached");
+        $error("a required flag pair case was never reached");
       end
     end
 

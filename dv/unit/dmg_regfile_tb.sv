@@ -56,7 +56,7 @@ module dmg_regfile_tb;
   localparam addr_t TABLE          = 12'h100;
 
   localparam word_t ID_VALUE   = 32'h444D_4701;
-  localparam word_t RELEASE    = 32'h0000_0104;
+  localparam word_t RELEASE    = 32'h0000_0105;
   localparam word_t CODES_NONE = 32'h0000_00FF;
 
   localparam int unsigned IRQ_CADENCE  = 1;
