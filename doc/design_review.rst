@@ -261,28 +261,100 @@ built names the feature that will carry its covering tests.
        the update writes λ'(e0) = −2, and the pass that would repair the
        check is skipped.
      - medium
-     - A pass is clean only when the read signs of every row block satisfy
-       its checks and none of its write-backs changed a hard decision, so
-       its state is known after its last write-back, F = 6 cycles after
-       its last issue (Specification 12).
-     - t_es_flip on both variants (a pass whose reads were all satisfied
-       while a write-back flipped a decision, after which the next pass
-       runs, every beat and CNT_SKIP against the model), the model
-       self-test on the staged state of this row, the write-back unit
-       testbench on the same case, and the cover point of a sign change
-       in a pass with satisfied reads (``make test``, ``make coverage``)
+     - The changed flag of a visit is raised when its write-back changes a
+       hard decision or writes a posterior of 0, and a visit with the
+       changed flag raised disturbs even when its reads were satisfied.
+       Its row block and the neighbours lose their settled bits when its
+       flags are known, F = 6 cycles after its issue (Specification 12.1
+       and 12.2).
+     - t_es_l7 on both variants (a visit whose reads were satisfied while
+       its write-back flipped a decision, after which the neighbours run
+       again, every beat and CNT_SKIP against the model), the model
+       self-test on the engine case of this row and on the settled bits,
+       the write-back unit testbench on the same case, and the cover point
+       of a bit lost to a changed flag (``make test``, ``make coverage``)
    * - L8
      - ES = 1 on the all-zero codeword. A bit that gains no information
        stays at 0 and is decided 0, so it reads as correct and its checks
        as satisfied, and the error rate and skipped fraction describe no
        real traffic.
      - medium
-     - A posterior of exactly 0 makes the read flag of its row block
-       unsatisfied, and the study of early stopping runs on random
-       information encoded by the reference encoder.
+     - A posterior of exactly 0 makes the read flag of its visit
+       unsatisfied, so the row block and its neighbours lose their settled
+       bits, and the study of early stopping runs on random information
+       encoded by the reference encoder.
      - t_es_zero on both variants (codewords of random information with a
-       channel value of 0, where no pass with the zero may be called
-       clean), the model self-test, the row processor unit testbench, and
-       the early-stopping rows of the error-rate study (``make test``,
-       ``make ber``)
+       channel value of 0, whose reading row blocks and their neighbours
+       run again), the model self-test (an erased beat at W = 16, every
+       skip and refusal against hand-worked values), the row processor
+       unit testbench, and the early-stopping rows of the error-rate study
+       (``make test``, ``make ber``)
+   * - L9
+     - Early stopping by whole passes of a slot. A pass is known clean only
+       F cycles after its last issue, so at the reset set (S = 5, N = 4)
+       no pass is known before the last one ends, and nothing is skipped.
+       With more passes a single unsettled row block anywhere in the
+       window keeps every other one running.
+     - high
+     - Every row block of the window holds a settled bit, gained by a
+       visit that does not disturb and lost when it or a neighbour
+       disturbs, and an issue is skipped on its own bit (Specification
+       12.2 and 12.3).
+     - t_es_noise_free on both variants (noise-free frames at the reset
+       set, 13 of 16 issues of each inner row block skipped, every skip
+       and CNT_SKIP against the model), the model self-test (skip counts of
+       every row block worked out from the rules), and the skipped
+       fractions of the error-rate study (``make test``, ``make ber``)
+   * - L10
+     - A neighbour's visit whose write-back is already in the store but
+       whose flags are not yet known. A settled row block that reads that
+       store is skipped, and a decision the neighbour just changed in its
+       checks is missed. The pair partner, issued in the same step one
+       slot earlier, is the usual case.
+     - high
+     - An issue is not skipped while a neighbour has a visit issued between
+       F and D cycles before it (the pending term of Specification 12.3),
+       whether or not that neighbour is still in the window.
+     - t_es_l10 on both variants (the pass-1 issue of the row block beside
+       the newest, refused and run, every skip against the model), and the
+       model self-test (one refusal for each row block at the reset set,
+       at the cycle worked out by hand)
+   * - L11
+     - Passes closer than F (W = 8, I = 3, P = 16, S = 5). Every visit
+       of a row block is in flight when the flags of the one before it are
+       known, so a gain that waits for no visit in flight never comes and
+       nothing settles.
+     - medium
+     - A later visit of the same row block that is still in flight does
+       not prevent the gain. If it disturbs, rule 1 clears the bit when
+       its flags are known (Specification 12.2).
+     - t_es_l11 on both variants (a skip count above zero at W = 8, I = 3,
+       P = 16), and the model self-test (the gain of the first row block
+       and its four skips in its first three slots, worked out by hand)
+   * - L12
+     - Flags of the row block at window index 0 issued late in a slot are
+       known after the window slides. Kept by window place, they land on
+       the row block that has just entered, which then skips its first
+       visit.
+     - medium
+     - Flags known when their row block is no longer in the window are
+       dropped. They set and clear nothing, and a first visit always runs
+       (Specification 12.2).
+     - t_es_l12 on both variants (W = 16 with I = 1, P = 8 and with I = 2,
+       P = 16, behind a frame of ES = 0 whose oldest row block visits in
+       the last cycles of each slot), and the model self-test (the dropped
+       flags and the first visit of the entering row block)
+   * - L13
+     - Waking only on changed hard decisions. A row block whose checks
+       stay unsatisfied while its update moves only magnitudes changes no
+       sign, so its neighbours keep their bits, and the unsatisfied region
+       is frozen with its errors.
+     - medium
+     - A visit disturbs when its read flag is unsatisfied, even with no
+       sign changed, and a write-back of a posterior of exactly 0 raises
+       the changed flag (Specification 12.1).
+     - t_es_l13 on both variants (a wrong channel sign whose reading row
+       blocks and neighbours run again), and the model self-test (an
+       unsatisfied read without a sign change, and a zero write with no
+       sign change, on the engine and on the settled bits)
 

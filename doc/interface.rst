@@ -116,7 +116,7 @@ Offset  Name            Access Fields
 0x010   STATUS          RO     see 3.3
 0x014   IRQ_STATUS      W1C    see 3.4
 0x018   IRQ_ENABLE      RW     same bits as IRQ_STATUS, reset 0
-0x01C   VERSION         RO     bits 7:0 minor, 15:8 major, reads 0x00000104 (1.4)
+0x01C   VERSION         RO     bits 7:0 minor, 15:8 major, reads 0x00000105 (1.5)
 0x020   CFG_W           RW     bits 4:0, reset 8
 0x024   CFG_I           RW     bits 3:0, reset 2
 0x028   CFG_P           RW     bits 7:0, reset 16
@@ -138,12 +138,12 @@ Offset  Name            Access Fields
 0x094   CNT_UNSAT_POS   RC     positions emitted with the UNSAT flag
 0x098   CNT_ENC_LATE    RC     information beats encoded as zero (variant A)
 0x09C   CNT_ENC_LAST    RC     information TLAST errors (variant A)
-0x0A0   CNT_SKIP        RC     row blocks skipped by early stopping
+0x0A0   CNT_SKIP        RC     row-block issues skipped by early stopping
 0x100   TABLE[n]        RW     32 entries at 0x100 + 4n, n = 8e + 2j + c, bits log2(M)−1:0
 ======= =============== ====== ==========================================================================
 
 VERSION gives the release of the block, major and minor, and reads the same
-in both variants. This release is 1.4.
+in both variants. This release is 1.5.
 
 CAPABILITY gives the build: the number of row processors R (1 or 2), the
 largest window W_MAX = 8·R and the circulant size M. Software and

@@ -12,38 +12,13 @@ class dmg_position_record;
   int       corrected;
 endclass
 
-// -----------------------------------------------------------------------------
-// Early-stopping events for cover points
-// -----------------------------------------------------------------------------
-// Flags and events are formed whatever the ES of a frame, only skips need it
-typedef enum int {
-  ES_FIRST_CLEAN,      // at c_i of the first clean pass of a slot, if it issued
-  ES_MID_PASS_SKIP,    // first skip of a pass after an earlier step issued
-  ES_SPLIT_STEP,       // one processor skips and the other issues
-  ES_FLIP_READ_CLEAN,  // at c_i, reads satisfied but a decision changed
-  ES_ZERO_READ,        // an issue read a posterior of 0
-  ES_SINGLE_PASS       // a frame accepted with ES = 1 and I = 1
-} dmg_es_kind_e;
-
-localparam int ES_KINDS = 6;
-
-// A struct, not a class, because creating an object draws on the random
-// generator of the calling thread and would change the testbench's stimulus.
-// processor and frame are -1 where the event has none.
-typedef struct {
-  dmg_es_kind_e kind;
-  longint       cycle;
-  int           slot;
-  int           pass;
-  int           processor;
-  int           frame;
-} dmg_es_event;
-
 // Early-stopping API, counts since construction: issued_of(f) and
 // skipped_of(f) by the frame number of the records, total_issued and
 // total_skipped, processor_issued[p] (valid issues alone), step_issued and
-// step_skipped (bit p, of the cycle last ticked), and the events in order
-// through num_es_events(), get_es_event(k) and es_event_count[kind].
+// step_skipped (bit p, of the cycle last ticked), settled(row) and
+// settled_count() for the bits after the cycle last ticked, and the events in
+// order through num_es_events(), get_es_event(k) and es_event_count[kind].
+// Row blocks are numbered on the grid of the running frames, as slots are.
 //
 // Register changes land at the delays of the Deming-LDPC Interface, section
 // 4.6, counted from the line, output or access cycle of their event. Two
@@ -183,20 +158,19 @@ class dmg_model;
   // ---------------------------------------------------------------------------
   // Early stopping
   // ---------------------------------------------------------------------------
-  // Pass state of the slots whose issues or write-backs are still under way,
-  // indexed by slot modulo ES_SLOTS. es_stop is the offset of c_i from cycle A
-  // of the slot for its first clean pass i, -1 until one is known.
+  // Issues of the slots whose passes are still under way, indexed by slot
+  // modulo ES_SLOTS, for the mid-pass event
   localparam int ES_SLOTS = 4;
   localparam int ISSUE_BUBBLE  = 0;
   localparam int ISSUE_VALID   = 1;
   localparam int ISSUE_SKIPPED = 2;
 
+  dmg_settle           settle;
+  bit                  es_drop;
+  bit                  es_drop_due;
   int                  es_owner[ES_SLOTS];
   int                  es_issued[ES_SLOTS][I_MAX];
-  bit                  es_read_unsat[ES_SLOTS][I_MAX];
-  bit                  es_flip[ES_SLOTS][I_MAX];
   bit                  es_cut[ES_SLOTS][I_MAX];
-  int                  es_stop[ES_SLOTS];
 
   longint              frame_issued[int];
   longint              frame_skipped[int];
@@ -221,6 +195,7 @@ class dmg_model;
     shown_active   = new(rows);
     foreach (frame_cfg[f]) frame_cfg[f] = new(rows);
     engine         = new();
+    settle         = new();
     encoder        = new();
     cycle          = 0;
     positions_out  = 0;
@@ -257,6 +232,14 @@ class dmg_model;
     return es_events[k];
   endfunction
 
+  function bit settled(int row);
+    return settle.is_set(row);
+  endfunction
+
+  function int settled_count();
+    return settle.settled_count();
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Reset
   // ---------------------------------------------------------------------------
@@ -287,6 +270,9 @@ class dmg_model;
     last_position     = 0;
     invalidate_frames();
     engine.drop_pending();
+    settle.clear_all();
+    es_drop     = 0;
+    es_drop_due = 0;
     foreach (es_owner[k]) es_owner[k] = -1;
     step_issued  = '0;
     step_skipped = '0;
@@ -373,6 +359,8 @@ class dmg_model;
     bus_armed    = 1;
     step_issued  = '0;
     step_skipped = '0;
+    es_drop_due  = es_drop;
+    es_drop      = 0;
     line_step(now, line_valid, line_data, line_user, line_last);
     if (!idle) datapath_step(now);
     if (variant_a) encoder.step(this, now, info_valid, info_data, info_last);
@@ -596,6 +584,7 @@ class dmg_model;
     due_wait[land(now, 2)] = 1;
     due_increment[land(now, 3)][CNT_RECON_DROP] = 1;
     dropping = 1;
+    es_drop  = 1;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -639,6 +628,7 @@ class dmg_model;
       due_busy[land(now, 2)] = 1;
       invalidate_frames();
       engine.drop_pending();
+      settle.clear_all();
       idle     = 0;
       dropping = 0;
       origin   = now;
@@ -702,9 +692,15 @@ class dmg_model;
     offset = phase >= A ? phase - A : phase + period - A;
     if (source >= 0 && offset % spacing < applied.steps()) issue_step(now, source, offset);
 
-    // Pass states known in this cycle, of this slot and of the one before
-    if (phase >= A) es_evaluate(now, slot, phase - A);
-    if (slot >= 1) es_evaluate(now, slot - 1, phase + period - A);
+    // A reconfiguration drop in the previous cycle clears every bit as it
+    // stands after the flags known in this cycle, so the issue of the next
+    // cycle sees it clear.
+    settle.resolve(now, slot, applied.W);
+    if (es_drop_due) begin
+      settle.clear_bits();
+      settle.note(ES_CLEAR_DROP, now, -1);
+    end
+    es_take_notes();
 
     if (phase == X) exit_capture(now, slot - 1 - applied.W);
   endfunction
@@ -756,6 +752,7 @@ class dmg_model;
     int f;
     int t;
     int frame;
+    int outcome;
     dmg_cfg set;
 
     if (rb < 0) return ISSUE_BUBBLE;
@@ -766,10 +763,13 @@ class dmg_model;
     t     = rb - frame_start[f];
     frame = frame_number[f];
 
-    if (set.ES != 0 && es_stop[ring] >= 0 && offset > es_stop[ring]) begin
+    outcome = settle.decide(now, rb, set.ES != 0, processor);
+    if (outcome == 2) es_take_refusal(source, pass, frame);
+    if (outcome == 1) begin
       step_skipped[processor] = 1;
       total_skipped++;
       frame_skipped[frame] = skipped_of(frame) + 1;
+      es_event_at(ES_SKIP, source, pass, processor, frame, rb);
       return ISSUE_SKIPPED;
     end
 
@@ -786,12 +786,12 @@ class dmg_model;
         engine.shift[e]    = set.shift[(t - j) % set.T][j][c];
       end
     end
-    engine.tag = ring * I_MAX + pass;
+    engine.tag = settle.next_tag;
     engine.issue(now, rb % W_MOST, pass == 0 && index == applied.W - 1, processor, rb);
+    settle.add_visit(now, rb, processor, !engine.read_satisfied);
 
     es_issued[ring][pass]++;
-    if (!engine.read_satisfied) es_read_unsat[ring][pass] = 1;
-    if (engine.read_zero) es_event(ES_ZERO_READ, source, pass, processor, frame);
+    if (engine.read_zero) es_event_at(ES_ZERO_READ, source, pass, processor, frame, rb);
     step_issued[processor] = 1;
     total_issued++;
     processor_issued[processor]++;
@@ -805,45 +805,51 @@ class dmg_model;
   function void es_open(int source);
     int ring = source % ES_SLOTS;
     es_owner[ring] = source;
-    es_stop[ring]  = -1;
     for (int i = 0; i < I_MAX; i++) begin
-      es_issued[ring][i]     = 0;
-      es_read_unsat[ring][i] = 0;
-      es_flip[ring][i]       = 0;
-      es_cut[ring][i]        = 0;
+      es_issued[ring][i] = 0;
+      es_cut[ring][i]    = 0;
     end
   endfunction
 
   function void es_take_flags();
-    while (engine.landed_tag.size() > 0) begin
-      int tag = engine.landed_tag.pop_front();
-      if (engine.landed_flip.pop_front()) es_flip[tag / I_MAX][tag % I_MAX] = 1;
+    while (engine.landed_tag.size() > 0)
+      settle.landed(engine.landed_tag.pop_front(), engine.landed_flip.pop_front(), engine.landed_zero.pop_front());
+  endfunction
+
+  // Bit changes of this cycle, with the frame of their row block where it
+  // still has one
+  function void es_take_notes();
+    while (settle.notes.size() > 0) begin
+      dmg_es_event item = settle.notes.pop_front();
+      int          f    = item.row >= 0 ? frame_of(item.row) : -1;
+      item.cycle = longint'(cycle);
+      item.slot  = slot;
+      item.frame = f >= 0 ? frame_number[f] : -1;
+      es_record(item);
     end
   endfunction
 
-  // Pass i of a slot is known at offset i S + N - 1 + F from its cycle A. Its
-  // last write-back landed F - D cycles before, so its flags are all in.
-  function void es_evaluate(longint now, int source, int offset);
-    int ring  = source % ES_SLOTS;
-    int known = offset - (applied.steps() - 1 + F);
-    int pass;
-    bit clean;
-
-    if (source < 0 || es_owner[ring] != source || known < 0 || known % applied.spacing() != 0) return;
-    pass = known / applied.spacing();
-    if (pass >= I_MAX) return;
-
-    clean = !es_read_unsat[ring][pass] && !es_flip[ring][pass];
-    if (es_issued[ring][pass] > 0 && !es_read_unsat[ring][pass] && es_flip[ring][pass])
-      es_event(ES_FLIP_READ_CLEAN, source, pass, -1, -1);
-    if (!clean || es_stop[ring] >= 0) return;
-    es_stop[ring] = offset;
-    if (es_issued[ring][pass] > 0) es_event(ES_FIRST_CLEAN, source, pass, -1, -1);
+  // A refused skip is an event of its issue, like a skip
+  function void es_take_refusal(int source, int pass, int frame);
+    dmg_es_event item = settle.notes.pop_back();
+    item.cycle = longint'(cycle);
+    item.slot  = source;
+    item.pass  = pass;
+    item.frame = frame;
+    es_record(item);
   endfunction
 
   function void es_event(dmg_es_kind_e kind, int source, int pass, int processor, int frame);
-    es_events.push_back('{kind, longint'(cycle), source, pass, processor, frame});
-    es_event_count[int'(kind)]++;
+    es_event_at(kind, source, pass, processor, frame, -1);
+  endfunction
+
+  function void es_event_at(dmg_es_kind_e kind, int source, int pass, int processor, int frame, int row);
+    es_record('{kind, longint'(cycle), source, pass, processor, frame, row, -1, -1, 0, 0});
+  endfunction
+
+  function void es_record(dmg_es_event item);
+    es_events.push_back(item);
+    es_event_count[int'(item.kind)]++;
   endfunction
 
   // ---------------------------------------------------------------------------

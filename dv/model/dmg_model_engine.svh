@@ -2,9 +2,205 @@
 // dmg_model_engine.svh : row update, delta write-back and offline decoder
 // =============================================================================
 
+// -----------------------------------------------------------------------------
+// Early-stopping events
+// -----------------------------------------------------------------------------
+// Flags, bits and events are formed whatever the ES of a frame, only skips
+// and refusals need it
+typedef enum int {
+  ES_SKIP,           // an issue skipped
+  ES_REFUSED,        // a skip refused by the pending term, other and visit name the neighbour's visit
+  ES_GAIN,           // a settled bit gained by the visit issued at visit
+  ES_LOST_READ,      // a bit lost to a visit of other whose read was unsatisfied
+  ES_LOST_CHANGED,   // a bit lost to a visit of other with satisfied read and changed flag raised
+  ES_FLAGS_DROPPED,  // flags of a visit known after its row block left the window
+  ES_CLEAR_DROP,     // every bit cleared by a reconfiguration drop
+  ES_MID_PASS_SKIP,  // first skip of a pass after an earlier step issued
+  ES_SPLIT_STEP,     // one processor skips and the other issues
+  ES_ZERO_READ,      // an issue read a posterior of 0
+  ES_SINGLE_PASS     // a frame accepted with ES = 1 and I = 1
+} dmg_es_kind_e;
+
+localparam int ES_KINDS = 11;
+
+// A struct, not a class, because creating an object draws on the random
+// generator of the calling thread and would change the testbench's stimulus.
+// Events of an issue (skip, refusal, zero read, split and mid-pass) give the
+// slot whose pass issued it and the pass. Events of the bits give the slot of
+// their cycle and pass -1, the row block whose bit changed in row, and the
+// row block and issue cycle of the visit behind it in other and visit, with
+// that visit's changed flag as flip and zero. processor is the issuing
+// processor. Fields that an event does not have hold -1 (0 for flip and
+// zero).
+typedef struct {
+  dmg_es_kind_e kind;
+  longint       cycle;
+  int           slot;
+  int           pass;
+  int           processor;
+  int           frame;
+  int           row;
+  int           other;
+  longint       visit;
+  bit           flip;
+  bit           zero;
+} dmg_es_event;
+
+typedef struct {
+  longint cycle;
+  int     row;
+  int     processor;
+  bit     unsatisfied;
+  bit     flip;
+  bit     zero;
+} dmg_visit;
+
+// -----------------------------------------------------------------------------
+// Settled bits (Codec Specification, sections 12.2 and 12.3)
+// -----------------------------------------------------------------------------
+// Row blocks are numbered on the grid. The caller tags each visit with
+// next_tag before the row update, adds it after, passes the landed flags on,
+// and calls resolve once every cycle after the issues of that cycle.
+class dmg_settle;
+  localparam int REACH = 3;
+
+  int          delay;
+  bit          settled[int];
+  dmg_visit    visits[$];
+  int          first_tag;
+  int          next_tag;
+  longint      disturbed_cycle[$];
+  int          disturbed_row[$];
+  dmg_es_event notes[$];
+
+  function new(int delay = D);
+    this.delay = delay;
+    clear_all();
+  endfunction
+
+  function void clear_all();
+    settled.delete();
+    visits.delete();
+    disturbed_cycle.delete();
+    disturbed_row.delete();
+    first_tag = 0;
+    next_tag  = 0;
+  endfunction
+
+  function void clear_bits();
+    settled.delete();
+  endfunction
+
+  function bit is_set(int row);
+    return settled.exists(row) && settled[row];
+  endfunction
+
+  function int settled_count();
+    int count = 0;
+    foreach (settled[row]) count += settled[row];
+    return count;
+  endfunction
+
+  function void note(dmg_es_kind_e kind, longint now, int row, int other = -1, longint visit = -1, int processor = -1,
+                     bit flip = 0, bit zero = 0);
+    notes.push_back('{kind, now, -1, -1, processor, -1, row, other, visit, flip, zero});
+  endfunction
+
+  function void add_visit(longint now, int row, int processor, bit unsatisfied);
+    visits.push_back('{now, row, processor, unsatisfied, 0, 0});
+    next_tag++;
+  endfunction
+
+  function void landed(int tag, bit flip, bit zero);
+    int n = tag - first_tag;
+    if (n < 0 || n >= visits.size()) $fatal(1, "dmg_settle: flags of tag %0d landed late", tag);
+    visits[n].flip = flip;
+    visits[n].zero = zero;
+  endfunction
+
+  // Skip test of an issue of row at cycle now: 0 issues, 1 skips, 2 is a skip
+  // refused by the pending term
+  function int decide(longint now, int row, bit enabled, int processor);
+    if (!enabled || !is_set(row)) return 0;
+    foreach (visits[n]) begin
+      int distance = visits[n].row > row ? visits[n].row - row : row - visits[n].row;
+      if (distance == 0 || distance > REACH) continue;
+      if (visits[n].cycle < now - F || visits[n].cycle > now - delay) continue;
+      note(ES_REFUSED, now, row, visits[n].row, visits[n].cycle, processor);
+      return 2;
+    end
+    return 1;
+  endfunction
+
+  // Flags known at cycle now, with slot the slot of that cycle. Rule 1 is
+  // applied after the gains, so it wins in the same cycle.
+  function void resolve(longint now, int slot, int window);
+    dmg_visit known[$];
+    int       row;
+
+    while (visits.size() > 0 && visits[0].cycle + F <= now) begin
+      if (visits[0].cycle + F < now) $fatal(1, "dmg_settle: flags of cycle %0d resolved late", visits[0].cycle);
+      known.push_back(visits.pop_front());
+      first_tag++;
+    end
+    while (disturbed_cycle.size() > 0 && disturbed_cycle[0] <= now - F) begin
+      void'(disturbed_cycle.pop_front());
+      void'(disturbed_row.pop_front());
+    end
+    if (settled.first(row))
+      while (row < slot - window) begin
+        settled.delete(row);
+        if (!settled.first(row)) break;
+      end
+
+    // Flags of a row block that left the window are dropped
+    for (int n = known.size() - 1; n >= 0; n--)
+      if (known[n].row < slot - window || known[n].row > slot - 1) begin
+        note(ES_FLAGS_DROPPED, now, known[n].row, -1, known[n].cycle, known[n].processor, known[n].flip,
+             known[n].zero);
+        known.delete(n);
+      end
+
+    foreach (known[n])
+      if (disturbs(known[n])) begin
+        disturbed_cycle.push_back(now);
+        disturbed_row.push_back(known[n].row);
+      end
+
+    // Rule 2
+    foreach (known[n]) begin
+      bit blocked = 0;
+      if (disturbs(known[n])) continue;
+      foreach (disturbed_cycle[u]) begin
+        int distance = disturbed_row[u] > known[n].row ? disturbed_row[u] - known[n].row
+                                                        : known[n].row - disturbed_row[u];
+        if (distance <= REACH && disturbed_cycle[u] > known[n].cycle) blocked = 1;
+      end
+      if (blocked || is_set(known[n].row)) continue;
+      settled[known[n].row] = 1;
+      note(ES_GAIN, now, known[n].row, known[n].row, known[n].cycle, known[n].processor);
+    end
+
+    // Rule 1
+    foreach (known[n]) begin
+      if (!disturbs(known[n])) continue;
+      for (int r = known[n].row - REACH; r <= known[n].row + REACH; r++) begin
+        if (!is_set(r)) continue;
+        settled[r] = 0;
+        note(known[n].unsatisfied ? ES_LOST_READ : ES_LOST_CHANGED, now, r, known[n].row, known[n].cycle,
+             known[n].processor, known[n].flip, known[n].zero);
+      end
+    end
+  endfunction
+
+  function bit disturbs(dmg_visit visit);
+    return visit.unsatisfied || visit.flip || visit.zero;
+  endfunction
+endclass
+
+
 class dmg_engine;
   localparam int RING      = 32;
-  localparam int SLOT_RING = 4;
 
   // ---------------------------------------------------------------------------
   // Stores
@@ -31,14 +227,16 @@ class dmg_engine;
   int  shift[EDGES];
 
   // Early-stopping flags (Codec Specification, section 12.1). The caller
-  // tags an issue, and every write-back that lands reports its tag and its
-  // flag in landed_tag and landed_flip until the caller takes them. Tags
-  // below 0 report nothing.
+  // tags an issue, and every write-back that lands reports its tag, whether
+  // it changed a hard decision (landed_flip) and whether it wrote a posterior
+  // of 0 (landed_zero) until the caller takes them. Tags below 0 report
+  // nothing.
   int  tag;
   bit  read_satisfied;
   bit  read_zero;
   int  landed_tag[$];
   bit  landed_flip[$];
+  bit  landed_zero[$];
 
   // Issues and skips of decode_frame
   longint issued_count;
@@ -82,6 +280,7 @@ class dmg_engine;
     wb_count = 0;
     landed_tag.delete();
     landed_flip.delete();
+    landed_zero.delete();
   endfunction
 
   function void clear_edges();
@@ -109,7 +308,7 @@ class dmg_engine;
   // The write-backs of one issue step land together. A posterior that both
   // row blocks of a pair update is compared once, before the first delta and
   // after the second, so a sign that the first delta flips and the second
-  // flips back raises no flag.
+  // flips back raises no flag, and the result counts for both.
   function void land_group();
     int first = wb_head;
     int count = 1;
@@ -120,9 +319,13 @@ class dmg_engine;
 
     for (int k = 0; k < count; k++) begin
       int entry = (first + k) % RING;
+      bit flip;
+      bit zero;
       if (wb_tag[entry] < 0) continue;
+      compare(entry, flip, zero);
       landed_tag.push_back(wb_tag[entry]);
-      landed_flip.push_back(flipped(entry));
+      landed_flip.push_back(flip);
+      landed_zero.push_back(zero);
     end
 
     wb_head  = (first + count) % RING;
@@ -150,16 +353,19 @@ class dmg_engine;
     end
   endfunction
 
-  // Write-back flag: bit 7 of a written lane below Z differs from before
-  function bit flipped(int slot);
+  // Changed flag of one write-back: in a written lane below Z, bit 7 differs
+  // from before (flip) or the value written is 0 (zero)
+  function void compare(int slot, output bit flip, output bit zero);
+    flip = 0;
+    zero = 0;
     for (int e = 0; e < EDGES; e++) begin
       if (!wb_write[slot][e]) continue;
       for (int r = 0; r < wb_z[slot]; r++) begin
         int address = wb_base[slot][e] + r;
-        if ((prior[address] < 0) != (lam[address] < 0)) return 1;
+        if ((prior[address] < 0) != (lam[address] < 0)) flip = 1;
+        if (lam[address] == 0) zero = 1;
       end
     end
-    return 0;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -278,9 +484,10 @@ class dmg_engine;
   static function int decode_frame(dmg_cfg cfg, const ref byte llr[], output byte post[],
                                    input int delay = D, input dmg_engine given = null);
     dmg_engine engine;
+    dmg_settle settle;
     int        status;
     int        s_step;
-    bit        unclean[SLOT_RING][I_MAX];
+    longint    resolved;
 
     status = cfg.code(delay);
     post   = new[cfg.L * BITS];
@@ -298,7 +505,9 @@ class dmg_engine;
     end
     engine.issued_count  = 0;
     engine.skipped_count = 0;
-    s_step = cfg.spacing(delay);
+    settle   = new(delay);
+    resolved = -1;
+    s_step   = cfg.spacing(delay);
 
     // Commit every position up front: no read of a position precedes its commit
     for (int t = 0; t < cfg.L; t++)
@@ -312,38 +521,41 @@ class dmg_engine;
       end
 
     // Slots in order, events of a slot in cycle order. Step m of pass i issues
-    // window index R m + p on processor p, both in cycle A + i S + m.
+    // window index R m + p on processor p, both in cycle A + i S + m. The
+    // grid starts with the frame, so row block t is position t.
     for (int s = 1; s <= cfg.L + cfg.W; s++) begin
       int     target   = s - 1 - cfg.W;
       longint capture  = wide(s * cfg.P + X);
       bit     captured = target < 0 || target >= cfg.L;
 
-      for (int i = 0; i < I_MAX; i++) unclean[s % SLOT_RING][i] = 0;
       for (int i = 0; i < cfg.I; i++)
         for (int m = 0; m < cfg.steps(); m++) begin
-          int     offset = i * s_step + m;
-          longint at     = wide(s * cfg.P + A + offset);
-          bit     stop;
+          longint at = wide(s * cfg.P + A + i * s_step + m);
           if (!captured && at >= capture) begin
             engine.exit_copy(target, capture, post);
             captured = 1;
           end
           engine.land(at);
-          take_flags(engine, unclean);
-          stop = cfg.ES != 0 && stopped(unclean, s % SLOT_RING, offset, cfg.steps(), s_step);
+          take_flags(engine, settle);
+          while (resolved < at - 1) begin
+            resolved++;
+            settle.resolve(resolved, int'(resolved / longint'(cfg.P)), cfg.W);
+          end
+          settle.notes.delete();
+
           for (int p = 0; p < cfg.R; p++) begin
             int k  = cfg.R * m + p;
             int rb = s - cfg.W + k;
             if (k >= cfg.W || rb < 0 || rb >= cfg.L) continue;
-            if (stop) begin
+            if (settle.decide(at, rb, cfg.ES != 0, p) == 1) begin
               engine.skipped_count++;
               continue;
             end
             engine.stage_frame_row(cfg, rb);
-            engine.tag = (s % SLOT_RING) * I_MAX + i;
+            engine.tag = settle.next_tag;
             engine.issue(at, rb % W_MOST, i == 0 && k == cfg.W - 1, p, rb);
+            settle.add_visit(at, rb, p, !engine.read_satisfied);
             engine.issued_count++;
-            if (!engine.read_satisfied) unclean[s % SLOT_RING][i] = 1;
           end
         end
 
@@ -353,22 +565,10 @@ class dmg_engine;
     return CODE_OK;
   endfunction
 
-  // Write-back flags landed so far, into the pass state of their slot
-  static function void take_flags(dmg_engine engine, ref bit unclean[SLOT_RING][I_MAX]);
-    while (engine.landed_tag.size() > 0) begin
-      int tag = engine.landed_tag.pop_front();
-      if (engine.landed_flip.pop_front()) unclean[tag / I_MAX][tag % I_MAX] = 1;
-    end
-  endfunction
-
-  // An issue at offset (cycles after cycle A of its slot) is skipped when some
-  // pass k was clean and its state was known before it, k S + N - 1 + F below
-  // the offset. A pass that issued nothing is clean.
-  static function bit stopped(const ref bit unclean[SLOT_RING][I_MAX], input int ring, int offset, int steps,
-                              int spacing);
-    for (int k = 0; k < I_MAX && k * spacing + steps - 1 + F < offset; k++)
-      if (!unclean[ring][k]) return 1;
-    return 0;
+  // Write-back flags landed so far, to the visits they belong to
+  static function void take_flags(dmg_engine engine, dmg_settle settle);
+    while (engine.landed_tag.size() > 0)
+      settle.landed(engine.landed_tag.pop_front(), engine.landed_flip.pop_front(), engine.landed_zero.pop_front());
   endfunction
 
   function void stage_frame_row(dmg_cfg cfg, int rb);

@@ -718,7 +718,7 @@ module dmg_model_selftest;
     check(b.reads[8] == 32'(set.entry(9)), "TABLE[9] holds the shipped entry");
     check(b.reads[9] == 0 && !b.read_errors[9], "COMMAND reads 0");
     check(b.reads[10] == 0 && !b.read_errors[10], "ENC_ACTIVE reads 0 in variant B");
-    check(b.reads[11] == 32'h0000_0104 && !b.read_errors[11], $sformatf("VERSION reads %h", b.reads[11]));
+    check(b.reads[11] == 32'h0000_0105 && !b.read_errors[11], $sformatf("VERSION reads %h", b.reads[11]));
     check(b.reads[12] == 4 && !b.read_errors[12], $sformatf("CFG_J reads %h after reset", b.reads[12]));
     check(b.reads[13] == M && !b.read_errors[13], $sformatf("CFG_Z reads %h after reset", b.reads[13]));
     check(b.reads[14] == (capability_fields(R_BUILD) | 32'(M) << 16) && !b.read_errors[14],
@@ -729,7 +729,7 @@ module dmg_model_selftest;
     check(b.model.exp_pslverr == 1, "write to ID errors");
     void'(b.access_now(1, ADDR_VERSION, 32'hFFFF_FFFF));
     check(b.model.exp_pslverr == 1, "write to VERSION errors");
-    check(b.access_now(0, ADDR_VERSION) == 32'h0000_0104, "VERSION after a write");
+    check(b.access_now(0, ADDR_VERSION) == 32'h0000_0105, "VERSION after a write");
     void'(b.access_now(1, ADDR_CAPABILITY, 0));
     check(b.model.exp_pslverr == 1, "write to CAPABILITY errors");
     void'(b.access_now(1, ADDR_CFG_W, 32'h0000_00FF));
@@ -1418,6 +1418,26 @@ module dmg_model_selftest;
   `include "dmg_model_selftest_pairs.svh"
   `include "dmg_model_selftest_es.svh"
 
+  function automatic void test_es_all();
+    test_es_registers();
+    test_es_encoder_active();
+    test_es_engine();
+    test_es_pair_flags();
+    test_es_settle_rules();
+    test_es_noise_free();
+    test_es_wide();
+    test_es_single();
+    test_es_close_passes();
+    test_es_erased();
+    test_es_wrong_sign();
+    test_es_window_slide(1);
+    test_es_window_slide(2);
+    test_es_mixed();
+    test_es_single_pass();
+    test_es_clear();
+    test_es_random(6);
+  endfunction
+
   initial begin
     int    seed;
     int    speed_frames;
@@ -1437,6 +1457,7 @@ module dmg_model_selftest;
                     R_BUILD, W_MAX, dmg_pkg::R, dmg_pkg::W_MAX));
 
     if ($value$plusargs("speed=%d", speed_frames)) test_speed(speed_frames);
+    else if ($test$plusargs("es_only")) test_es_all();
     else begin
       test_encoder(6);
       test_registers();
@@ -1474,19 +1495,7 @@ module dmg_model_selftest;
       test_encoder_protographs();
       test_encoder_enable_reset();
       test_encoder_small_period();
-      test_es_registers();
-      test_es_encoder_active();
-      test_es_engine();
-      test_es_pair_flags();
-      test_es_boundary_pair();
-      test_es_boundary_single();
-      test_es_noiseless_four(0);
-      test_es_noiseless_four(1);
-      test_es_staged_flip();
-      test_es_mixed(0);
-      test_es_mixed(1);
-      test_es_single_pass();
-      test_es_random(6);
+      test_es_all();
       if ($value$plusargs("dump=%s", stem)) write_dumps(stem);
     end
 
