@@ -61,6 +61,7 @@ UNITS = {
     "rtl/dmg_enc_input.sv":       ("control", "top:t_codec_random"),
     "rtl/dmg_encoder.sv":         ("data",    "top:t_codec_random"),
     "rtl/dmg_codec_top.sv":       ("control", "top:t_codec_walk"),
+    "rtl/dmg_settle.sv":          ("control", "unit:control"),
 }
 
 # Tests of the variant A lines of a shared unit, named by --units PATH:REGEX
@@ -116,6 +117,18 @@ def mutate(code):
     return None
 
 
+def read_highest():
+    """Highest id ever drawn, so that the id of a row that left stays unused."""
+    if not os.path.exists(TABLE):
+        return 0
+    with open(TABLE) as handle:
+        for line in handle:
+            match = re.match(r"^# Highest id drawn: (\d+)", line)
+            if match:
+                return int(match.group(1))
+    return 0
+
+
 def read_table():
     if not os.path.exists(TABLE):
         return []
@@ -124,10 +137,12 @@ def read_table():
             (line for line in handle if not line.startswith("#")), delimiter="\t")]
 
 
-def write_table(rows):
+def write_table(rows, highest=0):
+    highest = max([int(row["id"]) for row in rows] + [highest])
     with open(TABLE, "w") as handle:
         handle.write("# Deliberate test bugs: one-line RTL mutants, each applied to a copy.\n")
         handle.write("# Drawn by dv/mutants/dmg_mutants.py draw; rows are only added.\n")
+        handle.write(f"# Highest id drawn: {highest}; the id of a row that left is not reused.\n")
         writer = csv.DictWriter(handle, FIELDS, delimiter="\t", lineterminator="\n")
         writer.writeheader()
         writer.writerows(rows)
@@ -157,7 +172,7 @@ def draw(args):
 
     # Rows are matched by their text, because edits above a line move it
     taken = {(row["file"], row["old"]) for row in rows}
-    next_id = max([int(row["id"]) for row in rows] + [0]) + 1
+    next_id = max([int(row["id"]) for row in rows] + [read_highest()]) + 1
     shares = {"control": (args.count + 1) // 2, "data": args.count // 2}
     if args.shares:
         shares = dict(zip(("control", "data"), args.shares))
