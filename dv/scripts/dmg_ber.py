@@ -29,6 +29,7 @@ DELAY = 5
 ISSUE_A = 2
 CAPTURE_X = 4
 SETTLE_F = 6
+NEIGHBOURS = 3
 BETA = 1
 PROCESSORS = 1
 WINDOW_PER_PROCESSOR = 8
@@ -56,6 +57,8 @@ PAIR_FRAME_ERRORS = 20      # rows with R = 2
 CHUNK_BATCHES = 4
 MAX_CHUNKS_PER_ROUND = 6
 MAX_EXTENDED_FRAMES = 4096
+ABOVE_DB = 1.0              # skipped share is also measured this far above a crossing
+ABOVE_BATCHES = 4
 BISECTIONS = 2
 EXTRA_BISECTIONS = 3
 LOWEST_DB = 0.0
@@ -167,7 +170,7 @@ class WindowedDecoder:
         if not self.early_stop or any(v not in (0, 1) for v in self.early_stop):
             raise ValueError(f"ES {early_stop} is not 0 or 1 for every frame")
         if any(self.early_stop) and delay > SETTLE_F:
-            raise ValueError(f"D = {delay} is above F = {SETTLE_F}, so a pass is not known at c_i")
+            raise ValueError(f"D = {delay} is above F = {SETTLE_F}, so flags would be known before their write-back")
         self.stream = len(self.early_stop)
         self.total = self.stream * length
 
@@ -219,9 +222,9 @@ class WindowedDecoder:
         """
         return [(cycle, g, rows) for cycle, g, _, rows in self.schedule()]
 
-    def known_at(self, g, i):
-        """Cycle c_i at which pass i of slot g is known clean or not."""
-        return g * self.slot + ISSUE_A + i * self.spacing + self.steps - 1 + SETTLE_F
+    def in_window(self, row, cycle):
+        """Row block row is in the window from cycle 0 of slot row + 1 to cycle 0 of slot row + W + 1."""
+        return 0 <= row < self.total and (row + 1) * self.slot <= cycle < (row + self.window + 1) * self.slot
 
     def decode(self, llr, until=None, counts=None, trace=None):
         """llr: 6-bit channel values shaped (frames, stream L, 2M). Returns exit posteriors, same shape.
@@ -230,8 +233,8 @@ class WindowedDecoder:
         cycle reads them. Arrays keep frames as the last axis, so one issue
         works on (edge, lane, frame). counts, a dict, receives the issued and
         skipped row blocks of every frame of the stream, shaped (stream,
-        frames). trace, a dict, receives the skipped issues and the read and
-        write-back flags of every pass.
+        frames). trace, a dict, receives the skipped issues and the flags of
+        every visit.
         """
         code = self.code
         m, length = code.m, code.length
@@ -253,14 +256,18 @@ class WindowedDecoder:
 
         issued = np.zeros((self.stream, frames), dtype=np.int64)
         skipped = np.zeros((self.stream, frames), dtype=np.int64)
-        unread = {}       # (slot, pass): read flag not satisfied, per frame
-        flipped = {}      # (slot, pass): a write-back changed a hard decision, per frame
         none = np.zeros(frames, dtype=bool)
         if trace is not None:
             trace.setdefault("skipped", [])
-            trace.setdefault("passes", {})
+            trace.setdefault("visits", [])
 
-        pending = []      # (issue cycle, slot, pass, writes of processor 0 first)
+        # Early-stopping state per row block and frame
+        settled = np.zeros((self.total, frames), dtype=bool)
+        disturbed = np.full((self.total, frames), -1, dtype=np.int64)  # last kept disturb known on it or a neighbour
+        flags = []        # (known, issue cycle, row block, disturbs, visit) in issue order
+        visits = {}       # issue cycle: [(row block, visit)]
+
+        pending = []      # (issue cycle, slot, writes of processor 0 first, (row block, visit, unsatisfied) of each)
         captured = 0      # every target of a slot below this is captured
 
         def capture(g):
@@ -271,37 +278,66 @@ class WindowedDecoder:
         def land(upto):
             nonlocal captured
             while pending and pending[0][0] <= upto:
-                _, g, i, writes = pending.pop(0)
+                cycle, g, writes, reads = pending.pop(0)
                 while captured < g:
                     capture(captured)
                     captured += 1
                 changed = land_step(post, writes, stopping)
-                if changed is not None:
-                    flipped[g, i] = flipped.get((g, i), none) | changed
+                if not stopping:
+                    continue
+                for (row, visit, unsatisfied), moved in zip(reads, changed):
+                    flags.append((cycle + SETTLE_F, cycle, row, unsatisfied | moved, visit))
+                    if trace is not None:
+                        trace["visits"].append((cycle, row, unsatisfied & visit, moved & visit, visit))
 
-        def stopped(g, cycle):
-            """Frames whose slot g had a clean pass known before this cycle."""
-            clean = none.copy()
-            for i in range(self.iterations):
-                if self.known_at(g, i) + 1 > cycle:
-                    break
-                clean |= ~(unread.get((g, i), none) | flipped.get((g, i), none))
-            return clean
+        def settle(upto):
+            """Apply every flag known at or before upto, a cycle at a time, clears before gains."""
+            while flags and flags[0][0] <= upto:
+                known = flags[0][0]
+                batch = []
+                while flags and flags[0][0] == known:
+                    batch.append(flags.pop(0))
+                kept = [entry for entry in batch if self.in_window(entry[2], known)]
+                for _, _, row, disturbs, visit in kept:
+                    hit = disturbs & visit
+                    if not hit.any():
+                        continue
+                    for other in range(row - NEIGHBOURS, row + NEIGHBOURS + 1):
+                        if self.in_window(other, known):
+                            settled[other] &= ~hit
+                            disturbed[other] = np.where(hit, known, disturbed[other])
+                for _, cycle, row, disturbs, visit in kept:
+                    settled[row] |= visit & ~disturbs & (disturbed[row] <= cycle)
+
+        def in_flight(row, cycle):
+            """Frames where a neighbour of row has a visit issued at cycle − F to cycle − D."""
+            seen = none
+            for issue in range(cycle - SETTLE_F, cycle - self.delay + 1):
+                for other, visit in visits.get(issue, ()):
+                    if other != row and abs(other - row) <= NEIGHBOURS:
+                        seen = seen | visit
+            return seen
 
         for cycle, g, i, rows in self.schedule():
             if until is not None and cycle >= until:
                 break
             land(cycle - self.delay)
-            halted = stopped(g, cycle) if stopping else none
+            if stopping:
+                settle(cycle - 1)
+                for old in [c for c in visits if c < cycle - SETTLE_F]:
+                    del visits[old]
 
             # Every row block of the step reads the stores before any of them lands
             writes = []
+            reads = []
             for processor, row in rows:
                 frame = row // length
-                skip = halted if self.early_stop[frame] else none
+                skip = settled[row] & ~in_flight(row, cycle) if self.early_stop[frame] else none
                 run = ~skip
                 issued[frame] += run
                 skipped[frame] += skip
+                if stopping:
+                    visits.setdefault(cycle, []).append((row, run))
                 if skip.any() and trace is not None:
                     trace["skipped"].append((cycle, g, processor, row, np.nonzero(skip)[0].tolist()))
                 if skip.all():
@@ -322,9 +358,10 @@ class WindowedDecoder:
                 visited[row] = True
 
                 # Read flag: odd sign parity or a posterior of 0 in some lane
+                unsatisfied = none
                 if stopping:
                     odd = np.bitwise_xor.reduce(lam < 0, axis=0) | (lam == 0).any(axis=0)
-                    unread[g, i] = unread.get((g, i), none) | (odd.any(axis=0) & run)
+                    unsatisfied = odd.any(axis=0)
 
                 # Row minimum and signs
                 q = lam - r_old
@@ -354,16 +391,14 @@ class WindowedDecoder:
 
                 # Pinned columns write nothing
                 writes.append((positions[written], columns[written], index[written], delta[written]))
+                reads.append((row, run, unsatisfied))
 
             # The step lands D cycles later
-            pending.append((cycle, g, i, writes))
+            pending.append((cycle, g, writes, reads))
 
         if counts is not None:
             counts["issued"] = issued
             counts["skipped"] = skipped
-        if trace is not None:
-            for key in sorted(set(unread) | set(flipped)):
-                trace["passes"][key] = (unread.get(key, none), flipped.get(key, none))
         if until is not None:
             land(until - self.delay)
             return post.transpose(3, 0, 1, 2).reshape(frames, self.total, COLS * m)
@@ -396,26 +431,29 @@ def land_step(post, writes, flags=False):
 
     A posterior that both row blocks of a pair update becomes
     sat(sat(λ + δ0) + δ1). Within one row block every index is distinct.
-    With flags, returns per frame whether a written sign bit differs after
-    the whole step from before it, so a pair's shared posterior is compared
-    once.
+    With flags, returns for every row block of the step, per frame, whether
+    a posterior it writes has a sign bit after the whole step that differs
+    from before it, or is 0 after it. A pair's shared posterior is compared
+    once, and the result counts for both row blocks.
     """
-    before = [post[positions, columns, index] < 0 for positions, columns, index, delta in writes if len(delta)] if flags else []
+    before = [post[positions, columns, index] for positions, columns, index, _ in writes] if flags else []
     for positions, columns, index, delta in writes:
         if len(delta):
             total = post[positions, columns, index] + delta
             post[positions, columns, index] = np.clip(total, -POST_MAX, POST_MAX)
     if not flags:
         return None
-    changed = np.zeros(post.shape[-1], dtype=bool)
-    written = [w for w in writes if len(w[3])]
-    for (positions, columns, index, _), old in zip(written, before):
-        changed |= ((post[positions, columns, index] < 0) != old).reshape(-1, post.shape[-1]).any(axis=0)
+    frames = post.shape[-1]
+    changed = []
+    for (positions, columns, index, _), old in zip(writes, before):
+        new = post[positions, columns, index]
+        moved = ((new < 0) != (old < 0)) | (new == 0)
+        changed.append(moved.reshape(-1, frames).any(axis=0))
     return changed
 
 
 def reference_decode(code, llr, window, iterations, slot, delay, beta, processors=PROCESSORS, capture_x=CAPTURE_X,
-                     orders=None, early_stop=0, counts=None):
+                     orders=None, early_stop=0, counts=None, visits=None):
     """Cycle-by-cycle scalar model of one frame or stream, for the self-test only.
 
     Written apart from WindowedDecoder: it steps every cycle, maps each window
@@ -425,6 +463,7 @@ def reference_decode(code, llr, window, iterations, slot, delay, beta, processor
     order of the two additions. early_stop is the ES of the frame, or a list
     for frames back to back (llr then holds every position of the stream).
     counts, a dict, receives issued and skipped row blocks of each frame.
+    visits, a list, receives (issue cycle, row block, disturbs) of every visit.
     """
     m, length = code.m, code.length
     stops = list(early_stop) if np.iterable(early_stop) else [early_stop]
@@ -448,18 +487,20 @@ def reference_decode(code, llr, window, iterations, slot, delay, beta, processor
                     cycle = g * slot + ISSUE_A + i * spacing + k // processors
                     issue_at.setdefault(cycle, []).append((k % processors, g - window + k, g, i))
     last = (total + window + 1) * slot + capture_x + 1
-    dirty = {}
     tally = {"issued": [0] * len(stops), "skipped": [0] * len(stops)}
+
+    # Early stopping: visits by (row block, issue cycle), each with its two flags
+    unsatisfied = {}
+    changed = {}
+    issued_at = {}       # issue cycle: row blocks visited
+    bits = set()
+    clears = {}          # row block: cycles of kept disturbs that cleared it
 
     def sat(value):
         return min(max(value, -POST_MAX), POST_MAX)
 
-    def halted(g, cycle):
-        for i in range(iterations):
-            known = g * slot + ISSUE_A + i * spacing + steps - 1 + SETTLE_F
-            if cycle >= known + 1 and not dirty.get((g, i), False):
-                return True
-        return False
+    def inside(row, cycle):
+        return 0 <= row < total and row + 1 <= cycle // slot <= row + window
 
     for cycle in range(last):
         landing = []
@@ -482,8 +523,8 @@ def reference_decode(code, llr, window, iterations, slot, delay, beta, processor
         for _, key, delta, _ in landing:
             post[key] = sat(post[key] + delta)
         for _, key, _, owner in landing:
-            if (post[key] < 0) != before[key]:
-                dirty[owner] = True
+            if (post[key] < 0) != before[key] or post[key] == 0:
+                changed[owner] = True
 
         if cycle % slot == capture_x:
             target = cycle // slot - 1 - window
@@ -492,14 +533,32 @@ def reference_decode(code, llr, window, iterations, slot, delay, beta, processor
                     for b in range(m):
                         exits[target, c * m + b] = post[target, c, b]
 
+        # Flags known at the cycle before act on this one
+        known = cycle - 1
+        ready = [row for row in issued_at.get(known - SETTLE_F, []) if inside(row, known)]
+        disturbing = [row for row in ready if unsatisfied[row, known - SETTLE_F] or changed.get((row, known - SETTLE_F), False)]
+        if visits is not None:
+            visits.extend((known - SETTLE_F, row, row in disturbing) for row in issued_at.get(known - SETTLE_F, []))
+        for row in disturbing:
+            for other in range(row - 3, row + 4):
+                if inside(other, known):
+                    bits.discard(other)
+                    clears.setdefault(other, []).append(known)
+        for row in ready:
+            if row not in disturbing and not any(known - SETTLE_F < k <= known for k in clears.get(row, [])):
+                bits.add(row)
+
         # Every row block of the cycle reads before any of them writes
         updates = []
         for processor, row, g, i in sorted(issue_at.get(cycle, [])):
             frame, local = divmod(row, length)
-            if stops[frame] and halted(g, cycle):
+            if stops[frame] and row in bits and not any(
+                    0 < abs(other - row) <= 3 for back in range(delay, SETTLE_F + 1) for other in issued_at.get(cycle - back, [])):
                 tally["skipped"][frame] += 1
                 continue
             tally["issued"][frame] += 1
+            issued_at.setdefault(cycle, []).append(row)
+            unsatisfied[row, cycle] = False
             edges = []
             for j in range(code.j):
                 if local - j >= 0:
@@ -514,7 +573,7 @@ def reference_decode(code, llr, window, iterations, slot, delay, beta, processor
                     value = post[position, c, (r + shift) % m]
                     odd ^= value < 0
                     if value == 0:
-                        dirty[g, i] = True
+                        unsatisfied[row, cycle] = True
                     if stored is None:
                         r_old[e] = 0
                     else:
@@ -523,7 +582,7 @@ def reference_decode(code, llr, window, iterations, slot, delay, beta, processor
                         r_old[e] = -magnitude if signs[e] else magnitude
                     q[e] = value - r_old[e]
                 if odd:
-                    dirty[g, i] = True
+                    unsatisfied[row, cycle] = True
                 mags = {e: min(abs(v), MAG_MAX) for e, v in q.items()}
                 idx = min(mags, key=lambda e: (mags[e], -e))
                 low1 = mags[idx]
@@ -536,7 +595,7 @@ def reference_decode(code, llr, window, iterations, slot, delay, beta, processor
                     signs[e] = negative
                     r_new = -magnitude if negative else magnitude
                     if not (c == 0 and position % length >= length - code.tails):
-                        updates.append((cycle, (position, c, (r + shift) % m), r_new - r_old[e], (g, i)))
+                        updates.append((cycle, (position, c, (r + shift) % m), r_new - r_old[e], (row, cycle)))
                 state[row, r] = (out1, out2, idx, signs)
         writes.extend(updates)
     if counts is not None:
@@ -840,22 +899,24 @@ def stopping_configs(table_file=None):
     return configs
 
 
-def use_seed(seed):
-    global SEED_BER
+def use_seed(seed, max_frames=None):
+    global SEED_BER, MAX_EXTENDED_FRAMES
     SEED_BER = seed
+    if max_frames:
+        MAX_EXTENDED_FRAMES = max_frames
 
 
 def run_study(args):
     import multiprocessing
 
-    use_seed(args.seed)
+    use_seed(args.seed, args.max_frames)
     started = time.time()
     configs = study_configs(args.only_j, args.j3_table, args.only_stopping)
     jobs = [(c, args.start_spa if c.kind == "spa" else args.start, args.step) for c in configs]
 
     # The slowest curves are dispatched first, so the pool does not end on one
     order = sorted(range(len(jobs)), key=lambda n: -configs[n].cost)
-    with multiprocessing.Pool(args.jobs, initializer=use_seed, initargs=(args.seed,)) as pool:
+    with multiprocessing.Pool(args.jobs, initializer=use_seed, initargs=(args.seed, args.max_frames)) as pool:
         finished = pool.map(study_curve, [jobs[n] for n in order], chunksize=1)
         results = [None] * len(jobs)
         for n, result in zip(order, finished):
@@ -868,8 +929,18 @@ def run_study(args):
             return points
 
         settle_crossings(results, run_chunks)
+
+        # Skipped share above the crossing of every row with early stopping
+        above = []
+        for index, (config, curve) in enumerate(results):
+            at = crossing(curve)[0]
+            if config.early_stop and at is not None:
+                above.append((index, round(at[1] + ABOVE_DB, 2)))
+        points = run_chunks([(results[index][0], x, 0, ABOVE_BATCHES) for index, x in above])
+        for (index, x), point in zip(above, points):
+            results[index][0].above = (x, point)
     elapsed = time.time() - started
-    options = {"only_stopping": args.only_stopping, "start": args.start}
+    options = {"only_stopping": args.only_stopping, "start": args.start, "max_frames": MAX_EXTENDED_FRAMES}
     if args.save:
         import pickle
 
@@ -1052,7 +1123,9 @@ def stopping_row(entry, reference):
     row = pair_row(entry, reference)
     skipped = skipped_at(at, around)
     skipped_text = "-" if skipped is None else percent_text(*skipped)
-    return (row[0], row[1], str(config.early_stop), *row[3:7], skipped_text, *row[7:])
+    above = getattr(config, "above", None)
+    above_text = "-" if above is None else percent_text(above[1].skipped_fraction, above[1].skipped_fraction)
+    return (row[0], row[1], str(config.early_stop), *row[3:7], skipped_text, above_text, *row[7:])
 
 
 def stopping_verdicts(stopping, pairs):
@@ -1087,27 +1160,13 @@ def stopping_verdicts(stopping, pairs):
                     "two codewords are not compared.")
 
     stopped_reset = find(stopping, J_MAX, WINDOW, ITERATIONS, 1)
-    steps = -(-WINDOW // 2)
-    spacing = max(steps, DELAY)
-    if stopped_reset:
-        skipped = sum(p.skipped for p in stopped_reset[6].values())
-        sentence = (f"With W = {WINDOW}, I = {ITERATIONS} and R = 2 the pass spacing S is {spacing} and N is {steps}, so "
-                    f"pass 0 of a slot is known at cycle A + {steps - 1 + SETTLE_F}, after the last issue of pass 1 at "
-                    f"cycle A + {spacing + steps - 1}, and the timing rule skips nothing. The study counts {skipped} "
-                    f"skipped row block{'s' if skipped != 1 else ''} on every point of the reset set with ES = 1")
-        same = random_reset is not None and sorted(stopped_reset[6]) == sorted(random_reset[6]) and all(
-            (p.frames, p.errors) == (random_reset[6][x].frames, random_reset[6][x].errors) for x, p in stopped_reset[6].items())
-        if skipped == 0 and same:
-            sentence += ", and every point of it counts the same errors as with ES = 0."
-        elif skipped == 0:
-            sentence += ", yet its points differ from those with ES = 0."
-        else:
-            sentence += ", against none expected."
-        text.append(sentence)
+    if stopped_reset and random_reset and stopped_reset[1] is not None and random_reset[1] is not None:
+        text.append(f"With ES = 1 the reset set at J = 4 reaches 1e-4 at {fine_text(stopped_reset[1])} dB, against "
+                    f"{fine_text(random_reset[1])} dB with ES = 0 on the same random codewords and noise.")
 
     for entry in stopping:
         config, at, gap, _, _, around, _ = entry
-        if not config.early_stop or (config.window, config.iterations) == (WINDOW, ITERATIONS):
+        if not config.early_stop:
             continue
         shape = f"W = {config.window}, I = {config.iterations} and ES = 1"
         if gap is None:
@@ -1116,17 +1175,22 @@ def stopping_verdicts(stopping, pairs):
         skipped = skipped_at(at, around)
         sentence = (f"At J = {config.j} with {shape} the decoder reaches 1e-4 at {interval_text(*at)} dB, a gap of "
                     f"{interval_text(*gap)} dB, so it {outcome_text(*gap)} the required {TARGET_GAP_DB} dB, and "
-                    + (f"{percent_text(*skipped)} % of the row blocks due are skipped at the crossing." if skipped[1] > 0
-                       else "no row block is skipped at the two points around the crossing."))
+                    f"{percent_text(*skipped)} % of the issues due are skipped at the crossing.")
+        above = getattr(config, "above", None)
+        if above is not None:
+            x, point = above
+            sentence += (f" At {x:.2f} dB, {ABOVE_DB:g} dB above it, {percent_text(point.skipped_fraction, point.skipped_fraction)} % "
+                         f"are skipped over {point.frames} frames with {point.errors} bit errors.")
         plain = find(pairs, config.j, config.window, config.iterations)
         if plain and plain[1] is not None:
             sentence += (f" Section 2.2 gives {interval_text(*plain[1])} dB for the same set without early stopping "
                          "on the all-zero codeword.")
         text.append(sentence)
-    if len(text) > 2:
-        text.append("Pass 0 of a slot includes the first visit of the row block at window index W−1, which reads "
-                    "the newest position as committed, with its channel errors, so pass 0 is seldom clean while the "
-                    "positions of a frame still arrive.")
+    text.append("On a noise-free frame at the reset set 13 issues of 16 are skipped (Codec Specification, section "
+                "12.4), so 81.25 % is the most that this set can skip away from the frame edges. With noise the first "
+                "visit of the newest row block reads the committed channel signs, so it disturbs in nearly every "
+                "slot and clears its three older neighbours, and a visit that turns any one of the Z hard decisions "
+                "of its columns disturbs as well.")
     return " ".join(text[:2]), " ".join(text[2:])
 
 
@@ -1194,8 +1258,11 @@ def stopping_section(stopping, pairs, references, note=None):
         "noise is that of the other rows with the sign turned on every 1 bit. The reference is the sum-product "
         f"row of the same J in section 2.1, and the target is a gap of at most {TARGET_GAP_DB} dB. The reset set "
         "is run at J = 4 with ES = 0 and ES = 1, and W = 16 with I = 2 is run with ES = 1 at J = 4 and at J = 3 "
-        "on the recommended table. The skipped column gives the issues of row blocks that were skipped as a "
-        "share of all issues due, interpolated linearly in Eb/N0 between the two points around the crossing."
+        "on the recommended table. Early stopping follows the settled bits of the row blocks of the window. "
+        "The first skipped column gives the issues of row blocks that were skipped as a "
+        "share of all issues due, interpolated linearly in Eb/N0 between the two points around the crossing. "
+        f"The second gives that share at {ABOVE_DB:g} dB above the crossing, rounded to 0.01 dB, over "
+        f"{ABOVE_BATCHES * BATCH} frames of the same seeded noise."
     )
     table = rst_table([stopping_row(e, references.get(e[0].j)) for e in stopping], STOPPING_HEAD)
     paragraphs = [p for p in (*stopping_verdicts(stopping, pairs), note) if p]
@@ -1223,17 +1290,20 @@ def splice_stopping(page, entries, elapsed, jobs, options):
     references = {e[0].j: e[1] for e in entries if e[0].kind == "spa"}
     pairs = [e for e in entries if e[0].kind != "spa" and e[0].processors == 2 and not e[0].stopping_row]
     stopping = [e for e in entries if e[0].kind != "spa" and e[0].stopping_row]
+    limit = options.get("max_frames", MAX_EXTENDED_FRAMES)
     short = [(e[0], x, p) for e in stopping for x, p in e[5] if p.frame_errors < p.wanted]
     note = " ".join(
         f"The point at {x:.2f} dB of the J = {config.j} W = {config.window}, I = {config.iterations}, ES = "
         f"{config.early_stop} row counts {point.frame_errors} failed frames in {point.frames} frames, below the "
-        f"{point.wanted} of the rule, because the run stops at {MAX_EXTENDED_FRAMES} frames a point."
+        f"{point.wanted} of the rule, because the run stops at {limit} frames a point."
         for config, x, point in short)
     if not short:
         note = (f"Every crossing of this section rests on at least {PAIR_FRAME_ERRORS} failed frames at each of the "
                 "two points around it.")
     loaded = options.get("loaded", False)
-    arguments = f"--only-stopping --start {options['start']:g} " + ("--save FILE" if loaded else "--report")
+    arguments = f"--only-stopping --start {options['start']:g} "
+    arguments += f"--max-frames {limit} " if limit != MAX_EXTENDED_FRAMES else ""
+    arguments += "--save FILE" if loaded else "--report"
     note += (
         f" The rows of this section, the sum-product rows and the pair-issue reset set at J = 4 were measured by "
         f"``make ber BER_JOBS={jobs} BER_ARGS=\"{arguments}\"``, which ran for {elapsed:.0f} s on {jobs} "
@@ -1459,7 +1529,7 @@ def report_text(entries, elapsed, jobs):
 HEAD = ("J", "Decoder", "W", "I", "R", "D", "β", "Scale", "Eb/N0 at 1e-4 (dB)", "Gap (dB)", "Frames", "Bit errors",
         "Frame errors")
 STOPPING_HEAD = ("Set", "J", "ES", "Eb/N0 at 1e-4 (dB)", "Reference (dB)", "Gap (dB)", "0.5 dB target",
-                 "Skipped at 1e-4 (%)", "Frames", "Bit errors", "Frame errors")
+                 "Skipped at 1e-4 (%)", "Skipped 1 dB above (%)", "Frames", "Bit errors", "Frame errors")
 PAIR_HEAD = ("Set", "J", "β", "Eb/N0 at 1e-4 (dB)", "Reference (dB)", "Gap (dB)", "0.5 dB target", "Frames", "Bit errors",
              "Frame errors")
 
@@ -1906,96 +1976,186 @@ def selftest():
                    f"{seen}, expected {expected_counts}")
         expect(sum(counts["skipped"].sum(axis=1)) > 0, f"early stopping skips something, W = {window} I = {iterations} ES {stops}")
 
-    # Timing boundary. W = 16, I = 2, R = 2 at P = 16: N = S = 8, so c_0 is
-    # A + 7 + F = A + 13 and, once pass 0 is clean, exactly the steps at A + 14
-    # and A + 15 are skipped. Channel values of +31 keep every pass clean.
+    # Noise-free frame at the reset set. Row block b runs pass 0 and pass 1
+    # of its first slot (A + 3 and A + 8 of slot b + 1, the second before the
+    # flags of the first are known at A + 9) and pass 1 of its second slot
+    # (A + 8 of slot b + 2), where its pair partner b + 1 has its first visit
+    # at A + 3, inside [c − F, c − D]. Its other 13 issues of 16 are skipped.
+    code = dmg_code.Code(np.zeros((1, DL, COLS), dtype=np.int64), 1, 32, 8, J_MAX)
+    strong = np.full((1, 32, COLS * 8), MAG_MAX, dtype=np.int64)
+    decoder = WindowedDecoder(code, WINDOW, ITERATIONS, SLOT, DELAY, BETA, 2, 1)
+
+    def runs(trace, row):
+        return sorted(cycle for cycle, other, _, _, visit in trace["visits"] if other == row and visit[0])
+
+    def skips(trace, row):
+        return sorted(cycle for cycle, _, _, other, _ in trace["skipped"] if other == row)
+
+    quiet = {}
+    counts = {}
+    decoder.decode(strong, counts=counts, trace=quiet)
+    expect(not any(u[0] or c[0] for _, _, u, c, _ in quiet["visits"]), "noise-free frame: no visit disturbs")
+    for row in range(4, 28):
+        hand = [(row + 1) * SLOT + ISSUE_A + 3, (row + 1) * SLOT + ISSUE_A + 8, (row + 2) * SLOT + ISSUE_A + 8]
+        expect(runs(quiet, row) == hand and len(skips(quiet, row)) == 13,
+               f"noise-free reset set, row block {row}: runs at {runs(quiet, row)}, expected {hand}, "
+               f"{len(skips(quiet, row))} of 16 skipped")
+    reference_counts = {}
+    reference_decode(code, strong[0], WINDOW, ITERATIONS, SLOT, DELAY, BETA, 2, early_stop=1, counts=reference_counts)
+    expect(reference_counts == {key: counts[key][:, 0].tolist() for key in counts},
+           f"noise-free reset set, counts {counts} against the cycle-by-cycle model {reference_counts}")
+
+    # A disturbing neighbour clears. Bit 0 of the information column of
+    # position 20 is −31, so the first visit of row block 20 (A + 3 of slot
+    # 21) reads an odd sign parity and disturbs. Its flags are known at A + 9
+    # and clear row blocks 17 to 19, whose visits before that cycle cannot
+    # gain again (rule 2), so their issues at A + 1 and A + 2 of slot 22 run,
+    # where the noise-free frame skips them.
+    noisy = strong.copy()
+    noisy[0, 20, 0] = -MAG_MAX
+    trace = {}
+    decoder.decode(noisy, trace=trace)
+    first = 21 * SLOT + ISSUE_A + 3
+    expect([u[0] for cycle, row, u, _, _ in trace["visits"] if (cycle, row) == (first, 20)] == [True],
+           "first visit of row block 20 reads an unsatisfied check")
+    for row, step in ((17, 1), (18, 2), (19, 2)):
+        cycle = 22 * SLOT + ISSUE_A + step
+        expect(cycle in runs(trace, row) and cycle in skips(quiet, row),
+               f"row block {row} runs at cycle {cycle} after its neighbour 20 disturbed")
+    expect(len(skips(trace, 8)) == 13, "row block 8 is far from the error and skips 13 of 16")
+    got = decoder.decode(noisy)
+    reference_counts = {}
+    expected = reference_decode(code, noisy[0], WINDOW, ITERATIONS, SLOT, DELAY, BETA, 2, early_stop=1, counts=reference_counts)
+    counts = {}
+    decoder.decode(noisy, counts=counts)
+    expect(np.array_equal(got[0], expected) and reference_counts == {key: counts[key][:, 0].tolist() for key in counts},
+           f"disturbing neighbour against the cycle-by-cycle model: {counts}, {reference_counts}")
+
+    # Flags of a row block that left the window are dropped. W = 16, I = 2,
+    # R = 2 at P = 16: N = S = 8. Two posteriors of 0 in lane 3 of position 5
+    # stay 0, because every message of that check has magnitude 0, so every
+    # visit of row blocks 5 to 8 disturbs. Row block 11 has one of them as a
+    # neighbour, row block 8. In slot 24, row block 8 sits at index 0 and
+    # visits at A and A + 8. The flags of the second are known at cycle 0 of
+    # slot 25, when row block 8 leaves, so they are dropped, while those of
+    # its pass 1 in slot 23, known at cycle 0 of slot 24, are kept. Row block
+    # 11 runs at A + 1 and A + 9 of slot 24, gains its bit from the second
+    # visit at cycle 1 of slot 25 and skips at A + 1 of slot 25. With L = 32
+    # no row block of the frame is near the tail.
+    code = dmg_code.Code(np.zeros((1, DL, COLS), dtype=np.int64), 1, 32, 8, J_MAX)
+    decoder = WindowedDecoder(code, 16, 2, 16, DELAY, BETA, 2, 1)
+    zeros = np.full((1, 32, COLS * 8), MAG_MAX, dtype=np.int64)
+    zeros[0, 5, 3] = 0
+    zeros[0, 5, 8 + 3] = 0
+    trace = {}
+    posteriors = decoder.decode(zeros, trace=trace)
+    leaving = [(u[0], c[0]) for cycle, row, u, c, _ in trace["visits"] if (cycle, row) == (24 * 16 + ISSUE_A + 8, 8)]
+    expect(leaving == [(True, True)], f"pass 1 of row block 8 in slot 24 disturbs: {leaving}")
+    expect(all(u[0] and c[0] for _, row, u, c, _ in trace["visits"] if 5 <= row <= 8),
+           "every visit of row blocks 5 to 8 reads a 0 and writes a 0")
+    kept = [24 * 16 + ISSUE_A + 1, 24 * 16 + ISSUE_A + 9]
+    expect(set(kept) <= set(runs(trace, 11)), f"row block 11 runs at {kept}: {runs(trace, 11)}")
+    expect(25 * 16 + ISSUE_A + 1 in skips(trace, 11), f"row block 11 skips at A + 1 of slot 25: {skips(trace, 11)}")
+    expect(posteriors[0, 5, 3] == 0 and posteriors[0, 5, 8 + 3] == 0 and (posteriors >= 0).all(),
+           f"posteriors of 0 stay 0 and the frame decodes: {posteriors[0, 5, 3]}")
+    reference_counts = {}
+    expected = reference_decode(code, zeros[0], 16, 2, 16, DELAY, BETA, 2, early_stop=1, counts=reference_counts)
+    counts = {}
+    decoder.decode(zeros, counts=counts)
+    expect(np.array_equal(posteriors[0], expected) and reference_counts == {key: counts[key][:, 0].tolist() for key in counts},
+           f"dropped flags against the cycle-by-cycle model: {counts}, {reference_counts}")
+
+    # A posterior of exactly 0 read by a visit makes it unsatisfied, while +1
+    # does not. Lane 3 of the information column of position 5 holds the
+    # value, and the first visit of row block 5 is at A + 3 of slot 6.
+    for value, disturbs in ((1, False), (0, True)):
+        single = np.full((1, 32, COLS * 8), MAG_MAX, dtype=np.int64)
+        single[0, 5, 3] = value
+        trace = {}
+        WindowedDecoder(code, WINDOW, ITERATIONS, SLOT, DELAY, BETA, 2, 1).decode(single, trace=trace)
+        seen = [bool(u[0] or c[0]) for cycle, row, u, c, _ in trace["visits"] if (cycle, row) == (6 * SLOT + ISSUE_A + 3, 5)]
+        expect(seen == [disturbs], f"first visit of row block 5 with {value} in lane 3 disturbs: {seen}")
+
+    # A write of exactly 0 raises the changed flag with no sign change, and
+    # so does a lane that holds 0 and receives a delta of 0
+    post = np.array([5, 40, 0], dtype=np.int16).reshape(1, 1, 3, 1)
+    at = (np.zeros((1, 1), dtype=np.int64), np.zeros((1, 1), dtype=np.int64))
+    moved = land_step(post, [(*at, np.array([[0, 1]]), np.array([[-5, 3]], dtype=np.int16)[..., None])], flags=True)
+    expect(post.reshape(-1).tolist() == [0, 43, 0] and [bool(v[0]) for v in moved] == [True],
+           f"write of 5 − 5 = 0 raises the changed flag: {post.reshape(-1).tolist()}, {moved}")
+    moved = land_step(post, [(*at, np.array([[1]]), np.array([[-3]], dtype=np.int16)[..., None]),
+                             (*at, np.array([[2]]), np.array([[0]], dtype=np.int16)[..., None])], flags=True)
+    expect(post.reshape(-1).tolist() == [0, 40, 0] and [bool(v[0]) for v in moved] == [False, True],
+           f"a lane left at 0 raises the changed flag of its writer only: {post.reshape(-1).tolist()}, {moved}")
+
+    # A pair's shared posterior is compared once, before and after both
+    # deltas, and counts for both row blocks
+    post = np.array([3, 40], dtype=np.int16).reshape(1, 1, 2, 1)
+    moved = land_step(post, [(*at, np.array([[0, 1]]), np.array([[-5, 0]], dtype=np.int16)[..., None]),
+                             (*at, np.array([[0]]), np.array([[2]], dtype=np.int16)[..., None])], flags=True)
+    expect(post.reshape(-1).tolist() == [0, 40] and [bool(v[0]) for v in moved] == [True, True],
+           f"pair write of 3 − 5 + 2 = 0 raises both changed flags: {post.reshape(-1).tolist()}, {moved}")
+    post = np.array([3, 40], dtype=np.int16).reshape(1, 1, 2, 1)
+    moved = land_step(post, [(*at, np.array([[0, 1]]), np.array([[-5, 0]], dtype=np.int16)[..., None]),
+                             (*at, np.array([[0]]), np.array([[4]], dtype=np.int16)[..., None])], flags=True)
+    expect(post.reshape(-1).tolist() == [2, 40] and [bool(v[0]) for v in moved] == [False, False],
+           f"pair write of 3 − 5 + 4 = 2 keeps the sign for both: {post.reshape(-1).tolist()}, {moved}")
+
+    # Frames back to back, frame 0 with ES = 1 and frame 1 with ES = 0. One
+    # processor skips while the other issues in some step, and frame 1
+    # decodes as it does alone.
     code = dmg_code.Code(np.zeros((1, DL, COLS), dtype=np.int64), 1, 16, 8, J_MAX)
     strong = np.full((1, 16, COLS * 8), MAG_MAX, dtype=np.int64)
-    decoder = WindowedDecoder(code, 16, 2, 16, DELAY, BETA, 2, 1)
-    trace = {}
-    counts = {}
-    decoder.decode(strong, counts=counts, trace=trace)
-    late = {(cycle, row) for cycle, g, _, rows in decoder.schedule() for _, row in rows
-            if cycle - g * 16 - ISSUE_A in (14, 15)}
-    skipped = {(cycle, row) for cycle, _, _, row, _ in trace["skipped"]}
-    expect(skipped == late and len(late) > 0, f"ES = 1, W = 16 I = 2 R = 2 skips exactly A + 14 and A + 15: "
-           f"{sorted(skipped - late)[:4]} extra, {sorted(late - skipped)[:4]} missing")
-    expect(int(counts["skipped"].sum()) == len(late) and int(counts["issued"].sum()) + len(late) == 16 * 16 * 2,
-           f"issued and skipped row blocks, W = 16 I = 2: {counts}")
-    expect(decoder.known_at(20, 0) == 20 * 16 + ISSUE_A + 13, f"c_0 of slot 20 is A + 13: {decoder.known_at(20, 0)}")
-    for window, iterations, processors, stops, what in ((16, 2, 2, 0, "ES = 0"), (8, 2, 2, 1, "the reset set"),
-                                                       (16, 1, 2, 1, "I = 1"), (8, 1, 1, 1, "I = 1, R = 1")):
-        counts = {}
-        plain = WindowedDecoder(code, window, iterations, 16, DELAY, BETA, processors).decode(strong)
-        posteriors = WindowedDecoder(code, window, iterations, 16, DELAY, BETA, processors, stops).decode(strong, counts=counts)
-        expect(int(counts["skipped"].sum()) == 0 and int(counts["issued"].sum()) == 16 * window * iterations
-               and np.array_equal(posteriors, plain), f"nothing skipped with {what}: {counts}")
-
-    # Back to back at the frame boundary, frame 0 with ES = 1 and frame 1 with
-    # ES = 0: in slot 17 the step at A + 15 holds row block 15 of frame 0 on
-    # processor 0, which skips, and row block 0 of frame 1 on processor 1,
-    # which issues. Frame 1 decodes as it does alone.
     stream = np.concatenate([strong, strong], axis=1)
     trace = {}
     counts = {}
     decoder = WindowedDecoder(code, 16, 2, 16, DELAY, BETA, 2, (1, 0))
     posteriors = decoder.decode(stream, counts=counts, trace=trace)
-    boundary = [(processor, row) for cycle, g, processor, row, _ in trace["skipped"] if cycle == 17 * 16 + ISSUE_A + 15]
-    step = [rows for cycle, _, _, rows in decoder.schedule() if cycle == 17 * 16 + ISSUE_A + 15]
-    expect(boundary == [(0, 15)] and step == [[(0, 15), (1, 16)]], f"one processor skips and the other issues: {boundary}, {step}")
+    issued_cycles = {cycle for cycle, _, _, _, visit in trace["visits"] if visit[0]}
+    expect(any(cycle in issued_cycles for cycle, _, _, _, _ in trace["skipped"]), "one processor skips and the other issues")
     alone = WindowedDecoder(code, 16, 2, 16, DELAY, BETA, 2).decode(strong)
-    expect(np.array_equal(posteriors[:, 16:], alone) and int(counts["skipped"][1].sum()) == 0,
-           f"frame with ES = 0 after a frame with ES = 1: {counts}")
+    expect(np.array_equal(posteriors[:, 16:], alone) and int(counts["skipped"][1].sum()) == 0
+           and int(counts["skipped"][0].sum()) > 0, f"frame with ES = 0 after a frame with ES = 1: {counts}")
     plain = WindowedDecoder(code, 16, 2, 16, DELAY, BETA, 2, (0, 0)).decode(stream)
     expect(np.array_equal(plain, np.concatenate([alone, alone], axis=1)), "frames back to back with ES = 0 decode as alone")
+    for window, iterations, processors in ((16, 2, 2), (8, 2, 2), (16, 1, 2), (8, 1, 1)):
+        counts = {}
+        plain = WindowedDecoder(code, window, iterations, 16, DELAY, BETA, processors).decode(strong)
+        stopped = WindowedDecoder(code, window, iterations, 16, DELAY, BETA, processors, 1).decode(strong, counts=counts)
+        expect(int(counts["skipped"].sum()) > 0 and np.array_equal(stopped < 0, plain < 0),
+               f"noise-free frame skips and keeps its decisions, W = {window} I = {iterations} R = {processors}: {counts}")
 
-    # Review case L7: a pass whose read signs are all satisfied but whose
-    # write-back flips a sign is not clean, so the passes after it run. Such
-    # passes are rare, so they are found in seeded frames at W = 8, I = 4,
-    # P = 32, where c_0 to c_2 come before the last issue of the slot. The
-    # slots taken are those where no pass is clean for the frame, so the
-    # flip alone keeps the later issues.
+    # Review cases L7 and L13 in seeded frames at 4 dB. Some visits read
+    # satisfied checks and turn a hard decision, others read an unsatisfied
+    # check and turn none. Either kind disturbs, so the first issue of its row
+    # block after its flags are known runs (rule 1), when the row block is
+    # still in the window then.
     table, period = dmg_code.load_shipped(32)
     code = dmg_code.Code(table, period, 24, 32, J_MAX)
     seeded = np.random.default_rng([SEED_SELFTEST, 7])
-    llr = dmg_channel.quantize(dmg_channel.channel_llr(seeded, (128, 24, COLS * 32), 4.0, code.rate))
+    llr = dmg_channel.quantize(dmg_channel.channel_llr(seeded, (16, 24, COLS * 32), 4.0, code.rate))
     decoder = WindowedDecoder(code, 8, 4, 32, DELAY, BETA, 2, 1)
     trace = {}
     decoder.decode(llr, trace=trace)
-    last = {}
-    for cycle, g, _, _ in decoder.schedule():
-        last[g] = max(last.get(g, cycle), cycle)
-    halted = {(g, frame) for _, g, _, _, frames in trace["skipped"] for frame in frames}
-    clean = {(g, frame) for (g, i), (unread, flipped) in trace["passes"].items() if decoder.known_at(g, i) < last[g]
-             for frame in np.nonzero(~unread & ~flipped)[0]}
-    flips = {(g, frame) for (g, i), (unread, flipped) in trace["passes"].items() if decoder.known_at(g, i) < last[g]
-             for frame in np.nonzero(~unread & flipped)[0]} - clean
-    expect(len(flips) > 0 and not halted & flips, f"L7: {len(flips)} slots with read signs satisfied and a flip, "
-           f"{len(halted & flips)} of them with skips")
-    expect(len(clean) > 0 and clean == halted, f"a clean pass before the last issue skips: {len(clean)} clean, "
-           f"{len(clean ^ halted)} differ")
-
-    # Review case L8: two posteriors of 0 in one check stay 0, because every
-    # message of that check has magnitude 0. Every slot that issues one of
-    # row blocks 5 to 8 reads them, so none of those slots skips, yet the
-    # all-zero codeword decodes without error. With +1 instead of 0 every
-    # slot skips.
-    code = dmg_code.Code(np.zeros((1, DL, COLS), dtype=np.int64), 1, 32, 8, J_MAX)
-    decoder = WindowedDecoder(code, 16, 2, 16, DELAY, BETA, 2, 1)
-    late = {g for cycle, g, _, _ in decoder.schedule() if cycle - g * 16 - ISSUE_A in (14, 15)}
-    for value in (0, 1):
-        weak = np.full((1, 32, COLS * 8), MAG_MAX, dtype=np.int64)
-        weak[0, 5, 3] = value
-        weak[0, 5, 8 + 3] = value
-        trace = {}
-        posteriors = decoder.decode(weak, trace=trace)
-        halted = {g for _, g, _, _, _ in trace["skipped"]}
-        reading = set(range(6, 25)) & late
-        if value == 0:
-            expect(not halted & reading and halted and posteriors[0, 5, 3] == 0 and (posteriors >= 0).all(),
-                   f"L8: slots {sorted(halted & reading)} skip, posterior {posteriors[0, 5, 3]}")
-        else:
-            expect(halted == late, f"L8 control with +1: slots {sorted(late ^ halted)} differ")
+    issues = {}
+    for cycle, _, _, rows in decoder.schedule():
+        for _, row in rows:
+            issues.setdefault(row, []).append(cycle)
+    seen_skips = {(cycle, row, frame) for cycle, _, _, row, frames in trace["skipped"] for frame in frames}
+    kinds = {"read satisfied, decision turned": 0, "read unsatisfied, no decision turned": 0}
+    checked = 0
+    wrong = 0
+    for cycle, row, unsatisfied, moved, visit in trace["visits"]:
+        known = cycle + SETTLE_F
+        for frame in np.nonzero(visit & (unsatisfied | moved))[0]:
+            kinds["read satisfied, decision turned"] += bool(moved[frame] and not unsatisfied[frame])
+            kinds["read unsatisfied, no decision turned"] += bool(unsatisfied[frame] and not moved[frame])
+            later = [c for c in issues[row] if c > known]
+            if decoder.in_window(row, known) and later:
+                checked += 1
+                wrong += (later[0], row, frame) in seen_skips
+    expect(all(kinds.values()) and checked > 0 and wrong == 0 and seen_skips,
+           f"L7 and L13: {kinds}, {checked} next issues after a disturb, {wrong} of them skipped, {len(seen_skips)} skips")
 
     # Frame-error rule on hard decisions of the channel alone, which cross 1e-4
     # near 12 dB at this rate
@@ -2050,6 +2210,7 @@ def main():
                         help="run the early-stopping rows with the references they need, and with --report write only their section")
     parser.add_argument("--j3-table", help="include of the recommended (3,6) table form to study at J = 3")
     parser.add_argument("--seed", type=int, default=SEED_BER, help="noise seed of a study run without --report")
+    parser.add_argument("--max-frames", type=int, help=f"frames at which a point around a crossing stops, {MAX_EXTENDED_FRAMES} unless given")
     parser.add_argument("--save", help="keep the curves of a study run in this file")
     parser.add_argument("--load", help="write the table (and with --report the page) from curves kept by --save")
     parser.add_argument("--timing", action="store_true", help="time one frame of the windowed decoder")
