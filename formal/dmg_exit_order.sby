@@ -67,8 +67,8 @@ r1_p8_z2_w4_i1: read_slang -DDMG_M=8 -DDMG_R=1 -DFORMAL -f formal/dmg_formal.f -
 r1_p8_z4_w4_i1_jx: read_slang -DDMG_M=8 -DDMG_R=1 -DFORMAL -f formal/dmg_formal.f --top dmg_formal_core -G WRITEBACK=0 -G SET_W=4 -G SET_I=1 -G SET_T=1 -G SET_P=8 -G SET_Z=4 -G SWITCH_J=1
 prep -top dmg_formal_core
 flatten
-# Free dirty flag, so a pass may be clean in any slot
-cutpoint w:u_core.wb_dirty
+# Free visit flags, so a skip may fall on any issue that the rule allows
+cutpoint w:u_core.wb_flags
 delete -output
 opt -full
 memory_map

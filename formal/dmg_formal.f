@@ -6,5 +6,6 @@ formal/dmg_window_copy_props.sv
 formal/dmg_writeback_props.sv
 formal/dmg_writeback_invariants.sv
 formal/dmg_skip_props.sv
+formal/dmg_settle_props.sv
 formal/dmg_formal_start.sv
 formal/dmg_formal_core.sv

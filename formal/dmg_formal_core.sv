@@ -197,13 +197,20 @@ module dmg_formal_core
       end
     end
 
-    dmg_skip_props #(
-        .SET_W(SET_W)
-    ) u_skip_props (
+    // With free flags the settled bits are any that a run can build, which
+    // the induction cannot tell from bits that no run builds. The settle proof
+    // shows that a first visit is never skipped, so this proof takes it as given.
+`ifdef FORMAL
+    always_comb begin
+      for (int p = 0; p < R; p++) begin
+        assume (!(u_core.issue_req[p].valid && u_core.issue_req[p].first && u_core.skip[p]));
+      end
+    end
+`endif
+
+    dmg_skip_props u_skip_props (
         .clk      (clk),
         .rst_n    (rst_n),
-        .grid     (u_core.grid),
-        .applied  (u_core.applied),
         .issue_req(u_core.issue_req),
         .skip     (u_core.skip),
         .es       (request_es),
@@ -216,6 +223,23 @@ module dmg_formal_core
         .skipped  (status.skipped)
     );
   end
+
+  // Settled bits against the stopping rule. The settle proof covers them with
+  // free flags, so the decoder proofs leave them to the simulator.
+`ifndef FORMAL
+  dmg_settle_props u_settle_props (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .grid      (u_core.grid),
+      .window_w  (u_core.applied.w),
+      .recon_drop(u_core.slot_status.recon_drop),
+      .req       (u_core.settle_req),
+      .skip      (u_core.skip),
+      .visit     (u_core.visit),
+      .skipped   (u_core.skipped),
+      .flags     (u_core.wb_flags)
+  );
+`endif
 
   // ---------------------------------------------------------------------------
   // Proof start

@@ -64,8 +64,8 @@ r1_p8_z2_w4_i1_j3: read_slang -DDMG_M=8 -DDMG_R=1 -DFORMAL -f formal/dmg_formal.
 hierarchy -top dmg_formal_core
 proc
 flatten
-# Free dirty flag, so a pass may be clean in any slot
-cutpoint w:u_core.wb_dirty
+# Free visit flags, so a skip may fall on any issue that the rule allows
+cutpoint w:u_core.wb_flags
 delete -output
 opt_clean
 prep -top dmg_formal_core

@@ -16,8 +16,7 @@ module dmg_writeback_invariants
 );
 
   localparam int unsigned HISTORY = W_MAX + 1;
-  localparam int unsigned CHECKS = 8;
-  localparam int unsigned MARKS = ISSUE_A + D;
+  localparam int unsigned CHECKS = 6;
 
   // Bank of the slot that lies back slots before the current one
   /* verilator lint_off UNUSEDSIGNAL */
@@ -161,42 +160,6 @@ module dmg_writeback_invariants
   end
 
   // ---------------------------------------------------------------------------
-  // Early stopping
-  // ---------------------------------------------------------------------------
-  // A pass-end marker d + 1 clocks old comes from the last step of a pass,
-  // slot cycle i S + N - 1, unless a slot start has withdrawn it since. The
-  // skip state rises one clock after a live marker leaves the line, so a skip
-  // reaches only requests of slot cycle N + F and later.
-  always_comb begin
-    logic [W_W-1:0]   steps_w;
-    logic [W_W-1:0]   spacing_w;
-    logic [CYCLE_W:0] pass_end;
-    logic             found;
-
-    steps_w   = u_core.u_sequencer.last_step_q + W_W'(1);
-    spacing_w = u_core.u_sequencer.last_index_q + W_W'(1);
-
-    ok[6] = (steps_w == steps(u_core.u_sequencer.window_w_q)) &&
-            (spacing_w == spacing(u_core.u_sequencer.window_w_q));
-    for (int d = 0; d < MARKS; d++) begin
-      found    = 1'b0;
-      pass_end = (CYCLE_W + 1)'(steps_w) + (CYCLE_W + 1)'(d);
-      for (int i = 0; i < I_MAX; i++) begin
-        found    = found || ({1'b0, cycle} == pass_end);
-        pass_end = pass_end + (CYCLE_W + 1)'(spacing_w);
-      end
-      if (u_core.u_sequencer.mark_end_q[d] && u_core.u_sequencer.mark_live_q[d] &&
-          (cycle != '0) && !found) begin
-        ok[6] = 1'b0;
-      end
-    end
-
-    ok[7] = !u_core.u_sequencer.skip_q ||
-        ({1'b0, g_writeback.u_skip_props.step_cycle_q} >=
-         (CYCLE_W + 1)'(steps_w) + (CYCLE_W + 1)'(ES_F));
-  end
-
-  // ---------------------------------------------------------------------------
   // Checks
   // ---------------------------------------------------------------------------
 `ifdef FORMAL
@@ -207,8 +170,6 @@ module dmg_writeback_invariants
     a_invariant_history : assert (ok[3]);
     a_invariant_commit : assert (ok[4]);
     a_invariant_drain : assert (ok[5]);
-    a_invariant_marks : assert (ok[6]);
-    a_invariant_skip : assert (ok[7]);
   end
 `else
   // Lint takes disable iff for a synchronous use of the reset.

@@ -14,20 +14,20 @@ module dmg_mutant_miter_88
 );
 
   // Original outputs
-  group_sel_t [R-1:0]                              gold_sel;
-  group_hot_t [R-1:0]                              gold_hot;
-  logic       [R-1:0][GROUPS-1:0][COLS-1:0]        gold_we;
-  group_hot_t [R-1:0]                              gold_enable;
-  post_t      [R-1:0][GROUPS-1:0][COLS-1:0][M-1:0] gold_wdata;
-  logic                                            gold_dirty;
+  group_sel_t   [R-1:0]                              gold_sel;
+  group_hot_t   [R-1:0]                              gold_hot;
+  logic         [R-1:0][GROUPS-1:0][COLS-1:0]        gold_we;
+  group_hot_t   [R-1:0]                              gold_enable;
+  post_t        [R-1:0][GROUPS-1:0][COLS-1:0][M-1:0] gold_wdata;
+  visit_flags_t [R-1:0]                              gold_flags;
 
   // Mutant outputs
-  group_sel_t [R-1:0]                              mut_sel;
-  group_hot_t [R-1:0]                              mut_hot;
-  logic       [R-1:0][GROUPS-1:0][COLS-1:0]        mut_we;
-  group_hot_t [R-1:0]                              mut_enable;
-  post_t      [R-1:0][GROUPS-1:0][COLS-1:0][M-1:0] mut_wdata;
-  logic                                            mut_dirty;
+  group_sel_t   [R-1:0]                              mut_sel;
+  group_hot_t   [R-1:0]                              mut_hot;
+  logic         [R-1:0][GROUPS-1:0][COLS-1:0]        mut_we;
+  group_hot_t   [R-1:0]                              mut_enable;
+  post_t        [R-1:0][GROUPS-1:0][COLS-1:0][M-1:0] mut_wdata;
+  visit_flags_t [R-1:0]                              mut_flags;
 
   dmg_delta_writeback u_gold (
       .clk      (clk),
@@ -40,7 +40,7 @@ module dmg_mutant_miter_88
       .wb_we    (gold_we),
       .wb_enable(gold_enable),
       .wb_wdata (gold_wdata),
-      .dirty    (gold_dirty)
+      .flags    (gold_flags)
   );
 
   dmg_delta_writeback_mut u_mut (
@@ -54,7 +54,7 @@ module dmg_mutant_miter_88
       .wb_we    (mut_we),
       .wb_enable(mut_enable),
       .wb_wdata (mut_wdata),
-      .dirty    (mut_dirty)
+      .flags    (mut_flags)
   );
 
   // Reset in the first cycle
@@ -78,7 +78,7 @@ module dmg_mutant_miter_88
       a_we : assert (gold_we == mut_we);
       a_enable : assert (gold_enable == mut_enable);
       a_wdata : assert (gold_wdata == mut_wdata);
-      a_dirty : assert (gold_dirty == mut_dirty);
+      a_flags : assert (gold_flags == mut_flags);
     end
   end
 

@@ -1,0 +1,210 @@
+// =============================================================================
+// dmg_settle_formal.sv : settle unit with free requests and flags
+// =============================================================================
+
+module dmg_settle_formal
+  import dmg_pkg::*;
+#(
+    parameter int unsigned SET_W = 4,
+    parameter int unsigned SET_P = P_MIN
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Free steps, ES of the frame of each step, disturb of each visit's
+    // flags and reconfiguration drops
+    input settle_req_t [R-1:0] req,
+    input logic        [R-1:0] es,
+    input logic        [R-1:0] disturb,
+    input logic                recon_drop
+);
+
+  localparam logic [W_W-1:0] WINDOW_W = W_W'(SET_W);
+
+  // ---------------------------------------------------------------------------
+  // Slot grid
+  // ---------------------------------------------------------------------------
+  grid_t                grid;
+  logic  [CYCLE_W-1:0] cycle_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cycle_q <= '0;
+    end else if (cycle_q == CYCLE_W'(SET_P - 1)) begin
+      cycle_q <= '0;
+    end else begin
+      cycle_q <= cycle_q + CYCLE_W'(1);
+    end
+  end
+
+  always_comb begin
+    grid.cycle = cycle_q;
+    grid.first = cycle_q == '0;
+    grid.last  = cycle_q == CYCLE_W'(SET_P - 1);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Code table and write-back
+  // ---------------------------------------------------------------------------
+  // A step is loaded one clock after it is formed, with the skip of that
+  // clock, and its flags come D clocks after its issue.
+  logic         [R-1:0] skip;
+  logic         [R-1:0] load_valid_q;
+  logic         [R-1:0] load_es_q;
+  logic         [R-1:0] visit_q;
+  logic         [R-1:0] skipped_q;
+  logic         [R-1:0] trail_q     [D];
+  visit_flags_t [R-1:0] flags;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      load_valid_q <= '0;
+      load_es_q    <= '0;
+      visit_q      <= '0;
+      skipped_q    <= '0;
+      for (int d = 0; d < D; d++) begin
+        trail_q[d] <= '0;
+      end
+    end else begin
+      for (int p = 0; p < R; p++) begin
+        load_valid_q[p] <= req[p].valid;
+        load_es_q[p]    <= es[p];
+        visit_q[p]      <= load_valid_q[p] && !(skip[p] && load_es_q[p]);
+        skipped_q[p]    <= load_valid_q[p] && skip[p] && load_es_q[p];
+      end
+      trail_q[0] <= visit_q;
+      for (int d = 1; d < D; d++) begin
+        trail_q[d] <= trail_q[d-1];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < R; p++) begin
+      flags[p].valid   = trail_q[D-1][p];
+      flags[p].disturb = disturb[p];
+    end
+  end
+
+  // Steps of the sequencer lie in the window, and each is issued in the slot
+  // that formed it, at cycle A or later
+`ifdef FORMAL
+  always_comb begin
+    for (int p = 0; p < R; p++) begin
+      assume (!req[p].valid || (req[p].index < WINDOW_W));
+      assume (!req[p].valid || (cycle_q < CYCLE_W'(SET_P - ISSUE_A)));
+    end
+  end
+`endif
+
+  // ---------------------------------------------------------------------------
+  // Settle unit
+  // ---------------------------------------------------------------------------
+  dmg_settle u_settle (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .grid      (grid),
+      .window_w  (WINDOW_W),
+      .recon_drop(recon_drop),
+      .req       (req),
+      .visit     (visit_q),
+      .skipped   (skipped_q),
+      .flags     (flags),
+      .skip      (skip)
+  );
+
+  dmg_settle_props u_settle_props (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .grid      (grid),
+      .window_w  (WINDOW_W),
+      .recon_drop(recon_drop),
+      .req       (req),
+      .skip      (skip),
+      .visit     (visit_q),
+      .skipped   (skipped_q),
+      .flags     (flags)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Induction invariants
+  // ---------------------------------------------------------------------------
+  // The bits, the visit history and the steps ahead of the unit match the
+  // state of the rule, with window index g - s + W for row block g in slot s.
+`ifdef FORMAL
+  typedef logic [W_W:0] id_t;
+
+  localparam int unsigned ID_COUNT = 2 ** (W_W + 1);
+
+  id_t                      base;
+  logic [   W_MAX-1:0]      bits_ok;
+  logic [       R-1:0][D:1] history_ok;
+  logic [       R-1:0]      ahead_ok;
+  logic [ID_COUNT-1:0]      state_ok;
+
+  always_comb begin
+    base = u_settle_props.slot_q - id_t'(SET_W);
+
+    for (int k = 0; k < W_MAX; k++) begin
+      if (k < SET_W) begin
+        bits_ok[k] = u_settle.settled_q[k] == u_settle_props.model_q[base+id_t'(k)];
+      end else begin
+        bits_ok[k] = !u_settle.settled_q[k];
+      end
+    end
+
+    for (int p = 0; p < R; p++) begin
+      ahead_ok[p] = (u_settle.ahead_q[p].valid == u_settle_props.load_valid_q[p]) &&
+          (!u_settle.ahead_q[p].valid ||
+           (id_t'(u_settle.ahead_q[p].index) == u_settle_props.load_id_q[p] - base)) &&
+          (u_settle.at_q[p].valid == u_settle_props.issue_valid_q[p]) &&
+          (!u_settle.at_q[p].valid ||
+           ((id_t'(u_settle.at_q[p].index) == u_settle_props.issue_id_q[p] - base) &&
+            (u_settle_props.issue_id_q[p] - base < id_t'(SET_W)))) &&
+          (!u_settle.ahead_q[p].valid ||
+           (u_settle_props.load_id_q[p] - base < id_t'(SET_W))) &&
+          (load_valid_q[p] == u_settle_props.load_valid_q[p]) &&
+          (u_settle.drop_q == u_settle_props.drop_q) &&
+          (visit_q[p] == (u_settle_props.issue_valid_q[p] && !skipped_q[p]));
+      for (int s = 1; s <= D; s++) begin
+        id_t  id;
+        logic blocked;
+
+        id = u_settle_props.visit_id_q[p][s];
+        blocked = int'(u_settle_props.quiet_q[id]) <= s;
+        history_ok[p][s] = (u_settle.history_q[p][s].visit == u_settle_props.visit_age_q[p][s]) &&
+            (!u_settle.history_q[p][s].visit ||
+             ((id_t'(u_settle.history_q[p][s].index) == id - base) &&
+              (id - base + id_t'(1) <= id_t'(SET_W)))) &&
+            (trail_q[s-1][p] == u_settle_props.visit_age_q[p][s]) &&
+            (!u_settle.history_q[p][s].visit ||
+             (u_settle_props.visited_q[id] && (u_settle.history_q[p][s].blocked == blocked)) ||
+             !u_settle_props.in_window(id, u_settle_props.slot_q, WINDOW_W));
+      end
+    end
+
+    for (int g = 0; g < ID_COUNT; g++) begin
+      state_ok[g] = !u_settle_props.in_window(id_t'(g), u_settle_props.slot_q, WINDOW_W) ||
+          ((!u_settle_props.model_q[g] || u_settle_props.gained_q[g]) &&
+           (!u_settle_props.gained_q[g] || u_settle_props.visited_q[g]) &&
+           (int'(u_settle_props.quiet_q[g]) <= ES_F) && (u_settle_props.quiet_q[g] != '0));
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      a_link_grid : assert (cycle_q < CYCLE_W'(SET_P));
+      a_link_bits : assert (&bits_ok);
+      a_link_history : assert (&history_ok);
+      a_link_ahead : assert (&ahead_ok);
+      a_link_state : assert (&state_ok);
+    end
+  end
+`endif
+
+  dmg_formal_start u_start (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+endmodule
