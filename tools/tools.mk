@@ -17,6 +17,9 @@ SIM_CACHE   ?= $(BUILD)/sim-cache
 sim_run = $(SIM) sim --threads $(SIM_THREADS) --build-threads $(SIM_THREADS) \
           $(if $(SIM_CACHE),--cache $(SIM_CACHE)) -f $(1) --top $(2) --seed $(3) $(4)
 
+# Ends a run at its first error or failed assertion, for the mutant runs
+SIM_FIRST_FAIL = --stop-after-errors 1
+
 # Random start state of every flop in the named module, drawn from the seed
 # $(call sim_random_init,module,seed)
 sim_random_init = --two-state=random:$(2) --two-state-module $(1)
