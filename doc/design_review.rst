@@ -267,7 +267,7 @@ built names the feature that will carry its covering tests.
        Its row block and the neighbours lose their settled bits when its
        flags are known, F = 6 cycles after its issue (Specification 12.1
        and 12.2).
-     - t_es_l7 on both variants (a visit whose reads were satisfied while
+     - t_es_flip on both variants (a visit whose reads were satisfied while
        its write-back flipped a decision, after which the neighbours run
        again, every beat and CNT_SKIP against the model), the model
        self-test on the engine case of this row and on the settled bits,
@@ -300,7 +300,7 @@ built names the feature that will carry its covering tests.
        visit that does not disturb and lost when it or a neighbour
        disturbs, and an issue is skipped on its own bit (Specification
        12.2 and 12.3).
-     - t_es_noise_free on both variants (noise-free frames at the reset
+     - t_es_clean on both variants (noise-free frames at the reset
        set, 13 of 16 issues of each inner row block skipped, every skip
        and CNT_SKIP against the model), the model self-test (skip counts of
        every row block worked out from the rules), and the skipped
@@ -315,7 +315,7 @@ built names the feature that will carry its covering tests.
      - An issue is not skipped while a neighbour has a visit issued between
        F and D cycles before it (the pending term of Specification 12.3),
        whether or not that neighbour is still in the window.
-     - t_es_l10 on both variants (the pass-1 issue of the row block beside
+     - t_es_pending on both variants (the pass-1 issue of the row block beside
        the newest, refused and run, every skip against the model), and the
        model self-test (one refusal for each row block at the reset set,
        at the cycle worked out by hand)
@@ -328,8 +328,8 @@ built names the feature that will carry its covering tests.
      - A later visit of the same row block that is still in flight does
        not prevent the gain. If it disturbs, rule 1 clears the bit when
        its flags are known (Specification 12.2).
-     - t_es_l11 on both variants (a skip count above zero at W = 8, I = 3,
-       P = 16), and the model self-test (the gain of the first row block
+     - t_es_clean on both variants (a skip count above zero at W = 8,
+       I = 3, P = 16), and the model self-test (the gain of the first row block
        and its four skips in its first three slots, worked out by hand)
    * - L12
      - Flags of the row block at window index 0 issued late in a slot are
@@ -340,7 +340,7 @@ built names the feature that will carry its covering tests.
      - Flags known when their row block is no longer in the window are
        dropped. They set and clear nothing, and a first visit always runs
        (Specification 12.2).
-     - t_es_l12 on both variants (W = 16 with I = 1, P = 8 and with I = 2,
+     - t_es_entering on both variants (W = 16 with I = 1, P = 8 and with I = 2,
        P = 16, behind a frame of ES = 0 whose oldest row block visits in
        the last cycles of each slot), and the model self-test (the dropped
        flags and the first visit of the entering row block)
@@ -353,7 +353,7 @@ built names the feature that will carry its covering tests.
      - A visit disturbs when its read flag is unsatisfied, even with no
        sign changed, and a write-back of a posterior of exactly 0 raises
        the changed flag (Specification 12.1).
-     - t_es_l13 on both variants (a wrong channel sign whose reading row
+     - t_es_wake on both variants (a wrong channel sign whose reading row
        blocks and neighbours run again), and the model self-test (an
        unsatisfied read without a sign change, and a zero write with no
        sign change, on the engine and on the settled bits)

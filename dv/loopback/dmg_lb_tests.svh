@@ -602,7 +602,8 @@ virtual class dmg_lb_sequence_test extends dmg_lb_test;
     join
   endtask
 
-  // A set of Q quarters with the fitting W and I of base and a new table, T, J and L
+  // A set of Q quarters with the fitting W and I of base and a new table, T, J
+  // and L, and with +ESRANDOM=1 a new ES
   function dmg_cfg other_z(dmg_cfg base, int q, int l_most = 32);
     dmg_cfg set = base.copy();
     set.Z = q * M / 4;
@@ -611,6 +612,7 @@ virtual class dmg_lb_sequence_test extends dmg_lb_test;
     set.T = pick(1, T_MAX);
     protograph(set, dmg_tb_test::plusarg("J", pick(3, 4)));
     if (set.J == 4 || set.Z != M) foreach (set.shift[e, j, c]) set.shift[e][j][c] = pick(0, set.Z - 1);
+    if (dmg_tb_test::plusarg("ESRANDOM", 0) != 0) set.ES = pick(0, 1);
     return set;
   endfunction
 

@@ -274,7 +274,10 @@ class dmg_tb_line_driver;
       recon_wait = 1;
     end else frame.fate = FATE_ACCEPTED;
 
-    if (frame.fate == FATE_DROPPED_RECON) recon_expected++;
+    if (frame.fate == FATE_DROPPED_RECON) begin
+      recon_expected++;
+      if (es != null) es.plan.dropped(start);
+    end
     if (frame.fate != FATE_ACCEPTED) return;
 
     accepted_frames++;

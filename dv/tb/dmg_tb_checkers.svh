@@ -249,33 +249,52 @@ class dmg_tb_coverage;
     }
   endgroup
 
-  // Early stopping, from the events of the model
-  localparam int ES_MID_PASS     = 1;
+  // Early stopping, from the model's issues and settled-bit events
+  localparam int ES_GAIN         = 1;
   localparam int ES_FIRST_SKIPS  = 2;
   localparam int ES_SECOND_SKIPS = 3;
-  localparam int ES_FLIP         = 4;
-  localparam int ES_ZERO         = 5;
-  localparam int ES_ONE_PASS     = 6;
+  localparam int ES_LOST_READ    = 4;
+  localparam int ES_LOST_CHANGED = 5;
+  localparam int ES_LOST_ZERO    = 6;
+  localparam int ES_REFUSED      = 7;
+  localparam int ES_ENTERING     = 8;
 
-  // First clean pass of a slot that issued a row block in it
-  covergroup cg_es_pass with function sample(int pass);
-    cp_pass: coverpoint pass {
-      bins values[] = {[0:7]};
+  // Pass of every skipped issue within the passes of its frame
+  localparam int ES_PASS_FIRST  = 0;
+  localparam int ES_PASS_MIDDLE = 1;
+  localparam int ES_PASS_LAST   = 2;
+  localparam int ES_PASS_SINGLE = 3;
+
+  static function int pass_place(int pass, int iterations);
+    if (iterations == 1) return ES_PASS_SINGLE;
+    if (pass == 0) return ES_PASS_FIRST;
+    return pass == iterations - 1 ? ES_PASS_LAST : ES_PASS_MIDDLE;
+  endfunction
+
+  covergroup cg_es_pass with function sample(int place);
+    cp_place: coverpoint place {
+      bins first       = {ES_PASS_FIRST};
+      bins middle      = {ES_PASS_MIDDLE};
+      bins last        = {ES_PASS_LAST};
+      bins single_pass = {ES_PASS_SINGLE};
     }
   endgroup
 
-  // A skip after an issue of the same pass, a step of a pair in which
-  // processor 0 or processor 1 skips while the other issues, a write-back
-  // that changes a hard decision in a pass whose read flags were all
-  // satisfied, a read of a posterior of 0, and a frame of ES = 1 at I = 1
+  // A bit gained, a bit lost to an unsatisfied read, to a changed hard
+  // decision and to a write of exactly 0, a skip refused by the pending
+  // term, a step of a pair in which processor 0 or processor 1 skips while
+  // the other issues, and the first visit of the entering row block at
+  // W = W_MAX
   covergroup cg_es with function sample(int kind);
     cp_kind: coverpoint kind {
-      bins mid_pass     = {ES_MID_PASS};
+      bins gain         = {ES_GAIN};
       bins first_skips  = {ES_FIRST_SKIPS};
       bins second_skips = {ES_SECOND_SKIPS};
-      bins flip         = {ES_FLIP};
-      bins zero         = {ES_ZERO};
-      bins one_pass     = {ES_ONE_PASS};
+      bins lost_read    = {ES_LOST_READ};
+      bins lost_changed = {ES_LOST_CHANGED};
+      bins lost_zero    = {ES_LOST_ZERO};
+      bins refused      = {ES_REFUSED};
+      bins entering     = {ES_ENTERING};
     }
   endgroup
 
@@ -384,7 +403,7 @@ class dmg_tb_coverage;
              cg_z_change.get_coverage());
     $display("coverage: pairs %0.1f%%, contexts %0.1f%%, windows %0.1f%%", cg_pair.get_coverage(),
              cg_context.get_coverage(), cg_wide.get_coverage());
-    $display("coverage: first clean passes %0.1f%%, early-stopping events %0.1f%%", cg_es_pass.get_coverage(),
+    $display("coverage: passes of skips %0.1f%%, early-stopping events %0.1f%%", cg_es_pass.get_coverage(),
              cg_es.get_coverage());
     if (VARIANT_A)
       $display("coverage: information pauses %0.1f%%, information frames %0.1f%%", cg_pause.get_coverage(),

@@ -298,6 +298,7 @@ class dmg_tb_env;
     dmg_tb_log::note($sformatf("scoreboard: %0d cycles, %0d output beats, %0d APB accesses compared with the model",
                                scoreboard.cycles, scoreboard.beats, scoreboard.accesses));
     if (codec != null) codec.report();
+    if (es != null && dmg_tb_set::es_random) es.check_drawn();
     if (es != null && es_used) dmg_tb_log::note(es.figures());
   endtask
 endclass

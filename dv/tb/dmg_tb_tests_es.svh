@@ -11,15 +11,19 @@ virtual class dmg_tb_es_test extends dmg_tb_r_test;
   endfunction
 
   dmg_tb_es_plan plan;
+  longint        refused_mark;
 
   // Reset, CAPABILITY, and CNT_SKIP with the issue counts at every counter check
   task start_es();
     plan = env.es.plan;
     start();
-    env.es_used = 1;
+    env.es_used  = 1;
+    env.es.watch = 1;
+    refused_mark = env.es.count(dmg_tb_coverage::ES_REFUSED);
   endtask
 
-  // A set of Z = M and J = 4 on the shipped table with the given fields
+  // A set of J = 4 on the shipped table with the given fields, at the
+  // largest Z whose beats fit the slot
   function dmg_tb_set es_set(int w, int i, int p, int l, int es);
     dmg_tb_set set = new();
     set.W  = w;
@@ -27,6 +31,10 @@ virtual class dmg_tb_es_test extends dmg_tb_r_test;
     set.P  = p;
     set.L  = l;
     set.ES = es;
+    if (4 * QUARTERS > p) begin
+      set.Z = (p / 4) * QUARTER;
+      set.fill(TABLE_SHIPPED);
+    end
     if (set.code() != STATUS_OK) dmg_tb_log::fail($sformatf("test plan set %s does not fit", set.describe()));
     return set;
   endfunction
@@ -74,9 +82,11 @@ virtual class dmg_tb_es_test extends dmg_tb_r_test;
     env.took(set);
   endtask
 
-  // Once quiet: the plan's count where exact, and the counters and issues.
-  // The bounds check the stimulus, since the plan is cleared with the counters.
+  // Once quiet: the plan's count where exact, the refusals of the pending
+  // term against the model, and the counters and issues. The bounds check
+  // the stimulus, since the plan is cleared with the counters.
   task settle(dmg_tb_frame sent[$], string what, longint least_skips = -1, longint most_skips = -1);
+    longint refusals;
     env.wait_quiet();
     plan.finish_grid();
     if (least_skips >= 0)
@@ -86,6 +96,12 @@ virtual class dmg_tb_es_test extends dmg_tb_r_test;
     if (most_skips >= 0)
       dmg_tb_log::check(plan.skipped <= most_skips,
                         $sformatf("plan: %s skips %0d issues, at most %0d expected", what, plan.skipped, most_skips));
+    refusals = env.es.count(dmg_tb_coverage::ES_REFUSED) - refused_mark;
+    if (plan.exact)
+      dmg_tb_log::check(refusals == plan.refused,
+                        $sformatf("%s: %0d skips refused by the pending term in the model, the skip plan gives %0d",
+                                  what, refusals, plan.refused));
+    refused_mark = env.es.count(dmg_tb_coverage::ES_REFUSED);
     expect_frames(sent, what);
     env.check_counters(what);
   endtask
@@ -114,21 +130,70 @@ virtual class dmg_tb_es_test extends dmg_tb_r_test;
     end
     return one;
   endfunction
+
+  // A saturated codeword whose parity bit at lane r of position t is given
+  // the magnitude m with the wrong sign, sent after idle. The plan cannot
+  // follow such a frame, and the line numbers a frame as it is queued.
+  function dmg_tb_frame send_wrong_bit(dmg_tb_set set, int t, int r, int m);
+    dmg_tb_frame one = frame(set, DATA_SATURATED);
+    int          b   = t * BITS + set.Z + r;
+    env.stimulus.fill(one);
+    one.llr[b]     = one.llr[b] < 0 ? byte'(m) : byte'(-m);
+    one.after_idle = 1;
+    env.line.send(one);
+    plan.unclean[one.id] = 1;
+    return one;
+  endfunction
+
+  // Skipped issues of each row block of a frame, model against plan, and
+  // the given count for those from position first to last
+  function void expect_rows(dmg_tb_frame one, int first, int last, int expected, string what);
+    int wrong = 0;
+    if (!plan.frame_exact.exists(one.id) || !plan.frame_exact[one.id]) begin
+      dmg_tb_log::fail($sformatf("%s: the skip plan of frame %0d is inexact", what, one.id));
+      return;
+    end
+    for (int t = 0; t < one.L(); t++) begin
+      int model_skips = env.es.row_skips.exists(one.id) && env.es.row_skips[one.id].exists(t) ?
+                        env.es.row_skips[one.id][t] : 0;
+      int plan_skips  = plan.row_skips[one.id][t];
+      if (model_skips != plan_skips && wrong++ < 4)
+        dmg_tb_log::fail($sformatf("%s: row block %0d skipped %0d times in the model, the skip plan gives %0d",
+                                   what, t, model_skips, plan_skips));
+      if (expected >= 0 && t >= first && t <= last && plan_skips != expected)
+        dmg_tb_log::fail($sformatf("%s: row block %0d skipped %0d times of %0d in the skip plan, %0d expected", what,
+                                   t, plan_skips, one.set.W * one.set.I, expected));
+    end
+  endfunction
+
+  // Events of the model for visits of row block row issued at cycle visit
+  function int caused(int kind, int row, longint visit, bit flip_needed = 0);
+    int found = 0;
+    foreach (env.es.seen[n]) begin
+      dmg_es_event one = env.es.seen[n];
+      if (dmg_tb_es_model::event_kind(one) != kind && !(kind == dmg_tb_coverage::ES_LOST_ZERO && one.zero)) continue;
+      if (one.other != row || (visit >= 0 && one.visit != visit)) continue;
+      if (flip_needed && !one.flip) continue;
+      found++;
+    end
+    return found;
+  endfunction
 endclass
 
 // -----------------------------------------------------------------------------
-// t_es_clean: noise-free frames with every pass clean
+// t_es_clean: noise-free frames, where no visit disturbs
 // -----------------------------------------------------------------------------
-// With W = 16, I = 2 and R = 2 step 5 of pass 1 issues at c_0 and step 6 at
-// c_0 + 1 is the first skip. The reset set and I = 1 skip nothing.
+// A row block settles with its first visit, and every later issue is
+// skipped unless a neighbour's visit is pending. At the reset set a row
+// block away from the frame edges is skipped 13 times of 16.
 class dmg_t_es_clean extends dmg_tb_es_test;
   function new(dmg_tb_env env);
     super.new("t_es_clean", env);
   endfunction
 
   // A codeword frame, then saturated ones
-  task phase(dmg_tb_set set, int count, string what, longint least_skips, bit none = 0);
-    dmg_tb_frame sent[$];
+  task phase(dmg_tb_set set, int count, string what, longint least_skips, bit none = 0,
+             ref dmg_tb_frame sent[$]);
     send_set(set, 1, DATA_CODEWORD, sent);
     for (int k = 1; k < count; k++) begin
       sent.push_back(frame(set, DATA_SATURATED));
@@ -138,42 +203,95 @@ class dmg_t_es_clean extends dmg_tb_es_test;
   endtask
 
   task body();
-    int        w_most;
-    dmg_tb_set sets[$];
-    env.budget = 150_000;
+    int          w_most;
+    dmg_tb_set   sets[$];
+    dmg_tb_frame sent[$];
+    env.budget = 200_000;
     start_es();
     w_most = dmg_tb_set::w_most;
     if (VARIANT_A) env.write(REG_CTRL, 32'h1);
 
-    // The reset set with ES = 1, where c_0 falls after the last issue of
-    // two row processors, while one processor skips the last steps of pass 1
-    sets.push_back(es_set(8, 2, 16, 24, 1));
-    phase(sets[0], 2, "reset set with ES = 1", 1, dmg_tb_set::rows == 2);
+    // Reset set with ES = 1, one long frame alone
+    sets.push_back(es_set(8, 2, 16, 64, 1));
+    phase(sets[0], 1, "reset set with ES = 1", 1, 0, sent);
+    if (dmg_tb_set::rows == 2) expect_rows(sent[0], 8, sent[0].L() - 9, 13, "reset set");
+    else expect_rows(sent[0], 0, 0, -1, "reset set");
+    sent.delete();
 
-    // The widest window at I = 2: the last two steps of pass 1
+    // Widest window at I = 2
     sets.push_back(es_set(w_most, 2, 16, 24, 1));
-    phase(sets[1], 2, $sformatf("W = %0d, I = 2", w_most), 1);
+    phase(sets[1], 2, $sformatf("W = %0d, I = 2", w_most), 1, 0, sent);
+    expect_rows(sent[0], 0, 0, -1, "widest window");
+    sent.delete();
 
-    // I = 4 at a longer slot, at R = 2 passes 2 and 3 whole
-    sets.push_back(es_set(8, 4, fit_p(8, 4), 20, 1));
-    phase(sets[2], 2, $sformatf("W = 8, I = 4, P = %0d", sets[2].P), 1);
+    // Three passes in the reset slot, on the shortest slot that fits at R = 1
+    sets.push_back(es_set(8, 3, fit_p(8, 3), 24, 1));
+    phase(sets[2], 2, $sformatf("W = 8, I = 3, P = %0d", sets[2].P), 1, 0, sent);
+    expect_rows(sent[1], 0, 0, -1, "W = 8, I = 3");
+    sent.delete();
 
-    // I = 8 at W = 8 and the shortest slot that fits
-    sets.push_back(es_set(8, 8, fit_p(8, 8), 16, 1));
-    phase(sets[3], 1, $sformatf("W = 8, I = 8, P = %0d", sets[3].P), 1);
-
-    // I = 1: nothing to skip
+    // I = 1: skips fall in the slots after the first
     sets.push_back(es_set(w_most, 1, 16, 20, 1));
-    phase(sets[4], 2, "I = 1", 0, 1);
+    phase(sets[3], 2, "I = 1", 1, 0, sent);
+    sent.delete();
+
+    // I = 8 at the shortest slot that fits
+    sets.push_back(es_set(8, 8, fit_p(8, 8), 16, 1));
+    phase(sets[4], 1, $sformatf("W = 8, I = 8, P = %0d", sets[4].P), 1, 0, sent);
+    sent.delete();
 
     // The same traffic with ES = 0 skips nothing
     sets.push_back(sets[1].copy());
     sets[5].ES = 0;
-    phase(sets[5], 1, "W = W_MAX, I = 2, ES = 0", 0, 1);
+    phase(sets[5], 1, "W = W_MAX, I = 2, ES = 0", 0, 1, sent);
+    sent.delete();
 
-    dmg_tb_log::check(plan.mid_pass || dmg_tb_set::rows == 1 || w_most < 16,
-                      "plan: no skip fell in the middle of a pass");
+    dmg_tb_log::check(env.es.plan_wrong == 0 && env.es.probe_wrong == 0,
+                      $sformatf("%0d issues against the plan and %0d against the probe were wrong", env.es.plan_wrong,
+                                env.es.probe_wrong));
     encode('{sets[1]}, 1, "encoder at ES = 1");
+  endtask
+endclass
+
+// -----------------------------------------------------------------------------
+// t_es_entering: the entering row block at W = W_MAX
+// -----------------------------------------------------------------------------
+// The row block at index W - 1 has a clear bit, so its first visit runs in
+// every slot, at the shortest slot with I = 1 and at P = 16 with I = 2.
+class dmg_t_es_entering extends dmg_tb_es_test;
+  function new(dmg_tb_env env);
+    super.new("t_es_entering", env);
+  endfunction
+
+  task body();
+    int          w_most;
+    dmg_tb_set   sets[$];
+    dmg_tb_frame sent[$];
+    longint      entered;
+    env.budget = 120_000;
+    start_es();
+    w_most = dmg_tb_set::w_most;
+    if (VARIANT_A) env.write(REG_CTRL, 32'h1);
+
+    sets.push_back(es_set(w_most, 1, 8, 32, 1));
+    sets.push_back(es_set(w_most, 2, 16, 32, 1));
+    foreach (sets[k]) begin
+      entered = env.es.entering_wide;
+      send_set(sets[k], 2, k == 0 ? DATA_CODEWORD : DATA_SATURATED, sent);
+      settle(sent, $sformatf("W = %0d, I = %0d, P = %0d", sets[k].W, sets[k].I, sets[k].P), 1);
+      dmg_tb_log::check(env.es.entering_wide - entered == 2 * sets[k].L,
+                        $sformatf("%0d first visits of an entering row block at W = %0d, %0d expected",
+                                  env.es.entering_wide - entered, sets[k].W, 2 * sets[k].L));
+      foreach (sent[n]) expect_rows(sent[n], 0, 0, -1, "entering row blocks");
+      sent.delete();
+    end
+    dmg_tb_log::check(env.es.entering_skipped == 0,
+                      $sformatf("%0d first visits of an entering row block skipped in the model",
+                                env.es.entering_skipped));
+    dmg_tb_log::check(env.es.plan_wrong == 0 && env.es.probe_wrong == 0,
+                      $sformatf("%0d issues against the plan and %0d against the probe were wrong", env.es.plan_wrong,
+                                env.es.probe_wrong));
+    encode('{sets[1]}, 1, "encoder at ES = 1, W = W_MAX");
   endtask
 endclass
 
@@ -272,12 +390,11 @@ class dmg_t_es_mixed extends dmg_tb_es_test;
 endclass
 
 // -----------------------------------------------------------------------------
-// t_es_zero: posteriors of 0 keep a pass unclean
+// t_es_zero: posteriors of 0 keep row blocks awake
 // -----------------------------------------------------------------------------
-// A channel value of 0 in the parity column of position t is read as a
-// posterior of 0 by row block t in pass 0 of slot t + 1, so pass 1 is the
-// first clean pass there. With one in every position and I = 2 the first
-// clean pass of every slot that reads a new position is the last one.
+// A channel value of 0 in the parity column of position t is read by row
+// block t in its first visit, whose read flag is then unsatisfied, so its
+// neighbours lose their bits. Row blocks reading a 0 never settle on it.
 class dmg_t_es_zero extends dmg_tb_es_test;
   function new(dmg_tb_env env);
     super.new("t_es_zero", env);
@@ -296,7 +413,7 @@ class dmg_t_es_zero extends dmg_tb_es_test;
     w_most = dmg_tb_set::w_most;
     if (VARIANT_A) env.write(REG_CTRL, 32'h1);
 
-    // A zero in every position: pass 1 is the first clean pass, the last one
+    // A zero in every position
     wide = es_set(w_most, 2, 16, 24, 1);
     for (int t = 0; t < wide.L; t++) every.push_back(t);
     env.configure(wide);
@@ -305,7 +422,8 @@ class dmg_t_es_zero extends dmg_tb_es_test;
     env.line.send(one);
     sent.push_back(one);
     env.took(wide);
-    settle(sent, "a zero in every position, I = 2", 0);
+    settle(sent, "a zero in every position, I = 2");
+    dmg_tb_log::check(env.es.count(dmg_tb_coverage::ES_LOST_READ) > 0, "model: no bit lost to a read of a 0");
     sent.delete();
 
     // Random information with one zero posterior, at I = 2 and at I = 4
@@ -316,7 +434,9 @@ class dmg_t_es_zero extends dmg_tb_es_test;
     sent.push_back(one);
     sent.push_back(frame(wide, DATA_CODEWORD));
     env.send(sent[1]);
-    settle(sent, "one zero posterior, I = 2", 1);
+    settle(sent, "one zero posterior, I = 2");
+    dmg_tb_log::check(caused(dmg_tb_coverage::ES_LOST_READ, single[0], -1) > 0,
+                      $sformatf("model: no bit lost to the read of a 0 by row block %0d", single[0]));
     sent.delete();
 
     env.configure(deep);
@@ -328,10 +448,8 @@ class dmg_t_es_zero extends dmg_tb_es_test;
     env.line.send(one);
     sent.push_back(one);
     env.took(deep);
-    settle(sent, "zero posteriors, I = 4", 1);
-    env.es.sample_events();
-    dmg_tb_log::check(dmg_tb_es_model::count(env.scoreboard.model, dmg_tb_coverage::ES_ZERO) > 0,
-                      "model: no issue read a posterior of 0");
+    settle(sent, "zero posteriors, I = 4");
+    dmg_tb_log::check(env.es.probe_wrong == 0, $sformatf("%0d issues against the probe were wrong", env.es.probe_wrong));
     encode('{deep}, 1, "encoder at ES = 1, I = 4");
   endtask
 endclass
@@ -340,9 +458,9 @@ endclass
 // t_es_flip: read signs satisfied, a write-back changes a hard decision
 // -----------------------------------------------------------------------------
 // Candidate frames run on a model of their own, outside the design, until one
-// has a pass whose read flags are all satisfied while a write-back changes a
-// hard decision. That pass is not clean, so the next pass must run. The
-// frame found is then sent to the design with ES = 1.
+// has a visit whose read is satisfied while its write-back changes a hard
+// decision. That visit disturbs, so its row block and the neighbours lose
+// their bits. The frame found is then sent to the design with ES = 1.
 class dmg_t_es_flip extends dmg_tb_es_test;
   function new(dmg_tb_env env);
     super.new("t_es_flip", env);
@@ -351,6 +469,16 @@ class dmg_t_es_flip extends dmg_tb_es_test;
   // One line beat of a frame into the probe model
   static function void tick_beat(dmg_model probe, bit valid, bit [LINE_WIDTH-1:0] data, bit [1:0] user, bit last);
     probe.tick(1'b1, valid, data, user, last, 1'b0, 1'b0, 1'b0, '0, '0, '0, 1'b0, '0, 1'b0);
+  endfunction
+
+  // Bits lost to a visit of satisfied read whose write-back flipped a decision
+  static function int flips_of(dmg_model model);
+    int flips = 0;
+    for (int k = 0; k < dmg_tb_es_model::events(model); k++) begin
+      dmg_es_event one = dmg_tb_es_model::event_at(model, k);
+      if (dmg_tb_es_model::event_kind(one) == dmg_tb_coverage::ES_LOST_CHANGED && one.flip) flips++;
+    end
+    return flips;
   endfunction
 
   // Runs the frame alone on a fresh model and counts the flip events
@@ -371,7 +499,7 @@ class dmg_t_es_flip extends dmg_tb_es_test;
         tick_beat(probe, valid, data, {1'b0, t == 0 && k == 0}, valid && t == one.L() - 1 && k == line_beats(q) - 1);
       end
     while (!probe.idle) tick_beat(probe, 1'b0, '0, '0, 1'b0);
-    flips = dmg_tb_es_model::count(probe, dmg_tb_coverage::ES_FLIP);
+    flips = flips_of(probe);
     return flips;
   endfunction
 
@@ -410,10 +538,11 @@ class dmg_t_es_flip extends dmg_tb_es_test;
       if (flips > 0) found = one;
     end
     if (found == null) begin
-      dmg_tb_log::fail($sformatf("no candidate of %0d had a write-back flip in a pass of satisfied reads", tries));
+      dmg_tb_log::fail($sformatf("no candidate of %0d had a write-back flip in a visit of satisfied reads", tries));
       return;
     end
-    dmg_tb_log::note($sformatf("candidate %0d has %0d passes of satisfied reads with a flip", tried - 1, flips));
+    dmg_tb_log::note($sformatf("candidate %0d has %0d bits lost to visits of satisfied reads with a flip", tried - 1,
+                               flips));
 
     env.configure(set);
     found.after_idle = 1;
@@ -421,81 +550,143 @@ class dmg_t_es_flip extends dmg_tb_es_test;
     sent.push_back(found);
     env.took(set);
     settle(sent, "flip after satisfied reads");
-    env.es.sample_events();
-    dmg_tb_log::check(dmg_tb_es_model::count(env.scoreboard.model, dmg_tb_coverage::ES_FLIP) == flips,
-                      $sformatf("model: %0d flips in passes of satisfied reads on the line, %0d on the probe",
-                                dmg_tb_es_model::count(env.scoreboard.model, dmg_tb_coverage::ES_FLIP), flips));
+    dmg_tb_log::check(flips_of(env.scoreboard.model) == flips,
+                      $sformatf("model: %0d bits lost to flips of satisfied reads on the line, %0d on the probe",
+                                flips_of(env.scoreboard.model), flips));
+    dmg_tb_log::check(env.es.probe_wrong == 0, $sformatf("%0d issues against the probe were wrong", env.es.probe_wrong));
     encode('{set}, 1, "encoder on the all-zero table at ES = 1");
   endtask
 endclass
 
 // -----------------------------------------------------------------------------
-// t_es_passes: the first clean pass at every index
+// t_es_wake: a settled row block next to an unsatisfied check wakes
 // -----------------------------------------------------------------------------
-// On the all-zero table a position whose two columns are 0 meets each check
-// of its row blocks twice, so every message to it stays 0 and every pass of
-// those row blocks reads a posterior of 0. A frame of I = k with such a
-// position at L - J, followed back to back by a clean frame of I = k + 1,
-// leaves slots whose passes 0 to k - 1 are unclean and whose pass k issues
-// only the clean frame, the first clean pass k. Noisy frames at I = 8 follow.
-class dmg_t_es_passes extends dmg_tb_es_test;
+// A saturated codeword with one parity bit of position x at -31 against the
+// sign of the codeword. The first visit of row block x reads it unsatisfied
+// and moves it to -1, a change of magnitude alone, yet row blocks x - 3 to
+// x - 1 lose their bits and run issues that the clean frame skips. With -30
+// that visit writes exactly 0.
+class dmg_t_es_wake extends dmg_tb_es_test;
   function new(dmg_tb_env env);
-    super.new("t_es_passes", env);
+    super.new("t_es_wake", env);
+  endfunction
+
+  task body();
+    dmg_tb_set   set;
+    dmg_tb_frame clean;
+    dmg_tb_frame one;
+    dmg_tb_frame sent[$];
+    int          x;
+    env.budget = 100_000;
+    start_es();
+    if (VARIANT_A) env.write(REG_CTRL, 32'h1);
+    set = es_set(8, 2, 16, 32, 1);
+
+    // The clean frame gives the skips of every row block
+    env.configure(set);
+    clean = frame(set, DATA_SATURATED, 0, 1);
+    env.send(clean);
+    sent.push_back(clean);
+    env.took(set);
+    settle(sent, "clean frame", 1);
+    expect_rows(clean, 0, 0, -1, "clean frame");
+    sent.delete();
+
+    // Magnitudes alone, then a write of exactly 0
+    for (int turn = 0; turn < 2; turn++) begin
+      int magnitude = turn == 0 ? 31 : 30;
+      x   = pick(8, set.L - 8);
+      one = send_wrong_bit(set, x, pick(0, set.Z - 1), magnitude);
+      sent.push_back(one);
+      settle(sent, $sformatf("a parity bit at %0d against the codeword at position %0d", magnitude, x));
+      sent.delete();
+      for (int t = x - 3; t < x; t++) begin
+        int woken = env.es.row_skips.exists(one.id) && env.es.row_skips[one.id].exists(t) ?
+                    env.es.row_skips[one.id][t] : 0;
+        dmg_tb_log::check(woken < plan.row_skips[clean.id][t],
+                          $sformatf("row block %0d beside an unsatisfied check at %0d skipped %0d times in the model, %0d in the clean frame",
+                                    t, x, woken, plan.row_skips[clean.id][t]));
+      end
+      if (turn == 0)
+        dmg_tb_log::check(caused(dmg_tb_coverage::ES_LOST_READ, x, -1) > 0,
+                          $sformatf("model: no bit lost to a read of row block %0d", x));
+      else
+        dmg_tb_log::check(caused(dmg_tb_coverage::ES_LOST_ZERO, x, -1) > 0,
+                          $sformatf("model: no bit lost to a write of 0 by row block %0d", x));
+    end
+    dmg_tb_log::check(env.es.probe_wrong == 0, $sformatf("%0d issues against the probe were wrong", env.es.probe_wrong));
+    encode('{set}, 1, "encoder at ES = 1");
+  endtask
+endclass
+
+// -----------------------------------------------------------------------------
+// t_es_pending: a pair partner changes a decision before its flags are known
+// -----------------------------------------------------------------------------
+// A saturated codeword with one parity bit of position x weak and wrong. In
+// slot x + 1 row block x - 1 is settled and skips pass 0, while its pair
+// partner x makes its first visit and flips that bit. Row block x - 1 reads
+// the flipped bit in pass 1, five cycles later, one cycle before the flags
+// of x are known, so the pending term must refuse the skip. Noisy frames at
+// I = 8 follow.
+class dmg_t_es_pending extends dmg_tb_es_test;
+  function new(dmg_tb_env env);
+    super.new("t_es_pending", env);
   endfunction
 
   task body();
     int          noisy = plusarg("FRAMES", 4);
-    dmg_tb_set   base;
     dmg_tb_set   set;
+    dmg_tb_set   deep;
+    dmg_tb_frame one;
     dmg_tb_frame sent[$];
-    dmg_tb_frame previous;
-    env.budget = 40_000;
+    int          found;
+    env.budget = 100_000;
     start_es();
+    if (!pair_build()) return;
     if (VARIANT_A) env.write(REG_CTRL, 32'h1);
 
-    // I = 1 to 8 back to back, each set applied while the frame before is on the line
-    base   = es_set(8, 8, fit_p(8, 8), 16, 1);
-    base.T = 1;
-    base.fill(TABLE_ZERO);
-    for (int i = 1; i <= I_MAX; i++) begin
-      dmg_tb_frame one;
-      set   = base.copy();
-      set.I = i;
-      if (previous != null) env.wait_started(previous);
-      env.configure(set);
-      one = frame(set, DATA_CODEWORD, 0, previous == null);
-      env.stimulus.fill(one);
-      if (i < I_MAX) begin
-        int held = set.L - set.J;
-        for (int b = 0; b < 2 * set.Z; b++) one.llr[held * BITS + b] = 0;
-        one.held_zero = 1;
-      end
-      env.line.send(one);
-      env.took(set);
+    // The refused skip and the loss that follows it, with the flip
+    set = es_set(8, 2, 16, 32, 1);
+    env.configure(set);
+    for (int turn = 0; turn < 2; turn++) begin
+      int     x       = pick(8, set.L - 8);
+      int     refused = 0;
+      int     lost    = 0;
+      one = send_wrong_bit(set, x, pick(0, set.Z - 1), 2);
       sent.push_back(one);
-      previous = one;
+      if (turn == 0) env.took(set);
+      settle(sent, $sformatf("a weak wrong parity bit at position %0d", x));
+      sent.delete();
+      foreach (env.es.seen[n]) begin
+        dmg_es_event e = env.es.seen[n];
+        if (dmg_tb_es_model::event_kind(e) != dmg_tb_coverage::ES_REFUSED || e.row != x - 1 || e.other != x) continue;
+        refused++;
+        lost += caused(dmg_tb_coverage::ES_LOST_READ, x, e.visit, 1) + caused(dmg_tb_coverage::ES_LOST_CHANGED, x,
+                                                                              e.visit, 1);
+      end
+      dmg_tb_log::check(refused > 0, $sformatf("model: no skip of row block %0d refused for its partner %0d", x - 1, x));
+      dmg_tb_log::check(lost > 0, $sformatf("model: the visit of row block %0d pending at a refusal flipped no decision",
+                                            x));
     end
-    settle(sent, "I = 1 to 8 with a held zero");
-    sent.delete();
-    for (int i = 0; i < I_MAX; i++)
-      dmg_tb_log::check(env.es.first_clean.exists(i),
-                        $sformatf("model: no slot had its first clean pass at pass %0d", i));
+    dmg_tb_log::check(env.es.probe_wrong == 0, $sformatf("%0d issues against the probe were wrong", env.es.probe_wrong));
 
     // Noisy frames at I = 8 on a random table
-    if (noisy > 0 && !env.stimulus.has_noise()) dmg_tb_log::fail("noisy frames of t_es_passes need +CASES=file[,file]");
-    set = base.copy();
-    set.fill(TABLE_RANDOM);
+    if (noisy > 0 && !env.stimulus.has_noise()) dmg_tb_log::fail("noisy frames of t_es_pending need +CASES=file[,file]");
+    deep = es_set(8, 8, fit_p(8, 8), 16, 1);
+    deep.fill(TABLE_RANDOM);
     if (env.stimulus.has_noise())
       for (int n = 0; n < noisy; n++) begin
-        dmg_tb_frame one = frame(set, DATA_NOISY, 0, n == 0);
-        if (n == 0) env.configure(set);
-        env.budget += dmg_tb_env::cost(set, 1);
+        one = frame(deep, DATA_NOISY, 0, n == 0);
+        if (n == 0) env.configure(deep);
+        env.budget += dmg_tb_env::cost(deep, 1);
         env.send(one);
         sent.push_back(one);
       end
-    env.took(set);
+    env.took(deep);
     settle(sent, $sformatf("%0d noisy frames at I = 8", noisy));
-    encode('{base}, 1, "encoder at ES = 1, I = 8");
+    found = int'(env.es.count(dmg_tb_coverage::ES_GAIN));
+    dmg_tb_log::check(found > 0, "model: no settled bit gained");
+    encode('{deep}, 1, "encoder at ES = 1, I = 8");
   endtask
 endclass
 
@@ -683,21 +874,25 @@ endclass
 // Selection by name
 // -----------------------------------------------------------------------------
 function automatic dmg_tb_test make_es_test(string name, dmg_tb_env env);
-  dmg_t_es_clean  clean;
-  dmg_t_es_mixed  mixed;
-  dmg_t_es_zero   zero;
-  dmg_t_es_flip   flip;
-  dmg_t_es_passes passes;
-  dmg_t_es_reset  reset;
-  dmg_t_es_regs   regs;
+  dmg_t_es_clean    clean;
+  dmg_t_es_entering entering;
+  dmg_t_es_mixed    mixed;
+  dmg_t_es_zero     zero;
+  dmg_t_es_flip     flip;
+  dmg_t_es_wake     wake;
+  dmg_t_es_pending  pending;
+  dmg_t_es_reset    reset;
+  dmg_t_es_regs     regs;
   case (name)
-    "t_es_clean":  begin clean  = new(env); return clean;  end
-    "t_es_mixed":  begin mixed  = new(env); return mixed;  end
-    "t_es_zero":   begin zero   = new(env); return zero;   end
-    "t_es_flip":   begin flip   = new(env); return flip;   end
-    "t_es_passes": begin passes = new(env); return passes; end
-    "t_es_reset":  begin reset  = new(env); return reset;  end
-    "t_es_regs":   begin regs   = new(env); return regs;   end
-    default:       return null;
+    "t_es_clean":    begin clean    = new(env); return clean;    end
+    "t_es_entering": begin entering = new(env); return entering; end
+    "t_es_mixed":    begin mixed    = new(env); return mixed;    end
+    "t_es_zero":     begin zero     = new(env); return zero;     end
+    "t_es_flip":     begin flip     = new(env); return flip;     end
+    "t_es_wake":     begin wake     = new(env); return wake;     end
+    "t_es_pending":  begin pending  = new(env); return pending;  end
+    "t_es_reset":    begin reset    = new(env); return reset;    end
+    "t_es_regs":     begin regs     = new(env); return regs;     end
+    default:         return null;
   endcase
 endfunction

@@ -559,12 +559,14 @@ class dmg_t_z_codec_tlast extends dmg_tb_z_test;
     dmg_tb_set        set;
     dmg_tb_info_frame one;
     int               last_position;
+    int               period;
     if (!variant_a_build()) return;
     env.budget = first_frame(env.applied) + 3 * 12 * 32 * 24 + 30_000;
     start_codec();
     codec.coded.loop = 1;
     for (int q = 1; q < QUARTERS; q++) begin
-      set = sized(q, 5, 2, 4 * q + pick(2, 10) < 12 ? 12 : 4 * q + pick(2, 10), 32);
+      period = 4 * q + pick(2, 10);
+      set = sized(q, 5, 2, period < 12 ? 12 : period, 32);
       apply_encoder(set, 1);
       last_position = set.L - set.tails() - 1;
 
