@@ -31,12 +31,13 @@ TOP_codec     := dmg_codec_top
 DMG_R         ?=
 R_DEFINE      := $(if $(DMG_R),+define+DMG_R=$(DMG_R))
 
-# 256 is shipped, 32 is laid out and 8 is proved, at R = 2. A build with one
-# row processor is checked at 256 and 32 as well, with stems such as rx-m32-r1.
-LINT_M        ?= 256 32 8
-ELAB_M        ?= 256 32 8
-LINT_R1_M     ?= 256 32
-ELAB_R1_M     ?= 256 32
+# Lint and synthesis lint check the shipped build (M = 256, R = 2) and one
+# build with one row processor (stem rx-m32-r1), because the builds at other
+# M reach the same generate branches (Deming-LDPC Lint, section 2).
+LINT_M        ?= 256
+ELAB_M        ?= 256
+LINT_R1_M     ?= 32
+ELAB_R1_M     ?= 32
 
 # Ports of the Deming-LDPC Interface, sections 2.1 to 2.3, as DIRECTION:NAME
 # or DIRECTION:NAME:WIDTH at a given M, checked by the synthesis lint
@@ -185,8 +186,9 @@ help:
 	@echo "make elab      synthesis lint of every shipped build, and at R = 1"
 	@echo "make test      unit, model, script and top-level tests"
 	@echo "make coverage  line, branch and cover point coverage at M = 32 and R = 2"
-	@echo "make formal    SymbiYosys proofs at M = 8, the decoder at R = 2 and R = 1"
-	@echo "make formal-encoder  SymbiYosys proof of the encoder at M = 8 alone"
+	@echo "make formal    SymbiYosys proofs at M = 8 that CI runs, the decoder at R = 2 and R = 1"
+	@echo "make formal-full  every task of the SymbiYosys proofs, outside CI"
+	@echo "make formal-encoder  every task of the encoder proof at M = 8 alone"
 	@echo "make mutants   deliberate one-line RTL faults against their tests"
 	@echo "make ber       BER study of the model"
 	@echo "make synth     synthesis of every shipped top at M = $(SYNTH_M), slow corner, 96 MHz"
@@ -209,6 +211,10 @@ clean:
 # -----------------------------------------------------------------------------
 # Lint
 # -----------------------------------------------------------------------------
+# Every job of CI writes its start and end, in seconds since the epoch, to
+# NAME.time beside its result, also when it fails. .ci/run adds them up.
+job_timer = start=$$(date +%s.%N); trap 'echo "$$start $$(date +%s.%N)" > $(1)' EXIT
+
 LINT_STAMPS := $(foreach v,$(VARIANTS),$(foreach m,$(LINT_M),$(BUILD)/lint/$(v)-m$(m).ok) \
                  $(foreach m,$(LINT_R1_M),$(BUILD)/lint/$(v)-m$(m)-r1.ok)) \
                $(BUILD)/lint/format.ok
@@ -221,7 +227,8 @@ lint: $(LINT_STAMPS)
 # parse through unchanged.
 $(BUILD)/lint/format.ok: FORCE
 	@mkdir -p $(@D)/format; rm -f $@
-	@command -v $(VERIBLE_FORMAT) > /dev/null || { echo "format: $(VERIBLE_FORMAT) is missing"; exit 1; }; \
+	@$(call job_timer,$(@D)/format.time); \
+	command -v $(VERIBLE_FORMAT) > /dev/null || { echo "format: $(VERIBLE_FORMAT) is missing"; exit 1; }; \
 	test -n "$(FORMAT_FILES)" || { echo "format: no source found in rtl/"; exit 1; }; \
 	failed=0; \
 	for file in $(FORMAT_FILES); do \
@@ -238,7 +245,8 @@ $(BUILD)/lint/format.ok: FORCE
 
 $(BUILD)/lint/%.ok: FORCE
 	@mkdir -p $(@D)
-	@list=$(LIST_$(call build_name,$*)); top=$(TOP_$(call build_name,$*)); \
+	@$(call job_timer,$(@D)/$*.time); \
+	list=$(LIST_$(call build_name,$*)); top=$(TOP_$(call build_name,$*)); \
 	test -f $$list || { echo "lint $*: $$list is missing"; exit 1; }; \
 	timeout -k 30 $(TEST_TIMEOUT) $(VERILATOR) --lint-only -Wall --top-module $$top $(call build_lint,$*) \
 	  $(LINT_WAIVERS) -f $$list > $(@D)/$*.verilator.log 2>&1 \
@@ -259,7 +267,8 @@ elab: $(ELAB_STAMPS)
 
 $(BUILD)/elab/%.ok: FORCE
 	@mkdir -p $(@D)
-	@list=$(LIST_$(call build_name,$*)); top=$(TOP_$(call build_name,$*)); \
+	@$(call job_timer,$(@D)/$*.time); \
+	list=$(LIST_$(call build_name,$*)); top=$(TOP_$(call build_name,$*)); \
 	log=$(@D)/$*.log; \
 	test -f $$list || { echo "elab $*: $$list is missing"; exit 1; }; \
 	timeout -k 30 $(TEST_TIMEOUT) $(call syn_elab,$$list $(call build_define,$*),$$top,$(call PORTS_$(call build_name,$*),$(call build_m,$*))) \
@@ -297,21 +306,21 @@ test:
 test-runs: $(RESULTS)
 
 $(TEST_DIR)/unit-%.result:
-	@log=$(TEST_DIR)/unit-$*.log; rc=0; \
+	@mkdir -p $(@D); $(call job_timer,$(basename $@).time); log=$(TEST_DIR)/unit-$*.log; rc=0; \
 	timeout -k 30 $(TEST_TIMEOUT) $(call sim_run,dv/unit/$(call stem_name,$*).f,$(call unit_top,$(call stem_name,$*)),$(UNIT_SEED),$(R_DEFINE) +define+DMG_M=$(call stem_m,$*)) \
 	  > $$log 2>&1 || rc=$$?; \
 	verdict=$$($(call sim_verdict,$$rc,$$log)); \
 	$(report)
 
 $(TEST_DIR)/model-%.result:
-	@log=$(TEST_DIR)/model-$*.log; rc=0; \
+	@mkdir -p $(@D); $(call job_timer,$(basename $@).time); log=$(TEST_DIR)/model-$*.log; rc=0; \
 	timeout -k 30 $(TEST_TIMEOUT) $(call sim_run,$(MODEL_SOURCES),$(MODEL_TOP),$(UNIT_SEED),$(R_DEFINE) +define+DMG_M=$(MODEL_M)) \
 	  > $$log 2>&1 || rc=$$?; \
 	verdict=$$($(call sim_verdict,$$rc,$$log)); \
 	$(report)
 
 $(TEST_DIR)/py-%.result:
-	@log=$(TEST_DIR)/py-$*.log; rc=0; \
+	@mkdir -p $(@D); $(call job_timer,$(basename $@).time); log=$(TEST_DIR)/py-$*.log; rc=0; \
 	script=$(filter %/$*.py,$(PY_SCRIPTS)); \
 	timeout -k 30 $(TEST_TIMEOUT) $(PYTHON) $$script --selftest > $$log 2>&1 || rc=$$?; \
 	if [ $$rc -eq 0 ]; then verdict=PASS; elif [ $$rc -eq 124 ] || [ $$rc -eq 137 ]; then verdict="FAIL time-out"; \
@@ -319,7 +328,7 @@ $(TEST_DIR)/py-%.result:
 	$(report)
 
 $(TEST_DIR)/xcheck-m%.result:
-	@log=$(TEST_DIR)/xcheck-m$*.log; out=$(TEST_DIR)/xcheck-m$*; rc=0; \
+	@$(call job_timer,$(basename $@).time); log=$(TEST_DIR)/xcheck-m$*.log; out=$(TEST_DIR)/xcheck-m$*; rc=0; \
 	rm -rf $$out; mkdir -p $$out; \
 	{ timeout -k 30 $(TEST_TIMEOUT) $(call sim_run,dv/xcheck/xcheck.f,dmg_xcheck,$(XCHECK_SEED),$(R_DEFINE) +define+DMG_M=$* +OUT=$$out +SETS=$(words $(XCHECK_SETS)) +CASES=$(call xcheck_cases,$*)) \
 	  && $(PYTHON) dv/scripts/dmg_code.py $(foreach s,$(XCHECK_SETS),$$out/set$(s)_code.txt) \
@@ -329,28 +338,28 @@ $(TEST_DIR)/xcheck-m%.result:
 	$(report)
 
 $(TEST_DIR)/formal-sim-m8.result:
-	@mkdir -p $(@D); log=$(TEST_DIR)/formal-sim-m8.log; rc=0; \
+	@mkdir -p $(@D); $(call job_timer,$(basename $@).time); log=$(TEST_DIR)/formal-sim-m8.log; rc=0; \
 	timeout -k 30 $(TEST_TIMEOUT) $(call sim_run,formal/dmg_formal.f formal/dmg_formal_tb.sv,dmg_formal_tb,$(UNIT_SEED),$(R_DEFINE) +define+DMG_M=8) \
 	  > $$log 2>&1 || rc=$$?; \
 	verdict=$$($(call sim_verdict,$$rc,$$log)); \
 	$(report)
 
 $(TEST_DIR)/formal-sim-m8-r1.result:
-	@mkdir -p $(@D); log=$(TEST_DIR)/formal-sim-m8-r1.log; rc=0; \
+	@mkdir -p $(@D); $(call job_timer,$(basename $@).time); log=$(TEST_DIR)/formal-sim-m8-r1.log; rc=0; \
 	timeout -k 30 $(TEST_TIMEOUT) $(call sim_run,formal/dmg_formal.f formal/dmg_formal_tb.sv,dmg_formal_tb,$(UNIT_SEED),+define+DMG_R=1 +define+DMG_M=8) \
 	  > $$log 2>&1 || rc=$$?; \
 	verdict=$$($(call sim_verdict,$$rc,$$log)); \
 	$(report)
 
 $(TEST_DIR)/formal-enc-sim-m8.result:
-	@mkdir -p $(@D); log=$(TEST_DIR)/formal-enc-sim-m8.log; rc=0; \
+	@mkdir -p $(@D); $(call job_timer,$(basename $@).time); log=$(TEST_DIR)/formal-enc-sim-m8.log; rc=0; \
 	timeout -k 30 $(TEST_TIMEOUT) $(call sim_run,formal/dmg_enc_formal.f formal/dmg_enc_formal_tb.sv,dmg_enc_formal_tb,$(UNIT_SEED),$(R_DEFINE) +define+DMG_M=8) \
 	  > $$log 2>&1 || rc=$$?; \
 	verdict=$$($(call sim_verdict,$$rc,$$log)); \
 	$(report)
 
 $(TEST_DIR)/list-%.result:
-	@line=$(word 1,$(subst -, ,$*)); log=$(TEST_DIR)/list-$*.log; out=$(TEST_DIR)/list-$*; rc=0; \
+	@$(call job_timer,$(basename $@).time); line=$(word 1,$(subst -, ,$*)); log=$(TEST_DIR)/list-$*.log; out=$(TEST_DIR)/list-$*; rc=0; \
 	set -- $$(sed -n "$${line}p" $(TESTS_LIST) | sed 's/#.*//'); \
 	name=$$1; seed=$$2; m=$$3; shift 3; \
 	args=""; init=""; known=""; rows="$(R_DEFINE)"; list=$(TB_LIST); top=$(TB_TOP); dut=$(TB_DUT); coded=0; \
@@ -407,114 +416,7 @@ include dv/loopback/loopback.mk
 # -----------------------------------------------------------------------------
 # Formal
 # -----------------------------------------------------------------------------
-SBY           ?= sby
-FORMAL_DIR    := $(BUILD)/formal
-
-# Each proof runs the tasks of formal/dmg_NAME.sby at R = 2, and NAME-r1 the
-# tasks named r1_* of the same file at R = 1.
-FORMAL_PROOFS := exit_order writeback encoder exit_order-r1 writeback-r1
-
-# Every task is a make target of its own, so its time limit starts when the
-# task starts. FORMAL_JOBS is the number of solver processes of one task, and
-# with 1 the base case and the induction step run one after the other in the
-# one job slot that make gave the task.
-FORMAL_JOBS    ?= 1
-FORMAL_TIMEOUT ?= 1800
-
-# Proofs behind the mutant table: 20, 47, 57, 67, 69, 72 and 88 are equivalent, and 4 and 6
-# differ only in tag bits that no unit reads (their full task fails by design)
-MUTANT_PROOFS := mutant_20: mutant_47: mutant_4:valid_tag mutant_6:valid_tag mutant_57: mutant_67:amounts \
-                 mutant_69: mutant_72: mutant_88:
-
-# Tasks of a proof, those named r1_* for a proof NAME-r1
-proof_file    = formal/dmg_$(word 1,$(subst -, ,$(1))).sby
-proof_tasks   = $(shell awk '/^\[tasks\]/ { on = 1; next } /^\[/ { on = 0 } on && NF { print $$1 }' $(call proof_file,$(1)) \
-                  2> /dev/null | $(if $(filter r1,$(word 2,$(subst -, ,$(1)))),grep '^r1_',grep -v '^r1_'))
-
-# The tasks that took longest in the last full run go first, so a parallel
-# make does not end on them.
-FORMAL_LONG   := writeback/w16_i2 writeback/p8_z4_w16_i1 writeback/w12_i2_jx writeback/w9_i3 \
-                 exit_order/w16_i2 exit_order/w16_i2_jx exit_order/p8_z4_w16_i1 exit_order/w9_i3
-FORMAL_ALL    := $(foreach p,$(FORMAL_PROOFS),$(addprefix $(p)/,$(or $(call proof_tasks,$(p)),no-task)))
-FORMAL_TASKS  := $(filter $(FORMAL_LONG),$(FORMAL_ALL)) $(filter-out $(FORMAL_LONG),$(FORMAL_ALL))
-FORMAL_MUTANT := $(foreach p,$(MUTANT_PROOFS),$(word 1,$(subst :, ,$(p))))
-PROOF_RUNS    := $(FORMAL_TASKS) $(FORMAL_MUTANT)
-
-# Runs sby with the log $(1) and the arguments $(2) under FORMAL_TIMEOUT and
-# sets rc. sby starts every solver in a process group of its own, which a
-# signal to the group of timeout misses, so the run gets a session of its own
-# and whatever is left in that session afterwards is killed. MAKEFLAGS is
-# removed, so that sby takes no slot of the job server of make.
-define formal_run
-session=$$(mktemp); rc=0; \
-env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL setsid -w sh -c 'echo $$$$ > "$$0"; exec timeout -k 20 "$$@"' \
-  $$session $(FORMAL_TIMEOUT) $(SBY) -f -j $(FORMAL_JOBS) $(2) > $(1) 2>&1 || rc=$$?; \
-if [ -s $$session ]; then pkill -KILL -s $$(cat $$session) 2> /dev/null || true; fi; \
-rm -f $$session
-endef
-
-.PHONY: formal formal-encoder
-
-# Every task and mutant proof leaves a result, and a missing or failed one
-# fails the target by name. Each proof also gets a summary, one line a task.
-formal: $(addprefix $(FORMAL_DIR)/,$(addsuffix .result,$(PROOF_RUNS)))
-	@$(call formal_report,$(PROOF_RUNS))
-
-# The encoder proof alone, also part of make formal
-formal-encoder: $(addprefix $(FORMAL_DIR)/,$(addsuffix .result,$(filter encoder/%,$(FORMAL_TASKS))))
-	@$(call formal_report,$(filter encoder/%,$(FORMAL_TASKS)))
-
-define formal_report
-failed=0; \
-for proof in $(sort $(foreach r,$(1),$(if $(findstring /,$(r)),$(patsubst %/,%,$(dir $(r)))))); do \
-  : > $(FORMAL_DIR)/$$proof.summary; \
-done; \
-for run in $(1); do \
-  result=$$(cat $(FORMAL_DIR)/$$run.result 2> /dev/null || echo "FAIL no result"); \
-  case $$run in */*) echo "formal $${run%%/*} $${run#*/}: $$result" >> $(FORMAL_DIR)/$${run%%/*}.summary ;; esac; \
-  case $$result in PASS*) ;; *) failed=$$((failed + 1)); echo "failed: formal $$run ($$result)" ;; esac; \
-done; \
-echo "formal: $$(($(words $(1)) - failed)) of $(words $(1)) tasks and mutant proofs passed, $$failed failed"; \
-test $$failed -eq 0
-endef
-
-# A task passes when its status is PASS and its log names the proof method,
-# complete by k-induction at the depth of the task or another complete method.
-$(FORMAL_DIR)/%.result: FORCE
-	@mkdir -p $(@D); rm -f $@; proof=$(patsubst %/,%,$(dir $*)); task=$(notdir $*); \
-	file=$(call proof_file,$(patsubst %/,%,$(dir $*))); log=$(FORMAL_DIR)/$*.log; folder=$(@D)/sby_$$task; \
-	if [ $$task = no-task ]; then \
-	  verdict="FAIL no task of $$proof in $$file"; \
-	else \
-	  rm -rf $$folder; start=$$(date +%s); \
-	  $(call formal_run,$$log,--prefix $(@D)/sby $$file $$task); \
-	  seconds=$$(($$(date +%s) - start)); \
-	  status=$$(cat $$folder/status 2> /dev/null || echo "no status"); \
-	  depth=$$(awk '$$1 == "depth" { print $$2 }' $$folder/config.sby 2> /dev/null || true); \
-	  how=$$(sed -n 's/.*summary: successful proof by \(.*\)\.$$/\1/p' $$folder/logfile.txt 2> /dev/null | head -n 1 || true); \
-	  if [ $$rc -eq 124 ] || [ $$rc -eq 137 ]; then verdict="FAIL time-out, stopped after $$seconds s (limit $(FORMAL_TIMEOUT) s)"; \
-	  elif [ "$${status%% *}" != PASS ]; then verdict="FAIL $$status, exit code $$rc, $$seconds s"; \
-	  elif [ -z "$$how" ]; then verdict="FAIL $$status, no proof method in the log"; \
-	  elif [ "$$how" = k-induction ]; then verdict="PASS complete by k-induction at depth $$depth, $$seconds s"; \
-	  else verdict="PASS complete by $$how, $$seconds s"; fi; \
-	fi; \
-	echo "$$verdict" > $@; echo "formal $$proof $$task: $$verdict"
-
-# A mutant proof, whose engine is PDR, passes on the exit code 0 of sby.
-# Without a task every task of its file runs.
-$(FORMAL_DIR)/mutant_%.result: FORCE
-# The verdict names the file and task, which the mutant table compares with
-# its own list of equivalence proofs.
-$(FORMAL_DIR)/mutant_%.result: FORCE
-	@mkdir -p $(@D); rm -f $@; log=$(FORMAL_DIR)/mutant_$*.log; \
-	task=$(word 2,$(subst :, ,$(filter mutant_$*:%,$(MUTANT_PROOFS)))); start=$$(date +%s); \
-	proof="formal/mutants/mutant_$*.sby$${task:+ $$task}"; \
-	$(call formal_run,$$log,--prefix $(FORMAL_DIR)/mutant_$* $$proof); \
-	seconds=$$(($$(date +%s) - start)); \
-	if [ $$rc -eq 124 ] || [ $$rc -eq 137 ]; then verdict="FAIL time-out, stopped after $$seconds s (limit $(FORMAL_TIMEOUT) s)"; \
-	elif [ $$rc -ne 0 ]; then verdict="FAIL exit code $$rc, $$seconds s"; grep -E 'DONE|failed assertion' $$log || true; \
-	else verdict="PASS proved $$proof, $$seconds s"; fi; \
-	echo "$$verdict" > $@; echo "formal mutant_$*: $$verdict"
+include formal/formal.mk
 
 # -----------------------------------------------------------------------------
 # Mutants
@@ -524,7 +426,8 @@ $(FORMAL_DIR)/mutant_%.result: FORCE
 # MUTANT_TEST is unit:NAME (dv/unit/NAME.f at M = 32) or top:TEST (the first
 # line of dv/tests.list that runs TEST at M = 32 without the words r1 and
 # known:ID). Its last line is the verdict: MUTANT-SURVIVED, MUTANT-KILLED,
-# MUTANT-NO-BUILD or MUTANT-TIME-OUT.
+# MUTANT-NO-BUILD or MUTANT-TIME-OUT. The run ends at its first error or
+# failed assertion, which kills the mutant as the rest of the run would.
 MUTANT_TEST ?=
 MUTANT_LOG  ?= $(BUILD)/mutant.log
 MUTANT_OUT  ?= $(BUILD)/mutant-out
@@ -541,7 +444,12 @@ MUTANT_OUT  ?= $(BUILD)/mutant-out
 MUTANT_TABLE := dv/mutants/mutants.tsv
 MUTANT_EQUAL := dv/mutants/equivalent.tsv
 MUTANT_DIR   := $(BUILD)/mutants
-MUTANT_IDS   := $(if $(wildcard $(MUTANT_TABLE)),$(shell awk -F '\t' '!/^\#/ && $$1 ~ /^[0-9]+$$/ { print $$1 }' $(MUTANT_TABLE)))
+# The rows of the tests that took longest in their base runs go first: at
+# M = 32, t_corners took 37 s and t_regs 7 s, the unit tests 4 to 7 s.
+MUTANT_LONG  := top:t_corners
+MUTANT_IDS   := $(if $(wildcard $(MUTANT_TABLE)),$(shell awk -F '\t' -v long="$(MUTANT_LONG)" \
+                  '!/^\#/ && $$1 ~ /^[0-9]+$$/ { if (index(" " long " ", " " $$7 " ")) first = first " " $$1; else rest = rest " " $$1 } \
+                  END { print first rest }' $(MUTANT_TABLE)))
 MUTANT_BASES := $(if $(wildcard $(MUTANT_TABLE)),$(sort $(shell awk -F '\t' '!/^\#/ && $$1 ~ /^[0-9]+$$/ { sub(":", "-", $$7); print $$7 }' $(MUTANT_TABLE))))
 MUTANT_PROVED := $(if $(wildcard $(MUTANT_EQUAL)),$(shell awk '!/^\#/ && $$1 ~ /^[0-9]+$$/ { print $$1 }' $(MUTANT_EQUAL)))
 
@@ -566,7 +474,7 @@ mutants: $(foreach base,$(MUTANT_BASES),$(MUTANT_DIR)/base_$(base).result) \
 $(foreach id,$(filter $(MUTANT_PROVED),$(MUTANT_IDS)),$(eval $(MUTANT_DIR)/mutant_$(id).result: $(FORMAL_DIR)/mutant_$(id).result))
 
 $(MUTANT_DIR)/base_%.result: FORCE
-	@mkdir -p $(@D); rm -f $@; rc=0; \
+	@mkdir -p $(@D); rm -f $@; rc=0; $(call job_timer,$(basename $@).time); \
 	$(MAKE) --no-print-directory mutant-test MUTANT_TEST=$(subst -,:,$*) MUTANT_LOG=$(@D)/base_$*.log \
 	  MUTANT_OUT=$(@D)/base_$* > $(@D)/base_$*.out 2>&1 || rc=$$?; \
 	last=$$(tail -n 1 $(@D)/base_$*.out); \
@@ -576,7 +484,7 @@ $(MUTANT_DIR)/base_%.result: FORCE
 	$(report)
 
 $(MUTANT_DIR)/mutant_%.result: FORCE
-	@mkdir -p $(@D); rm -f $@; rc=0; \
+	@mkdir -p $(@D); rm -f $@; rc=0; $(call job_timer,$(basename $@).time); \
 	$(PYTHON) dv/mutants/dmg_mutants.py run --only $* --jobs 1 --work $(MUTANT_DIR) --proofs $(FORMAL_DIR) \
 	  > $(MUTANT_DIR)/mutant_$*.out 2>&1 || rc=$$?; \
 	if [ $$rc -eq 0 ]; then verdict=PASS; else verdict="FAIL exit code $$rc"; fi; \
@@ -585,7 +493,7 @@ $(MUTANT_DIR)/mutant_%.result: FORCE
 mutant-test:
 	@mkdir -p $(BUILD); kind=$(word 1,$(subst :, ,$(MUTANT_TEST))); name=$(word 2,$(subst :, ,$(MUTANT_TEST))); \
 	if [ "$$kind" = unit ]; then \
-	  command="$(call sim_run,dv/unit/$$name.f,$$(echo $(call unit_top,@@) | sed "s/@@/$$name/"),1,$(R_DEFINE) +define+DMG_M=32)"; \
+	  command="$(call sim_run,dv/unit/$$name.f,$$(echo $(call unit_top,@@) | sed "s/@@/$$name/"),1,$(R_DEFINE) +define+DMG_M=32 $(SIM_FIRST_FAIL))"; \
 	else \
 	  set -- $$(sed 's/#.*//' $(TESTS_LIST) | awk -v t=$$name '$$1 == t && $$3 == 32 && !/ known:/ && !/[[:space:]]r1([[:space:]]|$$)/ { print; exit }'); \
 	  [ -n "$$1" ] || { echo "no line of $(TESTS_LIST) runs $$name at M = 32"; echo MUTANT-NO-BUILD; exit 0; }; \
@@ -595,7 +503,7 @@ mutant-test:
 	    loopback) list=$(TB_LIST_loopback); top=$(TB_TOP_loopback) ;; \
 	    +*)       args="$$args $$arg" ;; \
 	  esac; done; \
-	  command="$(call sim_run,$$list,$$top,$$seed,$(R_DEFINE) +define+DMG_M=32 +TEST=$$name $$args)"; \
+	  command="$(call sim_run,$$list,$$top,$$seed,$(R_DEFINE) +define+DMG_M=32 +TEST=$$name $$args $(SIM_FIRST_FAIL))"; \
 	fi; \
 	rc=0; timeout -k 30 $(TEST_TIMEOUT) $$command > $(MUTANT_LOG) 2>&1 || rc=$$?; \
 	if [ $$rc -eq 124 ] || [ $$rc -eq 137 ]; then echo MUTANT-TIME-OUT; exit 0; fi; \
