@@ -18,7 +18,7 @@ test-runs: $(addprefix $(TEST_DIR)/,$(addsuffix .result,$(LB_STREAM_RUNS)))
 
 # Recording, a loopback run whose coded frames must also pass the H check
 $(TEST_DIR)/lb-r1-record-m%.result:
-	@mkdir -p $(@D); log=$(TEST_DIR)/lb-r1-record-m$*.log; out=$(TEST_DIR)/lb-r1-record-m$*; rc=0; \
+	@mkdir -p $(@D); $(call job_timer,$(basename $@).time); log=$(TEST_DIR)/lb-r1-record-m$*.log; out=$(TEST_DIR)/lb-r1-record-m$*; rc=0; \
 	rm -rf $$out; mkdir -p $$out; \
 	timeout -k 30 $(TEST_TIMEOUT) $(call sim_run,$(TB_LIST_loopback),$(TB_TOP_loopback),$(LB_RECORD_SEED),+define+DMG_R=1 +define+DMG_M=$* +TEST=lb_record +OUT=$$out) \
 	  > $$log 2>&1 || rc=$$?; \
@@ -49,7 +49,7 @@ $(report)
 endef
 
 $(TEST_DIR)/lb-r2-replay-m%.result: $(TEST_DIR)/lb-r1-record-m%.result
-	@$(call lb_replay,$*,lb-r2-replay-m$*,)
+	@$(call job_timer,$(basename $@).time); $(call lb_replay,$*,lb-r2-replay-m$*,)
 
 $(TEST_DIR)/lb-r2-replay-cut-m%.result: $(TEST_DIR)/lb-r1-record-m%.result
-	@$(call lb_replay,$*,lb-r2-replay-cut-m$*,+CUT_SLOTS=$(LB_CUT_SLOTS))
+	@$(call job_timer,$(basename $@).time); $(call lb_replay,$*,lb-r2-replay-cut-m$*,+CUT_SLOTS=$(LB_CUT_SLOTS))
