@@ -23,7 +23,7 @@ MUTANT_PROOFS := mutant_20: mutant_47: mutant_4:valid_tag mutant_6:valid_tag mut
 
 # Tasks of a proof, those named r1_* for a proof NAME-r1
 proof_file    = formal/dmg_$(word 1,$(subst -, ,$(1))).sby
-proof_tasks   = $(shell awk '/^\[tasks\]/ { on = 1; next } /^\[/ { on = 0 } on && NF { print $$1 }' $(call proof_file,$(1)) \
+proof_tasks   = $(shell awk '/^\[tasks\]/ { on = 1; next } /^\[/ { on = 0 } on && NF && $$1 !~ /^\#/ { print $$1 }' $(call proof_file,$(1)) \
                   2> /dev/null | $(if $(filter r1,$(word 2,$(subst -, ,$(1)))),grep '^r1_',grep -v '^r1_'))
 
 # The tasks and mutant proofs that took longest in the last full run go
