@@ -9,20 +9,31 @@ Deming-LDPC Coverage Results
 
 ``make coverage`` measures three figures with Verilator 5.052 at M = 32:
 the line and the branch coverage of the RTL in ``rtl/``, and the bins of
-the covergroups listed in the Deming-LDPC Test Plan, section 3. It builds
-the top-level testbench (``dmg_tb_top`` from ``dv/top.f``) and every unit
-testbench under ``dv/unit/`` with ``--coverage-line --coverage-user
---assert``. It then runs each line of ``dv/tests.list`` at M = 32 with its
-seed (``+verilator+seed+N``), ``+TEST=NAME`` and its plusargs, and each unit
-testbench with seed 1, ``COV_JOBS`` runs at a time. ``verilator_coverage --write``
-merges the data of the runs that passed into ``build/coverage/merged.dat``,
-and ``dv/coverage/dmg_coverage.py`` applies the exclusions to the merged
-data and sums the figures. The report is written to
-``build/coverage/report.txt``.
+the covergroups listed in the Deming-LDPC Test Plan, section 3. It runs the
+selected runs of ``dv/coverage/selected.list`` (section 4), which reach
+exactly the points and bins that all runs reach together, and builds only
+the testbenches that these runs need, with ``--coverage-line
+--coverage-user --assert``. The testbenches are the top-level one
+(``dmg_tb_top`` from ``dv/top.f``), the variant A and loopback ones named
+below, and the unit testbenches under ``dv/unit/``. A run of a line of
+``dv/tests.list`` at M = 32 gets its seed (``+verilator+seed+N``),
+``+TEST=NAME`` and its plusargs, and a unit testbench runs with seed 1,
+``COV_JOBS`` runs at a time. ``verilator_coverage --write`` merges the data
+of the runs that passed into ``build/coverage/merged.dat``, and
+``dv/coverage/dmg_coverage.py`` applies the exclusions to the merged data
+and sums the figures. The report is written to
+``build/coverage/report.txt``, and its first line names the set of runs.
+
+``make coverage-full`` does the same with every line of ``dv/tests.list``
+at M = 32 and R = 2 and every unit testbench. It is not part of CI, and it
+serves the selection of section 4.
 
 The target is met when all of the following hold:
 
 - every build that a run needs succeeds, and every run passes,
+- every entry of ``dv/coverage/selected.list`` names exactly a line of
+  ``dv/tests.list`` at M = 32 and R = 2, or a unit testbench of
+  ``dv/unit/``, and the file holds at least one entry,
 - the total line and the total branch figure of ``rtl/`` are at least
   90 % after the exclusions,
 - every bin of every covergroup in the data is hit, or is left out by an
@@ -35,7 +46,8 @@ The target is met when all of the following hold:
 A run passes when it exits with 0, its last closing count holds at least
 one pass and no failure, its log holds no ``%Error`` line and it wrote its
 coverage data. ``make coverage-report`` reports the last runs again, for
-instance after a change to the exclusions.
+instance after a change to the exclusions (``COV_SET=full`` for those of
+``make coverage-full``).
 
 Lines of ``dv/tests.list`` with the word ``loopback`` run on the loopback
 testbench (``dmg_lb_top`` from ``dv/loopback/loopback.f``), whose far
@@ -86,8 +98,8 @@ returns 0 from ``get_coverage()`` and ignores ``binsof``, so the figures
 that the testbench prints at the end of a run read 0.0 % and are not used.
 Cover properties are compiled but not counted.
 
-The C++ of every build is compiled without optimization
-(``OPT_FAST=-O0``), which shortens the builds more than it slows the runs.
+The C++ of every build is compiled without optimization by default, and
+section 5 gives the measured trade against ``-O1``.
 
 2 Exclusions
 ============
@@ -120,27 +132,27 @@ that guard and an entry that matches no point fails the report.
 3 Results at M = 32
 ===================
 
-The figures below were measured by ``make coverage`` in ``.ci/run`` on a
-clean clone of the sources of release 1.4 (commit ``472d24a``), in the
-shipped build with two row processors (R = 2). The lines of
-``dv/tests.list`` that run at R = 1 are not in these runs. The line figure
-is 99.1 % (431 of 435) and the branch figure 99.6 % (466 of 468) after the
-exclusions, every bin that is not excluded is hit (224 of 224, with the 14
-of ``cg_es`` and ``cg_es_pass``), and every one of the 137 runs passed. The per-file table below is that of release 1.3, and the
-release 1.4 figures of the changed files are ``dmg_check_unit.sv`` 27/27
-and 18/18, ``dmg_code_table.sv`` 38/38 and 32/32, ``dmg_delta_writeback.sv``
-38/42 and 34/36, ``dmg_row_processor.sv`` 18/18 and 20/20 and
-``dmg_sequencer.sv`` 42/42 and 32/32 (lines and branches). A dash stands
-for a file without points of that type.
+The figures below were measured by ``make coverage-full`` on the sources
+of release 1.5 (commit ``cc5d835``, and the same RTL since commit
+``4f25860``), in the shipped build with two row processors (R = 2), on the
+eight-core machine under other load. The lines of ``dv/tests.list`` that
+run at R = 1 are not in these runs. The line figure is 99.1 % (463 of 467)
+and the branch figure 99.6 % (488 of 490) after the exclusions, and every
+bin that is not excluded is hit (222 of 222, with the 12 of ``cg_es`` and
+``cg_es_pass``), and every one of the 142 runs passed. ``lb_pauses`` seed
+194 passed on its second run, after a change of the testbench (section
+4.3). The selected runs of ``make coverage`` reach the same figures
+(section 4.2). A dash stands for a file without points of that
+type.
 
 ============================= ================= ================= ========
 File                          Line              Branch            Excluded
 ============================= ================= ================= ========
-``dmg_check_unit.sv``         25/25, 100.0 %    18/18, 100.0 %    4
-``dmg_code_table.sv``         36/36, 100.0 %    30/30, 100.0 %    18
+``dmg_check_unit.sv``         27/27, 100.0 %    18/18, 100.0 %    4
+``dmg_code_table.sv``         38/38, 100.0 %    32/32, 100.0 %    22
 ``dmg_codec_top.sv``          0/0, −            0/0, −            0
-``dmg_decoder_core.sv``       0/0, −            0/0, −            24
-``dmg_delta_writeback.sv``    25/29, 86.2 %     18/20, 90.0 %     34
+``dmg_decoder_core.sv``       4/4, 100.0 %      0/0, −            36
+``dmg_delta_writeback.sv``    45/49, 91.8 %     34/36, 94.4 %     53
 ``dmg_enc_input.sv``          33/33, 100.0 %    62/62, 100.0 %    0
 ``dmg_encoder.sv``            36/36, 100.0 %    64/64, 100.0 %    5
 ``dmg_exit.sv``               11/11, 100.0 %    20/20, 100.0 %    13
@@ -152,20 +164,21 @@ File                          Line              Branch            Excluded
 ``dmg_qsn_shifter.sv``        0/0, −            0/0, −            8
 ``dmg_reg_events.sv``         10/10, 100.0 %    16/16, 100.0 %    7
 ``dmg_reg_pkg.sv``            0/0, −            0/0, −            0
-``dmg_regfile.sv``            62/62, 100.0 %    46/46, 100.0 %    2
-``dmg_row_processor.sv``      15/15, 100.0 %    16/16, 100.0 %    44
+``dmg_regfile.sv``            63/63, 100.0 %    48/48, 100.0 %    2
+``dmg_row_processor.sv``      18/18, 100.0 %    20/20, 100.0 %    50
 ``dmg_rx_top.sv``             0/0, −            0/0, −            0
-``dmg_sequencer.sv``          34/34, 100.0 %    28/28, 100.0 %    39
+``dmg_sequencer.sv``          36/36, 100.0 %    28/28, 100.0 %    39
+``dmg_settle.sv``             29/29, 100.0 %    26/26, 100.0 %    7
 ``dmg_shipped_table.svh``     0/0, −            0/0, −            0
 ``dmg_slotter.sv``            47/47, 100.0 %    58/58, 100.0 %    11
-**total**                     400/404, 99.0 %   438/440, 99.5 %   240
-total without exclusions      528/532, 99.2 %   542/552, 98.2 %
+**total**                     463/467, 99.1 %   488/490, 99.6 %   288
+total without exclusions      617/621, 99.4 %   612/624, 98.1 %
 ============================= ================= ================= ========
 
 The points that no run hit are the floor arms of the two saturating adds
 of ``dmg_delta_writeback.sv``: the ``else if (sum <= SUM_FLOOR)`` arm and
-its branch of the single add (lines 37 and 39) and the three floor arms and
-their branch of the pair's add (lines 54 to 60). The write-back unit
+its branch of the single add (lines 44 and 46) and the three floor arms and
+their branch of the pair's add (lines 61 to 67). The write-back unit
 testbench drives deltas that push posteriors past −127 and compares every
 bank with its own reference in the simulator, and ``t_r_rails`` reaches
 −127 at the soft output, yet the merged data shows no hit of these arms.
@@ -174,10 +187,12 @@ totals, and the rules of section 1 on files without logic, package
 functions and ```ifndef SYNTHESIS`` regions are unchanged.
 
 The bins of the covergroups are counted in the table below. The groups
-``cg_pair``, ``cg_context`` and ``cg_wide`` are new in release 1.3: an issue
-step with one row block, with two of different frames and with two of one
-frame sharing posteriors, by even and odd W; one to three frames in flight;
-and W of 4 to 8, 9 to 15 and 16.
+``cg_es`` and ``cg_es_pass`` count the events of early stopping by settled
+row blocks: a bit gained, a bit lost to an unsatisfied read, to a changed
+flag and to a written 0, a skip refused by the pending term, a step that
+skips on one processor and issues on the other in both orders, an entering
+row block at W = W_MAX, and a skip in the first, a middle and the last pass
+and with I = 1.
 
 =========== =========== ========
 Group       Bins hit    Excluded
@@ -185,6 +200,8 @@ Group       Bins hit    Excluded
 cg_code     13/13       0
 cg_context  3/3         0
 cg_error    10/10       0
+cg_es       8/8         0
+cg_es_pass  4/4         0
 cg_frame    11/11       0
 cg_info     8/8         0
 cg_j        14/14       0
@@ -198,135 +215,96 @@ cg_set      52/52       0
 cg_wide     3/3         0
 cg_z        21/21       3
 cg_z_change 14/14       0
-**total**   210/210     3
+**total**   222/222     3
 =========== =========== ========
 
 4 Runs
 ======
 
-The runs below fed the figures. A failed run adds no data, and it fails the
-target even when the figures are met. The unit benches are control, delta
-write-back, encoder, events, exit, message store, QSN shifter, register
-file and row processor. Verilator draws other random values than the
-simulator, so a run can fail here and pass in ``make test`` or the other
-way round. In this measurement the twelve builds and 120 runs took 1,953 s
-within ``.ci/run``, sharing the machine with the other checks, and the
-loopback testbench is the longest build (441 s).
+4.1 Selection
+-------------
 
-Release 1.3 added eleven runs, all passed: ``t_r_pairs`` (seeds 111, and
-112 on variant A), ``t_r_odd_w`` (113), ``t_r_rails`` (115),
-``t_r_contexts`` (117), ``t_target`` at W = 16 (119), ``t_r_reset`` (120,
-and 121 on variant A), ``t_r_regs`` (122), ``t_random`` (124) and
-``t_codec_random`` (125). The table lists the runs of release 1.2, which
-all passed again.
+Most runs of ``make coverage-full`` hit only points and bins that other
+runs hit as well, so ``make coverage`` runs a selected subset of them. The
+subset is written by ``dv/coverage/dmg_cov_select.py`` into
+``dv/coverage/selected.list``, a generated file that is committed and not
+edited by hand. One make call remakes it:
 
-======================== ==== ================================== ========
-Run                      Seed Testbench                          Result
-======================== ==== ================================== ========
-``t1_smoke``             1    variant B                          passed
-``t_all_t``              2    variant B                          passed
-``t_random``             3    variant B                          passed
-``t_random``             13   variant B                          passed
-``t_corners``            6    variant B                          passed
-``t_tables``             44   variant B                          passed
-``t_target``             4    variant B                          passed
-``t_cadence``            7    variant B                          passed
-``t_reconfig``           8    variant B                          passed
-``t_reset``              9    variant B                          passed
-``t_regs``               10   variant B                          passed
-``t_counters``           28   variant B                          passed
-``t_random_init``        12   variant B, random start            passed
-``t_sync_set``           21   variant B                          passed
-``t_dec_enable``         22   variant B                          passed
-``t_apply_race``         23   variant B                          passed
-``t_j_change``           61   variant B                          passed
-``t_j_back_to_back``     62   variant B                          passed
-``t_j_tails``            63   variant B                          passed
-``t_j_first_blocks``     64   variant B                          passed
-``t_j_shifts``           65   variant B                          passed
-``t_j_llr``              66   variant B                          passed
-``t_j_reset``            67   variant B                          passed
-``t_j_regs``             68   variant B                          passed
-``lb_wp_change``         31   loopback                           passed
-``lb_wp_change``         47   loopback, far A                    passed
-``lb_wp_change``         56   loopback, far A, info errors       passed
-``lb_pauses``            32   loopback                           passed
-``lb_pauses``            36   loopback                           passed
-``lb_pauses``            44   loopback, far A                    passed
-``lb_sync_set``          33   loopback                           passed
-``lb_sync_set``          34   loopback                           passed
-``lb_sync_set``          48   loopback, far A                    passed
-``lb_tx_reset``          35   loopback                           passed
-``lb_tx_reset``          49   loopback, far A                    passed
-``lb_tx_reset``          55   loopback, info errors              passed
-``lb_resets``            37   loopback                           passed
-``lb_resets``            50   loopback, far A                    passed
-``lb_info_errors``       45   loopback                           passed
-``lb_info_errors``       51   loopback, far A                    passed
-``lb_enc_enable``        46   loopback, far A                    passed
-``lb_enc_enable``        52   loopback                           passed
-``lb_j_change``          60   loopback                           passed
-``lb_j_change``          61   loopback, far A                    passed
-``lb_pauses``            64   loopback, J = 3                    passed
-``lb_pauses``            65   loopback, J = 3, far A             passed
-``lb_info_errors``       66   loopback, J = 3                    passed
-``lb_info_errors``       67   loopback, J = 3                    passed
-``lb_info_errors``       68   loopback, J = 3, far A             passed
-``lb_sync_set``          69   loopback, J change                 passed
-``lb_sync_set``          70   loopback, J change, far A          passed
-``lb_tx_reset``          71   loopback, J = 3                    passed
-``lb_tx_reset``          72   loopback, J = 3, far A             passed
-``lb_pauses``            73   loopback, J = 3                    passed
-``lb_z_sweep``           80   loopback                           passed
-``lb_z_sweep``           81   loopback, far A                    passed
-``lb_z_sweep``           83   loopback, J = 3                    passed
-``lb_z_back_to_back``    84   loopback                           passed
-``lb_z_back_to_back``    85   loopback, far A                    passed
-``lb_cutoff``            87   loopback                           passed
-``lb_cutoff``            88   loopback, far A, Q = 1             passed
-``lb_pauses``            89   loopback, Q = 1                    passed
-``lb_pauses``            90   loopback, Q = 3, far A             passed
-``lb_info_errors``       91   loopback, Q = 2                    passed
-``lb_tx_reset``          92   loopback, Q = 2                    passed
-``lb_tx_reset``          93   loopback, Q = 1, far A             passed
-``t1_smoke``             31   variant A                          passed
-``t_regs``               32   variant A                          passed
-``t_codec_regs``         42   variant A                          passed
-``t_codec_walk``         33   variant A                          passed
-``t_codec_tlast``        35   variant A                          passed
-``t_codec_tlast``        36   variant A                          passed
-``t_codec_reset``        37   variant A                          passed
-``t_codec_random``       38   variant A                          passed
-``t_codec_random``       39   variant A                          passed
-``t_codec_random``       40   variant A                          passed
-``t_j_regs``             72   variant A                          passed
-``t_j_reset``            76   variant A                          passed
-``t_codec_j_change``     73   variant A                          passed
-``t_codec_j_tails``      74   variant A                          passed
-``t_z_change``           81   variant B                          passed
-``t_z_back_to_back``     83   variant B                          passed
-``t_z_shifts``           85   variant B                          passed
-``t_z_tails``            87   variant B                          passed
-``t_z_tails``            105  variant A                          passed
-``t_z_target``           88   variant B, Q = 2                   passed
-``t_z_target``           90   variant B, Q = 1                   passed
-``t_z_target``           91   variant B, Q = 2                   passed
-``t_z_codes``            92   variant B                          passed
-``t_z_codes``            94   variant A                          passed
-``t_z_cadence``          95   variant B                          passed
-``t_z_reset``            97   variant B                          passed
-``t_z_reset``            107  variant A                          passed
-``t_random``             101  variant B, Z drawn                 passed
-``t_codec_random``       103  variant A, Z drawn                 passed
-``t_z_codec_change``     98   variant A                          passed
-``t_z_codec_tlast``      100  variant A                          passed
-``t_z_long_period``      109  variant B                          passed
-``t_z_top_period``       110  variant B                          passed
-9 unit benches           1    their own                          passed
-======================== ==== ================================== ========
+- ``make coverage-select`` runs ``make coverage-full``, then writes the
+  selection from the data of every run. It fails when the full set fails,
+  but it still writes the selection when every run of the full set passed.
+- ``make coverage-select-again`` writes the selection again from the data
+  of the last ``make coverage-full``.
+
+The selection must be remade after a change to the lines of
+``dv/tests.list`` at M = 32, to a testbench or its covergroups (such as
+``cg_es_pass`` and ``cg_es``), to the RTL or to the exclusions. An entry
+that no longer names a line or a unit testbench fails ``make coverage``, and
+a new line of ``dv/tests.list`` runs in the simulator regression alone
+until the selection is remade.
+
+The selection covers elements of two kinds, taken from the data of each run
+exactly as ``dmg_coverage.py`` reads it: every line and branch point of
+``rtl/`` and every covergroup bin that the run hit and that no exclusion
+removes, and the presence of every point and bin in the run's data, hit or
+not. Covering the presence as well keeps the totals of every figure, the
+covergroups present, the files of ``rtl/`` with points and the use of every
+exclusion identical to those of the full set. The cost of a run is its
+processor time, from the closing line of its log, and the first run of a
+testbench also bears the processor time of that build (section 5). A greedy cover then takes, at each step, the run
+with the most new elements per second of cost, the cheaper run and then
+the smaller name on a tie, until every element of the full set is covered.
+A last pass drops every taken run, the dearest first, whose elements the
+other taken runs cover. The script compares the figures of both sets and
+refuses to write a selection whose elements differ from those of the full
+set.
+
+An entry of the selection is ``list`` followed by the words of a line of
+``dv/tests.list`` (name, seed, M and every argument, comments removed), or
+``unit`` followed by the name of a unit testbench, so an entry does not
+depend on line numbers. Above each entry, a comment gives its testbench,
+its processor time, the points and bins that it hit first in the order of the
+file, and those that no other run of the full set hits.
+
+A unit testbench whose points the top-level runs already hit is not built
+by ``make coverage``. Every line of ``dv/tests.list`` and every unit
+testbench still runs in ``make test`` on the simulator.
+
+4.2 Selected runs and the regression alone
+-------------------------------------------
+
+The selection in force holds 17 runs: two unit testbenches (encoder and
+register file), eight lines of ``dv/tests.list`` on the variant A
+testbench and seven on the top-level testbench. It needs the builds of the
+top-level, variant A, encoder and register file testbenches, and neither
+the loopback testbench nor the other unit testbenches, because no
+loopback run and no other unit run hits a point or bin that the selected
+runs miss. The header of ``dv/coverage/selected.list`` gives the figures
+of both sets, which are identical (line 463/467, branch 488/490, bins
+222/222), and the processor time of the selected runs. The selection was
+first written from the 141 runs that had passed and written again once
+``lb_pauses`` seed 194 had passed, and the second selection holds the same
+17 entries.
+
+Every line of ``dv/tests.list`` that is not an entry of the selection runs
+in the simulator regression (``make test``) alone: every line at M = 256 or
+M = 8, every line with the word ``r1``, every loopback line and the lines at
+M = 32 that the selection leaves out. Every unit testbench also runs in
+``make test`` at M = 32 and M = 8.
+
+4.3 Failed runs of earlier measurements
+---------------------------------------
+
+In the measurement of release 1.5, ``lb_pauses`` seed 194 failed on a
+check that a run with ``+ESRANDOM=1`` skips at least one issue. Verilator
+drew a set whose noisy frames settled no row block, while the simulator's
+draw for the same seed skips. That check depended on the random stream of
+the simulator and asked nothing of the design, so it became a note, and
+the cover points of early stopping count the skips of the whole set
+instead. The loopback testbench was built again and the run then passed.
 
 Four runs had failed in an earlier measurement on intermediate sources,
-and each was mended before this one. ``t_z_top_period`` fired the exit
+and each was mended before release 1.4. ``t_z_top_period`` fired the exit
 unit's check that a capture buffer is freed within P_MAX cycles, which is
 too short for a slot of 255 cycles and 4Q beats, and the check now allows
 P_MAX + 16 cycles. ``lb_sync_set`` seed 34 ran out of frames before its new
@@ -334,8 +312,70 @@ set reached the far line at a line delay of 1500 cycles, ``lb_pauses``
 seed 73 drew a window too narrow to decode its noise case, and the
 information source of ``lb_cutoff`` seed 88 dropped TVALID before TREADY.
 Those three were faults of the loopback bench, and the simulator's draws
-had not reached them.
+had not reached them. Verilator draws other random values than the
+simulator, so a run can fail here and pass in ``make test`` or the other
+way round. The loopback runs sample no covergroup, so the bins come from
+the other top-level runs.
 
-The M = 256 and M = 8 lines of ``dv/tests.list`` run in ``make test`` but
-are not measured here. The loopback runs sample no covergroup, so the bins
-come from the other top-level runs.
+5 Times
+=======
+
+The times below were measured by ``make coverage-full`` on the eight-core
+machine with four jobs while other work kept its load average between 5
+and 20, so the wall times are two to three times the processor times.
+Every build compiles with one job (``-j 1``). A build result gives both its
+wall time and its processor time (that of every process that the build
+waited for), and every run log closes with Verilator's processor time. The
+selection weighs builds and runs by the processor times, which the load
+changes less.
+
+=========================== ============ ============== =========================
+Testbench                   Wall time    Processor time In ``make coverage``
+=========================== ============ ============== =========================
+top level (``dmg_tb_top``)  849 s        393 s          yes
+variant A                   842 s        389 s          yes
+loopback                    1,233 s      932 s          no
+unit control                243 s        91 s           no
+unit delta write-back       365 s        336 s          no
+unit events                 358 s        278 s          no
+unit QSN shifter            98 s         72 s           no
+unit register file          97 s         76 s           yes
+unit row processor          64 s         71 s           no
+=========================== ============ ============== =========================
+
+The encoder, exit and message store unit testbenches were not rebuilt in
+that measurement, because their builds of an earlier measurement were up
+to date, so their processor time reads 0 s and the selection took the
+encoder's build as free. Its build took 142 s of wall time under load in
+the earlier measurement. The 141 runs of the first selection took 6,352 s
+of processor time, and the 17 selected runs 526 s, so ``make coverage`` in CI takes about 1,300 s
+of processor time for its four builds and its runs.
+
+The optimization of the C++ was compared on the top-level testbench, built
+three times side by side with the command of the build rule and only
+``-MAKEFLAGS`` changed, and each build then ran ``t1_smoke`` (seed 1) and
+``t_corners`` (seed 6). The table gives the wall time of each build and the
+processor time of each run.
+
+=============================================== ========== ========== ===========
+Options                                         Build      t1_smoke   t_corners
+=============================================== ========== ========== ===========
+``OPT_FAST=-O0``, as before                     1,009 s    12.3 s     96.9 s
+``OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0``    1,001 s    11.9 s     106.9 s
+``OPT_FAST=-O1``                                1,720 s    3.0 s      24.3 s
+=============================================== ========== ========== ===========
+
+``OPT_SLOW`` is empty by default, so the slow code is already compiled
+without optimization, and ``OPT_GLOBAL`` applies to the small run-time
+library alone. Setting both to ``-O0`` gave no shorter build and a slower
+run, so it is not used. ``-O1`` cut the processor time of both runs to a
+quarter, and its build took at least 1.7 times as long. That build started
+with the other two and ended alone, after the load had fallen, so the ratio
+is a lower bound. At about 33 s of processor time per run at ``-O0``,
+``-O1`` pays for itself on a testbench whose runs in the selection take
+more processor time at ``-O0`` than about four thirds of the extra build
+time. The selected runs of each testbench take far less than that (526 s
+for all 17, against builds of about 390 s at ``-O0``, which ``-O1`` would
+lengthen by at least 270 s each), so every build stays at ``-O0``. ``COV_OPT`` sets the level of every build (``-O0`` by default) and
+``COV_OPT_NAME`` that of build NAME (``top``, ``codec``, ``loopback`` or
+``unit-NAME``).
