@@ -89,34 +89,34 @@ from its report and from its metrics, and both must be zero.
 =========
 
 The figures below were measured by ``make pnr`` on the sources of release
-1.4 with early stopping (commit ``b7aa1ec``). The one later change of
-``rtl/`` is to an assertion, which synthesis does not read. Slacks are
-those of the routed and extracted layout, at 96 MHz, with the port delays
-of the constraint file. The run time is longer than in release 1.3 because
-the machine was loaded by other runs.
+1.5 with early stopping by settled row blocks (commit ``01d3530``; later
+commits change no file of ``rtl/`` or ``syn/``). Slacks are those of the
+routed and extracted layout, at 96 MHz, with the port delays of the
+constraint file. The two tops were laid out at once, on three threads
+each, on a machine loaded by other runs.
 
 =============================== =========================== ===========================
 Figure                          Variant B (``dmg_rx_top``)  Variant A (``dmg_codec_top``)
 =============================== =========================== ===========================
-cells synthesized at M = 32     551,839                     547,207
-cells (without fillers)         640,041                     634,512
-cell area                       7.840 mm²                   7.774 mm²
-utilization                     51.4 %                      50.9 %
-hold buffers of the clock step  27,760                      31,243
-setup, slow, worst              +0.283 ns                   +1.452 ns
+cells synthesized at M = 32     571,434                     566,139
+cells (without fillers)         673,292                     659,025
+cell area                       8.143 mm²                   7.982 mm²
+utilization                     53.3 %                      52.3 %
+hold buffers of the clock step  28,427                      32,526
+setup, slow, worst              +0.786 ns                   +1.418 ns
 setup, slow, total negative     0 ns                        0 ns
-hold, slow, worst               +0.450 ns                   +0.503 ns
-setup, fast, worst              +4.620 ns                   +2.889 ns
+hold, slow, worst               +0.464 ns                   +0.403 ns
+setup, fast, worst              +4.545 ns                   +2.857 ns
 setup, fast, total negative     0 ns                        0 ns
-hold, fast, worst               +0.167 ns                   +0.164 ns
+hold, fast, worst               +0.160 ns                   +0.145 ns
 router DRC violations           0                           0
 nets without wires              0                           0
 antenna violations              not read                    not read
 slew, capacitance and fan-out   0                           0
 violations
-wire length                     54.55 m                     47.67 m
-worst IR drop, VDD and VSS      1.8 mV, 1.8 mV              1.7 mV, 2.1 mV
-run time, floorplan to GDS      2,689 s                     2,662 s
+wire length                     55.89 m                     48.30 m
+worst IR drop, VDD and VSS      1.9 mV, 1.9 mV              1.7 mV, 1.8 mV
+run time, floorplan to GDS      1,604 s                     1,436 s
 verdict                         pass                        pass
 =============================== =========================== ===========================
 
@@ -134,28 +134,33 @@ The worst path of each check is listed below, as start and end point.
 ======== ====== ========================================= =========================================
 Top      Check  Start                                     End
 ======== ====== ========================================= =========================================
-B        setup, row processor 1 ``load_post[1186]``       row processor 1 ``sort_unsat[2]`` (read
-         slow                                             flag of early stopping)
-B        hold,  check unit ``update_sign[5]`` of lane 30  row processor 1 ``result_state[648]``
+B        setup, check unit ``update_min2[1]`` of lane 1   row processor 0 ``result_delta[1658]``
+         slow   of row processor 0
+B        hold,  check unit ``update_min1[1]`` of lane 23  row processor 1 ``result_state[484]``
          slow   of row processor 1
-B        setup, ``rst_n``                                 write-back ``enable_q[110]``
+B        setup, ``rst_n``                                 write-back ``enable_q[3]``
          fast
-B        hold,  check unit ``update_sign[5]`` of lane 30  row processor 1 ``result_state[648]``
-         fast   of row processor 1
-A        setup, ``rst_n``                                 ``irq_q`` of the event registers
+B        hold,  code table ``context_q[1][17]``           code table ``tail_start_q[1][34]``
+         fast
+A        setup, ``rst_n``                                 ``s_info_tready`` (its reset term)
          slow
-A        hold,  row processor 0 ``result_state[298]``     message store ``state_q[298]`` of
-         slow                                             entry 14
+A        hold,  message store ``state_q[653]`` of entry 1 row processor 0 ``load_state[653]``
+         slow
 A        setup, ``rst_n``                                 ``s_info_tready`` (its reset term)
          fast
-A        hold,  row processor 0 ``result_state[298]``     message store ``state_q[298]`` of
-         fast                                             entry 14
+A        hold,  message store ``state_q[653]`` of entry 1 row processor 0 ``load_state[653]``
+         fast
 ======== ====== ========================================= =========================================
 
 The fast hold slack of both tops lies under the margin of 0.2 ns that the
-repair aims at, but above zero. The worst slow setup path of variant B is
-now the run OR of the early-stopping read flag, from the posteriors of the
-load stage, at +0.283 ns (+0.439 ns in release 1.3, known issue K7).
+repair aims at, but above zero. The settle unit and the per-processor
+flags of the write-back add about 19,000 synthesized cells to each top. The read flag of early stopping, the worst slow setup path of
+variant B in release 1.4 (+0.283 ns), is no longer the worst path, and the
+worst slow setup path of variant B is again in the check units.
+
+The layouts of release 1.4 (commit ``b7aa1ec``) passed with worst slow
+setup slacks of +0.283 ns (B) and +1.452 ns (A) and worst fast hold slacks
+of +0.167 ns and +0.164 ns.
 
 The layouts of release 1.3 (commit ``5de7237``) passed with worst slow
 setup slacks of +0.439 ns (B) and +1.061 ns (A) and worst fast hold slacks
