@@ -247,45 +247,51 @@ the same checks has codewords of weight 2.
 
 Early stopping (Codec Specification, section 12) is covered by the tests
 below, on both variants at M = 32 unless noted. Every test reads CAPABILITY
-and sizes its sets from it, and t_es_mixed fails at once on a build of one
-row processor. With ES = 0 the decoder must behave as in release 1.3, so
-every line of the earlier releases runs unchanged: a bench that writes no
-set of ES = 1 makes the register accesses of release 1.3 and never writes
+and sizes its sets from it, and t_es_mixed and t_es_pending fail at once on a
+build of one row processor. With ES = 0 the decoder must behave as in release
+1.3, so every line of the earlier releases runs unchanged: a bench that writes
+no set of ES = 1 makes the register accesses of release 1.3 and never writes
 CFG_ES or reads CNT_SKIP.
 
 ================ ===================================================================== ==================
 Test             Stimulus                                                              Specification
 ================ ===================================================================== ==================
-t_es_clean       noise-free frames of ES = 1 (codeword and saturated) at the reset     12.2,
-                 set, where nothing is skipped at R = 2, at W = W_MAX and I = 2, whose Interface 3.2
-                 issue at c_0 runs and whose issue at c_0 + 1 is the first skip, at
-                 W = 8 with I = 4 and I = 8 on the shortest fitting slot, at I = 1,
-                 and the W_MAX set again with ES = 0; at R = 2, M = 8 and R = 1
-t_es_mixed       nine frames of L = 16 at W = 16, I = 2, P = 16 back to back with ES   8.1, 12.1, 12.2
+t_es_clean       noise-free frames of ES = 1 (codeword and saturated): one frame of    12.2 to 12.4,
+                 L = 64 at the reset set, where every row block from position 8 to     Interface 3.2
+                 L−9 must be skipped 13 times of 16 at R = 2 in both the skip plan
+                 and the model; W = W_MAX with I = 2; W = 8, I = 3, P = 16 (L11);
+                 I = 1, where skips fall in the slots after the first; W = 8, I = 8 on
+                 the shortest fitting slot; the W_MAX set again with ES = 0
+t_es_entering    noise-free frames at W = W_MAX with I = 1 at P = 8 (Z = M/2) and with 12.2, 12.3 (L12)
+                 I = 2 at P = 16, where the first visit of every entering row block
+                 must run in the model and in the design
+t_es_mixed       nine frames of L = 16 at W = 16, I = 2, P = 16 back to back with ES   8.1, 12.1 to 12.3
                  set and clear next to each other in both orders, three in flight,
                  CNT_SKIP read in a drawn cycle of seven frames; then ES set and
                  cleared by an APPLY_DEC inside a frame of L = 48, taken by the next
                  frame, DEC_ACTIVE bit 15 read inside the frame and after the boundary
 t_es_zero        codewords of ES = 1 with a channel value of 0 in a parity bit of      12.1 (L8)
-                 every position at W = W_MAX, I = 2, so that the first clean pass of
-                 every slot that reads a new position is the last one, then random
-                 information with one zero in a drawn position at I = 2 and two at
-                 I = 4
+                 every position at W = W_MAX, I = 2, then one zero in a drawn
+                 position at I = 2 and two at I = 4; a bit must be lost to the read
+                 of the zero
 t_es_flip        a frame of ES = 1 at W = 4, I = 8 on the all-zero table with every    12.1 (L7)
                  lane alike, strong values and weak or wrong bits around one position,
-                 drawn until a model of its own shows a pass of satisfied reads in
-                 which a write-back changes a hard decision
-t_es_passes      frames of I = 1 to 8 back to back at W = 8 on the all-zero table,     12.1, 12.2
-                 each but the last with a whole position of 0 at L−J, whose messages
-                 stay 0, so the slots between a frame of I = k and the next have their
-                 first clean pass at pass k, required for every pass 0 to 7; then
-                 ``+FRAMES`` noisy frames at I = 8 through the 1.0 and 2.5 dB cases,
-                 variant B only
-t_es_reset       reset inside a frame of ES = 1 at W = W_MAX after a CNT_SKIP read, an 10, 12,
+                 drawn until a model of its own loses a bit to a visit of satisfied
+                 read whose write-back flips a decision; the same count on the line
+t_es_wake        a saturated codeword at the reset set, then the same set with one     12.1, 12.2 (L13)
+                 parity bit at 31 against the codeword sign, whose first visit
+                 changes only its magnitude, and one at 30, whose first visit writes
+                 exactly 0; row blocks x−3 to x−1 must be skipped fewer times than in
+                 the clean frame
+t_es_pending     saturated codewords at the reset set with one weak wrong parity bit   12.3 (L10)
+                 at position x, whose first visit flips it while row block x−1, its
+                 pair partner, is settled; the pass-1 skip of x−1 must be refused by
+                 the pending term, then ``+FRAMES`` noisy frames at I = 8
+t_es_reset       reset inside a frame of ES = 1 at W = W_MAX after a CNT_SKIP read, an 10, 12.2,
                  access phase set up in reset, CNT_SKIP, CFG_ES and DEC_ACTIVE after   Interface 5
                  it, then a start of frame and a CFG_ES write set up in the first
                  cycle after a second reset, the written ES applied after it
-t_es_regs        CFG_ES reset value, bit 0 alone, byte strobes, VERSION 0x00000104,    Interface 3,
+t_es_regs        CFG_ES reset value, bit 0 alone, byte strobes, VERSION 0x00000105,    Interface 3,
                  CNT_SKIP cleared while idle and by writes without strobes one cycle   4.6
                  before, in and after the cycle of an increment, DEC_ACTIVE bit 15, no
                  IRQ_STATUS bit or ``irq`` from skips, and on variant A ENC_ACTIVE bit
@@ -293,60 +299,68 @@ t_es_regs        CFG_ES reset value, bit 0 alone, byte strobes, VERSION 0x000001
 ================ ===================================================================== ==================
 
 The scoreboard compares every CNT_SKIP read with the model, as it does every
-other read. The bench also predicts skips apart from the model, from the
-frames on the line. A frame of codeword or saturated data without errors
-never changes a hard decision, so the first clean pass of every slot is pass
-0, and a zero in the parity column of position t makes it pass 1 in slot
-t + 1, where row block t reads the zero first. From these, the skip plan
-marks every issue of a frame of ES = 1 at cycle c_i + 1 or later of its slot
-(F = 6) with its slot cycle, and counts the valid issues of each processor.
-A slot whose window holds any other frame next to a row block of ES = 1 makes
-the plan inexact, and then only the model is compared. Where the plan is
-exact, the bench compares CNT_SKIP at every counter check, every CNT_SKIP read
-during traffic against the skips whose increments landed three cycles after
-their issue, and the skips of every frame in the model. For every whole
-frame the model's issued and skipped row blocks must add up to W·I·L.
+other read. The bench also predicts every issue apart from the model. The
+skip plan lays out the issues of each slot from the slot timing and, for
+traffic in which no visit disturbs, applies the rules of sections 12.2 and
+12.3: a row block settles F = 6 cycles after each of its visits, loses its
+bit at a reconfiguration drop, and is skipped when its frame has ES = 1, its
+bit is set and no visit of a neighbour was issued from c−6 to c−5. A frame of
+codeword or saturated data without errors never disturbs. Once any other
+frame has entered a grid that holds a row block of ES = 1, the plan of that
+grid is inexact, and only the model is compared. Where the plan is exact, the
+bench compares every issue and skip of the model cycle by cycle, CNT_SKIP at
+every counter check, every CNT_SKIP read during traffic against the skips
+whose increments landed three cycles after their issue, the skips of every
+frame and of every row block, and the skips that the pending term refused.
+For every whole frame the model's issued and skipped row blocks must add up
+to W·I·L.
 
 The issue probe (``dv/tb/dmg_tb_issue_probe.sv``) is bound into the testbench
 top of the RTL builds. It counts, at every falling clock edge out of reset,
 the cycles in which ``u_dut.u_core.g_processor[p].u_row_processor.issue.valid``
 is high for p = 0 to R−1, the only internal names that the testbench reads.
-At every counter check of a test with early stopping, the count of each
-processor since the last check must equal the model's valid issues (issued
-minus skipped, bubbles left out) and, where exact, the skip plan's. A reset
-restarts the count at its release, because issues cut off by a reset differ
-between the pipelines of the design and the model. The netlist runs bind no
-probe, and a check of the counts fails there.
+That register holds an issue in the cycle after its slot cycle. In every
+cycle of a test with early stopping, the valid issue of each processor must
+match the model's issue of the cycle before, and at every counter check the
+count of each processor since the last check must equal the model's valid
+issues and, where exact, the skip plan's. A reset restarts the comparison at
+its release, because issues cut off by a reset differ between the pipelines
+of the design and the model. The netlist runs bind no probe, and a check of
+the counts fails there.
 
-The random runs marked ``+ESRANDOM=1`` draw ES with the rest of each set,
-and the seeds were chosen so that sets of ES = 1 skip issues. The early
+The random runs marked ``+ESRANDOM=1`` draw ES with the rest of each set
+(lb_z_back_to_back for each of its sets), and such a run fails when the
+model, or the far model on a link, skipped no issue. The early
 stopping lines of ``dv/tests.list`` are listed below with their reasons.
 
-===================== ========== ====================================================================
-Line                  Bench      Reason
-===================== ========== ====================================================================
-t_es_clean 161        B          every clean-pass case with exact skip and issue counts
-t_es_clean 162        A          the same on variant A, with ENC_ACTIVE bit 15
-t_es_clean 163        B, M = 8   the smallest build, where the lanes of a bank are fewest
-t_es_clean 164        B, R = 1   one processor, whose reset set does skip the last steps of pass 1
-t_es_mixed 165, 166   B, A       ES mixed in the window, split pairs, mid-frame ES change
-t_es_zero 167, 168    B, A       L8 and the first clean pass as the last pass
-t_es_flip 169, 170    B, A       L7, the pass after a flip must run
-t_es_passes 5         B          every first-clean-pass index, then noise at I = 8
-t_es_reset 172, 173   B, A       reset in mid-traffic with ES = 1 and the first cycle after it
-t_es_regs 174, 175    B, A       register rules of CFG_ES and CNT_SKIP
-t_es_regs 176         B, M = 256 the shipped M, one frame at W = 16
-t_random 171          B          drawn sets with ES, noise and set changes
-t_codec_random 181    A          drawn sets with ES through the encoder loop and SYNC_SET
-lb_pauses 194         loopback   ES drawn on a link, far variant B
-lb_z_back_to_back 195 loopback   ES drawn per frame with Z, far variant A
-===================== ========== ====================================================================
+===================== ============ ==================================================================
+Line                  Bench        Reason
+===================== ============ ==================================================================
+t_es_clean 161        B            the 13 of 16 figure and every noise-free case, issue by issue
+t_es_clean 162        A            the same on variant A, with ENC_ACTIVE bit 15
+t_es_clean 163        B, M = 8     the smallest build, where the lanes of a bank are fewest
+t_es_clean 177        A, M = 256   the shipped M
+t_es_clean 164        B, R = 1     one processor, with no pair partner
+t_es_entering 178,179 B, A         L12, the first visit of an entering row block at W_MAX
+t_es_mixed 165, 166   B, A         ES mixed in the window, split pairs, mid-frame ES change
+t_es_zero 167, 168    B, A         L8, a read of a posterior of 0
+t_es_flip 169, 170    B, A         L7, a flip after satisfied reads
+t_es_wake 182, 183    B, A         L13, a change of magnitude alone and a write of exactly 0
+t_es_pending 5, 184   B, A         L10, a pending pair partner, then noise at I = 8
+t_es_reset 172, 173   B, A         reset in mid-traffic with ES = 1 and the first cycle after it
+t_es_regs 174, 175    B, A         register rules of CFG_ES and CNT_SKIP
+t_es_regs 176         B, M = 256   the shipped M, one frame at W = 16
+t_random 171          B            drawn sets with ES, noise and set changes
+t_codec_random 185    A            drawn sets with ES through the encoder loop and SYNC_SET
+lb_pauses 194         loopback     ES drawn on a link, far variant B
+lb_z_back_to_back 195 loopback     ES drawn per frame with Z, far variant A
+===================== ============ ==================================================================
 
 3 Cover Points
 ==============
 
 The top-level testbench samples the eighteen covergroups listed below, and
-``make coverage`` requires every one of their 227 bins to be hit in the
+``make coverage`` requires every one of their 225 bins to be hit in the
 merged data of its runs, unless an exclusion with its reason leaves the bin
 out. Verilator returns 0 from ``get_coverage()``, so the figures that a run
 prints at its end are not used, and the bins are read from the merged
@@ -386,13 +400,13 @@ cg_pair      an issue step of two processors with one row block, with two of    
              even and odd W (from the positions on the line, sampled at R = 2)
 cg_context   frames with positions between arrival and output, one to three       3
 cg_wide      W of every frame the decoder accepts: 4 to 8, 9 to 15 and 16         3
-cg_es_pass   first clean pass of a slot that issued a row block in it, at pass    8
-             0 to 7 (from the model's events)
-cg_es        a skip after an issue of the same pass (mid_pass), a step in which   6
-             processor 0 skips while processor 1 issues (first_skips) and the
-             reverse (second_skips), a write-back that changes a hard decision
-             in a pass of satisfied reads (flip), a read of a posterior of 0
-             (zero), a frame of ES = 1 at I = 1 (one_pass)
+cg_es_pass   pass of every skipped issue within the I of its frame: the first     4
+             pass, a middle pass, the last pass, and the one pass of I = 1
+cg_es        a settled bit gained, a bit lost to an unsatisfied read, to a        8
+             changed flag and to a write of exactly 0, a skip refused by the
+             pending term (from the model's events), a step in which processor 0
+             skips while processor 1 issues and the reverse, and the first visit
+             of the entering row block at W = W_MAX (from the model's issues)
 ============ ==================================================================== ====
 
 Three bins of ``cg_z.q_by_p`` cannot be hit, because APPLY refuses a set
@@ -768,6 +782,16 @@ row that survives must be proved equivalent by a proof in
 where at most two waivers are allowed. The table is committed before a run,
 and a row leaves it only when it does not build or its line is gone.
 
+A mutant run ends at its first error or failed assertion, which kills the
+row as the rest of the run would, so a killed row of the delta write-back
+(row 84) took 0.4 s where the whole run took 6.0 s. Each copy builds the
+simulation of its own, because the simulator reuses a cached build only
+when every source is unchanged. A second row of the same file run with the
+cache that the unchanged sources and the first row had filled took 10.4 s,
+and 10.2 s without a cache. The same row run again on that cache took
+1.9 s, and the base run that followed on it was built again (8.6 s), so a
+shared cache would also cost the regression its builds.
+
 7.2 Release 1.2
 ---------------
 
@@ -846,18 +870,77 @@ testbench now checks the sequencer's skip state in every clock, idle slots
 included, which kills it. Row 100 is killed only by a design assertion of
 the write-back.
 
-7.5 Results
+7.5 Release 1.5
+---------------
+
+Settled row blocks moved 22 rows to new lines. Where the text occurs at
+several lines, the row went to the line whose logic is the same as at its
+line on release 1.4: rows 22 and 88 to the pair saturation (lines 61 and
+60), row 85 to the single saturation (line 43), row 33 to the reset of the
+exit bank select (line 337) and row 98 to the reset of the visit delay line
+(line 215), which replaces the step delay line of its old line. The proofs
+of rows 72 and 88 find the mutated line by its number, which is now 53 and
+60 in ``formal/mutants/mutant_72.sby`` and ``mutant_88.sby``, and the miter
+of row 72 compares the sequencer's settle request output in place of the
+removed skip output. Six rows left the table, each because its line is gone
+in release 1.5, as the following table lists.
+
+=== ============================= ==============================================
+Row Unit                          Line
+=== ============================= ==============================================
+93  sequencer                     reset of the pass dirty flag
+94  sequencer                     skip flag set
+96  sequencer                     pass dirty flag cleared
+99  delta write-back              changed flag of a lane
+100 delta write-back              reset of the step delay line
+101 delta write-back              dirty output
+=== ============================= ==============================================
+
+The script now lists the settle unit (control, unit ``control``) and keeps
+the highest id drawn in the table, so the id of a row that left is not
+given again. The draw from the lines release 1.5 added or changed
+(``draw --count 10 --changed e93249e --seed 2026`` with the sequencer and
+the code table run against unit ``control``) gave rows 102 to 111. The five
+control rows fell in the settle unit and the five data rows in the delta
+write-back. The register file and the row processor have no drawable
+changed line, because their changes are in constants and declarations.
+The following table gives the new rows and what kills each.
+
+========== =============================== =============================================
+Rows       Unit and test                   Killed by
+========== =============================== =============================================
+102        settle, unit ``control``        the bench's skip check
+103        settle, unit ``control``        the bench's settled bit check
+104        settle, unit ``control``        the settle unit's settled bit range assertion
+105        settle, unit ``control``        the bench's settled bit check
+106        settle, unit ``control``        the settle unit's flags assertion
+107        write-back, ``delta_writeback`` the write-back's zero test assertion
+108 to 111 write-back, ``delta_writeback`` the bench's write enable and flag checks
+========== =============================== =============================================
+
+The moved rows and the new rows, 32 in all, were run through
+``make mutants`` targets on release 1.5. Every moved row kept its outcome:
+row 88 survives and its proof passes (17 s), and rows 1, 17, 18, 21, 22,
+32, 33, 75, 77 to 79, 81, 83 to 85, 89 to 91, 97 and 98 are killed, each
+by a bench check or a design assertion. Row 72 is proved equivalent by its
+proof (45 s). Its test ``t_z_back_to_back`` fails without a mutant on the
+sources of this run (the model issues where the slot timing has none), so
+that test kills no row until it passes again. The other 58 rows and
+their proofs were not run again on release 1.5.
+
+7.6 Results
 -----------
 
-The outcome of the rows on release 1.4 is given in the following table,
-from the runs of each row described above. On release 1.3 the table held
+The outcome of the rows on release 1.5 is given in the following table,
+from the runs of each row described above. On release 1.4 the table held
+86 rows (77 killed, 7 proved equivalent and 2 waived), and on release 1.3
 76 rows (67 killed, 7 proved equivalent and 2 waived).
 
 ============================ ======= ======= =====
 Outcome                      Control Data    Total
 ============================ ======= ======= =====
-rows                         45      41      86
-killed by their test         40      37      77
+rows                         47      43      90
+killed by their test         42      39      81
 proved equivalent            3       4       7
 waived                       2       0       2
 survived, no build, time-out 0       0       0
