@@ -228,7 +228,7 @@ coverage-report:
 # The processor time of a build is that of every process it waited for, and
 # the selection weighs builds by it.
 $(COV_BUILD_DIR)/%.result:
-	@mkdir -p $(COV_BUILD_DIR)/$*; log=$(COV_BUILD_DIR)/$*.log; rc=0; start=$$(date +%s); \
+	@mkdir -p $(COV_BUILD_DIR)/$*; $(if $(job_timer),$(call job_timer,$(basename $@).time);) log=$(COV_BUILD_DIR)/$*.log; rc=0; start=$$(date +%s); \
 	list=$(call cov_list,$*); \
 	if [ ! -f "$$list" ]; then \
 	  verdict="FAIL file list $$list is missing"; \
@@ -244,7 +244,7 @@ $(COV_BUILD_DIR)/%.result:
 	echo "$$verdict" > $@; echo "$${verdict%% *} build $*"
 
 $(COV_RUN_DIR)/list-%.result:
-	@mkdir -p $(@D); line=$(word 1,$(subst -, ,$*)); log=$(@D)/list-$*.log; data=$(@D)/list-$*.dat; out=$(@D)/list-$*; rc=0; \
+	@mkdir -p $(@D); $(if $(job_timer),$(call job_timer,$(basename $@).time);) line=$(word 1,$(subst -, ,$*)); log=$(@D)/list-$*.log; data=$(@D)/list-$*.dat; out=$(@D)/list-$*; rc=0; \
 	set -- $$(sed -n "$${line}p" $(TESTS_LIST) | sed 's/#.*//'); \
 	name=$$1; seed=$$2; shift 3; build=top; args=""; known=""; \
 	for arg in "$$@"; do \
@@ -262,7 +262,7 @@ $(COV_RUN_DIR)/list-%.result:
 	$(report)
 
 $(COV_RUN_DIR)/unit-%.result: $(COV_BUILD_DIR)/unit-%.result
-	@mkdir -p $(@D); log=$(@D)/unit-$*.log; data=$(@D)/unit-$*.dat; out=$(@D)/unit-$*; rc=0; \
+	@mkdir -p $(@D); $(if $(job_timer),$(call job_timer,$(basename $@).time);) log=$(@D)/unit-$*.log; data=$(@D)/unit-$*.dat; out=$(@D)/unit-$*; rc=0; \
 	$(call cov_simulate,unit-$*,$(COV_SEED),); \
 	$(report)
 
