@@ -273,18 +273,26 @@ testbench still runs in ``make test`` on the simulator.
 4.2 Selected runs and the regression alone
 -------------------------------------------
 
-The selection in force holds 17 runs: two unit testbenches (encoder and
-register file), eight lines of ``dv/tests.list`` on the variant A
-testbench and seven on the top-level testbench. It needs the builds of the
+The selection in force holds 18 runs: two unit testbenches (encoder and
+register file), nine lines of ``dv/tests.list`` on the variant A testbench
+and seven on the top-level testbench. It needs the builds of the
 top-level, variant A, encoder and register file testbenches, and neither
 the loopback testbench nor the other unit testbenches, because no
 loopback run and no other unit run hits a point or bin that the selected
 runs miss. The header of ``dv/coverage/selected.list`` gives the figures
 of both sets, which are identical (line 463/467, branch 488/490, bins
-222/222), and the processor time of the selected runs. The selection was
-first written from the 141 runs that had passed and written again once
-``lb_pauses`` seed 194 had passed, and the second selection holds the same
-17 entries.
+222/222), and the processor time of the selected runs.
+
+The selection was written three times in this release. The first, of 17
+runs, came from the 141 runs that had passed, and the second, from all
+142, held the same entries. A CI run on a clean clone then missed the bin
+``cg_j_change.side_by_change.encoder_x_down``, because the variant A
+testbench of the measurement had been built before a change of
+``t_z_codec_tlast``, which now draws one value fewer, so its run drew other
+J values than that of the clean build. The variant A testbench was built
+again, ``t_z_codec_tlast`` seed 100 was run again, and the third selection
+adds ``t_codec_j_change`` seed 73, which hits that bin. A selection must be
+written from the data of builds of the sources that it is committed with.
 
 Every line of ``dv/tests.list`` that is not an entry of the selection runs
 in the simulator regression (``make test``) alone: every line at M = 256 or
@@ -347,9 +355,10 @@ The encoder, exit and message store unit testbenches were not rebuilt in
 that measurement, because their builds of an earlier measurement were up
 to date, so their processor time reads 0 s and the selection took the
 encoder's build as free. Its build took 142 s of wall time under load in
-the earlier measurement. The 141 runs of the first selection took 6,352 s
-of processor time, and the 17 selected runs 526 s, so ``make coverage`` in CI takes about 1,300 s
-of processor time for its four builds and its runs.
+the earlier measurement. The 142 runs took 6,435 s of processor time and
+the 18 selected runs 542 s. In the CI run on six cores of the first
+selection, the four builds took 694 s and the 17 runs 499 s of processor
+time, so ``make coverage`` holds about 20 minutes of one core.
 
 The optimization of the C++ was compared on the top-level testbench, built
 three times side by side with the command of the build rule and only
@@ -374,8 +383,8 @@ with the other two and ended alone, after the load had fallen, so the ratio
 is a lower bound. At about 33 s of processor time per run at ``-O0``,
 ``-O1`` pays for itself on a testbench whose runs in the selection take
 more processor time at ``-O0`` than about four thirds of the extra build
-time. The selected runs of each testbench take far less than that (526 s
-for all 17, against builds of about 390 s at ``-O0``, which ``-O1`` would
+time. The selected runs of each testbench take far less than that (542 s
+for all 18, against builds of about 390 s at ``-O0``, which ``-O1`` would
 lengthen by at least 270 s each), so every build stays at ``-O0``. ``COV_OPT`` sets the level of every build (``-O0`` by default) and
 ``COV_OPT_NAME`` that of build NAME (``top``, ``codec``, ``loopback`` or
 ``unit-NAME``).
