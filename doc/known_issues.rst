@@ -38,9 +38,9 @@ every feature and no known data corruption or hang.
      - ``dv/scripts/dmg_girth.py --shipped``
    * - K7
      - The margins of both tops at M = 256 are very small, both have
-       negative endpoints by the static figure, variant A was not
-       synthesized at M = 256 with early stopping, and no layout was made
-       at that size.
+       negative endpoints by the static figure, neither top was
+       synthesized at M = 256 with early stopping by settled row blocks,
+       and no layout was made at that size.
      - With early stopping, variant B meets 96 MHz by the layout estimate
        of ``make synth`` by 0.001 ns, and by the static figure one
        endpoint misses by 0.033 ns, the write-back's data into a bank of
@@ -50,11 +50,15 @@ every feature and no known data corruption or hang.
        0.04 ns with endpoints down to −0.42 ns (total −5.63 ns) in the
        encoder's rotator, which forms Z minus the shift in the cycle of its
        QSN rotation; its synthesis at M = 256 was not rerun, because it
-       needs 18 GB and the machine was shared. At M = 32 both routed
-       layouts of release 1.4 meet at both corners, variant B with
-       +0.283 ns of setup at the slow corner, on the early-stopping read
-       flag. Layout is made at M = 32 only (Deming-LDPC Layout Results,
-       section 1).
+       needs 18 GB and the machine was shared. These are the figures of
+       release 1.4: neither top was synthesized at M = 256 for release
+       1.5, whose settle unit and per-processor write-back flags add about
+       19,000 cells at M = 32, because the 16 to 18 GB that one run needs
+       did not fit beside the CI measurements on the shared machine. At
+       M = 32 both routed layouts of release 1.5 meet at both corners,
+       variant B with +0.786 ns of setup at the slow corner and variant A
+       with +1.418 ns. Layout is made at M = 32 only (Deming-LDPC Layout
+       Results, section 1).
      - ``make synth``, ``make pnr``
    * - K8
      - After an encoder reset, a far decoder that runs frames longer than 64
@@ -276,39 +280,34 @@ every feature and no known data corruption or hang.
      - ``env -i PATH="$PATH" HOME="$(mktemp -d)" TERM=dumb taskset -c 0,1
        ./.ci/run`` and ``./.ci/run`` on fresh clones
    * - K31
-     - Early stopping skips few row updates at the sets of the error-rate
-       study.
-     - Pass 0 of every slot includes the first visit of the newest row
-       block, which reads channel values with their errors, so pass 0 is
-       rarely clean while a frame arrives, and a later pass is known too
-       late (F = 6) to skip much. At the reset set with two processors the
-       state of pass 0 is known after pass 1 ends, so nothing is skipped.
-       At W = 16, I = 2 the fraction skipped at a BER of 1e-4 is 0.02 %
-       at J = 4 and 0 at J = 3, and in a side run the skips fell in the
-       slots after a frame's last position. The feature is built as the
-       architecture states it, and the error rate with ES = 1 is the same
-       as without.
+     - The early-stopping rows of the error-rate study ran with fewer
+       frames than the study's other rows, and two points at W = 16,
+       I = 2, J = 4 hold fewer failed frames than the study asks for.
+     - Each point of the three early-stopping rows stopped at 1,024
+       frames instead of 4,096. The crossings are 2.19 dB at the reset
+       set (0.33 dB from the sum-product decoder, 2.3 % of issues skipped
+       at 1e-4 and 4.3 % 1 dB above), 1.76 dB at W = 16, I = 2, J = 4
+       (−0.11 dB, 16.1 % and 29.3 %) and 1.69 dB at J = 3 (0.13 dB,
+       9.3 % and 25.9 %). The W = 16, J = 4 points around the crossing
+       hold 13 and 3 failed frames, fewer than 20, so that gap is less
+       certain than the others. The counts of the study's section 2.4 were
+       not generated again.
      - ``make ber``
-   * - K32
-     - After a start of frame that finds the decoder idle and changes W
-       to 4 at R = 2, the sequencer's skip state rises at c_1 instead of
-       c_0 in slot 0.
-     - The sequencer drops the pass-end marker formed in the clock after
-       the realign, when its copy of W is one clock old, and at W = 4 and
-       R = 2 that marker is the one of pass 0. Slot 0 of a new grid holds
-       no valid issue, so no issue, output or count differs. The control
-       unit testbench, which checks the skip state in every clock, leaves
-       that slot out, and says so.
-     - ``make test`` (unit-control)
    * - K33
-     - The decoder proofs leave the early-stopping flags free.
-     - The write-back's dirty flag is cut to a free input in every proof
-       task, so the proofs show where skips may fall, that a skipped issue
-       reads and writes no store and that exit order and exactly-once
-       write-back hold with any skips, but not that the read and
-       write-back flags are right or that a clean pass starts skipping.
-       Those are checked in simulation against the model, the NumPy port
-       and the unit testbenches. The top-level case of review row L7 is
-       found by a seeded search of the model rather than built by hand.
+     - Parts of early stopping rest on simulation or on a bounded proof.
+     - The settle proof (Codec Specification, section 12) is complete by
+       k-induction at R = 1 (depth 5) and bounded to 20 clocks at R = 2,
+       where the induction did not close within 25 minutes at depth 5 or
+       8. Its harness fixes W = 4 and P = 8 and leaves out realigns. The
+       decoder proofs take the visit flags as free inputs and assume that
+       a first visit is never skipped, which the settle proof shows, so
+       they prove exit order and exactly-once write-back under any skips
+       but not that the read and changed flags are right. The flags are
+       checked against the model, the NumPy port and the write-back unit
+       testbench in simulation. The top-level case of review row L7 is
+       found by a seeded search of the model rather than built by hand,
+       and the clear of every bit by a reconfiguration drop is checked by
+       the control unit testbench and the model self-test, not by a
+       top-level test.
      - ``make formal``, ``make test``
 

@@ -2,12 +2,12 @@
 Deming-LDPC Release Notes
 ==========================================
 
-.. Ruled banner: release_notes.rst : contents, figures and limits of release 1.4
+.. Ruled banner: release_notes.rst : contents, figures and limits of release 1.5
 
 1 Release
 =========
 
-This is release 1.4 of Deming-LDPC, a streaming codec for a terminated,
+This is release 1.5 of Deming-LDPC, a streaming codec for a terminated,
 periodic time-variant quasi-cyclic spatially coupled LDPC code on the
 (4,8)-regular or, chosen for each frame, the (3,6)-regular protograph, with
 a circulant size Z of 64, 128, 192 or 256 chosen for each frame on
@@ -19,11 +19,40 @@ The encoder codes each parity column in the slot before the slot that sends
 it. The block runs on one 96 MHz clock in IHP SG13G2.
 
 Software reads the release from the VERSION register at offset 0x01C,
-which holds 0x00000104 (major 1, minor 4) in both variants, and the build
+which holds 0x00000105 (major 1, minor 5) in both variants, and the build
 from the CAPABILITY register at 0x050 (Deming-LDPC Interface, section 3.2).
 ``sw/dmg_regs.h`` names them ``DMG_VERSION`` and ``DMG_CAPABILITY``.
 
-1.1 Changes from release 1.3
+1.1 Changes from release 1.4
+----------------------------
+
+Early stopping now works row block by row block. The field ES, its place in
+the frame context and the registers are those of release 1.4, and the
+changes are listed below (Codec Specification, section 12).
+
+- Every visit of a row block yields a read flag and a changed flag, each on
+  its own row processor. The changed flag is now also raised by a
+  write-back of exactly 0, and a posterior that both row blocks of a pair
+  update counts for both. Their flags are known F = 6 cycles after the
+  issue.
+- Every row block of the window holds a settled bit. A visit that neither
+  reads an unsatisfied check nor changes a decision sets it, a disturbing
+  visit clears it for the row block and its neighbours one to three
+  positions away, and flags of a row block that has left the window are
+  dropped, so a first visit always runs.
+- An issue of a frame with ES set is skipped when its row block is settled
+  and no neighbour's write-back is in the store with its flags still
+  unknown. The decision is made in a new unit, ``dmg_settle``, from flops,
+  two clocks before the issue.
+- The pass state of release 1.4 is removed from the sequencer, and with it
+  known issue K32. VERSION reads 0x00000105.
+- On noise-free frames at the reset set 13 of the 16 issues of a row block
+  are skipped. At W = 16, I = 2 and with I = 1 skips fall in every slot
+  after a row block's first.
+
+With ES = 0 every output of release 1.4 is unchanged.
+
+1.2 Changes from release 1.3
 ----------------------------
 
 The configuration set gains the field ES, which enables early stopping for
@@ -59,7 +88,7 @@ With ES = 0 every output of release 1.3 is unchanged, and every line of the
 release 1.3 regression passes with the register expectations updated for
 VERSION and the two new addresses.
 
-1.2 Changes from release 1.2
+1.3 Changes from release 1.2
 ----------------------------
 
 A build parameter R sets the number of row processors, 1 or 2, and both
@@ -95,7 +124,7 @@ A build with R = 1 decodes exactly as release 1.2. Its regression subset
 (the lines of ``dv/tests.list`` marked ``r1``), lint, elaboration and the
 decoder proofs run in CI besides the shipped R = 2 build.
 
-1.3 Changes from release 1.1
+1.4 Changes from release 1.1
 ----------------------------
 
 The configuration set gains the field Z, the circulant size of a frame,
@@ -139,7 +168,7 @@ release, with the testbench's register expectations updated for VERSION,
 CFG_Z, the Z field of DEC_ACTIVE_L and the P range. The shipped and recommended tables are for
 Z = M, and no table is given for a smaller Z.
 
-1.4 Changes of release 1.1
+1.5 Changes of release 1.1
 --------------------------
 
 The configuration set gains the field J, which selects the protograph of a
@@ -195,6 +224,7 @@ delta write-back            saturating adds of new minus old messages, the   ``d
                             pair order planned at the issue
 schedule sequencer          W·I row blocks per slot in pairs, window slide,  ``dmg_sequencer.sv``
                             frame edges
+settle unit                 settled bits of the window, early-stopping skip  ``dmg_settle.sv``
 exit unit                   capture, hard decisions, syndrome, corrected     ``dmg_exit_syndrome.sv``,
                             bits, output format                              ``dmg_exit.sv``
 streaming encoder           information buffer of 8 beats, parity, coded     ``dmg_enc_input.sv``,
@@ -203,7 +233,7 @@ register file               APB4 access, shadow set, counters, interrupt     ``d
                                                                              ``dmg_reg_events.sv``
 =========================== ================================================ =======================================
 
-The RTL is about 8,600 lines of SystemVerilog in ``rtl/``. Both stores are
+The RTL is about 9,700 lines of SystemVerilog in ``rtl/``. Both stores are
 built from flops, not from SRAM macros, because every issue step reads up
 to five whole banks while the write-back rewrites up to five others in the
 same cycle.
@@ -259,8 +289,9 @@ otherwise. Each names the make target that measured it.
        processor equal to the model
      - ``make test`` (t_es_*)
    * - BER with early stopping, random codewords
-     - reset set, and W = 16, I = 2 at J = 4 and 3, ES = 1, R = 2
-     - 0.33, −0.11 and 0.13 dB (met); 0 %, 0.02 % and 0 % of row blocks
+     - reset set, and W = 16, I = 2 at J = 4 and 3, ES = 1, R = 2, 1,024
+       frames a point
+     - 0.33, −0.11 and 0.13 dB (met); 2.3 %, 16.1 % and 9.3 % of issues
        skipped at 1e-4 (known issue K31)
      - ``make ber``
    * - coverage
@@ -276,16 +307,21 @@ otherwise. Each names the make target that measured it.
      - 77 killed, 7 proved equivalent, 2 waived
      - ``make mutants``
    * - synthesis of variant B at 96 MHz
-     - M = 256, R = 2, release 1.4
+     - M = 256, R = 2, release 1.4, not rerun for release 1.5
      - met by 0.001 ns by the layout estimate, static −0.033 ns at one
        endpoint (a miss, known issue K7); variant A not rerun
      - ``make synth``
-   * - layout at 96 MHz, release 1.4
+   * - synthesis at M = 32, release 1.5
+     - both tops, the netlists of the layout
+     - met by the layout estimate with 0.27 ns (B) and 0.50 ns (A) to
+       spare
+     - ``make pnr``
+   * - layout at 96 MHz, release 1.5
      - M = 32, R = 2, both tops, slow and fast corners
-     - routed, 0 DRC, setup +0.283 ns (B) and +1.452 ns (A), hold
-       +0.167 ns and +0.164 ns, both equivalent to the RTL
+     - routed, 0 DRC, setup +0.786 ns (B) and +1.418 ns (A), hold
+       +0.160 ns and +0.145 ns, both equivalent to the RTL
      - ``make pnr``, ``make eqcheck``
-   * - gate-level runs
+   * - gate-level runs, release 1.5
      - both tops at M = 32, 10 runs, two with early stopping
      - every run passes against the model
      - ``make gls``
@@ -438,8 +474,11 @@ K28  the order of a pair's write-backs shows in a   a test limit; staged rails a
      random frame only where a sum saturates
 K29  the floor arms of the write-back's saturating  a test limit; the unit testbench checks the rails against
      adds have no coverage hit                      its own reference
-K30  ``.ci/run`` takes 37 minutes on 8 cores        above the half-hour aim of the requirements, inside the
-                                                    120-minute limit
+K30  CI time on two and eight cores               see the Known Issues for the figures of this release
+K31  early-stopping rows of the error-rate study    a study limit; every row meets its target
+     ran with 1,024 frames a point
+K33  parts of early stopping rest on simulation or  a proof limit; every skip and flag is compared with
+     on a bounded proof at R = 2                    the model in simulation
 ==== ============================================== ==========================================================
 
 No listed issue corrupts data or hangs the block when the rules of use in

@@ -10,9 +10,8 @@ The decoder is a windowed layered offset min-sum decoder whose schedule is
 the same in every slot, so every position leaves exactly (W+2)·P cycles
 after its first beat was due. Two row processors (a build parameter R,
 2 in both shipped tops) issue the row blocks of the window in pairs, which
-doubles the window that fits a slot. Early stopping, set per frame, skips the
-rest of a slot's row updates once a pass has changed nothing, with the same
-output timing. The encoder codes each parity column in the
+doubles the window that fits a slot. Early stopping, set per frame, skips
+the row updates of settled row blocks, with the same output timing. The encoder codes each parity column in the
 slot before the slot that sends it. The block is built for one 96 MHz clock in IHP
 SG13G2 (see the measured results for what synthesis meets).
 
@@ -81,14 +80,16 @@ it is sent.
   so W = 16 with I = 2 fits the default P = 16. Three frame contexts let
   three frames of L = 16 be in flight at W = 16. A build with R = 1 is the
   one-processor decoder of release 1.2.
-- Early stopping (ES, part of the frame context, reset 0): once a pass of a
-  slot has left every check of its row blocks satisfied by the signs it
-  read, read no posterior of 0 and changed no hard decision, the later
-  issues of that slot for frames with ES set are skipped as bubbles, which
-  leave the datapath registers and store selects still. Capture, output and
-  latency are unchanged, and CNT_SKIP counts the skipped row blocks. With
-  W = 8, I = 2 and two processors nothing can be skipped, because the
-  state of pass 0 is known only after pass 1 has issued.
+- Early stopping (ES, part of the frame context, reset 0) by settled row
+  blocks: a row block whose last visit read its checks satisfied and
+  changed no hard decision, with no disturbance near it since, keeps a
+  settled bit, and its later issues in frames with ES set are skipped as
+  bubbles until a visit of it or of a row block one to three positions
+  away reads an unsatisfied check, flips a decision or writes a zero. A
+  bubble leaves the datapath registers and store selects still. Capture,
+  output and latency are unchanged, and CNT_SKIP counts the skipped row
+  blocks. On noise-free frames at the reset set 13 of the 16 issues of a
+  row block are skipped.
 - Line input of 32 six-bit LLRs per cycle without backpressure, with cadence
   errors flagged, counted and kept out of the window.
 - Fixed latency of (W+2)·P cycles through noise, missing beats and
@@ -104,7 +105,7 @@ it is sent.
   frame whatever the line delay.
 - Window LLR store and check-message store built from flops, with no SRAM
   macro.
-- APB4 register file with the release in its VERSION register (1.4) and
+- APB4 register file with the release in its VERSION register (1.5) and
   the build (R, W_MAX and M) in its CAPABILITY register,
   counters for positions, corrected bits,
   unsatisfied checks, cadence errors, reconfiguration drops, encoder
@@ -121,12 +122,15 @@ The checks run from the repository root and write only into `build/`.
 
 | Command     | Checks                                                                   |
 |-------------|--------------------------------------------------------------------------|
-| `make lint` | Verilator and slang on both tops at M = 256, 32 and 8, and at R = 1 at M = 256 and 32, and every file of `rtl/` against verible-verilog-format |
-| `make elab` | synthesis lint at R = 2 and R = 1: no latch, combinational loop, undriven or multiply driven net, and the ports of the interface |
+| `make lint` | Verilator and slang on both tops at M = 256 and, with R = 1, at M = 32 (the builds of `doc/lint.rst`), and every file of `rtl/` against verible-verilog-format |
+| `make elab` | synthesis lint of the builds of `make lint`: no latch, combinational loop, undriven or multiply driven net, and the ports of the interface |
 | `make test` | unit testbenches, model self-test, script self-tests and `dv/tests.list` (variant B, variant A and loopback runs at R = 2, a named subset at R = 1, every coded frame H-checked) |
-| `make coverage` | Verilator coverage at M = 32 and R = 2: at least 90 % of the lines and branches of `rtl/`, and every cover point bin of the test plan |
-| `make formal` | SymbiYosys proofs of exit order, exactly-once write-back, skipped issues, the sequencer's copy of W (at R = 2 and R = 1) and the encoder's beat order and coded grid at M = 8, one make target for each task |
-| `make mutants` | the 86 deliberate one-line RTL faults of `dv/mutants`, each against its test or its equivalence proof |
+| `make coverage` | Verilator coverage at M = 32 and R = 2 of the runs listed in `dv/coverage/selected.list`, which reach the same points as every run: at least 90 % of the lines and branches of `rtl/`, and every cover point bin of the test plan |
+| `make coverage-full` | the same coverage over every line of `dv/tests.list` and every unit testbench, outside CI |
+| `make coverage-select` | `make coverage-full`, then the selection of `dv/coverage/selected.list` written again from its data, outside CI |
+| `make formal` | SymbiYosys proofs at M = 8 of exit order, exactly-once write-back, skipped issues, the sequencer's copy of W (at R = 2 and R = 1), the settled bits and the encoder's beat order and coded grid, one make target for each task of the CI list of `formal/README.rst`, and the equivalence proofs of the mutant table |
+| `make formal-full` | every proof task of the sweep, outside CI; every release passes it |
+| `make mutants` | the 90 deliberate one-line RTL faults of `dv/mutants`, each against its test or its equivalence proof |
 | `make synth` | synthesis of both tops at M = 256, slow corner, 96 MHz, outside CI (`SYNTH_R=1` for one row processor) |
 | `make ber`  | BER study of the model against a floating-point sum-product decoder, outside CI |
 | `make formal-encoder` | the encoder proof of `make formal` alone |
@@ -142,8 +146,23 @@ that starts when the job starts (`TEST_TIMEOUT` for a run, `FORMAL_TIMEOUT`
 for a proof task, 1,800 s each), and a job that reaches it is killed with
 everything that it started and fails under its name. Simulation runs of one
 build share that build, and the mutant run takes its equivalence proofs
-from `make formal`. The time that CI takes is given under the measured
-results below (known issue K30). Where `python3`
+from `make formal`. Every job writes its start and end to a `.time` file
+beside its result, and `.ci/run` ends by printing, for each check, its
+number of jobs, the sum of their seconds and the span from its first start
+to its last end, and then the whole run's time. The time that CI takes is
+given under the measured results below (known issue K30).
+
+`.ci/run` exports a marker variable that every process it starts inherits,
+and on its exit, TERM or INT it kills every process whose environment holds
+the marker, until none is left. Proof tasks in sessions of their own, runs
+under `timeout` and solvers handed to init are found in the same way. This
+was tried on a clone with `DMG_CI_JOBS=2` and
+`DMG_CI_GOALS="build/formal/writeback/w16_i2.result coverage"` (a variable
+that replaces the checks for a trial run). TERM was sent to the process
+group of `.ci/run` after 110 s, while the proof task ran in its own session
+with its solver in a process group of its own, and a coverage build ran
+under `timeout`. Eight seconds later none of the 16 processes that carried
+the marker was left. Where `python3`
 refuses package installs, or `DMG_CI_VENV=1` is set, it installs NumPy and
 galois into a virtual environment under `build/` and runs with that. Every test run
 leaves its log under `build/test/`, and `make test` ends with one line that
@@ -183,24 +202,26 @@ missed are listed in `doc/known_issues.rst` with their best figure.
 | BER gap to flooding sum-product at 1e-4  | W = 16, I = 2, P = 16, L = 64, J = 3, R = 2, recommended (3,6) table | 0.11 dB (met), the set the Codec Specification recommends for J = 3 | `make ber` |
 | BER gap to flooding sum-product at 1e-4  | reset set, L = 64, J = 3, recommended (3,6) table | 0.82 dB with R = 2 and 0.60 dB with one processor, a miss (required 0.5 dB, known issue K23) | `make ber` |
 | BER gap to flooding sum-product at 1e-4  | W = 6, I = 2, P = 16, D = 5, L = 64, J = 4, one processor | 0.75 dB, a miss of that setting (required 0.5 dB, known issue K2), release 1.1 figure | `make ber` |
-| BER gap with early stopping, random codewords | reset set, ES = 1, L = 64, J = 4, R = 2 | 0.33 dB (met), no row block skipped, as the timing rule gives | `make ber` |
-| BER gap with early stopping, random codewords | W = 16, I = 2, ES = 1, J = 4, R = 2 | −0.11 dB (met), 0.02 % of row blocks skipped at 1e-4 (known issue K31) | `make ber` |
-| BER gap with early stopping, random codewords | W = 16, I = 2, ES = 1, J = 3, recommended (3,6) table, R = 2 | 0.13 dB (met), no row block skipped at 1e-4 (known issue K31) | `make ber` |
+| BER gap with early stopping, random codewords | reset set, ES = 1, L = 64, J = 4, R = 2, 1,024 frames a point | 0.33 dB (met), 2.3 % of issues skipped at 1e-4 and 4.3 % 1 dB above | `make ber` |
+| BER gap with early stopping, random codewords | W = 16, I = 2, ES = 1, J = 4, R = 2, 1,024 frames a point | −0.11 dB (met), 16.1 % skipped at 1e-4 and 29.3 % 1 dB above; fewer than 20 failed frames at the points around the crossing (known issue K31) | `make ber` |
+| BER gap with early stopping, random codewords | W = 16, I = 2, ES = 1, J = 3, recommended (3,6) table, R = 2, 1,024 frames a point | 0.13 dB (met), 9.3 % skipped at 1e-4 and 25.9 % 1 dB above | `make ber` |
+| early stopping on noise-free frames       | reset set, ES = 1, R = 2, both variants | 13 of the 16 issues of every row block away from the frame edges skipped, every issue and skip against the model | `make test` (t_es_clean) |
 | random against all-zero codeword         | reset set, ES = 0, J = 4, R = 2 | crossing at 2.195 dB and 2.186 dB, inside the 0.0625 dB step of the study | `make ber` |
 | shipped T = 3 table girth                | M = 256, J = 4                  | 8                                        | `dmg_girth.py --shipped` |
 | recommended (3,6) table girth            | M = 256, J = 3                  | 10                                       | `dmg_girth.py --shipped` |
-| line and branch coverage of `rtl/`       | M = 32, R = 2, 137 runs (top-level and unit), both tops | 99.1 % and 99.6 % after exclusions; the floor arms of the write-back's saturating adds are not hit (known issue K29) | `make coverage` |
-| cover point bins of the test plan        | M = 32, same runs               | 224 of 224 reachable bins hit, among them the 14 of early stopping, 3 bins that the beat rule refuses excluded | `make coverage` |
-| exit order, exactly-once write-back, skipped issues, copy of W | M = 8, R = 2 (W up to 16) and R = 1, ES and the write-back's dirty flag free, sets at J = 3, 4 and J changing, Z = 2 to 8, P = 8 | 50 decoder tasks proved (complete k-induction), 81 to 315 s a task | `make formal`   |
-| encoder beat order and coded grid        | M = 8, J = 3, 4 and J changing, Z below M and Z changing | proved (complete k-induction) | `make formal`   |
+| line and branch coverage of `rtl/`       | M = 32, R = 2, the 18 selected runs of `dv/coverage/selected.list`, which reach the same points as all 142 runs (top-level, loopback and unit) | 99.1 % (463 of 467) and 99.6 % (488 of 490) after exclusions; the floor arms of the write-back's saturating adds are not hit (known issue K29) | `make coverage`, `make coverage-full` |
+| cover point bins of the test plan        | M = 32, same runs               | 222 of 222 reachable bins hit, among them the 12 of early stopping, 3 bins that the beat rule refuses excluded | `make coverage` |
+| exit order, exactly-once write-back, skipped issues, copy of W | M = 8, R = 2 (W up to 16) and R = 1, ES and the visit flags free, sets at J = 3, 4 and J changing, Z = 2 to 8, P = 8 | 50 decoder tasks proved (complete k-induction), 16 to 181 s a task; 18 of them in CI, the rest in the full sweep | `make formal`, `make formal-full` |
+| encoder beat order and coded grid        | M = 8, J = 3, 4 and J changing, Z below M and Z changing | 10 tasks proved (complete k-induction), 4 of them in CI | `make formal`, `make formal-full` |
+| settled bits and skips of early stopping | M = 8, W = 4, P = 8, requests, ES, flags and drops free | complete by k-induction at R = 1 (depth 5); bounded to 20 clocks at R = 2, where the induction did not close (known issue K33) | `make formal` |
 | mutants                                  | 86 one-line faults              | 77 killed, 7 proved equivalent, 2 waived | `make mutants`  |
-| synthesis at 96 MHz, slow corner, variant B | M = 256, R = 2, release 1.4  | 5.09 M cells, 61.7 mm², met by 0.001 ns (layout estimate), static −0.033 ns at one endpoint of the write-back (a miss, known issue K7) | `make synth` |
-| synthesis at 96 MHz, slow corner, variant A | M = 256, R = 2, release 1.3, not rerun for 1.4 | 4.82 M cells, 59.6 mm², met by 0.04 ns (layout estimate), static −0.42 ns in the encoder's rotator (known issue K7) | `make synth` |
+| synthesis at 96 MHz, slow corner, variant B | M = 256, R = 2, release 1.4, not rerun for 1.5 | 5.09 M cells, 61.7 mm², met by 0.001 ns (layout estimate), static −0.033 ns at one endpoint of the write-back (a miss, known issue K7) | `make synth` |
+| synthesis at 96 MHz, slow corner, variant A | M = 256, R = 2, release 1.3, not rerun for 1.4 or 1.5 | 4.82 M cells, 59.6 mm², met by 0.04 ns (layout estimate), static −0.42 ns in the encoder's rotator (known issue K7) | `make synth` |
 | synthesis at 96 MHz, slow corner, one row processor | M = 256, R = 1, variant B | 2.26 M cells, 29.1 mm², met by 0.02 ns (layout estimate), static +0.50 ns | `make synth SYNTH_R=1` |
-| layout at 96 MHz, variant B              | M = 32, R = 2, slow and fast corners | 640,041 cells, every net routed, 0 DRC, setup +0.28 ns, hold +0.17 ns | `make pnr` |
-| layout at 96 MHz, variant A              | M = 32, R = 2, slow and fast corners | 634,512 cells, every net routed, 0 DRC, setup +1.45 ns, hold +0.16 ns | `make pnr` |
-| routed netlist against RTL               | both tops, M = 32, R = 2        | equivalent                               | `make eqcheck`  |
-| synthesized netlist from X               | both tops, M = 32, R = 2, 10 runs, one at every Z, one at W = 16 and two with early stopping | every run passes against the model, control outputs known from the first cycle after reset | `make gls` |
+| layout at 96 MHz, variant B              | M = 32, R = 2, slow and fast corners, release 1.5 | 673,292 cells, every net routed, 0 DRC, setup +0.79 ns, hold +0.16 ns | `make pnr` |
+| layout at 96 MHz, variant A              | M = 32, R = 2, slow and fast corners, release 1.5 | 659,025 cells, every net routed, 0 DRC, setup +1.42 ns, hold +0.15 ns | `make pnr` |
+| routed netlist against RTL               | both tops, M = 32, R = 2, release 1.5 | equivalent                               | `make eqcheck`  |
+| synthesized netlist from X               | both tops, M = 32, R = 2, release 1.5, 10 runs, one at every Z, one at W = 16 and two with early stopping | every run passes against the model, control outputs known from the first cycle after reset | `make gls` |
 | CI on two cores                          | fresh clone of commit cb4cf0e (before early stopping), empty HOME, `taskset -c 0,1` (`nproc` 2), other cores loaded | not met: stopped unfinished after 67 minutes, with the regression passed and 19 of 120 coverage runs, no proof task and no mutant done; about 135 minutes estimated (limit 90 minutes, known issue K30) | `env -i PATH="$PATH" HOME="$(mktemp -d)" TERM=dumb taskset -c 0,1 ./.ci/run` |
 | CI on the eight-core machine             | fresh clone of commit 472d24a, empty HOME; `nproc` gave 6 (an affinity mask left by another run) and a synthesis run shared the machine | passed in 4,562 s (76 minutes), every check green; half an hour not shown (known issue K30) | `env -i PATH="$PATH" HOME="$(mktemp -d)" TERM=dumb ./.ci/run` |
 
