@@ -258,27 +258,27 @@ every feature and no known data corruption or hang.
        by those checks, but why Verilator records no hit was not traced.
      - ``make coverage``
    * - K30
-     - ``.ci/run`` takes longer than the requirements allow on two cores
-       (90 minutes), and the half hour aimed at on eight cores is not
-       shown.
-     - On a clean clone with an empty HOME, limited to two cores with
-       ``taskset -c 0,1`` (``nproc`` gives 2), the run of commit cb4cf0e,
-       before early stopping, was stopped unfinished after 67 minutes.
-       By then the regression had passed (197 runs in 49 minutes of one
-       core), the twelve coverage builds had taken 56 minutes of one core
-       (the loopback testbench alone 18) and the lint about 14, and 19 of
-       the 120 coverage runs had ended at about 38 s each on the
-       unoptimized build. With the proof tasks (20 s to 5 minutes each on
-       one core) and the mutants, the whole is estimated at about 135
-       minutes on two cores. Two attempts were made, and the first was
-       invalid because another process moved its jobs to other cores. The
-       coverage builds and runs are more than half of the work and are
-       the next place to cut. On the eight-core machine the run of
-       release 1.4 (commit 472d24a), with ``nproc`` at 6 and a synthesis
-       run beside it, passed in 4,562 s (76 minutes), within the
-       120-minute limit.
+     - The CI times of release 1.5 were measured with other work on the
+       machine, and the two-core run was of a commit with two faults that
+       were mended afterwards.
+     - ``.ci/run`` on a clean clone of commit ``cc5d835`` with an empty
+       HOME, limited to two cores with ``taskset -c 0,1`` (``nproc`` gives
+       2), took 3,990 s (66.5 minutes), inside the 90 minutes required.
+       Its job seconds were: regression 3,640 s, proofs 2,039 s, coverage
+       about 1,430 s (four builds of 921 s of wall time and 17 runs), lint
+       323 s, mutants 475 s and synthesis lint 11 s. The other six cores
+       ran other work meanwhile: the full proof sweep, a CI run on six
+       cores and document edits. The run failed two checks, each mended
+       since and not timed again on two cores: a proof task named ``#``,
+       read from a comment of the settle proof's task list (0 s), and a
+       coverage bin that the selection of that commit missed, because its
+       variant A data came from an older build of the testbench (section
+       4.2 of the Deming-LDPC Coverage Results). The mended selection holds
+       one run more (about 25 s). On six cores (``taskset -c 2-7``) of
+       commit ``dc9e18e``, beside the two-core run, ``.ci/run`` took
+       1,503 s (25 minutes) and failed only on the same coverage bin.
      - ``env -i PATH="$PATH" HOME="$(mktemp -d)" TERM=dumb taskset -c 0,1
-       ./.ci/run`` and ``./.ci/run`` on fresh clones
+       ./.ci/run`` on a fresh clone
    * - K31
      - The early-stopping rows of the error-rate study ran with fewer
        frames than the study's other rows, and two points at W = 16,

@@ -279,8 +279,9 @@ otherwise. Each names the make target that measured it.
      - Target
    * - regression
      - unit, model, script, proof-check, top-level and replay runs at
-       M = 8, 32 and 256, 20 top-level runs with early stopping
-     - 217 runs passed, 0 failed, no known issue
+       M = 8, 32 and 256, 22 top-level runs of early stopping and the
+       random runs that draw ES
+     - 224 runs passed, 0 failed, no known issue
      - ``make test``
    * - early stopping against the model
      - clean, mixed, zero, flipped, reset and register runs on both
@@ -295,16 +296,18 @@ otherwise. Each names the make target that measured it.
        skipped at 1e-4 (known issue K31)
      - ``make ber``
    * - coverage
-     - M = 32, R = 2, 137 runs
-     - lines 99.1 %, branches 99.6 %, bins 224 of 224
-     - ``make coverage``
+     - M = 32, R = 2, 142 runs, and the 18 selected runs of CI
+     - lines 99.1 %, branches 99.6 %, bins 222 of 222, the same in both
+     - ``make coverage-full``, ``make coverage``
    * - proofs
-     - 60 tasks at M = 8 with ES free, and 9 mutant proofs
-     - all complete by k-induction or PDR
-     - ``make formal``
+     - 62 tasks at M = 8 with ES and the visit flags free, and 9 mutant
+       proofs; 24 tasks and the mutant proofs in CI
+     - all complete by k-induction or PDR, except the settle task at
+       R = 2, bounded to 20 clocks (known issue K33)
+     - ``make formal-full``, ``make formal``
    * - mutants
-     - 86 rows
-     - 77 killed, 7 proved equivalent, 2 waived
+     - 90 rows
+     - 81 killed, 7 proved equivalent, 2 waived
      - ``make mutants``
    * - synthesis of variant B at 96 MHz
      - M = 256, R = 2, release 1.4, not rerun for release 1.5

@@ -923,10 +923,13 @@ The moved rows and the new rows, 32 in all, were run through
 row 88 survives and its proof passes (17 s), and rows 1, 17, 18, 21, 22,
 32, 33, 75, 77 to 79, 81, 83 to 85, 89 to 91, 97 and 98 are killed, each
 by a bench check or a design assertion. Row 72 is proved equivalent by its
-proof (45 s). Its test ``t_z_back_to_back`` fails without a mutant on the
-sources of this run (the model issues where the slot timing has none), so
-that test kills no row until it passes again. The other 58 rows and
-their proofs were not run again on release 1.5.
+proof (45 s). In that run its test ``t_z_back_to_back`` failed without a
+mutant, on intermediate sources of the testbench, and it passes on the
+sources of the release. All 90 rows and their proofs were then run by
+``make mutants`` in two runs of ``.ci/run`` on clean clones of release 1.5
+(commits ``cc5d835`` and ``dc9e18e``), with the outcome of section 7.6. The
+ten new rows were run once before the table that holds them was committed,
+and were committed unchanged.
 
 7.6 Results
 -----------
