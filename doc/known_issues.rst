@@ -277,6 +277,10 @@ every feature and no known data corruption or hang.
        one run more (about 25 s). On six cores (``taskset -c 2-7``) of
        commit ``dc9e18e``, beside the two-core run, ``.ci/run`` took
        1,503 s (25 minutes) and failed only on the same coverage bin.
+       A run on all eight cores of the final commit was started and
+       stopped, because the disk of the machine filled with the build
+       folders of other work during it and its runs failed writing, so no
+       eight-core figure with nothing else running was measured.
      - ``env -i PATH="$PATH" HOME="$(mktemp -d)" TERM=dumb taskset -c 0,1
        ./.ci/run`` on a fresh clone
    * - K31
