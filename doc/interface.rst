@@ -31,7 +31,7 @@ rst_n               in    1               asynchronous reset, active low
 s_line_tvalid       in    1               line beat valid
 s_line_tdata        in    6·LANES (192)   LANES LLRs, lane i in bits 6i+5 to 6i
 s_line_tuser        in    2               bit 0 start of frame, bit 1 new set
-s_line_tlast        in    1               beat 4Q−1 of position L−1
+s_line_tlast        in    1               last sent beat of position L−1
 apb_psel            in    1               APB4 select
 apb_penable         in    1               APB4 enable
 apb_pwrite          in    1               APB4 write
@@ -82,7 +82,7 @@ s_info_tlast        in    1               beat Q−1 of position L−J
 m_coded_tvalid      out   1               coded beat valid
 m_coded_tdata       out   LANES (32)      coded bits, lane i in bit i
 m_coded_tuser       out   2               bit 0 start of frame, bit 1 new set
-m_coded_tlast       out   1               beat 4Q−1 of position L−1
+m_coded_tlast       out   1               last sent beat of position L−1
 =================== ===== =============== ==============================================
 
 The decoder outputs and the coded output have no TREADY. Their cadence is
@@ -116,7 +116,7 @@ Offset  Name            Access Fields
 0x010   STATUS          RO     see 3.3
 0x014   IRQ_STATUS      W1C    see 3.4
 0x018   IRQ_ENABLE      RW     same bits as IRQ_STATUS, reset 0
-0x01C   VERSION         RO     bits 7:0 minor, 15:8 major, reads 0x00000105 (1.5)
+0x01C   VERSION         RO     bits 7:0 minor, 15:8 major, reads 0x00000106 (1.6)
 0x020   CFG_W           RW     bits 4:0, reset 8
 0x024   CFG_I           RW     bits 3:0, reset 2
 0x028   CFG_P           RW     bits 7:0, reset 16
@@ -130,6 +130,9 @@ Offset  Name            Access Fields
 0x048   ENC_ACTIVE      RO     set of the newest encoder frame, as DEC_ACTIVE (variant A)
 0x04C   ENC_ACTIVE_L    RO     set of the newest encoder frame, as DEC_ACTIVE_L (variant A)
 0x050   CAPABILITY      RO     bits 3:0 R, 12:8 W_MAX, 31:16 M
+0x054   CFG_PM          RW     bits 8q+7:8q PM[q] for q = 0 to 3, reset 0
+0x058   DEC_ACTIVE_PM   RO     applied decoder set: masks, as CFG_PM
+0x05C   ENC_ACTIVE_PM   RO     set of the newest encoder frame: masks, as CFG_PM (variant A)
 0x080   CNT_POSITIONS   RC     positions emitted by the decoder
 0x084   CNT_CORRECTED   RC     corrected bits, summed over positions
 0x088   CNT_UNSAT       RC     unsatisfied checks, summed over exiting row blocks
@@ -143,7 +146,7 @@ Offset  Name            Access Fields
 ======= =============== ====== ==========================================================================
 
 VERSION gives the release of the block, major and minor, and reads the same
-in both variants. This release is 1.5.
+in both variants. This release is 1.6.
 
 CAPABILITY gives the build: the number of row processors R (1 or 2), the
 largest window W_MAX = 8·R and the circulant size M. Software and
@@ -155,11 +158,16 @@ Bit 15 of DEC_ACTIVE is the ES of the applied decoder set, and bit 15 of
 ENC_ACTIVE the ES of the newest encoder frame's set, which the encoder
 carries with the set but does not use (Codec Specification, section 12).
 
+CFG_PM holds the four puncturing masks, PM[q] in byte q, and writes honour
+PSTRB byte by byte like every register. Every bit of a mask is stored and
+read back, including bits at and above 2Q, which the datapath ignores
+(Codec Specification, section 13.1).
+
 TABLE holds the shadow shift table S[e][j][c] and resets to the shipped
 table. The CFG registers and TABLE are the shadow set, and software changes
 nothing in the datapath by writing them. Bits above a field's width are
 dropped on write. In variant B, APPLY_ENC has no effect, CTRL.ENC_EN,
-ENC_PENDING, ENC_ACTIVE, ENC_ACTIVE_L and the encoder counters read as 0, and
+ENC_PENDING, ENC_ACTIVE, ENC_ACTIVE_L, ENC_ACTIVE_PM and the encoder counters read as 0, and
 ENC_CODE reads 15 (NONE). IRQ_ENABLE is fully writable in both variants.
 
 A CTRL write takes effect in the cycle after the access completes.

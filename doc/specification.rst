@@ -69,6 +69,7 @@ T            1 to 4       3
 J            3 or 4       4
 Z            Q·M/4        M
 ES           0 or 1       0
+PM[q]        8 bits each  0 (nothing punctured)
 S[e][j][c]   0 to Z−1     the shipped T = 3 table
 ============ ============ ==================================
 
@@ -76,7 +77,9 @@ J selects the protograph of a frame, 4 for the (4,8) protograph and 3 for
 the (3,6) protograph. Z is the circulant size of a frame, Q·M/4 with Q = 1
 to 4 (64, 128, 192 or 256 at M = 256, 8 to 32 at M = 32 and 2 to 8 at
 M = 8). Q is used below as the number of quarters, Q = 4Z/M. ES enables early stopping for the frames decoded with
-the set (section 12), and the encoder does not use it. Only the
+the set (section 12), and the encoder does not use it. PM[0] to PM[3] are
+the puncturing masks of section 13, one for each phase t mod 4 of a
+position, and bit n of a mask punctures parity beat n. Only the
 entries in use (e < T and j < J) must be below Z. With J = 4 and Z = M every
 rule below is that of release 1.0, except the encoder cutoff (section 11.2).
 
@@ -86,7 +89,10 @@ max(N, D) cycles apart. A set fits when all of the following hold:
 - (I−1)·S + N ≤ P, so every issue of a slot starts inside the slot.
 - (I−1)·S + D ≤ P − 1, so the last issue of a row block in one slot and its
   first issue in the next are at least D cycles apart.
-- 4Q ≤ P, so the line beats of a position fit in its slot.
+- P ≥ 3Q and P ≥ 2Q + n_max, where n_max is the largest number of parity
+  beats that a phase sends (section 13.2), so the line beats of every
+  position and the hard-decision beats of a tail position fit in the slot.
+  Without puncturing n_max = 2Q and the rule is 4Q ≤ P.
 
 A set that is out of range or does not fit is refused (section 9.2).
 
@@ -169,28 +175,33 @@ with their values at Z = M.
 =================== ======== ======= ============================ ==========================================
 Stream              Variant  TREADY  Beat                         Beats per position
 =================== ======== ======= ============================ ==========================================
-line input          A, B     no      LANES LLRs of 6 bits          4Q (16), beat n at cycle n of its slot
-soft output         B        no      LANES posteriors of 8 bits    4Q (16), at cycles 0 to 4Q−1 of a slot
+line input          A, B     no      LANES LLRs of 6 bits          2Q + n_s (16), at cycles 0 to 2Q+n_s−1
+soft output         B        no      LANES posteriors of 8 bits    2Q + n_s (16), at cycles 0 to 2Q+n_s−1
 hard-decision out   A        no      M/4 information bits          Q (4), at cycles 0 to Q−1 of a slot
 information input   A        yes     M/4 information bits          Q (4), positions 0 to L−J only
-coded output        A        no      LANES coded bits              4Q (16), beat n at cycle n of its slot
+coded output        A        no      LANES coded bits              2Q + n_s (16), at cycles 0 to 2Q+n_s−1
 =================== ======== ======= ============================ ==========================================
 
 On the line, soft and coded streams, beats 0 to 2Q−1 carry the information
 column and beats 2Q to 4Q−1 the parity column, and lane i of beat n carries
-bit n·LANES + i of the position, so parity bit m is on beat 2Q + m div LANES.
+bit n·LANES + i of the position, so parity bit m is on beat 2Q + m div LANES,
+which is parity beat m div LANES. Beat n of the information column is sent
+at cycle n. The n_s parity beats that the mask of the position's phase
+leaves sent (section 13, n_s = 2Q without puncturing) follow back to back in
+beat order from cycle 2Q, so without puncturing beat n is sent at cycle n.
 On the information and hard-decision streams, lane i of beat n carries
 information bit n·(M/4) + i. Lanes Z and above of a column are not sent.
 
-A tail position sends beats 2Q to 4Q−1 only, at cycles 2Q to 4Q−1 of its
-slot, and cycles 0 to 2Q−1 of its slot stay idle. The decoder outputs of a
-tail position also start at cycle 2Q: variant B sends its 2Q parity beats at
-cycles 2Q to 4Q−1, and variant A sends Q all-zero beats at cycles 2Q to
-3Q−1. At Z = M these are cycles 8 to 15 and 8 to 11.
+A tail position sends its parity beats only, from cycle 2Q, and cycles 0
+to 2Q−1 of its slot stay idle. The decoder outputs of a tail position also
+start at cycle 2Q: variant B sends its sent parity beats at cycles 2Q to
+2Q+n_s−1, and variant A sends Q all-zero beats at cycles 2Q to 3Q−1. At
+Z = M without puncturing these are cycles 8 to 15 and 8 to 11.
 
 Line-input TUSER bit 0 marks the start of frame on beat 0 of position 0, and
 bit 1 marks a start of frame that begins a new configuration set (section
-8.3). TLAST marks beat 4Q−1 of position L−1, which is a tail position at
+8.3). TLAST marks the last sent beat of position L−1 (cycle 2Q+n_s−1 of its
+slot, beat 4Q−1 without puncturing), which is a tail position at
 either J. The coded output uses exactly the line input's cadence, TUSER and
 TLAST, so an encoder output mapped to LLRs is a valid decoder input.
 
@@ -206,8 +217,8 @@ Bit   Name      Meaning
 3     CADENCE   a cadence error was found in the position's input slot
 ===== ========= ===========================================================
 
-Output TLAST is set on the last beat of position L−1 (beat 4Q−1 in variant
-B, the Q-th beat in variant A).
+Output TLAST is set on the last beat of position L−1 (its last sent parity
+beat in variant B, the Q-th beat in variant A).
 
 5 Slot Timing
 =============
@@ -231,7 +242,7 @@ slot g are listed below.
 =============================================================== =============================
 Event                                                           Cycle of slot g
 =============================================================== =============================
-beat n of position g arrives                                    n, for n = 0 to 4Q−1
+beats of position g arrive                                      0 to 2Q+n_s−1 (section 4)
 position g−1 is committed to bank (g−1) mod NB                  C−1
 pass i issues step m (window indices R·m to R·m+R−1)            A + i·S + m, S = max(N, D)
 exit capture of target g−W−1                                    X
@@ -246,7 +257,7 @@ so they are cycles of every slot.
 
 The commit of position g at cycle C−1 of slot g+1 is cycle 15+C of slot g
 at P = 16, the cycle of release 1.0. Every beat of position g is due by
-cycle 4Q−1 ≤ P−1 of slot g, so the commit takes the whole position for every
+cycle 2Q+n_s−1 ≤ P−1 of slot g, so the commit takes the whole position for every
 P. The slotter stages positions in two buffers used in turn, so position g+1
 fills the other buffer and the buffer of g is filled again from slot g+2.
 Row block g is first read at cycle A+⌊(W−1)/R⌋ of slot g+1, after the
@@ -421,15 +432,19 @@ is set on the position's output beats when the count is not zero.
 
 The corrected-bit count of a position is the number of its 2Z bits whose
 hard decision differs from the sign of its committed channel value (bit 1
-when the committed value is negative). Pinned bits never count.
+when the committed value is negative). Pinned bits and punctured bits never
+count.
 
 7.4 Output
 ----------
 
-Variant B sends the 2Z posteriors of the position as 4Q beats of LANES
-8-bit values. Variant A sends the Z information hard decisions as Q beats
-of M/4 bits. A tail position sends only its 2Q parity beats in variant B and
-Q all-zero beats in variant A, starting at cycle 2Q.
+Variant B sends the posteriors of the position's sent beats as beats of
+LANES 8-bit values, at the cycles of the line input (section 4): the 2Q
+information beats at cycles 0 to 2Q−1 and the n_s sent parity beats in beat
+order from cycle 2Q. The posteriors of punctured beats are not sent.
+Variant A sends the Z information hard decisions as Q beats of M/4 bits
+whatever the masks. A tail position sends only its sent parity beats in
+variant B and Q all-zero beats in variant A, starting at cycle 2Q.
 
 8 Frames, Contexts and Reconfiguration
 ======================================
@@ -437,7 +452,7 @@ Q all-zero beats in variant A, starting at cycle 2Q.
 8.1 Frame contexts
 ------------------
 
-A frame context holds the table, T, J, Z, L, I and ES. The decoder keeps R+1
+A frame context holds the table, T, J, Z, L, I, ES and the masks PM. The decoder keeps R+1
 contexts and loads them in turn, one at each accepted start of frame. Two
 serve a one-processor build, because the window can hold the end of one
 frame and the start of the next. With R = 2 a frame of L = 16 at W = 16 lies
@@ -505,20 +520,21 @@ increments CNT_CADENCE and sets IRQ_STATUS.CADENCE. The cases are these.
 Case                                                            Action
 =============================================================== =================================================================
 expected cycle of a position without a beat                     LLRs enter as 0, error, position flagged
-beat at a cycle its slot does not expect (cycles 4Q to P−1,     beat dropped, error, the position of that slot flagged when the
+beat at a cycle its slot does not expect (cycles 2Q+n_s to P−1, beat dropped, error, the position of that slot flagged when the
 cycles 0 to 2Q−1 of a tail position, a slot without a frame)    slot holds one
 start of frame off the grid or inside a frame                   beat dropped (its LLRs enter as 0), error, the position flagged,
                                                                 the frame in progress continues
-TLAST on an expected beat other than beat 4Q−1 of position L−1, error, position flagged, data kept, framing follows L
-or missing on that beat
+TLAST on an expected beat other than the last sent beat of      error, position flagged, data kept, framing follows L
+position L−1, or missing on that beat
 beats while idle before a start of frame                        ignored, not counted
 start of frame while a W or P change waits for idle             frame dropped and ignored, CNT_RECON_DROP counted (section 8.3)
 =============================================================== =================================================================
 
 The cadence flag of a position (output TUSER bit 3) is set when any error
-above was counted in its slot. Q is that of the frame that holds the slot's
-position, and a start of frame accepted at cycle 0 of a slot sets the Q of
-that slot.
+above was counted in its slot. Q and the mask are those of the frame that
+holds the slot's position, and a start of frame accepted at cycle 0 of a
+slot sets them for that slot. A punctured beat is not expected, so its
+cycle raises no error and its LLRs enter as 0 (section 13.3).
 
 9.2 Refused sets
 ----------------
@@ -541,7 +557,8 @@ Code  Name        Rule that failed
 8     J_RANGE     J = 3 or J = 4
 9     Z_RANGE     Z = Q·M/4 with Q = 1 to 4
 10    SHIFT_RANGE S[e][j][c] < Z for every e < T, j < J and c
-11    FIT_BEATS   4Q ≤ P
+11    FIT_BEATS   P ≥ 3Q and P ≥ 2Q + n_max (section 2)
+12    PUNCT_ALL   every PM[q] leaves at least one of its 2Q parity beats sent
 15    NONE        no APPLY since reset
 ===== =========== =================================================
 
@@ -675,12 +692,15 @@ The coded beats of a slot that holds position p are the following.
 Beat                       Cycle       Content
 ========================== =========== =================================================
 n = 0 to 2Q−1, p ≤ L−J     n           information bits n·LANES to n·LANES+LANES−1
-n = 2Q to 4Q−1             n           parity bits (n−2Q)·LANES to (n−2Q)·LANES+LANES−1
+i = 0 to n_s−1             2Q + i      parity bits b·LANES to b·LANES+LANES−1, where b is
+                                       the i-th sent parity beat (section 13.2)
 ========================== =========== =================================================
 
-A tail position sends beats 2Q to 4Q−1 only. TUSER bit 0 is set on beat 0 of
+The encoder computes every parity beat and sends those that the mask of the
+position's phase leaves sent, with the masks of the frame's set. A tail
+position sends its parity beats only. TUSER bit 0 is set on beat 0 of
 position 0, and bit 1 on the same beat when the frame took a pending set.
-TLAST is set on beat 4Q−1 of position L−1. ``m_coded_tvalid`` is low in every
+TLAST is set on the last sent beat of position L−1. ``m_coded_tvalid`` is low in every
 other cycle, and TDATA, TUSER and TLAST are zero while it is low.
 
 11.6 Late beats
@@ -846,3 +866,107 @@ and is the pair partner of the newest row block, whose first visit at cycle
 A+3 is visible to the pass-1 issue at cycle A+8 while its flags are known
 only at A+9, so that issue runs too. Every later issue is skipped, so 13
 issues of 16 are skipped, one fewer than the first slot alone would leave.
+
+13 Puncturing
+=============
+
+13.1 Masks
+----------
+
+Puncturing leaves parity beats of a position unsent, so a frame carries
+fewer line beats and a shorter P keeps the information rate at the same
+line rate. The configuration set holds four masks PM[0] to PM[3] of 8 bits,
+all 0 after reset. Position t of a frame (frame-relative, tail positions
+included) uses mask PM[t mod 4], and bit n of the mask set means that
+parity beat n (parity bits n·LANES to n·LANES+LANES−1) is punctured. Mask
+bits 2Q to 7 are ignored, because a position has 2Q parity beats.
+Information beats are never punctured. The masks travel in the frame
+context like the rest of the set, so frames with other masks, Z or J run
+back to back, and a change of masks needs no idle decoder.
+
+With every mask 0 the block behaves as in release 1.5.
+
+13.2 Sent beats
+---------------
+
+The sent parity beats of position t are the parity beats n < 2Q whose bit
+is clear in PM[t mod 4], and n_s is their number. The i-th sent parity beat
+(counting from 0 in increasing n) is carried at cycle 2Q + i of the
+position's slot, on the line input, the coded output and the soft output
+alike. A position therefore has beats at cycles 0 to 2Q+n_s−1 (2Q to
+2Q+n_s−1 for a tail position) and none after. n_max is the largest n_s of
+the four phases.
+
+APPLY refuses a mask that punctures all 2Q parity beats of its phase
+(status PUNCT_ALL), so every position sends at least one beat and TLAST
+always has a beat to mark. It refuses a P below 3Q or below 2Q + n_max
+(status FIT_BEATS). The 3Q term holds the Q hard-decision beats that variant
+A sends for a tail position from cycle 2Q of its output slot (Deming-LDPC
+Design Review, row L6). Both rules are checked for all four masks, whatever
+L. The latency reference of a position stays at cycle 0, or 2Q for a tail
+position.
+
+13.3 Decoder
+------------
+
+The slotter enters the LLRs of every punctured beat as 0, so the committed
+posteriors of its bits are 0 and the row updates give them their values.
+A punctured beat raises no cadence error, is not counted as missing and
+never moves a beat that follows. A beat at a cycle 2Q+n_s to P−1 is
+outside its slot like any other (section 9.1).
+
+A punctured bit is left out of the corrected-bit count (section 7.3). The
+syndrome, the hard decisions and the UNSAT flag cover every bit, punctured
+or not. Early stopping needs no rule of its own: a punctured bit reads as
+a posterior of 0 until a row update moves it, so its row blocks read
+unsatisfied and do not settle before it has a decision (section 12.1).
+
+13.4 Encoder
+------------
+
+The encoder codes every parity bit of a position in the slot before it is
+sent, as in section 11.5, and drops the punctured beats at the output. Its
+cutoff, buffer and TREADY rules are unchanged. With a shorter P the slots
+come faster, so the information rate rises at the same coded-output
+cadence.
+
+13.5 Nested family
+------------------
+
+The hardware takes any masks that APPLY accepts. Rate compatibility lies in
+the masks that software uses, and the family below is nested, so every
+member punctures a superset of the beats of the member before it. It is
+built from one sequence of (phase, beat) pairs for each Q. The sequence
+runs over rounds r = 0 to Q−1, and in each round over the phases in the
+order 0, 2, 1, 3. Phases 0 and 2 take parity beat 2r+1 and phases 1 and 3
+take parity beat 2r. Member m (m = 0 to 4) punctures the first m·Q pairs of
+the sequence, so member 4 punctures half of the parity beats of every
+phase. The masks of each member at Z = M and its smallest P by the rules of
+section 2 are listed below, with the information bits per sent line bit
+at L = 64 and J = 4.
+
+====== ====== ====== ====== ====== ================= ==========================
+Member PM[0]  PM[1]  PM[2]  PM[3]  Smallest P, Z = M Rate sent, L = 64, J = 4
+====== ====== ====== ====== ====== ================= ==========================
+0      0x00   0x00   0x00   0x00   16                0.488
+1      0x02   0x01   0x02   0x01   15                0.521
+2      0x0A   0x05   0x0A   0x05   14                0.560
+3      0x2A   0x15   0x2A   0x15   13                0.604
+4      0xAA   0x55   0xAA   0x55   12                0.656
+====== ====== ====== ====== ====== ================= ==========================
+
+The smallest P of every member and Z is given in the table below. A window
+and iteration count that need more (section 2) raise it.
+
+====== ===== ===== ===== =====
+Member Q = 1 Q = 2 Q = 3 Q = 4
+====== ===== ===== ===== =====
+0      8     8     12    16
+1      8     8     12    15
+2      8     8     11    14
+3      8     8     10    13
+4      8     8     9     12
+====== ===== ===== ===== =====
+
+Section 13 of the Deming-LDPC Error-Rate Study gives the error rate of
+every member.

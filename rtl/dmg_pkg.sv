@@ -23,6 +23,8 @@ package dmg_pkg;
   localparam int unsigned BEATS       = 16;             // line, soft and coded beats per position at Z = M
   localparam int unsigned TAIL_BEAT   = 8;              // first beat of a tail position at Z = M
   localparam int unsigned HD_BEATS    = 4;              // hard-decision and information beats at Z = M
+  localparam int unsigned PARITY_BEATS = BEATS / 2;     // parity beats of a position at Z = M
+  localparam int unsigned PHASES      = 4;              // puncturing masks, one for each t mod 4
   localparam int unsigned QUARTERS    = 4;              // Z is a whole number of quarters of M
   localparam int unsigned QUARTER     = M / QUARTERS;   // lanes per quarter
   localparam int unsigned HD_W        = M / 4;          // bits per hard-decision beat
@@ -82,6 +84,8 @@ package dmg_pkg;
   localparam int unsigned CYCLE_W     = P_W;
   localparam int unsigned COUNT_W     = 32;
   localparam int unsigned CORR_W      = $clog2(COLS * M + 1);
+  localparam int unsigned SENT_W      = $clog2(PARITY_BEATS + 1);
+  localparam int unsigned PBEAT_W     = $clog2(PARITY_BEATS);
   localparam int unsigned UNSAT_W     = $clog2(M + 1);
 
   // Stream widths
@@ -126,7 +130,13 @@ package dmg_pkg;
   // table[e][j][c]: phase e, row-block offset j, column c
   typedef shift_t [T_MAX-1:0][DL-1:0][COLS-1:0] table_t;
 
+  // Puncturing mask of one phase, bit n set when parity beat n is not sent.
+  // Bits at and above 2Q are ignored.
+  typedef logic [PARITY_BEATS-1:0] punct_t;
+  typedef punct_t [PHASES-1:0] punct_set_t;
+
   typedef struct packed {
+    punct_set_t     pm;      // masks PM[t mod 4]
     logic           es;      // early stopping
     table_t         shifts;
     logic [Z_W-1:0] z;
@@ -153,6 +163,7 @@ package dmg_pkg;
   `include "dmg_shipped_table.svh"
 
   localparam cfg_t CFG_RESET = '{
+      pm    : '0,
       es    : 1'b0,
       shifts: SHIPPED_TABLE,
       z     : Z_W'(M),
@@ -178,6 +189,7 @@ package dmg_pkg;
     ST_Z_RANGE     = 4'd9,
     ST_SHIFT_RANGE = 4'd10,
     ST_FIT_BEATS   = 4'd11,
+    ST_PUNCT_ALL   = 4'd12,
     ST_NONE        = 4'd15
   } apply_status_e;
 
@@ -203,6 +215,7 @@ package dmg_pkg;
     logic               last;     // pos == L - 1
     logic               tail;     // pos >= L - J + 1
     quarter_t           quarter;  // Z of the frame
+    punct_t             sent;     // parity beats sent, below 2Q
     logic               cadence;  // cadence error in the slot
     logic [BANK_W-1:0]  bank;     // slot index mod NB
   } slot_tag_t;
@@ -363,6 +376,7 @@ package dmg_pkg;
     logic               last;
     logic               tail;
     quarter_t           quarter;
+    punct_t             sent;
     logic               cadence;
     logic [BANK_W-1:0]  bank;
   } exit_req_t;
@@ -542,6 +556,48 @@ package dmg_pkg;
 
   function automatic logic [CYCLE_W-1:0] parity_beat(input quarter_t quarter);
     return CYCLE_W'({quarter, 1'b0}) + CYCLE_W'(2);
+  endfunction
+
+  // Parity beats of a position that are sent under its phase's mask
+  function automatic punct_t sent_parity(input punct_t mask, input quarter_t quarter);
+    punct_t sent;
+    for (int n = 0; n < PARITY_BEATS; n++) begin
+      sent[n] = !mask[n] && (PBEAT_W'(n) <= PBEAT_W'({quarter, 1'b1}));
+    end
+    return sent;
+  endfunction
+
+  function automatic logic [SENT_W-1:0] sent_count(input punct_t sent);
+    logic [SENT_W-1:0] count;
+    count = '0;
+    for (int n = 0; n < PARITY_BEATS; n++) begin
+      count = count + SENT_W'(sent[n]);
+    end
+    return count;
+  endfunction
+
+  // Cycles of a slot that carry beats, 2Q information cycles and then the
+  // sent parity beats, which is also the first cycle after the last beat
+  function automatic logic [CYCLE_W-1:0] slot_beats(input punct_t sent, input quarter_t quarter);
+    return parity_beat(quarter) + CYCLE_W'(sent_count(sent));
+  endfunction
+
+  // Parity beat carried at parity cycle n of a slot, the n-th sent beat
+  function automatic logic [PBEAT_W-1:0] nth_sent(input punct_t sent,
+                                                  input logic [PBEAT_W-1:0] n);
+    logic [PBEAT_W-1:0] beat;
+    logic [  SENT_W-1:0] seen;
+    beat = '0;
+    seen = '0;
+    for (int b = 0; b < PARITY_BEATS; b++) begin
+      if (sent[b]) begin
+        if (seen == SENT_W'(n)) begin
+          beat = PBEAT_W'(b);
+        end
+        seen = seen + SENT_W'(1);
+      end
+    end
+    return beat;
   endfunction
 
   function automatic qsn_amount_t qsn_amount(input shift_t shift, input quarter_t quarter,
