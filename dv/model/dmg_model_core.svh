@@ -153,6 +153,7 @@ class dmg_model;
   int                  exit_unsat[2];
   int                  exit_corrected[2];
   int                  exit_quarters[2];
+  dmg_cfg              exit_set[2];
   longint              exit_reference[2];
 
   // ---------------------------------------------------------------------------
@@ -384,27 +385,30 @@ class dmg_model;
       return 32'(counters[k]);
     end
     case (word)
-      ADDR_ID:           return ID_VALUE;
-      ADDR_PARAM:        return 32'(M) | (32'(D) << 16) | (32'((8 * rows) % 16) << 20) | (32'(variant_a) << 24);
-      ADDR_CTRL:         return {29'd0, sync_set, enc_en && variant_a, dec_en};
-      ADDR_COMMAND:      return '0;
-      ADDR_STATUS:       return status_value();
-      ADDR_IRQ_STATUS:   return 32'(irq_status);
-      ADDR_IRQ_ENABLE:   return 32'(irq_enable);
-      ADDR_VERSION:      return VERSION_VALUE;
-      ADDR_CFG_W:        return 32'(shadow.W);
-      ADDR_CFG_I:        return 32'(shadow.I);
-      ADDR_CFG_P:        return 32'(shadow.P);
-      ADDR_CFG_L:        return 32'(shadow.L);
-      ADDR_CFG_T:        return 32'(shadow.T);
-      ADDR_CFG_J:        return 32'(shadow.J);
-      ADDR_CFG_Z:        return 32'(shadow.Z);
-      ADDR_CFG_ES:       return 32'(shadow.ES);
-      ADDR_DEC_ACTIVE:   return active_value(shown_active);
-      ADDR_DEC_ACTIVE_L: return active_l_value(shown_active);
-      ADDR_ENC_ACTIVE:   return variant_a ? active_value(enc_applied) : '0;
-      ADDR_ENC_ACTIVE_L: return variant_a ? active_l_value(enc_applied) : '0;
-      ADDR_CAPABILITY:   return 32'(rows) | (32'(8 * rows) << 8) | (32'(M) << 16);
+      ADDR_ID:            return ID_VALUE;
+      ADDR_PARAM:         return 32'(M) | (32'(D) << 16) | (32'((8 * rows) % 16) << 20) | (32'(variant_a) << 24);
+      ADDR_CTRL:          return {29'd0, sync_set, enc_en && variant_a, dec_en};
+      ADDR_COMMAND:       return '0;
+      ADDR_STATUS:        return status_value();
+      ADDR_IRQ_STATUS:    return 32'(irq_status);
+      ADDR_IRQ_ENABLE:    return 32'(irq_enable);
+      ADDR_VERSION:       return VERSION_VALUE;
+      ADDR_CFG_W:         return 32'(shadow.W);
+      ADDR_CFG_I:         return 32'(shadow.I);
+      ADDR_CFG_P:         return 32'(shadow.P);
+      ADDR_CFG_L:         return 32'(shadow.L);
+      ADDR_CFG_T:         return 32'(shadow.T);
+      ADDR_CFG_J:         return 32'(shadow.J);
+      ADDR_CFG_Z:         return 32'(shadow.Z);
+      ADDR_CFG_ES:        return 32'(shadow.ES);
+      ADDR_DEC_ACTIVE:    return active_value(shown_active);
+      ADDR_DEC_ACTIVE_L:  return active_l_value(shown_active);
+      ADDR_ENC_ACTIVE:    return variant_a ? active_value(enc_applied) : '0;
+      ADDR_ENC_ACTIVE_L:  return variant_a ? active_l_value(enc_applied) : '0;
+      ADDR_CAPABILITY:    return 32'(rows) | (32'(8 * rows) << 8) | (32'(M) << 16);
+      ADDR_CFG_PM:        return masks_value(shadow);
+      ADDR_DEC_ACTIVE_PM: return masks_value(shown_active);
+      ADDR_ENC_ACTIVE_PM: return variant_a ? masks_value(enc_applied) : '0;
       default: begin
         error = 1;
         return '0;
@@ -422,6 +426,12 @@ class dmg_model;
     return 32'(set.L) | (32'(set.Z) << 16);
   endfunction
 
+  function bit [31:0] masks_value(dmg_cfg set);
+    bit [31:0] value = '0;
+    for (int q = 0; q < PHASES; q++) value[8 * q +: 8] = 8'(set.PM[q]);
+    return value;
+  endfunction
+
   // An idle variant B keeps ENC_CODE at NONE, as after reset
   function bit [31:0] status_value();
     return 32'(dec_code) | (32'(enc_code) << 4) | (32'(shown_pending) << 8) |
@@ -431,7 +441,8 @@ class dmg_model;
   function bit read_only(int word);
     return word == ADDR_ID || word == ADDR_PARAM || word == ADDR_STATUS || word == ADDR_VERSION ||
            word == ADDR_DEC_ACTIVE || word == ADDR_DEC_ACTIVE_L ||
-           word == ADDR_ENC_ACTIVE || word == ADDR_ENC_ACTIVE_L || word == ADDR_CAPABILITY;
+           word == ADDR_ENC_ACTIVE || word == ADDR_ENC_ACTIVE_L || word == ADDR_CAPABILITY ||
+           word == ADDR_DEC_ACTIVE_PM || word == ADDR_ENC_ACTIVE_PM;
   endfunction
 
   function void bus_access(bit access, bit pwrite, bit [11:0] paddr, bit [31:0] pwdata, bit [3:0] pstrb);
@@ -519,6 +530,10 @@ class dmg_model;
       ADDR_CFG_J: shadow.J = int'(merge(32'(shadow.J), write_data, write_strb) & 32'h7);
       ADDR_CFG_Z: shadow.Z = int'(merge(32'(shadow.Z), write_data, write_strb) & ((32'd1 << Z_W) - 1));
       ADDR_CFG_ES: shadow.ES = int'(merge(32'(shadow.ES), write_data, write_strb) & 32'h1);
+      ADDR_CFG_PM: begin
+        value = merge(masks_value(shadow), write_data, write_strb);
+        for (int q = 0; q < PHASES; q++) shadow.PM[q] = int'(value[8 * q +: 8]);
+      end
       default: ;
     endcase
   endfunction
@@ -537,9 +552,9 @@ class dmg_model;
     return position - frame_start[f] >= frame_cfg[f].L - frame_cfg[f].tails();
   endfunction
 
-  // Line beats of a position of frame f, 4Q
-  function int beats_of(int f);
-    return 4 * frame_cfg[f].Q();
+  // First cycle after the last line beat of a position of frame f, 2Q + n_s
+  function int beats_of(int f, int position);
+    return frame_cfg[f].slot_beats(position - frame_start[f]);
   endfunction
 
   function void open_frame(int start);
@@ -596,8 +611,9 @@ class dmg_model;
     position_cadence[slot % NB_MOST] = 0;
   endfunction
 
-  function void store_beat(bit [LANES*6-1:0] data);
-    int at = (slot % 2) * BITS + phase * LANES;
+  // Punctured beats are never stored, so they keep the 0 of start_slot
+  function void store_beat(int f, bit [LANES*6-1:0] data);
+    int at = (slot % 2) * BITS + frame_cfg[f].beat_at(slot - frame_start[f], phase) * LANES;
     for (int i = 0; i < LANES; i++) begin
       int value = int'($signed(data[6 * i +: 6]));
       if (value < -CHAN_MAX) value = -CHAN_MAX;
@@ -606,8 +622,8 @@ class dmg_model;
   endfunction
 
   function void take_beat(int f, longint now, bit [LANES*6-1:0] data, bit last);
-    bit due_last = slot - frame_start[f] == frame_cfg[f].L - 1 && phase == beats_of(f) - 1;
-    store_beat(data);
+    bit due_last = slot - frame_start[f] == frame_cfg[f].L - 1 && phase == beats_of(f, slot) - 1;
+    store_beat(f, data);
     if (last != due_last) cadence(f, now);
   endfunction
 
@@ -641,7 +657,7 @@ class dmg_model;
     end
 
     f        = frame_of(slot);
-    expected = f >= 0 && phase < beats_of(f) && (!is_tail(f, slot) || phase >= beats_of(f) / 2);
+    expected = f >= 0 && phase < beats_of(f, slot) && (!is_tail(f, slot) || phase >= 2 * frame_cfg[f].Q());
 
     if (sof) begin
       if (phase == 0 && slot > last_position) begin
@@ -878,13 +894,15 @@ class dmg_model;
     bank   = (position % NB_MOST) * BITS;
     ring   = (position % DL) * BITS;
 
-    // Hard decisions and corrected bits over the 2Z bits of the position
+    // Hard decisions and corrected bits over the 2Z bits of the position,
+    // pinned and punctured bits left out of the count
     corrected = 0;
     for (int b = 0; b < BITS; b++) begin
       byte value = b < 2 * z ? engine.lam[bank + b] : 8'sd0;
       exit_post[buffer * BITS + b] = value;
       hard[ring + b] = byte'(value < 0);
       if (b >= 2 * z || (tail && b < z)) continue;
+      if (b >= z && !set.parity_sent(t, (b - z) / LANES)) continue;
       if ((value < 0) != (channel[bank + b] < 0)) corrected++;
     end
 
@@ -910,6 +928,7 @@ class dmg_model;
     exit_unsat[buffer]     = unsat;
     exit_corrected[buffer] = corrected;
     exit_quarters[buffer]  = set.Q();
+    exit_set[buffer]       = set;
     exit_reference[buffer] = origin + wide(position * applied.P + (tail ? 2 * set.Q() : 0));
   endfunction
 
@@ -1027,11 +1046,12 @@ class dmg_model;
         for (int i = 0; i < INFO_LANES; i++)
           exp_hard_data[i] = exit_post[buffer * BITS + beat * INFO_LANES + i] < 0;
     end else begin
-      if (phase < first || phase >= 4 * quarters) return;
-      beat           = phase;
+      // Sent beats only, at the line cadence
+      if (phase < first || phase >= exit_set[buffer].slot_beats(exit_t[buffer])) return;
+      beat           = exit_set[buffer].beat_at(exit_t[buffer], phase);
       exp_soft_valid = 1;
-      exp_soft_user  = user_bits(buffer, beat == 0);
-      exp_soft_last  = exit_last[buffer] && beat == 4 * quarters - 1;
+      exp_soft_user  = user_bits(buffer, phase == 0);
+      exp_soft_last  = exit_last[buffer] && phase == exit_set[buffer].slot_beats(exit_t[buffer]) - 1;
       for (int i = 0; i < LANES; i++)
         exp_soft_data[8 * i +: 8] = exit_post[buffer * BITS + beat * LANES + i];
     end

@@ -86,11 +86,11 @@ class dmg_encoder;
   // Coded content of the running slot and of the two after it
   bit            slot_valid[AHEAD];
   position_t     slot_word[AHEAD];
-  int            slot_quarters[AHEAD];
-  bit            slot_tail[AHEAD];
   bit            slot_first[AHEAD];
   bit            slot_last[AHEAD];
   bit            slot_new_set[AHEAD];
+  dmg_cfg        slot_set[AHEAD];
+  int            slot_position[AHEAD];
 
   function new();
     previous_cfg = new();
@@ -259,11 +259,11 @@ class dmg_encoder;
 
     slot_valid[2]    = 1;
     slot_word[2]     = frame.word[p];
-    slot_quarters[2] = frame.cfg.Q();
-    slot_tail[2]     = tail;
     slot_first[2]    = p == 0;
     slot_last[2]     = p == frame.cfg.L - 1;
     slot_new_set[2]  = frame.new_set;
+    slot_set[2]      = frame.cfg;
+    slot_position[2] = p;
   endfunction
 
   // Row block p solved for the parity column of position p, modulo Z
@@ -309,13 +309,22 @@ class dmg_encoder;
     for (int k = 0; k < AHEAD - 1; k++) begin
       slot_valid[k]    = slot_valid[k + 1];
       slot_word[k]     = slot_word[k + 1];
-      slot_quarters[k] = slot_quarters[k + 1];
-      slot_tail[k]     = slot_tail[k + 1];
       slot_first[k]    = slot_first[k + 1];
       slot_last[k]     = slot_last[k + 1];
       slot_new_set[k]  = slot_new_set[k + 1];
+      slot_set[k]      = slot_set[k + 1];
+      slot_position[k] = slot_position[k + 1];
     end
     slot_valid[AHEAD-1] = 0;
+  endfunction
+
+  // Full word of the position in the coded-output slot, punctured parity
+  // beats included, for H c = 0 and the parity check of a testbench
+  function bit slot_content(output int position, output position_t word, output dmg_cfg set);
+    position = slot_position[0];
+    word     = slot_word[0];
+    set      = slot_set[0];
+    return slot_valid[0];
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -323,6 +332,7 @@ class dmg_encoder;
   // ---------------------------------------------------------------------------
   function void predict(dmg_model model);
     bit held = input_frame == null && !dropping && (!model.enc_en || waiting != null);
+    int beat;
 
     ready                 = dropping || (buffered < BUFFER && !held);
     model.exp_info_ready  = ready;
@@ -331,11 +341,13 @@ class dmg_encoder;
     model.exp_coded_user  = '0;
     model.exp_coded_last  = 0;
 
-    if (!slot_valid[0] || phase >= 4 * slot_quarters[0] || (slot_tail[0] && phase < 2 * slot_quarters[0]))
-      return;
+    // Every parity beat is in the word, and only the sent ones go out
+    if (!slot_valid[0]) return;
+    beat = slot_set[0].beat_at(slot_position[0], phase);
+    if (beat < 0) return;
     model.exp_coded_valid = 1;
-    model.exp_coded_data  = slot_word[0][phase * LANES +: LANES];
+    model.exp_coded_data  = slot_word[0][beat * LANES +: LANES];
     model.exp_coded_user  = {slot_first[0] && slot_new_set[0] && phase == 0, slot_first[0] && phase == 0};
-    model.exp_coded_last  = slot_last[0] && phase == 4 * slot_quarters[0] - 1;
+    model.exp_coded_last  = slot_last[0] && phase == slot_set[0].slot_beats(slot_position[0]) - 1;
   endfunction
 endclass

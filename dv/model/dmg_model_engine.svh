@@ -478,8 +478,9 @@ class dmg_engine;
   // Offline decoder
   // ---------------------------------------------------------------------------
   // Decodes one frame alone on the slot schedule of section 5, without a cycle
-  // loop. llr holds the channel values of every position, position then bit;
-  // post receives the posteriors of every position as captured at its exit.
+  // loop. llr holds the channel values of every position, position then bit,
+  // and those of punctured beats enter as 0 whatever they hold; post
+  // receives the posteriors of every position as captured at its exit.
   // Returns the status code of the set, and decodes only when it is 0.
   static function int decode_frame(dmg_cfg cfg, const ref byte llr[], output byte post[],
                                    input int delay = D, input dmg_engine given = null);
@@ -516,6 +517,7 @@ class dmg_engine;
         if (value < -CHAN_MAX) value = -CHAN_MAX;
         if (value > CHAN_MAX) value = CHAN_MAX;
         if (b < cfg.Z && t >= cfg.L - cfg.tails()) value = LLR_MAX;
+        if (b >= cfg.Z && b < 2 * cfg.Z && !cfg.parity_sent(t, (b - cfg.Z) / LANES)) value = 0;
         if (b >= 2 * cfg.Z) value = 0;
         engine.lam[t * BITS + b] = byte'(value);
       end

@@ -30,6 +30,7 @@ package dmg_model_pkg;
   localparam int NB_MOST    = W_MOST + 4;
   localparam int I_MAX      = 8;
   localparam int T_MAX      = 4;
+  localparam int PHASES     = 4;
   localparam int D          = 5;
   localparam int A          = 2;
   localparam int C          = 2;
@@ -62,32 +63,35 @@ package dmg_model_pkg;
   // ---------------------------------------------------------------------------
   // Register map
   // ---------------------------------------------------------------------------
-  localparam int        ADDR_ID           = 'h000;
-  localparam int        ADDR_PARAM        = 'h004;
-  localparam int        ADDR_CTRL         = 'h008;
-  localparam int        ADDR_COMMAND      = 'h00C;
-  localparam int        ADDR_STATUS       = 'h010;
-  localparam int        ADDR_IRQ_STATUS   = 'h014;
-  localparam int        ADDR_IRQ_ENABLE   = 'h018;
-  localparam int        ADDR_VERSION      = 'h01C;
-  localparam int        ADDR_CFG_W        = 'h020;
-  localparam int        ADDR_CFG_I        = 'h024;
-  localparam int        ADDR_CFG_P        = 'h028;
-  localparam int        ADDR_CFG_L        = 'h02C;
-  localparam int        ADDR_CFG_T        = 'h030;
-  localparam int        ADDR_CFG_J        = 'h034;
-  localparam int        ADDR_CFG_Z        = 'h038;
-  localparam int        ADDR_CFG_ES       = 'h03C;
-  localparam int        ADDR_DEC_ACTIVE   = 'h040;
-  localparam int        ADDR_DEC_ACTIVE_L = 'h044;
-  localparam int        ADDR_ENC_ACTIVE   = 'h048;
-  localparam int        ADDR_ENC_ACTIVE_L = 'h04C;
-  localparam int        ADDR_CAPABILITY   = 'h050;
-  localparam int        ADDR_COUNTERS     = 'h080;
-  localparam int        ADDR_TABLE        = 'h100;
+  localparam int        ADDR_ID            = 'h000;
+  localparam int        ADDR_PARAM         = 'h004;
+  localparam int        ADDR_CTRL          = 'h008;
+  localparam int        ADDR_COMMAND       = 'h00C;
+  localparam int        ADDR_STATUS        = 'h010;
+  localparam int        ADDR_IRQ_STATUS    = 'h014;
+  localparam int        ADDR_IRQ_ENABLE    = 'h018;
+  localparam int        ADDR_VERSION       = 'h01C;
+  localparam int        ADDR_CFG_W         = 'h020;
+  localparam int        ADDR_CFG_I         = 'h024;
+  localparam int        ADDR_CFG_P         = 'h028;
+  localparam int        ADDR_CFG_L         = 'h02C;
+  localparam int        ADDR_CFG_T         = 'h030;
+  localparam int        ADDR_CFG_J         = 'h034;
+  localparam int        ADDR_CFG_Z         = 'h038;
+  localparam int        ADDR_CFG_ES        = 'h03C;
+  localparam int        ADDR_DEC_ACTIVE    = 'h040;
+  localparam int        ADDR_DEC_ACTIVE_L  = 'h044;
+  localparam int        ADDR_ENC_ACTIVE    = 'h048;
+  localparam int        ADDR_ENC_ACTIVE_L  = 'h04C;
+  localparam int        ADDR_CAPABILITY    = 'h050;
+  localparam int        ADDR_CFG_PM        = 'h054;
+  localparam int        ADDR_DEC_ACTIVE_PM = 'h058;
+  localparam int        ADDR_ENC_ACTIVE_PM = 'h05C;
+  localparam int        ADDR_COUNTERS      = 'h080;
+  localparam int        ADDR_TABLE         = 'h100;
 
-  localparam bit [31:0] ID_VALUE          = 32'h444D_4701;
-  localparam bit [31:0] VERSION_VALUE     = 32'h0000_0105;
+  localparam bit [31:0] ID_VALUE           = 32'h444D_4701;
+  localparam bit [31:0] VERSION_VALUE      = 32'h0000_0106;
 
   localparam int CNT_POSITIONS  = 0;
   localparam int CNT_CORRECTED  = 1;
@@ -123,6 +127,7 @@ package dmg_model_pkg;
   localparam int CODE_Z_RANGE     = 9;
   localparam int CODE_SHIFT_RANGE = 10;
   localparam int CODE_FIT_BEATS   = 11;
+  localparam int CODE_PUNCT_ALL   = 12;
   localparam int CODE_NONE        = 15;
 
   // ---------------------------------------------------------------------------

@@ -31,6 +31,19 @@ module dmg_model_selftest;
       return cfg.L - cfg.J + 1;
     endfunction
 
+    // Parity beats that position t sends, read bit by bit from its mask
+    static function void sent_beats(dmg_cfg cfg, int t, output int beats[$]);
+      bit [7:0] mask = 8'(cfg.PM[t % 4]);
+      beats.delete();
+      for (int n = 0; n < 2 * cfg.Q(); n++)
+        if (!mask[n]) beats.push_back(n);
+    endfunction
+
+    static function bit punctured(dmg_cfg cfg, int t, int b);
+      bit [7:0] mask = 8'(cfg.PM[t % 4]);
+      return b >= cfg.Z && b < 2 * cfg.Z && mask[(b - cfg.Z) / LANES];
+    endfunction
+
     static function int degree(int t, int j);
       return 2 * (t + 1 < j ? t + 1 : j);
     endfunction
@@ -116,15 +129,33 @@ module dmg_model_selftest;
     endfunction
 
     function int beats_due(bit variant_a);
-      return variant_a ? cfg.L * cfg.Q() : code_check::info_count(cfg) * beats() + (cfg.J - 1) * beats() / 2;
+      int count = 0;
+      if (variant_a) return cfg.L * cfg.Q();
+      for (int t = 0; t < cfg.L; t++) count += line_end(t) - first_beat(t);
+      return count;
     endfunction
 
     function bit is_tail(int t);
       return t > cfg.L - cfg.J;
     endfunction
 
+    // First cycle after the last line beat of position t
+    function int line_end(int t);
+      int sent[$];
+      code_check::sent_beats(cfg, t, sent);
+      return beats() / 2 + sent.size();
+    endfunction
+
+    // Beat of position t sent at cycle k
+    function int beat_on(int t, int k);
+      int sent[$];
+      if (k < beats() / 2) return k;
+      code_check::sent_beats(cfg, t, sent);
+      return beats() / 2 + sent[k - beats() / 2];
+    endfunction
+
     function bit due(int t, int k);
-      return k < beats() && !(is_tail(t) && k < beats() / 2);
+      return k < line_end(t) && !(is_tail(t) && k < beats() / 2);
     endfunction
 
     function int first_beat(int t);
@@ -192,9 +223,10 @@ module dmg_model_selftest;
       end
     endfunction
 
-    // Channel values as the decoder keeps them, missing beats as 0
+    // Channel values as the decoder keeps them, missing and punctured beats as 0
     function void heard_values(output byte heard[]);
       heard = llr;
+      foreach (heard[k]) if (code_check::punctured(cfg, k / BITS, k % BITS)) heard[k] = 0;
       foreach (faults[n])
         if (faults[n].kind == FAULT_MISSING || faults[n].kind == FAULT_SOF)
           for (int i = 0; i < LANES; i++) heard[faults[n].t * BITS + faults[n].k * LANES + i] = 0;
@@ -231,6 +263,7 @@ module dmg_model_selftest;
     // Processors that issued and skipped in each cycle, while log_steps is set
     bit              log_steps;
     int              shadow_es;
+    int              shadow_pm[4];
     longint          step_cycle[$];
     bit [R_MOST-1:0] step_issued[$];
     bit [R_MOST-1:0] step_skipped[$];
@@ -239,6 +272,7 @@ module dmg_model_selftest;
       model       = new(variant_a, rows);
       log_steps   = 0;
       shadow_es   = 0;
+      shadow_pm   = '{default: 0};
       cycle       = 0;
       bus_access  = 0;
       beat_errors = 0;
@@ -252,6 +286,7 @@ module dmg_model_selftest;
 
     function void reset(int cycles = 2);
       shadow_es = 0;
+      shadow_pm = '{default: 0};
       repeat (cycles) begin
         model.tick(0, 0, '0, '0, 0, 1, 1, 1, 12'(ADDR_CFG_W), 32'h9, 4'hF, 0, '0, 0);
         if (model.exp_soft_valid || model.exp_hard_valid || model.exp_irq || model.exp_prdata != 0 || model.exp_pslverr)
@@ -293,6 +328,8 @@ module dmg_model_selftest;
       write(ADDR_CFG_Z, cfg.Z);
       if (cfg.ES != shadow_es) write(ADDR_CFG_ES, cfg.ES);
       shadow_es = cfg.ES;
+      if (cfg.PM != shadow_pm) write(ADDR_CFG_PM, {8'(cfg.PM[3]), 8'(cfg.PM[2]), 8'(cfg.PM[1]), 8'(cfg.PM[0])});
+      shadow_pm = cfg.PM;
       for (int n = 0; n < 32; n++) write(ADDR_TABLE + 4 * n, cfg.entry(n));
     endfunction
 
@@ -344,9 +381,9 @@ module dmg_model_selftest;
         end
         if (kind == FAULT_MISSING) continue;
         valid = 1;
-        data  = dmg_code::line_beat(f.llr, t, k);
+        data  = dmg_code::line_beat(f.llr, t, f.beat_on(t, k));
         user  = {f.new_set && t == 0 && k == 0, (t == 0 && k == 0) || kind == FAULT_SOF};
-        last  = (t == f.cfg.L - 1 && k == f.beats() - 1) != (kind == FAULT_LAST);
+        last  = (t == f.cfg.L - 1 && k == f.line_end(t) - 1) != (kind == FAULT_LAST);
       end
 
       if (ops.size() > 0) begin
@@ -403,14 +440,14 @@ module dmg_model_selftest;
         user = model.variant_a ? model.exp_hard_user : model.exp_soft_user;
         last = model.variant_a ? model.exp_hard_last : model.exp_soft_last;
         if (user[0] != (t == 0 && k == 0) || user[1] != f.is_tail(t) ||
-            last != (t == f.cfg.L - 1 && (model.variant_a ? beat == f.cfg.Q() - 1 : k == f.beats() - 1)))
+            last != (t == f.cfg.L - 1 && (model.variant_a ? beat == f.cfg.Q() - 1 : k == f.line_end(t) - 1)))
           fault($sformatf("cycle %0d: framing of beat %0d of position %0d", at, k, t));
         if (model.variant_a) begin
           if (f.is_tail(t) && model.exp_hard_data != '0) fault($sformatf("cycle %0d: tail data not zero", at));
           for (int i = 0; i < INFO_LANES; i++) f.hard[t * M + beat * INFO_LANES + i] = model.exp_hard_data[i];
         end else
           for (int i = 0; i < LANES; i++)
-            f.received[t * BITS + k * LANES + i] = byte'(model.exp_soft_data[8 * i +: 8]);
+            f.received[t * BITS + f.beat_on(t, k) * LANES + i] = byte'(model.exp_soft_data[8 * i +: 8]);
         if (beat == 0) f.user[t] = user;
         else if (user[3:2] != f.user[t][3:2])
           fault($sformatf("cycle %0d: flags change inside position %0d", at, t));
@@ -441,7 +478,7 @@ module dmg_model_selftest;
       int wrong = 0;
       for (int t = 0; t < f.cfg.L; t++)
         for (int b = f.is_tail(t) ? f.cfg.Z : 0; b < 2 * f.cfg.Z; b++)
-          if (f.received[t * BITS + b] != f.expected[t * BITS + b]) wrong++;
+          if (!code_check::punctured(f.cfg, t, b) && f.received[t * BITS + b] != f.expected[t * BITS + b]) wrong++;
       return wrong;
     endfunction
 
@@ -463,7 +500,7 @@ module dmg_model_selftest;
       end
       for (int t = 0; t < f.cfg.L; t++)
         for (int b = f.is_tail(t) ? f.cfg.Z : 0; b < 2 * f.cfg.Z; b++)
-          if ((f.received[t * BITS + b] < 0) != f.word[t][b]) wrong++;
+          if (!code_check::punctured(f.cfg, t, b) && (f.received[t * BITS + b] < 0) != f.word[t][b]) wrong++;
       return wrong;
     endfunction
 
@@ -505,7 +542,8 @@ module dmg_model_selftest;
       return -1;
     endfunction
 
-    // Exit syndrome counts of the records against the decisions sent out
+    // Exit syndrome counts of the records against the decisions sent out,
+    // punctured bits from the offline decoder because they are not sent
     function int syndrome_faults(sent_frame f);
       position_t decided[] = new[f.cfg.L];
       int        counts[];
@@ -514,7 +552,8 @@ module dmg_model_selftest;
       int        seen  = 0;
       foreach (decided[t])
         for (int b = 0; b < BITS; b++)
-          decided[t][b] = b < 2 * f.cfg.Z && (b >= f.cfg.Z || !f.is_tail(t)) && f.received[t * BITS + b] < 0;
+          decided[t][b] = b < 2 * f.cfg.Z && (b >= f.cfg.Z || !f.is_tail(t)) &&
+                          (code_check::punctured(f.cfg, t, b) ? f.expected[t * BITS + b] : f.received[t * BITS + b]) < 0;
       code_check::syndrome(f.cfg, decided, counts);
       for (int k = 0; k < model.num_records(); k++) begin
         dmg_position_record record = model.get_record(k);
@@ -529,7 +568,7 @@ module dmg_model_selftest;
 
   // ---------------------------------------------------------------------------
   // Corrected bits of the records against the posteriors sent out, over the
-  // 2Z bits of each position less the pinned ones
+  // 2Z bits of each position less the pinned and punctured ones
   // ---------------------------------------------------------------------------
   function automatic int corrected_faults(bench b, sent_frame f);
     byte heard[];
@@ -542,7 +581,8 @@ module dmg_model_selftest;
       int                 count  = 0;
       if (record.frame - b.first_record_frame() != index) continue;
       for (int bit_index = f.is_tail(t) ? f.cfg.Z : 0; bit_index < 2 * f.cfg.Z; bit_index++)
-        count += (f.received[t * BITS + bit_index] < 0) != (heard[t * BITS + bit_index] < 0);
+        if (!code_check::punctured(f.cfg, t, bit_index))
+          count += (f.received[t * BITS + bit_index] < 0) != (heard[t * BITS + bit_index] < 0);
       wrong += record.corrected != count;
     end
     return wrong;
@@ -698,7 +738,7 @@ module dmg_model_selftest;
     b.read(ADDR_DEC_ACTIVE);
     b.read(ADDR_DEC_ACTIVE_L);
     b.read(ADDR_CFG_W);
-    b.read('h058);
+    b.read('h060);
     b.read(ADDR_TABLE + 4 * 9);
     b.read(ADDR_COMMAND);
     b.read(ADDR_ENC_ACTIVE);
@@ -718,7 +758,7 @@ module dmg_model_selftest;
     check(b.reads[8] == 32'(set.entry(9)), "TABLE[9] holds the shipped entry");
     check(b.reads[9] == 0 && !b.read_errors[9], "COMMAND reads 0");
     check(b.reads[10] == 0 && !b.read_errors[10], "ENC_ACTIVE reads 0 in variant B");
-    check(b.reads[11] == 32'h0000_0105 && !b.read_errors[11], $sformatf("VERSION reads %h", b.reads[11]));
+    check(b.reads[11] == 32'h0000_0106 && !b.read_errors[11], $sformatf("VERSION reads %h", b.reads[11]));
     check(b.reads[12] == 4 && !b.read_errors[12], $sformatf("CFG_J reads %h after reset", b.reads[12]));
     check(b.reads[13] == M && !b.read_errors[13], $sformatf("CFG_Z reads %h after reset", b.reads[13]));
     check(b.reads[14] == (capability_fields(R_BUILD) | 32'(M) << 16) && !b.read_errors[14],
@@ -729,7 +769,7 @@ module dmg_model_selftest;
     check(b.model.exp_pslverr == 1, "write to ID errors");
     void'(b.access_now(1, ADDR_VERSION, 32'hFFFF_FFFF));
     check(b.model.exp_pslverr == 1, "write to VERSION errors");
-    check(b.access_now(0, ADDR_VERSION) == 32'h0000_0105, "VERSION after a write");
+    check(b.access_now(0, ADDR_VERSION) == 32'h0000_0106, "VERSION after a write");
     void'(b.access_now(1, ADDR_CAPABILITY, 0));
     check(b.model.exp_pslverr == 1, "write to CAPABILITY errors");
     void'(b.access_now(1, ADDR_CFG_W, 32'h0000_00FF));
@@ -1417,6 +1457,7 @@ module dmg_model_selftest;
   `include "dmg_model_selftest_encoder.svh"
   `include "dmg_model_selftest_pairs.svh"
   `include "dmg_model_selftest_es.svh"
+  `include "dmg_model_selftest_punct.svh"
 
   function automatic void test_es_all();
     test_es_registers();
@@ -1496,6 +1537,7 @@ module dmg_model_selftest;
       test_encoder_enable_reset();
       test_encoder_small_period();
       test_es_all();
+      test_puncturing();
       if ($value$plusargs("dump=%s", stem)) write_dumps(stem);
     end
 

@@ -91,7 +91,13 @@ class enc_plan;
   endfunction
 
   function int beats_due();
-    return code_check::info_count(cfg) * 4 * cfg.Q() + (cfg.J - 1) * 2 * cfg.Q();
+    int count = 0;
+    for (int t = 0; t < cfg.L; t++) begin
+      int sent[$];
+      code_check::sent_beats(cfg, t, sent);
+      count += sent.size() + (t < code_check::info_count(cfg) ? 2 * cfg.Q() : 0);
+    end
+    return count;
   endfunction
 
   function int beats_accepted();
@@ -175,6 +181,7 @@ class enc_bench;
     write(ADDR_CFG_T, cfg.T);
     write(ADDR_CFG_J, cfg.J);
     write(ADDR_CFG_Z, cfg.Z);
+    if (cfg.PM.or() != 0) write(ADDR_CFG_PM, {8'(cfg.PM[3]), 8'(cfg.PM[2]), 8'(cfg.PM[1]), 8'(cfg.PM[0])});
     for (int n = 0; n < 32; n++) write(ADDR_TABLE + 4 * n, cfg.entry(n));
     write(ADDR_COMMAND, 2);
   endfunction
@@ -286,6 +293,8 @@ class enc_bench;
     longint  relative;
     int      t;
     int      k;
+    int      sent[$];
+    int      beat;
     if (!model.exp_coded_valid) return;
     if (model.exp_coded_user[0]) begin
       if (collect >= plans.size()) begin
@@ -305,14 +314,18 @@ class enc_bench;
     relative = cycle - plan.sof;
     t        = int'(relative / plan.cfg.P);
     k        = int'(relative % plan.cfg.P);
-    if (t >= plan.cfg.L || k >= 4 * plan.cfg.Q() || (t > plan.cfg.L - plan.cfg.J && k < 2 * plan.cfg.Q())) begin
+    if (t < plan.cfg.L) code_check::sent_beats(plan.cfg, t, sent);
+    if (t >= plan.cfg.L || k >= 2 * plan.cfg.Q() + sent.size() || (t > plan.cfg.L - plan.cfg.J && k < 2 * plan.cfg.Q())) begin
       fault($sformatf("cycle %0d: coded beat off the cadence, position %0d beat %0d", cycle, t, k));
       return;
     end
     if (model.exp_coded_user[1] && !model.exp_coded_user[0]) fault($sformatf("cycle %0d: new-set bit alone", cycle));
-    if (model.exp_coded_last != (t == plan.cfg.L - 1 && k == 4 * plan.cfg.Q() - 1))
+    if (model.exp_coded_last != (t == plan.cfg.L - 1 && k == 2 * plan.cfg.Q() + sent.size() - 1))
       fault($sformatf("cycle %0d: TLAST %0d on position %0d beat %0d", cycle, model.exp_coded_last, t, k));
-    plan.seen[t][k * LANES +: LANES] = model.exp_coded_data;
+
+    // Punctured beats are never seen, so seen holds the sent beats alone
+    beat = k < 2 * plan.cfg.Q() ? k : 2 * plan.cfg.Q() + sent[k - 2 * plan.cfg.Q()];
+    plan.seen[t][beat * LANES +: LANES] = model.exp_coded_data;
     plan.beats_seen++;
   endfunction
 

@@ -2,6 +2,28 @@
 # =============================================================================
 # dmg_code.py : code construction, reference encoder and H check
 # =============================================================================
+"""Code construction, reference encoder and H check of coded-frame dumps.
+
+A coded-frame dump holds header lines that start with // and then one bit
+(0 or 1) a line. The bits are the full codeword, frame by frame, position
+t = 0 to L-1, and bit b = 0 to 2Z-1 of the position (information bits 0 to
+Z-1, then parity bits). Punctured parity beats are included, with the
+values that the encoder computed, so a frame is checked against H whatever
+the masks. The header lines read "// KEY = VALUE":
+
+  M       circulant size of the build (required)
+  L       positions of a frame (required)
+  frames  frames in the file (required)
+  Z       circulant size of the frames, M when absent
+  J       3 or 4, 4 when absent
+  T, S    period and the T*4*2 table entries in phase, offset, column order,
+          the shipped table when absent
+  PM      the four puncturing masks PM[0] to PM[3] as hexadecimal bytes
+          (0x prefix optional), all 0 when absent
+
+A dump whose masks puncture every parity beat of a phase (status PUNCT_ALL)
+is refused. Other header lines are ignored.
+"""
 
 import argparse
 import pathlib
@@ -14,6 +36,8 @@ import numpy as np
 # Code constants
 # -----------------------------------------------------------------------------
 T_MAX = 4
+PHASES = 4
+PARITY_BEATS = 8
 DL = 4
 COLS = 2
 EDGES = DL * COLS
@@ -299,6 +323,79 @@ def header_table(header, m, path, table_file, z=None, j=J_MAX):
     return table, period
 
 
+def header_masks(header, path):
+    """PM[0] to PM[3] of a dump, all 0 when the header has no PM line."""
+    if "PM" not in header:
+        return (0,) * PHASES
+    try:
+        masks = tuple(int(v, 16) for v in header["PM"].split())
+    except ValueError:
+        masks = ()
+    if len(masks) != PHASES or any(not 0 <= v < 1 << PARITY_BEATS for v in masks):
+        raise ValueError(f"{path}: PM {header['PM']!r} is not four bytes")
+    return masks
+
+
+# -----------------------------------------------------------------------------
+# Puncturing
+# -----------------------------------------------------------------------------
+def quarters(z, m):
+    """Q = 4Z/M, the parity beats of a position are 2Q."""
+    return 4 * check_z(z, m) // m
+
+
+def sent_parity(mask, q):
+    """Parity beats n < 2Q that a mask leaves sent, in increasing order."""
+    return [n for n in range(2 * q) if not (mask >> n) & 1]
+
+
+def check_masks(masks, q):
+    """Raise when a mask punctures every parity beat of its phase (PUNCT_ALL)."""
+    for phase, mask in enumerate(masks):
+        if not sent_parity(mask, q):
+            raise ValueError(f"PM[{phase}] = 0x{mask:02X} punctures all {2 * q} parity beats at Q = {q}")
+
+
+def n_max(masks, q):
+    return max(len(sent_parity(mask, q)) for mask in masks)
+
+
+def smallest_p(masks, q, p_min=8):
+    """Smallest P of the beat rule, P >= 3Q and P >= 2Q + n_max, and of P_MIN."""
+    return max(p_min, 3 * q, 2 * q + n_max(masks, q))
+
+
+def family(member, q):
+    """Masks of member m of the nested family: the first m*Q pairs of rounds
+    r = 0 to Q-1 over phases 0, 2, 1, 3, where phases 0 and 2 take parity
+    beat 2r+1 and phases 1 and 3 take parity beat 2r."""
+    pairs = [(phase, 2 * r + 1 if phase % 2 == 0 else 2 * r) for r in range(q) for phase in (0, 2, 1, 3)]
+    masks = [0] * PHASES
+    for phase, beat in pairs[: member * q]:
+        masks[phase] |= 1 << beat
+    return tuple(masks)
+
+
+def punctured_bits(masks, length, z, m):
+    """Boolean array (L, 2Z), True on the bits of punctured parity beats."""
+    q = quarters(z, m)
+    lanes = m // 8
+    punctured = np.zeros((length, COLS * z), dtype=bool)
+    for t in range(length):
+        for n in range(2 * q):
+            if n not in sent_parity(masks[t % PHASES], q):
+                punctured[t, z + n * lanes : z + (n + 1) * lanes] = True
+    return punctured
+
+
+def line_beats(masks, q, position, tail):
+    """(cycle, beat) of every beat that a position sends on the line, coded
+    or soft stream; beats 0 to 2Q-1 are information, 2Q + n parity beat n."""
+    beats = [] if tail else [(n, n) for n in range(2 * q)]
+    beats += [(2 * q + i, 2 * q + n) for i, n in enumerate(sent_parity(masks[position % PHASES], q))]
+    return beats
+
+
 def parse_bit(line):
     if line not in ("0", "1"):
         raise ValueError(line)
@@ -314,9 +411,14 @@ def check_encoder_dump(path, table_file):
     frames = header_int(header, "frames", path)
     j = header_j(header, path)
     table, period = header_table(header, m, path, table_file, z, j)
+    masks = header_masks(header, path)
+    try:
+        check_masks(masks, quarters(z, m))
+    except ValueError as error:
+        raise ValueError(f"{path}: {error}") from error
     last = length - tails(j)
 
-    # A position holds 2Z bits, information bits first
+    # A position holds 2Z bits, information bits first, punctured beats included
     expected = frames * length * COLS * z
     if len(bits) != expected:
         raise ValueError(f"{path}: {len(bits)} bits, header promises {expected}")
@@ -339,7 +441,10 @@ def check_encoder_dump(path, table_file):
         if problems:
             failed += 1
             print(f"frame {f}: FAIL, " + ", ".join(problems))
-    print(f"{path}: M = {m}, Z = {z}, L = {length}, T = {period}, J = {j}, {frames} frames, {frames - failed} passed, {failed} failed")
+    punctured = int(punctured_bits(masks, length, z, m).sum()) // (m // 8)
+    pm = " ".join(f"0x{v:02X}" for v in masks)
+    print(f"{path}: M = {m}, Z = {z}, L = {length}, T = {period}, J = {j}, PM = {pm} ({punctured} parity beats a frame "
+          f"punctured, checked in full), {frames} frames, {frames - failed} passed, {failed} failed")
     return failed
 
 
@@ -501,6 +606,71 @@ def selftest():
                     result = False
                 expect(result == good, f"encoder dump check, {name}, {what}")
 
+    # Nested family and smallest P of the Codec Specification, section 13.5
+    members = ((0x00, 0x00, 0x00, 0x00), (0x02, 0x01, 0x02, 0x01), (0x0A, 0x05, 0x0A, 0x05),
+               (0x2A, 0x15, 0x2A, 0x15), (0xAA, 0x55, 0xAA, 0x55))
+    smallest = ((8, 8, 12, 16), (8, 8, 12, 15), (8, 8, 11, 14), (8, 8, 10, 13), (8, 8, 9, 12))
+    for member in range(5):
+        expect(family(member, 4) == members[member], f"family member {member} at Q = 4: {family(member, 4)}")
+        for q in range(1, 5):
+            got = smallest_p(family(member, q), q)
+            expect(got == smallest[member][q - 1], f"smallest P {got} of member {member} at Q = {q}")
+            if member:
+                wider = family(member - 1, q)
+                expect(all(a & b == a for a, b in zip(wider, family(member, q))), f"member {member} nests {member - 1}, Q = {q}")
+
+    # Sent beats and their cycles, bits at and above 2Q ignored
+    expect(sent_parity(0xAA, 4) == [0, 2, 4, 6] and sent_parity(0x55, 4) == [1, 3, 5, 7], "sent beats of 0xAA and 0x55")
+    expect(sent_parity(0xF0, 2) == [0, 1, 2, 3], "mask bits at and above 2Q ignored")
+    expect(line_beats((0xFE, 0, 0, 0), 4, 4, False) == [(n, n) for n in range(8)] + [(8, 8)], "one parity beat at cycle 2Q")
+    expect(line_beats((0, 0, 0, 0x55), 2, 7, True) == [(4, 5), (5, 7)], "tail position of phase 3 at Q = 2")
+    for masks, q, good in (((0xFF, 0, 0, 0), 4, False), ((0, 0, 0, 0x0F), 2, False), ((0, 0, 0x7F, 0), 4, True),
+                           ((0, 0, 0, 0xFC), 1, True)):
+        try:
+            check_masks(masks, q)
+            result = True
+        except ValueError:
+            result = False
+        expect(result == good, f"PUNCT_ALL of {masks} at Q = {q}")
+
+    # Punctured frames: the dump carries the full codeword and its masks
+    table, period = load_shipped(32)
+    entries = " ".join(str(v) for v in table.reshape(-1))
+    with tempfile.TemporaryDirectory() as folder:
+        path = pathlib.Path(folder) / "encoder_pm.txt"
+        length, m = 17, 32
+        for q in (4, 3):
+            z = q * m // 4
+            small = table % z
+            small_entries = " ".join(str(v) for v in small.reshape(-1))
+            masks = family(4, q)
+            words = encode(small, period, length, z, rng.integers(0, 2, size=(2, length - tails(J_MAX), z)))
+            bits = [str(v) for v in words.reshape(-1)]
+            punctured = punctured_bits(masks, length, z, m)
+            expect(int(punctured.sum()) == length * (z // 2), f"half the parity bits punctured at Q = {q}")
+            expect(not punctured[:, :z].any(), f"no information bit punctured at Q = {q}")
+            sent = np.concatenate([w[~punctured.reshape(-1)] for w in words.reshape(2, -1)])
+            pm = " ".join(f"0x{v:02X}" for v in masks)
+            base = f"// M = {m}\n// L = {length}\n// T = {period}\n// S = {small_entries}\n// Z = {z}\n// frames = 2\n"
+            flip = z + 3 * (m // 8)
+            damage = (
+                ("full codeword", base + f"// PM = {pm}\n", bits, True),
+                ("full codeword, PM without 0x", base + f"// PM = {pm.replace('0x', '')}\n", bits, True),
+                ("punctured parity bit flipped", base + f"// PM = {pm}\n", bits[:flip] + [str(1 - int(bits[flip]))] + bits[flip + 1 :], False),
+                ("sent beats only", base + f"// PM = {pm}\n", [str(v) for v in sent], False),
+                ("all parity of a phase", base + f"// PM = 0x00 0x{(1 << 2 * q) - 1:02X} 0x00 0x00\n", bits, False),
+                ("three masks", base + "// PM = 0x00 0x01 0x02\n", bits, False),
+                ("mask above a byte", base + "// PM = 0x00 0x100 0x00 0x00\n", bits, False),
+            )
+            for what, header, body, good in damage:
+                path.write_text(header + "\n".join(body) + "\n")
+                try:
+                    result = check_encoder_dump(path, SHIPPED_FILE) == 0
+                except ValueError:
+                    result = False
+                expect(result == good, f"punctured dump check, Q = {q}, {what}")
+        expect(entries != "", "shipped entries read")
+
     # Round trip through the shipped table include
     for m in (8, 32, 256):
         table, period = load_shipped(m)
@@ -511,7 +681,7 @@ def selftest():
 
 
 def main():
-    parser = argparse.ArgumentParser(description="Code construction, reference encoder and H check")
+    parser = argparse.ArgumentParser(description=__doc__, formatter_class=argparse.RawDescriptionHelpFormatter)
     parser.add_argument("dumps", nargs="*", help="encoder dumps written by the testbench")
     parser.add_argument("--table-file", default=str(SHIPPED_FILE), help="shipped table include")
     parser.add_argument("--selftest", action="store_true")
