@@ -56,59 +56,65 @@ module dmg_regfile
   typedef logic [APB_ADDR_W-1:0] addr_t;
 
   // verilog_format: off
-  localparam addr_t ADDR_ID           = 12'h000;
-  localparam addr_t ADDR_PARAM        = 12'h004;
-  localparam addr_t ADDR_CTRL         = 12'h008;
-  localparam addr_t ADDR_COMMAND      = 12'h00C;
-  localparam addr_t ADDR_STATUS       = 12'h010;
-  localparam addr_t ADDR_IRQ_STATUS   = 12'h014;
-  localparam addr_t ADDR_IRQ_ENABLE   = 12'h018;
-  localparam addr_t ADDR_VERSION      = 12'h01C;
-  localparam addr_t ADDR_CFG_W        = 12'h020;
-  localparam addr_t ADDR_CFG_I        = 12'h024;
-  localparam addr_t ADDR_CFG_P        = 12'h028;
-  localparam addr_t ADDR_CFG_L        = 12'h02C;
-  localparam addr_t ADDR_CFG_T        = 12'h030;
-  localparam addr_t ADDR_CFG_J        = 12'h034;
-  localparam addr_t ADDR_CFG_Z        = 12'h038;
-  localparam addr_t ADDR_CFG_ES       = 12'h03C;
-  localparam addr_t ADDR_DEC_ACTIVE   = 12'h040;
-  localparam addr_t ADDR_DEC_ACTIVE_L = 12'h044;
-  localparam addr_t ADDR_ENC_ACTIVE   = 12'h048;
-  localparam addr_t ADDR_ENC_ACTIVE_L = 12'h04C;
-  localparam addr_t ADDR_CAPABILITY   = 12'h050;
-  localparam addr_t ADDR_COUNTERS     = 12'h080;
-  localparam addr_t ADDR_TABLE        = 12'h100;
+  localparam addr_t ADDR_ID            = 12'h000;
+  localparam addr_t ADDR_PARAM         = 12'h004;
+  localparam addr_t ADDR_CTRL          = 12'h008;
+  localparam addr_t ADDR_COMMAND       = 12'h00C;
+  localparam addr_t ADDR_STATUS        = 12'h010;
+  localparam addr_t ADDR_IRQ_STATUS    = 12'h014;
+  localparam addr_t ADDR_IRQ_ENABLE    = 12'h018;
+  localparam addr_t ADDR_VERSION       = 12'h01C;
+  localparam addr_t ADDR_CFG_W         = 12'h020;
+  localparam addr_t ADDR_CFG_I         = 12'h024;
+  localparam addr_t ADDR_CFG_P         = 12'h028;
+  localparam addr_t ADDR_CFG_L         = 12'h02C;
+  localparam addr_t ADDR_CFG_T         = 12'h030;
+  localparam addr_t ADDR_CFG_J         = 12'h034;
+  localparam addr_t ADDR_CFG_Z         = 12'h038;
+  localparam addr_t ADDR_CFG_ES        = 12'h03C;
+  localparam addr_t ADDR_DEC_ACTIVE    = 12'h040;
+  localparam addr_t ADDR_DEC_ACTIVE_L  = 12'h044;
+  localparam addr_t ADDR_ENC_ACTIVE    = 12'h048;
+  localparam addr_t ADDR_ENC_ACTIVE_L  = 12'h04C;
+  localparam addr_t ADDR_CAPABILITY    = 12'h050;
+  localparam addr_t ADDR_CFG_PM        = 12'h054;
+  localparam addr_t ADDR_DEC_ACTIVE_PM = 12'h058;
+  localparam addr_t ADDR_ENC_ACTIVE_PM = 12'h05C;
+  localparam addr_t ADDR_COUNTERS      = 12'h080;
+  localparam addr_t ADDR_TABLE         = 12'h100;
 
   localparam word_t      ID_VALUE      = 32'h444D_4701;
   localparam logic [7:0] VERSION_MAJOR = 8'd1;
-  localparam logic [7:0] VERSION_MINOR = 8'd5;
+  localparam logic [7:0] VERSION_MINOR = 8'd6;
 
   // Listed registers, one select bit each, counters last
-  localparam int unsigned SEL_ID           = 0;
-  localparam int unsigned SEL_PARAM        = 1;
-  localparam int unsigned SEL_CTRL         = 2;
-  localparam int unsigned SEL_COMMAND      = 3;
-  localparam int unsigned SEL_STATUS       = 4;
-  localparam int unsigned SEL_IRQ_STATUS   = 5;
-  localparam int unsigned SEL_IRQ_ENABLE   = 6;
-  localparam int unsigned SEL_CFG_W        = 7;
-  localparam int unsigned SEL_CFG_I        = 8;
-  localparam int unsigned SEL_CFG_P        = 9;
-  localparam int unsigned SEL_CFG_L        = 10;
-  localparam int unsigned SEL_CFG_T        = 11;
-  localparam int unsigned SEL_DEC_ACTIVE   = 12;
-  localparam int unsigned SEL_DEC_ACTIVE_L = 13;
-  localparam int unsigned SEL_ENC_ACTIVE   = 14;
-  localparam int unsigned SEL_ENC_ACTIVE_L = 15;
-  localparam int unsigned SEL_TABLE        = 16;
-  localparam int unsigned SEL_VERSION      = 17;
-  localparam int unsigned SEL_CFG_J        = 18;
-  localparam int unsigned SEL_CFG_Z        = 19;
-  localparam int unsigned SEL_CAPABILITY   = 20;
-  localparam int unsigned SEL_CFG_ES       = 21;
-  localparam int unsigned SEL_COUNTERS     = 22;
-  localparam int unsigned SELECTS          = SEL_COUNTERS + COUNTERS;
+  localparam int unsigned SEL_ID            = 0;
+  localparam int unsigned SEL_PARAM         = 1;
+  localparam int unsigned SEL_CTRL          = 2;
+  localparam int unsigned SEL_COMMAND       = 3;
+  localparam int unsigned SEL_STATUS        = 4;
+  localparam int unsigned SEL_IRQ_STATUS    = 5;
+  localparam int unsigned SEL_IRQ_ENABLE    = 6;
+  localparam int unsigned SEL_CFG_W         = 7;
+  localparam int unsigned SEL_CFG_I         = 8;
+  localparam int unsigned SEL_CFG_P         = 9;
+  localparam int unsigned SEL_CFG_L         = 10;
+  localparam int unsigned SEL_CFG_T         = 11;
+  localparam int unsigned SEL_DEC_ACTIVE    = 12;
+  localparam int unsigned SEL_DEC_ACTIVE_L  = 13;
+  localparam int unsigned SEL_ENC_ACTIVE    = 14;
+  localparam int unsigned SEL_ENC_ACTIVE_L  = 15;
+  localparam int unsigned SEL_TABLE         = 16;
+  localparam int unsigned SEL_VERSION       = 17;
+  localparam int unsigned SEL_CFG_J         = 18;
+  localparam int unsigned SEL_CFG_Z         = 19;
+  localparam int unsigned SEL_CAPABILITY    = 20;
+  localparam int unsigned SEL_CFG_ES        = 21;
+  localparam int unsigned SEL_CFG_PM        = 22;
+  localparam int unsigned SEL_DEC_ACTIVE_PM = 23;
+  localparam int unsigned SEL_ENC_ACTIVE_PM = 24;
+  localparam int unsigned SEL_COUNTERS      = 25;
+  localparam int unsigned SELECTS           = SEL_COUNTERS + COUNTERS;
 
   // CTRL bits
   localparam int unsigned CTRL_DEC_EN   = 0;
@@ -181,10 +187,42 @@ module dmg_regfile
     return terms;
   endfunction
 
+  // Terms of the beat rules that depend on Z and the masks alone
+  typedef struct packed {
+    logic [CYCLE_W-1:0] beats;      // max(3Q, 2Q + n_max)
+    logic               none_sent;  // a phase sends no parity beat
+  } beat_terms_t;
+
+  function automatic beat_terms_t beat_terms(input logic [Z_W-1:0] z, input punct_set_t pm);
+    beat_terms_t               terms;
+    quarter_t                  quarter;
+    punct_t                    sent;
+    logic        [ SENT_W-1:0] count;
+    logic        [ SENT_W-1:0] most;
+    logic        [CYCLE_W-1:0] q;
+
+    quarter         = last_quarter(z);
+    q               = CYCLE_W'(quarter) + CYCLE_W'(1);
+    most            = '0;
+    terms.none_sent = 1'b0;
+
+    // Most parity beats sent by a phase
+    for (int phase = 0; phase < PHASES; phase++) begin
+      sent            = sent_parity(pm[phase], quarter);
+      count           = sent_count(sent);
+      most            = (count > most) ? count : most;
+      terms.none_sent = terms.none_sent | (sent == '0);
+    end
+
+    terms.beats = parity_beat(quarter) + ((CYCLE_W'(most) > q) ? CYCLE_W'(most) : q);
+    return terms;
+  endfunction
+
   // Rules of the refused-set table, first failure wins. ES has no rule,
   // because both of its values are in range.
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic apply_status_e check_set(input cfg_t set, input fit_terms_t terms);
+  function automatic apply_status_e check_set(input cfg_t set, input fit_terms_t terms,
+                                              input beat_terms_t beat);
     /* verilator lint_on UNUSEDSIGNAL */
     logic          [SPAN_W-1:0] span;
     logic          [SPAN_W-1:0] period;
@@ -214,8 +252,10 @@ module dmg_regfile
       status = ST_Z_RANGE;
     end else if (shift_over(set.shifts, set.t, set.j, set.z)) begin
       status = ST_SHIFT_RANGE;
-    end else if (line_beats(last_quarter(set.z)) > set.p) begin
+    end else if (beat.beats > set.p) begin
       status = ST_FIT_BEATS;
+    end else if (beat.none_sent) begin
+      status = ST_PUNCT_ALL;
     end else begin
       status = ST_OK;
     end
@@ -247,8 +287,11 @@ module dmg_regfile
 
   cfg_t                           shadow_q;
   fit_terms_t                     shadow_terms_q;
+  beat_terms_t                    shadow_beat_q;
   logic          [       W_W-1:0] shadow_w_next;
   logic          [       I_W-1:0] shadow_i_next;
+  logic          [       Z_W-1:0] shadow_z_next;
+  punct_set_t                     shadow_pm_next;
   entries_t                       shadow_entries;
   apply_status_e                  shadow_code;
   logic                           apply_dec;
@@ -331,6 +374,15 @@ module dmg_regfile
         select[SEL_CAPABILITY] = 1'b1;
         read_only              = 1'b1;
       end
+      ADDR_CFG_PM:     select[SEL_CFG_PM] = 1'b1;
+      ADDR_DEC_ACTIVE_PM: begin
+        select[SEL_DEC_ACTIVE_PM] = 1'b1;
+        read_only                 = 1'b1;
+      end
+      ADDR_ENC_ACTIVE_PM: begin
+        select[SEL_ENC_ACTIVE_PM] = 1'b1;
+        read_only                 = 1'b1;
+      end
       default: begin
         select[SEL_TABLE] = hit_table;
         for (int k = 0; k < COUNTERS; k++) begin
@@ -385,6 +437,8 @@ module dmg_regfile
   assign shadow_entries = entries_t'(shadow_q.shifts);
   assign shadow_w_next  = W_W'(merge(word_t'(shadow_q.w), apb_req.pwdata, write_mask));
   assign shadow_i_next  = I_W'(merge(word_t'(shadow_q.i), apb_req.pwdata, write_mask));
+  assign shadow_z_next  = Z_W'(merge(word_t'(shadow_q.z), apb_req.pwdata, write_mask));
+  assign shadow_pm_next = punct_set_t'(merge(word_t'(shadow_q.pm), apb_req.pwdata, write_mask));
 
   // The fit terms of W and I are worked out as the fields are written, which
   // keeps their adds and compares off the registered check of the set.
@@ -395,6 +449,18 @@ module dmg_regfile
       shadow_terms_q <= fit_terms(shadow_w_next, shadow_q.i);
     end else if (write_select_q[SEL_CFG_I]) begin
       shadow_terms_q <= fit_terms(shadow_q.w, shadow_i_next);
+    end
+  end
+
+  // The same for the beat rules, whose counts of sent beats are loaded as Z
+  // or the masks are written
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_beat_q <= beat_terms(CFG_RESET.z, CFG_RESET.pm);
+    end else if (write_select_q[SEL_CFG_Z]) begin
+      shadow_beat_q <= beat_terms(shadow_z_next, shadow_q.pm);
+    end else if (write_select_q[SEL_CFG_PM]) begin
+      shadow_beat_q <= beat_terms(shadow_q.z, shadow_pm_next);
     end
   end
 
@@ -421,10 +487,13 @@ module dmg_regfile
         shadow_q.j <= J_W'(merge(word_t'(shadow_q.j), apb_req.pwdata, write_mask));
       end
       if (write_select_q[SEL_CFG_Z]) begin
-        shadow_q.z <= Z_W'(merge(word_t'(shadow_q.z), apb_req.pwdata, write_mask));
+        shadow_q.z <= shadow_z_next;
       end
       if (write_select_q[SEL_CFG_ES]) begin
         shadow_q.es <= 1'(merge(word_t'(shadow_q.es), apb_req.pwdata, write_mask));
+      end
+      if (write_select_q[SEL_CFG_PM]) begin
+        shadow_q.pm <= shadow_pm_next;
       end
       if (write_select_q[SEL_TABLE]) begin
         shadow_q.shifts[table_phase][table_offset][table_column] <=
@@ -444,7 +513,7 @@ module dmg_regfile
     if (!rst_n) begin
       shadow_code <= ST_OK;
     end else begin
-      shadow_code <= check_set(shadow_q, shadow_terms_q);
+      shadow_code <= check_set(shadow_q, shadow_terms_q, shadow_beat_q);
     end
   end
 
@@ -566,6 +635,7 @@ module dmg_regfile
     read_value[SEL_CFG_J][J_W-1:0]              = shadow_q.j;
     read_value[SEL_CFG_Z][Z_W-1:0]              = shadow_q.z;
     read_value[SEL_CFG_ES][0]                   = shadow_q.es;
+    read_value[SEL_CFG_PM]                      = word_t'(shadow_q.pm);
     read_value[SEL_DEC_ACTIVE][3:0]             = dec_status.applied.w[3:0];
     read_value[SEL_DEC_ACTIVE][ACTIVE_W4]       = dec_status.applied.w[4];
     read_value[SEL_DEC_ACTIVE][7:4]             = dec_status.applied.i;
@@ -575,6 +645,7 @@ module dmg_regfile
     read_value[SEL_DEC_ACTIVE][23:16]           = dec_status.applied.p;
     read_value[SEL_DEC_ACTIVE_L][L_W-1:0]       = dec_status.applied.l;
     read_value[SEL_DEC_ACTIVE_L][ACTIVE_Z+:Z_W] = dec_status.applied.z;
+    read_value[SEL_DEC_ACTIVE_PM]               = word_t'(dec_status.applied.pm);
     read_value[SEL_CAPABILITY][3:0]             = 4'(R);
     read_value[SEL_CAPABILITY][12:8]            = 5'(W_MAX);
     read_value[SEL_CAPABILITY][31:16]           = 16'(M);
@@ -588,6 +659,7 @@ module dmg_regfile
       read_value[SEL_ENC_ACTIVE][23:16]           = enc_status.applied.p;
       read_value[SEL_ENC_ACTIVE_L][L_W-1:0]       = enc_status.applied.l;
       read_value[SEL_ENC_ACTIVE_L][ACTIVE_Z+:Z_W] = enc_status.applied.z;
+      read_value[SEL_ENC_ACTIVE_PM]               = word_t'(enc_status.applied.pm);
     end
 
     read_value[SEL_TABLE][SHIFT_W-1:0] = shadow_entries[table_index_q];
@@ -660,14 +732,20 @@ module dmg_regfile
   ))
   else $error("PREADY low or PSLVERR unknown");
 
+  fit_terms_t    dec_pending_terms;
+  beat_terms_t   dec_pending_beat;
   apply_status_e dec_pending_code;
+  fit_terms_t    enc_pending_terms;
+  beat_terms_t   enc_pending_beat;
   apply_status_e enc_pending_code;
 
   always_comb begin
-    dec_pending_code =
-        check_set(dec_ctrl.pending, fit_terms(dec_ctrl.pending.w, dec_ctrl.pending.i));
-    enc_pending_code =
-        check_set(enc_ctrl.pending, fit_terms(enc_ctrl.pending.w, enc_ctrl.pending.i));
+    dec_pending_terms = fit_terms(dec_ctrl.pending.w, dec_ctrl.pending.i);
+    dec_pending_beat  = beat_terms(dec_ctrl.pending.z, dec_ctrl.pending.pm);
+    dec_pending_code  = check_set(dec_ctrl.pending, dec_pending_terms, dec_pending_beat);
+    enc_pending_terms = fit_terms(enc_ctrl.pending.w, enc_ctrl.pending.i);
+    enc_pending_beat  = beat_terms(enc_ctrl.pending.z, enc_ctrl.pending.pm);
+    enc_pending_code  = check_set(enc_ctrl.pending, enc_pending_terms, enc_pending_beat);
   end
 
   a_dec_pending_fits :
@@ -733,17 +811,29 @@ module dmg_regfile
   ))
   else $error("shadow ES changed without a CFG_ES write");
 
+  a_shadow_pm_held :
+  assert property (@(posedge clk) disable iff (!rst_n) !write_select_q[SEL_CFG_PM] |=> $stable(
+      shadow_q.pm
+  ))
+  else $error("shadow masks changed without a CFG_PM write");
+
   fit_terms_t    shadow_terms_want;
+  beat_terms_t   shadow_beat_want;
   apply_status_e shadow_code_want;
 
   always_comb begin
     shadow_terms_want = fit_terms(shadow_q.w, shadow_q.i);
-    shadow_code_want  = check_set(shadow_q, shadow_terms_want);
+    shadow_beat_want  = beat_terms(shadow_q.z, shadow_q.pm);
+    shadow_code_want  = check_set(shadow_q, shadow_terms_want, shadow_beat_want);
   end
 
   a_shadow_terms :
   assert property (@(posedge clk) disable iff (!rst_n) shadow_terms_q == shadow_terms_want)
   else $error("fit terms of the shadow set unlike W %0d and I %0d", shadow_q.w, shadow_q.i);
+
+  a_shadow_beat_terms :
+  assert property (@(posedge clk) disable iff (!rst_n) shadow_beat_q == shadow_beat_want)
+  else $error("beat terms of the shadow set unlike Z %0d and masks %h", shadow_q.z, shadow_q.pm);
 
   a_shadow_code_current :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -31,6 +31,9 @@
 #define DMG_ENC_ACTIVE          0x048u
 #define DMG_ENC_ACTIVE_L        0x04Cu
 #define DMG_CAPABILITY          0x050u
+#define DMG_CFG_PM              0x054u
+#define DMG_DEC_ACTIVE_PM       0x058u
+#define DMG_ENC_ACTIVE_PM       0x05Cu
 #define DMG_CNT_POSITIONS       0x080u
 #define DMG_CNT_CORRECTED       0x084u
 #define DMG_CNT_UNSAT           0x088u
@@ -58,7 +61,7 @@
 #define DMG_VERSION_MINOR_MASK  0x000000FFu
 #define DMG_VERSION_MAJOR_SHIFT 8u
 #define DMG_VERSION_MAJOR_MASK  0x0000FF00u
-#define DMG_VERSION_VALUE       0x00000105u
+#define DMG_VERSION_VALUE       0x00000106u
 
 #define DMG_PARAM_M_SHIFT       0u
 #define DMG_PARAM_M_MASK        0x0000FFFFu
@@ -125,6 +128,7 @@
 #define DMG_CODE_Z_RANGE        9u
 #define DMG_CODE_SHIFT_RANGE    10u
 #define DMG_CODE_FIT_BEATS      11u
+#define DMG_CODE_PUNCT_ALL      12u
 #define DMG_CODE_NONE           15u
 
 /* -----------------------------------------------------------------------------
@@ -165,6 +169,10 @@
 #define DMG_CFG_Z_MASK(m)       ((2u * (unsigned)(m)) - 1u)
 #define DMG_CFG_ES_SHIFT        0u
 #define DMG_CFG_ES_MASK         0x00000001u
+/* PM[q] in byte q, bit n set when parity beat n is not sent */
+#define DMG_CFG_PM_SHIFT(q)     (8u * (unsigned)(q))
+#define DMG_CFG_PM_MASK(q)      (0xFFu << DMG_CFG_PM_SHIFT(q))
+#define DMG_CFG_PM_PHASES       4u
 
 #define DMG_CFG_W_RESET         8u
 #define DMG_CFG_I_RESET         2u
@@ -174,11 +182,15 @@
 #define DMG_CFG_J_RESET         4u
 #define DMG_CFG_Z_RESET(m)      ((unsigned)(m))
 #define DMG_CFG_ES_RESET        0u
+#define DMG_CFG_PM_RESET        0u
 
 /* Z = Q M/4 with Q = 1 to 4, and a position takes 4Q line beats */
 #define DMG_Z_OF(q, m)          ((unsigned)(q) * ((unsigned)(m) / 4u))
 #define DMG_Q_OF(z, m)          (4u * (unsigned)(z) / (unsigned)(m))
 #define DMG_LINE_BEATS(z, m)    (4u * DMG_Q_OF(z, m))
+/* Parity beats of a position, 2Q, and the mask bits that the rules read */
+#define DMG_PARITY_BEATS(z, m)  (2u * DMG_Q_OF(z, m))
+#define DMG_PM_USED(z, m)       ((1u << DMG_PARITY_BEATS(z, m)) - 1u)
 #define DMG_P_MIN               8u
 
 /* -----------------------------------------------------------------------------
@@ -206,6 +218,7 @@
 #define DMG_ACTIVE_L_MASK       0x000003FFu
 #define DMG_ACTIVE_Z_SHIFT      16u
 #define DMG_ACTIVE_Z_MASK(m)    (DMG_CFG_Z_MASK(m) << DMG_ACTIVE_Z_SHIFT)
+/* DEC_ACTIVE_PM and ENC_ACTIVE_PM use the DMG_CFG_PM fields */
 
 /* -----------------------------------------------------------------------------
  * Encoder, variant A

@@ -44,6 +44,9 @@ module dmg_regfile_tb;
   localparam addr_t ENC_ACTIVE     = 12'h048;
   localparam addr_t ENC_ACTIVE_L   = 12'h04C;
   localparam addr_t CAPABILITY     = 12'h050;
+  localparam addr_t CFG_PM         = 12'h054;
+  localparam addr_t DEC_ACTIVE_PM  = 12'h058;
+  localparam addr_t ENC_ACTIVE_PM  = 12'h05C;
   localparam addr_t CNT_POSITIONS  = 12'h080;
   localparam addr_t CNT_CORRECTED  = 12'h084;
   localparam addr_t CNT_UNSAT      = 12'h088;
@@ -56,7 +59,7 @@ module dmg_regfile_tb;
   localparam addr_t TABLE          = 12'h100;
 
   localparam word_t ID_VALUE   = 32'h444D_4701;
-  localparam word_t RELEASE    = 32'h0000_0105;
+  localparam word_t RELEASE    = 32'h0000_0106;
   localparam word_t CODES_NONE = 32'h0000_00FF;
 
   localparam int unsigned IRQ_CADENCE  = 1;
@@ -229,10 +232,13 @@ module dmg_regfile_tb;
   // cycles apart.
   function automatic int unsigned expected_code(input int w, input int i, input int p, input int l,
                                                 input int t, input int j, input int z,
-                                                input table_t shifts);
+                                                input table_t shifts, input word_t masks = '0);
     int n;
     int s;
     int q;
+    int sent;
+    int most;
+    bit none;
     n = (w + R - 1) / R;
     s = (n > 5) ? n : 5;
     if (w < 4 || w > W_LARGEST) return 1;
@@ -251,8 +257,21 @@ module dmg_regfile_tb;
         end
       end
     end
-    q = 4 * z / M;
-    if (4 * q > p) return 11;
+
+    // Parity beats sent by each phase, n below 2Q with mask bit n clear
+    q    = 4 * z / M;
+    most = 0;
+    none = 1'b0;
+    for (int phase = 0; phase < 4; phase++) begin
+      sent = 0;
+      for (int beat = 0; beat < 2 * q; beat++) begin
+        if (!masks[8*phase+beat]) sent++;
+      end
+      if (sent > most) most = sent;
+      if (sent == 0) none = 1'b1;
+    end
+    if (p < 3 * q || p < 2 * q + most) return 11;
+    if (none) return 12;
     return 0;
   endfunction
 
@@ -424,6 +443,9 @@ module dmg_regfile_tb;
     check_reg(CFG_J, 32'd4);
     check_reg(CFG_Z, word_t'(M));
     check_reg(CFG_ES, 32'h0);
+    check_reg(CFG_PM, 32'h0);
+    check_reg(DEC_ACTIVE_PM, word_t'(dec_status.applied.pm));
+    check_reg(ENC_ACTIVE_PM, variant ? word_t'(enc_status.applied.pm) : 32'h0);
     shadow_table = SHIPPED_TABLE;
     for (int k = 0; k < COUNTER_COUNT; k++) begin
       check_reg(CNT_POSITIONS + addr_t'(4 * k), 32'h0);
@@ -525,6 +547,14 @@ module dmg_regfile_tb;
     check(error === 1'b0, "PSLVERR on a CFG_ES write set up in reset");
     check_reg(CFG_ES, 32'h0);
 
+    access_across_release(1'b1, CFG_PM, 32'hFFFF_FFFF, 4'hF, data, error);
+    check(error === 1'b0, "PSLVERR on a CFG_PM write set up in reset");
+    check_reg(CFG_PM, 32'h0);
+
+    access_across_release(1'b0, DEC_ACTIVE_PM, '0, 4'h0, data, error);
+    expect_equal("DEC_ACTIVE_PM read set up in reset", data, 32'h0);
+    check(error === 1'b0, "PSLVERR on a DEC_ACTIVE_PM read set up in reset");
+
     access_across_release(1'b0, CNT_SKIP, '0, 4'h0, data, error);
     expect_equal("CNT_SKIP read set up in reset", data, 32'h0);
     check(error === 1'b0, "PSLVERR on a CNT_SKIP read set up in reset");
@@ -572,6 +602,15 @@ module dmg_regfile_tb;
     check(error === 1'b0, "first CFG_ES write after reset refused");
     check_reg(CFG_ES, 32'h1);
     write_reg(CFG_ES, 32'h0);
+
+    // The masks written first after reset reach the very next APPLY
+    access_after_release(1'b1, CFG_PM, 32'h00FF_0000, data, error);
+    check(error === 1'b0, "first CFG_PM write after reset refused");
+    write_reg(COMMAND, 32'h1);
+    check_reg(STATUS, 32'hFC | (word_t'(dec_status.idle) << 10));
+    check_reg(CFG_PM, 32'h00FF_0000);
+    write_reg(CFG_PM, 32'h0);
+    write_reg(IRQ_STATUS, 32'h3F);
 
     access_after_release(1'b0, CNT_SKIP, '0, data, error);
     expect_equal("first CNT_SKIP read after reset", data, 32'h0);
@@ -815,12 +854,17 @@ module dmg_regfile_tb;
     int          size;
     int unsigned code;
     word_t       status;
-    int          seen   [16];
+    int          seen       [16];
     int unsigned z_kind;
     string       name;
     bit          es;
+    word_t       masks;
+    int          masks_seed;
+    word_t       draw;
+    word_t       bits;
 
     foreach (seen[k]) seen[k] = 0;
+    masks_seed = 5;
     for (int n = 0; n < count; n++) begin
       w = $urandom_range(3, W_LARGEST + 1);
       i = ($urandom_range(0, 3) == 0) ? $urandom_range(0, 9) : $urandom_range(1, 2);
@@ -842,24 +886,43 @@ module dmg_regfile_tb;
           end
         end
       end
-      code = expected_code(w, i, p, l, t, j, z, shifts);
+      // Half of the sets puncture, a phase at a time: none, all, or random.
+      // The masks come from a seed of their own, so the other fields are
+      // drawn as before puncturing and still reach every older code.
+      masks = '0;
+      draw  = word_t'($random(masks_seed));
+      bits  = word_t'($random(masks_seed));
+      if (draw[31]) begin
+        for (int phase = 0; phase < 4; phase++) begin
+          case (draw[3*phase+:3])
+            3'd0:       masks[8*phase+:8] = 8'hFF;
+            3'd1, 3'd2: masks[8*phase+:8] = 8'h00;
+            default:    masks[8*phase+:8] = bits[8*phase+:8];
+          endcase
+        end
+      end
+      code = expected_code(w, i, p, l, t, j, z, shifts, masks);
       seen[code]++;
       es = 1'($urandom_range(0, 1));
 
       write_table(shifts);
       write_reg(CFG_ES, word_t'(es));
+      write_reg(CFG_PM, masks);
       write_set(w, i, p, l, t, j, z);
       write_reg(COMMAND, 32'h1);
       read_reg(STATUS, status);
-      name = $sformatf("random set %0d (W %0d I %0d P %0d L %0d T %0d J %0d Z %0d) code", n, w, i,
-                       p, l, t, j, z);
+      name = $sformatf("random set %0d (W %0d I %0d P %0d L %0d T %0d J %0d Z %0d", n, w, i, p, l,
+                       t, j, z);
+      name = $sformatf("%s PM %h) code", name, masks);
       expect_equal(name, status & 32'hF, word_t'(code));
       if (code == 0) begin
         check(dec_ctrl.pending.es === es, $sformatf("random set %0d pending ES", n));
+        check(dec_ctrl.pending.pm === punct_set_t'(masks), {name, " pending masks"});
       end
     end
     write_reg(CFG_ES, 32'h0);
-    for (int k = 0; k <= 11; k++) begin
+    write_reg(CFG_PM, 32'h0);
+    for (int k = 0; k <= 12; k++) begin
       check(seen[k] > 0, $sformatf("no random set gave code %0d", k));
     end
     write_table(SHIPPED_TABLE);
@@ -973,6 +1036,173 @@ module dmg_regfile_tb;
 
     // An accepted set last, so both codes read OK below
     write_table(SHIPPED_TABLE);
+    write_set(8, 2, 16, 64, 3);
+    write_reg(COMMAND, 32'h3);
+    write_reg(IRQ_STATUS, 32'h3F);
+  endtask
+
+  // Boundaries of the beat rules for each Z, with the code worked out by hand
+  // from the masks (Codec Specification, sections 2 and 13.2). W = 4 and
+  // I = 1 fit from P = 8 in both builds. The reference function must agree
+  // with each hand code.
+  typedef struct {
+    int    z;
+    word_t masks;
+    int    p;
+    int    code;
+  } punct_case_t;
+
+  task automatic apply_masks(input int z, input word_t masks, input int p, input int code,
+                             input string name);
+    word_t status;
+    cfg_t  previous;
+
+    previous = dec_ctrl.pending;
+    write_reg(IRQ_STATUS, 32'h3F);
+    write_reg(COMMAND, 32'h3);
+    read_reg(STATUS, status);
+    expect_equal({name, " decoder code"}, status & 32'hF, word_t'(code));
+    expect_equal({name, " encoder code"}, (status >> 4) & 32'hF, variant ? word_t'(code) : 32'hF);
+    check_reg(IRQ_STATUS, word_t'(code != 0));
+    if (code == 0) begin
+      check(
+          dec_ctrl.pending_valid === 1'b1 && dec_ctrl.pending.pm === punct_set_t'(masks) &&
+            dec_ctrl.pending.z === Z_W'(z) && dec_ctrl.pending.p === P_W'(p),
+          {name, " accepted but its masks, Z or P are not pending"});
+      check(!variant || enc_ctrl.pending === dec_ctrl.pending, {name, " not encoder pending"});
+    end else begin
+      check(dec_ctrl.pending === previous, {name, " refused but changed the pending set"});
+    end
+  endtask
+
+  task automatic test_punct_rules();
+    punct_case_t cases     [$];
+    punct_case_t item;
+    int unsigned reference;
+    string       name;
+
+    // verilog_format: off
+    cases = '{
+      // Z = M, 3Q = 12: at most Q sent in every phase, then more than Q
+      '{Z4, 32'h55AA_55AA, 11, 11},
+      '{Z4, 32'h55AA_55AA, 12, 0},
+      '{Z4, 32'hFEFE_FEFE, 11, 11},
+      '{Z4, 32'hFEFE_FEFE, 12, 0},
+      '{Z4, 32'h7FBF_DFEF, 12, 0},
+      '{Z4, 32'h152A_152A, 12, 11},
+      '{Z4, 32'h152A_152A, 13, 0},
+      '{Z4, 32'h050A_050A, 13, 11},
+      '{Z4, 32'h050A_050A, 14, 0},
+      '{Z4, 32'h0102_0102, 14, 11},
+      '{Z4, 32'h0102_0102, 15, 0},
+      '{Z4, 32'hFEFE_FE00, 15, 11},
+      '{Z4, 32'hFEFE_FE00, 16, 0},
+      '{Z4, 32'h0000_0000, 15, 11},
+      '{Z4, 32'h0000_0000, 16, 0},
+
+      // Z = M, a phase with no parity beat sent, and the beat rule first
+      '{Z4, 32'hFFFF_FFFF, 16, 12},
+      '{Z4, 32'hFFFF_FFFF, 255, 12},
+      '{Z4, 32'h00FF_0000, 16, 12},
+      '{Z4, 32'h00FF_0000, 15, 11},
+      '{Z4, 32'hFF55_AA55, 12, 12},
+      '{Z4, 32'hFF55_AA55, 11, 11},
+      '{Z4, 32'h7F7F_7F7F, 11, 11},
+      '{Z4, 32'h7F7F_7F7F, 12, 0},
+
+      // Z = 3M/4, 3Q = 9, bits 7:6 ignored
+      '{Z3, 32'h152A_152A, 8, 11},
+      '{Z3, 32'h152A_152A, 9, 0},
+      '{Z3, 32'hD5EA_D5EA, 8, 11},
+      '{Z3, 32'hD5EA_D5EA, 9, 0},
+      '{Z3, 32'h0A05_0A05, 9, 11},
+      '{Z3, 32'h0A05_0A05, 10, 0},
+      '{Z3, 32'hC0C0_C0C0, 11, 11},
+      '{Z3, 32'hC0C0_C0C0, 12, 0},
+      '{Z3, 32'h3F00_0000, 12, 12},
+      '{Z3, 32'hFF3E_3D3B, 12, 12},
+      '{Z3, 32'h7F3E_3D3B, 9, 12},
+      '{Z3, 32'hBF3E_3D3B, 8, 11},
+      '{Z3, 32'h3E3E_3D3B, 9, 0},
+
+      // Z = M/2, 3Q = 6 and 2Q + n_max at most 8, bits 7:4 ignored
+      '{Z2, 32'h0000_0000, 8, 0},
+      '{Z2, 32'hF0F0_F0F0, 8, 0},
+      '{Z2, 32'h0F00_0000, 8, 12},
+      '{Z2, 32'h00FF_0000, 8, 12},
+      '{Z2, 32'hF7FB_FDFE, 8, 0},
+      '{Z2, 32'hF7FB_FDFF, 8, 12},
+      '{Z2, 32'hFFFF_FFFF, 7, 3},
+
+      // Z = M/4, 3Q = 3, bits 7:2 ignored
+      '{Z1, 32'hFCFC_FCFC, 8, 0},
+      '{Z1, 32'hFEFD_FEFD, 8, 0},
+      '{Z1, 32'h0003_0000, 8, 12},
+      '{Z1, 32'h0300_0000, 8, 12},
+      '{Z1, 32'hFFFF_FFFF, 8, 12}
+    };
+    // verilog_format: on
+
+    write_set(4, 1, 16, 64, 3, 4, Z4);
+    foreach (cases[n]) begin
+      item = cases[n];
+      write_table(table_below(item.z, -1));
+      reference = expected_code(4, 1, item.p, 64, 3, 4, item.z, shadow_table, item.masks);
+      name = $sformatf("Z %0d PM %h P %0d", item.z, item.masks, item.p);
+      check(reference == item.code, $sformatf(
+            "%s: reference code %0d, hand code %0d", name, reference, item.code));
+
+      // The masks are written first or last, so both loads of the beat terms
+      // meet an APPLY
+      if (n % 2 == 0) begin
+        write_reg(CFG_PM, item.masks);
+        write_reg(CFG_P, word_t'(item.p));
+        write_reg(CFG_Z, word_t'(item.z));
+      end else begin
+        write_reg(CFG_Z, word_t'(item.z));
+        write_reg(CFG_P, word_t'(item.p));
+        write_reg(CFG_PM, item.masks);
+      end
+      apply_masks(item.z, item.masks, item.p, item.code, name);
+    end
+
+    // A Z write alone changes the counts of the masks in place
+    write_table(table_below(Z1, -1));
+    write_reg(CFG_P, 32'd12);
+    write_reg(CFG_PM, 32'h55AA_55AA);
+    write_reg(CFG_Z, word_t'(Z4));
+    apply_masks(Z4, 32'h55AA_55AA, 12, 0, "member 4 at Z = M, P 12");
+    write_reg(CFG_Z, word_t'(Z3));
+    apply_masks(Z3, 32'h55AA_55AA, 12, 0, "member 4 masks at Z = 3M/4, P 12");
+    write_reg(CFG_P, 32'd8);
+    apply_masks(Z3, 32'h55AA_55AA, 8, 11, "member 4 masks at Z = 3M/4, P 8");
+    write_reg(CFG_Z, word_t'(Z1));
+    apply_masks(Z1, 32'h55AA_55AA, 8, 0, "member 4 masks at Z = M/4, P 8");
+    write_reg(CFG_PM, 32'h5503_55AA);
+    apply_masks(Z1, 32'h5503_55AA, 8, 12, "phase 2 mask 03 at Z = M/4");
+    write_reg(CFG_Z, word_t'(Z2));
+    apply_masks(Z2, 32'h5503_55AA, 8, 0, "phase 2 mask 03 at Z = M/2");
+    write_reg(CFG_Z, word_t'(Z4));
+    apply_masks(Z4, 32'h5503_55AA, 8, 11, "phase 2 mask 03 at Z = M, P 8");
+
+    // Masks alone differ between two APPLYs, and each side keeps its own
+    write_reg(CFG_P, 32'd16);
+    write_reg(CFG_PM, 32'h0102_0102);
+    write_reg(COMMAND, 32'h3);
+    write_reg(CFG_PM, 32'h55AA_55AA);
+    check(dec_ctrl.pending.pm === punct_set_t'(32'h0102_0102),
+          "shadow mask write changed the pending set");
+    write_reg(COMMAND, 32'h1);
+    check(dec_ctrl.pending.pm === punct_set_t'(32'h55AA_55AA), "APPLY_DEC did not capture masks");
+    check(!variant || enc_ctrl.pending.pm === punct_set_t'(32'h0102_0102),
+          "APPLY_DEC changed the encoder masks");
+    write_reg(COMMAND, 32'h2);
+    check(!variant || enc_ctrl.pending.pm === punct_set_t'(32'h55AA_55AA),
+          "APPLY_ENC did not capture masks");
+
+    // Back to the reset masks with an accepted set, so both codes read OK
+    write_table(SHIPPED_TABLE);
+    write_reg(CFG_PM, 32'h0);
     write_set(8, 2, 16, 64, 3);
     write_reg(COMMAND, 32'h3);
     write_reg(IRQ_STATUS, 32'h3F);
@@ -1361,6 +1591,22 @@ module dmg_regfile_tb;
     write_reg(CFG_ES, 32'h0);
     check_reg(CFG_ES, 32'h0);
 
+    // CFG_PM stores every bit of all four bytes, one strobe per mask
+    write_reg(CFG_PM, 32'hFFFF_FFFF);
+    check_reg(CFG_PM, 32'hFFFF_FFFF);
+    write_reg(CFG_PM, 32'h1234_5678, 4'b0001);
+    check_reg(CFG_PM, 32'hFFFF_FF78);
+    write_reg(CFG_PM, 32'h1234_5678, 4'b0100);
+    check_reg(CFG_PM, 32'hFF34_FF78);
+    write_reg(CFG_PM, 32'hA5A5_A5A5, 4'b0000);
+    check_reg(CFG_PM, 32'hFF34_FF78);
+    write_reg(CFG_PM, 32'h00C3_5A00, 4'b1010);
+    check_reg(CFG_PM, 32'h0034_5A78);
+    write_reg(CFG_PM, 32'h8000_0001);
+    check_reg(CFG_PM, 32'h8000_0001);
+    write_reg(CFG_PM, 32'h0);
+    check_reg(CFG_PM, 32'h0);
+
     // CTRL bits
     write_reg(CTRL, 32'h4);
     check_reg(CTRL, 32'h4);
@@ -1380,7 +1626,7 @@ module dmg_regfile_tb;
     write_reg(CFG_W, 32'd8);
 
     // Unlisted addresses, the word after CNT_SKIP among them
-    check_reg(12'h054, 32'h0, 1'b1);
+    check_reg(12'h060, 32'h0, 1'b1);
     check_reg(12'h07C, 32'h0, 1'b1);
     check_reg(12'h0A4, 32'h0, 1'b1);
     check_reg(12'h0FC, 32'h0, 1'b1);
@@ -1402,6 +1648,8 @@ module dmg_regfile_tb;
     write_reg(DEC_ACTIVE_L, 32'h0, 4'hF, 1'b1);
     write_reg(ENC_ACTIVE, 32'h0, 4'hF, 1'b1);
     write_reg(ENC_ACTIVE_L, 32'h0, 4'hF, 1'b1);
+    write_reg(DEC_ACTIVE_PM, 32'hFFFF_FFFF, 4'hF, 1'b1);
+    write_reg(ENC_ACTIVE_PM, 32'hFFFF_FFFF, 4'hF, 1'b1);
     write_reg(VERSION, 32'hFFFF_FFFF, 4'hF, 1'b1);
     write_reg(CAPABILITY, 32'h0, 4'hF, 1'b1);
     write_reg(CAPABILITY, 32'hFFFF_FFFF, 4'b0010, 1'b1);
@@ -1409,6 +1657,9 @@ module dmg_regfile_tb;
     check_reg(PARAM, param_value());
     check_reg(VERSION, RELEASE);
     check_reg(CAPABILITY, capability_value());
+    check_reg(DEC_ACTIVE_PM, 32'h0);
+    check_reg(ENC_ACTIVE_PM, 32'h0);
+    check_reg(CFG_PM, 32'h0);
 
     // Bits 1:0 of the address are ignored
     check_reg(ID + 12'h3, ID_VALUE);
@@ -1474,8 +1725,22 @@ module dmg_regfile_tb;
     expect_equal("DEC_ACTIVE ES", (data >> ACTIVE_ES) & 32'h1, 32'h0);
     read_reg(ENC_ACTIVE, data);
     expect_equal("ENC_ACTIVE ES", (data >> ACTIVE_ES) & 32'h1, word_t'(variant));
-    dec_status.applied   = CFG_RESET;
-    enc_status.applied   = CFG_RESET;
+
+    // Masks of each side, apart from the other side and the other fields
+    dec_status.applied.pm = punct_set_t'(32'h0155_AA80);
+    check_reg(DEC_ACTIVE_PM, 32'h0155_AA80);
+    check_reg(ENC_ACTIVE_PM, 32'h0);
+    check_reg(DEC_ACTIVE, 32'h00C8_4458);
+    enc_status.applied.pm = punct_set_t'(32'hFF00_7F02);
+    check_reg(ENC_ACTIVE_PM, variant ? 32'hFF00_7F02 : 32'h0);
+    check_reg(DEC_ACTIVE_PM, 32'h0155_AA80);
+    check_reg(ENC_ACTIVE, variant ? 32'h00FF_BA10 : 32'h0);
+    dec_status.applied.pm = punct_set_t'(32'hFFFF_FFFF);
+    check_reg(DEC_ACTIVE_PM, 32'hFFFF_FFFF);
+    dec_status.applied = CFG_RESET;
+    enc_status.applied = CFG_RESET;
+    check_reg(DEC_ACTIVE_PM, 32'h0);
+    check_reg(ENC_ACTIVE_PM, 32'h0);
 
     dec_status.idle      = 1'b0;
     dec_status.wait_idle = 1'b1;
@@ -1492,7 +1757,9 @@ module dmg_regfile_tb;
     logic  error;
 
     write_set(8, 3, 100, 300, 4, 3);
+    write_reg(CFG_PM, 32'h55AA_55AA);
     write_reg(COMMAND, 32'h3);
+    check(dec_ctrl.pending.pm === punct_set_t'(32'h55AA_55AA), "masks not pending before reset");
     write_reg(IRQ_ENABLE, 32'h3F);
     write_reg(CTRL, 32'h4);
     write_reg(TABLE + 12'h10, 32'h1);
@@ -1696,6 +1963,7 @@ module dmg_regfile_tb;
       test_apply_codes();
       test_apply_random(600);
       test_fit_boundaries();
+      test_punct_rules();
       test_apply_take();
       test_counters();
       test_counter_carries();
