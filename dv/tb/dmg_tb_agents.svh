@@ -55,6 +55,7 @@ class dmg_tb_line_driver;
   bit               accepted_any;
   int               accepted_j;
   int               accepted_z;
+  bit [31:0]        accepted_pm;
   longint           accepted_end;
 
   // Counter values expected since the last clear
@@ -107,7 +108,7 @@ class dmg_tb_line_driver;
     place = int'(offset % grid_p);
     if (slot_record.exists(slot)) begin
       dmg_tb_record position = slot_record[slot];
-      if (place < line_beats(position.Q) && !(position.tail && place < tail_beat(position.Q))) begin
+      if (place < position.slot_end() && !(position.tail && place < tail_beat(position.Q))) begin
         dmg_tb_log::fail($sformatf("test plan puts an extra beat on the cadence, cycle %0d", cycle));
         return 0;
       end
@@ -160,10 +161,16 @@ class dmg_tb_line_driver;
           coverage.sample_change(0, accepted_j, frame.set.J, start == accepted_end);
           coverage.sample_z_change(0, accepted_z, frame.set.Z, start == accepted_end);
         end
+        coverage.cg_punct_frame.sample(frame.set.P < line_beats(frame.set.quarters()),
+                                       !accepted_any || accepted_pm == frame.set.masks_word() ?
+                                       dmg_tb_coverage::MASKS_SAME :
+                                       (start == accepted_end ? dmg_tb_coverage::MASKS_BOUNDARY :
+                                                                dmg_tb_coverage::MASKS_GAP));
       end
       accepted_any  = 1;
       accepted_j    = frame.set.J;
       accepted_z    = frame.set.Z;
+      accepted_pm   = frame.set.masks_word();
       accepted_end  = start + longint'(L) * P;
       first_slot    = (start - base) / grid_p;
       frame.accepted_number = int'(accepted_frames) - 1;
@@ -179,9 +186,11 @@ class dmg_tb_line_driver;
         position.P         = P;
         position.J         = frame.set.J;
         position.Q         = frame.set.quarters();
+        position.sent      = frame.set.n_sent(t);
         position.tail      = frame.set.is_tail(t);
         position.reference = start + longint'(t) * P + (position.tail ? tail_beat(position.Q) : 0);
         frame.records[t]   = position;
+        if (coverage != null && position.sent < 2 * position.Q) coverage.cg_punct.sample(t % PHASES, position.tail);
         slot_record[first_slot + t] = position;
         due_at[position.reference]  = position;
       end
@@ -202,18 +211,22 @@ class dmg_tb_line_driver;
                                frame.describe(), start, frame.fate.name(), frame.cadence));
   endfunction
 
+  // Cycle k of a slot carries the beat that the set's masks place there: the
+  // information beats at 0 to 2Q - 1, then the sent parity beats back to back
   function void build_plan(dmg_tb_frame frame, longint start);
-    int L     = frame.L();
-    int P     = frame.P();
-    int q     = frame.set.quarters();
-    int beats = line_beats(q);
+    int     L     = frame.L();
+    int     P     = frame.P();
+    int     q     = frame.set.quarters();
+    int     ends  = frame.set.slot_beats(L - 1);
+    longint final_cycle = start + longint'(L - 1) * P + ends - 1;
     plan.delete();
     due_at.delete();
-    plan_end = start + longint'(L - 1) * P + beats - 1;
+    plan_end = final_cycle;
 
     // Cadence
     for (int t = 0; t < L; t++) begin
-      for (int k = frame.set.is_tail(t) ? tail_beat(q) : 0; k < beats; k++) begin
+      int beats = frame.set.slot_beats(t);
+      for (int k = frame.set.first_cycle(t); k < beats; k++) begin
         dmg_tb_beat_t beat;
         beat.extra   = 0;
         beat.junk    = 0;
@@ -221,7 +234,7 @@ class dmg_tb_line_driver;
         beat.new_set = beat.sof && frame.new_set;
         beat.last    = t == L - 1 && k == beats - 1;
         beat.t       = t;
-        beat.k       = k;
+        beat.k       = frame.set.beat_at(t, k);
         plan[start + longint'(t) * P + k] = beat;
       end
     end
@@ -245,9 +258,9 @@ class dmg_tb_line_driver;
         ERR_TAIL_EARLY:     plan[cycle] = beat;
         ERR_SOF_INSIDE:     if (plan.exists(cycle)) plan[cycle].sof = 1;
         ERR_TLAST_EARLY:    if (plan.exists(cycle)) plan[cycle].last = 1;
-        ERR_TLAST_MISSING:  plan[start + longint'(L - 1) * P + beats - 1].last = 0;
+        ERR_TLAST_MISSING:  plan[final_cycle].last = 0;
         ERR_LATE_LAST_BEAT: begin
-          longint from = start + longint'(L - 1) * P + beats - 1;
+          longint from = final_cycle;
           longint to   = start + longint'(L - 1) * P + error.beat;
           beat       = plan[from];
           beat.extra = 1;
@@ -297,12 +310,11 @@ class dmg_tb_line_driver;
 
   // Errors on the cadence of an accepted frame, one per cycle at most
   function void count_accepted(dmg_tb_frame frame, longint start);
-    int L     = frame.L();
-    int P     = frame.P();
-    int q     = frame.set.quarters();
-    int beats = line_beats(q);
+    int L = frame.L();
+    int P = frame.P();
     for (int t = 0; t < L; t++) begin
-      for (int k = frame.set.is_tail(t) ? tail_beat(q) : 0; k < beats; k++) begin
+      int beats = frame.set.slot_beats(t);
+      for (int k = frame.set.first_cycle(t); k < beats; k++) begin
         longint cycle = start + longint'(t) * P + k;
         bit     wrong;
         if (!plan.exists(cycle) || plan[cycle].extra) wrong = 1;
@@ -378,6 +390,7 @@ class dmg_tb_line_driver;
     end else begin
       int first = beat.t * BITS;
       int q     = current.set.quarters();
+      if (beat.k < 0) dmg_tb_log::fail($sformatf("test plan: no beat at cycle %0d of position %0d", now(), beat.t));
       for (int i = 0; i < LANES; i++) data[6 * i +: 6] = 6'(current.llr[first + beat_bit(beat.k, q, i)]);
     end
     vif.drv_cb.tvalid <= 1'b1;

@@ -298,7 +298,40 @@ class dmg_tb_coverage;
     }
   endgroup
 
+  // A position with at least one punctured parity beat, by phase t mod 4
+  // and for a tail position
+  covergroup cg_punct with function sample(int phase, bit tail);
+    cp_phase: coverpoint phase {
+      bins values[] = {[0:3]};
+    }
+    cp_tail: coverpoint tail {
+      bins body = {0};
+      bins tail = {1};
+    }
+  endgroup
+
+  // Mask changes between frames the decoder accepts
+  localparam int MASKS_SAME     = 0;
+  localparam int MASKS_GAP      = 1;
+  localparam int MASKS_BOUNDARY = 2;
+
+  // Every accepted frame: P below 4Q, and its masks against those of the
+  // frame before, changed after a gap or back to back at the frame boundary
+  covergroup cg_punct_frame with function sample(bit short_p, int change);
+    cp_short: coverpoint short_p {
+      bins full     = {0};
+      bins below_4q = {1};
+    }
+    cp_change: coverpoint change {
+      bins same     = {MASKS_SAME};
+      bins gap      = {MASKS_GAP};
+      bins boundary = {MASKS_BOUNDARY};
+    }
+  endgroup
+
   function new();
+    cg_punct       = new();
+    cg_punct_frame = new();
     cg_es_pass  = new();
     cg_es       = new();
     cg_pair     = new();
@@ -405,6 +438,8 @@ class dmg_tb_coverage;
              cg_context.get_coverage(), cg_wide.get_coverage());
     $display("coverage: passes of skips %0.1f%%, early-stopping events %0.1f%%", cg_es_pass.get_coverage(),
              cg_es.get_coverage());
+    $display("coverage: punctured positions %0.1f%%, punctured frames %0.1f%%", cg_punct.get_coverage(),
+             cg_punct_frame.get_coverage());
     if (VARIANT_A)
       $display("coverage: information pauses %0.1f%%, information frames %0.1f%%", cg_pause.get_coverage(),
                cg_info.get_coverage());
@@ -496,8 +531,9 @@ class dmg_tb_latency;
       emitted++;
       emitted_since_clear++;
       beat   = 0;
-      length = running.tail ? out_tail_beats(running.Q) : out_beats(running.Q);
+      length = running.out_length();
       out.quarters = 3'(running.Q);
+      out.beats    = 5'(length);
       delay  = cycle - running.reference;
       if (latency_min < 0 || delay < latency_min) latency_min = delay;
       if (delay > latency_max) latency_max = delay;

@@ -23,6 +23,7 @@ class dmg_tb_env;
   int                              dec_code = STATUS_NONE;
   int                              shadow_z = M;
   int                              shadow_es;
+  bit [31:0]                       shadow_pm;
 
   // Set once a set with ES = 1 was written since reset, so that tests that
   // never use early stopping keep their register accesses of release 1.3
@@ -101,6 +102,7 @@ class dmg_tb_env;
     dec_code           = STATUS_NONE;
     shadow_z           = M;
     shadow_es          = 0;
+    shadow_pm          = '0;
     es_used            = 0;
     if (es != null) es.on_reset();
     dmg_tb_log::setting = applied.describe();
@@ -184,6 +186,8 @@ class dmg_tb_env;
     if (set.ES != shadow_es) write(REG_CFG_ES, 32'(set.ES));
     shadow_es = set.ES;
     if (set.ES != 0) es_used = 1;
+    if (set.masks_word() != shadow_pm) write(REG_CFG_PM, set.masks_word());
+    shadow_pm = set.masks_word();
     for (int n = 0; n < TABLE_ENTRIES; n++) write(REG_TABLE + 12'(4 * n), 32'(set.entry(n)));
     if (apply) begin
       apply_dec();

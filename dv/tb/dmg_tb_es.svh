@@ -144,8 +144,10 @@ class dmg_tb_es_plan;
     skip_cycles.delete();
   endfunction
 
+  // A punctured beat enters as 0, so its row blocks read unsatisfied at first
   function bit clean_frame(dmg_tb_frame frame);
     return frame.data inside {DATA_CODEWORD, DATA_SATURATED} && frame.errors.size() == 0 && !frame.held_zero &&
+           !frame.set.punctured() &&
            frame.zero_parity.num() == 0 && !unclean.exists(frame.id);
   endfunction
 

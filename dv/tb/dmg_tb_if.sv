@@ -73,8 +73,10 @@ interface dmg_out_if #(
   logic [3:0]       tuser;
   logic             tlast;
 
-  // Quarters of the position being sent, written by the latency checker
+  // Quarters and beats of the position being sent, written by the latency
+  // checker. Beats 0 means not yet known.
   logic [2:0]       quarters = 3'd4;
+  logic [4:0]       beats    = 5'd0;
 endinterface
 
 // -----------------------------------------------------------------------------

@@ -50,6 +50,10 @@ class dmg_tb_set;
   // ES = 0 unless a test sets it
   static bit        es_random;
 
+  // Random tests set pm_random to draw puncturing masks and P down to the
+  // smallest that fits, every other set keeps the masks 0 unless a test sets them
+  static bit        pm_random;
+
   rand int          W;
   rand int          I;
   rand int          P;
@@ -60,10 +64,19 @@ class dmg_tb_set;
   rand int          N;
   int               Z;
   int               ES;
+  int               PM[PHASES];
   bit               draw_z;
   table_kind_e      kind;
   bit               draw_kind = 1;
   int               shift[T_MAX][DL][COLS];
+
+  // Family member of the masks, refilled at every Z, or -1 for masks given
+  // as they are
+  int               member;
+
+  // Most parity beats a phase sends at Q = 1 to 4, above P when a phase
+  // would send none, for the beat rule of the solver
+  int               sent_most[QUARTERS + 1];
 
   constraint c_range {
     W inside {[4:w_most]};
@@ -87,7 +100,11 @@ class dmg_tb_set;
   constraint c_fit {
     (I - 1) * ((N > D) ? N : D) + N <= P;
     (I - 1) * ((N > D) ? N : D) + D <= P - 1;
-    4 * Q <= P;
+    P >= 3 * Q;
+    Q == 1 -> P >= 2 + sent_most[1];
+    Q == 2 -> P >= 4 + sent_most[2];
+    Q == 3 -> P >= 6 + sent_most[3];
+    Q == 4 -> P >= 8 + sent_most[4];
   }
 
   constraint c_z {
@@ -104,13 +121,33 @@ class dmg_tb_set;
     Q      = QUARTERS;
     Z      = M;
     draw_z = z_random;
+    member = 0;
+    foreach (PM[q]) PM[q] = 0;
     fill(TABLE_SHIPPED);
+  endfunction
+
+  // Masks drawn ahead of the solver: none, a family member or random masks
+  // that leave a beat of every phase at Q = 4 at least
+  function void pre_randomize();
+    int draw = pm_random ? pick(0, 9) : 0;
+    if (draw < 3) begin
+      set_family(0);
+    end else if (draw < 8) begin
+      member = pick(1, 4);
+    end else begin
+      member = -1;
+      do foreach (PM[q]) PM[q] = pick(0, 255);
+      while (sent_least(QUARTERS) == 0);
+    end
+    for (int q = 1; q <= QUARTERS; q++) sent_most[q] = most_at(q);
   endfunction
 
   // Table kind drawn outside the solver, six random tables to one of each corner
   function void post_randomize();
     int draw = pick(0, 9);
     Z = Q * QUARTER;
+    if (member >= 0) set_family(member);
+    if (pm_random && pick(0, 2) == 0) P = least_p();
     if (es_random) ES = pick(0, 1);
     if (N != steps())
       dmg_tb_log::fail($sformatf("drawn N = %0d at W = %0d and R = %0d, expected %0d", N, W, rows,
@@ -143,11 +180,143 @@ class dmg_tb_set;
     return 0;
   endfunction
 
-  // Circulant size, the table refilled below it
+  // Smallest P that fits W, I, Z and the masks
+  function int least_p();
+    int fit = (I - 1) * spacing() + steps();
+    if ((I - 1) * spacing() + D + 1 > fit) fit = (I - 1) * spacing() + D + 1;
+    if (smallest_p() > fit) fit = smallest_p();
+    return fit;
+  endfunction
+
+  // Circulant size, the table and family masks refilled below it
   function void set_z(int z);
     Z = z;
     Q = z / QUARTER;
+    if (member >= 0) set_family(member);
     fill(kind);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Puncturing
+  // ---------------------------------------------------------------------------
+  // Parity beat n of position t is sent. Mask bits at and above 2Q are ignored.
+  function bit parity_sent(int t, int n);
+    return n >= 0 && n < 2 * quarters() && !PM[t % PHASES][n];
+  endfunction
+
+  function int n_sent(int t);
+    int count = 0;
+    for (int n = 0; n < 2 * quarters(); n++) count += parity_sent(t, n);
+    return count;
+  endfunction
+
+  // Parity beat carried at cycle 2Q + i of the slot of position t
+  function int nth_sent(int t, int i);
+    int seen = 0;
+    for (int n = 0; n < 2 * quarters(); n++)
+      if (parity_sent(t, n)) begin
+        if (seen == i) return n;
+        seen++;
+      end
+    return -1;
+  endfunction
+
+  function int n_max();
+    int most = 0;
+    for (int q = 0; q < PHASES; q++) if (n_sent(q) > most) most = n_sent(q);
+    return most;
+  endfunction
+
+  function bit punct_all();
+    for (int q = 0; q < PHASES; q++) if (n_sent(q) == 0) return 1;
+    return 0;
+  endfunction
+
+  function bit punctured();
+    for (int q = 0; q < PHASES; q++) if (n_sent(q) != 2 * quarters()) return 1;
+    return 0;
+  endfunction
+
+  // First cycle of position t past its last beat, and its first beat
+  function int slot_beats(int t);
+    return 2 * quarters() + n_sent(t);
+  endfunction
+
+  function int first_cycle(int t);
+    return is_tail(t) ? 2 * quarters() : 0;
+  endfunction
+
+  // Beat of the position carried at cycle k of the slot of position t
+  function int beat_at(int t, int k);
+    return k < 2 * quarters() ? k : 2 * quarters() + nth_sent(t, k - 2 * quarters());
+  endfunction
+
+  // Smallest P of the beat rule and the P range
+  function int smallest_p();
+    int least = 3 * quarters();
+    if (2 * quarters() + n_max() > least) least = 2 * quarters() + n_max();
+    return least > P_LEAST ? least : P_LEAST;
+  endfunction
+
+  // Fewest and most parity beats a phase sends at q quarters. A phase that
+  // sends none makes the beat rule unmeetable at that q.
+  function int sent_least(int q);
+    int least = 2 * q;
+    for (int phase = 0; phase < PHASES; phase++) begin
+      int count = 0;
+      for (int n = 0; n < 2 * q; n++) count += !PM[phase][n];
+      if (count < least) least = count;
+    end
+    return least;
+  endfunction
+
+  function int most_at(int q);
+    int keep[PHASES] = PM;
+    int most = 0;
+    if (member >= 0) family_masks(member, q, PM);
+    if (sent_least(q) == 0) most = 1000;
+    else
+      for (int phase = 0; phase < PHASES; phase++) begin
+        int count = 0;
+        for (int n = 0; n < 2 * q; n++) count += !PM[phase][n];
+        if (count > most) most = count;
+      end
+    PM = keep;
+    return most;
+  endfunction
+
+  // Member m of the nested family at q quarters: the first m * q pairs of
+  // rounds r and phases 0, 2, 1, 3, phases 0 and 2 taking beat 2r + 1 and
+  // phases 1 and 3 beat 2r
+  static function void family_masks(int m, int q, output int masks[PHASES]);
+    int order[PHASES] = '{0, 2, 1, 3};
+    foreach (masks[phase]) masks[phase] = 0;
+    for (int k = 0; k < m * q; k++) begin
+      int phase = order[k % PHASES];
+      int round = k / PHASES;
+      masks[phase] |= 1 << (phase % 2 == 0 ? 2 * round + 1 : 2 * round);
+    end
+  endfunction
+
+  function void set_family(int m);
+    member = m;
+    family_masks(m, quarters(), PM);
+  endfunction
+
+  function void set_masks(int pm0, int pm1, int pm2, int pm3);
+    member = -1;
+    PM     = '{pm0, pm1, pm2, pm3};
+  endfunction
+
+  // CFG_PM, DEC_ACTIVE_PM and ENC_ACTIVE_PM read value
+  function bit [31:0] masks_word();
+    bit [31:0] word = '0;
+    foreach (PM[q]) word[MASK_BITS * q +: MASK_BITS] = MASK_BITS'(PM[q]);
+    return word;
+  endfunction
+
+  function bit same_masks(dmg_tb_set other);
+    return other.masks_word() == masks_word();
   endfunction
 
   function bit in_use(int e, int j);
@@ -216,6 +385,8 @@ class dmg_tb_set;
     other.N      = N;
     other.Z      = Z;
     other.ES     = ES;
+    other.PM     = PM;
+    other.member = member;
     other.draw_z = draw_z;
     other.kind   = kind;
     other.shift  = shift;
@@ -241,7 +412,8 @@ class dmg_tb_set;
       for (int j = 0; j < J; j++)
         for (int c = 0; c < COLS; c++)
           if (shift[e][j][c] >= Z) return STATUS_SHIFT_RANGE;
-    if (4 * (Z / QUARTER) > P) return STATUS_FIT_BEATS;
+    if (P < 3 * quarters() || P < 2 * quarters() + n_max()) return STATUS_FIT_BEATS;
+    if (punct_all()) return STATUS_PUNCT_ALL;
     return STATUS_OK;
   endfunction
 
@@ -297,13 +469,15 @@ class dmg_tb_set;
     cfg.J     = J;
     cfg.Z     = Z;
     cfg.ES    = ES;
+    cfg.PM    = PM;
     cfg.shift = shift;
     return cfg;
   endfunction
 
   function string describe();
-    return $sformatf("W=%0d I=%0d P=%0d L=%0d T=%0d J=%0d Z=%0d ES=%0d table=%s", W, I, P, L, T, J, Z, ES,
-                     kind.name());
+    return {$sformatf("W=%0d I=%0d P=%0d L=%0d T=%0d J=%0d Z=%0d ES=%0d table=%s", W, I, P, L, T, J, Z, ES,
+                      kind.name()),
+            masks_word() != 0 ? $sformatf(" PM=%02h.%02h.%02h.%02h", PM[0], PM[1], PM[2], PM[3]) : ""};
   endfunction
 endclass
 
@@ -336,9 +510,21 @@ class dmg_tb_record;
   int     P;
   int     J;
   int     Q;
+  int     sent;
   bit     tail;
   bit     flag;
   longint reference;
+
+  // Cycles of the slot that carry the position's line beats, and its soft
+  // or hard-decision output beats
+  function int slot_end();
+    return 2 * Q + sent;
+  endfunction
+
+  function int out_length();
+    if (VARIANT_A) return tail ? out_tail_beats(Q) : out_beats(Q);
+    return tail ? sent : 2 * Q + sent;
+  endfunction
 
   function longint due();
     return reference + longint'(W + 2) * P;

@@ -76,6 +76,9 @@ package dmg_tb_pkg;
     return VARIANT_A ? q : 2 * q;
   endfunction
 
+  // Bits of a puncturing mask, parity beats of a position at Z = M
+  localparam int MASK_BITS   = 8;
+
   // Bit of a position carried by lane i of line beat k. Bit b of a position
   // is information bit b below Z and parity bit b - Z above, so the parity
   // column starts on beat 2Q whatever Q is.
@@ -118,11 +121,14 @@ package dmg_tb_pkg;
   localparam bit [11:0] REG_CFG_Z           = 12'h038;
   localparam bit [11:0] REG_CFG_ES          = 12'h03C;
   localparam bit [11:0] REG_CAPABILITY      = 12'h050;
+  localparam bit [11:0] REG_CFG_PM          = 12'h054;
+  localparam bit [11:0] REG_DEC_ACTIVE_PM   = 12'h058;
+  localparam bit [11:0] REG_ENC_ACTIVE_PM   = 12'h05C;
   localparam bit [31:0] CFG_Z_MASK          = 32'((2 * M) - 1);
 
   localparam int        TABLE_ENTRIES       = 32;
   localparam bit [31:0] ID_EXPECTED         = 32'h444D_4701;
-  localparam bit [31:0] VERSION_EXPECTED    = 32'h0000_0105;
+  localparam bit [31:0] VERSION_EXPECTED    = 32'h0000_0106;
 
   // DEC_ACTIVE and ENC_ACTIVE fields
   localparam bit [31:0] ACTIVE_MASK         = 32'h00FF_FFFF;
@@ -159,6 +165,7 @@ package dmg_tb_pkg;
   localparam int        STATUS_Z_RANGE      = 9;
   localparam int        STATUS_SHIFT_RANGE  = 10;
   localparam int        STATUS_FIT_BEATS    = 11;
+  localparam int        STATUS_PUNCT_ALL    = 12;
   localparam int        STATUS_NONE         = 15;
 
   // ---------------------------------------------------------------------------
@@ -263,5 +270,6 @@ package dmg_tb_pkg;
   `include "dmg_tb_tests_cover_z.svh"
   `include "dmg_tb_tests_r.svh"
   `include "dmg_tb_tests_es.svh"
+  `include "dmg_tb_tests_punct.svh"
 
 endpackage

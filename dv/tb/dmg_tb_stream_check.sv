@@ -14,7 +14,8 @@ module dmg_tb_stream_check #(
   input logic [3:0] tuser,
   input logic       tlast,
   input logic       irq,
-  input logic [2:0] quarters
+  input logic [2:0] quarters,
+  input logic [4:0] beats
 );
 
   // ---------------------------------------------------------------------------
@@ -30,11 +31,14 @@ module dmg_tb_stream_check #(
   logic       expect_sof;
   int         failures;
 
-  // BEATS and TAIL_BEATS hold at Z = M and scale with the quarters of the
-  // position. An unconnected or unknown quarters input means Z = M.
+  // BEATS and TAIL_BEATS hold at Z = M without puncturing and scale with the
+  // quarters of the position. An unconnected or unknown quarters input means
+  // Z = M. A known beats input gives the length of a punctured position.
   wire  [2:0]  q = (^quarters === 1'bx || quarters == 0 || quarters > 4) ? 3'd4 : quarters;
+  wire         known_beats = ^beats !== 1'bx && beats != 0;
   wire  first      = tvalid && beat == 0;
-  wire  [31:0] beat_length = first ? (tuser[1] ? TAIL_BEATS * q / 4 : BEATS * q / 4) : length;
+  wire  [31:0] scaled_length = tuser[1] ? TAIL_BEATS * q / 4 : BEATS * q / 4;
+  wire  [31:0] beat_length = first ? (known_beats ? 32'(beats) : scaled_length) : length;
   wire  final_beat = tvalid && beat + 1 == beat_length;
   wire  tail_now   = first ? tuser[1] : held_user[1];
 

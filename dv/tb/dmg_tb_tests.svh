@@ -735,10 +735,11 @@ class dmg_t_regs extends dmg_tb_test;
   endtask
 
   task errors();
-    bit [11:0] unmapped[10] = '{12'h054, 12'h0E0, 12'h05C, 12'h058, 12'h07C, 12'h0A4, 12'h0FC,
+    bit [11:0] unmapped[10] = '{12'h060, 12'h0E0, 12'h06C, 12'h064, 12'h07C, 12'h0A4, 12'h0FC,
                                 12'h180, 12'h200, 12'hFFC};
-    bit [11:0] readonly[9]  = '{REG_ID, REG_PARAM, REG_STATUS, REG_VERSION, REG_DEC_ACTIVE,
-                                REG_DEC_ACTIVE_L, REG_ENC_ACTIVE, REG_ENC_ACTIVE_L, REG_CAPABILITY};
+    bit [11:0] readonly[11] = '{REG_ID, REG_PARAM, REG_STATUS, REG_VERSION, REG_DEC_ACTIVE,
+                                REG_DEC_ACTIVE_L, REG_ENC_ACTIVE, REG_ENC_ACTIVE_L, REG_CAPABILITY,
+                                REG_DEC_ACTIVE_PM, REG_ENC_ACTIVE_PM};
     bit [31:0] data;
     foreach (unmapped[k]) begin
       env.read(unmapped[k], data, 1);

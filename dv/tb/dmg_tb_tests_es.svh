@@ -893,6 +893,6 @@ function automatic dmg_tb_test make_es_test(string name, dmg_tb_env env);
     "t_es_pending":  begin pending  = new(env); return pending;  end
     "t_es_reset":    begin reset    = new(env); return reset;    end
     "t_es_regs":     begin regs     = new(env); return regs;     end
-    default:         return null;
+    default:         return make_punct_test(name, env);
   endcase
 endfunction

@@ -101,7 +101,8 @@ module dmg_tb_top;
     .tuser   (out_if.tuser),
     .tlast   (out_if.tlast),
     .irq     (ctl_if.irq),
-    .quarters(out_if.quarters)
+    .quarters(out_if.quarters),
+    .beats   (out_if.beats)
   );
 
   // ---------------------------------------------------------------------------
@@ -119,6 +120,7 @@ module dmg_tb_top;
     dmg_tb_log::fail_limit = dmg_tb_test::plusarg("MAX_FAILS", 1);
     dmg_tb_set::z_random   = dmg_tb_test::plusarg("ZRANDOM", 0) != 0;
     dmg_tb_set::es_random  = dmg_tb_test::plusarg("ESRANDOM", 0) != 0;
+    dmg_tb_set::pm_random  = dmg_tb_test::plusarg("PMRANDOM", 0) != 0;
 
     env = new(ctl_if, line_if, apb_if, out_if);
     env.es      = new(issue_if, env.scoreboard.model, env.coverage);
@@ -131,6 +133,7 @@ module dmg_tb_top;
       out_dir = ".";
     end
     env.codec = new(ctl_if, info_if, coded_if, out_if, env.line, env.stimulus, env.coverage, out_dir);
+    env.codec.coded.parity = u_parity_if;
 `endif
     test = make_test(name, env);
     $display("test %s, seed %0d, M = %0d, variant %s", name, $get_initial_random_seed(), M,
