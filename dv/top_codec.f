@@ -7,3 +7,4 @@ dv/tb/dmg_tb_pkg.sv
 dv/tb/dmg_tb_stream_check.sv
 dv/tb/dmg_tb_top.sv
 dv/tb/dmg_tb_issue_probe.sv
+dv/tb/dmg_tb_parity_probe.sv

@@ -442,14 +442,32 @@ module dmg_code_table
   ))
   else $error("taken set out of range");
 
+  // Every phase sends a parity beat, and the slot holds 3Q cycles and the
+  // beats of every phase, for the decoder and the encoder
+  function automatic logic take_beats_fit(input cfg_t set);
+    quarter_t quarter;
+    punct_t   sent;
+    logic     result;
+
+    quarter = last_quarter(set.z);
+    result  = (int'(parity_beat(quarter)) + int'(quarter) + 1 <= int'(set.p));
+    for (int e = 0; e < PHASES; e++) begin
+      sent = sent_parity(set.pm[e], quarter);
+      if ((sent == '0) || (int'(slot_beats(sent, quarter)) > int'(set.p))) begin
+        result = 1'b0;
+      end
+    end
+    return result;
+  endfunction
+
   a_take_fits :
   assert property (@(posedge clk) disable iff (!rst_n)
     (frame_start.strobe && frame_start.take) |->
       ((int'(pending.i) - 1) * int'(pending_spacing) + int'(pending_steps) <= int'(pending.p)) &&
       ((int'(pending.i) - 1) * int'(pending_spacing) + int'(D) <= int'(pending.p) - 1) &&
-      (int'(line_beats(
-      last_quarter(pending.z)
-  )) <= int'(pending.p)))
+      take_beats_fit(
+      pending
+  ))
   else $error("taken set does not fit the slot");
 
   for (genvar p = 0; p < R; p++) begin : g_check_issue
@@ -698,9 +716,9 @@ module dmg_code_table
         enc_req.pending.z
     ) && shifts_below(
         enc_req.pending
-    ) && (int'(line_beats(
-        last_quarter(enc_req.pending.z)
-    )) <= int'(enc_req.pending.p)))
+    ) && take_beats_fit(
+        enc_req.pending
+    ))
     else $error("encoder took a set out of range");
   end
   // verilator lint_on SYNCASYNCNET

@@ -65,10 +65,15 @@ module dmg_encoder
   localparam logic [GAP_W-1:0]   GAP_DONE    = GAP_W'(RESET_GAP - 2);
   localparam logic [SINCE_W-1:0] CHANGE_DONE = SINCE_W'(CHANGE_GAP - 1);
   localparam logic [SINCE_W-1:0] SINCE_RESET = SINCE_W'(2);
+  localparam int unsigned        PHASE_SEL_W = $clog2(PHASES);
   // verilog_format: on
 
   typedef logic [M-1:0] column_t;
   typedef logic [BEATS-1:0][CODED_W-1:0] beats_t;
+  typedef logic [PARITY_BEATS-1:0][CODED_W-1:0] parity_beats_t;
+
+  // Parity beat carried at each parity cycle of a slot
+  typedef logic [PARITY_BEATS-1:0][PBEAT_W-1:0] pick_t;
 
   // Operand and destination of one rotation
   typedef enum logic [SRC_W-1:0] {
@@ -152,6 +157,13 @@ module dmg_encoder
   logic       [  POS_W-1:0] send_info_end_q;
   logic       [    W_W-1:0] send_w_q;
   logic       [    P_W-1:0] send_p_q;
+  punct_set_t               send_pm_q;
+
+  // Sent parity beats of the position above, and their order at the output
+  punct_t                   sent_q;
+  punct_t                   next_sent;
+  pick_t                    pick_q;
+  logic       [CYCLE_W-1:0] slot_end_q;
 
   // Position sent in this slot
   logic                     out_active_q;
@@ -205,6 +217,14 @@ module dmg_encoder
   logic       [CODED_W-1:0] out_data;
   logic                     out_sof;
   logic                     out_new_set;
+
+  function automatic pick_t pick_of(input punct_t sent);
+    pick_t pick;
+    for (int n = 0; n < PARITY_BEATS; n++) begin
+      pick[n] = nth_sent(sent, PBEAT_W'(n));
+    end
+    return pick;
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Information input
@@ -353,6 +373,8 @@ module dmg_encoder
       send_info_end_q <= POS_W'(CFG_RESET.l - L_W'(CFG_RESET.j));
       send_w_q        <= CFG_RESET.w;
       send_p_q        <= CFG_RESET.p;
+      send_pm_q       <= CFG_RESET.pm;
+      sent_q          <= sent_parity(CFG_RESET.pm[0], last_quarter(CFG_RESET.z));
     end else if (wrap) begin
       active_q <= next_active;
       if (start) begin
@@ -368,6 +390,8 @@ module dmg_encoder
         send_info_end_q <= POS_W'(set_l - L_W'(set_j));
         send_w_q        <= set_w;
         send_p_q        <= set_p;
+        send_pm_q       <= table_rsp.newest.pm;
+        sent_q          <= next_sent;
       end else if (cont) begin
         pos_q     <= cont_pos;
         phase_q   <= phase_step;
@@ -375,7 +399,28 @@ module dmg_encoder
         tail_q    <= cont_tail;
         last_q    <= cont_last;
         new_set_q <= 1'b0;
+        sent_q    <= next_sent;
       end
+    end
+  end
+
+  // Masks go by the frame-relative position, whatever T
+  assign next_sent = start ? sent_parity(
+      table_rsp.newest.pm[0], set_quarter
+  ) : sent_parity(
+      send_pm_q[cont_pos[PHASE_SEL_W-1:0]], send_quarter_q
+  );
+
+  // The output order of the parity beats is worked out from sent_q in the
+  // clock after it loads. P is at least 8, so it is in place by the next
+  // slot boundary, which keeps the mask decode off the output load.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pick_q     <= pick_of(sent_parity(CFG_RESET.pm[0], last_quarter(CFG_RESET.z)));
+      slot_end_q <= line_beats(last_quarter(CFG_RESET.z));
+    end else begin
+      pick_q     <= pick_of(sent_q);
+      slot_end_q <= slot_beats(sent_q, send_quarter_q);
     end
   end
 
@@ -494,8 +539,17 @@ module dmg_encoder
   // Coded output
   // ---------------------------------------------------------------------------
   // The beats of a position are laid out in send order when it moves to the
-  // output, information beats 0 to 2Q-1 and then parity beats 2Q to 4Q-1,
-  // and move down one beat a cycle.
+  // output, information beats 0 to 2Q-1 and then the sent parity beats from
+  // 2Q, and move down one beat a cycle. Punctured beats are computed but
+  // never reach the output.
+  parity_beats_t sent_beats;
+
+  always_comb begin
+    for (int n = 0; n < PARITY_BEATS; n++) begin
+      sent_beats[n] = parity_q[pick_q[n]*CODED_W+:CODED_W];
+    end
+  end
+
   always_comb begin
     for (int n = 0; n < BEATS; n++) begin
       arranged[n] = '0;
@@ -504,7 +558,7 @@ module dmg_encoder
           if (n < 2 * (q + 1)) begin
             arranged[n] = info_q[(n%COL_BEATS)*CODED_W+:CODED_W];
           end else if (n < 4 * (q + 1)) begin
-            arranged[n] = parity_q[((n-2*(q+1))%COL_BEATS)*CODED_W+:CODED_W];
+            arranged[n] = sent_beats[(n-2*(q+1))%PARITY_BEATS];
           end
         end
       end
@@ -524,7 +578,7 @@ module dmg_encoder
       out_first_q  <= first_q;
       out_tail_q   <= tail_q;
       out_last_q   <= last_q;
-      out_beats_q  <= line_beats(send_quarter_q);
+      out_beats_q  <= slot_end_q;
       out_parity_q <= parity_beat(send_quarter_q);
     end
   end
@@ -631,10 +685,29 @@ module dmg_encoder
   else $error("encoder period %0d below the minimum", period_q);
 
   a_frame_fits :
-  assert property (@(posedge clk) disable iff (!rst_n) active_q |-> (line_beats(
-      send_quarter_q
+  assert property (@(posedge clk) disable iff (!rst_n) active_q |-> (slot_beats(
+      sent_q, send_quarter_q
   ) <= CYCLE_W'(send_p_q)))
-  else $error("frame of %0d beats a position at P %0d", line_beats(send_quarter_q), send_p_q);
+  else
+    $error("frame of %0d beats a position at P %0d", slot_beats(sent_q, send_quarter_q), send_p_q);
+
+  a_sent_current :
+  assert property (@(posedge clk) disable iff (!rst_n) active_q |-> sent_q == sent_parity(
+      send_pm_q[pos_q[PHASE_SEL_W-1:0]], send_quarter_q
+  ))
+  else $error("sent parity beats %b not those of position %0d", sent_q, pos_q);
+
+  a_sent_some :
+  assert property (@(posedge clk) disable iff (!rst_n) active_q |-> (sent_q != '0))
+  else $error("position %0d sends no parity beat", pos_q);
+
+  a_pick_current :
+  assert property (@(posedge clk) disable iff (!rst_n) wrap |-> (pick_q == pick_of(
+      sent_q
+  )) && (slot_end_q == slot_beats(
+      sent_q, send_quarter_q
+  )))
+  else $error("parity beat order not in place at the slot boundary");
 
   // Rotations issue in cycles 0 to 7 and land one clock later, so only the
   // last of a slot at P = 8 lands in cycle 0 of the next

@@ -147,6 +147,13 @@ module dmg_encoder_tb
   int z_switches;
   int shortest_slots;
   int edge_shift_frames;
+  int punct_frames;
+  int punct_tails;
+  int punct_phase[4];
+  int below_4q_frames;
+  int at_3q_frames;
+  int family_frames[5];
+  int mask_switches;
 
   function automatic void check(input bit ok, input string what);
     if (ok) begin
@@ -179,6 +186,56 @@ module dmg_encoder_tb
   // Quarters Q = 4Z/M, coded beats 4Q, information beats Q
   function automatic int quarters_of(input cfg_t set);
     return 4 * int'(set.z) / M;
+  endfunction
+
+  // Parity beats that position pos of a frame sends, in send order, from
+  // the Codec Specification, section 13.2: beats below 2Q whose bit is clear
+  // in the mask of phase pos mod 4
+  function automatic void sent_beats_of(input cfg_t set, input int pos, ref int list[$]);
+    int q;
+    q = quarters_of(set);
+    list.delete();
+    for (int n = 0; n < 2 * q; n++) begin
+      if (!set.pm[pos%4][n]) begin
+        list.push_back(n);
+      end
+    end
+  endfunction
+
+  function automatic int sent_count_of(input cfg_t set, input int pos);
+    int list[$];
+    sent_beats_of(set, pos, list);
+    return list.size();
+  endfunction
+
+  // Masks of member m of the nested family at Q quarters, section 13.5
+  function automatic punct_set_t family_masks(input int member, input int q);
+    punct_set_t masks;
+    int         order[4] = '{0, 2, 1, 3};
+    int         taken;
+    masks = '0;
+    taken = 0;
+    for (int r = 0; r < q; r++) begin
+      foreach (order[k]) begin
+        if (taken < member * q) begin
+          masks[order[k]][(order[k] % 2 == 0) ? 2 * r + 1 : 2 * r] = 1'b1;
+          taken++;
+        end
+      end
+    end
+    return masks;
+  endfunction
+
+  // Most parity beats that a phase sends, n_max of section 13.2
+  function automatic int most_sent(input cfg_t set);
+    int most;
+    most = 0;
+    for (int e = 0; e < 4; e++) begin
+      if (sent_count_of(set, e) > most) begin
+        most = sent_count_of(set, e);
+      end
+    end
+    return most;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -218,6 +275,7 @@ module dmg_encoder_tb
   // set of the last TLAST (-1 when none was sent since reset)
   int        port_cycle;
   int        port_last_cycle;
+  int        port_last_offset;
   cfg_t      port_last_set;
   int        port_reset_exact;
   int        port_change_exact;
@@ -328,8 +386,9 @@ module dmg_encoder_tb
 
   // A first frame after reset starts no earlier than slot L_R + G, all at
   // the reset P of 16. A frame that changes W or P starts no earlier than
-  // slot g + G + 1, where the previous frame sent its TLAST in cycle 4Q - 1
-  // of slot g, and the slots between run at the previous frame's P.
+  // slot g + G + 1, where the previous frame sent its TLAST in cycle
+  // port_last_offset of slot g, and the slots between run at the previous
+  // frame's P.
   function automatic void check_empty_slots(input cfg_t set);
     int distance;
     int period_before;
@@ -341,7 +400,7 @@ module dmg_encoder_tb
       end
     end else if ((set.w != port_last_set.w) || (set.p != port_last_set.p)) begin
       period_before = int'(port_last_set.p);
-      distance = port_cycle - port_last_cycle + 4 * quarters_of(port_last_set) - 1;
+      distance = port_cycle - port_last_cycle + port_last_offset;
       check((distance % period_before == 0) && (distance / period_before >= CHANGE_WAIT), $sformatf(
             "frame changing W or P %0d cycles after the last TLAST at P = %0d",
             port_cycle - port_last_cycle,
@@ -386,23 +445,31 @@ module dmg_encoder_tb
     int                     exp_late;
     int                     f;
     int                     q_cur;
+    int                     sent_cur[$];
+    int                     beats_cur;
 
     // The set of the newest frame shows one clock after its take
     check(status.applied === newest, "applied set of the newest frame");
 
-    // Coded beat of this cycle, 4Q beats with the parity from beat 2Q
-    q_cur     = cur.active ? quarters_of(frame_set[ring(cur.frame)]) : 4;
-    exp_valid = cur.active && (cyc < 4 * q_cur) && (!cur.tail || (cyc >= 2 * q_cur));
+    // Coded beat of this cycle, 2Q information beats and then the sent
+    // parity beats back to back from cycle 2Q
+    q_cur = cur.active ? quarters_of(frame_set[ring(cur.frame)]) : 4;
+    sent_cur.delete();
+    if (cur.active) begin
+      sent_beats_of(frame_set[ring(cur.frame)], cur.pos, sent_cur);
+    end
+    beats_cur = 2 * q_cur + sent_cur.size();
+    exp_valid = cur.active && (cyc < beats_cur) && (!cur.tail || (cyc >= 2 * q_cur));
     exp_data  = '0;
     exp_user  = '0;
     exp_last  = 1'b0;
     if (exp_valid) begin
       f = ring(cur.frame);
       exp_data = (cyc < 2 * q_cur) ? model_col[f][cur.pos][0][cyc*CODED_W+:CODED_W]
-                                   : model_col[f][cur.pos][1][(cyc-2*q_cur)*CODED_W+:CODED_W];
+                                   : model_col[f][cur.pos][1][sent_cur[cyc-2*q_cur]*CODED_W+:CODED_W];
       exp_user[USER_SOF] = cur.first && (cyc == 0);
       exp_user[USER_NEWSET] = cur.first && cur.new_set && (cyc == 0);
-      exp_last = cur.last && (cyc == 4 * q_cur - 1);
+      exp_last = cur.last && (cyc == beats_cur - 1);
     end
     check(m_coded_tvalid === exp_valid, $sformatf(
           "coded TVALID %b, expected %b at slot %0d cycle %0d", m_coded_tvalid, exp_valid, slot, cyc
@@ -423,27 +490,66 @@ module dmg_encoder_tb
       check_empty_slots(frame_set[ring(cur.frame)]);
     end
     if (m_coded_tvalid && m_coded_tlast && cur.active) begin
-      port_last_cycle = port_cycle;
-      port_last_set   = frame_set[ring(cur.frame)];
+      port_last_cycle  = port_cycle;
+      port_last_offset = cyc;
+      port_last_set    = frame_set[ring(cur.frame)];
     end
     port_cycle++;
 
-    if (m_coded_tvalid && cur.active && (cyc < 4 * q_cur)) begin
+    if (m_coded_tvalid && cur.active && (cyc < beats_cur)) begin
       f = ring(cur.frame);
       if (cyc < 2 * q_cur) begin
         port_col[f][cur.pos][0][cyc*CODED_W+:CODED_W] = m_coded_tdata;
       end else begin
-        port_col[f][cur.pos][1][(cyc-2*q_cur)*CODED_W+:CODED_W] = m_coded_tdata;
+        port_col[f][cur.pos][1][sent_cur[cyc-2*q_cur]*CODED_W+:CODED_W] = m_coded_tdata;
       end
       port_beats[f]++;
       if (exp_last) begin
+        int expected_beats;
+        int punct_beats;
+        int list[$];
+
+        // Punctured beats never reach the port, so the H check of the port
+        // columns takes them from the model
+        expected_beats = 0;
+        punct_beats    = 0;
+        for (int p = 0; p < int'(frame_set[f].l); p++) begin
+          sent_beats_of(frame_set[f], p, list);
+          expected_beats += list.size();
+          if (p < int'(frame_set[f].l) - tail_count(frame_set[f])) begin
+            expected_beats += 2 * q_cur;
+          end
+          for (int n = 0; n < 2 * q_cur; n++) begin
+            if (!(n inside {list})) begin
+              port_col[f][p][1][n*CODED_W+:CODED_W] = model_col[f][p][1][n*CODED_W+:CODED_W];
+              punct_beats++;
+              punct_phase[p%4]++;
+              if (p >= int'(frame_set[f].l) - tail_count(frame_set[f])) begin
+                punct_tails++;
+              end
+            end
+          end
+        end
+        if (punct_beats > 0) begin
+          punct_frames++;
+          if (int'(frame_set[f].p) < 4 * q_cur) begin
+            below_4q_frames++;
+          end
+          if (int'(frame_set[f].p) == 3 * q_cur) begin
+            at_3q_frames++;
+          end
+          for (int m = 1; m <= 4; m++) begin
+            if (frame_set[f].pm == family_masks(m, q_cur)) begin
+              family_frames[m]++;
+            end
+          end
+        end
         for (
             int p = int'(frame_set[f].l) - tail_count(frame_set[f]); p < int'(frame_set[f].l); p++
         ) begin
           port_col[f][p][0] = '0;
         end
-        check(port_beats[f] == 4 * q_cur * int'(frame_set[f].l) - 2 * q_cur * tail_count(
-              frame_set[f]), $sformatf(
+        check(port_beats[f] == expected_beats, $sformatf(
               "frame %0d sent %0d beats at J = %0d, Z = %0d",
               cur.frame,
               port_beats[f],
@@ -569,6 +675,9 @@ module dmg_encoder_tb
       end
       if (start && cmp.active && cmp.last && (frame_set[f].z != send_set.z)) begin
         z_switches++;
+      end
+      if (start && cmp.active && cmp.last && (frame_set[f].pm != send_set.pm)) begin
+        mask_switches++;
       end
 
       nxt = '{default: 0};
@@ -789,8 +898,49 @@ module dmg_encoder_tb
     return found;
   endfunction
 
-  // A set of Q quarters (0 draws one) at P of at least 4Q. A shortest slot
-  // P = 8 is drawn often, since it leaves the rotator no idle cycle.
+  // Masks of a set: none, a member of the nested family, or random bits,
+  // some of them at and above 2Q
+  function automatic punct_set_t random_masks(input int q);
+    punct_set_t masks;
+    case ($urandom_range(2))
+      0: masks = '0;
+      1: masks = family_masks($urandom_range(4, 1), q);
+      default: begin
+        for (int e = 0; e < 4; e++) begin
+          for (int n = 0; n < PARITY_BEATS; n++) begin
+            masks[e][n] = ($urandom_range(4) < 2);
+          end
+        end
+      end
+    endcase
+    return masks;
+  endfunction
+
+  // Punctures more beats until every phase sends at most the beats that
+  // fit, and unpunctures one when a phase sends none, so APPLY would take
+  // the set (Codec Specification, section 13.2)
+  function automatic void fit_masks(ref cfg_t set);
+    int q;
+    int room;
+    int list[$];
+    q    = quarters_of(set);
+    room = int'(set.p) - 2 * q;
+    for (int e = 0; e < 4; e++) begin
+      sent_beats_of(set, e, list);
+      if (list.size() == 0) begin
+        set.pm[e][$urandom_range(2*q-1)] = 1'b0;
+        sent_beats_of(set, e, list);
+      end
+      while (list.size() > room) begin
+        set.pm[e][list[$urandom_range(list.size()-1)]] = 1'b1;
+        sent_beats_of(set, e, list);
+      end
+    end
+  endfunction
+
+  // A set of Q quarters (0 draws one) at P of at least 3Q, with masks that
+  // fit it. A shortest slot P = 8 is drawn often, since it leaves the
+  // rotator no idle cycle.
   function automatic cfg_t random_set(input bit keep_grid, input bit long_period = 1'b0,
                                       input int quarters = 0);
     cfg_t set;
@@ -810,11 +960,14 @@ module dmg_encoder_tb
       set.p = P_W'($urandom_range(24, P_MIN));
     end
     q = (quarters != 0) ? quarters : $urandom_range(QUARTERS, 1);
-    while (4 * q > int'(set.p)) begin
+    while (3 * q > int'(set.p)) begin
       q--;
     end
-    z     = q * M / QUARTERS;
-    set.z = Z_W'(z);
+    z      = q * M / QUARTERS;
+    set.z  = Z_W'(z);
+    set.es = 1'b0;
+    set.pm = random_masks(q);
+    fit_masks(set);
     // Long frames only at short slots, to bound the run
     if ((set.p <= P_W'(24)) && ($urandom_range(4) == 0)) begin
       set.l = L_W'($urandom_range(L_MAX, 41));
@@ -980,6 +1133,38 @@ module dmg_encoder_tb
       wait_frames(1);
     end
 
+    // Member 4 of the family at its smallest P, Z = M at P = 12 and then
+    // Z = 3M/4 at P = 12 back to back and at P = 9
+    pause_percent = 0;
+    for (int n = 0; n < 3; n++) begin
+      cfg_t set;
+      set    = random_set(n == 1, 1'b0, (n == 0) ? 4 : 3);
+      set.p  = P_W'((n == 2) ? 9 : 12);
+      set.z  = Z_W'(((n == 0) ? 4 : 3) * M / QUARTERS);
+      set.pm = family_masks(4, quarters_of(set));
+      apply(set);
+      wait_frames(n == 1 ? 1 : 2);
+    end
+
+    // One parity beat per phase at Z = 3M/4 and P = 3Q, with every phase at
+    // L - 1
+    for (int n = 0; n < 4; n++) begin
+      cfg_t set;
+      int   q;
+      set   = random_set(n != 0, 1'b0, 3);
+      set.z = Z_W'(3 * M / QUARTERS);
+      q     = quarters_of(set);
+      set.p = P_W'(3 * q);
+      set.l = L_W'(4 * $urandom_range(9, 4) + n);
+      for (int e = 0; e < 4; e++) begin
+        set.pm[e] = '1;
+        set.pm[e][$urandom_range(2*q-1)] = 1'b0;
+      end
+      apply(set);
+      wait_frames(1);
+    end
+    pause_percent = 20;
+
     // Random mix up to the frame count
     while (frames_checked < FRAMES) begin
       pause_percent = $urandom_range(3) * 25;
@@ -1011,6 +1196,13 @@ module dmg_encoder_tb
       check(frames_of_q[q] > 0, $sformatf("frames of Q = %0d were H-checked", q));
     end
     check(shortest_slots > 0, "frames at P = 8 were H-checked");
+    check(punct_frames > 0 && punct_tails > 0, "punctured frames and tails were H-checked");
+    for (int e = 0; e < 4; e++) begin
+      check(punct_phase[e] > 0, $sformatf("beats of phase %0d were punctured", e));
+    end
+    check(below_4q_frames > 0, "punctured frames at P below 4Q");
+    check(family_frames[4] > 0, "frames of family member 4");
+    check(mask_switches > 0, "frames of other masks ran back to back");
     check(edge_shift_frames > 0, "frames with shifts 0 and Z-1 were H-checked");
     $display(
         "dmg_encoder_tb M=%0d: %0d frames H-checked, %0d late beats, %0d TLAST errors, %0d resets",
@@ -1028,6 +1220,9 @@ module dmg_encoder_tb
     $display(
         "dmg_encoder_tb M=%0d: %0d first frames after reset in slot %0d, %0d frames changing W or P after exactly %0d empty slots",
         M, port_reset_exact, GRID_WAIT, port_change_exact, EMPTY_SLOTS);
+    $display(
+        "dmg_encoder_tb M=%0d: %0d punctured frames, %0d at P below 4Q, %0d at P = 3Q, %0d back-to-back changes of masks",
+        M, punct_frames, below_4q_frames, at_3q_frames, mask_switches);
     $display("dmg_encoder_tb M=%0d: %0d passed, %0d failed", M, passed, failed);
     $finish;
   end
