@@ -353,6 +353,7 @@ module dmg_sequencer
       exit_q.last    <= target.last;
       exit_q.tail    <= target.tail;
       exit_q.quarter <= target.quarter;
+      exit_q.sent    <= target.sent;
       exit_q.cadence <= target.cadence;
       exit_q.bank    <= target.bank;
     end else begin
@@ -656,6 +657,16 @@ module dmg_sequencer
     (exit_seen_q && !exit_prev_q.last && (grid.cycle == CYCLE_W'(CAPTURE_X)) &&
      (run_q == exit_run_q + 1)) |-> exit_req.valid)
   else $error("frame stopped exiting after position %0d", exit_prev_q.pos);
+
+  // Parity beats a position of the exit's Z has
+  punct_t exit_parity;
+
+  assign exit_parity = sent_parity('0, exit_req.quarter);
+
+  a_exit_sent_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    exit_req.valid |-> ((exit_req.sent & ~exit_parity) == '0))
+  else $error("sent parity beats %0h of position %0d beyond 2Q", exit_req.sent, exit_req.pos);
   // verilator lint_on SYNCASYNCNET
 `endif
 

@@ -41,6 +41,7 @@ module dmg_slotter
   localparam int unsigned STAGES = 2;
   localparam int unsigned COL_BEATS = BEATS / COLS;
   localparam int unsigned COL_BEAT_W = $clog2(COL_BEATS);
+  localparam int unsigned MASK_SEL_W = $clog2(PHASES);
 
   typedef struct packed {
     logic              valid;
@@ -130,6 +131,14 @@ module dmg_slotter
 
   assign pending_tail = ctrl.pending.l - L_W'(tails(ctrl.pending.j));
   assign applied_tail = applied.l - L_W'(tails(applied.j));
+
+  // Z and masks of a frame that starts now, and the masks of the frame
+  quarter_t   start_quarter;
+  punct_set_t start_pm;
+  punct_set_t frame_pm_q;
+
+  assign start_quarter = take ? last_quarter(ctrl.pending.z) : last_quarter(applied.z);
+  assign start_pm = take ? ctrl.pending.pm : applied.pm;
 
   // An idle decoder realigns the grid so that the start of frame is cycle 0.
   // The decision is taken from the line port a clock early, with the idle
@@ -222,6 +231,7 @@ module dmg_slotter
       frame_tail_q <= CFG_RESET.l - L_W'(tails(CFG_RESET.j));
       frame_t_q    <= CFG_RESET.t;
       frame_quarter_q <= last_quarter(CFG_RESET.z);
+      frame_pm_q   <= CFG_RESET.pm;
       ctx_next_q   <= '0;
       bank_q       <= '0;
       stage_q      <= 1'b0;
@@ -245,7 +255,8 @@ module dmg_slotter
       frame_l_q    <= take ? ctrl.pending.l : applied.l;
       frame_tail_q <= take ? pending_tail : applied_tail;
       frame_t_q    <= take ? ctrl.pending.t : applied.t;
-      frame_quarter_q <= take ? last_quarter(ctrl.pending.z) : last_quarter(applied.z);
+      frame_quarter_q <= start_quarter;
+      frame_pm_q   <= start_pm;
       ctx_next_q   <= (ctx_next_q == ctx_id_t'(CONTEXTS - 1)) ? '0 : ctx_next_q + ctx_id_t'(1);
       bank_q       <= cur_bank;
     end
@@ -253,12 +264,52 @@ module dmg_slotter
   // verilog_format: on
 
   // ---------------------------------------------------------------------------
+  // Sent parity beats of the slot
+  // ---------------------------------------------------------------------------
+  // The mask follows the position, t mod 4, not the code phase t mod T. It is
+  // loaded with the slot, so it holds from cycle 0 of a slot that continues a
+  // frame and from cycle 1 of the slot of an accept.
+  logic   [MASK_SEL_W-1:0] next_mask_sel;
+  punct_t                  slot_sent_q;
+
+  assign next_mask_sel = MASK_SEL_W'(next_pos);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_sent_q <= '0;
+    end else if (grid.last) begin
+      slot_sent_q <= sent_parity(frame_pm_q[next_mask_sel], frame_quarter_q);
+    end else if (accept) begin
+      slot_sent_q <= sent_parity(start_pm[0], start_quarter);
+    end
+  end
+
+  // Parity beat of each parity cycle and the cycle of the last beat, a clock
+  // behind the mask and so ready from cycle 2, the first parity cycle at Q = 1
+  logic [PARITY_BEATS-1:0][PBEAT_W-1:0] slot_order_q;
+  logic [     CYCLE_W-1:0]              slot_final_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_order_q <= '0;
+      slot_final_q <= '0;
+    end else begin
+      for (int i = 0; i < PARITY_BEATS; i++) begin
+        slot_order_q[i] <= nth_sent(slot_sent_q, PBEAT_W'(i));
+      end
+      slot_final_q <= slot_beats(slot_sent_q, frame_quarter_q) - CYCLE_W'(1);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Beat of the slot cycle
   // ---------------------------------------------------------------------------
   // The quarter register of the frame decides from the accept on. In the
   // accept cycle itself the old value is read, which is harmless because
-  // cycles 0 and 1 are information beats 0 and 1 at every Q.
+  // cycles 0 and 1 are information beats 0 and 1 at every Q. The parity
+  // order and last cycle are read on parity cycles only, where they hold.
   quarter_t                  slot_quarter;
+  logic     [   PBEAT_W-1:0] parity_index;
   logic                      in_beats;
   logic                      parity;
   logic     [COL_BEAT_W-1:0] column_beat;
@@ -266,9 +317,10 @@ module dmg_slotter
 
   always_comb begin
     slot_quarter = frame_quarter_q;
-    in_beats     = (grid.cycle < line_beats(slot_quarter));
     parity       = (grid.cycle >= parity_beat(slot_quarter));
-    column_beat  = COL_BEAT_W'(parity ? grid.cycle - parity_beat(slot_quarter) : grid.cycle);
+    parity_index = PBEAT_W'(grid.cycle - parity_beat(slot_quarter));
+    in_beats     = !parity || (grid.cycle <= slot_final_q);
+    column_beat  = parity ? slot_order_q[parity_index] : COL_BEAT_W'(grid.cycle);
     beat         = {parity, column_beat};
   end
 
@@ -285,7 +337,7 @@ module dmg_slotter
 
   always_comb begin
     expected = cur_valid && in_beats && (!cur_tail || parity);
-    last_due = cur_last && (grid.cycle == line_beats(slot_quarter) - CYCLE_W'(1));
+    last_due = cur_last && parity && (grid.cycle == slot_final_q);
     sof_bad = sof_beat && !accept;
     staged = expected && in_valid_q && !sof_bad;
 
@@ -368,6 +420,7 @@ module dmg_slotter
       tag_q.last    <= cur_last;
       tag_q.tail    <= cur_tail;
       tag_q.quarter <= slot_quarter;
+      tag_q.sent    <= slot_sent_q;
       tag_q.cadence <= cur_valid && (flag_q || cadence_err);
       tag_q.bank    <= cur_bank;
     end
@@ -401,6 +454,7 @@ module dmg_slotter
 
   // The flags of the current buffer are cleared at cycle 0, so beats that a
   // smaller Z leaves out read as missing and commit lanes Z and above as 0.
+  // A punctured beat has no cycle that writes it, so it commits as 0 too.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       received_q <= '0;
@@ -622,11 +676,43 @@ module dmg_slotter
     commit.valid |-> (grid.cycle == CYCLE_W'(COMMIT_C - 1)))
   else $error("commit at cycle %0d", grid.cycle);
 
+  // Sent beats, parity order and beat count of the slot from its position
+  punct_t                                 sent_model;
+  logic   [PARITY_BEATS-1:0][PBEAT_W-1:0] order_model;
+  logic   [     CYCLE_W-1:0]              beats_model;
+
+  always_comb begin
+    sent_model = sent_parity(frame_pm_q[MASK_SEL_W'(pos_q)], frame_quarter_q);
+    for (int i = 0; i < PARITY_BEATS; i++) begin
+      order_model[i] = nth_sent(slot_sent_q, PBEAT_W'(i));
+    end
+    beats_model = slot_beats(slot_sent_q, frame_quarter_q);
+  end
+
   a_beats_fit :
-  assert property (@(posedge clk) disable iff (!rst_n) slot_valid_q |-> (line_beats(
-      frame_quarter_q
-  ) <= applied.p))
-  else $error("%0d beats of a position do not fit P %0d", line_beats(frame_quarter_q), applied.p);
+  assert property (@(posedge clk) disable iff (!rst_n) slot_valid_q |-> (beats_model <= applied.p))
+  else $error("%0d beats of a position do not fit P %0d", beats_model, applied.p);
+
+  a_sent_mask :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_valid_q |-> (slot_sent_q == sent_model))
+  else $error("sent beats %0h of position %0d unlike its mask", slot_sent_q, pos_q);
+
+  a_parity_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cur_valid && parity |->
+      (slot_order_q == order_model) && (slot_final_q == beats_model - CYCLE_W'(1)))
+  else $error("parity order of sent beats %0h not ready at cycle %0d", slot_sent_q, grid.cycle);
+
+  a_staged_sent :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    staged && parity |-> slot_sent_q[column_beat])
+  else $error("punctured parity beat %0d staged at cycle %0d", column_beat, grid.cycle);
+
+  a_punctured_unreceived :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    slot_valid_q && !grid.first |->
+      ((received_q[stage_q][BEATS-1:PARITY_BEATS] & ~slot_sent_q) == '0))
+  else $error("punctured parity beat received, flags %0h", received_q[stage_q]);
 
   a_commit_fill :
   assert property (@(posedge clk) disable iff (!rst_n)
