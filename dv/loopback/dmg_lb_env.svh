@@ -30,6 +30,10 @@ class dmg_lb_env;
   int                               tx_es;
   int                               far_es;
 
+  // CFG_PM as last written on each side, likewise
+  bit [31:0]                        tx_pm;
+  bit [31:0]                        far_pm;
+
   function new(bit far_a, virtual dmg_ctl_if tx_ctl, virtual dmg_ctl_if far_ctl,
                virtual dmg_apb_if tx_apb_if, virtual dmg_apb_if far_apb_if,
                virtual dmg_info_if #(INFO_LANES) info_if, virtual dmg_coded_if #(LANES) coded_if,
@@ -155,6 +159,7 @@ class dmg_lb_env;
     else @(tx_ctl.drv_cb);
     tx_ctl.rst_n <= 1'b0;
     tx_es = 0;
+    tx_pm = '0;
     repeat (count) @(tx_ctl.drv_cb);
     tx_ctl.rst_n <= 1'b1;
     tx_release = now();
@@ -166,6 +171,7 @@ class dmg_lb_env;
     else @(far_ctl.drv_cb);
     far_ctl.rst_n <= 1'b0;
     far_es = 0;
+    far_pm = '0;
     repeat (count) @(far_ctl.drv_cb);
     far_ctl.rst_n <= 1'b1;
     far_release = now();
@@ -178,6 +184,8 @@ class dmg_lb_env;
     far_ctl.rst_n <= 1'b0;
     tx_es  = 0;
     far_es = 0;
+    tx_pm  = '0;
+    far_pm = '0;
     repeat (count) @(tx_ctl.drv_cb);
     tx_ctl.rst_n  <= 1'b1;
     far_ctl.rst_n <= 1'b1;
@@ -228,6 +236,10 @@ class dmg_lb_env;
     if (!tx && set.ES != far_es) far_write(REG_CFG_ES, 32'(set.ES));
     if (tx) tx_es = set.ES;
     else far_es = set.ES;
+    if (tx && pm_word(set) != tx_pm) tx_write(REG_CFG_PM, pm_word(set));
+    if (!tx && pm_word(set) != far_pm) far_write(REG_CFG_PM, pm_word(set));
+    if (tx) tx_pm = pm_word(set);
+    else far_pm = pm_word(set);
     for (int n = 0; n < TABLE_ENTRIES; n++)
       if (tx) tx_write(REG_TABLE + 12'(4 * n), 32'(set.entry(n)));
       else far_write(REG_TABLE + 12'(4 * n), 32'(set.entry(n)));

@@ -39,6 +39,7 @@ class dmg_lb_far_check;
   int                             noise_compared;
   int                             frames_unsat;
   int                             syndromes_checked;
+  int                             syndromes_skipped;
 
   function new(bit variant_a, virtual dmg_out_if #(SOFT_WIDTH) soft_out, virtual dmg_out_if #(HARD_LANES) hard_out,
                virtual dmg_ctl_if ctl, dmg_model model);
@@ -49,17 +50,24 @@ class dmg_lb_far_check;
     this.model     = model;
   endfunction
 
-  // Beats of one position at the far output: Q hard-decision beats, or 4Q
-  // soft beats and 2Q for a tail position
-  function int beats_of(dmg_lb_frame frame, bit tail);
+  // Beats of position t at the far output: Q hard-decision beats, or the
+  // 2Q information beats and the n_s sent parity beats, a tail position its
+  // sent parity beats alone
+  function int beats_of(dmg_lb_frame frame, int t);
     if (variant_a) return frame.Q();
-    return tail ? 2 * frame.Q() : 4 * frame.Q();
+    return (frame.tail(t) ? 0 : 2 * frame.Q()) + frame.set.n_sent(t);
   endfunction
 
   // Quarters of the frame whose output beat is due in cycle, 0 without one
   function int quarters_at(longint cycle);
     if (!due.exists(cycle)) return 0;
     return due[cycle].frame.Q();
+  endfunction
+
+  // Beats of the position whose output beat is due in cycle, 0 without one
+  function int beats_at(longint cycle);
+    if (!due.exists(cycle)) return 0;
+    return beats_of(due[cycle].frame, due[cycle].t);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -73,7 +81,7 @@ class dmg_lb_far_check;
     for (int t = 0; t < L; t++) begin
       bit     tail  = frame.tail(t);
       longint first = frame.far_sof + longint'(t + W + 2) * P + (tail ? 2 * frame.Q() : 0);
-      int     count = beats_of(frame, tail);
+      int     count = beats_of(frame, t);
       for (int b = 0; b < count; b++) begin
         due_t entry;
         entry.frame = frame;
@@ -148,7 +156,7 @@ class dmg_lb_far_check;
     dmg_lb_frame frame    = entry.frame;
     int          L        = frame.L();
     bit          tail     = frame.tail(entry.t);
-    int          count    = beats_of(frame, tail);
+    int          count    = beats_of(frame, entry.t);
     column_t     coded;
     bit          whole    = !frame.truncated;
     bit          exact    = whole && frame.clean;
@@ -167,7 +175,11 @@ class dmg_lb_far_check;
     dmg_tb_log::check(last == (entry.t == L - 1 && entry.beat == count - 1),
                       $sformatf("%s: far TLAST %0b", what, last));
     if (whole) dmg_tb_log::check(user[3] == 1'b0, $sformatf("%s: CADENCE set on a whole frame", what));
-    if (exact) dmg_tb_log::check(user[2] == 1'b0, $sformatf("%s: UNSAT set on a clean frame", what));
+    // A punctured bit that the window cannot resolve leaves its checks
+    // unsatisfied on a clean line too, so there the model's comparison of
+    // TUSER stands for this check.
+    if (exact && !frame.set.punctured())
+      dmg_tb_log::check(user[2] == 1'b0, $sformatf("%s: UNSAT set on a clean frame", what));
 
     if (entry.t == L - 1 && entry.beat == count - 1) close_frame(frame);
 
@@ -208,10 +220,11 @@ class dmg_lb_far_check;
   // ---------------------------------------------------------------------------
   // Decisions of the whole frame
   // ---------------------------------------------------------------------------
-  // Variant B sends the information column in beats 0 to 2Q-1 and the parity
-  // column in beats 2Q to 4Q-1, a tail position its parity beats alone. The
-  // information bits of a tail position are pinned to zero. A word holds the
-  // Z information bits and then the Z parity bits.
+  // Variant B sends the information column in beats 0 to 2Q-1 and then the
+  // sent parity beats in beat order, a tail position its sent parity beats
+  // alone. The information bits of a tail position are pinned to zero. A
+  // word holds the Z information bits and then the Z parity bits, and the
+  // bits of punctured beats stay 0.
   function void record(due_t entry, logic [SOFT_WIDTH-1:0] data, logic unsat);
     dmg_lb_frame frame = entry.frame;
     bit          tail  = frame.tail(entry.t);
@@ -229,8 +242,9 @@ class dmg_lb_far_check;
       for (int i = 0; i < INFO_LANES; i++) frame.far_word[entry.t][entry.beat * INFO_LANES + i] = data[i] === 1'b1;
       return;
     end
-    base = tail ? frame.set.Z + entry.beat * LANES :
-           entry.beat < 2 * frame.Q() ? entry.beat * LANES : frame.set.Z + (entry.beat - 2 * frame.Q()) * LANES;
+    base = tail ? frame.set.Z + frame.set.nth_sent(entry.t, entry.beat) * LANES :
+           entry.beat < 2 * frame.Q() ? entry.beat * LANES :
+           frame.set.Z + frame.set.nth_sent(entry.t, entry.beat - 2 * frame.Q()) * LANES;
     for (int i = 0; i < LANES; i++) frame.far_word[entry.t][base + i] = data[8 * i + 7] === 1'b1;
   endfunction
 
@@ -238,18 +252,21 @@ class dmg_lb_far_check;
   // a far reset is left out.
   function void close_frame(dmg_lb_frame frame);
     int L         = frame.L();
-    int total     = frame.info_positions() * beats_of(frame, 0) + (L - frame.info_positions()) * beats_of(frame, 1);
+    int total     = 0;
     bit any_unsat = 0;
     int wrong     = 0;
     int first     = -1;
 
+    for (int t = 0; t < L; t++) total += beats_of(frame, t);
     if (frame.truncated || frame.far_lost || frame.far_beats != total) return;
     frames_whole++;
 
     // UNSAT of every position against the syndrome of the decisions seen.
-    // Variant A shows no parity decisions, so there the model's comparison
-    // of every output beat, TUSER included, stands for this check.
-    if (!variant_a) begin
+    // Variant A shows no parity decisions, and variant B none of a punctured
+    // beat, so there the model's comparison of every output beat, TUSER
+    // included, stands for this check.
+    if (!variant_a && frame.set.punctured()) syndromes_skipped++;
+    if (!variant_a && !frame.set.punctured()) begin
       for (int t = 0; t < L; t++) begin
         bit expected = dmg_lb_code::row_unsatisfied(frame.set, frame.far_word, t) != 0;
         if (frame.far_unsat[t] != expected) begin
@@ -330,7 +347,8 @@ class dmg_lb_far_check;
   function string frame_figures();
     return $sformatf({"far frames: %0d whole, %0d compared bit for bit with the information sent ",
                       "(%0d of them through the noise case), %0d with UNSAT, %0d with UNSAT checked ",
-                      "against the syndrome of their decisions"},
-                     frames_whole, frames_compared, noise_compared, frames_unsat, syndromes_checked);
+                      "against the syndrome of their decisions, %0d punctured and not checked so"},
+                     frames_whole, frames_compared, noise_compared, frames_unsat, syndromes_checked,
+                     syndromes_skipped);
   endfunction
 endclass

@@ -10,6 +10,7 @@ typedef class dmg_lb_far_check;
 class dmg_lb_monitor;
   virtual dmg_coded_if #(LANES) vif;
   virtual dmg_ctl_if            ctl;
+  virtual dmg_parity_if         parity;
   dmg_lb_source                 source;
   dmg_lb_far_check              far;
   int                           delay;
@@ -43,8 +44,9 @@ class dmg_lb_monitor;
     return origin_cycle + longint'(x - origin_slot) * period;
   endfunction
 
+  // Last sent beat of position L-1, cycle 2Q + n_s - 1 of its slot
   function longint last_beat(dmg_lb_frame frame);
-    return frame.sof_cycle + longint'(frame.L() - 1) * frame.set.P + 4 * frame.Q() - 1;
+    return frame.sof_cycle + longint'(frame.L() - 1) * frame.set.P + frame.set.slot_beats(frame.L() - 1) - 1;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -170,9 +172,10 @@ class dmg_lb_monitor;
     int          p      = int'(offset / frame.set.P);
     int          k      = int'(offset % frame.set.P);
     int          L      = frame.L();
-    int          Q      = frame.Q();
-    bit          due    = p < L && k < 4 * Q && (!frame.tail(p) || k >= 2 * Q);
+    int          n      = p < L ? frame.set.beat_at(p, k) : -1;
+    bit          due    = n >= 0;
     bit          first  = p == 0 && k == 0;
+    bit          ending = p == L - 1 && k == frame.set.slot_beats(L - 1) - 1;
 
     if (valid != due) begin
       dmg_tb_log::fail($sformatf("%s: coded TVALID %0b at position %0d cycle %0d of its slot, expected %0b",
@@ -181,10 +184,10 @@ class dmg_lb_monitor;
     end
     if (!valid) return;
     beats++;
-    frame.word[p][k * LANES +: LANES] = data;
-    if (user != {frame.new_set && first, first} || last != (p == L - 1 && k == 4 * Q - 1))
-      dmg_tb_log::fail($sformatf("%s: position %0d beat %0d has TUSER %b TLAST %0b", frame.describe(),
-                                 p, k, user, last));
+    frame.word[p][n * LANES +: LANES] = data;
+    if (user != {frame.new_set && first, first} || last != ending)
+      dmg_tb_log::fail($sformatf("%s: position %0d beat %0d at cycle %0d of its slot has TUSER %b TLAST %0b",
+                                 frame.describe(), p, n, k, user, last));
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -199,6 +202,7 @@ class dmg_lb_monitor;
 
     current        = null;
     frame.complete = 1;
+    complete_parity(frame);
     frame.coded_info(info);
     late_beats += frame.late_beats();
     dmg_code::encode(frame.set, info, expected);
@@ -231,6 +235,45 @@ class dmg_lb_monitor;
     dumped++;
     dmg_tb_log::check(header_j(path) == frame.set.J,
                       $sformatf("%s: %s has no header line // J = %0d", frame.describe(), path, frame.set.J));
+  endfunction
+
+  // The H check and the comparison with the model's encoder need the whole
+  // codeword, so the punctured parity beats are taken from the columns that
+  // the encoder computed, one per position in send order, and every sent
+  // parity beat must equal its beat of the column.
+  function void complete_parity(dmg_lb_frame frame);
+    int      z     = frame.set.Z;
+    int      wrong = 0;
+    string   first = "";
+    column_t column;
+    for (int t = 0; t < frame.L(); t++) begin
+      if (!next_parity(column)) begin
+        if (frame.set.punctured())
+          dmg_tb_log::fail($sformatf("%s: no parity column probed for position %0d, so its punctured beats are unknown",
+                                     frame.describe(), t));
+        return;
+      end
+      for (int b = 0; b < z; b++) begin
+        if (!frame.set.parity_sent(t, b / LANES)) begin
+          frame.word[t][z + b] = column[b];
+        end else if (frame.word[t][z + b] != column[b]) begin
+          if (wrong == 0)
+            first = $sformatf("position %0d parity bit %0d (parity beat %0d lane %0d) sent %0d, computed %0d", t, b,
+                              b / LANES, b % LANES, frame.word[t][z + b], column[b]);
+          wrong++;
+        end
+      end
+    end
+    dmg_tb_log::check(wrong == 0, $sformatf("%s: %0d sent parity bits differ from the columns the encoder computed, first %s",
+                                            frame.describe(), wrong, first));
+  endfunction
+
+  // Next parity column of the encoder, 0 when none was probed
+  function bit next_parity(output column_t column);
+    column = '0;
+    if (parity == null || parity.column.size() == 0) return 0;
+    column = column_t'(parity.column.pop_front());
+    return 1;
   endfunction
 
   // J of a dump's header, -1 without a J line

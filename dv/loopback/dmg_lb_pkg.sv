@@ -25,6 +25,13 @@ package dmg_lb_pkg;
   localparam int        BUILD_R         = `DMG_R;
   localparam bit [11:0] CAPABILITY_ADDR = 12'h050;
 
+  // CFG_PM word of a set's masks, PM[q] in byte q
+  function automatic bit [31:0] pm_word(dmg_cfg set);
+    bit [31:0] word = '0;
+    foreach (set.PM[q]) word[8 * q +: 8] = 8'(set.PM[q]);
+    return word;
+  endfunction
+
   // Far decoder variant from +FAR=A or +FAR=B, B without it
   function automatic bit far_variant_a();
     string far;
@@ -47,6 +54,7 @@ package dmg_lb_pkg;
   `include "dmg_lb_env.svh"
   `include "dmg_lb_tests.svh"
   `include "dmg_lb_stream.svh"
+  `include "dmg_lb_tests_punct.svh"
   `include "dmg_lb_registry.svh"
 
 endpackage

@@ -16,6 +16,9 @@ function automatic dmg_lb_test make_lb_test(string name, dmg_lb_env env);
   dmg_lb_cutoff         cutoff;
   dmg_lb_record         record;
   dmg_lb_replay         replay;
+  dmg_lb_punct_family   punct_family;
+  dmg_lb_punct_mix      punct_mix;
+  dmg_lb_punct_change   punct_change;
   case (name)
     "lb_wp_change":      begin wp_change      = new(env); return wp_change;      end
     "lb_pauses":         begin pauses         = new(env); return pauses;         end
@@ -30,6 +33,9 @@ function automatic dmg_lb_test make_lb_test(string name, dmg_lb_env env);
     "lb_cutoff":         begin cutoff         = new(env); return cutoff;         end
     "lb_record":         begin record         = new(env); return record;         end
     "lb_replay":         begin replay         = new(env); return replay;         end
+    "lb_punct_family":   begin punct_family   = new(env); return punct_family;   end
+    "lb_punct_mix":      begin punct_mix      = new(env); return punct_mix;      end
+    "lb_punct_change":   begin punct_change   = new(env); return punct_change;   end
     default:             return null;
   endcase
 endfunction

@@ -31,11 +31,11 @@ virtual class dmg_lb_test;
   // A fitting set of the build's R and W_MAX with a random table, Z and J,
   // P and L kept small for run time. +J, +L and +Q hold every drawn set to
   // that protograph, length and circulant size, and q does so for one draw.
-  // +ESRANDOM=1 draws early stopping too.
+  // +ESRANDOM=1 draws early stopping too, and +PMRANDOM=1 puncturing masks.
   function dmg_cfg draw(int p_most = 40, int l_most = 40, int q = 0);
     dmg_cfg set = new();
     if (q == 0) q = dmg_tb_test::plusarg("Q", 0);
-    dmg_lb_build::draw(set, p_most, 16, l_most, q);
+    dmg_lb_build::draw(set, p_most, 16, l_most, q, dmg_tb_test::plusarg("PMRANDOM", 0) != 0);
     set.L = dmg_tb_test::plusarg("L", set.L);
     if (dmg_tb_test::plusarg("ESRANDOM", 0) != 0) set.ES = pick(0, 1);
     if (dmg_tb_test::plusarg("J", 0) != 0) protograph(set, dmg_tb_test::plusarg("J", 0));
@@ -269,6 +269,9 @@ class dmg_lb_tx_reset extends dmg_lb_test;
       set.Z = dmg_tb_test::plusarg("Q", 0) * M / 4;
       foreach (set.shift[e, j, c]) set.shift[e][j][c] %= set.Z;
     end
+
+    // +PMRANDOM=1 runs it with masks, which the reset clears on the transmitter
+    if (dmg_tb_test::plusarg("PMRANDOM", 0) != 0) dmg_lb_build::draw_masks(set);
     env.budget += dmg_lb_env::cost(set, 6, env.delay);
     env.reset_both();
     if (!set.equals(reset_set)) both(set);
@@ -282,6 +285,11 @@ class dmg_lb_tx_reset extends dmg_lb_test;
     // reset set while the far decoder keeps the one it has.
     if (!set.equals(reset_set)) env.source.hold = 1;
     env.reset_tx(pick(1, 6));
+    if (set.punctured()) begin
+      env.tx_expect(REG_CFG_PM, 0, '1, "CFG_PM after the transmitter reset");
+      env.tx_expect(REG_ENC_ACTIVE_PM, 0, '1, "ENC_ACTIVE_PM after the transmitter reset");
+      env.far_expect(REG_DEC_ACTIVE_PM, pm_word(set), '1, "far DEC_ACTIVE_PM after the transmitter reset");
+    end
     if (!set.equals(reset_set)) begin
       env.apply_enc(set);
       env.cycles(2);
@@ -613,6 +621,9 @@ virtual class dmg_lb_sequence_test extends dmg_lb_test;
     protograph(set, dmg_tb_test::plusarg("J", pick(3, 4)));
     if (set.J == 4 || set.Z != M) foreach (set.shift[e, j, c]) set.shift[e][j][c] = pick(0, set.Z - 1);
     if (dmg_tb_test::plusarg("ESRANDOM", 0) != 0) set.ES = pick(0, 1);
+    foreach (set.PM[k]) set.PM[k] = 0;
+    if (dmg_tb_test::plusarg("PMRANDOM", 0) != 0 && pick(0, 3) != 0) dmg_lb_build::draw_masks(set);
+    while (!dmg_lb_build::fits(set)) dmg_lb_build::draw_masks(set);
     return set;
   endfunction
 

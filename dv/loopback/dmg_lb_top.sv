@@ -25,8 +25,10 @@ module dmg_lb_top;
   // cycle's entry once it has compared the beat.
   dmg_lb_env  env;
   logic [2:0] far_quarters = '0;
+  logic [4:0] far_beats    = '0;
 
   always @(posedge clk) far_quarters <= (env == null) ? 3'd0 : 3'(env.far.quarters_at(now()));
+  always @(posedge clk) far_beats <= (env == null) ? 5'd0 : 5'(env.far.beats_at(now()));
 
   initial begin
     #1;
@@ -183,7 +185,8 @@ module dmg_lb_top;
     .tuser    (far_hard_if.tuser),
     .tlast    (far_hard_if.tlast),
     .irq      (far_a_irq),
-    .quarters (far_quarters)
+    .quarters (far_quarters),
+    .beats    (5'd0)
   );
 
   dmg_tb_stream_check #(
@@ -196,7 +199,8 @@ module dmg_lb_top;
     .tuser    (far_soft_if.tuser),
     .tlast    (far_soft_if.tlast),
     .irq      (far_b_irq),
-    .quarters (far_quarters)
+    .quarters (far_quarters),
+    .beats    (far_beats)
   );
 
   // ---------------------------------------------------------------------------
@@ -213,6 +217,7 @@ module dmg_lb_top;
 
     env  = new(far_a, tx_ctl, far_ctl, tx_apb_if, far_apb_if, info_if, coded_if, tx_line_if, tx_soft_if,
                tx_hard_if, far_line_if, far_soft_if, far_hard_if, far_info_if, far_coded_if);
+    env.monitor.parity = u_parity_if;
     test = make_lb_test(name, env);
     $display("test %s, seed %0d, M = %0d, far decoder variant %s", name, $get_initial_random_seed(), M,
              far_a ? "A" : "B");

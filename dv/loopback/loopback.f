@@ -8,3 +8,4 @@ dv/tb/dmg_tb_pkg.sv
 dv/tb/dmg_tb_stream_check.sv
 dv/loopback/dmg_lb_pkg.sv
 dv/loopback/dmg_lb_top.sv
+dv/tb/dmg_tb_parity_probe.sv

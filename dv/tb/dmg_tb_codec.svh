@@ -36,6 +36,7 @@ class dmg_tb_info_frame;
   bit          begun;
   bit          lost;
   longint      sof            = -1;
+  dmg_cfg      coded_set;
   position_t   word[];
   int          beats_seen;
   bit          complete;
@@ -111,9 +112,12 @@ class dmg_tb_info_frame;
     return int'(early_position >= 0) + int'(extra_beats >= 0);
   endfunction
 
+  // Sent beats of the frame, 2Q information beats of every position that
+  // carries information and the parity beats that the masks leave sent
   function int beats_due();
-    int q = set.quarters();
-    return (set.L - set.tails()) * line_beats(q) + set.tails() * (line_beats(q) - tail_beat(q));
+    int count = 0;
+    for (int t = 0; t < set.L; t++) count += (set.is_tail(t) ? 0 : 2 * set.quarters()) + set.n_sent(t);
+    return count;
   endfunction
 
   function string describe();
@@ -324,6 +328,7 @@ endclass
 class dmg_tb_coded_monitor;
   virtual dmg_ctl_if            ctl;
   virtual dmg_coded_if #(LANES) vif;
+  virtual dmg_parity_if         parity;
   dmg_tb_info_driver            driver;
   dmg_tb_line_driver            line;
   dmg_tb_stimulus               stimulus;
@@ -389,7 +394,8 @@ class dmg_tb_coded_monitor;
     longint         relative;
     int             t;
     int             k;
-    int             q;
+    int             n;
+    bit             ending;
 
     if (!valid) return;
     if (user[0]) start(cycle, user[1]);
@@ -398,23 +404,26 @@ class dmg_tb_coded_monitor;
       return;
     end
 
+    // Beat n of the position at cycle k of its slot under the frame's masks
     relative = cycle - running.sof;
     t        = int'(relative / running.set.P);
     k        = int'(relative % running.set.P);
-    q        = running.set.quarters();
-    if (t >= running.set.L || k >= line_beats(q) || (running.set.is_tail(t) && k < tail_beat(q))) begin
+    n        = t < running.set.L ? running.coded_set.beat_at(t, k) : -1;
+    if (n < 0) begin
       dmg_tb_log::fail($sformatf("%s: coded beat off the cadence at position %0d cycle %0d of its slot",
                                  running.describe(), t, k));
       return;
     end
-    dmg_tb_log::check(last == (t == running.set.L - 1 && k == line_beats(q) - 1),
-                      $sformatf("%s: coded TLAST %0b on position %0d beat %0d", running.describe(), last, t, k));
+    ending = t == running.set.L - 1 && k == running.coded_set.slot_beats(t) - 1;
+    dmg_tb_log::check(last == ending,
+                      $sformatf("%s: coded TLAST %0b on position %0d beat %0d at cycle %0d of its slot",
+                                running.describe(), last, t, n, k));
     dmg_tb_log::check(user[1] == 1'b0 || user[0],
                       $sformatf("%s: new-set bit without start of frame", running.describe()));
-    running.word[t][beat_bit(k, q, 0) +: LANES] = data;
+    running.word[t][beat_bit(n, running.set.quarters(), 0) +: LANES] = data;
     running.beats_seen++;
-    if (loop && running.line != null) feed(running, t, k, data);
-    if (t == running.set.L - 1 && k == line_beats(q) - 1) finish(running);
+    if (loop && running.line != null) feed(running, t, n, data);
+    if (ending) finish(running);
   endfunction
 
   function void start(longint cycle, bit new_set);
@@ -430,7 +439,8 @@ class dmg_tb_coded_monitor;
       dmg_tb_log::fail($sformatf("coded start of frame at cycle %0d, no information frame begun", cycle));
       return;
     end
-    running.sof = cycle;
+    running.sof       = cycle;
+    running.coded_set = running.set.model_cfg();
     check_start(running);
     dmg_tb_log::check(new_set == running.new_set,
                       $sformatf("%s: coded new-set bit %0b, expected %0b", running.describe(), new_set,
@@ -484,6 +494,7 @@ class dmg_tb_coded_monitor;
     running = null;
     dmg_tb_log::check(frame.beats_seen == frame.beats_due(),
                       $sformatf("%s: %0d of %0d coded beats", frame.describe(), frame.beats_seen, frame.beats_due()));
+    complete_parity(frame);
 
     // Information at its own place, late and zero-filled beats zero
     for (int p = 0; p < frame.info_positions(); p++) begin
@@ -513,6 +524,48 @@ class dmg_tb_coded_monitor;
     path = $sformatf("%s/coded_%03d.txt", out_dir, dumps++);
     if (dmg_code::dump_word(path, cfg, frame.word) != 0)
       dmg_tb_log::fail($sformatf("coded frame dump %s cannot be written", path));
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Punctured parity
+  // ---------------------------------------------------------------------------
+  // The H check needs the whole codeword, so the punctured parity beats are
+  // taken from the columns that the encoder computed, one per position in
+  // send order, and every sent parity beat must equal its beat of the column.
+  function void complete_parity(dmg_tb_info_frame frame);
+    dmg_cfg  cfg   = frame.coded_set;
+    int      z     = frame.set.Z;
+    int      wrong = 0;
+    string   first = "";
+    column_t column;
+    for (int t = 0; t < frame.set.L; t++) begin
+      if (!next_parity(column)) begin
+        if (cfg.punctured())
+          dmg_tb_log::fail($sformatf("%s: no parity column probed for position %0d, so its punctured beats are unknown",
+                                     frame.describe(), t));
+        return;
+      end
+      for (int b = 0; b < z; b++) begin
+        if (!cfg.parity_sent(t, b / LANES)) begin
+          frame.word[t][z + b] = column[b];
+        end else if (frame.word[t][z + b] != column[b]) begin
+          if (wrong == 0)
+            first = $sformatf("position %0d parity bit %0d (parity beat %0d lane %0d) sent %0d, computed %0d", t, b,
+                              b / LANES, b % LANES, frame.word[t][z + b], column[b]);
+          wrong++;
+        end
+      end
+    end
+    dmg_tb_log::check(wrong == 0, $sformatf("%s: %0d sent parity bits differ from the columns the encoder computed, first %s",
+                                            frame.describe(), wrong, first));
+  endfunction
+
+  // Next parity column of the encoder, 0 when none was probed
+  function bit next_parity(output column_t column);
+    column = '0;
+    if (parity == null || parity.column.size() == 0) return 0;
+    column = column_t'(parity.column.pop_front());
+    return 1;
   endfunction
 
   // ---------------------------------------------------------------------------

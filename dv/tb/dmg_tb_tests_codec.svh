@@ -81,10 +81,12 @@ virtual class dmg_tb_codec_test extends dmg_tb_test;
     if (with_decoder) env.took(set);
   endtask
 
-  // ENC_ACTIVE, ENC_ACTIVE_L and ENC_PENDING once the newest frame took its set
+  // ENC_ACTIVE, ENC_ACTIVE_L, ENC_ACTIVE_PM and ENC_PENDING once the newest
+  // frame took its set
   task expect_encoder(dmg_tb_set set, string what);
     env.expect_reg(REG_ENC_ACTIVE, set.active_word(), '1, {what, ": ENC_ACTIVE"});
     env.expect_reg(REG_ENC_ACTIVE_L, set.active_length(), '1, {what, ": ENC_ACTIVE_L"});
+    env.expect_reg(REG_ENC_ACTIVE_PM, set.masks_word(), '1, {what, ": ENC_ACTIVE_PM"});
     env.expect_reg(REG_STATUS, 0, 32'(1) << STATUS_ENC_PENDING, {what, ": ENC_PENDING"});
   endtask
 
@@ -274,6 +276,12 @@ class dmg_t_codec_reset extends dmg_tb_codec_test;
     dmg_tb_info_frame one;
     bit [31:0]        data;
     if (!variant_a_build()) return;
+
+    // +PMRANDOM=1 always runs the traffic before the first reset punctured
+    if (dmg_tb_set::pm_random && !set.punctured()) begin
+      set.set_family(pick(1, 4));
+      if (set.code() != STATUS_OK) set.P = set.least_p();
+    end
     env.budget = 12 * first_frame(set) + 20 * longint'(set.L) * set.P + 20_000;
     start_codec();
 
@@ -311,6 +319,8 @@ class dmg_t_codec_reset extends dmg_tb_codec_test;
                    "ENC_CODE after reset");
     env.read(REG_ENC_ACTIVE, data);
     dmg_tb_log::check(data == env.applied.active_word(), $sformatf("ENC_ACTIVE 0x%08h after reset", data));
+    env.expect_reg(REG_CFG_PM, 0, '1, "CFG_PM after reset");
+    env.expect_reg(REG_ENC_ACTIVE_PM, 0, '1, "ENC_ACTIVE_PM after reset");
   endtask
 endclass
 
@@ -579,6 +589,8 @@ class dmg_t_codec_regs extends dmg_tb_codec_test;
   endtask
 endclass
 
+`include "dmg_tb_tests_punct_codec.svh"
+
 // -----------------------------------------------------------------------------
 // Selection by name
 // -----------------------------------------------------------------------------
@@ -594,6 +606,6 @@ function automatic dmg_tb_test make_codec_test(string name, dmg_tb_env env);
     "t_codec_reset":  begin reset  = new(env); return reset;  end
     "t_codec_random": begin random = new(env); return random; end
     "t_codec_regs":   begin regs   = new(env); return regs;   end
-    default:          return null;
+    default:          return make_punct_codec_test(name, env);
   endcase
 endfunction
