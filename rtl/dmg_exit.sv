@@ -90,6 +90,8 @@ module dmg_exit
   /* verilator lint_on UNUSEDSIGNAL */
   beat_t                                    arm_first;
   beat_t                                    arm_end;
+  beat_t                                    arm_slot_end;
+  beat_t                                    arm_final;
   logic                                     rd_ptr_q;
   logic                                     send_active_q;
   beat_t                                    send_beat_q;
@@ -104,6 +106,8 @@ module dmg_exit
   beat_t                                    send_end_beat_q;
   beat_t                                    send_info_end_q;
   beat_t                                    send_final_q;
+  punct_t                                   send_pending_q;
+  logic        [   PBEAT_W-1:0]             next_parity;
   logic                                     release_buf;
   logic                                     emit;
   logic                                     first_beat;
@@ -157,14 +161,29 @@ module dmg_exit
     assign free[b] = release_buf && (send_buf_q == 1'(b));
   end
 
-  // First and end beat sent, Q hard-decision beats or 4Q soft beats, from
-  // beat 2Q for a tail position
+  // First and end beat sent, Q hard-decision beats or the 2Q + n_s soft
+  // beats of the line cadence, from beat 2Q for a tail position
   always_comb begin
-    arm_first = armed.tail ? beat_of(armed.quarter, 2, 0) : '0;
+    arm_first    = armed.tail ? beat_of(armed.quarter, 2, 0) : '0;
+    arm_slot_end = BEAT_W'(slot_beats(armed.sent, armed.quarter) - CYCLE_W'(1));
     if (VARIANT_A) begin
       arm_end = armed.tail ? beat_of(armed.quarter, 3, 1) : beat_of(armed.quarter, 1, 1);
     end else begin
-      arm_end = beat_of(armed.quarter, 4, 1);
+      arm_end = arm_slot_end;
+    end
+  end
+
+  // The buffer is held to the end of the line beats, or to the last zero
+  // beat of a variant A tail when that comes later.
+  assign arm_final = (arm_end > arm_slot_end) ? arm_end : arm_slot_end;
+
+  // Lowest parity beat still to send
+  always_comb begin
+    next_parity = '0;
+    for (int n = PARITY_BEATS - 1; n >= 0; n--) begin
+      if (send_pending_q[n]) begin
+        next_parity = PBEAT_W'(n);
+      end
     end
   end
 
@@ -184,6 +203,7 @@ module dmg_exit
       send_end_beat_q   <= '0;
       send_info_end_q   <= '0;
       send_final_q      <= '0;
+      send_pending_q    <= '0;
     end else if (arm) begin
       rd_ptr_q          <= !rd_ptr_q;
       send_active_q     <= 1'b1;
@@ -198,13 +218,16 @@ module dmg_exit
       send_first_beat_q <= arm_first;
       send_end_beat_q   <= arm_end;
       send_info_end_q   <= beat_of(armed.quarter, 2, 1);
-      send_final_q      <= beat_of(armed.quarter, 4, 1);
+      send_final_q      <= arm_final;
+      send_pending_q    <= armed.sent;
     end else if (send_active_q) begin
       send_beat_q <= send_beat_q + BEAT_W'(1);
 
-      // The parity column starts at its own first chunk whatever Z is
-      if (send_beat_q == send_info_end_q) begin
-        send_chunk_q <= PARITY_CHUNK;
+      // Parity cycles carry the sent beats in order, each from its own chunk
+      // of the parity column whatever Z is
+      if (send_beat_q >= send_info_end_q) begin
+        send_chunk_q   <= PARITY_CHUNK + CHUNK_W'(next_parity);
+        send_pending_q <= send_pending_q & (send_pending_q - punct_t'(1));
       end else begin
         send_chunk_q <= send_chunk_q + CHUNK_W'(1);
       end
@@ -293,16 +316,28 @@ module dmg_exit
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  logic                 end_q;
-  logic                 armed_valid_q;
-  ctx_id_t              armed_ctx_q;
-  logic                 armed_last_q;
-  logic     [POS_W-1:0] armed_pos_q;
-  quarter_t             start_quarter_q;
-  quarter_t             end_quarter_q;
-  logic     [ BEAT_W:0] beat_count_q;
-  logic     [ BEAT_W:0] beat_count;
-  logic     [ BEAT_W:0] beats_expected;
+  logic                  end_q;
+  logic                  armed_valid_q;
+  ctx_id_t               armed_ctx_q;
+  logic                  armed_last_q;
+  logic     [ POS_W-1:0] armed_pos_q;
+  punct_t                armed_sent_q;
+  quarter_t              start_quarter_q;
+  quarter_t              end_quarter_q;
+  punct_t                start_sent_q;
+  // Variant A sends Q beats whatever the sent parity beats are
+  /* verilator lint_off UNUSEDSIGNAL */
+  punct_t                end_sent_q;
+  int                    end_sent_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                  frame_end_q;
+  logic     [  BEAT_W:0] beat_count_q;
+  logic     [  BEAT_W:0] beat_count;
+  logic     [  BEAT_W:0] beats_expected;
+  logic     [  BEAT_W:0] end_index;
+  logic     [ CYCLE_W:0] end_cycle;
+  logic     [CORR_W-1:0] corrected_max;
+  int                    start_sent_count;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -311,8 +346,12 @@ module dmg_exit
       armed_ctx_q     <= '0;
       armed_last_q    <= 1'b0;
       armed_pos_q     <= '0;
+      armed_sent_q    <= '0;
       start_quarter_q <= '0;
       end_quarter_q   <= '0;
+      start_sent_q    <= '0;
+      end_sent_q      <= '0;
+      frame_end_q     <= 1'b0;
       beat_count_q    <= '0;
     end else begin
       if (arm) begin
@@ -320,12 +359,16 @@ module dmg_exit
         armed_ctx_q   <= armed.ctx;
         armed_last_q  <= armed.last;
         armed_pos_q   <= armed.pos;
+        armed_sent_q  <= armed.sent;
       end
       if (emit && first_beat) begin
         start_quarter_q <= send_quarter_q;
+        start_sent_q    <= armed_sent_q;
+        frame_end_q     <= armed_last_q;
       end
       if (emit && end_beat) begin
         end_quarter_q <= send_quarter_q;
+        end_sent_q    <= armed_sent_q;
       end
       end_q <= emit && end_beat;
       if (m_tvalid) begin
@@ -336,10 +379,29 @@ module dmg_exit
 
   assign beat_count = beat_count_q + (BEAT_W + 1)'(1);
 
+  assign end_sent_count = int'(sent_count(end_sent_q));
+  assign start_sent_count = int'(sent_count(start_sent_q));
+
+  // Q beats in variant A, 2Q + n_s in variant B, of which a tail sends n_s
   if (VARIANT_A) begin : g_expect_hard
     assign beats_expected = (BEAT_W + 1)'(int'(end_quarter_q) + 1);
+    assign end_index = (BEAT_W + 1)'((m_tuser[OUT_TAIL] ? 3 : 1) * (int'(end_quarter_q) + 1) - 1);
   end else begin : g_expect_soft
-    assign beats_expected = (BEAT_W + 1)'((m_tuser[OUT_TAIL] ? 2 : 4) * (int'(end_quarter_q) + 1));
+    assign beats_expected = (BEAT_W + 1)'((m_tuser[OUT_TAIL] ? 0 : 2 * (int'(end_quarter_q) + 1)) +
+                                          end_sent_count);
+    assign end_index = (BEAT_W + 1)'(2 * (int'(end_quarter_q) + 1) + end_sent_count - 1);
+  end
+
+  // Beat n of a slot leaves the port at grid cycle n - 1, beat 0 at P - 1
+  assign end_cycle = (end_index == '0) ? (CYCLE_W + 1)'(period) - (CYCLE_W + 1)'(1) :
+                                         (CYCLE_W + 1)'(end_index) - (CYCLE_W + 1)'(1);
+
+  // Lanes below Z of the information column and of the sent parity beats
+  always_comb begin
+    corrected_max = CORR_W'(start_sent_count * LANES);
+    if (!m_tuser[OUT_TAIL]) begin
+      corrected_max = corrected_max + CORR_W'(size_of(start_quarter_q));
+    end
   end
 
   a_capture_cycle :
@@ -348,18 +410,9 @@ module dmg_exit
   else $error("exit capture at grid cycle %0d", grid.cycle);
 
   a_beats_fit :
-  assert property (@(posedge clk) disable iff (!rst_n) arm |-> line_beats(
-      armed.quarter
-  ) <= CYCLE_W'(period))
+  assert property (@(posedge clk) disable iff (!rst_n) arm |-> CYCLE_W'(arm_final) < period)
   else
-    $error(
-        "position %0d of %0d beats in a slot of %0d cycles",
-        armed.pos,
-        line_beats(
-            armed.quarter
-        ),
-        period
-    );
+    $error("position %0d ends at beat %0d in a slot of %0d cycles", armed.pos, arm_final, period);
 
   // The counts are ready three clocks after the capture at cycle X, which at
   // P = 8 is the cycle of the first beat.
@@ -399,6 +452,16 @@ module dmg_exit
     m_tvalid && end_q |-> beat_count == beats_expected)
   else $error("position sent %0d beats, %0d expected", beat_count, beats_expected);
 
+  a_last_beat_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_tvalid && end_q |-> (CYCLE_W + 1)'(grid.cycle) == end_cycle)
+  else $error("last output beat at grid cycle %0d, %0d expected", grid.cycle, end_cycle);
+
+  a_tlast :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (m_tvalid || m_tlast) |-> m_tlast == (m_tvalid && end_q && frame_end_q))
+  else $error("TLAST %b on a beat of position %0d", m_tlast, armed_pos_q);
+
   a_first_beat_cycle :
   assert property (@(posedge clk) disable iff (!rst_n)
     stats.valid |->
@@ -426,7 +489,7 @@ module dmg_exit
       start_quarter_q
   ))) && (stats.corrected <= CORR_W'(2 * int'(size_of(
       start_quarter_q
-  )))) && (stats.unsat_flag == (stats.unsat != '0)))
+  )))) && (stats.corrected <= corrected_max) && (stats.unsat_flag == (stats.unsat != '0)))
   else $error("counts %0d/%0d above Z", stats.unsat, stats.corrected);
 `endif
 

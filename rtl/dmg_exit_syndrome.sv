@@ -121,6 +121,7 @@ module dmg_exit_syndrome
   query_edges_t                                edges_q;
   quarter_t                                    quarter_q;
   column_t                                     lane_on_q;
+  column_t                                     parity_on_q;
   hard_t                                       source       [     DL];
   column_t                                     rotated      [     DL] [COLS];
   column_t                                     syndrome;
@@ -267,6 +268,17 @@ module dmg_exit_syndrome
     end
   end
 
+  // Parity lanes of the sent beats, the punctured ones are not counted
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      parity_on_q <= '0;
+    end else if (capture) begin
+      for (int n = 0; n < M; n++) begin
+        parity_on_q[n] <= req.sent[n/LANES];
+      end
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Count pipeline
   // ---------------------------------------------------------------------------
@@ -326,12 +338,14 @@ module dmg_exit_syndrome
       for (int n = 0; n < M; n++) begin
         logic buffer;
         logic pinned;
+        logic counted;
 
         buffer            = newest_copy_q[c][n/COPY_LANES];
         pinned            = (c == 0) && newest_tail_q[n/COPY_LANES];
+        counted           = lane_on_q[n] && ((c == 0) || parity_on_q[n]);
         newest_hard[c][n] = hard[buffer][c][n];
         older_hard[c][n]  = hard[!buffer][c][n];
-        flipped[c][n]     = (newest_hard[c][n] ^ (chan_sign[c][n] && !pinned)) && lane_on_q[n];
+        flipped[c][n]     = (newest_hard[c][n] ^ (chan_sign[c][n] && !pinned)) && counted;
       end
     end
   end
@@ -444,6 +458,9 @@ module dmg_exit_syndrome
   int                                          lanes_on;
   logic        [Z_W-1:0]                       size_q;
   logic                                        bank_ok;
+  column_t                                     parity_want;
+  punct_t                                      sent_below;
+  logic                                        sent_ok;
 
   qsn_amount_t [ DL-1:0][COLS-1:0][COPIES-1:0] amounts_want;
 
@@ -453,12 +470,28 @@ module dmg_exit_syndrome
     size_q        = size_of(quarter_q);
     bank_ok       = !$isunknown(req.bank) && (int'(req.bank) < NB);
     amounts_want  = amounts_of(edges_q, quarter_q);
+    for (int n = 0; n < M; n++) begin
+      parity_want[n] = meta_q[newest_q].sent[n/LANES];
+    end
+    for (int n = 0; n < PARITY_BEATS; n++) begin
+      sent_below[n] = (n < 2 * (int'(req.quarter) + 1));
+    end
+    sent_ok = !$isunknown(req.sent) && (req.sent != '0) && ((req.sent & ~sent_below) == '0);
   end
 
   // Checked in reset too, because the sources must hold their valids low
   a_no_input_in_reset :
   assert property (@(posedge clk) !rst_n |-> !req.valid && !commit.valid)
   else $error("capture or commit during reset");
+
+  // Section 13.2, at least one parity beat and none at or above 2Q
+  a_capture_sent :
+  assert property (@(posedge clk) disable iff (!rst_n) req.valid |-> sent_ok)
+  else $error("position %0d sends parity beats %b at quarter %0d", req.pos, req.sent, req.quarter);
+
+  a_parity_mask :
+  assert property (@(posedge clk) disable iff (!rst_n) (pipe_q != '0) |-> parity_on_q == parity_want)
+  else $error("parity lane mask unlike the sent beats of the newest capture");
 
   a_capture_bank :
   assert property (@(posedge clk) disable iff (!rst_n) req.valid |-> bank_ok)
@@ -490,7 +523,7 @@ module dmg_exit_syndrome
   assert property (@(posedge clk) disable iff (!rst_n) req.valid |-> (pipe_q == '0))
   else $error("capture of position %0d before the previous counts were ready", req.pos);
 
-  // A buffer is freed at the last beat of its position, P - X + 4Q - 1
+  // A buffer is freed at the end of the beats of its slot, P - X + 15
   // cycles after the capture at most
   for (genvar b = 0; b < BUFFERS; b++) begin : g_check_buffer
     a_capture_freed :

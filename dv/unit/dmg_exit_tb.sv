@@ -89,6 +89,19 @@ module dmg_exit_tb
   localparam int FRAMES = 64;
   localparam int COUNT_LAG = 10;  // least P + first beat at which the counts are ready
 
+  // Masks of a frame, members 0 to 4 of the nested family or these
+  localparam int MASKS_RANDOM = -1;  // drawn to fit P
+  localparam int MASKS_ONE = 5;  // one parity beat sent in every phase
+
+  // Members 0 to 4 at Z = M, as listed in section 13.5
+  localparam punct_t FAMILY_PM[5][PHASES] = '{
+      '{8'h00, 8'h00, 8'h00, 8'h00},
+      '{8'h02, 8'h01, 8'h02, 8'h01},
+      '{8'h0A, 8'h05, 8'h0A, 8'h05},
+      '{8'h2A, 8'h15, 8'h2A, 8'h15},
+      '{8'hAA, 8'h55, 8'hAA, 8'h55}
+  };
+
   int        P;
   int        W;
   int        slot;
@@ -101,6 +114,10 @@ module dmg_exit_tb
   int        unsat_positions;
   int        zero_positions;
   int        tails_seen      [     4];
+  int        punct_seen      [PHASES];
+  int        punct_tails;
+  int        punct_ends      [PHASES];
+  int        short_slots;
   int        p_min;
 
   // Per frame: period T, protograph J, Z and table
@@ -109,7 +126,8 @@ module dmg_exit_tb
   int        frame_j         [FRAMES];
   int        frame_z         [FRAMES];
   int        frame_p         [FRAMES];
-  shift_t    frame_table     [FRAMES] [T_MAX][DL][COLS];
+  punct_t    frame_pm        [FRAMES] [PHASES];
+  shift_t    frame_table     [FRAMES] [ T_MAX] [DL][COLS];
 
   // Per grid slot holding a position
   int        pos_of          [int];
@@ -137,6 +155,35 @@ module dmg_exit_tb
 
   function automatic bit tail_of(input int g);
     return pos_of[g] >= len_of[g] - frame_j[frame_of[g]] + 1;
+  endfunction
+
+  // Section 13.2: parity beats below 2Q whose mask bit is clear
+  function automatic bit sent_beat(input int g, input int n);
+    return n < 2 * q_of(g) && !frame_pm[frame_of[g]][pos_of[g]%PHASES][n];
+  endfunction
+
+  function automatic int sent_total(input int g);
+    int count;
+    count = 0;
+    for (int n = 0; n < 2 * q_of(g); n++) begin
+      count += sent_beat(g, n);
+    end
+    return count;
+  endfunction
+
+  // Parity beat carried at cycle 2Q + i
+  function automatic int parity_at(input int g, input int i);
+    int seen;
+    seen = 0;
+    for (int n = 0; n < 2 * q_of(g); n++) begin
+      if (sent_beat(g, n)) begin
+        if (seen == i) begin
+          return n;
+        end
+        seen++;
+      end
+    end
+    return -1;
   endfunction
 
   // Hard decision of bit n of column c, pinned bits decide to 0
@@ -175,13 +222,14 @@ module dmg_exit_tb
     return count;
   endfunction
 
-  // Section 7.3: bits below Z of each column, pinned bits excluded
+  // Section 7.3: bits below Z of each column, pinned and punctured bits
+  // excluded
   function automatic int corrected_count(input int g);
     int count;
     count = 0;
     for (int c = 0; c < COLS; c++) begin
       for (int n = 0; n < z_of(g); n++) begin
-        if (!(c == 0 && tail_of(g))) begin
+        if (!(c == 0 && tail_of(g)) && !(c == 1 && !sent_beat(g, n / LANES))) begin
           count += (hard_bit(g, c, n) != chan_of[g][c][n][POST_W-1]);
         end
       end
@@ -226,9 +274,50 @@ module dmg_exit_tb
     return post_t'(v);
   endfunction
 
+  // Section 13.5: round r punctures beat 2r + 1 in phases 0 and 2 and beat
+  // 2r in phases 1 and 3, taken in the phase order 0, 2, 1, 3
+  function automatic void family_masks(input int f, input int q, input int member);
+    int order [PHASES] = '{0, 2, 1, 3};
+    int pairs;
+
+    pairs = 0;
+    for (int phase = 0; phase < PHASES; phase++) begin
+      frame_pm[f][phase] = '0;
+    end
+    for (int r = 0; r < q; r++) begin
+      foreach (order[k]) begin
+        if (pairs < member * q) begin
+          frame_pm[f][order[k]][(order[k]%2==0)?2*r+1 : 2*r] = 1'b1;
+        end
+        pairs++;
+      end
+    end
+  endfunction
+
+  // Each phase sends 1 to min(2Q, P - 2Q) parity beats, and the mask bits
+  // at and above 2Q are noise
+  function automatic void draw_masks(input int f, input int q, input int kind);
+    for (int phase = 0; phase < PHASES; phase++) begin
+      int beats [$];
+      int most;
+      int count;
+
+      most  = (P - 2 * q < 2 * q) ? P - 2 * q : 2 * q;
+      count = (kind == MASKS_ONE) ? 1 : $urandom_range(most, 1);
+      for (int n = 0; n < 2 * q; n++) begin
+        beats.push_back(n);
+      end
+      beats.shuffle();
+      frame_pm[f][phase] = punct_t'($urandom());
+      for (int n = 0; n < 2 * q; n++) begin
+        frame_pm[f][phase][beats[n]] = (n >= count);
+      end
+    end
+  endfunction
+
   // Shifts 0 and Z - 1 are placed in every table, the rest drawn below Z
   task automatic add_frame(input int start, input int len, input int ctx, input int j, input int q,
-                           input int mode);
+                           input int mode, input int masks = 0);
     int f;
     int z;
 
@@ -238,8 +327,17 @@ module dmg_exit_tb
     frame_j[f] = j;
     frame_z[f] = z;
     frame_p[f] = P;
+    if (masks == MASKS_RANDOM || masks == MASKS_ONE) begin
+      draw_masks(f, q, masks);
+    end else begin
+      family_masks(f, q, masks);
+    end
     $display("dmg_exit_tb: frame %0d at slot %0d, L %0d T %0d J %0d Z %0d P %0d W %0d context %0d",
              f, start, len, frame_t[f], j, z, P, W, ctx);
+    if ((frame_pm[f][0] | frame_pm[f][1] | frame_pm[f][2] | frame_pm[f][3]) != '0) begin
+      $display("dmg_exit_tb: frame %0d masks %h %h %h %h", f, frame_pm[f][0], frame_pm[f][1],
+               frame_pm[f][2], frame_pm[f][3]);
+    end
     for (int e = 0; e < T_MAX; e++) begin
       for (int jj = 0; jj < DL; jj++) begin
         for (int c = 0; c < COLS; c++) begin
@@ -344,6 +442,9 @@ module dmg_exit_tb
       req.last    = (pos_of[g] == len_of[g] - 1);
       req.tail    = tail_of(g);
       req.quarter = quarter_t'(q_of(g) - 1);
+      for (int n = 0; n < PARITY_BEATS; n++) begin
+        req.sent[n] = sent_beat(g, n);
+      end
       req.cadence = cad_of[g];
       req.bank    = BANK_W'(g % NB);
     end
@@ -401,6 +502,7 @@ module dmg_exit_tb
                                      input exit_stats_t stats);
     int                     g;
     int                     q;
+    int                     sent;
     bit                     expect_valid;
     bit                     first;
     bit                     end_beat;
@@ -417,13 +519,14 @@ module dmg_exit_tb
     tail         = 1'b0;
     if (pos_of.exists(g)) begin
       q    = q_of(g);
+      sent = sent_total(g);
       tail = tail_of(g);
       if (variant_a) begin
         expect_valid = tail ? (pc >= 2 * q && pc < 3 * q) : (pc < q);
         end_beat     = (pc == (tail ? 3 * q - 1 : q - 1));
       end else begin
-        expect_valid = (pc < 4 * q) && (!tail || pc >= 2 * q);
-        end_beat     = (pc == 4 * q - 1);
+        expect_valid = (pc < 2 * q + sent) && (!tail || pc >= 2 * q);
+        end_beat     = (pc == 2 * q + sent - 1);
       end
       first = (pc == (tail ? 2 * q : 0));
     end
@@ -446,7 +549,13 @@ module dmg_exit_tb
       corr_ref[g]  = corrected_count(g);
     end
     beats_seen[variant_a]++;
-    expect_data = variant_a ? SOFT_W'(hard_beat(g, pc - (tail ? 2 * q : 0))) : soft_beat(g, pc);
+    if (variant_a) begin
+      expect_data = SOFT_W'(hard_beat(g, pc - (tail ? 2 * q : 0)));
+    end else if (pc < 2 * q) begin
+      expect_data = soft_beat(g, pc);
+    end else begin
+      expect_data = soft_beat(g, 2 * q + parity_at(g, pc - 2 * q));
+    end
     expect_user = '0;
     expect_user[OUT_SOF] = first && (pos_of[g] == 0);
     expect_user[OUT_TAIL] = tail;
@@ -478,6 +587,14 @@ module dmg_exit_tb
         if (tail) begin
           tails_seen[q-1]++;
         end
+        if (sent < 2 * q) begin
+          punct_seen[pos_of[g]%PHASES]++;
+          punct_tails += tail;
+          if (pos_of[g] == len_of[g] - 1) begin
+            punct_ends[pos_of[g]%PHASES]++;
+          end
+        end
+        short_slots += (frame_p[frame_of[g]] < 4 * q);
       end
       if (stats.unsat !== UNSAT_W'(unsat_ref[g]) || stats.unsat_flag !== (unsat_ref[g] != 0) ||
           stats.corrected !== CORR_W'(corr_ref[g])) begin
@@ -534,8 +651,9 @@ module dmg_exit_tb
     W = new_w;
   endtask
 
-  // Frames of the drawn Z back to back, so Z changes across frame boundaries
-  task automatic episode(input int new_p, input int quarters[$]);
+  // Frames of the drawn Z back to back, so Z changes across frame boundaries,
+  // with the masks of kinds[n] or none
+  task automatic episode(input int new_p, input int quarters[$], input int kinds[$] = {});
     int start;
     int len;
     int ctx;
@@ -549,7 +667,8 @@ module dmg_exit_tb
     ctx   = $urandom_range(CONTEXTS - 1);
     foreach (quarters[n]) begin
       len = $urandom_range(20, L_MIN);
-      add_frame(start, len, ctx, $urandom_range(J_MAX, J_MIN), quarters[n], $urandom_range(2));
+      add_frame(start, len, ctx, $urandom_range(J_MAX, J_MIN), quarters[n], $urandom_range(2),
+                (n < kinds.size()) ? kinds[n] : 0);
       start += len;
       ctx = (ctx + 1) % CONTEXTS;
     end
@@ -582,9 +701,25 @@ module dmg_exit_tb
     beats_seen      = '{0, 0};
     positions_seen  = '{0, 0};
     tails_seen      = '{0, 0, 0, 0};
+    punct_seen      = '{0, 0, 0, 0};
+    punct_tails     = 0;
+    punct_ends      = '{0, 0, 0, 0};
+    short_slots     = 0;
     P               = 16;
     W               = 6;
     $display("dmg_exit_tb: M %0d seed %0d", M, seed);
+
+    // Family masks at Z = M against the table of section 13.5
+    for (int member = 0; member <= 4; member++) begin
+      family_masks(FRAMES - 1, 4, member);
+      for (int phase = 0; phase < PHASES; phase++) begin
+        if (frame_pm[FRAMES-1][phase] !== FAMILY_PM[member][phase]) begin
+          errors++;
+          $error("member %0d phase %0d: mask %h, the table gives %h", member, phase,
+                 frame_pm[FRAMES-1][phase], FAMILY_PM[member][phase]);
+        end
+      end
+    end
     slot  = 0;
     cycle = 0;
     rst_n = 1'b1;
@@ -608,11 +743,22 @@ module dmg_exit_tb
     end
     episode(p, qs);
 
+    // Punctured frames back to back with unpunctured ones, then the smallest
+    // P of each Z: P = 3Q at Q = 4 and 3 with Q parity beats punctured in
+    // every phase, one parity beat sent in every phase, and drawn masks
+    episode(16, '{4, 3, 4, 2, 4}, '{MASKS_RANDOM, 0, 1, MASKS_RANDOM, 0});
+    episode(12, '{4, 4, 2, 4}, '{4, 4, MASKS_RANDOM, MASKS_ONE});
+    episode(9, '{3, 3, 1, 3}, '{4, MASKS_ONE, MASKS_RANDOM, 4});
+    episode(15, '{4, 4, 3}, '{1, MASKS_RANDOM, MASKS_RANDOM});
+    episode(10, '{3, 2, 3}, '{MASKS_RANDOM, MASKS_RANDOM, 3});
+    episode(8, '{2, 1, 2}, '{MASKS_RANDOM, MASKS_ONE, MASKS_RANDOM});
+
     // Reset in the middle of a frame
     set_grid(16, 6);
     start = slot + 2;
     len   = $urandom_range(20, 16);
-    add_frame(start, len, 1'b0, $urandom_range(J_MAX, J_MIN), $urandom_range(4, 1), 0);
+    add_frame(start, len, 1'b0, $urandom_range(J_MAX, J_MIN), $urandom_range(4, 1), 0,
+              MASKS_RANDOM);
     wait (slot == start + W + 6 && cycle == 4);
     @(negedge clk);
     rst_n = 1'b0;
@@ -623,7 +769,8 @@ module dmg_exit_tb
     // First frame after reset, in the slot after the release
     start = slot + 1;
     len   = 16;
-    add_frame(start, len, 1'b1, $urandom_range(J_MAX, J_MIN), $urandom_range(4, 1), 1);
+    add_frame(start, len, 1'b1, $urandom_range(J_MAX, J_MIN), $urandom_range(4, 1), 1,
+              MASKS_RANDOM);
     wait (slot == start + len + W + 4);
     @(negedge clk);
 
@@ -633,6 +780,11 @@ module dmg_exit_tb
         zero_positions);
     $display("dmg_exit_tb: tail positions at Q = 1 to 4: %0d %0d %0d %0d", tails_seen[0],
              tails_seen[1], tails_seen[2], tails_seen[3]);
+    $display("dmg_exit_tb: punctured positions in phases 0 to 3: %0d %0d %0d %0d, %0d tails",
+             punct_seen[0], punct_seen[1], punct_seen[2], punct_seen[3], punct_tails);
+    $display("dmg_exit_tb: punctured last positions in phases 0 to 3: %0d %0d %0d %0d",
+             punct_ends[0], punct_ends[1], punct_ends[2], punct_ends[3]);
+    $display("dmg_exit_tb: %0d positions in slots shorter than 4Q", short_slots);
     $display(
         "dmg_exit_tb: %0d of the failures at positions whose first beat is due before cycle %0d",
         late_errors, COUNT_LAG);
@@ -645,6 +797,14 @@ module dmg_exit_tb
                        tails_seen[3] == 0)) begin
       errors++;
       $error("run did not reach tail positions at every Z");
+    end
+    if (p_min <= 9 && (punct_seen[0] == 0 || punct_seen[1] == 0 || punct_seen[2] == 0 ||
+                       punct_seen[3] == 0 || punct_tails == 0 || short_slots == 0 ||
+                       punct_ends[0] == 0 || punct_ends[1] == 0 || punct_ends[2] == 0 ||
+                       punct_ends[3] == 0)) begin
+      errors++;
+      $error(
+          "run did not reach punctured positions and frame ends in every phase, punctured tails and P < 4Q");
     end
     $display("dmg_exit_tb M=%0d: %0d passed, %0d failed", M, checks - errors, errors);
     $finish;
