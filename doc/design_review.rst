@@ -182,7 +182,8 @@ The plan of the later features (the (3,6) protograph, circulant sizes
 through a QSN shifter, a second row processor, early stopping and
 puncturing) was reviewed the same way before any of them was built. The
 table gives each finding with its fix. A finding whose feature is not yet
-built names the feature that will carry its covering tests.
+built names the feature that will carry its covering tests. Rows L4
+(revised), L6 and L8 cover puncturing, and L8 early stopping as well.
 
 .. list-table:: Review findings of the later work
    :header-rows: 1
@@ -230,17 +231,30 @@ built names the feature that will carry its covering tests.
      - lb_z_sweep, loopback with H·c = 0 of every frame at each Z, at
        P = 16 and at the smallest fitting P, and lb_cutoff at the new
        cutoff (``make test``)
-   * - L4
-     - Z = 256, J = 4, L = 64, PM[3] = 0xFF. Position 63 is a tail of
-       phase 3 and sends nothing, so TLAST never comes, every frame raises
-       a cadence error, and variant B emits nothing for that position.
-     - medium
-     - Tail positions are never punctured, so TLAST stays on the last
-       beat of position L−1 and every position sends at least half its
-       beats.
-     - not built yet: puncturing (masks that puncture every parity beat
-       of every phase, at L with each phase of L−1, with TLAST, tail flags
-       and every output checked)
+   * - L4 (revised)
+     - Z = 256, masks that puncture four parity beats of every phase, with
+       tail positions never punctured (the first fix of this row, for
+       PM[3] = 0xFF leaving position 63 of L = 64 without a beat or TLAST).
+       Tails still send beats 8 to 15 at cycles 8 to 15, so P must stay at
+       16 or more, puncturing raises no information rate, and no punctured
+       set at P = 8 can be built.
+     - high
+     - Tails are punctured with the mask of their phase, and the sent
+       parity beats of every position follow back to back from cycle 2Q.
+       APPLY refuses a mask that punctures every parity beat of its phase
+       (PUNCT_ALL), so TLAST stays on the last sent beat of position L−1
+       (Specification 4, 9.2 and 13.2).
+     - t_pm_one_beat (one parity beat sent in every phase, at Z = M and a
+       smaller Z, frames of L = 16 to 19 back to back so that L−1 falls in
+       every phase, every beat, TUSER and TLAST against the model and all
+       70 positions at exact latency), t_pm_refusals (PUNCT_ALL at Z = M,
+       and at Z = M/2 by the mask bits below 2Q alone), t_pm_cadence
+       (TLAST early, missing and late on the punctured cadence), the exit
+       and encoder unit testbenches (one parity beat sent in every phase,
+       every phase at L−1 in the encoder's), the model self-test (the beat
+       map of a tail of phase 3 and PUNCT_ALL in each phase), and
+       t_pm_family (member 4 at Z = M and P = 12 and at Z = 3M/4 and P = 9,
+       frames back to back at exact latency) (``make test``)
    * - L5
      - A transmitter with one row processor leaves W_MAX + 3 = 11 empty
        slots before a change of P, while a receiver with two row
@@ -254,6 +268,24 @@ built names the feature that will carry its covering tests.
        decoder at W = 16, with no frame dropped and every frame
        bit-exact, and a copy with two empty slots removed must drop its
        frame (``make test``)
+   * - L6
+     - Variant A, Z = 256, every mask 0xFE, W = 8, I = 1, P = 9, L = 64.
+       The set passes P ≥ 2Q + n_max, but tail position 63 sends its four
+       hard-decision beats at cycles 8 to 11, so three of them fall on
+       cycles 0 to 2 of the next slot, where position 0 of the next frame
+       is sent, and TLAST lands inside that position.
+     - high
+     - A set fits only when P ≥ 3Q as well (Specification 2, 9.2 and
+       13.2).
+     - t_pm_refusals (FIT_BEATS at P = 3Q−1 with two parity beats sent a
+       phase at Z = M and with one at Z = 3M/4, then three frames back to
+       back at P = 3Q with tails, at exact latency), t_pm_codec_p3q on
+       variant A (back-to-back frames at P = 3Q for Q = 4 and Q = 3 looped
+       through the decoder, every hard-decision beat of the tails and TLAST
+       against the model and every frame compared bit by bit), the register
+       file unit testbench (every mask 0xFE at Z = M refused at P = 11 and
+       accepted at P = 12, on both variants), and the model self-test (the
+       3Q term at P = 11 and 12) (``make test``)
    * - L7
      - A check with min1 = 0, min2 = 3 and idx = e0 reads λ(e0) = +1 with
        r_old = +3 and λ(e1) = +1 with r_old = 0, the rest +20. Every read
@@ -277,18 +309,25 @@ built names the feature that will carry its covering tests.
      - ES = 1 on the all-zero codeword. A bit that gains no information
        stays at 0 and is decided 0, so it reads as correct and its checks
        as satisfied, and the error rate and skipped fraction describe no
-       real traffic.
+       real traffic. A punctured bit does the same: at Z = 256 with every
+       mask 0xFE, a punctured bit whose checks each hold another punctured
+       bit receives only zero messages and stays at 0.
      - medium
      - A posterior of exactly 0 makes the read flag of its visit
        unsatisfied, so the row block and its neighbours lose their settled
-       bits, and the study of early stopping runs on random information
-       encoded by the reference encoder.
+       bits. A punctured bit enters as 0, so its row blocks read
+       unsatisfied until it has a decision (Specification 12.1 and 13.3).
+       The studies of early stopping and of punctured codes run on random
+       information encoded by the reference encoder.
      - t_es_zero on both variants (codewords of random information with a
        channel value of 0, whose reading row blocks and their neighbours
-       run again), the model self-test (an erased beat at W = 16, every
-       skip and refusal against hand-worked values), the row processor
-       unit testbench, and the early-stopping rows of the error-rate study
-       (``make test``, ``make ber``)
+       run again), t_pm_es (punctured frames with ES = 1, every issue, skip
+       and CNT_SKIP against the model), the model self-test (an erased beat
+       at W = 16, every skip and refusal against hand-worked values, and a
+       punctured frame decoded as one whose punctured channel values are
+       0), the row processor unit testbench, and the early-stopping and
+       punctured rows of the error-rate study (Deming-LDPC Error-Rate
+       Study, section 13) (``make test``, ``make ber``)
    * - L9
      - Early stopping by whole passes of a slot. A pass is known clean only
        F cycles after its last issue, so at the reset set (S = 5, N = 4)

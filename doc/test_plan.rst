@@ -318,7 +318,9 @@ to W·I·L.
 The issue probe (``dv/tb/dmg_tb_issue_probe.sv``) is bound into the testbench
 top of the RTL builds. It counts, at every falling clock edge out of reset,
 the cycles in which ``u_dut.u_core.g_processor[p].u_row_processor.issue.valid``
-is high for p = 0 to R−1, the only internal names that the testbench reads.
+is high for p = 0 to R−1. These and the four encoder registers that the
+parity probe reads on variant A (below) are the only internal names that
+the testbench reads.
 That register holds an issue in the cycle after its slot cycle. In every
 cycle of a test with early stopping, the valid issue of each processor must
 match the model's issue of the cycle before, and at every counter check the
@@ -355,6 +357,198 @@ t_codec_random 185    A            drawn sets with ES through the encoder loop a
 lb_pauses 194         loopback     ES drawn on a link, far variant B
 lb_z_back_to_back 195 loopback     ES drawn per frame with Z, far variant A
 ===================== ============ ==================================================================
+
+Puncturing (Codec Specification, section 13) is covered by the tests below.
+With every mask 0 the block must behave as in release 1.5, so every line of
+the earlier releases runs unchanged: a bench that draws no masks never
+writes CFG_PM. Among the earlier tests, t_regs writes DEC_ACTIVE_PM and
+ENC_ACTIVE_PM with the read-only registers, which must answer PSLVERR, and
+its unlisted addresses no longer include 0x054 to 0x05C. Every variant A
+test that reads ENC_ACTIVE after a take reads ENC_ACTIVE_PM with it (0
+without masks), and t_codec_reset reads CFG_PM and ENC_ACTIVE_PM as 0 after
+reset.
+
+The variant B tests below run at M = 32, and t_pm_family also at M = 256.
+
+================= ==================================================================== ==================
+Test              Stimulus                                                             Specification
+================= ==================================================================== ==================
+t_pm_one_beat     masks that leave one drawn parity beat of every phase, with the      4, 7.4, 13.2 (L4)
+                  ignored bits above 2Q drawn too, at Z = M and at a drawn smaller Z,
+                  each at its smallest P (12 at Z = M); frames of L = 16, 17, 18 and
+                  19 back to back in a drawn order on random tables, so that position
+                  L−1 falls in every phase; all 70 positions out once at exactly
+                  (W+2)·P, and DEC_ACTIVE_PM read at the end
+t_pm_refusals     a set of member 2 at P = 14 applied and taken; APPLY_DEC refused     9.2, 13.2 (L4, L6)
+                  with PUNCT_ALL for PM[2] = 0xFF at Z = M, for PM[2] = 0x0F at
+                  Z = M/2 and for 0x0F in every phase; refused with FIT_BEATS for
+                  member 4 at P = 11, for two sent parity beats a phase at
+                  P = 3Q−1 = 11 and for one a phase at Z = 3M/4 and P = 8; FIT_BEATS
+                  ahead of PUNCT_ALL for PM[0] = 0xFF at P = 15; after each refusal
+                  STATUS, IRQ_STATUS.REFUSED, DEC_ACTIVE, DEC_ACTIVE_L and
+                  DEC_ACTIVE_PM read; then a frame of the kept set, and three frames
+                  of L = 17 back to back at P = 3Q with drawn masks that send at most
+                  Q parity beats a phase, at exact latency
+t_pm_family       the masks of member 4 and their smallest P checked against section   5.3, 13.5
+                  13.5 first, then three frames of L = 24 back to back at Z = M,
+                  W = 6, I = 2, P = 12 (four parity beats punctured in every phase)
+                  and three at Z = 3M/4, W = 6, I = 1, P = 9 (three punctured in every
+                  phase), every position at exactly (W+2)·P
+t_pm_slot_drop    the slot-drop run: 64 frames of L = 64 at W = 6, I = 2 and member 4  5.3, 13.2
+                  at its smallest P of 12, noisy frames from the case file of the
+                  line, every position out at exactly (W+2)·P, 64·L + W + 2 slots from
+                  the first start of frame to the last output position, no frame
+                  dropped
+t_pm_change       member 4 applied at a drawn cycle of slots 1 to 4 of a frame of      8.1, 13.1
+                  member 0 at P = 16; DEC_ACTIVE_PM read right after the APPLY and
+                  three cycles before the next start of frame (old masks) and eight
+                  cycles after it (new masks), and the next frame must start back to
+                  back; then nine frames at P = 16 and six at P = 12, below 4Q at
+                  Q = 4, with Q, J and the masks (none, members 1 to 4 or drawn)
+                  changed at every frame, each set applied while the frame before is
+                  on the line and every frame required to start back to back
+t_pm_cadence      in three rounds (member 4 at Z = M and P = 16, drawn masks at        9.1, 13.3
+                  Z = M/2 and 3M/4 and P = 12): an extra beat in the last cycle of
+                  position L−1 next to the following start of frame, in cycle 2Q+n_s
+                  of positions L−1 and 0 and in a drawn cycle from 2Q+n_s to P−1 of a
+                  drawn position; a stray beat before a start of frame; a sent parity
+                  beat missing and the last beat missing; TLAST on the last sent beat
+                  of position L−2, TLAST missing and the last beat moved past cycle
+                  2Q+n_s−1; a tail beat before cycle 2Q; the counters checked after
+                  each round
+t_pm_es           ES = 1 at the smallest P of each set, L from 20 to 32: three frames  12, 13.3
+                  of member 4, two saturated codewords of a member 1 to 3, and two
+                  frames each of drawn masks at Z = 3M/4 and at W = W_MAX; then three
+                  frames with ES = 0, 1 and 0 and new drawn masks at every frame;
+                  every issue, skip and CNT_SKIP against the model
+t_pm_reset        in three rounds (member 4 at Z = M and P = 12, drawn masks at        10, Interface 5
+                  Z = 3M/4 and M/2): reset of 1 to 4 cycles at a drawn cycle of a
+                  frame in flight, a read of CFG_PM (DEC_ACTIVE_PM in the second
+                  round) set up in the first cycle after the release and a start of
+                  frame of the reset set in that cycle; CFG_PM 0, the reset set in
+                  DEC_ACTIVE, DEC_ACTIVE_L and DEC_ACTIVE_PM, and the frame accepted
+t_pm_regs         VERSION 0x00000106; CFG_PM, DEC_ACTIVE_PM and ENC_ACTIVE_PM 0 after  Interface 3.2,
+                  reset; every bit of CFG_PM, each byte strobe alone, none and three;  Codec 13.1
+                  writes to DEC_ACTIVE_PM and ENC_ACTIVE_PM answered with PSLVERR and
+                  ignored; masks 0xF2, 0x31, 0xA8 and 0x54 at Z = M/2, whose bits
+                  above 2Q are ignored, pending until a frame takes them and then read
+                  back whole in DEC_ACTIVE_PM and CFG_PM; ENC_ACTIVE_PM 0 on variant B
+================= ==================================================================== ==================
+
+The variant A tests below run on the variant A build at M = 32. They send
+information frames with neither pauses nor a lead, loop the coded output
+into the line input as in section 1, and read ENC_ACTIVE, ENC_ACTIVE_L,
+ENC_ACTIVE_PM and ENC_PENDING at the end.
+
+================= ==================================================================== ==================
+Test              Stimulus                                                             Specification
+================= ==================================================================== ==================
+t_pm_codec_p3q    P = 3Q at Q = 4 and at Q = 3 (``+Q`` of its two lines), W drawn with 4, 7.4, 13.2 (L6)
+                  the largest I that fits, L from 16 to 32, J and T drawn, masks of
+                  member 4 or drawn masks that send at most Q parity beats a phase;
+                  four frames of random and walking-one information back to back, so
+                  that the hard decisions of every tail end in the last cycle of its
+                  slot before the next frame's position 0; every coded frame must
+                  follow the one before in the next slot, and all four looped frames
+                  are compared bit by bit
+t_pm_codec_change one W and P from 12 to 16 and L from 16 to 28, six sets at Q = 4, 4, 8.1, 8.3, 11.4,
+                  2, 3, 1 and 4 with J = 4 and 3 in turn and the masks of member 4,    13.1
+                  drawn, none, member 2, drawn and none (member 4 where masks do not
+                  fit P), with SYNC_SET set; each APPLY of both sides written in the
+                  middle of a frame's information once the first frame of the set
+                  before has started on the coded output, ENC_ACTIVE_PM then read with
+                  the old masks; two frames a set, every coded frame back to back with
+                  the one before, every looped frame compared bit by bit, no frame
+                  dropped for reconfiguration
+================= ==================================================================== ==================
+
+The benches treat masks in the same way on both variants. A set carries
+PM[0] to PM[3], and the bench writes CFG_PM with the rest of the shadow set
+only when the word changes. The line driver sends the 2Q information beats
+of a position at cycles 0 to 2Q−1 and its sent parity beats back to back
+from cycle 2Q in increasing beat order, a tail position only its sent parity
+beats, and sets TLAST on the last sent beat of position L−1. The channel
+values of punctured beats are never sent. The cadence-error count and the
+latency checker use the same beat map, with the reference of a tail
+position at cycle 2Q, and the latency checker gives the stream checker the
+length of every variant B output position (2Q + n_s beats, n_s for a tail).
+The model takes the masks with the set, so the scoreboard compares every
+output beat, its cycle, TUSER and TLAST, the coded output, CNT_CORRECTED
+(which leaves punctured bits out), CNT_CADENCE and every read of CFG_PM,
+DEC_ACTIVE_PM and ENC_ACTIVE_PM, as it does the rest.
+
+On variant A the coded monitor maps every coded beat to its parity beat by
+the masks of the frame's set, taken at its start of frame. It fails a beat
+in any other cycle, requires TLAST on the last sent beat of position L−1
+and nowhere else, and requires 2Q information beats for every position that
+carries information and n_s parity beats for every position. The punctured
+beats come from the parity probe (``dv/tb/dmg_tb_parity_probe.sv``), which
+is bound into the RTL builds of the variant A testbench and of the loopback
+transmitter. It reads the encoder's wrap, active, quarter and parity
+registers and pushes the full parity column of every position that the
+encoder sends into the interface ``dmg_parity_if`` (``dv/tb/dmg_tb_if.sv``),
+in send order. It empties the queue while the encoder is in reset. When a
+coded frame ends, the monitor takes one column for each position, writes
+the punctured beats into the frame and requires every sent parity bit to
+equal its bit of the column. The dump then holds the full codeword and a PM
+header line, and ``dmg_code.py`` checks H·c = 0 and the reference parity on
+every bit, so the punctured parity is compared with the offline encoder and
+not only with the RTL's own column. A punctured frame for which no column
+was probed fails.
+
+The skip plan of early stopping takes no punctured frame as clean, because
+a punctured bit enters as 0 and its row blocks read unsatisfied. The issues
+and skips of punctured frames are therefore compared with the model alone.
+
+With ``+PMRANDOM=1`` every set that a test draws takes masks as well. Three
+draws in ten keep every mask 0, five take a member 1 to 4 of the nested
+family at the drawn Z, and two take four random bytes, drawn again until
+every phase sends a parity beat at Q = 4. A Q at which a drawn mask would
+leave a phase without a parity beat is left out of the solver. The solver
+applies the fit rules of Codec Specification, section 2, with P ≥ 3Q and
+P ≥ 2Q + n_max, and one draw in three then sets P to the smallest that fits
+W, I, Z and the masks. t_codec_reset with ``+PMRANDOM=1`` always runs its
+traffic before the first reset at a member 1 to 4. Unlike ``+ESRANDOM=1``,
+a run does not fail when none of its sets punctures, so a line with few
+draws (t_codec_walk 208 and t_corners 245) may run without masks, which
+only its log shows.
+
+The puncturing lines of ``dv/tests.list`` are listed below with their
+reasons.
+
+======================== ============ ================================================================
+Line                     Bench        Reason
+======================== ============ ================================================================
+t_codec_random 201       A            drawn masks and P through the encoder loop and SYNC_SET
+t_codec_random 202       A            masks drawn with Z, through the 5.0 dB case
+t_codec_random 203       A, M = 8     masks and Z drawn on the smallest build
+t_pm_codec_p3q 204, 205  A            L6, back-to-back frames at P = 3Q, Q = 4 and Q = 3
+t_pm_codec_change 206    A            masks, Z and J applied in mid-frame on both sides
+t_codec_reset 207        A            resets with punctured traffic and the first cycle after each
+t_codec_walk 208         A, M = 256   the lane rule with drawn masks at the shipped M
+lb_punct_family 211, 212 loopback     every family member at every Q, far variants B and A
+lb_punct_mix 213, 214    loopback     masks, Z and J changed back to back, far variants B and A
+lb_punct_change 215      loopback     masks alone changed in mid-frame, far variant B
+lb_pauses 216            loopback     drawn masks on a link with pauses, far variant B
+lb_z_back_to_back 217    loopback     masks drawn with Z at every frame, far variant A
+lb_tx_reset 218          loopback     transmitter reset with masks, the far decoder keeping its own
+lb_sync_set 219          loopback     masks with SYNC_SET at a line delay of 200 cycles
+t_pm_one_beat 231        B            L4, one parity beat a phase with L−1 in every phase
+t_pm_refusals 232        B            L4 and L6, PUNCT_ALL and FIT_BEATS, then frames at P = 3Q
+t_pm_family 233          B            member 4 at P = 12 and at Z = 3M/4, P = 9, exact latency
+t_pm_family 234          B, M = 256   the shipped M
+t_pm_slot_drop 235       B            64 noisy frames at the smallest P, no slot dropped
+t_pm_change 236          B            masks applied inside a frame, masks, Z and J back to back
+t_pm_cadence 237         B            cadence errors on the punctured cadence and at frame boundaries
+t_pm_es 238              B            early stopping on punctured frames against the model
+t_pm_reset 239           B            reset in mid-traffic with masks and the first cycle after it
+t_pm_regs 240            B            register rules of CFG_PM, DEC_ACTIVE_PM and ENC_ACTIVE_PM
+t_random 241             B            drawn masks and P with noise and set changes
+t_random 242             B            masks drawn with Z, at 1.0 and 2.5 dB
+t_random 243             B            masks drawn with Z and ES
+t_m8 244                 B, M = 8     drawn masks on the smallest build
+t_corners 245            B            the drawn corner sets with masks
+======================== ============ ================================================================
 
 3 Cover Points
 ==============
@@ -409,14 +603,40 @@ cg_es        a settled bit gained, a bit lost to an unsatisfied read, to a      
              of the entering row block at W = W_MAX (from the model's issues)
 ============ ==================================================================== ====
 
-Three bins of ``cg_z.q_by_p`` cannot be hit, because APPLY refuses a set
-with 4Q > P (FIT_BEATS), so no frame is accepted at Q = 4 with P below 16
-or at Q = 3 with P = 8. They are left out by exclusions whose reasons name
-this rule. The other 21 bins of ``cg_z`` must be hit.
+Two bins of ``cg_z.q_by_p`` cannot be hit, because APPLY refuses a set
+with P < 3Q (FIT_BEATS), so no frame is accepted at Q = 4 or Q = 3 with
+P = 8. A frame at Q = 4 with P from 12 to 15 is accepted when its masks
+send at most P − 8 parity beats in every phase, so the bin of Q = 4 at P 9
+to 15 can be hit, and t_pm_family, t_pm_slot_drop and t_pm_change drive
+frames there. All three bins are still left out by exclusions whose
+reasons give the rule of release 1.5 (4Q > P), so that bin is not
+required. The other 21 bins of ``cg_z`` must be hit.
 
 Verilator names the bins of an array from 0 upward, whatever the first
 value is. ``cg_z.cp_q.values[0]`` counts Q = 1, ``cg_code.cp_code.values[9]``
 counts code 9 (Z_RANGE), and ``cg_set.cp_w.values[0]`` counts W = 4.
+
+Puncturing adds the two groups below, which the line driver samples for
+every frame that the decoder accepts. Their figures are printed at the end
+of every run, but ``make coverage`` does not require their bins, because
+they are not in its list of groups (``COV_GROUPS`` in
+``dv/coverage/coverage.mk``).
+
+============== ==================================================================== ====
+Group          Points                                                               Bins
+============== ==================================================================== ====
+cg_punct       every position with at least one punctured parity beat, by its phase 6
+               t mod 4 (0 to 3) and by whether it is a tail position
+cg_punct_frame P below 4Q or not, and the masks of the frame against those of the   5
+               accepted frame before: the same (the first frame included), changed
+               after a gap, or changed back to back at the frame boundary
+============== ==================================================================== ====
+
+The masks of two frames are compared as whole CFG_PM words, so a change of
+the ignored bits above 2Q alone counts as a change. Neither group samples
+the encoder, so a mask change between coded frames is no cover point.
+``cg_code`` has no bin for PUNCT_ALL (12), and that refusal is checked by
+t_pm_refusals without being counted.
 
 4 Encoder Cases
 ===============
@@ -689,6 +909,66 @@ the end and compared with the far model. The encoder carries ES with its
 set and does not use it, so the coded frames and ENC_ACTIVE are checked as
 before.
 
+5.8 Puncturing
+--------------
+
+With ``+PMRANDOM=1`` three loopback draws in four take masks. Each mask is
+a random byte, and half of them take a second random byte on top so that
+fewer beats are sent, drawn again until every phase sends a parity beat.
+One draw in three then sets P to the smallest that fits W, I, Z and the
+masks. The bench writes CFG_PM on a side only when its value changes, so
+the lines without the plusarg make the register accesses of release 1.5.
+
+The monitor expects every coded beat in the cycle that the masks of its
+frame give, with TLAST on the last sent beat of position L−1 and TVALID low
+in every other cycle. Before its comparison with the offline encoder and
+the H checks of the bench and ``dmg_code.py``, it fills the punctured beats
+of every coded frame from the parity probe of the transmitter and requires
+every sent parity bit to equal the probed column, as in section 2. The far
+check expects 2Q information beats and n_s parity beats for every position
+at a far decoder of variant B (n_s beats for a tail position), and Q beats
+at variant A as before. It places every soft-output parity beat by the
+masks and compares the information decisions of every position of a frame
+on a clean line with the information sent.
+
+For a punctured frame at a far decoder of variant B, the bench neither
+recomputes UNSAT from the syndrome nor requires UNSAT clear on a clean
+line. The far output shows no decision of a punctured bit, and a punctured
+bit that the window cannot resolve leaves its checks unsatisfied on a clean
+line too. The far model's comparison of TUSER stands for both checks, and
+the bench prints how many frames it left out of the syndrome check.
+
+lb_tx_reset with ``+PMRANDOM=1`` draws masks for its set. After the
+transmitter reset it reads CFG_PM and ENC_ACTIVE_PM of the transmitter as 0
+and DEC_ACTIVE_PM of the far decoder as the masks that it kept. The
+puncturing tests of the loopback bench are listed below, at M = 32.
+
+=============== ================================================================ ==========================
+Test            Stimulus                                                         Specification
+=============== ================================================================ ==========================
+lb_punct_family members 0 to 4 of the nested family at each Q = 1 to 4, twenty   13.2, 13.5
+                sets in a random order, each at the smallest P of section 13.5
+                (8 at Q = 1 and 2) with W drawn and the largest I that fits, one
+                frame each; every coded frame whole and dumped, and the
+                information of every position of every frame compared at the far
+                output; both far variants
+lb_punct_mix    one W and P from 12 to 16, eight sets with another Q at every    8.1, 11.4, 13.1
+                change, J drawn, and masks none, drawn or a member 1 to 4 in
+                turn (member 4 where the masks do not fit P); masks must be set
+                and cleared at least once each, every change must start in the
+                slot after the old set's last position, and every frame is
+                checked as in lb_punct_family; both far variants
+lb_punct_change one set without masks, then four changes of the masks alone      8.1, 13.1
+                (drawn, none, drawn, none), two frames a set; APPLY_ENC written
+                while the last frame of the old set takes its information and
+                APPLY_DEC once that frame has reached the far line; every change
+                back to back and every frame checked as in lb_punct_family
+=============== ================================================================ ==========================
+
+No loopback line resets the far decoder alone with masks set, because
+lb_resets draws none. t_pm_reset resets the decoder of variant B with
+masks set.
+
 6 Gate-Level Tests
 ==================
 
@@ -753,9 +1033,11 @@ The following are not checked at gate level:
 
 - The assertions inside the RTL modules, which the netlist does not hold.
   The testbench reads the design only at its ports, apart from the issue
-  probe of the RTL builds (section 2), which the netlist runs do not bind.
-  Their file lists define ``DMG_TB_GATES``, with which the early-stopping
-  tests log that the issue counts are not compared and compare the rest.
+  probe and the parity probe of the RTL builds (section 2), which the
+  netlist runs do not bind. Their file lists define ``DMG_TB_GATES``,
+  with which the early-stopping tests log that the issue counts are not
+  compared and compare the rest. A punctured coded frame would fail there
+  for want of its punctured beats, and no gate-level run sets a mask.
 - Timing. Setup, hold and delays are the layout's checks.
 - The routed netlist, the loopback bench and the builds at M = 8 and 256.
 - TLAST in reset, which the Interface does not define, and the TDATA and

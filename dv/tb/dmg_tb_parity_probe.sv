@@ -4,15 +4,8 @@
 
 `timescale 1ns / 1ps
 
-// Parity columns of every position that the encoder sends, punctured beats
-// included, in send order. Lanes Z and above are zero. The probe empties
-// the queue while the encoder is in reset, because a reset drops the
-// positions whose columns are waiting.
-interface dmg_parity_if;
-  bit                    probed;
-  bit [dmg_pkg::M-1:0]   column[$];
-endinterface
-
+// The probe empties the queue of dmg_parity_if while the encoder is in
+// reset, because a reset drops the positions whose columns are waiting.
 // The encoder's names are given in the bind lines below, which resolve them
 // in the testbench top, so the probe is bound in only where the RTL encoder
 // is built.

@@ -133,7 +133,9 @@ module dmg_tb_top;
       out_dir = ".";
     end
     env.codec = new(ctl_if, info_if, coded_if, out_if, env.line, env.stimulus, env.coverage, out_dir);
+`ifndef DMG_TB_GATES
     env.codec.coded.parity = u_parity_if;
+`endif
 `endif
     test = make_test(name, env);
     $display("test %s, seed %0d, M = %0d, variant %s", name, $get_initial_random_seed(), M,
