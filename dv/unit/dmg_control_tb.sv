@@ -132,6 +132,7 @@ module dmg_control_tb;
     int     noise;    // percent of visits that disturb
     int     stop;     // no event expected from this clock on
     table_t shifts;
+    punct_set_t pm;   // puncturing masks, by position mod 4
   } frame_m_t;
 
   frame_m_t               frames        [FRAMES];
@@ -265,6 +266,7 @@ module dmg_control_tb;
     set.t      = T_W'(t);
     set.shifts = random_table(q);
     set.es     = 1'b0;
+    set.pm     = '0;
     return set;
   endfunction
 
@@ -286,6 +288,7 @@ module dmg_control_tb;
     frame.noise   = 0;
     frame.stop    = CHECK_END;
     frame.shifts  = set.shifts;
+    frame.pm      = set.pm;
     return frame;
   endfunction
 
@@ -449,6 +452,8 @@ module dmg_control_tb;
     tag_m.last    = last_pos;
     tag_m.tail    = tail;
     tag_m.quarter = quarter_t'(frame.q - 1);
+    tag_m.sent    = '0;
+    for (int n = 0; n < 2 * frame.q; n++) tag_m.sent[n] = !frame.pm[pos%4][n];
     tag_m.cadence = flagged;
     tag_m.bank    = BANK_W'(slot % NB);
     if (slot_clock(frame, slot + 1) + 1 < frame.stop) begin
@@ -469,6 +474,7 @@ module dmg_control_tb;
           last   : tag_m.last,
           tail   : tag_m.tail,
           quarter: tag_m.quarter,
+          sent   : tag_m.sent,
           cadence: tag_m.cadence,
           bank   : tag_m.bank
       };
