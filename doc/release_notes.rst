@@ -2,12 +2,12 @@
 Deming-LDPC Release Notes
 ==========================================
 
-.. Ruled banner: release_notes.rst : contents, figures and limits of release 1.5
+.. Ruled banner: release_notes.rst : contents, figures and limits of release 1.6
 
 1 Release
 =========
 
-This is release 1.5 of Deming-LDPC, a streaming codec for a terminated,
+This is release 1.6 of Deming-LDPC, a streaming codec for a terminated,
 periodic time-variant quasi-cyclic spatially coupled LDPC code on the
 (4,8)-regular or, chosen for each frame, the (3,6)-regular protograph, with
 a circulant size Z of 64, 128, 192 or 256 chosen for each frame on
@@ -19,11 +19,45 @@ The encoder codes each parity column in the slot before the slot that sends
 it. The block runs on one 96 MHz clock in IHP SG13G2.
 
 Software reads the release from the VERSION register at offset 0x01C,
-which holds 0x00000105 (major 1, minor 5) in both variants, and the build
+which holds 0x00000106 (major 1, minor 6) in both variants, and the build
 from the CAPABILITY register at 0x050 (Deming-LDPC Interface, section 3.2).
 ``sw/dmg_regs.h`` names them ``DMG_VERSION`` and ``DMG_CAPABILITY``.
 
-1.1 Changes from release 1.4
+1.1 Changes from release 1.5
+----------------------------
+
+Parity can be punctured at a rate that software chooses, so a shorter P
+carries more information at the same line rate (Codec Specification,
+section 13). The changes are listed below.
+
+- The configuration set holds four masks PM[0] to PM[3] of 8 bits, one for
+  each phase t mod 4 of a frame's positions, tail positions included. A set
+  bit leaves that parity beat unsent. The masks are part of the frame
+  context, so frames with other masks run back to back, and a change of
+  masks needs no idle decoder.
+- A position sends its information beats at cycles 0 to 2Q−1 and its sent
+  parity beats back to back from cycle 2Q, on the line input, the coded
+  output and the soft output alike. TLAST marks the last sent beat of
+  position L−1.
+- APPLY refuses a mask that punctures every parity beat of a phase (new
+  status code 12, PUNCT_ALL), and FIT_BEATS now asks for P ≥ 3Q and
+  P ≥ 2Q plus the most parity beats that a phase sends, which is 4Q ≤ P
+  without puncturing. P = 12 fits Z = M with half the parity punctured.
+- The decoder enters a punctured LLR as 0 without a cadence error and
+  leaves punctured bits out of the corrected-bit count. Variant B sends
+  the posteriors of the sent beats only. Variant A's hard decisions are
+  unchanged.
+- The encoder still computes every parity beat and sends the unpunctured
+  ones.
+- New registers CFG_PM (0x054), DEC_ACTIVE_PM (0x058) and ENC_ACTIVE_PM
+  (0x05C). VERSION reads 0x00000106.
+- The Codec Specification gives a nested family of five members, from no
+  puncturing to half the parity of every phase, with the smallest P of
+  each member at every Z.
+
+With every mask 0 every output of release 1.5 is unchanged.
+
+1.2 Changes from release 1.4
 ----------------------------
 
 Early stopping now works row block by row block. The field ES, its place in
@@ -52,7 +86,7 @@ changes are listed below (Codec Specification, section 12).
 
 With ES = 0 every output of release 1.4 is unchanged.
 
-1.2 Changes from release 1.3
+1.3 Changes from release 1.3
 ----------------------------
 
 The configuration set gains the field ES, which enables early stopping for
@@ -88,7 +122,7 @@ With ES = 0 every output of release 1.3 is unchanged, and every line of the
 release 1.3 regression passes with the register expectations updated for
 VERSION and the two new addresses.
 
-1.3 Changes from release 1.2
+1.4 Changes from release 1.2
 ----------------------------
 
 A build parameter R sets the number of row processors, 1 or 2, and both
@@ -124,7 +158,7 @@ A build with R = 1 decodes exactly as release 1.2. Its regression subset
 (the lines of ``dv/tests.list`` marked ``r1``), lint, elaboration and the
 decoder proofs run in CI besides the shipped R = 2 build.
 
-1.4 Changes from release 1.1
+1.5 Changes from release 1.1
 ----------------------------
 
 The configuration set gains the field Z, the circulant size of a frame,

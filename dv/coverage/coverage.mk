@@ -43,7 +43,9 @@ COV_GROUPS    := cg_set \
                  cg_context \
                  cg_wide \
                  cg_es_pass \
-                 cg_es
+                 cg_es \
+                 cg_punct \
+                 cg_punct_frame
 
 COV_FLAGS     := --binary --timing --assert --coverage-line --coverage-user \
                  --x-initial unique -Wno-fatal -Wno-lint -Wno-style

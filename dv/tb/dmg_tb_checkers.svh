@@ -102,7 +102,7 @@ class dmg_tb_coverage;
 
   covergroup cg_code with function sample(int code);
     cp_code: coverpoint code {
-      bins values[] = {[0:11]};
+      bins values[] = {[0:12]};
       bins none     = {15};
     }
   endgroup

@@ -11,8 +11,10 @@ the same in every slot, so every position leaves exactly (W+2)·P cycles
 after its first beat was due. Two row processors (a build parameter R,
 2 in both shipped tops) issue the row blocks of the window in pairs, which
 doubles the window that fits a slot. Early stopping, set per frame, skips
-the row updates of settled row blocks, with the same output timing. The encoder codes each parity column in the
-slot before the slot that sends it. The block is built for one 96 MHz clock in IHP
+the row updates of settled row blocks, with the same output timing.
+Puncturing masks, also set per frame, leave parity beats unsent, so a
+shorter slot carries more information at the same line rate. The encoder
+codes each parity column in the slot before the slot that sends it. The block is built for one 96 MHz clock in IHP
 SG13G2 (see the measured results for what synthesis meets).
 
 Two tops are shipped on one decoder core. Variant A (`dmg_codec_top`) is
@@ -90,6 +92,14 @@ it is sent.
   output and latency are unchanged, and CNT_SKIP counts the skipped row
   blocks. On noise-free frames at the reset set 13 of the 16 issues of a
   row block are skipped.
+- Rate-compatible puncturing of parity: four masks PM[0] to PM[3] (part of
+  the frame context, reset 0) leave parity beats of the positions of each
+  phase t mod 4 unsent, tail positions included. Sent parity beats follow
+  the information beats back to back, a punctured LLR enters the window as
+  0, and the encoder sends only the sent beats. APPLY refuses a mask that
+  punctures a whole phase and a P below max(3Q, 2Q plus the most parity
+  beats a phase sends), so P falls to 12 at Z = M with half the parity
+  punctured. The Codec Specification gives a nested family of masks.
 - Line input of 32 six-bit LLRs per cycle without backpressure, with cadence
   errors flagged, counted and kept out of the window.
 - Fixed latency of (W+2)·P cycles through noise, missing beats and
@@ -105,7 +115,7 @@ it is sent.
   frame whatever the line delay.
 - Window LLR store and check-message store built from flops, with no SRAM
   macro.
-- APB4 register file with the release in its VERSION register (1.5) and
+- APB4 register file with the release in its VERSION register (1.6) and
   the build (R, W_MAX and M) in its CAPABILITY register,
   counters for positions, corrected bits,
   unsatisfied checks, cadence errors, reconfiguration drops, encoder
@@ -227,6 +237,6 @@ missed are listed in `doc/known_issues.rst` with their best figure.
 
 Synthesis, layout, coverage and formal details are on their own pages:
 `doc/synthesis.rst`, `doc/layout.rst`, `doc/coverage.rst` and
-`formal/README.rst`. The release notes of version 1.3 are in
+`formal/README.rst`. The release notes of version 1.6 are in
 `doc/release_notes.rst`. The design review and its covering tests are in
 `doc/design_review.rst`, and the test plan in `doc/test_plan.rst`.
