@@ -327,7 +327,7 @@ built names the feature that will carry its covering tests. Rows L4
        punctured frame decoded as one whose punctured channel values are
        0), the row processor unit testbench, and the early-stopping and
        punctured rows of the error-rate study (Deming-LDPC Error-Rate
-       Study, section 13) (``make test``, ``make ber``)
+       Study, section 3) (``make test``, ``make ber``)
    * - L9
      - Early stopping by whole passes of a slot. A pass is known clean only
        F cycles after its last issue, so at the reset set (S = 5, N = 4)

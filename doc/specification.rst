@@ -968,5 +968,5 @@ Member Q = 1 Q = 2 Q = 3 Q = 4
 4      8     8     9     12
 ====== ===== ===== ===== =====
 
-Section 13 of the Deming-LDPC Error-Rate Study gives the error rate of
+Section 3 of the Deming-LDPC Error-Rate Study gives the error rate of
 every member.

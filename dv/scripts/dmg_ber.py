@@ -71,23 +71,89 @@ STUDY_PAIR_SHAPES = ((8, 2), (16, 2))      # (W, I) at R = 2 and J = 4
 STUDY_PAIR_J3 = ((8, 3), (10, 3), (16, 2)) # (W, I) that R = 2 newly fits at P = 16, J = 3
 STUDY_PAIR_BETAS = (0, 1, 2)
 STUDY_STOPPING = ((J_MAX, 8, 2, 0), (J_MAX, 8, 2, 1), (J_MAX, 16, 2, 1), (J_MIN, 16, 2, 1))  # (J, W, I, ES) at R = 2
+STUDY_MEMBERS = (0, 1, 2, 3, 4)
+STUDY_PUNCT_SHAPES = ((8, 2), (16, 2))     # (W, I) at R = 2, J = 4, Z = M
+STUDY_ALIGNED = (0xAA, 0xAA, 0xAA, 0xAA)  # member 4 counts, the same beats in every phase
+PUNCT_START_DB = 1.25
+
+PHASES = 4
+QUARTERS = 4                # Q at Z = M
 
 REPO = pathlib.Path(__file__).resolve().parents[2]
 REPORT = REPO / "doc" / "ber_study.rst"
 
 
 # -----------------------------------------------------------------------------
+# Puncturing
+# -----------------------------------------------------------------------------
+def family_masks(member, quarters=QUARTERS):
+    """PM[0] to PM[3] of member m of the nested family (Codec Specification, section 13.5)."""
+    sequence = [(phase, 2 * r + (1 if phase in (0, 2) else 0)) for r in range(quarters) for phase in (0, 2, 1, 3)]
+    masks = [0] * PHASES
+    for phase, beat in sequence[: member * quarters]:
+        masks[phase] |= 1 << beat
+    return tuple(masks)
+
+
+def sent_beats(mask, quarters=QUARTERS):
+    """Parity beats n < 2Q that a phase with this mask sends."""
+    return [n for n in range(2 * quarters) if not (mask >> n) & 1]
+
+
+def check_masks(masks, quarters, slot):
+    """The PUNCT_ALL and FIT_BEATS rules of APPLY (Codec Specification, section 9.2)."""
+    counts = [len(sent_beats(mask, quarters)) for mask in masks]
+    if len(masks) != PHASES or min(counts) == 0:
+        raise ValueError(f"masks {masks} puncture every parity beat of some phase")
+    if slot < 3 * quarters or slot < 2 * quarters + max(counts):
+        raise ValueError(f"P = {slot} is below 3Q or 2Q + n_max for masks {masks}, Q = {quarters}")
+
+
+def fits_beats(masks, quarters, slot):
+    """check_masks as a truth value, with the P_RANGE floor of 8."""
+    try:
+        check_masks(masks, quarters, slot)
+    except ValueError:
+        return False
+    return slot >= 8
+
+
+def punctured_bits(length, z, masks, quarters=QUARTERS):
+    """Punctured bits of a frame shaped (L, 2Z), every lane of a punctured parity beat."""
+    lanes = z // (2 * quarters)
+    beat = np.arange(z) // lanes
+    punctured = np.zeros((length, COLS, z), dtype=bool)
+    for t in range(length):
+        punctured[t, 1] = (masks[t % PHASES] >> beat) & 1 == 1
+    return punctured.reshape(length, COLS * z)
+
+
+def sent_rate(code, masks, quarters=QUARTERS):
+    """Information bits per sent bit. A tail position sends its sent parity bits alone."""
+    information = (code.length - code.tails) * code.m
+    parity = code.length * code.m - int(punctured_bits(code.length, code.m, masks, quarters).sum())
+    return information / (information + parity)
+
+
+def masks_text(masks):
+    return "{" + ", ".join(f"0x{mask:02X}" for mask in masks) + "}"
+
+
+# -----------------------------------------------------------------------------
 # Floating-point flooding sum-product decoder
 # -----------------------------------------------------------------------------
 class FloodingDecoder:
-    """Sum-product on the whole frame, tanh rule, pinned bits known.
+    """Sum-product on the whole frame, tanh rule, pinned bits known, punctured bits at LLR 0.0.
 
     Messages are held slot-major, edge 2j + c of every check side by side.
     """
 
-    def __init__(self, code, iterations=SPA_ITERATIONS):
+    def __init__(self, code, iterations=SPA_ITERATIONS, masks=None, quarters=QUARTERS):
         self.code = code
         self.iterations = iterations
+        self.punctured = None
+        if masks is not None:
+            self.punctured = punctured_bits(code.length, code.m, masks, quarters).reshape(-1)
         slots = code.check_bits.T
         self.present = slots >= 0
         self.gather = np.where(self.present, slots, 0)
@@ -106,6 +172,8 @@ class FloodingDecoder:
         """llr shaped (frames, n_bits); returns hard decisions of the same shape."""
         code = self.code
         frames = llr.shape[0]
+        if self.punctured is not None:
+            llr = np.where(self.punctured, 0.0, llr)
         channel = np.where(code.pinned, SPA_CLIP, llr).astype(np.float32)
         decision = np.zeros((frames, code.n_bits), dtype=np.uint8)
         active = np.arange(frames)
@@ -128,8 +196,19 @@ class FloodingDecoder:
             incoming = total[:, self.gather] - messages[:, :-1].reshape(len(active), EDGES, code.n_checks)
             half = np.tanh(np.clip(incoming, -SPA_CLIP, SPA_CLIP) * np.float32(0.5))
             half[:, ~self.present] = 1.0
-            half = np.where(np.abs(half) < tiny, np.copysign(tiny, half), half)
-            others = np.clip(np.prod(half, axis=1, keepdims=True) / half, -edge, edge)
+            if self.punctured is None:
+                half = np.where(np.abs(half) < tiny, np.copysign(tiny, half), half)
+                others = np.clip(np.prod(half, axis=1, keepdims=True) / half, -edge, edge)
+            else:
+                # A product over two or more zeros is exactly 0. A punctured
+                # bit enters at 0.0, and a tiny stand-in in its place would
+                # give its checks a sign. Without masks the stand-in is kept,
+                # so the rows of section 2 decode as they were measured.
+                zero = np.abs(half) < tiny
+                safe = np.where(zero, np.float32(1.0), half)
+                product = np.prod(safe, axis=1, keepdims=True)
+                others_zero = zero.sum(axis=1, keepdims=True) - zero > 0
+                others = np.clip(np.where(others_zero, np.float32(0.0), product / safe), -edge, edge)
             update = np.clip(np.float32(2.0) * np.arctanh(others), -SPA_CLIP, SPA_CLIP)
             update[:, ~self.present] = 0.0
             messages[:, :-1] = update.reshape(len(active), -1)
@@ -144,10 +223,12 @@ class WindowedDecoder:
 
     early_stop is the ES of one frame, or a sequence of ES values of frames
     decoded back to back on one grid (a stream), each frame on the same code.
+    With masks (PM[0] to PM[3]) the bits of every punctured parity beat enter
+    as LLR 0, whatever the channel holds for them.
     """
 
     def __init__(self, code, window=WINDOW, iterations=ITERATIONS, slot=SLOT, delay=DELAY, beta=BETA,
-                 processors=PROCESSORS, early_stop=0):
+                 processors=PROCESSORS, early_stop=0, masks=None, quarters=QUARTERS):
         self.code = code
         self.window = window
         self.iterations = iterations
@@ -173,6 +254,12 @@ class WindowedDecoder:
             raise ValueError(f"D = {delay} is above F = {SETTLE_F}, so flags would be known before their write-back")
         self.stream = len(self.early_stop)
         self.total = self.stream * length
+
+        # Punctured bits of the stream, by frame-relative position
+        self.punctured = None
+        if masks is not None:
+            check_masks(masks, quarters, slot)
+            self.punctured = np.tile(punctured_bits(length, m, masks, quarters), (self.stream, 1))
 
         # Read and write index of every row block of the stream: position, column, lane per edge
         lanes = np.arange(m)
@@ -241,6 +328,8 @@ class WindowedDecoder:
         frames = llr.shape[0]
         beta = self.beta
         stopping = any(self.early_stop)
+        if self.punctured is not None:
+            llr = np.where(self.punctured, 0, llr)
 
         post = np.maximum(llr, -MAG_MAX).astype(np.int16).reshape(frames, self.total, COLS, m)
         post = np.ascontiguousarray(post.transpose(1, 2, 3, 0))
@@ -641,8 +730,10 @@ class Point:
 
 class Config:
     def __init__(self, kind, window=WINDOW, iterations=ITERATIONS, delay=DELAY, beta=BETA, scale=dmg_channel.SCALE, j=J_MAX,
-                 table_file=None, processors=PROCESSORS, early_stop=0, random_words=False):
+                 table_file=None, processors=PROCESSORS, early_stop=0, random_words=False, masks=None, member=None):
         self.kind = kind
+        self.masks = None if masks is None else tuple(masks)
+        self.member = member
         self.early_stop = early_stop
         self.random_words = random_words
         self.processors = processors
@@ -657,22 +748,33 @@ class Config:
     @property
     def name(self):
         code = f"J={self.j} "
+        if self.masks is not None:
+            code += f"PM={masks_text(self.masks)} "
         if self.kind == "spa":
-            return code + "sum-product"
+            return code + "sum-product" + (" random" if self.random_words else "")
         pair = f" R={self.processors}" if self.processors != 1 else ""
         stop = f" ES={self.early_stop}" if self.early_stop else ""
         words = " random" if self.random_words else ""
         return code + f"min-sum W={self.window} I={self.iterations} D={self.delay} beta={self.beta} scale={self.scale:g}{pair}{stop}{words}"
 
     @property
+    def punctured_row(self):
+        """A row of the punctured-code section, with masks and the rate of the sent bits."""
+        return self.masks is not None
+
+    @property
     def stopping_row(self):
         """A row of the early-stopping section, on random codewords."""
-        return self.random_words or bool(self.early_stop)
+        return (self.random_words or bool(self.early_stop)) and not self.punctured_row
 
     @property
     def wanted(self):
         """Failed frames that settle a point around the crossing."""
-        return PAIR_FRAME_ERRORS if self.processors == 2 else WANTED_FRAME_ERRORS
+        return PAIR_FRAME_ERRORS if self.processors == 2 or self.punctured_row else WANTED_FRAME_ERRORS
+
+    def rate(self, code):
+        """Rate that sets the noise for an Eb/N0: of the sent bits with masks, of all bits without."""
+        return code.rate if self.masks is None else sent_rate(code, self.masks)
 
     @property
     def cost(self):
@@ -682,10 +784,10 @@ class Config:
     def decoder(self, code):
         """Function from float LLRs (frames, L, 2M) to hard decisions, with the issued and skipped row blocks."""
         if self.kind == "spa":
-            flooding = FloodingDecoder(code)
+            flooding = FloodingDecoder(code, masks=self.masks)
             return lambda llr: (flooding.decode(llr.reshape(llr.shape[0], -1)).reshape(llr.shape), 0, 0)
         windowed = WindowedDecoder(code, self.window, self.iterations, SLOT, self.delay, self.beta, self.processors,
-                                   self.early_stop)
+                                   self.early_stop, self.masks)
 
         def decode(llr):
             counts = {}
@@ -704,15 +806,17 @@ def study_code(j=J_MAX, table_file=None):
     return dmg_code.Code(table, period, STUDY_L, STUDY_M, j)
 
 
-def measure(code, decode, ebn0_db, first_batch=0, batches=None, random_words=False):
+def measure(code, decode, ebn0_db, first_batch=0, batches=None, random_words=False, code_rate=None):
     """Batches of the same seeded noise for every decoder, until enough errors or frames.
 
     With batches given, exactly that many batches are run from first_batch on.
     decode returns hard decisions, or hard decisions with the issued and
     skipped row blocks. With random_words, every frame carries seeded random
     information through the reference encoder, and the noise is that of the
-    all-zero codeword with the sign of every 1 bit turned.
+    all-zero codeword with the sign of every 1 bit turned. code_rate sets the
+    noise for the Eb/N0, the rate of the code unless given.
     """
+    code_rate = code.rate if code_rate is None else code_rate
     mask = code.info.reshape(code.length, COLS * code.m)
     point = Point()
     batch = first_batch
@@ -725,7 +829,7 @@ def measure(code, decode, ebn0_db, first_batch=0, batches=None, random_words=Fal
     while more():
         rng = np.random.default_rng([SEED_BER, int(round(ebn0_db * 1000)), batch])
         batch += 1
-        llr = dmg_channel.channel_llr(rng, (BATCH, code.length, COLS * code.m), ebn0_db, code.rate)
+        llr = dmg_channel.channel_llr(rng, (BATCH, code.length, COLS * code.m), ebn0_db, code_rate)
         sent = np.zeros(llr.shape, dtype=np.uint8)
         if random_words:
             words = np.random.default_rng([SEED_BER, int(round(ebn0_db * 1000)), batch - 1, SEED_WORDS])
@@ -775,7 +879,7 @@ def study_curve(job):
     curve = {}
 
     def run(x):
-        curve[x] = measure(code, decode, x, random_words=config.random_words)
+        curve[x] = measure(code, decode, x, random_words=config.random_words, code_rate=config.rate(code))
         curve[x].wanted = config.wanted
         p = curve[x]
         print(f"  {config.name:44s} {x:5.2f} dB  BER {p.ber:.2e}  {p.errors:6d} errors  {p.frames:4d} frames", flush=True)
@@ -816,7 +920,7 @@ def chunk_worker(job):
         code = study_code(config.j, config.table_file)
         _decoders[config.name] = (code, config.decoder(code))
     code, decode = _decoders[config.name]
-    return measure(code, decode, ebn0_db, first_batch, batches, config.random_words)
+    return measure(code, decode, ebn0_db, first_batch, batches, config.random_words, config.rate(code))
 
 
 def chunks_wanted(point):
@@ -883,7 +987,24 @@ def study_configs(only_j=None, table_file=None, stopping_only=False):
             configs.append(Config("fixed", **shape, j=J_MIN, table_file=table_file, processors=2))
 
     configs.extend(stopping_configs(table_file)[3:])
+    configs.extend(punctured_configs())
     return [c for c in configs if only_j is None or c.j == only_j]
+
+
+def punctured_configs():
+    """Every member of the nested family at Z = M on random codewords, then the aligned masks of member 4."""
+    base = dict(delay=DELAY, beta=BETA, scale=dmg_channel.SCALE, random_words=True)
+    configs = []
+    for member in STUDY_MEMBERS:
+        masks = family_masks(member)
+        configs.append(Config("spa", masks=masks, member=member, random_words=True))
+        for window, iterations in STUDY_PUNCT_SHAPES:
+            configs.append(Config("fixed", window=window, iterations=iterations, processors=2, masks=masks, member=member,
+                                  **base))
+    configs.append(Config("spa", masks=STUDY_ALIGNED, member=4, random_words=True))
+    configs.append(Config("fixed", window=WINDOW, iterations=ITERATIONS, processors=2, masks=STUDY_ALIGNED, member=4,
+                          **base))
+    return configs
 
 
 def stopping_configs(table_file=None):
@@ -911,8 +1032,17 @@ def run_study(args):
 
     use_seed(args.seed, args.max_frames)
     started = time.time()
-    configs = study_configs(args.only_j, args.j3_table, args.only_stopping)
-    jobs = [(c, args.start_spa if c.kind == "spa" else args.start, args.step) for c in configs]
+    if args.only_punctured:
+        configs = punctured_configs()
+    else:
+        configs = study_configs(args.only_j, args.j3_table, args.only_stopping)
+
+    def start(config):
+        if config.punctured_row:
+            return args.start_punctured
+        return args.start_spa if config.kind == "spa" else args.start
+
+    jobs = [(c, start(c), args.step) for c in configs]
 
     # The slowest curves are dispatched first, so the pool does not end on one
     order = sorted(range(len(jobs)), key=lambda n: -configs[n].cost)
@@ -940,7 +1070,8 @@ def run_study(args):
         for (index, x), point in zip(above, points):
             results[index][0].above = (x, point)
     elapsed = time.time() - started
-    options = {"only_stopping": args.only_stopping, "start": args.start, "max_frames": MAX_EXTENDED_FRAMES}
+    options = {"only_stopping": args.only_stopping, "only_punctured": args.only_punctured, "start": args.start,
+               "start_punctured": args.start_punctured, "max_frames": MAX_EXTENDED_FRAMES}
     if args.save:
         import pickle
 
@@ -952,25 +1083,29 @@ def run_study(args):
 def write_results(results, elapsed, jobs, report, options=None):
 
     entries = []
-    references = {config.j: crossing(curve)[0] for config, curve in results if config.kind == "spa"}
+    references = {(config.j, config.masks): crossing(curve)[0] for config, curve in results if config.kind == "spa"}
     for config, curve in results:
         at, x0, x1 = crossing(curve)
         bracket = [curve[x] for x in (x0, x1) if x is not None]
         gap = None
-        reference = references[config.j]
+        reference = references.get((config.j, config.masks))
         if config.kind != "spa" and at is not None and reference is not None:
             gap = (at[0] - reference[1], at[1] - reference[0])
         counts = [sum(getattr(p, name) for p in bracket) for name in ("frames", "errors")]
         around = [(x, curve[x]) for x in (x0, x1) if x is not None]
         entries.append((config, at, gap, *counts, around, curve))
 
-    table = rst_table([table_row(entry) for entry in entries])
+    plain = [table_row(entry) for entry in entries if not entry[0].punctured_row]
+    punctured = [punctured_row(entry) for entry in entries if entry[0].punctured_row]
+    table = "\n".join(rst_table(rows, head) for rows, head in ((plain, HEAD), (punctured, PUNCT_HEAD)) if rows)
     print()
     print(table)
     print(f"elapsed {elapsed:.0f} s")
     if report:
         if options and options.get("only_stopping"):
             REPORT.write_text(splice_stopping(REPORT.read_text(), entries, elapsed, jobs, options))
+        elif options and options.get("only_punctured"):
+            REPORT.write_text(splice_punctured(REPORT.read_text(), entries, elapsed, jobs, options))
         else:
             REPORT.write_text(report_text(entries, elapsed, jobs))
         print(f"wrote {REPORT}")
@@ -1218,7 +1353,7 @@ def method_paragraphs():
     return [
         (
             f"The study decodes two codes at M = {STUDY_M} and L = {STUDY_L} over BPSK and AWGN with the "
-            "all-zero codeword, except in section 2.3. The (4,8) code is the shipped T = 3 table at J = 4 "
+            "all-zero codeword, except in sections 2.3 and 3. The (4,8) code is the shipped T = 3 table at J = 4 "
             f"(rate {dmg_channel.rate(STUDY_L, J_MAX):.4f}), and the (3,6) code is the recommended T = 3 table at "
             f"J = 3 (rate {dmg_channel.rate(STUDY_L, J_MIN):.4f}). Every decoder of a code sees the same seeded "
             "noise at a given Eb/N0. The reference of each code is a floating-point "
@@ -1330,10 +1465,260 @@ def splice_stopping(page, entries, elapsed, jobs, options):
     return page
 
 
+# -----------------------------------------------------------------------------
+# Punctured codes
+# -----------------------------------------------------------------------------
+def decoder_text(config):
+    if config.kind == "spa":
+        return "sum-product"
+    return f"W = {config.window}, I = {config.iterations}"
+
+
+def punctured_row(entry):
+    """Row of the console table of a punctured run."""
+    config, at, gap, frames, errors, around, _ = entry
+    reference = None if gap is None else (at[0] - gap[1], at[1] - gap[0])
+    return (str(config.member), masks_text(config.masks), decoder_text(config),
+            f"{sent_rate(study_code(), config.masks):.3f}", "not reached" if at is None else interval_text(*at),
+            "-" if reference is None else interval_text(*reference), "-" if gap is None else interval_text(*gap),
+            str(frames), str(errors), " + ".join(str(p.frame_errors) for _, p in around) or "-")
+
+
+def target_text(gap):
+    return "not measured" if gap is None else {"meets": "met", "misses": "missed", "may miss": "open"}[outcome_text(*gap)]
+
+
+def punctured_section(entries, elapsed, jobs, options):
+    """Lines of section 3 from the punctured rows; options of a run of those rows alone, or None."""
+    code = study_code()
+    family = [e for e in entries if e[0].masks == family_masks(e[0].member)]
+    aligned = [e for e in entries if e[0].masks == STUDY_ALIGNED]
+
+    def find(rows, member, kind, shape=None):
+        for entry in rows:
+            config = entry[0]
+            if config.member == member and config.kind == kind and (shape is None or
+                                                                    (config.window, config.iterations) == shape):
+                return entry
+        return None
+
+    def at_text(entry):
+        return "not run" if entry is None else reached_text(entry[1]).replace(" dB", "")
+
+    def gap_text(entry):
+        return "-" if entry is None or entry[2] is None else interval_text(*entry[2])
+
+    lanes = STUDY_M // 8
+    method = (
+        f"This section gives the error rate of every member of the nested family (Codec Specification, section "
+        f"13.5) on the (4,8) code of section 1 at J = 4, Z = M = {STUDY_M} and L = {STUDY_L}. Position t uses "
+        f"mask PM[t mod 4], and the {lanes} bits of every punctured parity beat enter the windowed decoder as an "
+        "LLR of 0 and the sum-product decoder as an LLR of 0.0. With every mask 0 both decoders are those of "
+        "section 2. Every frame carries random information encoded by the reference encoder, as in section 2.3, "
+        "and the bit error rate counts the information bits of positions 0 to L−J, none of which is punctured. "
+        f"The windowed rows use two row processors with D = {DELAY}, β = {BETA} and scale "
+        f"{dmg_channel.SCALE:g}, at the reset set (W = {WINDOW}, I = {ITERATIONS}) and at W = 16, I = 2. The "
+        "reference of every row is the sum-product decoder on the same punctured code, and the target is a gap "
+        f"of at most {TARGET_GAP_DB} dB."
+    )
+    schedule = (
+        f"The windowed rows run at P = {SLOT} for every member. The schedule of the decoder depends on P only "
+        "through the fit rules, and the self-test of the script decodes member 4 at the reset set at P = 12, its "
+        f"smallest P, and at P = {SLOT} and finds the same posteriors. W = 16 with I = 2 and R = 2 needs P = 16 "
+        "by the fit rules for every member."
+    )
+    rate_intro = (
+        "Eb/N0 is given per information bit at the rate of the sent bits. With K = (L−J+1)·Z information bits "
+        "and p(q) parity beats punctured by PM[q], the rate and the noise of unit-energy BPSK are::"
+    )
+    formula = [
+        "    R_s = K / (K + L·Z − LANES · Σ p(t mod 4), t = 0 to L−1)",
+        "    σ²  = 1 / (2 · R_s · Eb/N0)",
+    ]
+    rate_note = (
+        f"LANES is M/8 = {lanes}. A tail position sends its parity bits alone, so member 0 has R_s = "
+        f"{sent_rate(code, family_masks(0)):.4f}, against the rate {code.rate:.4f} of section 1, which counts the "
+        "tail information bits as sent. At the same noise a crossing of member 0 therefore reads "
+        f"{10 * np.log10(sent_rate(code, family_masks(0)) / code.rate):.3f} dB lower here than in section 2."
+    )
+
+    rows = []
+    for member in STUDY_MEMBERS:
+        spa = find(family, member, "spa")
+        row = [str(member), masks_text(family_masks(member)), f"{sent_rate(code, family_masks(member)):.3f}",
+               at_text(spa)]
+        for shape in STUDY_PUNCT_SHAPES:
+            windowed = find(family, member, "fixed", shape)
+            row += [at_text(windowed), gap_text(windowed), target_text(None if windowed is None else windowed[2])]
+        rows.append(tuple(row))
+    head = ("Member", "PM[0] to PM[3]", "Rate sent", "Sum-product (dB)", "W = 8, I = 2 (dB)", "Gap (dB)", "Target",
+            "W = 16, I = 2 (dB)", "Gap (dB)", "Target")
+    results_intro = (
+        "The table below gives the Eb/N0 at which each decoder reaches a BER of 1e-4 on every member, and the gap "
+        f"of each windowed set to the sum-product decoder on the same member. The target column reads met when the "
+        f"gap is at most {TARGET_GAP_DB} dB and open when the gap interval contains it."
+    )
+    verdicts = []
+    for shape in STUDY_PUNCT_SHAPES:
+        measured = [(m, find(family, m, "fixed", shape)) for m in STUDY_MEMBERS]
+        measured = [(m, e) for m, e in measured if e is not None]
+        missing = [m for m, e in measured if e[2] is None]
+        verdict = {m: outcome_text(*e[2]) for m, e in measured if e[2] is not None}
+        name = f"W = {shape[0]} and I = {shape[1]}"
+        met = [m for m, v in verdict.items() if v == "meets"]
+        other = [m for m, v in verdict.items() if v != "meets"]
+        sentence = f"With {name} "
+        if met and not other and not missing:
+            sentence += f"every member meets the required {TARGET_GAP_DB} dB."
+        else:
+            parts = []
+            if met:
+                parts.append(f"member{'s' if len(met) > 1 else ''} {joined(met)} {'meet' if len(met) > 1 else 'meets'} "
+                             f"the required {TARGET_GAP_DB} dB")
+            for m in other:
+                parts.append(f"member {m} {verdict[m]} it with a gap of {interval_text(*find(family, m, 'fixed', shape)[2])} dB")
+            if missing:
+                parts.append(f"the gap of member{'s' if len(missing) > 1 else ''} {joined(missing)} is not known, because "
+                             "a decoder did not reach a BER of 1e-4 in the range run")
+            sentence += joined(parts) + "."
+        verdicts.append(sentence)
+    if any(e[2] is not None and e[2][1] < 0 for e in entries):
+        verdicts.append("A negative gap means that the windowed decoder reaches 1e-4 at a lower Eb/N0 than the "
+                        f"reference, whose flooding schedule stops after {SPA_ITERATIONS} iterations on the whole frame.")
+    cost = []
+    for kind, shape, label in (("spa", None, "sum-product decoder"), ("fixed", (WINDOW, ITERATIONS), "reset set"),
+                               ("fixed", STUDY_PUNCT_SHAPES[-1], "W = 16 set")):
+        ends = [find(family, m, kind, shape) for m in (0, STUDY_MEMBERS[-1])]
+        if all(e is not None and e[1] is not None for e in ends):
+            rise = (ends[1][1][0] - ends[0][1][1], ends[1][1][1] - ends[0][1][0])
+            cost.append(f"{interval_text(*rise)} dB for the {label}")
+    if cost:
+        verdicts.append(f"From member 0 to member {STUDY_MEMBERS[-1]} the crossing rises by {joined(cost)}, while "
+                        f"the rate of the sent bits rises from "
+                        f"{sent_rate(code, family_masks(0)):.3f} to {sent_rate(code, family_masks(STUDY_MEMBERS[-1])):.3f}.")
+
+    # Aligned masks against the family at member 4
+    alt_rows = []
+    for name, rows_of in (("staggered", family), ("aligned", aligned)):
+        spa = find(rows_of, 4, "spa")
+        windowed = find(rows_of, 4, "fixed", (WINDOW, ITERATIONS))
+        masks = family_masks(4) if name == "staggered" else STUDY_ALIGNED
+        alt_rows.append((name, masks_text(masks), f"{sent_rate(code, masks):.3f}", at_text(spa), at_text(windowed),
+                         gap_text(windowed), target_text(None if windowed is None else windowed[2])))
+    alt_head = ("Masks", "PM[0] to PM[3]", "Rate sent", "Sum-product (dB)", "W = 8, I = 2 (dB)", "Gap (dB)", "Target")
+    alt_intro = (
+        f"In the family, phases 0 and 2 puncture odd parity beats and phases 1 and 3 even ones. The table below "
+        f"sets member 4 against masks that puncture the same beats in every phase, PM = {masks_text(STUDY_ALIGNED)}, "
+        "with the same count of punctured beats, at the reset set on the same noise and information."
+    )
+    staggered = find(family, 4, "fixed", (WINDOW, ITERATIONS))
+    other = find(aligned, 4, "fixed", (WINDOW, ITERATIONS))
+    if staggered is None or other is None or staggered[1] is None or other[1] is None:
+        alt_verdict = ("The crossing of the reset set is not known for both masks, so the staggered family and the "
+                       "aligned masks are not compared.")
+    else:
+        spacing = max(e[5][1][0] - e[5][0][0] for e in (staggered, other))
+        difference = (other[1][0] - staggered[1][1], other[1][1] - staggered[1][0])
+        if difference[0] > spacing:
+            word = "the staggered family is better"
+        elif difference[1] < -spacing:
+            word = "the staggered family is worse"
+        else:
+            word = "the two are equal at the resolution of the study"
+        later = difference[0] >= 0
+        shown = difference if later else (-difference[1], -difference[0])
+        alt_verdict = (
+            f"At the reset set the specified staggered masks reach 1e-4 at {fine_text(staggered[1])} dB and the "
+            f"aligned masks at {fine_text(other[1])} dB, so the aligned masks cross "
+            f"{interval_text(*shown)} dB {'later' if later else 'earlier'}. The two points around a crossing are up "
+            f"to {spacing:.4g} dB apart, so {word}."
+        )
+        references = [find(rows_of, 4, "spa") for rows_of in (family, aligned)]
+        if all(e is not None and e[1] is not None for e in references):
+            alt_verdict += (f" The sum-product decoder crosses at {fine_text(references[0][1])} dB with the staggered "
+                            f"masks and at {fine_text(references[1][1])} dB with the aligned masks.")
+
+    # Counts and what was run
+    count_rows = []
+    for config, at, gap, frames, errors, around, _ in entries:
+        masks = "staggered" if config.masks == family_masks(config.member) else "aligned"
+        count_rows.append((str(config.member), masks, decoder_text(config), str(frames), str(errors),
+                           " + ".join(str(p.frame_errors) for _, p in around) or "-"))
+    count_head = ("Member", "Masks", "Decoder", "Frames", "Bit errors", "Frame errors")
+    limit = MAX_EXTENDED_FRAMES if options is None else options.get("max_frames", MAX_EXTENDED_FRAMES)
+    counts_intro = (
+        "The table below gives the frames, bit errors and failed frames of the two points around each crossing, "
+        f"summed as in section 1. Each of the two points is extended until it counts {PAIR_FRAME_ERRORS} failed "
+        f"frames or has run {limit} frames. The frame-error column gives the failed frames of the lower and the "
+        "upper point."
+    )
+    short = [(e[0], x, p) for e in entries for x, p in e[5] if p.frame_errors < p.wanted]
+    notes = []
+    shortfalls = []
+    for config, x, point in short:
+        masks = "" if config.masks == family_masks(config.member) else " aligned"
+        decoder = "the sum-product decoder" if config.kind == "spa" else decoder_text(config)
+        shortfalls.append(f"{x:.2f} dB of member {config.member}{masks} with {decoder} ({point.frame_errors} in "
+                          f"{point.frames} frames)")
+    if short:
+        notes.append(f"These points count fewer failed frames than the {PAIR_FRAME_ERRORS} of the rule, because the run "
+                     f"stops at {limit} frames a point: {joined(shortfalls)}. Every other point around a crossing of "
+                     f"this section counts at least {PAIR_FRAME_ERRORS}.")
+    if not short:
+        notes.append(f"Every crossing of this section rests on at least {PAIR_FRAME_ERRORS} failed frames at each of "
+                     "the two points around it.")
+    notes.append(
+        "Not run with puncturing: one row processor, J = 3, Z below M, early stopping, and the other offsets, "
+        "scales and sets of section 2. The aligned masks are run at member 4 and the reset set only."
+    )
+    if options is None:
+        run = (f"The section is written by ``make ber BER_ARGS=--report`` with the rest of the page, which ran for "
+               f"{elapsed:.0f} s on {jobs} process{'es' if jobs != 1 else ''}.")
+    else:
+        arguments = f"--only-punctured --start-punctured {options['start_punctured']:g} "
+        arguments += f"--max-frames {limit} " if limit != MAX_EXTENDED_FRAMES else ""
+        arguments += "--save FILE" if options.get("loaded") else "--report"
+        run = (f"The rows of this section were measured by ``make ber BER_JOBS={jobs} BER_ARGS=\"{arguments}\"``, "
+               f"which ran for {elapsed:.0f} s on {jobs} process{'es' if jobs != 1 else ''}")
+        run += (", and the section was written from that file by ``make ber BER_ARGS=\"--load FILE --report\"``."
+                if options.get("loaded") else ".")
+        run += " The other sections of the page were not run again."
+    notes.append(run)
+
+    lines = ["3 Punctured codes", "=================", "", "3.1 Method", "----------", "", fill_text(method), "",
+             fill_text(schedule), "", fill_text(rate_intro), "", *formula, "", fill_text(rate_note), "",
+             "3.2 Nested family", "-----------------", "", fill_text(results_intro), "", rst_table(rows, head), "",
+             *[part for sentence in verdicts for part in (fill_text(sentence), "")],
+             "3.3 Aligned masks", "-----------------", "", fill_text(alt_intro), "", rst_table(alt_rows, alt_head),
+             "", fill_text(alt_verdict), "",
+             "3.4 Counts", "----------", "", fill_text(counts_intro), "", rst_table(count_rows, count_head), "",
+             *[part for note in notes for part in (fill_text(note), "")]]
+    return lines
+
+
+def joined(items):
+    items = [str(item) for item in items]
+    return items[0] if len(items) == 1 else ", ".join(items[:-1]) + " and " + items[-1]
+
+
+def splice_punctured(page, entries, elapsed, jobs, options):
+    """The page with section 3 written from a run of the punctured rows alone, every other section kept."""
+    section = "\n".join(punctured_section(entries, elapsed, jobs, options))
+    method = fill_text(method_paragraphs()[0])
+    page, count = re.subn(r"(1 Method\n=+\n\n).*?(\n\n)", lambda m: m.group(1) + method + m.group(2), page, count=1,
+                          flags=re.S)
+    if count != 1:
+        raise ValueError(f"{REPORT}: no method section")
+    page = re.sub(r"\n3 Punctured codes\n=+\n.*\Z", "\n", page, flags=re.S)
+    return page.rstrip("\n") + "\n\n" + section.rstrip("\n") + "\n"
+
+
 def report_text(entries, elapsed, jobs):
     import textwrap
 
     not_run = [s for s in pair_only_sets() if s not in STUDY_PAIR_J3]
+    punctured = [e for e in entries if e[0].punctured_row]
+    entries = [e for e in entries if not e[0].punctured_row]
 
     single = [e for e in entries if e[0].kind == "spa" or e[0].processors == 1]
     pairs = [e for e in entries if e[0].kind != "spa" and e[0].processors == 2 and not e[0].stopping_row]
@@ -1522,6 +1907,7 @@ def report_text(entries, elapsed, jobs):
             "",
             fill(closing),
             "",
+            *(punctured_section(punctured, elapsed, jobs, None) if punctured else []),
         ]
     )
 
@@ -1530,6 +1916,8 @@ HEAD = ("J", "Decoder", "W", "I", "R", "D", "β", "Scale", "Eb/N0 at 1e-4 (dB)",
         "Frame errors")
 STOPPING_HEAD = ("Set", "J", "ES", "Eb/N0 at 1e-4 (dB)", "Reference (dB)", "Gap (dB)", "0.5 dB target",
                  "Skipped at 1e-4 (%)", "Skipped 1 dB above (%)", "Frames", "Bit errors", "Frame errors")
+PUNCT_HEAD = ("Member", "PM[0] to PM[3]", "Decoder", "Rate sent", "Eb/N0 at 1e-4 (dB)", "Reference (dB)", "Gap (dB)",
+              "Frames", "Bit errors", "Frame errors")
 PAIR_HEAD = ("Set", "J", "β", "Eb/N0 at 1e-4 (dB)", "Reference (dB)", "Gap (dB)", "0.5 dB target", "Frames", "Bit errors",
              "Frame errors")
 
@@ -1628,8 +2016,8 @@ def header_list(header, key, frames, path, default):
 # -----------------------------------------------------------------------------
 # Self-test
 # -----------------------------------------------------------------------------
-def reference_flooding(h, pinned, llr, iterations):
-    """Edge-by-edge sum-product on a dense H, for the self-test only."""
+def reference_flooding(h, pinned, llr, iterations, totals=False):
+    """Edge-by-edge sum-product on a dense H, for the self-test only; with totals, also the last posteriors."""
     channel = np.where(pinned, SPA_CLIP, llr)
     rows, cols = np.nonzero(h)
     c2v = np.zeros(len(rows))
@@ -1638,7 +2026,7 @@ def reference_flooding(h, pinned, llr, iterations):
         np.add.at(total, cols, c2v)
         hard = (total < 0).astype(np.uint8)
         if iteration == iterations or not ((h @ hard) % 2).any():
-            return hard
+            return (hard, total) if totals else hard
         half = np.tanh(np.clip(total[cols] - c2v, -SPA_CLIP, SPA_CLIP) / 2)
         update = np.zeros_like(c2v)
         for k in range(len(rows)):
@@ -2157,6 +2545,104 @@ def selftest():
     expect(all(kinds.values()) and checked > 0 and wrong == 0 and seen_skips,
            f"L7 and L13: {kinds}, {checked} next issues after a disturb, {wrong} of them skipped, {len(seen_skips)} skips")
 
+    # Nested family against the tables of the Codec Specification, section
+    # 13.5: masks at Z = M, smallest P for every Q, and the sent rate
+    spec_masks = ((0x00, 0x00, 0x00, 0x00), (0x02, 0x01, 0x02, 0x01), (0x0A, 0x05, 0x0A, 0x05),
+                  (0x2A, 0x15, 0x2A, 0x15), (0xAA, 0x55, 0xAA, 0x55))
+    spec_slots = {1: (8, 8, 8, 8, 8), 2: (8, 8, 8, 8, 8), 3: (12, 12, 11, 10, 9), 4: (16, 15, 14, 13, 12)}
+    spec_rates = ("0.488", "0.521", "0.560", "0.604", "0.656")
+    table, period = dmg_code.load_shipped(STUDY_M)
+    study = dmg_code.Code(table, period, STUDY_L, STUDY_M, J_MAX)
+    for member in STUDY_MEMBERS:
+        expect(family_masks(member) == spec_masks[member], f"member {member} masks {masks_text(family_masks(member))}")
+        expect(f"{sent_rate(study, family_masks(member)):.3f}" == spec_rates[member], f"member {member} sent rate")
+        for quarters, slots in spec_slots.items():
+            smallest = next(slot for slot in range(8, 256) if fits_beats(family_masks(member, quarters), quarters, slot))
+            expect(smallest == slots[member], f"member {member} Q = {quarters}: smallest P {smallest}, spec {slots[member]}")
+    expect(not fits_beats((0xFF, 0, 0, 0), 4, 16) and fits_beats((0x7F, 0, 0, 0), 4, 16)
+           and not fits_beats((0x0F, 0, 0, 0), 2, 16) and not fits_beats(spec_masks[4], 4, 11),
+           "PUNCT_ALL at 2Q beats, mask bits at and above 2Q ignored, FIT_BEATS at P = 11 for member 4")
+
+    # Punctured bits by hand: Z = 16 at Q = 4 is 2 lanes a beat
+    def by_hand(length, z, masks, quarters):
+        lanes = z // (2 * quarters)
+        expected = np.zeros((length, COLS * z), dtype=bool)
+        for t in range(length):
+            for n in range(8):
+                if n < 2 * quarters and masks[t % 4] >> n & 1:
+                    for lane in range(lanes):
+                        expected[t, z + n * lanes + lane] = True
+        return expected
+
+    for masks, z, quarters in ((spec_masks[4], 16, 4), ((0x81, 0x7E, 0x00, 0x3C), 16, 4), ((0x35, 0x0A, 0x01, 0x20), 12, 3)):
+        expect(np.array_equal(punctured_bits(20, z, masks, quarters), by_hand(20, z, masks, quarters)),
+               f"punctured bits of {masks_text(masks)}, Z = {z}, Q = {quarters}")
+
+    # Punctured windowed decoder against the cycle-by-cycle model fed with
+    # LLR 0 on every punctured bit, at the smallest P of the masks
+    for j, length, window, iterations, slot, processors, masks, ebn0_db in (
+            (4, 20, 8, 2, 12, 2, spec_masks[4], 3.0),
+            (4, 17, 6, 2, 14, 1, spec_masks[2], 2.0),
+            (3, 20, 16, 2, 16, 2, (0x81, 0x7E, 0x00, 0x3C), 2.5)):
+        table = rng.integers(0, 16, size=(3, DL, COLS))
+        code = dmg_code.Code(table, 3, length, 16, j)
+        llr = dmg_channel.quantize(dmg_channel.channel_llr(rng, (2, length, COLS * 16), ebn0_db, code.rate))
+        zeroed = np.where(by_hand(length, 16, masks, 4), 0, llr)
+        decoder = WindowedDecoder(code, window, iterations, slot, DELAY, BETA, processors, masks=masks)
+        got = decoder.decode(llr)
+        expected = np.array([reference_decode(code, f, window, iterations, slot, DELAY, BETA, processors) for f in zeroed])
+        expect(np.array_equal(got, expected), f"punctured windowed decoder, PM {masks_text(masks)} P = {slot} R = {processors}")
+        garbage = np.where(by_hand(length, 16, masks, 4), -MAG_MAX, llr)
+        expect(np.array_equal(decoder.decode(garbage), got), f"punctured channel LLRs are not read, PM {masks_text(masks)}")
+        punctured = by_hand(length, 16, masks, 4)
+        expect((got[:, punctured] != 0).any(), f"row updates give punctured bits values, PM {masks_text(masks)}")
+
+    # Member 4 at the reset set decodes alike at P = 12 and P = 16, and masks
+    # of 0 give the decoder without masks
+    table, period = dmg_code.load_shipped(32)
+    code = dmg_code.Code(table, period, 24, 32, J_MAX)
+    llr = dmg_channel.quantize(dmg_channel.channel_llr(rng, (8, 24, COLS * 32), 2.5, sent_rate(code, spec_masks[4])))
+    short_slot = WindowedDecoder(code, WINDOW, ITERATIONS, 12, DELAY, BETA, 2, masks=spec_masks[4]).decode(llr)
+    long_slot = WindowedDecoder(code, WINDOW, ITERATIONS, 16, DELAY, BETA, 2, masks=spec_masks[4]).decode(llr)
+    expect(np.array_equal(short_slot, long_slot) and (short_slot < 0).any(), "member 4 at the reset set, P = 12 and 16")
+    plain = WindowedDecoder(code, WINDOW, ITERATIONS, 16, DELAY, BETA, 2).decode(llr)
+    unmasked = WindowedDecoder(code, WINDOW, ITERATIONS, 16, DELAY, BETA, 2, masks=spec_masks[0]).decode(llr)
+    expect(np.array_equal(plain, unmasked), "masks of 0 give the windowed decoder without masks")
+    float_llr = dmg_channel.channel_llr(rng, (4, code.n_bits), 1.5, code.rate)
+    expect(np.array_equal(FloodingDecoder(code, 10).decode(float_llr), FloodingDecoder(code, 10, spec_masks[0]).decode(float_llr)),
+           "masks of 0 give the flooding decoder without masks")
+
+    # Punctured flooding decoder against the dense reference
+    table = rng.integers(0, 8, size=(2, DL, COLS))
+    code = dmg_code.Code(table, 2, 16, 8, J_MAX)
+    h = np.array(code.h_gf2(), dtype=np.int64)
+    # Punctured parity bits of the last positions, which few checks join, can
+    # stay below the float32 floor of 1e-7, where the decoder takes a message
+    # as 0 and the float64 reference does not. Bits of the reference below
+    # 1e-6 and not exactly 0 are left out, at most a tenth of the bits.
+    for masks, ebn0_db in ((spec_masks[4], 2.0), ((0x81, 0x7E, 0x00, 0x3C), 2.0), (spec_masks[4], 4.0)):
+        llr = dmg_channel.channel_llr(rng, (4, code.n_bits), ebn0_db, code.rate)
+        zeroed = np.where(by_hand(16, 8, masks, 4).reshape(-1), 0.0, llr)
+        got = FloodingDecoder(code, 20, masks).decode(llr)
+        reference = [reference_flooding(h, code.pinned, f, 20, totals=True) for f in zeroed]
+        expected = np.array([hard for hard, _ in reference])
+        decided = np.array([(np.abs(total) >= 1e-6) | (total == 0) for _, total in reference])
+        expect(np.array_equal(got[decided], expected[decided]) and (~decided).sum() <= decided.size // 10,
+               f"punctured flooding decoder, PM {masks_text(masks)} at {ebn0_db} dB, {(~decided).sum()} bits left out")
+
+    # A punctured study row end to end at a high Eb/N0: random words, noise
+    # at the sent rate, no bit error
+    table, period = dmg_code.load_shipped(32)
+    code = dmg_code.Code(table, period, 24, 32, J_MAX)
+    for kind in ("spa", "fixed"):
+        config = Config(kind, processors=2, masks=spec_masks[4], member=4, random_words=True)
+        point = measure(code, config.decoder(code), 6.0, 0, 1, True, config.rate(code))
+        expect(point.frames == BATCH and point.bits == BATCH * 21 * 32 and point.errors == 0,
+               f"{config.name} at 6 dB: {point.errors} errors in {point.frames} frames")
+    sigma_ratio = dmg_channel.sigma(2.0, sent_rate(code, spec_masks[4])) / dmg_channel.sigma(2.0, sent_rate(code, spec_masks[0]))
+    expect(np.isclose(sigma_ratio ** 2, sent_rate(code, spec_masks[0]) / sent_rate(code, spec_masks[4])),
+           f"noise follows the sent rate: {sigma_ratio}")
+
     # Frame-error rule on hard decisions of the channel alone, which cross 1e-4
     # near 12 dB at this rate
     table, period = dmg_code.load_shipped(8)
@@ -2208,6 +2694,10 @@ def main():
     parser.add_argument("--only-j", type=int, choices=(J_MIN, J_MAX), help="run the study rows of this J alone")
     parser.add_argument("--only-stopping", action="store_true",
                         help="run the early-stopping rows with the references they need, and with --report write only their section")
+    parser.add_argument("--only-punctured", action="store_true",
+                        help="run the punctured rows alone, and with --report write only their section")
+    parser.add_argument("--start-punctured", type=float, default=PUNCT_START_DB,
+                        help="first Eb/N0 of every curve of a punctured row, dB")
     parser.add_argument("--j3-table", help="include of the recommended (3,6) table form to study at J = 3")
     parser.add_argument("--seed", type=int, default=SEED_BER, help="noise seed of a study run without --report")
     parser.add_argument("--max-frames", type=int, help=f"frames at which a point around a crossing stops, {MAX_EXTENDED_FRAMES} unless given")
