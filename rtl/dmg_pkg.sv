@@ -583,10 +583,9 @@ package dmg_pkg;
   endfunction
 
   // Parity beat carried at parity cycle n of a slot, the n-th sent beat
-  function automatic logic [PBEAT_W-1:0] nth_sent(input punct_t sent,
-                                                  input logic [PBEAT_W-1:0] n);
+  function automatic logic [PBEAT_W-1:0] nth_sent(input punct_t sent, input logic [PBEAT_W-1:0] n);
     logic [PBEAT_W-1:0] beat;
-    logic [  SENT_W-1:0] seen;
+    logic [ SENT_W-1:0] seen;
     beat = '0;
     seen = '0;
     for (int b = 0; b < PARITY_BEATS; b++) begin
