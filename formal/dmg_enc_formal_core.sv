@@ -16,15 +16,20 @@ module dmg_enc_formal_core
     // Each frame takes the J on frame_j at its first beat, not SET_J
     parameter bit SWITCH_J = 1'b0,
     // Each frame takes Z = M while frame_full is set at its first beat
-    parameter bit SWITCH_Z = 1'b0
+    parameter bit SWITCH_Z = 1'b0,
+    // Each frame takes the masks on frame_pm at its first beat, which
+    // otherwise hold one value for the whole trace
+    parameter bit SWITCH_PM = 1'b0
 ) (
     input logic clk,
     input logic rst_n,
 
-    // CTRL.ENC_EN and the J of the pending set, 3 or 4
+    // CTRL.ENC_EN, the J of the pending set, 3 or 4, the choice of its Z
+    // and its masks
     input logic           enable,
     input logic [J_W-1:0] frame_j,
     input logic           frame_full,
+    input punct_set_t     frame_pm,
 
     // Information input
     input  logic              s_info_tvalid,
@@ -46,13 +51,15 @@ module dmg_enc_formal_core
 
   `include "dmg_formal_set.svh"
 
+  // Rules of the sets without their masks, with masks that any fitting masks
+  // also pass
   localparam cfg_t SET = formal_set(SET_W, SET_I, SET_P, SET_L, SET_T, SET_J, SET_Z);
   localparam int unsigned SET_CODE = formal_set_code(SET_W, SET_I, SET_P, SET_L, SET_T, SET_J,
-                                                     SET_Z);
+                                                     SET_Z, FORMAL_FEWEST);
 
   localparam cfg_t SET_FULL = formal_set(SET_W, SET_I, SET_P, SET_L, SET_T, SET_J, M);
   localparam int unsigned SET_FULL_CODE = formal_set_code(SET_W, SET_I, SET_P, SET_L, SET_T, SET_J,
-                                                          M);
+                                                          M, FORMAL_FEWEST);
   if (SET_CODE != 0) begin : g_set_check
     $error("set refused by the rules of the specification");
   end
@@ -69,6 +76,7 @@ module dmg_enc_formal_core
   enc_table_rsp_t table_rsp;
   logic [J_W-1:0] pending_j;
   quarter_t       pending_quarter;
+  punct_set_t     pending_pm;
 
   // Status and the decoder side of the code table are not checked here
   /* verilator lint_off UNUSEDSIGNAL */
@@ -85,13 +93,33 @@ module dmg_enc_formal_core
     ctrl.pending_valid = 1'b1;
     ctrl.pending       = (SWITCH_Z && frame_full) ? SET_FULL : SET;
     ctrl.pending.j     = pending_j;
+    pending_pm         = frame_pm;
+    ctrl.pending.pm    = pending_pm;
     pending_quarter    = last_quarter(ctrl.pending.z);
     ctrl.enable        = enable;
   end
 
+  // The masks are any that APPLY accepts with the pending set, whose other
+  // rules hold by the check above. Without the switch they hold the value of
+  // the first cycle, which a register without reset keeps, so they are a
+  // free constant of the trace.
 `ifdef FORMAL
+  punct_set_t fixed_pm_q;
+
+  always_ff @(posedge clk) begin
+    fixed_pm_q <= frame_pm;
+  end
+
   always_comb begin
     assume ((pending_j == J_W'(J_MIN)) || (pending_j == J_W'(J_MAX)));
+    if (SWITCH_Z && frame_full) begin
+      assume (formal_mask_code(SET_P, M, pending_pm) == 0);
+    end else begin
+      assume (formal_mask_code(SET_P, SET_Z, pending_pm) == 0);
+    end
+    if (!SWITCH_PM) begin
+      assume (frame_pm == fixed_pm_q);
+    end
   end
 `endif
 
@@ -167,6 +195,7 @@ module dmg_enc_formal_core
       .s_info_tlast  (s_info_tlast),
       .pending_j     (pending_j),
       .pending_quarter(pending_quarter),
+      .pending_pm    (pending_pm),
       .track         (track),
       .track_pos     (track_pos),
       .track_beat    (track_beat),

@@ -23,6 +23,7 @@ module dmg_enc_formal_tb;
   logic                   enable;
   logic [        J_W-1:0] frame_j;
   logic                   frame_full;
+  punct_set_t             frame_pm;
   logic                   s_info_tvalid;
   logic                   s_info_tready;
   logic [     INFO_W-1:0] s_info_tdata;
@@ -43,13 +44,15 @@ module dmg_enc_formal_tb;
       .SET_T   (SET_T),
       .SET_Z   (SET_Z),
       .SWITCH_J(1'b1),
-      .SWITCH_Z(1'b1)
+      .SWITCH_Z(1'b1),
+      .SWITCH_PM(1'b1)
   ) u_formal_core (
       .clk           (clk),
       .rst_n         (rst_n),
       .enable        (enable),
       .frame_j       (frame_j),
       .frame_full    (frame_full),
+      .frame_pm      (frame_pm),
       .s_info_tvalid (s_info_tvalid),
       .s_info_tready (s_info_tready),
       .s_info_tdata  (s_info_tdata),
@@ -87,6 +90,7 @@ module dmg_enc_formal_tb;
   int    gap_left;
   int    early_frames;
   int    late_frames;
+  int    punctured_frames;
 
   function automatic int draw_gap();
     int roll;
@@ -99,6 +103,26 @@ module dmg_enc_formal_tb;
     return 0;
   endfunction
 
+  // Masks of a frame, none of them in half the frames, and every phase
+  // left with one sent parity beat of its 2Q at least
+  function automatic punct_set_t draw_masks(int quarters);
+    punct_set_t masks;
+    punct_t     parity;
+
+    masks  = '0;
+    parity = punct_t'((1 << (2 * quarters)) - 1);
+    if ($urandom_range(1) == 1) begin
+      for (int q = 0; q < PHASES; q++) begin
+        masks[q] = punct_t'($urandom);
+        if ((masks[q] & parity) == parity) begin
+          masks[q][$urandom_range(2 * quarters - 1)] = 1'b0;
+        end
+      end
+      punctured_frames++;
+    end
+    return masks;
+  endfunction
+
   function automatic void queue_frame();
     int mode;
     int count;
@@ -107,6 +131,7 @@ module dmg_enc_formal_tb;
 
     frame_j    = ($urandom_range(1) == 1) ? J_W'(J_MIN) : J_W'(J_MAX);
     frame_full = ($urandom_range(1) == 1);
+    frame_pm   = draw_masks(frame_full ? QUARTERS : 4 * SET_Z / M);
     info_beats = (SET_L - int'(frame_j) + 1) * (frame_full ? HD_BEATS : 4 * SET_Z / M);
     mode       = $urandom_range(9);
     count      = info_beats;
@@ -229,10 +254,12 @@ module dmg_enc_formal_tb;
     failed         = 0;
     early_frames   = 0;
     late_frames    = 0;
+    punctured_frames = 0;
     rst_n          = 1'b0;
     enable         = 1'b1;
     frame_j        = J_W'(J_MAX);
     frame_full     = 1'b1;
+    frame_pm       = '0;
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
 
@@ -257,6 +284,7 @@ module dmg_enc_formal_tb;
              late_frames);
     $display("dmg_enc_formal_tb: %0d frames at Z = M, %0d at Z = %0d", frames_full, frames_part,
              SET_Z);
+    $display("dmg_enc_formal_tb: %0d frames queued with masks", punctured_frames);
     check_seen("coded frame", frames);
     check_seen("coded frame at J = 3", frames_j3);
     check_seen("coded frame at J = 4", frames_j4);
@@ -267,6 +295,7 @@ module dmg_enc_formal_tb;
     check_seen("zero filled place checked", checked_filled);
     check_seen("frame ended early", early_frames);
     check_seen("frame ended late", late_frames);
+    check_seen("frame queued with masks", punctured_frames);
     $display("dmg_enc_formal_tb: %0d passed, %0d failed", passed, failed);
     $finish;
   end

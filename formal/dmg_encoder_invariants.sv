@@ -35,7 +35,8 @@ module dmg_encoder_invariants
   localparam int unsigned AGE_W       = 5;
   localparam int unsigned CUTOFF_LEAD = 2;
   localparam int unsigned HALVES      = INFO_W / CODED_W;
-  localparam int unsigned CHECKS      = 14;
+  localparam int unsigned CHECKS      = 15;
+  localparam int unsigned PHASE_W     = $clog2(PHASES);
   localparam quarter_t    SET_QUARTER = QUARTER_W'(4 * SET_Z / M - 1);
   // Destination code of the encoder's sum three row blocks ahead
   localparam logic [2:0] DST_NEXT3 = 3'd4;
@@ -105,6 +106,31 @@ module dmg_encoder_invariants
     return (INDEX_W + 2)'(pos - low) * (INDEX_W + 2)'(int'(quarter) + 1) + (INDEX_W + 2)'(beat);
   endfunction
 
+  // Parity beat carried at each parity cycle
+  function automatic logic [PARITY_BEATS-1:0][PBEAT_W-1:0] order_of(input punct_t sent);
+    logic [PARITY_BEATS-1:0][PBEAT_W-1:0] order;
+
+    for (int n = 0; n < PARITY_BEATS; n++) begin
+      order[n] = nth_sent(sent, PBEAT_W'(n));
+    end
+    return order;
+  endfunction
+
+  // Masks that APPLY accepts at the set's P, every phase sending a parity
+  // beat and its slot holding them
+  function automatic logic fits(input punct_set_t pm, input quarter_t quarter);
+    logic result;
+
+    result = 1'b1;
+    for (int q = 0; q < PHASES; q++) begin
+      if ((sent_parity(pm[q], quarter) == '0) ||
+          (slot_beats(sent_parity(pm[q], quarter), quarter) > CYCLE_W'(SET_P))) begin
+        result = 1'b0;
+      end
+    end
+    return result;
+  endfunction
+
   function automatic logic [POS_W-1:0] info_last(input logic [J_W-1:0] j);
     return POS_W'(SET_L) - POS_W'(j);
   endfunction
@@ -145,6 +171,7 @@ module dmg_encoder_invariants
   logic [     AGE_W-1:0]          t_age;
   logic [    FRAMES-1:0][J_W-1:0] frame_j;
   quarter_t [FRAMES-1:0]          frame_quarter;
+  punct_set_t [FRAMES-1:0]        frame_pm;
   always_comb begin
     cycle            = u_encoder_props.cycle_q;
     period           = u_encoder_props.period_q;
@@ -171,6 +198,7 @@ module dmg_encoder_invariants
     t_age            = u_encoder_props.t_age_q;
     frame_j          = u_encoder_props.frame_j_q;
     frame_quarter    = u_encoder_props.frame_quarter_q;
+    frame_pm         = u_encoder_props.frame_pm_q;
   end
 
   // ---------------------------------------------------------------------------
@@ -255,6 +283,9 @@ module dmg_encoder_invariants
   quarter_t             send_quarter;
   quarter_t             t_quarter;
   quarter_t             out_quarter;
+  punct_set_t           newest_pm;
+  punct_set_t           send_pm;
+  punct_t               out_sent;
   always_comb begin
     // A frame has started since reset
     ever           = (send_l == L_W'(SET_L));
@@ -298,6 +329,9 @@ module dmg_encoder_invariants
     send_quarter   = frame_quarter[taken_frames-FRAME_W'(1)];
     t_quarter      = frame_quarter[t_frame];
     out_quarter    = frame_quarter[out_frame];
+    newest_pm      = frame_pm[begun-FRAME_W'(1)];
+    send_pm        = frame_pm[taken_frames-FRAME_W'(1)];
+    out_sent       = sent_parity(frame_pm[out_frame][out_pos[PHASE_W-1:0]], out_quarter);
   end
 
   // ---------------------------------------------------------------------------
@@ -308,6 +342,7 @@ module dmg_encoder_invariants
   // Grid and reset gap, which the design counts two slots ahead
   always_comb begin
     ok[0] = (grid_cycle == cycle) && (grid_period == period) && (cycle < period) &&
+            ((period_before == CYCLE_W'(SET_P)) || (period_before == CYCLE_W'(CFG_RESET.p))) &&
             (u_encoder.cutoff == (cycle == period - CYCLE_W'(2))) &&
             (u_encoder.wrap == (cycle == period - CYCLE_W'(1))) &&
             (slot <= SLOT_NUM_W'(RESET_GAP)) &&
@@ -321,7 +356,9 @@ module dmg_encoder_invariants
 
     newest_set = (newest_quarter == SET_QUARTER) ? SET : SET_FULL;
     newest_set.j = newest_j;
+    newest_set.pm = newest_pm;
     ok[1] = (newest == (took ? newest_set : CFG_RESET)) && (!took || j_legal(newest_j)) &&
+        (!took || fits(newest_pm, newest_quarter)) && (!ever || fits(send_pm, send_quarter)) &&
         (u_encoder.changes_q ==
          ((newest.w != u_encoder.send_w_q) || (newest.p != u_encoder.send_p_q))) &&
         (u_encoder.u_input.due_pos_q ==
@@ -333,7 +370,7 @@ module dmg_encoder_invariants
               ((period == CYCLE_W'(SET_P)) || (start_next && (period == CYCLE_W'(CFG_RESET.p)))) &&
               (u_code_table.g_encoder.send_t_q == T_W'(SET_T)) && j_legal(send_j) &&
               (u_encoder.send_j_q == send_j) && (u_encoder.send_info_end_q == info_last(send_j)) &&
-              (u_encoder.send_quarter_q == send_quarter);
+              (u_encoder.send_quarter_q == send_quarter) && (u_encoder.send_pm_q == send_pm);
     end else begin
       ok[1] = ok[1] && !active && !out_active && !holds && !start_next && (last_cut == '0) &&
               (u_encoder.send_w_q == CFG_RESET.w) && (u_encoder.send_p_q == CFG_RESET.p) &&
@@ -341,6 +378,7 @@ module dmg_encoder_invariants
               (u_code_table.g_encoder.send_t_q == CFG_RESET.t) &&
               (u_encoder.send_j_q == CFG_RESET.j) &&
               (u_encoder.send_quarter_q == last_quarter(CFG_RESET.z)) &&
+              (u_encoder.send_pm_q == CFG_RESET.pm) &&
               (u_encoder.send_info_end_q == POS_W'(CFG_RESET.l - L_W'(CFG_RESET.j))) &&
               (since_end == ((gap >= GAP_W'(CHANGE_GAP - 3)) ? SINCE_W'(CHANGE_GAP - 1)
                                                               : SINCE_W'(gap) + SINCE_W'(2)));
@@ -371,9 +409,22 @@ module dmg_encoder_invariants
                (u_encoder.out_first_q == (out_pos == '0)) &&
                (u_encoder.out_last_q == (out_pos == POS_W'(SET_L - 1))) &&
                (u_encoder.out_tail_q == (out_pos > info_last(frame_j[out_frame]))) &&
-               (u_encoder.out_beats_q == line_beats(out_quarter)) &&
+               (u_encoder.out_beats_q == slot_beats(out_sent, out_quarter)) &&
+               fits(frame_pm[out_frame], out_quarter) &&
                (u_encoder.out_parity_q == parity_beat(out_quarter));
     end
+  end
+
+  // Sent parity beats of the position in its parity slot, and their output
+  // order a clock after they load at the slot boundary
+  always_comb begin
+    punct_t sent;
+
+    sent   = sent_parity(u_encoder.send_pm_q[pos[PHASE_W-1:0]], u_encoder.send_quarter_q);
+    ok[14] = !active || ((u_encoder.sent_q == sent) &&
+                         ((cycle == '0) ||
+                          ((u_encoder.pick_q == order_of(sent)) &&
+                           (u_encoder.slot_end_q == slot_beats(sent, u_encoder.send_quarter_q)))));
   end
 
   // Frame start, one clock after the model's, and taken a slot before its
@@ -411,6 +462,9 @@ module dmg_encoder_invariants
       ok[5] = ok[5] && j_legal(frame_j[f]) &&
               ((frame_quarter[f] == SET_QUARTER) ||
                (frame_quarter[f] == last_quarter(CFG_RESET.z)));
+
+      // A frame took masks that fit, or holds the reset masks
+      ok[5] = ok[5] && (fits(frame_pm[f], frame_quarter[f]) || (frame_pm[f] == CFG_RESET.pm));
     end
 
     // Without the switch, every frame that has begun is at the Z of the set
@@ -570,6 +624,7 @@ module dmg_encoder_invariants
       a_invariant_sets : assert (ok[1]);
       a_invariant_slot : assert (ok[2]);
       a_invariant_output : assert (ok[13]);
+      a_invariant_sent : assert (ok[14]);
       a_invariant_start : assert (ok[3]);
       a_invariant_input : assert (ok[4]);
       a_invariant_frames : assert (ok[5]);

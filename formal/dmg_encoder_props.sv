@@ -17,9 +17,10 @@ module dmg_encoder_props
     input logic [INFO_W-1:0] s_info_tdata,
     input logic              s_info_tlast,
 
-    // J and Z of the pending set, which a frame takes at its first beat
+    // J, Z and masks of the pending set, which a frame takes at its first beat
     input logic [J_W-1:0] pending_j,
     input quarter_t       pending_quarter,
+    input punct_set_t     pending_pm,
 
     // Choice of the tracked beat, read when a frame's first beat is accepted
     input logic              track,
@@ -39,6 +40,7 @@ module dmg_encoder_props
   localparam int unsigned SLOT_W = $clog2(RESET_GAP + 1);
   localparam int unsigned CUTOFF_LEAD = 2;
   localparam int unsigned HALVES = INFO_W / CODED_W;
+  localparam int unsigned PHASE_W = $clog2(PHASES);
 
   // The age of a tracked beat reaches past the whole slot before the one
   // that sends it, at the larger of the two periods the grid runs
@@ -56,14 +58,11 @@ module dmg_encoder_props
     $error("the change gap must lie inside the reset gap");
   end
 
-  // Beats of a position at the Z of its frame: Q information beats, 4Q coded
-  // beats, and 2Q coded beats for a tail position from cycle 2Q
+  // Beats of a position at the Z of its frame: Q information beats, and
+  // 2Q + n_s coded beats, of which a tail position sends the n_s from cycle
+  // 2Q
   function automatic logic [BEAT_W-1:0] last_info_beat(input quarter_t quarter);
     return BEAT_W'(quarter);
-  endfunction
-
-  function automatic logic [CYCLE_W-1:0] coded_beats(input quarter_t quarter);
-    return CYCLE_W'(4 * (int'(quarter) + 1));
   endfunction
 
   function automatic logic [CYCLE_W-1:0] first_tail_beat(input quarter_t quarter);
@@ -93,6 +92,7 @@ module dmg_encoder_props
   // L - J and last beat Q - 1 of the frame on the input
   logic     [ FRAMES-1:0][J_W-1:0] frame_j_q;
   quarter_t [ FRAMES-1:0]          frame_quarter_q;
+  punct_set_t [FRAMES-1:0]         frame_pm_q;
   logic     [  POS_W-1:0]          in_info_last;
   logic     [  POS_W-1:0]          pending_info_last;
   logic     [ BEAT_W-1:0]          in_last_beat;
@@ -142,10 +142,12 @@ module dmg_encoder_props
       dropping_q <= 1'b0;
       frame_j_q  <= {FRAMES{CFG_RESET.j}};
       frame_quarter_q <= {FRAMES{last_quarter(CFG_RESET.z)}};
+      frame_pm_q <= {FRAMES{CFG_RESET.pm}};
     end else begin
       if (numbered && (in_pos_q == '0) && (in_beat_q == '0)) begin
         frame_j_q[in_frame_q]       <= pending_j;
         frame_quarter_q[in_frame_q] <= pending_quarter;
+        frame_pm_q[in_frame_q]      <= pending_pm;
       end
       in_frame_q <= in_frame_next;
       in_pos_q   <= in_pos_next;
@@ -238,16 +240,22 @@ module dmg_encoder_props
   logic             beat_due;
   logic             first_due;
   logic             last_due;
-  logic [POS_W-1:0] out_info_last;
-  quarter_t         out_quarter;
+  logic [  POS_W-1:0] out_info_last;
+  quarter_t           out_quarter;
+  punct_t             out_sent;
+  logic [CYCLE_W-1:0] out_beats;
+
+  // The mask of a position is that of its phase t mod 4
   always_comb begin
     out_info_last = POS_W'(SET_L) - POS_W'(frame_j_q[out_frame_q]);
     out_quarter = frame_quarter_q[out_frame_q];
-    beat_due = holds_q && (cycle_q < coded_beats(out_quarter)) &&
+    out_sent = sent_parity(frame_pm_q[out_frame_q][out_pos_q[PHASE_W-1:0]], out_quarter);
+    out_beats = slot_beats(out_sent, out_quarter);
+    beat_due = holds_q && (cycle_q < out_beats) &&
                ((out_pos_q <= out_info_last) || (cycle_q >= first_tail_beat(out_quarter)));
     first_due = holds_q && (out_pos_q == '0) && (cycle_q == '0);
     last_due = holds_q && (out_pos_q == POS_W'(SET_L - 1)) &&
-               (cycle_q == coded_beats(out_quarter) - CYCLE_W'(1));
+               (cycle_q == out_beats - CYCLE_W'(1));
   end
 
   // ---------------------------------------------------------------------------

@@ -22,9 +22,8 @@ module dmg_exit_order_invariants
   localparam int unsigned HISTORY = W_MAX + 1;
   localparam int unsigned BEAT_W = $clog2(BEATS);
   localparam int unsigned SEND_START = SET_P - 2;
-  localparam int unsigned LINE_BEATS = 16 * SET_Z / M;
-  localparam int unsigned FIRST_TAIL = LINE_BEATS / 2;
-  localparam int unsigned SEND_END = LINE_BEATS - 3;
+  localparam int unsigned FIRST_TAIL = 8 * SET_Z / M;
+  localparam int unsigned PHASE_W = $clog2(PHASES);
   // Sequence numbers of the model, as wide as its own
   localparam int unsigned NUMBER_W = $clog2(W_MAX + 3);
   localparam int unsigned CHECKS = 13;
@@ -36,6 +35,7 @@ module dmg_exit_order_invariants
     logic last;
     logic tail;
     quarter_t quarter;
+    punct_t sent;
   } flags_t;
 
   /* verilator lint_off UNUSEDSIGNAL */
@@ -45,7 +45,8 @@ module dmg_exit_order_invariants
         first: tag.first,
         last: tag.last,
         tail: tag.tail,
-        quarter: tag.quarter
+        quarter: tag.quarter,
+        sent: tag.sent
     };
   endfunction
 
@@ -55,10 +56,33 @@ module dmg_exit_order_invariants
         first: req.first,
         last: req.last,
         tail: req.tail,
-        quarter: req.quarter
+        quarter: req.quarter,
+        sent: req.sent
     };
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // Cycles of a slot up to the end of its beats, 2Q + n_s
+  function automatic logic [CYCLE_W-1:0] beats_of(input flags_t flags);
+    return slot_beats(flags.sent, SET_QUARTER);
+  endfunction
+
+  // Sent parity beats that a fitting mask leaves, at least one, none at or
+  // above 2Q, and a slot that holds them
+  function automatic logic sent_fits(input punct_t sent);
+    return (sent != '0) && ((sent & ~sent_parity('0, SET_QUARTER)) == '0) &&
+           (slot_beats(sent, SET_QUARTER) <= CYCLE_W'(SET_P));
+  endfunction
+
+  function automatic logic masks_fit(input punct_set_t pm);
+    logic result;
+
+    result = 1'b1;
+    for (int q = 0; q < PHASES; q++) begin
+      result = result && sent_fits(sent_parity(pm[q], SET_QUARTER));
+    end
+    return result;
+  endfunction
 
   // Flags agree, and the others only matter for a valid record
   function automatic logic same(input flags_t seen, input flags_t expected);
@@ -85,6 +109,7 @@ module dmg_exit_order_invariants
       record[d].last  = g_exit_order.u_exit_order_props.history_q[d].last;
       record[d].tail  = g_exit_order.u_exit_order_props.history_q[d].tail;
       record[d].quarter = SET_QUARTER;
+      record[d].sent  = g_exit_order.u_exit_order_props.history_q[d].sent;
     end
 
     // Captured in this slot, and leaving in this slot
@@ -104,12 +129,14 @@ module dmg_exit_order_invariants
     logic [      J_W-1:0] frame_j;
     logic [      J_W-1:0] applied_j;
     logic [  CYCLE_W-1:0] period;
+    punct_set_t           frame_pm;
 
     busy = g_exit_order.u_exit_order_props.busy_q;
     position = g_exit_order.u_exit_order_props.position_q;
     frame_j = g_exit_order.u_exit_order_props.frame_j;
     applied_j = g_exit_order.u_exit_order_props.frame_j_q;
     period = CYCLE_W'(g_exit_order.u_exit_order_props.period_q);
+    frame_pm = g_exit_order.u_exit_order_props.frame_pm_q;
     reach = (L_W + 1)'(position) + (L_W + 1)'(tails(frame_j));
 
     // The grid registers of the slotter already hold a realign
@@ -137,13 +164,17 @@ module dmg_exit_order_invariants
             (!busy || ((position < POS_W'(SET_L)) &&
                        (u_core.u_slotter.slot_first_q == (position == '0)) &&
                        (u_core.u_slotter.slot_last_q == (position == POS_W'(SET_L - 1))) &&
-                       (u_core.u_slotter.slot_tail_q == (reach >= (L_W + 1)'(SET_L)))));
+                       (u_core.u_slotter.slot_tail_q == (reach >= (L_W + 1)'(SET_L))) &&
+                       (u_core.u_slotter.slot_sent_q ==
+                        sent_parity(frame_pm[position[PHASE_W-1:0]], SET_QUARTER))));
 
     ok[4] = idle || ((u_core.u_code_table.applied_q.w == W_W'(SET_W)) &&
                      (u_core.u_code_table.applied_q.l == L_W'(SET_L)) &&
                      (u_core.u_slotter.frame_l_q == L_W'(SET_L)) &&
                      (u_core.u_slotter.frame_quarter_q == SET_QUARTER) &&
                      (u_core.u_code_table.applied_q.j == applied_j) &&
+                     (u_core.u_code_table.applied_q.pm == frame_pm) &&
+                     (u_core.u_slotter.frame_pm_q == frame_pm) && masks_fit(frame_pm) &&
                      (u_core.u_slotter.frame_tail_q == L_W'(SET_L) - L_W'(tails(applied_j))) &&
                      ((applied_j == J_W'(J_MIN)) || (applied_j == J_W'(J_MAX))));
 
@@ -159,6 +190,9 @@ module dmg_exit_order_invariants
     ok[6] = idle || g_exit_order.u_exit_order_props.busy_q || (left != '0);
     for (int d = 0; d <= HISTORY; d++) begin
       if (idle && record[d].valid) begin
+        ok[6] = 1'b0;
+      end
+      if (record[d].valid && !sent_fits(record[d].sent)) begin
         ok[6] = 1'b0;
       end
     end
@@ -201,7 +235,7 @@ module dmg_exit_order_invariants
   // Exit unit
   // ---------------------------------------------------------------------------
   // A record is captured at cycle X, armed at P - 3 and sent from P - 2 to
-  // cycle 4Q - 3 of the next slot.
+  // cycle 2Q + n_s - 3 of the next slot.
   always_comb begin
     logic                read_buffer;
     logic                pending;
@@ -212,13 +246,13 @@ module dmg_exit_order_invariants
 
     read_buffer = u_core.u_exit.rd_ptr_q;
     pending     = (cycle > CYCLE_W'(CAPTURE_X)) && (cycle <= CYCLE_W'(SET_P - 3)) && held.valid;
-    window      = (cycle >= CYCLE_W'(SEND_START)) || (cycle <= CYCLE_W'(SEND_END));
+    window      = (cycle >= CYCLE_W'(SEND_START)) || (cycle + CYCLE_W'(3) <= beats_of(leaving));
     sending     = (cycle >= CYCLE_W'(SEND_START)) ? held : leaving;
     active      = window && sending.valid;
     if (cycle >= CYCLE_W'(SEND_START)) begin
       beat = BEAT_W'(cycle - CYCLE_W'(SEND_START));
     end else begin
-      beat = BEAT_W'(cycle + CYCLE_W'(LINE_BEATS - 1 - SEND_END));
+      beat = BEAT_W'(cycle + CYCLE_W'(2));
     end
 
     ok[9] = (u_core.u_exit.u_syndrome.wr_ptr_q == (read_buffer ^ pending)) &&
@@ -236,9 +270,9 @@ module dmg_exit_order_invariants
           (u_core.u_exit.send_tail_q == sending.tail) &&
           (u_core.u_exit.send_quarter_q == SET_QUARTER) &&
           (u_core.u_exit.send_first_beat_q == (sending.tail ? BEAT_W'(FIRST_TAIL) : '0)) &&
-          (u_core.u_exit.send_end_beat_q == BEAT_W'(LINE_BEATS - 1)) &&
+          (u_core.u_exit.send_end_beat_q == BEAT_W'(beats_of(sending) - CYCLE_W'(1))) &&
           (u_core.u_exit.send_info_end_q == BEAT_W'(FIRST_TAIL - 1)) &&
-          (u_core.u_exit.send_final_q == BEAT_W'(LINE_BEATS - 1));
+          (u_core.u_exit.send_final_q == BEAT_W'(beats_of(sending) - CYCLE_W'(1)));
     end
   end
 
@@ -250,11 +284,12 @@ module dmg_exit_order_invariants
 
     next = (cycle == CYCLE_W'(SET_P - 1)) ? held : leaving;
     beat = (cycle == CYCLE_W'(SET_P - 1)) ? '0 : BEAT_W'(cycle + CYCLE_W'(1));
-    due  = next.valid && ((cycle == CYCLE_W'(SET_P - 1)) || (cycle < CYCLE_W'(LINE_BEATS - 1))) &&
+    due  = next.valid && ((cycle == CYCLE_W'(SET_P - 1)) || (cycle + CYCLE_W'(1) < beats_of(next))) &&
            (!next.tail || (beat >= BEAT_W'(FIRST_TAIL)));
 
     ok[11] = (u_core.u_exit.tvalid_q == due) &&
-             (u_core.u_exit.tlast_q == (due && next.last && (beat == BEAT_W'(LINE_BEATS - 1)))) &&
+             (u_core.u_exit.tlast_q ==
+              (due && next.last && (beat == BEAT_W'(beats_of(next) - CYCLE_W'(1))))) &&
              (!due || ((u_core.u_exit.tuser_q[OUT_TAIL] == next.tail) &&
                        (u_core.u_exit.tuser_q[OUT_SOF] ==
                         (next.first && (beat == (next.tail ? BEAT_W'(FIRST_TAIL) : '0))))));
@@ -294,7 +329,7 @@ module dmg_exit_order_invariants
 
     // Beats of the leaving position seen before this cycle
     seen = '0;
-    if (leaving.valid && (cycle < CYCLE_W'(LINE_BEATS))) begin
+    if (leaving.valid && (cycle < beats_of(leaving))) begin
       if (!leaving.tail) begin
         seen = (BEAT_W + 1)'(cycle);
       end else if (cycle > CYCLE_W'(FIRST_TAIL)) begin

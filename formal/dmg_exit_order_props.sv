@@ -15,8 +15,9 @@ module dmg_exit_order_props
     input quarter_t       set_quarter,
     input logic           enable,
 
-    // J of the pending set, which a start of frame takes
+    // J and masks of the pending set, which a start of frame takes
     input logic [J_W-1:0] pending_j,
+    input punct_set_t     pending_pm,
 
     // Line input
     input logic                   line_valid,
@@ -34,6 +35,7 @@ module dmg_exit_order_props
   localparam int unsigned NUMBER_W = $clog2(FLIGHT_MAX + 1);
   localparam int unsigned BEAT_W = $clog2(BEATS);
   localparam int unsigned LEFT_W = W_W;
+  localparam int unsigned PHASE_W = $clog2(PHASES);
 
   localparam logic [BEAT_W-1:0] FIRST_BEAT = '0;
 
@@ -41,17 +43,12 @@ module dmg_exit_order_props
     $error("sequence numbers must outnumber the positions in flight");
   end
 
-  // Beats of a position at the Z of the set, 4Q, or 2Q for a tail position
-  logic [CYCLE_W-1:0] line_count;
-  logic [ BEAT_W-1:0] tail_start;
-  logic [ BEAT_W-1:0] last_beat;
-  logic [ BEAT_W-1:0] last_tail;
+  // First parity beat of a position at the Z of the set, where a tail
+  // position starts
+  logic [BEAT_W-1:0] tail_start;
 
   always_comb begin
-    line_count = line_beats(set_quarter);
     tail_start = BEAT_W'(parity_beat(set_quarter));
-    last_beat  = BEAT_W'(line_count - CYCLE_W'(1));
-    last_tail  = BEAT_W'(parity_beat(set_quarter) - CYCLE_W'(1));
   end
 
   typedef struct packed {
@@ -59,6 +56,7 @@ module dmg_exit_order_props
     logic                first;
     logic                last;
     logic                tail;
+    punct_t              sent;
     logic [NUMBER_W-1:0] number;
   } slot_t;
 
@@ -103,6 +101,7 @@ module dmg_exit_order_props
   logic  [  LEFT_W-1:0] left_q;
   logic  [NUMBER_W-1:0] accepted_q;
   logic  [     J_W-1:0] frame_j_q;
+  punct_set_t           frame_pm_q;
   slot_t [ HISTORY-1:0] history_q;
 
   logic                 realign;
@@ -114,6 +113,7 @@ module dmg_exit_order_props
   logic                 slot_end;
   logic                 position_last;
   logic  [     J_W-1:0] frame_j;
+  punct_set_t           frame_pm;
   logic  [     L_W-1:0] first_tail;
   slot_t                current;
 
@@ -127,12 +127,14 @@ module dmg_exit_order_props
     slot_end       = cycle == (accept ? set_p : period_q) - P_W'(1);
     position_last  = busy && (position == set_l - L_W'(1));
     frame_j        = accept ? pending_j : frame_j_q;
+    frame_pm       = accept ? pending_pm : frame_pm_q;
     first_tail     = set_l - L_W'(tails(frame_j));
 
     current.valid  = busy;
     current.first  = busy && (position == '0);
     current.last   = position_last;
     current.tail   = busy && (position >= first_tail);
+    current.sent   = busy ? sent_parity(frame_pm[position[PHASE_W-1:0]], set_quarter) : '0;
     current.number = accepted_q;
   end
 
@@ -146,6 +148,7 @@ module dmg_exit_order_props
       left_q     <= '0;
       accepted_q <= '0;
       frame_j_q  <= CFG_RESET.j;
+      frame_pm_q <= CFG_RESET.pm;
       for (int d = 0; d < HISTORY; d++) begin
         history_q[d] <= '0;
       end
@@ -162,6 +165,7 @@ module dmg_exit_order_props
         position_q <= '0;
         left_q     <= '0;
         frame_j_q  <= pending_j;
+        frame_pm_q <= pending_pm;
       end
 
       if (slot_end) begin
@@ -194,9 +198,13 @@ module dmg_exit_order_props
   // ---------------------------------------------------------------------------
   // Beats due in this cycle
   // ---------------------------------------------------------------------------
-  // Position g - W - 2 leaves in slot g, (W + 2) * P cycles after its slot
-  slot_t              due;
-  logic  [BEAT_W-1:0] beat;
+  // Position g - W - 2 leaves in slot g, (W + 2) * P cycles after its slot.
+  // Its 2Q information beats and then its sent parity beats leave back to
+  // back from cycle 0, from cycle 2Q for a tail position.
+  slot_t               due;
+  logic  [CYCLE_W-1:0] line_count;
+  logic  [ BEAT_W-1:0] last_beat;
+  logic  [ BEAT_W-1:0] beat;
   logic               beat_due;
   logic               first_due;
   logic               sof_due;
@@ -210,6 +218,8 @@ module dmg_exit_order_props
       end
     end
 
+    line_count = slot_beats(due.sent, set_quarter);
+    last_beat  = BEAT_W'(line_count - CYCLE_W'(1));
     beat      = cycle[BEAT_W-1:0];
     beat_due  = due.valid && (cycle < line_count) && (!due.tail || (beat >= tail_start));
     first_due = beat_due && (beat == (due.tail ? tail_start : FIRST_BEAT));
@@ -220,13 +230,16 @@ module dmg_exit_order_props
   // ---------------------------------------------------------------------------
   // Positions seen at the output
   // ---------------------------------------------------------------------------
-  // A position is 4Q beats, or 2Q with TAIL set
+  // A position is 2Q + n_s beats, or n_s with TAIL set, where n_s is the
+  // count of sent parity beats of the position due
   logic [  BEAT_W-1:0] out_beat_q;
   logic [NUMBER_W-1:0] emitted_q;
+  logic [  BEAT_W-1:0] last_tail;
   logic                out_first;
   logic                out_end;
 
   always_comb begin
+    last_tail = BEAT_W'(sent_count(due.sent) - SENT_W'(1));
     out_first = out_valid_q && (out_beat_q == '0);
     out_end   = out_valid_q && (out_beat_q == (out_user_q[OUT_TAIL] ? last_tail : last_beat));
   end

@@ -16,16 +16,20 @@ module dmg_formal_core
     parameter int unsigned SET_Z      = M,
 
     // Each start of frame takes the J on frame_j, not SET_J
-    parameter bit          SWITCH_J   = 1'b0
+    parameter bit          SWITCH_J   = 1'b0,
+    // Each start of frame takes the masks on frame_pm, which otherwise hold
+    // one value for the whole trace
+    parameter bit          SWITCH_PM  = 1'b0
 ) (
     input logic clk,
     input logic rst_n,
 
     // CTRL.DEC_EN as left by a write completing in this cycle, the J of the
-    // pending set, 3 or 4, and its ES
+    // pending set, 3 or 4, its ES and its masks
     input logic           enable,
     input logic [J_W-1:0] frame_j,
     input logic           frame_es,
+    input punct_set_t     frame_pm,
 
     // Line input
     input logic                   line_valid,
@@ -42,8 +46,11 @@ module dmg_formal_core
   `include "dmg_formal_set.svh"
 
   localparam cfg_t SET = formal_set(SET_W, SET_I, SET_P, SET_L, SET_T, SET_J, SET_Z);
+
+  // Rules of the set without its masks, with masks that any fitting masks
+  // also pass
   localparam int unsigned SET_CODE = formal_set_code(SET_W, SET_I, SET_P, SET_L, SET_T, SET_J,
-                                                     SET_Z);
+                                                     SET_Z, FORMAL_FEWEST);
 
   if (SET_CODE != 0) begin : g_set_check
     $error("set refused by the rules of the specification");
@@ -54,10 +61,11 @@ module dmg_formal_core
   // ---------------------------------------------------------------------------
   // The set stays pending, so the first start of frame takes it and every
   // later one takes it again, which leaves the applied set unchanged but for
-  // J and ES.
+  // J, ES and the masks.
   dec_ctrl_t                ctrl;
   logic                     enable_q;
   logic        [   J_W-1:0] pending_j;
+  punct_set_t               pending_pm;
 
   // Counts and output data are not checked here, and of the status only the
   // skip count
@@ -79,18 +87,34 @@ module dmg_formal_core
 
   always_comb begin
     pending_j          = SWITCH_J ? frame_j : J_W'(SET_J);
+    pending_pm         = frame_pm;
     ctrl.pending_valid = 1'b1;
     ctrl.pending       = SET;
     ctrl.pending.j     = pending_j;
     ctrl.pending.es    = frame_es;
+    ctrl.pending.pm    = pending_pm;
     ctrl.enable        = enable_q;
     ctrl.enable_next   = enable;
     ctrl.sync_set      = 1'b0;
   end
 
+  // The masks are any that APPLY accepts with the set, whose other rules hold
+  // by the check above. Without the switch they hold the value of the first
+  // cycle, which a register without reset keeps, so they are a free constant
+  // of the trace.
 `ifdef FORMAL
+  punct_set_t fixed_pm_q;
+
+  always_ff @(posedge clk) begin
+    fixed_pm_q <= frame_pm;
+  end
+
   always_comb begin
     assume ((pending_j == J_W'(J_MIN)) || (pending_j == J_W'(J_MAX)));
+    assume (formal_mask_code(SET_P, SET_Z, pending_pm) == 0);
+    if (!SWITCH_PM) begin
+      assume (frame_pm == fixed_pm_q);
+    end
   end
 `endif
 
@@ -133,6 +157,7 @@ module dmg_formal_core
         .set_l     (SET.l),
         .set_quarter(last_quarter(SET.z)),
         .pending_j (pending_j),
+        .pending_pm(pending_pm),
         .enable    (enable),
         .line_valid(line_valid),
         .line_user (line_user),

@@ -31,16 +31,47 @@ function automatic cfg_t formal_set(input int unsigned w, input int unsigned i,
   return set;
 endfunction
 
-// First failed rule of the refused-set table for the set above, restated from
-// the specification and not taken from the register file, or 0. Both J are
-// checked, because the J = 3/4 tasks switch J from frame to frame.
+// Rules 11 and 12 of the refused-set table, which alone read the masks. It
+// is also evaluated on free masks, so it has no early return.
+function automatic int unsigned formal_mask_code(input int unsigned p, input int unsigned z,
+                                                 input punct_set_t pm);
+  int unsigned quarters;
+  int unsigned sent;
+  int unsigned sent_max;
+  logic        all_punctured;
+
+  // Parity beats sent by each phase, the 2Q parity beats less those whose
+  // mask bit is set. Bits at and above 2Q are ignored.
+  quarters      = 4 * z / M;
+  sent_max      = 0;
+  all_punctured = 1'b0;
+  for (int q = 0; q < PHASES; q++) begin
+    sent = 0;
+    for (int n = 0; n < PARITY_BEATS; n++) begin
+      if ((n < 2 * int'(quarters)) && !pm[q][n]) sent = sent + 1;
+    end
+    if (sent > sent_max) sent_max = sent;
+    if (sent == 0) all_punctured = 1'b1;
+  end
+  if ((p < 3 * quarters) || (p < 2 * quarters + sent_max)) begin
+    return 11;
+  end else if (all_punctured) begin
+    return 12;
+  end else begin
+    return 0;
+  end
+endfunction
+
+// First failed rule of the refused-set table for the set above with the masks
+// pm, restated from the specification and not taken from the register file,
+// or 0. Both J are checked, because the J = 3/4 tasks switch J from frame to
+// frame. Every mask is checked whatever L.
 function automatic int unsigned formal_set_code(input int unsigned w, input int unsigned i,
                                                 input int unsigned p, input int unsigned l,
                                                 input int unsigned t, input int unsigned j,
-                                                input int unsigned z);
+                                                input int unsigned z, input punct_set_t pm);
   int unsigned steps_w;
   int unsigned spacing_w;
-  int unsigned quarters;
   cfg_t        set;
 
   // Issue steps of a pass and pass spacing at R row processors
@@ -63,7 +94,10 @@ function automatic int unsigned formal_set_code(input int unsigned w, input int 
       end
     end
   end
-  quarters = 4 * z / M;
-  if (4 * quarters > p) return 11;
-  return 0;
+
+  return formal_mask_code(p, z, pm);
 endfunction
+
+// Masks that send one parity beat in every phase, the fewest that a set can
+// send, so a set that refuses them refuses every mask
+localparam punct_set_t FORMAL_FEWEST = {PHASES{~punct_t'(1)}};

@@ -51,6 +51,7 @@ module dmg_formal_tb;
       .enable    (enable),
       .frame_j   (frame_j),
       .frame_es  (frame_es),
+      .frame_pm  ('0),
       .line_valid(line_valid),
       .line_data (line_data),
       .line_user (line_user),

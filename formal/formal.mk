@@ -30,7 +30,8 @@ proof_tasks   = $(shell awk '/^\[tasks\]/ { on = 1; next } /^\[/ { on = 0 } on &
 # first, longest first, so a parallel make does not end on them.
 FORMAL_LONG   := mutant_88 writeback/w8_i2_jx writeback/w8_i2 writeback/z2_w4_i3 writeback/z6_w5_i3_jx \
                  writeback/w4_i3 writeback/w4_i3_j3 writeback/w5_i3 writeback/w9_i3 writeback/w16_i2 \
-                 writeback/p8_z4_w16_i1 writeback/w12_i2_jx mutant_57 exit_order/w16_i2 exit_order/p8_z4_w16_i1
+                 writeback/p8_z4_w16_i1 writeback/w12_i2_jx exit_order/p9_z6_w4_i1_jx mutant_57 \
+                 exit_order/p12_w8_i2 exit_order/w16_i2 exit_order/p8_z4_w16_i1
 long_first    = $(filter $(1),$(FORMAL_LONG)) $(filter-out $(FORMAL_LONG),$(1))
 FORMAL_ALL    := $(foreach p,$(FORMAL_PROOFS),$(addprefix $(p)/,$(or $(call proof_tasks,$(p)),no-task)))
 FORMAL_TASKS  := $(call long_first,$(FORMAL_ALL))
@@ -42,16 +43,17 @@ FORMAL_MUTANT := $(foreach p,$(MUTANT_PROOFS),$(word 1,$(subst :, ,$(p))))
 # no task fails make formal.
 FORMAL_SWEEP_ONLY := exit_order/w16_i2 exit_order/w4_i2 exit_order/w5_i3 exit_order/w8_i2 \
                      exit_order/w4_i2_j3 exit_order/w5_i3_jx exit_order/w8_i2_jx exit_order/z4_w5_i3 \
-                     exit_order/p8_z2_w4_i1 exit_order/p8_z4_w4_i1_jx \
+                     exit_order/p8_z2_w4_i1 exit_order/p8_z4_w4_i1_jx exit_order/p12_w8_i2 \
                      writeback/w12_i2_jx writeback/w4_i3 writeback/w5_i3 writeback/w8_i2 \
                      writeback/w4_i3_j3 writeback/w8_i2_jx writeback/z4_w8_i2 writeback/p8_z4_w4_i1 \
                      writeback/p8_z2_w4_i1_j3 \
                      exit_order-r1/r1_w4_i2 exit_order-r1/r1_w5_i3 exit_order-r1/r1_w8_i2 \
                      exit_order-r1/r1_w4_i2_j3 exit_order-r1/r1_w8_i2_jx exit_order-r1/r1_z4_w5_i3 \
-                     exit_order-r1/r1_p8_z2_w4_i1 \
+                     exit_order-r1/r1_p8_z2_w4_i1 exit_order-r1/r1_p12_w4_i2 \
                      writeback-r1/r1_w4_i3 writeback-r1/r1_w5_i3 writeback-r1/r1_w8_i2 \
                      writeback-r1/r1_w4_i3_j3 writeback-r1/r1_z4_w8_i2 writeback-r1/r1_p8_z2_w4_i1_j3 \
-                     encoder/p20 encoder/p20_j3 encoder/p20_z2 encoder/p16 encoder/p20_z4_j3 encoder/p8_z2
+                     encoder/p20 encoder/p20_j3 encoder/p20_z2 encoder/p16 encoder/p20_z4_j3 encoder/p8_z2 \
+                     encoder/p12
 
 FORMAL_CI      := $(filter-out $(FORMAL_SWEEP_ONLY),$(FORMAL_TASKS))
 FORMAL_STALE   := $(filter-out $(FORMAL_ALL),$(FORMAL_SWEEP_ONLY))
