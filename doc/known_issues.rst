@@ -315,3 +315,25 @@ every feature and no known data corruption or hang.
        top-level test.
      - ``make formal``, ``make test``
 
+   * - K34
+     - Parts of puncturing rest on the model, on boundary cases or on
+       proofs of beat counts alone.
+     - The proofs at M = 8 run with the masks free and check the cycles
+       and counts of the punctured beats and TLAST, but not which parity
+       beat fills a cycle, the zero entry of a punctured LLR or the
+       corrected-bit count, which the model, the exit and encoder unit
+       testbenches and the top-level runs check. Masks stay fixed over a
+       trace in the proof tasks that switch neither J nor Z. The far
+       variant B decoder's UNSAT flag of a punctured frame in loopback is
+       checked by the far model only, because the punctured decisions are
+       never sent. t_pm_es compares every skip with the model but asks for
+       no smallest skip count, because no exact skip plan is written for
+       punctured frames. A run with ``+PMRANDOM=1`` can draw a set without
+       masks and does not fail for it. PUNCT_ALL and the 3Q term are
+       refused on APPLY_ENC in the register-file unit testbench only, and
+       the review's own L6 case (every mask 0xFE at P = 9) is not run;
+       the P = 3Q − 1 boundaries are. The loopback record and replay runs
+       carry no masks. The NumPy port's posterior check reads no masks
+       from a dump, so no punctured set is in the cross-check of the
+       model.
+     - ``make formal``, ``make test``
