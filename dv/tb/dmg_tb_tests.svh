@@ -157,6 +157,7 @@ class dmg_t_random extends dmg_tb_test;
 
   task body();
     int          count = plusarg("SETS", 4);
+    int          masked = 0;
     dmg_tb_frame last;
     if (!env.stimulus.has_noise()) dmg_tb_log::fail("t_random needs channel cases, +CASES=file[,file]");
     env.budget = 2000;
@@ -166,6 +167,7 @@ class dmg_t_random extends dmg_tb_test;
       dmg_tb_set set      = pick(0, 5) == 0 ? draw(255, 20) : draw(64, 48);
       bit        new_grid = !set.same_grid(env.applied);
       int        frames   = pick(1, 3);
+      masked += set.punctured();
       env.budget += dmg_tb_env::cost(set, frames) + longint'(env.applied.W + 4) * env.applied.P +
                     longint'(frames) * 4 * set.P;
       if (last != null) env.wait_started(last);
@@ -192,6 +194,8 @@ class dmg_t_random extends dmg_tb_test;
     end
     env.wait_quiet();
     env.check_counters("random");
+    if (dmg_tb_set::pm_random)
+      dmg_tb_log::check(masked > 0, $sformatf("+PMRANDOM=1 drew no punctured set of %0d", count));
   endtask
 endclass
 

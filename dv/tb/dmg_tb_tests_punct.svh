@@ -197,6 +197,12 @@ class dmg_t_pm_refusals extends dmg_tb_pm_test;
     bad.P = 8;
     refuse(bad, STATUS_FIT_BEATS, kept, "one beat per phase at P = 3Q - 1, Z = 3M/4");
 
+    // Design review L6: one beat per phase at P = 9, Z = M
+    bad = masked(QUARTERS, 8, 1, 16, 20, 0);
+    bad.set_masks('hFE, 'hFE, 'hFE, 'hFE);
+    bad.P = 9;
+    refuse(bad, STATUS_FIT_BEATS, kept, "every mask 0xFE at W = 8, I = 1, P = 9, Z = M");
+
     // FIT_BEATS comes before PUNCT_ALL
     bad = kept.copy();
     bad.set_masks('hFF, 0, 0, 0);
@@ -208,6 +214,20 @@ class dmg_t_pm_refusals extends dmg_tb_pm_test;
     env.send(frame(kept, DATA_CODEWORD));
     env.wait_quiet();
     env.check_counters("after the refusals");
+
+    // The L6 masks at P = 3Q accepted, frames back to back
+    tight = masked(QUARTERS, 8, 1, 16, 20, 0);
+    tight.set_masks('hFE, 'hFE, 'hFE, 'hFE);
+    tight.P = 3 * QUARTERS;
+    dmg_tb_log::check(tight.code() == STATUS_OK,
+                      $sformatf("plan: %s is refused with %0d", tight.describe(), tight.code()));
+    sent.delete();
+    fresh_latency();
+    burst(tight, 2, sent);
+    env.wait_quiet();
+    expect_exact(sent, "every mask 0xFE at P = 3Q");
+    expect_applied(tight, "every mask 0xFE at P = 3Q");
+    env.check_counters("every mask 0xFE at P = 3Q");
 
     // P = 3Q accepted, frames back to back with tails and TLAST
     tight = masked(QUARTERS, 5, 2, 16, 17, 0);
@@ -448,7 +468,8 @@ class dmg_t_pm_es extends dmg_tb_es_test;
   task body();
     dmg_tb_frame sent[$];
     dmg_tb_set   set;
-    env.budget = 120_000;
+    longint      skips;
+    env.budget = 140_000;
     start_es();
     for (int round = 0; round < 4; round++) begin
       set       = new();
@@ -485,6 +506,25 @@ class dmg_t_pm_es extends dmg_tb_es_test;
       env.took(next);
     end
     settle(sent, "ES and masks changing back to back");
+
+    // Noise-free frames without masks at the reset set close the run. Every
+    // later issue of a settled row block away from the frame edges is
+    // skipped there (specification 12.4), so a run without a skip fails.
+    sent.delete();
+    set = es_set(8, 2, 16, pick(20, 32), 1);
+    skips = dmg_tb_es_model::skipped(env.scoreboard.model);
+    env.configure(set);
+    for (int k = 0; k < 2; k++) begin
+      dmg_tb_frame one = frame(set, DATA_CODEWORD, 0, k == 0);
+      env.send(one);
+      sent.push_back(one);
+    end
+    env.took(set);
+    settle(sent, "clean frames without masks", 3);
+    skips = dmg_tb_es_model::skipped(env.scoreboard.model) - skips;
+    dmg_tb_log::check(skips >= 3, $sformatf("clean frames without masks: %0d issues skipped in the model", skips));
+    dmg_tb_log::note($sformatf("%0d issues of punctured frames skipped in the model",
+                               dmg_tb_es_model::skipped(env.scoreboard.model) - skips));
   endtask
 endclass
 

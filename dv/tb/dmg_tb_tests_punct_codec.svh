@@ -52,6 +52,25 @@ virtual class dmg_tb_punct_codec_test extends dmg_tb_codec_test;
     end
   endfunction
 
+  // APPLY_ENC of a set refused with the given code, the applied sets of
+  // both sides and DEC_CODE kept
+  task refuse_encoder(dmg_tb_set bad, int code, dmg_tb_set kept, string what);
+    bit [31:0] data;
+    dmg_tb_log::check(bad.code() == code,
+                      $sformatf("plan: %s: %s refuses with %0d, not %0d", what, bad.describe(), bad.code(), code));
+    env.configure(bad, 0);
+    env.write(REG_COMMAND, 32'h2);
+    env.read(REG_STATUS, data);
+    dmg_tb_log::check(data[STATUS_ENC_CODE +: 4] == 4'(code) && !data[STATUS_ENC_PENDING] && data[3:0] == 4'(STATUS_OK),
+                      $sformatf("%s: STATUS 0x%08h, ENC_CODE %0d and DEC_CODE 0 expected, nothing pending",
+                                what, data, code));
+    env.expect_reg(REG_IRQ_STATUS, 1 << EVENT_REFUSED, 1 << EVENT_REFUSED, {what, ": REFUSED"});
+    env.write(REG_IRQ_STATUS, 1 << EVENT_REFUSED);
+    expect_encoder(kept, what);
+    env.expect_reg(REG_DEC_ACTIVE, kept.active_word(), '1, {what, ": DEC_ACTIVE"});
+    env.expect_reg(REG_DEC_ACTIVE_PM, kept.masks_word(), '1, {what, ": DEC_ACTIVE_PM"});
+  endtask
+
   // Coded frames from done[first] on that follow the frame before them in
   // the next slot
   function int back_to_back(int first);
@@ -82,6 +101,7 @@ class dmg_t_pm_codec_p3q extends dmg_tb_punct_codec_test;
   task body();
     dmg_tb_set base  = new();
     dmg_tb_set set;
+    dmg_tb_set bad;
     int        count = plusarg("FRAMES", 4);
     int        q     = plusarg("Q", pick(3, 4));
     int        first;
@@ -112,6 +132,17 @@ class dmg_t_pm_codec_p3q extends dmg_tb_punct_codec_test;
     dmg_tb_log::check(codec.hard.frames_compared - compared == count,
                       $sformatf("%0d looped frames compared bit by bit, %0d sent",
                                 codec.hard.frames_compared - compared, count));
+
+    // Encoder refusals at the smallest window, so that no earlier rule fails
+    bad = set.copy();
+    bad.W = 4;
+    bad.I = 1;
+    bad.P = 3 * q - 1;
+    refuse_encoder(bad, STATUS_FIT_BEATS, set, "APPLY_ENC at P = 3Q - 1");
+    bad.P = 3 * q;
+    bad.PM[pick(0, PHASES - 1)] |= (1 << (2 * q)) - 1;
+    bad.member = -1;
+    refuse_encoder(bad, STATUS_PUNCT_ALL, set, "APPLY_ENC with a phase punctured whole");
   endtask
 endclass
 
