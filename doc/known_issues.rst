@@ -326,13 +326,10 @@ every feature and no known data corruption or hang.
        trace in the proof tasks that switch neither J nor Z. The far
        variant B decoder's UNSAT flag of a punctured frame in loopback is
        checked by the far model only, because the punctured decisions are
-       never sent. t_pm_es compares every skip with the model but asks for
-       no smallest skip count, because no exact skip plan is written for
-       punctured frames. A run with ``+PMRANDOM=1`` can draw a set without
-       masks and does not fail for it. PUNCT_ALL and the 3Q term are
-       refused on APPLY_ENC in the register-file unit testbench only, and
-       the review's own L6 case (every mask 0xFE at P = 9) is not run;
-       the P = 3Q − 1 boundaries are. The loopback record and replay runs
+       never sent. t_pm_es compares every skip of its punctured frames
+       with the model, but the smallest skip count that it asks for comes
+       from the unpunctured frames at its end, because no exact skip plan
+       is written for punctured frames. The loopback record and replay runs
        carry no masks. The NumPy port's posterior check reads no masks
        from a dump, so no punctured set is in the cross-check of the
        model.
