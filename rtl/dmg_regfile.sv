@@ -287,7 +287,7 @@ module dmg_regfile
 
   cfg_t                           shadow_q;
   fit_terms_t                     shadow_terms_q;
-  beat_terms_t                    shadow_beat_q;
+  beat_terms_t                    shadow_beat;
   logic          [       W_W-1:0] shadow_w_next;
   logic          [       I_W-1:0] shadow_i_next;
   logic          [       Z_W-1:0] shadow_z_next;
@@ -452,17 +452,10 @@ module dmg_regfile
     end
   end
 
-  // The same for the beat rules, whose counts of sent beats are loaded as Z
-  // or the masks are written
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      shadow_beat_q <= beat_terms(CFG_RESET.z, CFG_RESET.pm);
-    end else if (write_select_q[SEL_CFG_Z]) begin
-      shadow_beat_q <= beat_terms(shadow_z_next, shadow_q.pm);
-    end else if (write_select_q[SEL_CFG_PM]) begin
-      shadow_beat_q <= beat_terms(shadow_q.z, shadow_pm_next);
-    end
-  end
+  // The beat rules are worked out from the registered Z and masks in the
+  // clock of the registered check. From the write data they would follow
+  // the input delay of the APB port and miss the clock.
+  assign shadow_beat = beat_terms(shadow_q.z, shadow_q.pm);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -513,7 +506,7 @@ module dmg_regfile
     if (!rst_n) begin
       shadow_code <= ST_OK;
     end else begin
-      shadow_code <= check_set(shadow_q, shadow_terms_q, shadow_beat_q);
+      shadow_code <= check_set(shadow_q, shadow_terms_q, shadow_beat);
     end
   end
 
@@ -818,22 +811,16 @@ module dmg_regfile
   else $error("shadow masks changed without a CFG_PM write");
 
   fit_terms_t    shadow_terms_want;
-  beat_terms_t   shadow_beat_want;
   apply_status_e shadow_code_want;
 
   always_comb begin
     shadow_terms_want = fit_terms(shadow_q.w, shadow_q.i);
-    shadow_beat_want  = beat_terms(shadow_q.z, shadow_q.pm);
-    shadow_code_want  = check_set(shadow_q, shadow_terms_want, shadow_beat_want);
+    shadow_code_want  = check_set(shadow_q, shadow_terms_want, shadow_beat);
   end
 
   a_shadow_terms :
   assert property (@(posedge clk) disable iff (!rst_n) shadow_terms_q == shadow_terms_want)
   else $error("fit terms of the shadow set unlike W %0d and I %0d", shadow_q.w, shadow_q.i);
-
-  a_shadow_beat_terms :
-  assert property (@(posedge clk) disable iff (!rst_n) shadow_beat_q == shadow_beat_want)
-  else $error("beat terms of the shadow set unlike Z %0d and masks %h", shadow_q.z, shadow_q.pm);
 
   a_shadow_code_current :
   assert property (@(posedge clk) disable iff (!rst_n)
