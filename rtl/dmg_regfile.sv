@@ -187,42 +187,26 @@ module dmg_regfile
     return terms;
   endfunction
 
-  // Terms of the beat rules that depend on Z and the masks alone
+  // Sent parity beats of each phase and Q, which the beat rules compare
+  // with P
   typedef struct packed {
-    logic [CYCLE_W-1:0] beats;      // max(3Q, 2Q + n_max)
-    logic               none_sent;  // a phase sends no parity beat
-  } beat_terms_t;
+    logic [PHASES-1:0][SENT_W-1:0] sent;
+    quarter_t                      quarter;
+  } beat_counts_t;
 
-  function automatic beat_terms_t beat_terms(input logic [Z_W-1:0] z, input punct_set_t pm);
-    beat_terms_t               terms;
-    quarter_t                  quarter;
-    punct_t                    sent;
-    logic        [ SENT_W-1:0] count;
-    logic        [ SENT_W-1:0] most;
-    logic        [CYCLE_W-1:0] q;
-
-    quarter         = last_quarter(z);
-    q               = CYCLE_W'(quarter) + CYCLE_W'(1);
-    most            = '0;
-    terms.none_sent = 1'b0;
-
-    // Most parity beats sent by a phase
+  function automatic beat_counts_t beat_counts(input logic [Z_W-1:0] z, input punct_set_t pm);
+    beat_counts_t counts;
+    counts.quarter = last_quarter(z);
     for (int phase = 0; phase < PHASES; phase++) begin
-      sent            = sent_parity(pm[phase], quarter);
-      count           = sent_count(sent);
-      most            = (count > most) ? count : most;
-      terms.none_sent = terms.none_sent | (sent == '0);
+      counts.sent[phase] = sent_count(sent_parity(pm[phase], counts.quarter));
     end
-
-    terms.beats = parity_beat(quarter) + ((CYCLE_W'(most) > q) ? CYCLE_W'(most) : q);
-    return terms;
+    return counts;
   endfunction
 
-  // Rules of the refused-set table, first failure wins. ES has no rule,
-  // because both of its values are in range.
+  // Rules of the refused-set table up to SHIFT_RANGE, first failure wins. ES
+  // has no rule, because both of its values are in range.
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic apply_status_e check_set(input cfg_t set, input fit_terms_t terms,
-                                              input beat_terms_t beat);
+  function automatic apply_status_e check_main(input cfg_t set, input fit_terms_t terms);
     /* verilator lint_on UNUSEDSIGNAL */
     logic          [SPAN_W-1:0] span;
     logic          [SPAN_W-1:0] period;
@@ -252,14 +236,49 @@ module dmg_regfile
       status = ST_Z_RANGE;
     end else if (shift_over(set.shifts, set.t, set.j, set.z)) begin
       status = ST_SHIFT_RANGE;
-    end else if (beat.beats > set.p) begin
+    end else begin
+      status = ST_OK;
+    end
+    return status;
+  endfunction
+
+  // The beat rules, which follow SHIFT_RANGE. P ≥ 2Q + n_s is checked for
+  // every phase against P − 2Q, which needs no largest count.
+  function automatic apply_status_e check_beats(input logic [P_W-1:0] p,
+                                                input beat_counts_t counts);
+    logic          [P_W+1:0] q;
+    logic          [P_W+1:0] room;
+    logic                    fits;
+    logic                    none_sent;
+    apply_status_e           status;
+
+    q         = (P_W + 2)'(counts.quarter) + (P_W + 2)'(1);
+    room      = (P_W + 2)'(p) - (q << 1);
+    fits      = (3 * q <= (P_W + 2)'(p));
+    none_sent = 1'b0;
+    for (int phase = 0; phase < PHASES; phase++) begin
+      fits      = fits && ((P_W + 2)'(counts.sent[phase]) <= room);
+      none_sent = none_sent || (counts.sent[phase] == '0);
+    end
+
+    if (!fits) begin
       status = ST_FIT_BEATS;
-    end else if (beat.none_sent) begin
+    end else if (none_sent) begin
       status = ST_PUNCT_ALL;
     end else begin
       status = ST_OK;
     end
     return status;
+  endfunction
+
+  function automatic apply_status_e merge_codes(input apply_status_e main,
+                                                input apply_status_e beat);
+    return (main != ST_OK) ? main : beat;
+  endfunction
+
+  function automatic apply_status_e check_set(input cfg_t set, input fit_terms_t terms,
+                                              input beat_counts_t counts);
+    return merge_codes(check_main(set, terms), check_beats(set.p, counts));
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -287,12 +306,16 @@ module dmg_regfile
 
   cfg_t                           shadow_q;
   fit_terms_t                     shadow_terms_q;
-  beat_terms_t                    shadow_beat;
+  beat_counts_t                   setup_z_counts_q;
+  beat_counts_t                   setup_pm_counts_q;
+  beat_counts_t                   shadow_counts_q;
   logic          [       W_W-1:0] shadow_w_next;
   logic          [       I_W-1:0] shadow_i_next;
   logic          [       Z_W-1:0] shadow_z_next;
   punct_set_t                     shadow_pm_next;
   entries_t                       shadow_entries;
+  apply_status_e                  shadow_main_q;
+  apply_status_e                  shadow_beat_code_q;
   apply_status_e                  shadow_code;
   logic                           apply_dec;
   logic                           apply_enc;
@@ -452,10 +475,38 @@ module dmg_regfile
     end
   end
 
-  // The beat rules are worked out from the registered Z and masks in the
-  // clock of the registered check. From the write data they would follow
-  // the input delay of the APB port and miss the clock.
-  assign shadow_beat = beat_terms(shadow_q.z, shadow_q.pm);
+  // The counts of sent beats are worked out in the setup phase of every
+  // access, for a write of Z and for a write of the masks, because PWDATA
+  // and PSTRB hold from the setup phase on. In the access phase they would
+  // follow the input delay of the port and miss the clock. The access phase
+  // of a CFG_Z or CFG_PM write loads its counts beside the shadow field.
+  word_t setup_mask;
+
+  assign setup_mask = byte_mask(apb_req.pstrb);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      setup_z_counts_q  <= beat_counts(CFG_RESET.z, CFG_RESET.pm);
+      setup_pm_counts_q <= beat_counts(CFG_RESET.z, CFG_RESET.pm);
+    end else if (setup) begin
+      setup_z_counts_q <= beat_counts(
+          Z_W'(merge(word_t'(shadow_q.z), apb_req.pwdata, setup_mask)), shadow_q.pm
+      );
+      setup_pm_counts_q <= beat_counts(
+          shadow_q.z, punct_set_t'(merge(word_t'(shadow_q.pm), apb_req.pwdata, setup_mask))
+      );
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_counts_q <= beat_counts(CFG_RESET.z, CFG_RESET.pm);
+    end else if (write_select_q[SEL_CFG_Z]) begin
+      shadow_counts_q <= setup_z_counts_q;
+    end else if (write_select_q[SEL_CFG_PM]) begin
+      shadow_counts_q <= setup_pm_counts_q;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -498,17 +549,23 @@ module dmg_regfile
   // ---------------------------------------------------------------------------
   // APPLY
   // ---------------------------------------------------------------------------
-  // The check of the shadow set is registered, which takes its multiply and
-  // compares, the 32 shift compares among them, off the capture of the
-  // pending set. A shadow write completes at least two clocks before the next
-  // access phase, so the code is current in the clock of every APPLY.
+  // The check of the shadow set is registered in two parts, the rules up to
+  // SHIFT_RANGE with their multiply and shift compares, and the beat rules
+  // with their counts of sent beats, and the first failure is picked in the
+  // clock of the APPLY. A shadow write completes at least two clocks before
+  // the next access phase, so both parts are current in the clock of every
+  // APPLY.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      shadow_code <= ST_OK;
+      shadow_main_q      <= ST_OK;
+      shadow_beat_code_q <= ST_OK;
     end else begin
-      shadow_code <= check_set(shadow_q, shadow_terms_q, shadow_beat);
+      shadow_main_q      <= check_main(shadow_q, shadow_terms_q);
+      shadow_beat_code_q <= check_beats(shadow_q.p, shadow_counts_q);
     end
   end
+
+  assign shadow_code = merge_codes(shadow_main_q, shadow_beat_code_q);
 
   assign accepted = (shadow_code == ST_OK);
   assign enc_take = VARIANT_A && enc_status.take;
@@ -726,18 +783,18 @@ module dmg_regfile
   else $error("PREADY low or PSLVERR unknown");
 
   fit_terms_t    dec_pending_terms;
-  beat_terms_t   dec_pending_beat;
+  beat_counts_t  dec_pending_beat;
   apply_status_e dec_pending_code;
   fit_terms_t    enc_pending_terms;
-  beat_terms_t   enc_pending_beat;
+  beat_counts_t  enc_pending_beat;
   apply_status_e enc_pending_code;
 
   always_comb begin
     dec_pending_terms = fit_terms(dec_ctrl.pending.w, dec_ctrl.pending.i);
-    dec_pending_beat  = beat_terms(dec_ctrl.pending.z, dec_ctrl.pending.pm);
+    dec_pending_beat  = beat_counts(dec_ctrl.pending.z, dec_ctrl.pending.pm);
     dec_pending_code  = check_set(dec_ctrl.pending, dec_pending_terms, dec_pending_beat);
     enc_pending_terms = fit_terms(enc_ctrl.pending.w, enc_ctrl.pending.i);
-    enc_pending_beat  = beat_terms(enc_ctrl.pending.z, enc_ctrl.pending.pm);
+    enc_pending_beat  = beat_counts(enc_ctrl.pending.z, enc_ctrl.pending.pm);
     enc_pending_code  = check_set(enc_ctrl.pending, enc_pending_terms, enc_pending_beat);
   end
 
@@ -815,12 +872,19 @@ module dmg_regfile
 
   always_comb begin
     shadow_terms_want = fit_terms(shadow_q.w, shadow_q.i);
-    shadow_code_want  = check_set(shadow_q, shadow_terms_want, shadow_beat);
+    shadow_code_want = check_set(shadow_q, shadow_terms_want, beat_counts(shadow_q.z, shadow_q.pm));
   end
 
   a_shadow_terms :
   assert property (@(posedge clk) disable iff (!rst_n) shadow_terms_q == shadow_terms_want)
   else $error("fit terms of the shadow set unlike W %0d and I %0d", shadow_q.w, shadow_q.i);
+
+  a_shadow_counts :
+  assert property (@(posedge clk) disable iff (!rst_n) shadow_counts_q == beat_counts(
+      shadow_q.z, shadow_q.pm
+  ))
+  else
+    $error("sent-beat counts of the shadow set unlike Z %0d and masks %h", shadow_q.z, shadow_q.pm);
 
   a_shadow_code_current :
   assert property (@(posedge clk) disable iff (!rst_n)
