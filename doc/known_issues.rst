@@ -284,9 +284,9 @@ every feature and no known data corruption or hang.
      - ``env -i PATH="$PATH" HOME="$(mktemp -d)" TERM=dumb taskset -c 0,1
        ./.ci/run`` on a fresh clone
    * - K31
-     - The early-stopping rows of the error-rate study ran with fewer
-       frames than the study's other rows, and two points at W = 16,
-       I = 2, J = 4 hold fewer failed frames than the study asks for.
+     - The early-stopping and puncturing rows of the error-rate study ran
+       with fewer frames than the study's other rows, and some points hold
+       fewer failed frames than the study asks for.
      - Each point of the three early-stopping rows stopped at 1,024
        frames instead of 4,096. The crossings are 2.19 dB at the reset
        set (0.33 dB from the sum-product decoder, 2.3 % of issues skipped
@@ -295,7 +295,11 @@ every feature and no known data corruption or hang.
        9.3 % and 25.9 %). The W = 16, J = 4 points around the crossing
        hold 13 and 3 failed frames, fewer than 20, so that gap is less
        certain than the others. The counts of the study's section 2.4 were
-       not generated again.
+       not generated again. The punctured rows of the study's section 3
+       also stopped at 1,024 frames a point, and 13 points near their
+       crossings (the sum-product and W = 16 rows, member 0 above all)
+       hold fewer than 20 failed frames. Puncturing was measured at J = 4,
+       Z = M and R = 2 only, without early stopping.
      - ``make ber``
    * - K33
      - Parts of early stopping rest on simulation or on a bounded proof.

@@ -60,6 +60,25 @@ hold is timed.
 3.1 Summary
 -----------
 
+Release 1.6 (puncturing) was synthesized for variant B by ``make synth``
+on commit ``d90a592``, the sources of the release before two changes to
+the register file. It has 5,234,135 cells with 361,493 flops and
+63.18 mm², and meets 96 MHz by the layout estimate with 0.03 ns to spare
+(2,249 s CPU, 17.5 GB peak). By the static figure five endpoints miss, by
+up to 3.67 ns (total −17.78 ns), all in the register file: the counts of
+sent parity beats that the beat rules of APPLY need were worked out from
+the APB write data, behind the port's input delay of 3.125 ns. This was
+the first attempt at the figure. The second attempt counts the beats in
+the setup phase of the write, from registers, and checks the beat rules in
+a register of their own (commit ``ff82504``). It was synthesized at M = 32
+only (``make synth SYNTH_M=32``, variant A), where every register-file
+endpoint meets the clock and the worst static endpoint is the encoder's
+frame-start match at −0.97 ns (estimate met by 0.36 ns), a net of large
+fan-out that the layout repairs. M = 256 was not synthesized again for
+either top, and variant A not at all, because a run needs 16 to 18 GB and
+did not fit beside the layouts and the coverage runs of the release in the
+time left. Known issue K7 lists this.
+
 Release 1.4 (early stopping) was synthesized for variant B only, by ``make
 synth VARIANTS=rx`` on commit ``472d24a``, on a machine shared with a full
 CI run, after two runs had been stopped by the kernel for lack of memory.

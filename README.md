@@ -215,6 +215,8 @@ missed are listed in `doc/known_issues.rst` with their best figure.
 | BER gap with early stopping, random codewords | reset set, ES = 1, L = 64, J = 4, R = 2, 1,024 frames a point | 0.33 dB (met), 2.3 % of issues skipped at 1e-4 and 4.3 % 1 dB above | `make ber` |
 | BER gap with early stopping, random codewords | W = 16, I = 2, ES = 1, J = 4, R = 2, 1,024 frames a point | −0.11 dB (met), 16.1 % skipped at 1e-4 and 29.3 % 1 dB above; fewer than 20 failed frames at the points around the crossing (known issue K31) | `make ber` |
 | BER gap with early stopping, random codewords | W = 16, I = 2, ES = 1, J = 3, recommended (3,6) table, R = 2, 1,024 frames a point | 0.13 dB (met), 9.3 % skipped at 1e-4 and 25.9 % 1 dB above | `make ber` |
+| BER gap of the puncturing family, random codewords | reset set, J = 4, L = 64, R = 2, members 0 to 4 of the Codec Specification's family (rate 0.488 to 0.656), 1,024 frames a point | 0.31, 0.31, 0.30, 0.22 and 0.09 dB (all met) against a flooding sum-product decoder on the same punctured code | `make ber` |
+| BER gap of the puncturing family, random codewords | W = 16, I = 2, J = 4, L = 64, R = 2, members 0 to 4 | −0.13, −0.18, −0.26, −0.35 and −0.52 dB (all met; the reference stops after 50 iterations); 13 points near the crossings hold fewer than 20 failed frames (known issue K31) | `make ber` |
 | early stopping on noise-free frames       | reset set, ES = 1, R = 2, both variants | 13 of the 16 issues of every row block away from the frame edges skipped, every issue and skip against the model | `make test` (t_es_clean) |
 | random against all-zero codeword         | reset set, ES = 0, J = 4, R = 2 | crossing at 2.195 dB and 2.186 dB, inside the 0.0625 dB step of the study | `make ber` |
 | shipped T = 3 table girth                | M = 256, J = 4                  | 8                                        | `dmg_girth.py --shipped` |
