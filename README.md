@@ -140,7 +140,7 @@ The checks run from the repository root and write only into `build/`.
 | `make coverage-select` | `make coverage-full`, then the selection of `dv/coverage/selected.list` written again from its data, outside CI |
 | `make formal` | SymbiYosys proofs at M = 8 of exit order, exactly-once write-back, skipped issues, the sequencer's copy of W (at R = 2 and R = 1), the settled bits and the encoder's beat order and coded grid, one make target for each task of the CI list of `formal/README.rst`, and the equivalence proofs of the mutant table |
 | `make formal-full` | every proof task of the sweep, outside CI; every release passes it |
-| `make mutants` | the 90 deliberate one-line RTL faults of `dv/mutants`, each against its test or its equivalence proof |
+| `make mutants` | the 96 deliberate one-line RTL faults of `dv/mutants`, each against its test or its equivalence proof |
 | `make synth` | synthesis of both tops at M = 256, slow corner, 96 MHz, outside CI (`SYNTH_R=1` for one row processor) |
 | `make ber`  | BER study of the model against a floating-point sum-product decoder, outside CI |
 | `make formal-encoder` | the encoder proof of `make formal` alone |
@@ -223,8 +223,8 @@ missed are listed in `doc/known_issues.rst` with their best figure.
 | recommended (3,6) table girth            | M = 256, J = 3                  | 10                                       | `dmg_girth.py --shipped` |
 | line and branch coverage of `rtl/`       | M = 32, R = 2, the 18 selected runs of `dv/coverage/selected.list`, which reach the same points as all 142 runs (top-level, loopback and unit) | 99.1 % (463 of 467) and 99.6 % (488 of 490) after exclusions; the floor arms of the write-back's saturating adds are not hit (known issue K29) | `make coverage`, `make coverage-full` |
 | cover point bins of the test plan        | M = 32, same runs               | 222 of 222 reachable bins hit, among them the 12 of early stopping, 3 bins that the beat rule refuses excluded | `make coverage` |
-| exit order, exactly-once write-back, skipped issues, copy of W | M = 8, R = 2 (W up to 16) and R = 1, ES and the visit flags free, sets at J = 3, 4 and J changing, Z = 2 to 8, P = 8 | 50 decoder tasks proved (complete k-induction), 16 to 181 s a task; 18 of them in CI, the rest in the full sweep | `make formal`, `make formal-full` |
-| encoder beat order and coded grid        | M = 8, J = 3, 4 and J changing, Z below M and Z changing | 10 tasks proved (complete k-induction), 4 of them in CI | `make formal`, `make formal-full` |
+| exit order, exactly-once write-back, skipped issues, copy of W | M = 8, R = 2 (W up to 16) and R = 1, ES, the visit flags and the puncturing masks free, sets at J = 3, 4 and J changing, Z = 2 to 8, P = 8, 9 (3Q at Z = 6) and 12 | 54 decoder tasks proved (complete k-induction), 30 to 266 s a task on a loaded machine; 20 of them in CI, the rest in the full sweep | `make formal`, `make formal-full` |
+| encoder beat order and coded grid        | M = 8, J = 3, 4 and J changing, Z below M and Z changing, the masks free (per frame in the tasks that change J or Z), P = 9 and 12 | 12 tasks proved (complete k-induction), 5 of them in CI | `make formal`, `make formal-full` |
 | settled bits and skips of early stopping | M = 8, W = 4, P = 8, requests, ES, flags and drops free | complete by k-induction at R = 1 (depth 5); bounded to 20 clocks at R = 2, where the induction did not close (known issue K33) | `make formal` |
 | mutants                                  | 90 one-line faults              | 81 killed, 7 proved equivalent, 2 waived | `make mutants`  |
 | synthesis at 96 MHz, slow corner, variant B | M = 256, R = 2, release 1.4, not rerun for 1.5 | 5.09 M cells, 61.7 mm², met by 0.001 ns (layout estimate), static −0.033 ns at one endpoint of the write-back (a miss, known issue K7) | `make synth` |
