@@ -161,7 +161,8 @@ carries with the set but does not use (Codec Specification, section 12).
 CFG_PM holds the four puncturing masks, PM[q] in byte q, and writes honour
 PSTRB byte by byte like every register. Every bit of a mask is stored and
 read back, including bits at and above 2Q, which the datapath ignores
-(Codec Specification, section 13.1).
+(Codec Specification, section 13.1). DEC_ACTIVE_PM and ENC_ACTIVE_PM read
+the masks of their sets as they were written, all 32 bits.
 
 TABLE holds the shadow shift table S[e][j][c] and resets to the shipped
 table. The CFG registers and TABLE are the shadow set, and software changes
