@@ -133,30 +133,28 @@ that guard and an entry that matches no point fails the report.
 ===================
 
 The figures below were measured by ``make coverage-full`` on the sources
-of release 1.5 (commit ``cc5d835``, and the same RTL since commit
-``4f25860``), in the shipped build with two row processors (R = 2), on the
-eight-core machine under other load. The lines of ``dv/tests.list`` that
-run at R = 1 are not in these runs. The line figure is 99.1 % (463 of 467)
-and the branch figure 99.6 % (488 of 490) after the exclusions, and every
-bin that is not excluded is hit (222 of 222, with the 12 of ``cg_es`` and
-``cg_es_pass``), and every one of the 142 runs passed. ``lb_pauses`` seed
-194 passed on its second run, after a change of the testbench (section
-4.3). The selected runs of ``make coverage`` reach the same figures
-(section 4.2). A dash stands for a file without points of that
+of release 1.6 at commit ``1f9afa2``, in the shipped build with two
+row processors (R = 2), on the eight-core machine beside two layouts. The
+lines of ``dv/tests.list`` that run at R = 1 are not in these runs. The
+line figure is 99.3 % (544 of 548) and the branch figure 99.5 % (553 of
+556) after the exclusions, every bin that is not excluded is hit (235 of
+235, with the 11 of ``cg_punct`` and ``cg_punct_frame``), and every one of
+the 170 runs passed. The selected runs of ``make coverage`` reach the same
+figures (section 4.2). A dash stands for a file without points of that
 type.
 
 ============================= ================= ================= ========
 File                          Line              Branch            Excluded
 ============================= ================= ================= ========
 ``dmg_check_unit.sv``         27/27, 100.0 %    18/18, 100.0 %    4
-``dmg_code_table.sv``         38/38, 100.0 %    32/32, 100.0 %    22
+``dmg_code_table.sv``         38/38, 100.0 %    32/32, 100.0 %    26
 ``dmg_codec_top.sv``          0/0, −            0/0, −            0
 ``dmg_decoder_core.sv``       4/4, 100.0 %      0/0, −            36
 ``dmg_delta_writeback.sv``    45/49, 91.8 %     34/36, 94.4 %     53
-``dmg_enc_input.sv``          33/33, 100.0 %    62/62, 100.0 %    0
-``dmg_encoder.sv``            36/36, 100.0 %    64/64, 100.0 %    5
-``dmg_exit.sv``               11/11, 100.0 %    20/20, 100.0 %    13
-``dmg_exit_syndrome.sv``      49/49, 100.0 %    38/38, 100.0 %    1
+``dmg_enc_input.sv``          33/33, 100.0 %    61/62, 98.4 %     0
+``dmg_encoder.sv``            41/41, 100.0 %    68/68, 100.0 %    5
+``dmg_exit.sv``               13/13, 100.0 %    24/24, 100.0 %    18
+``dmg_exit_syndrome.sv``      52/52, 100.0 %    40/40, 100.0 %    3
 ``dmg_llr_store.sv``          11/11, 100.0 %    6/6, 100.0 %      21
 ``dmg_msg_store.sv``          6/6, 100.0 %      8/8, 100.0 %      9
 ``dmg_pkg.sv``                0/0, −            0/0, −            0
@@ -164,15 +162,15 @@ File                          Line              Branch            Excluded
 ``dmg_qsn_shifter.sv``        0/0, −            0/0, −            8
 ``dmg_reg_events.sv``         10/10, 100.0 %    16/16, 100.0 %    7
 ``dmg_reg_pkg.sv``            0/0, −            0/0, −            0
-``dmg_regfile.sv``            63/63, 100.0 %    48/48, 100.0 %    2
+``dmg_regfile.sv``            129/129, 100.0 %  98/98, 100.0 %    3
 ``dmg_row_processor.sv``      18/18, 100.0 %    20/20, 100.0 %    50
 ``dmg_rx_top.sv``             0/0, −            0/0, −            0
 ``dmg_sequencer.sv``          36/36, 100.0 %    28/28, 100.0 %    39
 ``dmg_settle.sv``             29/29, 100.0 %    26/26, 100.0 %    7
 ``dmg_shipped_table.svh``     0/0, −            0/0, −            0
-``dmg_slotter.sv``            47/47, 100.0 %    58/58, 100.0 %    11
-**total**                     463/467, 99.1 %   488/490, 99.6 %   288
-total without exclusions      617/621, 99.4 %   612/624, 98.1 %
+``dmg_slotter.sv``            52/52, 100.0 %    64/64, 100.0 %    13
+**total**                     544/548, 99.3 %   553/556, 99.5 %   302
+total without exclusions      706/710, 99.4 %   682/696, 98.0 %
 ============================= ================= ================= ========
 
 The points that no run hit are the floor arms of the two saturating adds
@@ -182,7 +180,11 @@ their branch of the pair's add (lines 61 to 67). The write-back unit
 testbench drives deltas that push posteriors past −127 and compares every
 bank with its own reference in the simulator, and ``t_r_rails`` reaches
 −127 at the soft output, yet the merged data shows no hit of these arms.
-Why was not traced (known issue K29). The encoder's files count in the
+Why was not traced (known issue K29). The ``else`` of the late-beat test
+in ``dmg_enc_input.sv`` (line 420, a beat accepted in the cutoff cycle with
+TLAST or as the due beat) was hit in release 1.5 and is not hit now,
+because the random draws of the existing seeds changed with the new fit
+rule (known issue K29). The encoder's files count in the
 totals, and the rules of section 1 on files without logic, package
 functions and ```ifndef SYNTHESIS`` regions are unchanged.
 
@@ -194,29 +196,31 @@ skips on one processor and issues on the other in both orders, an entering
 row block at W = W_MAX, and a skip in the first, a middle and the last pass
 and with I = 1.
 
-=========== =========== ========
-Group       Bins hit    Excluded
-=========== =========== ========
-cg_code     13/13       0
-cg_context  3/3         0
-cg_error    10/10       0
-cg_es       8/8         0
-cg_es_pass  4/4         0
-cg_frame    11/11       0
-cg_info     8/8         0
-cg_j        14/14       0
-cg_j_change 14/14       0
-cg_j_edge   20/20       0
-cg_output   12/12       0
-cg_pair     5/5         0
-cg_pause    8/8         0
-cg_reset    2/2         0
-cg_set      52/52       0
-cg_wide     3/3         0
-cg_z        21/21       3
-cg_z_change 14/14       0
-**total**   222/222     3
-=========== =========== ========
+============== =========== ========
+Group          Bins hit    Excluded
+============== =========== ========
+cg_code        14/14       0
+cg_context     3/3         0
+cg_error       10/10       0
+cg_es          8/8         0
+cg_es_pass     4/4         0
+cg_frame       11/11       0
+cg_info        8/8         0
+cg_j           14/14       0
+cg_j_change    14/14       0
+cg_j_edge      20/20       0
+cg_output      12/12       0
+cg_pair        5/5         0
+cg_pause       8/8         0
+cg_punct       6/6         0
+cg_punct_frame 5/5         0
+cg_reset       2/2         0
+cg_set         52/52       0
+cg_wide        3/3         0
+cg_z           22/22       2
+cg_z_change    14/14       0
+**total**      235/235     2
+============== =========== ========
 
 4 Runs
 ======
@@ -273,26 +277,21 @@ testbench still runs in ``make test`` on the simulator.
 4.2 Selected runs and the regression alone
 -------------------------------------------
 
-The selection in force holds 18 runs: two unit testbenches (encoder and
-register file), nine lines of ``dv/tests.list`` on the variant A testbench
-and seven on the top-level testbench. It needs the builds of the
-top-level, variant A, encoder and register file testbenches, and neither
-the loopback testbench nor the other unit testbenches, because no
-loopback run and no other unit run hits a point or bin that the selected
-runs miss. The header of ``dv/coverage/selected.list`` gives the figures
-of both sets, which are identical (line 463/467, branch 488/490, bins
-222/222), and the processor time of the selected runs.
-
-The selection was written three times in this release. The first, of 17
-runs, came from the 141 runs that had passed, and the second, from all
-142, held the same entries. A CI run on a clean clone then missed the bin
-``cg_j_change.side_by_change.encoder_x_down``, because the variant A
-testbench of the measurement had been built before a change of
-``t_z_codec_tlast``, which now draws one value fewer, so its run drew other
-J values than that of the clean build. The variant A testbench was built
-again, ``t_z_codec_tlast`` seed 100 was run again, and the third selection
-adds ``t_codec_j_change`` seed 73, which hits that bin. A selection must be
-written from the data of builds of the sources that it is committed with.
+The selection in force holds 22 runs: three unit testbenches (encoder,
+register file and exit), two lines of ``dv/tests.list`` on the variant A
+testbench and seventeen on the top-level testbench. It needs the builds of
+the top-level, variant A, encoder, register file and exit testbenches, and
+no loopback build, because no loopback run hits a point or bin that the
+selected runs miss. The header of ``dv/coverage/selected.list`` gives the
+figures of both sets, which are identical (line 544/548, branch 553/556,
+bins 235/235), and the processor time of the selected runs. It was written
+by ``make coverage-select`` from the 170 runs of release 1.6 at commit
+``1f9afa2``. The register file changed once more after it (commit
+``ff82504``, the beat rules of APPLY counted in the setup phase, with the
+same behaviour at the ports), and the selection was not written again for
+that change, so the register file's points of the selection come from the
+earlier source. ``make coverage`` of the final sources, in the CI run of
+the release, gives the figures of those sources.
 
 Every line of ``dv/tests.list`` that is not an entry of the selection runs
 in the simulator regression (``make test``) alone: every line at M = 256 or

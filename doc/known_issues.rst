@@ -247,15 +247,22 @@ every feature and no known data corruption or hang.
        write-back proof drops data values and does not check it.
      - ``make test``
    * - K29
-     - The floor arms of the two saturating adds of the delta write-back
-       have no hit in the coverage data.
+     - The floor arms of the two saturating adds of the delta write-back,
+       and one branch of the encoder's information input, have no hit in
+       the coverage data.
      - The ``else if (sum <= SUM_FLOOR)`` arms of the single and the pair
        add (``dmg_delta_writeback.sv``, lines 37 to 60) are the only RTL
        points that no coverage run hit (line 99.0 %, branch 99.5 %). The
        write-back unit testbench drives deltas past −127 and compares every
        bank with its own reference in the simulator, and t_r_rails reaches
        −127 at the soft output, so the arms are exercised by reasoning and
-       by those checks, but why Verilator records no hit was not traced.
+       by those checks, but why the coverage tool records no hit was not
+       traced. Since release 1.6 one more branch has no hit, the ``else``
+       of the late-beat test of the encoder's information input
+       (``dmg_enc_input.sv``, line 420, a beat accepted in the cutoff cycle
+       with TLAST or as the due beat). It was hit in release 1.5 by a
+       random draw that the new fit rule changed, and the line is unchanged
+       since then. Line 99.3 %, branch 99.5 % in release 1.6.
      - ``make coverage``
    * - K30
      - The CI times of release 1.5 were measured with other work on the
