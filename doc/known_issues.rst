@@ -38,27 +38,27 @@ every feature and no known data corruption or hang.
      - ``dv/scripts/dmg_girth.py --shipped``
    * - K7
      - The margins of both tops at M = 256 are very small, both have
-       negative endpoints by the static figure, neither top was
-       synthesized at M = 256 with early stopping by settled row blocks,
-       and no layout was made at that size.
-     - With early stopping, variant B meets 96 MHz by the layout estimate
-       of ``make synth`` by 0.001 ns, and by the static figure one
-       endpoint misses by 0.033 ns, the write-back's data into a bank of
-       the LLR store (a miss of the feature's static target, measured once
-       with no time for a second attempt). Release 1.3 met by 0.04 ns with
-       a static +0.15 ns. Variant A keeps its release 1.3 figures, met by
-       0.04 ns with endpoints down to −0.42 ns (total −5.63 ns) in the
-       encoder's rotator, which forms Z minus the shift in the cycle of its
-       QSN rotation; its synthesis at M = 256 was not rerun, because it
-       needs 18 GB and the machine was shared. These are the figures of
-       release 1.4: neither top was synthesized at M = 256 for release
-       1.5, whose settle unit and per-processor write-back flags add about
-       19,000 cells at M = 32, because the 16 to 18 GB that one run needs
-       did not fit beside the CI measurements on the shared machine. At
-       M = 32 both routed layouts of release 1.5 meet at both corners,
-       variant B with +0.786 ns of setup at the slow corner and variant A
-       with +1.418 ns. Layout is made at M = 32 only (Deming-LDPC Layout
-       Results, section 1).
+       negative endpoints by the static figure, the final sources of
+       release 1.6 were not synthesized at M = 256, and no layout was made
+       at that size.
+     - Release 1.6 variant B (commit ``d90a592``) meets 96 MHz by the
+       layout estimate of ``make synth`` by 0.03 ns, and by the static
+       figure five register-file endpoints miss by up to 3.67 ns (total
+       −17.78 ns): the counts of sent parity beats for the beat rules of
+       APPLY were worked out behind the input delay of the APB port. That
+       was the first attempt. The second moves the count into the setup
+       phase of the write and the rules into a register of their own
+       (commit ``ff82504``). It was synthesized at M = 32 only, where every
+       register-file endpoint meets the clock, the worst static endpoint is
+       the encoder's frame-start match at −0.97 ns (a net of large fan-out,
+       estimate met by 0.36 ns), and both layouts meet at both corners. M =
+       256 was not synthesized again, and variant A not at all for releases
+       1.4 to 1.6, because one run needs 16 to 18 GB and did not fit beside
+       the layouts and coverage runs on the shared machine. Variant A keeps
+       its release 1.3 figures, met by 0.04 ns with endpoints down to
+       −0.42 ns (total −5.63 ns) in the encoder's rotator, which forms Z
+       minus the shift in the cycle of its QSN rotation. Layout is made at
+       M = 32 only (Deming-LDPC Layout Results, section 1).
      - ``make synth``, ``make pnr``
    * - K8
      - After an encoder reset, a far decoder that runs frames longer than 64

@@ -89,34 +89,34 @@ from its report and from its metrics, and both must be zero.
 =========
 
 The figures below were measured by ``make pnr`` on the sources of release
-1.5 with early stopping by settled row blocks (commit ``01d3530``; later
-commits change no file of ``rtl/`` or ``syn/``). Slacks are those of the
-routed and extracted layout, at 96 MHz, with the port delays of the
-constraint file. The two tops were laid out at once, on three threads
-each, on a machine loaded by other runs.
+1.6 with puncturing (commit ``4f4bda9``, whose ``rtl/`` and ``syn/`` are
+those of commit ``ff82504``; later commits change no file of either).
+Slacks are those of the routed and extracted layout, at 96 MHz, with the
+port delays of the constraint file. The two tops were laid out at once, on
+three threads each, beside the coverage runs of the release.
 
 =============================== =========================== ===========================
 Figure                          Variant B (``dmg_rx_top``)  Variant A (``dmg_codec_top``)
 =============================== =========================== ===========================
-cells synthesized at M = 32     571,434                     566,139
-cells (without fillers)         673,292                     659,025
-cell area                       8.143 mm²                   7.982 mm²
-utilization                     53.3 %                      52.3 %
-hold buffers of the clock step  28,427                      32,526
-setup, slow, worst              +0.786 ns                   +1.418 ns
+cells synthesized at M = 32     572,679                     568,233
+cells (without fillers)         662,449                     666,458
+cell area                       8.063 mm²                   8.074 mm²
+utilization                     52.8 %                      52.9 %
+hold buffers of the clock step  29,237                      34,263
+setup, slow, worst              +0.568 ns                   +0.268 ns
 setup, slow, total negative     0 ns                        0 ns
-hold, slow, worst               +0.464 ns                   +0.403 ns
-setup, fast, worst              +4.545 ns                   +2.857 ns
+hold, slow, worst               +0.489 ns                   +0.363 ns
+setup, fast, worst              +4.411 ns                   +2.618 ns
 setup, fast, total negative     0 ns                        0 ns
-hold, fast, worst               +0.160 ns                   +0.145 ns
+hold, fast, worst               +0.161 ns                   +0.143 ns
 router DRC violations           0                           0
 nets without wires              0                           0
 antenna violations              not read                    not read
 slew, capacitance and fan-out   0                           0
 violations
-wire length                     55.89 m                     48.30 m
-worst IR drop, VDD and VSS      1.9 mV, 1.9 mV              1.7 mV, 1.8 mV
-run time, floorplan to GDS      1,604 s                     1,436 s
+wire length                     55.40 m                     48.94 m
+worst IR drop, VDD and VSS      2.0 mV, 2.3 mV              2.1 mV, 1.8 mV
+run time, floorplan to GDS      1,400 s                     1,338 s
 verdict                         pass                        pass
 =============================== =========================== ===========================
 
@@ -134,29 +134,33 @@ The worst path of each check is listed below, as start and end point.
 ======== ====== ========================================= =========================================
 Top      Check  Start                                     End
 ======== ====== ========================================= =========================================
-B        setup, check unit ``update_min2[1]`` of lane 1   row processor 0 ``result_delta[1658]``
-         slow   of row processor 0
-B        hold,  check unit ``update_min1[1]`` of lane 23  row processor 1 ``result_state[484]``
-         slow   of row processor 1
-B        setup, ``rst_n``                                 write-back ``enable_q[3]``
-         fast
-B        hold,  code table ``context_q[1][17]``           code table ``tail_start_q[1][34]``
-         fast
-A        setup, ``rst_n``                                 ``s_info_tready`` (its reset term)
+B        setup, ``rst_n``                                 code table ``issue_q[37]`` of processor 1
          slow
-A        hold,  message store ``state_q[653]`` of entry 1 row processor 0 ``load_state[653]``
+B        hold,  check unit ``sort_q[23]`` of lane 2 of    check unit ``update_sign[3]`` of the
+         slow   row processor 0                           same lane
+B        setup, ``rst_n``                                 code table ``issue_q[100]`` of processor 1
+         fast
+B        hold,  check unit ``sort_q[23]`` of lane 2 of    check unit ``update_sign[3]`` of the
+         fast   row processor 0                           same lane
+A        setup, ``apb_paddr[9]``                          register file ``error_q``
          slow
+A        hold,  check unit ``sort_state[19]`` of lane 4   check unit ``update_old_sign[6]`` of
+         slow   of row processor 1                        the same lane
 A        setup, ``rst_n``                                 ``s_info_tready`` (its reset term)
          fast
-A        hold,  message store ``state_q[653]`` of entry 1 row processor 0 ``load_state[653]``
-         fast
+A        hold,  check unit ``sort_state[19]`` of lane 4   check unit ``update_old_sign[6]`` of
+         fast   of row processor 1                        the same lane
 ======== ====== ========================================= =========================================
 
 The fast hold slack of both tops lies under the margin of 0.2 ns that the
-repair aims at, but above zero. The settle unit and the per-processor
-flags of the write-back add about 19,000 synthesized cells to each top. The read flag of early stopping, the worst slow setup path of
-variant B in release 1.4 (+0.283 ns), is no longer the worst path, and the
-worst slow setup path of variant B is again in the check units.
+repair aims at, but above zero. Puncturing adds about 1,200 synthesized
+cells to variant B and 2,100 to variant A. The worst slow setup path of
+variant A is now the register file's decode of an APB address into its
+error response, and that of variant B a reset path into the code table.
+The register file's first puncturing netlist at M = 32 missed the clock
+by 2.38 ns on the count of sent beats, and the count was moved into the
+setup phase of the write before this layout (Deming-LDPC Synthesis
+Results, section 3.1).
 
 The layouts of release 1.4 (commit ``b7aa1ec``) passed with worst slow
 setup slacks of +0.283 ns (B) and +1.452 ns (A) and worst fast hold slacks

@@ -227,11 +227,11 @@ missed are listed in `doc/known_issues.rst` with their best figure.
 | encoder beat order and coded grid        | M = 8, J = 3, 4 and J changing, Z below M and Z changing, the masks free (per frame in the tasks that change J or Z), P = 9 and 12 | 12 tasks proved (complete k-induction), 5 of them in CI | `make formal`, `make formal-full` |
 | settled bits and skips of early stopping | M = 8, W = 4, P = 8, requests, ES, flags and drops free | complete by k-induction at R = 1 (depth 5); bounded to 20 clocks at R = 2, where the induction did not close (known issue K33) | `make formal` |
 | mutants                                  | 90 one-line faults              | 81 killed, 7 proved equivalent, 2 waived | `make mutants`  |
-| synthesis at 96 MHz, slow corner, variant B | M = 256, R = 2, release 1.4, not rerun for 1.5 | 5.09 M cells, 61.7 mm², met by 0.001 ns (layout estimate), static −0.033 ns at one endpoint of the write-back (a miss, known issue K7) | `make synth` |
-| synthesis at 96 MHz, slow corner, variant A | M = 256, R = 2, release 1.3, not rerun for 1.4 or 1.5 | 4.82 M cells, 59.6 mm², met by 0.04 ns (layout estimate), static −0.42 ns in the encoder's rotator (known issue K7) | `make synth` |
+| synthesis at 96 MHz, slow corner, variant B | M = 256, R = 2, release 1.6 before the last register-file change (commit d90a592) | 5.23 M cells, 63.2 mm², met by 0.03 ns (layout estimate), static −3.67 ns at five register-file endpoints (a miss, known issue K7); the fix was synthesized at M = 32 only | `make synth` |
+| synthesis at 96 MHz, slow corner, variant A | M = 256, R = 2, release 1.3, not rerun for 1.4 to 1.6 | 4.82 M cells, 59.6 mm², met by 0.04 ns (layout estimate), static −0.42 ns in the encoder's rotator (known issue K7) | `make synth` |
 | synthesis at 96 MHz, slow corner, one row processor | M = 256, R = 1, variant B | 2.26 M cells, 29.1 mm², met by 0.02 ns (layout estimate), static +0.50 ns | `make synth SYNTH_R=1` |
-| layout at 96 MHz, variant B              | M = 32, R = 2, slow and fast corners, release 1.5 | 673,292 cells, every net routed, 0 DRC, setup +0.79 ns, hold +0.16 ns | `make pnr` |
-| layout at 96 MHz, variant A              | M = 32, R = 2, slow and fast corners, release 1.5 | 659,025 cells, every net routed, 0 DRC, setup +1.42 ns, hold +0.15 ns | `make pnr` |
+| layout at 96 MHz, variant B              | M = 32, R = 2, slow and fast corners, release 1.6 | 662,449 cells, every net routed, 0 DRC, setup +0.57 ns, hold +0.16 ns | `make pnr` |
+| layout at 96 MHz, variant A              | M = 32, R = 2, slow and fast corners, release 1.6 | 666,458 cells, every net routed, 0 DRC, setup +0.27 ns, hold +0.14 ns | `make pnr` |
 | routed netlist against RTL               | both tops, M = 32, R = 2, release 1.5 | equivalent                               | `make eqcheck`  |
 | synthesized netlist from X               | both tops, M = 32, R = 2, release 1.5, 10 runs, one at every Z, one at W = 16 and two with early stopping | every run passes against the model, control outputs known from the first cycle after reset | `make gls` |
 | CI on two cores                          | fresh clone of commit cc5d835, empty HOME, `taskset -c 0,1` (`nproc` 2), other work on the other six cores | 3,990 s (66.5 minutes), limit 90 minutes met; job seconds: regression 3,640, proofs 2,039, coverage about 1,430, mutants 475, lint 323, synthesis lint 11; two checks failed on faults mended since, not timed again (known issue K30) | `env -i PATH="$PATH" HOME="$(mktemp -d)" TERM=dumb taskset -c 0,1 ./.ci/run` |
