@@ -10,7 +10,7 @@ typedef class dmg_lb_far_check;
 class dmg_lb_monitor;
   virtual dmg_coded_if #(LANES) vif;
   virtual dmg_ctl_if            ctl;
-  virtual dmg_parity_if         parity;
+  virtual dmg_parity_if #(M)    parity;
   dmg_lb_source                 source;
   dmg_lb_far_check              far;
   int                           delay;

@@ -328,7 +328,7 @@ endclass
 class dmg_tb_coded_monitor;
   virtual dmg_ctl_if            ctl;
   virtual dmg_coded_if #(LANES) vif;
-  virtual dmg_parity_if         parity;
+  virtual dmg_parity_if #(M)    parity;
   dmg_tb_info_driver            driver;
   dmg_tb_line_driver            line;
   dmg_tb_stimulus               stimulus;

@@ -126,7 +126,9 @@ endinterface
 // Parity columns of every position that the encoder sends, punctured beats
 // included, in send order, with lanes Z and above zero. Only RTL builds of
 // the encoder fill it (dmg_tb_parity_probe).
-interface dmg_parity_if;
-  bit                  probed;
-  bit [dmg_pkg::M-1:0] column[$];
+interface dmg_parity_if #(
+  parameter int WIDTH = 8
+);
+  bit             probed;
+  bit [WIDTH-1:0] column[$];
 endinterface

@@ -42,7 +42,7 @@ endmodule
 // without it, and each list binds only into its own top.
 `ifdef DMG_VARIANT_A
 
-bind dmg_tb_top dmg_parity_if u_parity_if ();
+bind dmg_tb_top dmg_parity_if #(dmg_pkg::M) u_parity_if ();
 
 bind dmg_tb_top dmg_tb_parity_probe u_parity_probe (
   .clk     (clk),
@@ -57,7 +57,7 @@ bind dmg_tb_top dmg_tb_parity_probe u_parity_probe (
 `else
 
 // Transmitter of the loopback bench
-bind dmg_lb_top dmg_parity_if u_parity_if ();
+bind dmg_lb_top dmg_parity_if #(dmg_pkg::M) u_parity_if ();
 
 bind dmg_lb_top dmg_tb_parity_probe u_parity_probe (
   .clk     (clk),
