@@ -265,30 +265,27 @@ every feature and no known data corruption or hang.
        since then. Line 99.3 %, branch 99.5 % in release 1.6.
      - ``make coverage``
    * - K30
-     - The CI times of release 1.5 were measured with other work on the
-       machine, and the two-core run was of a commit with two faults that
-       were mended afterwards.
-     - ``.ci/run`` on a clean clone of commit ``cc5d835`` with an empty
-       HOME, limited to two cores with ``taskset -c 0,1`` (``nproc`` gives
-       2), took 3,990 s (66.5 minutes), inside the 90 minutes required.
-       Its job seconds were: regression 3,640 s, proofs 2,039 s, coverage
-       about 1,430 s (four builds of 921 s of wall time and 17 runs), lint
-       323 s, mutants 475 s and synthesis lint 11 s. The other six cores
-       ran other work meanwhile: the full proof sweep, a CI run on six
-       cores and document edits. The run failed two checks, each mended
-       since and not timed again on two cores: a proof task named ``#``,
-       read from a comment of the settle proof's task list (0 s), and a
-       coverage bin that the selection of that commit missed, because its
-       variant A data came from an older build of the testbench (section
-       4.2 of the Deming-LDPC Coverage Results). The mended selection holds
-       one run more (about 25 s). On six cores (``taskset -c 2-7``) of
-       commit ``dc9e18e``, beside the two-core run, ``.ci/run`` took
-       1,503 s (25 minutes) and failed only on the same coverage bin.
-       A run on all eight cores of the final commit was started and
-       stopped, because the disk of the machine filled with the build
-       folders of other work during it and its runs failed writing, so no
-       eight-core figure with nothing else running was measured.
-     - ``env -i PATH="$PATH" HOME="$(mktemp -d)" TERM=dumb taskset -c 0,1
+     - The time of ``.ci/run`` on two cores was not measured for release
+       1.6, and the eight-core run of the release failed one check that
+       was mended after it.
+     - On eight cores (``taskset -c 0-7``, fresh clone of commit
+       ``a4f6f29``, empty HOME) ``.ci/run`` took 1,716 s (28.6 minutes),
+       with the equivalence checks of the two layouts running beside it
+       for 18 of those minutes on up to four threads. Its job seconds were
+       regression 6,512, proofs 3,354, coverage 2,130, mutants 774, lint
+       591 and synthesis lint 16; job seconds count the time a job waits
+       for its shared simulator build, so they overstate the work. Every
+       check passed except the mutants: six register-file rows named lines
+       that the last register-file changes had moved or removed. Three were
+       moved to their lines, three left the table and three were drawn from
+       the new lines, and those six were run alone afterwards and killed;
+       the whole run was not repeated. Release 1.5 took 3,990 s on two
+       cores. Release 1.6 adds 29 top-level lines (about 13 % of the list's
+       run time in a loaded regression) and proof tasks that run with the
+       masks free and are slower, so its two-core time is expected to be
+       higher, but it was not measured, and whether it stays inside 90
+       minutes is not shown.
+     - ``env -i PATH="$PATH" HOME="$(mktemp -d)" TERM=dumb taskset -c 0-7
        ./.ci/run`` on a fresh clone
    * - K31
      - The early-stopping and puncturing rows of the error-rate study ran

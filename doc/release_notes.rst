@@ -313,54 +313,70 @@ otherwise. Each names the make target that measured it.
      - Target
    * - regression
      - unit, model, script, proof-check, top-level and replay runs at
-       M = 8, 32 and 256, 22 top-level runs of early stopping and the
-       random runs that draw ES
-     - 224 runs passed, 0 failed, no known issue
+       M = 8, 32 and 256, with 29 top-level runs of puncturing and the
+       random runs that draw masks
+     - 256 runs passed, 0 failed, no known issue
      - ``make test``
-   * - early stopping against the model
-     - clean, mixed, zero, flipped, reset and register runs on both
-       variants, random and loopback runs with ES drawn, M = 8, 32, 256
-     - every output beat, CNT_SKIP and the issue count of each row
-       processor equal to the model
-     - ``make test`` (t_es_*)
-   * - BER with early stopping, random codewords
-     - reset set, and W = 16, I = 2 at J = 4 and 3, ES = 1, R = 2, 1,024
-       frames a point
-     - 0.33, −0.11 and 0.13 dB (met); 2.3 %, 16.1 % and 9.3 % of issues
-       skipped at 1e-4 (known issue K31)
+   * - puncturing against the model
+     - directed runs of both variants (one parity beat a phase with L−1
+       in every phase, refusals, the family at P = 12 and 9, slot drop at
+       the smallest P, mask changes, cadence, early stopping, reset,
+       registers) and random and loopback runs with masks drawn
+     - every output beat and its cycle, TUSER, TLAST and every APB read
+       equal to the model, every coded frame H·c = 0 on the full codeword
+       that the encoder computed
+     - ``make test`` (t_pm_*, lb_punct_*)
+   * - slot-drop run at the smallest fitting P with puncturing
+     - W = 6, I = 2, P = 12, Z = M, family member 4, 64 frames, M = 32
+     - 4,096 positions out over 4,104 slots, none dropped, latency 96
+       cycles for every position
+     - ``make test`` (t_pm_slot_drop)
+   * - BER of the puncturing family, random codewords
+     - members 0 to 4 (rate 0.488 to 0.656), J = 4, L = 64, R = 2, the
+       reset set and W = 16, I = 2, 1,024 frames a point
+     - gaps 0.31 to 0.09 dB at the reset set and −0.13 to −0.52 dB at
+       W = 16, all met (known issue K31)
      - ``make ber``
    * - coverage
-     - M = 32, R = 2, 142 runs, and the 18 selected runs of CI
-     - lines 99.1 %, branches 99.6 %, bins 222 of 222, the same in both
+     - M = 32, R = 2, 170 runs, and the 22 selected runs of CI
+     - lines 99.3 %, branches 99.5 %, bins 235 of 235, the same in both
+       (known issue K29)
      - ``make coverage-full``, ``make coverage``
    * - proofs
-     - 62 tasks at M = 8 with ES and the visit flags free, and 9 mutant
-       proofs; 24 tasks and the mutant proofs in CI
-     - all complete by k-induction or PDR, except the settle task at
-       R = 2, bounded to 20 clocks (known issue K33)
+     - 68 tasks at M = 8 with ES, the visit flags and the puncturing masks
+       free, and 9 mutant proofs; 27 tasks and the mutant proofs in CI
+     - all complete by k-induction, except the settle task at R = 2,
+       bounded to 20 clocks (known issue K33)
      - ``make formal-full``, ``make formal``
    * - mutants
-     - 90 rows
-     - 81 killed, 7 proved equivalent, 2 waived
+     - 96 rows, 6 drawn from the lines of puncturing (three more left
+       the table when the lines they were drawn on were removed)
+     - 87 killed, 7 proved equivalent, 2 waived
      - ``make mutants``
    * - synthesis of variant B at 96 MHz
-     - M = 256, R = 2, release 1.4, not rerun for release 1.5
-     - met by 0.001 ns by the layout estimate, static −0.033 ns at one
-       endpoint (a miss, known issue K7); variant A not rerun
+     - M = 256, R = 2, before the last register-file change
+     - met by 0.03 ns by the layout estimate, static −3.67 ns at five
+       register-file endpoints (a miss, fixed and checked at M = 32 only,
+       known issue K7); variant A not rerun
      - ``make synth``
-   * - synthesis at M = 32, release 1.5
+   * - synthesis at M = 32
      - both tops, the netlists of the layout
-     - met by the layout estimate with 0.27 ns (B) and 0.50 ns (A) to
+     - met by the layout estimate with 1.00 ns (B) and 0.36 ns (A) to
        spare
      - ``make pnr``
-   * - layout at 96 MHz, release 1.5
+   * - layout at 96 MHz
      - M = 32, R = 2, both tops, slow and fast corners
-     - routed, 0 DRC, setup +0.786 ns (B) and +1.418 ns (A), hold
-       +0.160 ns and +0.145 ns, both equivalent to the RTL
-     - ``make pnr``, ``make eqcheck``
-   * - gate-level runs, release 1.5
-     - both tops at M = 32, 10 runs, two with early stopping
-     - every run passes against the model
+     - routed, 0 DRC, setup +0.568 ns (B) and +0.268 ns (A), hold
+       +0.161 ns and +0.143 ns
+     - ``make pnr``
+   * - routed netlist against RTL
+     - both tops, M = 32
+     - equivalent
+     - ``make eqcheck``
+   * - gate-level runs
+     - both tops at M = 32, 12 runs, two with puncturing and two with
+       early stopping
+     - @GLS@
      - ``make gls``
    * - latency of every position
      - every run of ``dv/tests.list``
@@ -485,9 +501,9 @@ Id   Issue                                          Why it stays
 ==== ============================================== ==========================================================
 K2   BER target missed at W = 6, I = 2, P = 16      a decoding margin of that setting, met at the reset set
 K6   shipped table has girth 6 at M = 8             the requirement is girth 8 at M = 256, which is met
-K7   very small timing margins at M = 256, static   both tops meet by the estimate at M = 256, and both
-     endpoints of variant A in the encoder, no      layouts at M = 32 meet at both corners
-     layout at that size
+K7   very small timing margins at M = 256, static   both tops meet by the estimate at M = 256, the
+     endpoints, final sources not synthesized at    register-file fix meets at M = 32, and both layouts
+     that size, no layout at that size              at M = 32 meet at both corners
 K8   a far decoder in a long old frame drops the    the early start of frame is a counted cadence error, and
      encoder's first frames after its reset         the decoder takes the next one that finds it idle
 K9   first frame after an encoder reset coded with  a rule of use stated in the Codec Specification, 8.4
@@ -510,12 +526,15 @@ K27  some checks of the circulant sizes rest on     a test limit; every beat is 
 K28  the order of a pair's write-backs shows in a   a test limit; staged rails and t_r_rails check it
      random frame only where a sum saturates
 K29  the floor arms of the write-back's saturating  a test limit; the unit testbench checks the rails against
-     adds have no coverage hit                      its own reference
+     adds and one encoder-input branch have no      its own reference, and every beat is compared with the
+     coverage hit                                   model
 K30  CI time on two and eight cores               see the Known Issues for the figures of this release
-K31  early-stopping rows of the error-rate study    a study limit; every row meets its target
-     ran with 1,024 frames a point
+K31  early-stopping and puncturing rows of the     a study limit; every row meets its target
+     error-rate study ran with 1,024 frames a point
 K33  parts of early stopping rest on simulation or  a proof limit; every skip and flag is compared with
      on a bounded proof at R = 2                    the model in simulation
+K34  parts of puncturing rest on the model, on      a test limit; every beat is compared with the model and
+     boundary cases or on proofs of beat counts     every coded frame is H-checked in full
 ==== ============================================== ==========================================================
 
 No listed issue corrupts data or hangs the block when the rules of use in
@@ -529,6 +548,11 @@ The following checks were not run for this release:
 
 - Layout, hold timing, the fast corner and equivalence at M = 256. Only
   synthesis and its estimate cover the full size.
+- Synthesis at M = 256 of the final sources of release 1.6 (the last
+  register-file change was synthesized at M = 32 only) and of variant A
+  for releases 1.4 to 1.6.
+- The error-rate study of puncturing at J = 3, at Z below M, with one
+  row processor and with early stopping.
 - Synthesis of variant A with one row processor, and layout, equivalence
   and gate-level runs of any build with one row processor.
 - KLayout DRC and LVS with the kit's decks. The router's DRC and antenna
