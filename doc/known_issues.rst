@@ -338,7 +338,11 @@ every feature and no known data corruption or hang.
        with the model, but the smallest skip count that it asks for comes
        from the unpunctured frames at its end, because no exact skip plan
        is written for punctured frames. The loopback record and replay runs
-       carry no masks. The NumPy port's posterior check reads no masks
+       carry no masks. The gate-level runs hold one punctured run, of
+       variant B (t_pm_family): a punctured frame of the variant A
+       testbench needs the parity probe for its H check, and a netlist has
+       no parity register to probe, so t_pm_codec_p3q fails there and is not
+       in the gate-level list. The NumPy port's posterior check reads no masks
        from a dump, so no punctured set is in the cross-check of the
        model.
      - ``make formal``, ``make test``

@@ -374,9 +374,10 @@ otherwise. Each names the make target that measured it.
      - equivalent
      - ``make eqcheck``
    * - gate-level runs
-     - both tops at M = 32, 12 runs, two with puncturing and two with
-       early stopping
-     - @GLS@
+     - both tops at M = 32, 11 runs, one with puncturing (variant B) and
+       two with early stopping
+     - every run passes against the model, control outputs known after
+       reset (known issue K34)
      - ``make gls``
    * - latency of every position
      - every run of ``dv/tests.list``

@@ -233,7 +233,7 @@ missed are listed in `doc/known_issues.rst` with their best figure.
 | layout at 96 MHz, variant B              | M = 32, R = 2, slow and fast corners, release 1.6 | 662,449 cells, every net routed, 0 DRC, setup +0.57 ns, hold +0.16 ns | `make pnr` |
 | layout at 96 MHz, variant A              | M = 32, R = 2, slow and fast corners, release 1.6 | 666,458 cells, every net routed, 0 DRC, setup +0.27 ns, hold +0.14 ns | `make pnr` |
 | routed netlist against RTL               | both tops, M = 32, R = 2, release 1.6 | equivalent                               | `make eqcheck`  |
-| synthesized netlist from X               | both tops, M = 32, R = 2, release 1.5, 10 runs, one at every Z, one at W = 16 and two with early stopping | every run passes against the model, control outputs known from the first cycle after reset | `make gls` |
+| synthesized netlist from X               | both tops, M = 32, R = 2, release 1.6, 11 runs, one at every Z, one at W = 16, two with early stopping and one with puncturing (variant B, the family at P = 12) | every run passes against the model, control outputs known from the first cycle after reset | `make gls` |
 | CI on two cores                          | release 1.5, fresh clone of commit cc5d835, empty HOME, `taskset -c 0,1`, other work on the other six cores | 3,990 s (66.5 minutes); not measured again for release 1.6 (known issue K30) | `env -i PATH="$PATH" HOME="$(mktemp -d)" TERM=dumb taskset -c 0,1 ./.ci/run` |
 | CI on the eight-core machine             | release 1.6, fresh clone of commit a4f6f29, empty HOME, `taskset -c 0-7`, with the equivalence checks of the layouts running beside it for 18 minutes | 1,716 s (28.6 minutes); every check passed but the mutants, where six rows named register-file lines that had moved or gone (mended since, and the six rows run again alone and killed, known issue K30) | `env -i PATH="$PATH" HOME="$(mktemp -d)" TERM=dumb taskset -c 0-7 ./.ci/run` |
 
