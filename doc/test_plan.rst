@@ -1004,7 +1004,14 @@ t_target         B       W = 16, I = 2, two frames at the widest window
 t_es_clean       B, A    early stopping on clean codewords, with CNT_SKIP and every output
                          against the model; the issue counts of the row processors, which
                          need the RTL probe, are not compared on a netlist
+t_pm_family      B       the puncturing family at P = 12 (Z = M) and P = 9 (Z = 3M/4), back
+                         to back, with every soft beat against the model
 ================ ======= ====================================================================
+
+A punctured frame of the variant A testbench takes its punctured parity for
+the H check from the parity probe, which reads a register of the RTL
+encoder, so no punctured run of variant A is in the list (known issue
+K34).
 
 6.2 Checks
 ----------
