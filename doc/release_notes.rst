@@ -530,7 +530,7 @@ K29  the floor arms of the write-back's saturating  a test limit; the unit testb
      adds and one encoder-input branch have no      its own reference, and every beat is compared with the
      coverage hit                                   model
 K30  CI time on two and eight cores                 see the Known Issues for the figures of this release
-K31  early-stopping and puncturing rows of the     a study limit; every row meets its target
+K31  early-stopping and puncturing rows of the      a study limit; every row meets its target
      error-rate study ran with 1,024 frames a point
 K33  parts of early stopping rest on simulation or  a proof limit; every skip and flag is compared with
      on a bounded proof at R = 2                    the model in simulation
