@@ -37,10 +37,10 @@ every feature and no known data corruption or hang.
      - The requirement is girth 8 or more at M = 256.
      - ``dv/scripts/dmg_girth.py --shipped``
    * - K7
-     - The margins of both tops at M = 256 are very small, both have
-       negative endpoints by the static figure, the final sources of
-       release 1.6 were not synthesized at M = 256, and no layout was made
-       at that size.
+     - The margins at M = 256 are very small, variant B's last netlist at
+       that size has negative static endpoints, variant B of the final
+       sources was not synthesized at M = 256, and no layout was made at
+       that size.
      - Release 1.6 variant B (commit ``d90a592``) meets 96 MHz by the
        layout estimate of ``make synth`` by 0.03 ns, and by the static
        figure five register-file endpoints miss by up to 3.67 ns (total
@@ -51,14 +51,13 @@ every feature and no known data corruption or hang.
        (commit ``ff82504``). It was synthesized at M = 32 only, where every
        register-file endpoint meets the clock, the worst static endpoint is
        the encoder's frame-start match at −0.97 ns (a net of large fan-out,
-       estimate met by 0.36 ns), and both layouts meet at both corners. M =
-       256 was not synthesized again, and variant A not at all for releases
-       1.4 to 1.6, because one run needs 16 to 18 GB and did not fit beside
-       the layouts and coverage runs on the shared machine. Variant A keeps
-       its release 1.3 figures, met by 0.04 ns with endpoints down to
-       −0.42 ns (total −5.63 ns) in the encoder's rotator, which forms Z
-       minus the shift in the cycle of its QSN rotation. Layout is made at
-       M = 32 only (Deming-LDPC Layout Results, section 1).
+       estimate met by 0.36 ns), and both layouts meet at both corners.
+       Variant A of the final sources was synthesized at M = 256 and meets
+       by 0.24 ns (estimate) with no negative static endpoint (worst
+       +0.045 ns), but variant B of the final sources was not synthesized
+       again at M = 256, because one run needs 16 to 18 GB and the time
+       ran out. Layout is made at M = 32 only (Deming-LDPC Layout Results,
+       section 1).
      - ``make synth``, ``make pnr``
    * - K8
      - After an encoder reset, a far decoder that runs frames longer than 64

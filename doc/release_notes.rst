@@ -357,7 +357,12 @@ otherwise. Each names the make target that measured it.
      - M = 256, R = 2, before the last register-file change
      - met by 0.03 ns by the layout estimate, static −3.67 ns at five
        register-file endpoints (a miss, fixed and checked at M = 32 only,
-       known issue K7); variant A not rerun
+       known issue K7)
+     - ``make synth``
+   * - synthesis of variant A at 96 MHz
+     - M = 256, R = 2, final sources
+     - 5.17 M cells, 62.3 mm², met by 0.24 ns by the layout estimate,
+       static +0.045 ns, no negative endpoint
      - ``make synth``
    * - synthesis at M = 32
      - both tops, the netlists of the layout
@@ -549,9 +554,9 @@ The following checks were not run for this release:
 
 - Layout, hold timing, the fast corner and equivalence at M = 256. Only
   synthesis and its estimate cover the full size.
-- Synthesis at M = 256 of the final sources of release 1.6 (the last
-  register-file change was synthesized at M = 32 only) and of variant A
-  for releases 1.4 to 1.6.
+- Synthesis at M = 256 of variant B on the final sources of release 1.6
+  (the last register-file change was synthesized at M = 32 and, in
+  variant A, at M = 256).
 - The error-rate study of puncturing at J = 3, at Z below M, with one
   row processor and with early stopping.
 - Synthesis of variant A with one row processor, and layout, equivalence

@@ -74,10 +74,15 @@ a register of their own (commit ``ff82504``). It was synthesized at M = 32
 only (``make synth SYNTH_M=32``, variant A), where every register-file
 endpoint meets the clock and the worst static endpoint is the encoder's
 frame-start match at −0.97 ns (estimate met by 0.36 ns), a net of large
-fan-out that the layout repairs. M = 256 was not synthesized again for
-either top, and variant A not at all, because a run needs 16 to 18 GB and
-did not fit beside the layouts and the coverage runs of the release in the
-time left. Known issue K7 lists this.
+fan-out that the layout repairs. Variant A was then synthesized at M = 256
+on the final sources (commit ``5c70867``, the RTL of ``ff82504``): 5,165,644
+cells with 358,645 flops and 62.35 mm², the clock met by 0.24 ns by the
+layout estimate, and every endpoint met by the static figure, the worst by
++0.045 ns (total 0 ns), from the encoder's ``wrap`` into the interrupt
+register (1,928 s CPU, 16.4 GB peak). The encoder's rotator, negative in
+release 1.3, no longer shows a negative endpoint. Variant B was not
+synthesized again at M = 256 with the final register file (known issue
+K7).
 
 Release 1.4 (early stopping) was synthesized for variant B only, by ``make
 synth VARIANTS=rx`` on commit ``472d24a``, on a machine shared with a full

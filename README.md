@@ -228,7 +228,7 @@ missed are listed in `doc/known_issues.rst` with their best figure.
 | settled bits and skips of early stopping | M = 8, W = 4, P = 8, requests, ES, flags and drops free | complete by k-induction at R = 1 (depth 5); bounded to 20 clocks at R = 2, where the induction did not close (known issue K33) | `make formal` |
 | mutants                                  | 96 one-line faults, 6 of them drawn from the lines of puncturing (three more drawn rows left when their lines were removed) | 87 killed, 7 proved equivalent, 2 waived | `make mutants`  |
 | synthesis at 96 MHz, slow corner, variant B | M = 256, R = 2, release 1.6 before the last register-file change (commit d90a592) | 5.23 M cells, 63.2 mm², met by 0.03 ns (layout estimate), static −3.67 ns at five register-file endpoints (a miss, known issue K7); the fix was synthesized at M = 32 only | `make synth` |
-| synthesis at 96 MHz, slow corner, variant A | M = 256, R = 2, release 1.3, not rerun for 1.4 to 1.6 | 4.82 M cells, 59.6 mm², met by 0.04 ns (layout estimate), static −0.42 ns in the encoder's rotator (known issue K7) | `make synth` |
+| synthesis at 96 MHz, slow corner, variant A | M = 256, R = 2, release 1.6, final sources (commit 5c70867) | 5.17 M cells, 62.3 mm², met by 0.24 ns (layout estimate), static +0.045 ns at the worst endpoint, no negative endpoint | `make synth` |
 | synthesis at 96 MHz, slow corner, one row processor | M = 256, R = 1, variant B | 2.26 M cells, 29.1 mm², met by 0.02 ns (layout estimate), static +0.50 ns | `make synth SYNTH_R=1` |
 | layout at 96 MHz, variant B              | M = 32, R = 2, slow and fast corners, release 1.6 | 662,449 cells, every net routed, 0 DRC, setup +0.57 ns, hold +0.16 ns | `make pnr` |
 | layout at 96 MHz, variant A              | M = 32, R = 2, slow and fast corners, release 1.6 | 666,458 cells, every net routed, 0 DRC, setup +0.27 ns, hold +0.14 ns | `make pnr` |
