@@ -283,7 +283,10 @@ every feature and no known data corruption or hang.
        run time in a loaded regression) and proof tasks that run with the
        masks free and are slower, so its two-core time is expected to be
        higher, but it was not measured, and whether it stays inside 90
-       minutes is not shown.
+       minutes is not shown. A two-core run (``taskset -c 0,1``, fresh
+       clone of commit ``6401e61``) was started at the end and had
+       finished lint, synthesis lint, the coverage builds and 70 jobs,
+       none failing, after 31 minutes, when it had to be left unfinished.
      - ``env -i PATH="$PATH" HOME="$(mktemp -d)" TERM=dumb taskset -c 0-7
        ./.ci/run`` on a fresh clone
    * - K31
