@@ -473,9 +473,7 @@ module dmg_exit_syndrome
     for (int n = 0; n < M; n++) begin
       parity_want[n] = meta_q[newest_q].sent[n/LANES];
     end
-    for (int n = 0; n < PARITY_BEATS; n++) begin
-      sent_below[n] = (n < 2 * (int'(req.quarter) + 1));
-    end
+    sent_below = sent_parity('0, req.quarter);
     sent_ok = !$isunknown(req.sent) && (req.sent != '0) && ((req.sent & ~sent_below) == '0);
   end
 
