@@ -116,7 +116,7 @@ Offset  Name            Access Fields
 0x010   STATUS          RO     see 3.3
 0x014   IRQ_STATUS      W1C    see 3.4
 0x018   IRQ_ENABLE      RW     same bits as IRQ_STATUS, reset 0
-0x01C   VERSION         RO     bits 7:0 minor, 15:8 major, reads 0x00000106 (1.6)
+0x01C   VERSION         RO     bits 7:0 minor, 15:8 major, reads 0x00000107 (1.7)
 0x020   CFG_W           RW     bits 4:0, reset 8
 0x024   CFG_I           RW     bits 3:0, reset 2
 0x028   CFG_P           RW     bits 7:0, reset 16

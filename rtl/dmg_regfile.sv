@@ -85,7 +85,7 @@ module dmg_regfile
 
   localparam word_t      ID_VALUE      = 32'h444D_4701;
   localparam logic [7:0] VERSION_MAJOR = 8'd1;
-  localparam logic [7:0] VERSION_MINOR = 8'd6;
+  localparam logic [7:0] VERSION_MINOR = 8'd7;
 
   // Listed registers, one select bit each, counters last
   localparam int unsigned SEL_ID            = 0;

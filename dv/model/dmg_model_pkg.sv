@@ -91,7 +91,7 @@ package dmg_model_pkg;
   localparam int        ADDR_TABLE         = 'h100;
 
   localparam bit [31:0] ID_VALUE           = 32'h444D_4701;
-  localparam bit [31:0] VERSION_VALUE      = 32'h0000_0106;
+  localparam bit [31:0] VERSION_VALUE      = 32'h0000_0107;
 
   localparam int CNT_POSITIONS  = 0;
   localparam int CNT_CORRECTED  = 1;

@@ -758,7 +758,7 @@ module dmg_model_selftest;
     check(b.reads[8] == 32'(set.entry(9)), "TABLE[9] holds the shipped entry");
     check(b.reads[9] == 0 && !b.read_errors[9], "COMMAND reads 0");
     check(b.reads[10] == 0 && !b.read_errors[10], "ENC_ACTIVE reads 0 in variant B");
-    check(b.reads[11] == 32'h0000_0106 && !b.read_errors[11], $sformatf("VERSION reads %h", b.reads[11]));
+    check(b.reads[11] == 32'h0000_0107 && !b.read_errors[11], $sformatf("VERSION reads %h", b.reads[11]));
     check(b.reads[12] == 4 && !b.read_errors[12], $sformatf("CFG_J reads %h after reset", b.reads[12]));
     check(b.reads[13] == M && !b.read_errors[13], $sformatf("CFG_Z reads %h after reset", b.reads[13]));
     check(b.reads[14] == (capability_fields(R_BUILD) | 32'(M) << 16) && !b.read_errors[14],
@@ -769,7 +769,7 @@ module dmg_model_selftest;
     check(b.model.exp_pslverr == 1, "write to ID errors");
     void'(b.access_now(1, ADDR_VERSION, 32'hFFFF_FFFF));
     check(b.model.exp_pslverr == 1, "write to VERSION errors");
-    check(b.access_now(0, ADDR_VERSION) == 32'h0000_0106, "VERSION after a write");
+    check(b.access_now(0, ADDR_VERSION) == 32'h0000_0107, "VERSION after a write");
     void'(b.access_now(1, ADDR_CAPABILITY, 0));
     check(b.model.exp_pslverr == 1, "write to CAPABILITY errors");
     void'(b.access_now(1, ADDR_CFG_W, 32'h0000_00FF));

@@ -141,7 +141,7 @@ function automatic void test_es_registers();
   b.run_bus();
   check(b.reads[0] == 0 && !b.read_errors[0], $sformatf("%s: CFG_ES after reset %h", name, b.reads[0]));
   check(b.reads[1] == 0 && !b.read_errors[1], $sformatf("%s: CNT_SKIP after reset %h", name, b.reads[1]));
-  check(b.reads[2] == 32'h0000_0106, $sformatf("%s: VERSION %h", name, b.reads[2]));
+  check(b.reads[2] == 32'h0000_0107, $sformatf("%s: VERSION %h", name, b.reads[2]));
 
   void'(b.access_now(1, ADDR_CFG_ES, 32'hFFFF_FFFF));
   check(b.access_now(0, ADDR_CFG_ES) == 1, "CFG_ES holds bit 0 alone");

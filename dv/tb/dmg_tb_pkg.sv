@@ -128,7 +128,7 @@ package dmg_tb_pkg;
 
   localparam int        TABLE_ENTRIES       = 32;
   localparam bit [31:0] ID_EXPECTED         = 32'h444D_4701;
-  localparam bit [31:0] VERSION_EXPECTED    = 32'h0000_0106;
+  localparam bit [31:0] VERSION_EXPECTED    = 32'h0000_0107;
 
   // DEC_ACTIVE and ENC_ACTIVE fields
   localparam bit [31:0] ACTIVE_MASK         = 32'h00FF_FFFF;

@@ -604,7 +604,7 @@ class dmg_t_pm_regs extends dmg_tb_pm_test;
     start();
 
     // Reset values
-    env.expect_reg(REG_VERSION, 32'h0000_0106, '1, "VERSION");
+    env.expect_reg(REG_VERSION, 32'h0000_0107, '1, "VERSION");
     env.expect_reg(REG_CFG_PM, 0, '1, "CFG_PM after reset");
     env.expect_reg(REG_DEC_ACTIVE_PM, 0, '1, "DEC_ACTIVE_PM after reset");
     env.expect_reg(REG_ENC_ACTIVE_PM, 0, '1, "ENC_ACTIVE_PM after reset");
