@@ -407,25 +407,6 @@ module dmg_code_table
   assign pending_spacing = spacing(pending.w);
   assign pending_steps   = steps(pending.w);
 
-  // Entries in use, e < T and j < J, are below Z
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic shifts_below(input cfg_t set);
-    logic result;
-
-    result = 1'b1;
-    for (int e = 0; e < T_MAX; e++) begin
-      for (int j = 0; j < DL; j++) begin
-        for (int c = 0; c < COLS; c++) begin
-          if ((T_W'(e) < set.t) && (J_W'(j) < set.j) &&
-              ((Z_W'(set.shifts[e][j][c])) >= set.z)) begin
-            result = 1'b0;
-          end
-        end
-      end
-    end
-    return result;
-  endfunction
-
   a_take_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)
     (frame_start.strobe && frame_start.take) |->
@@ -438,13 +419,15 @@ module dmg_code_table
       z_valid(
       pending.z
   ) && shifts_below(
-      pending
+      pending.shifts, pending.t, pending.j, pending.z
   ))
   else $error("taken set out of range");
 
   // Every phase sends a parity beat, and the slot holds 3Q cycles and the
   // beats of every phase, for the decoder and the encoder
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic take_beats_fit(input cfg_t set);
+    /* verilator lint_on UNUSEDSIGNAL */
     quarter_t quarter;
     punct_t   sent;
     logic     result;
@@ -715,7 +698,7 @@ module dmg_code_table
         (enc_req.pending.p >= P_W'(P_MIN)) && z_valid(
         enc_req.pending.z
     ) && shifts_below(
-        enc_req.pending
+        enc_req.pending.shifts, enc_req.pending.t, enc_req.pending.j, enc_req.pending.z
     ) && take_beats_fit(
         enc_req.pending
     ))

@@ -539,6 +539,22 @@ package dmg_pkg;
     return (z != '0) && (z <= Z_W'(M)) && (z[SHIFT_W-QUARTER_W-1:0] == '0);
   endfunction
 
+  // Every shift in use (e < T, j < J) is below Z. The compares run side by
+  // side, and an entry out of use is masked whatever it holds.
+  function automatic logic shifts_below(input table_t shifts, input logic [T_W-1:0] t,
+                                        input logic [J_W-1:0] j_used, input logic [Z_W-1:0] z);
+    logic over;
+    over = 1'b0;
+    for (int e = 0; e < T_MAX; e++) begin
+      for (int j = 0; j < DL; j++) begin
+        for (int c = 0; c < COLS; c++) begin
+          over = over | ((T_W'(e) < t) && (J_W'(j) < j_used) && (Z_W'(shifts[e][j][c]) >= z));
+        end
+      end
+    end
+    return !over;
+  endfunction
+
   // Quarters of the lanes in use, bit n for lanes n M/4 to (n + 1) M/4 - 1
   function automatic logic [QUARTERS-1:0] quarter_mask(input quarter_t quarter);
     logic [QUARTERS-1:0] mask;

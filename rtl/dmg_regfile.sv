@@ -156,22 +156,6 @@ module dmg_regfile
     return (current & ~mask) | (data & mask);
   endfunction
 
-  // Entries in use (e < T, j < J) at or above Z. The 32 compares run side by
-  // side and an entry out of use is masked, whatever it holds.
-  function automatic logic shift_over(input table_t shifts, input logic [T_W-1:0] t,
-                                      input logic [J_W-1:0] j_used, input logic [Z_W-1:0] z);
-    logic over;
-    over = 1'b0;
-    for (int e = 0; e < T_MAX; e++) begin
-      for (int j = 0; j < DL; j++) begin
-        for (int c = 0; c < COLS; c++) begin
-          over = over | ((T_W'(e) < t) && (J_W'(j) < j_used) && (Z_W'(shifts[e][j][c]) >= z));
-        end
-      end
-    end
-    return over;
-  endfunction
-
   // Terms of the fit rules that depend on W or I alone
   typedef struct packed {
     logic [W_W-1:0] steps;    // N = ceil(W / R)
@@ -234,7 +218,7 @@ module dmg_regfile
       status = ST_J_RANGE;
     end else if (!z_valid(set.z)) begin
       status = ST_Z_RANGE;
-    end else if (shift_over(set.shifts, set.t, set.j, set.z)) begin
+    end else if (!shifts_below(set.shifts, set.t, set.j, set.z)) begin
       status = ST_SHIFT_RANGE;
     end else begin
       status = ST_OK;
