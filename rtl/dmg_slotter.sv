@@ -82,6 +82,7 @@ module dmg_slotter
   // ---------------------------------------------------------------------------
   logic                   idle_q;
   logic                   wait_q;
+  logic                   claim_q;
   logic     [ LEFT_W-1:0] left_q;
   ctx_id_t                ctx_next_q;
 
@@ -122,7 +123,7 @@ module dmg_slotter
 
   assign sof_beat = in_valid_q && in_user_q[USER_SOF];
   assign line_sof = line_valid && line_user[USER_SOF];
-  assign take_ready = ctrl.pending_valid && (!ctrl.sync_set || in_user_q[USER_NEWSET]);
+  assign take_ready = ctrl.pending_valid && (!ctrl.sync_set || in_user_q[USER_NEWSET] || claim_q);
   assign size_change = (ctrl.pending.w != applied.w) || (ctrl.pending.p != applied.p);
 
   // First tail position L - J + 1 of a frame that would start with each set
@@ -403,6 +404,23 @@ module dmg_slotter
   end
 
   // ---------------------------------------------------------------------------
+  // Claim of the pending set
+  // ---------------------------------------------------------------------------
+  // A marked start of frame that is dropped for a W or P change leaves a
+  // claim, so the start of frame that later finds the decoder idle takes the
+  // set without a mark. Without it that frame would realign the grid on the
+  // old W and P.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      claim_q <= 1'b0;
+    end else if (take) begin
+      claim_q <= 1'b0;
+    end else if (drop && ctrl.sync_set) begin
+      claim_q <= 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Slot tag
   // ---------------------------------------------------------------------------
   slot_tag_t tag_q;
@@ -607,6 +625,18 @@ module dmg_slotter
   a_take_pending :
   assert property (@(posedge clk) disable iff (!rst_n) take |-> ctrl.pending_valid)
   else $error("take without a pending set");
+
+  a_claim_take :
+  assert property (@(posedge clk) disable iff (!rst_n) accept && claim_q |-> take)
+  else $error("start of frame accepted under a claim without taking the set");
+
+  a_claim_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) claim_q |-> ctrl.pending_valid)
+  else $error("claim without a pending set");
+
+  a_claim_waits :
+  assert property (@(posedge clk) disable iff (!rst_n) claim_q |-> wait_q || idle_q)
+  else $error("claim held while the decoder runs");
 
   a_idle_no_wait :
   assert property (@(posedge clk) disable iff (!rst_n) !(idle_q && wait_q))
