@@ -238,7 +238,10 @@ The decoder holds one pending set. With CTRL.SYNC_SET = 1 a set waits for
 the first frame that the far encoder marks for it, which can be a line
 delay away, so software must wait for IRQ_STATUS.DEC_TAKE before it writes
 the next APPLY_DEC. A second APPLY_DEC before that replaces the first set,
-and the marked frame is then decoded with the second.
+and the marked frame is then decoded with the second. When the marked frame
+is dropped because the set changes W or P, the set is claimed and the first
+start of frame that finds the decoder idle takes it, marked or not (Codec
+Specification, section 8.3).
 
 4.3 Shadow writes
 -----------------

@@ -472,8 +472,9 @@ captures it as the pending set. An APPLY_DEC while a set is pending replaces
 it. A refused set changes neither the pending nor the applied set.
 
 When a start of frame is accepted and a set is pending (and, with SYNC_SET,
-the start of frame carries TUSER bit 1), the pending set becomes the applied
-set and that frame is the first decoded with it. The frame context is loaded
+the start of frame carries TUSER bit 1 or the set is claimed as in section
+8.3), the pending set becomes the applied set and that frame is the first
+decoded with it. The frame context is loaded
 from the applied set at every accepted start of frame, so a table switch
 requested in the middle of a frame takes effect at the next frame boundary.
 
@@ -484,17 +485,32 @@ When the pending set changes W or P and the decoder is not idle, a start of
 frame that would otherwise be accepted and would take the set (section 8.2)
 is dropped with its whole frame and counted as a reconfiguration drop. With
 SYNC_SET = 1 an unmarked start of frame does not take the set, so it is
-accepted with the applied set and decoded as usual. From then on every beat is ignored, every
-further start of frame is counted as a reconfiguration drop, and the first
-start of frame that finds the decoder idle takes the set and realigns the
-grid. On a gap-free link exactly one frame is lost. With the decoder idle, a
-start of frame that would take the set takes it at once.
+accepted with the applied set and decoded as usual. From then on every beat
+is ignored and every further start of frame is counted as a reconfiguration
+drop until the decoder is idle. The first start of frame that then finds the
+decoder idle with DEC_EN set is accepted and realigns the grid. With
+SYNC_SET = 0 it takes the set, and with SYNC_SET = 1 it takes the set under
+the claim described below. On a gap-free link exactly one frame is lost. With
+the decoder idle, a start of frame that would take the set takes it at once.
 
 The encoder marks the first frame of each new encoder set with TUSER bit 1
 on its start of frame. With CTRL.SYNC_SET = 1 the decoder takes a pending set
-only at such a start of frame, so a far decoder switches on the first frame
-coded with the new table whatever the line delay. With SYNC_SET = 0 (reset)
-it takes the set at the next accepted start of frame.
+only at such a start of frame or under a claim, so a far decoder switches on
+the first frame coded with the new table whatever the line delay. With
+SYNC_SET = 0 (reset) it takes the set at the next accepted start of frame.
+
+With SYNC_SET = 1 only a marked start of frame can be dropped for a W or P
+change, and that start of frame claims the pending set, because the frames
+that follow it are coded with the new set and need not be marked. While the
+claim stands, the first start of frame that finds the decoder idle with
+DEC_EN set takes the pending set, marked or not, and realigns the grid
+exactly as with SYNC_SET = 0. The claim ends at that start of frame. An
+APPLY_DEC while the claim stands replaces the pending set as usual, and the
+claim then holds for the new set. Clearing SYNC_SET or DEC_EN while the
+claim stands does not end it. A reset clears the claim together with the
+pending set. No register shows the claim. A drop with SYNC_SET = 0 makes no
+claim, so when SYNC_SET is set before the decoder is idle, the set then
+waits for a marked start of frame.
 
 8.4 After reset
 ---------------
