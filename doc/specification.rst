@@ -474,9 +474,9 @@ it. A refused set changes neither the pending nor the applied set.
 When a start of frame is accepted and a set is pending (and, with SYNC_SET,
 the start of frame carries TUSER bit 1 or the set is claimed as in section
 8.3), the pending set becomes the applied set and that frame is the first
-decoded with it. The frame context is loaded
-from the applied set at every accepted start of frame, so a table switch
-requested in the middle of a frame takes effect at the next frame boundary.
+decoded with it. The frame context is loaded from the applied set at every
+accepted start of frame, so a table switch requested in the middle of a
+frame takes effect at the next frame boundary.
 
 8.3 Changes of W or P
 ---------------------
