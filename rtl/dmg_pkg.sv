@@ -397,7 +397,7 @@ package dmg_pkg;
     cfg_t pending;
     logic enable;
     logic enable_next;    // DEC_EN as the next clock sees it
-    logic sync_set;       // take a set only at a start of frame marked new set
+    logic sync_set;       // take a set only at a marked start of frame or a claim
   } dec_ctrl_t;
 
   // Row blocks skipped in one issue step, 0 to R
