@@ -14,8 +14,8 @@ abc pdr
 
 [script]
 # Mutant copy
-!sed -e "s/^module dmg_slotter$/module dmg_slotter_mut/" -e "227s/slot_last_q  <= 1'b0;/slot_last_q  <= 1'b1;/" rtl/dmg_slotter.sv > dmg_slotter_mut.sv
-!sed -n 227p dmg_slotter_mut.sv | grep -qF "slot_last_q  <= 1'b1;"
+!sed -e "s/^module dmg_slotter$/module dmg_slotter_mut/" -e "228s/slot_last_q  <= 1'b0;/slot_last_q  <= 1'b1;/" rtl/dmg_slotter.sv > dmg_slotter_mut.sv
+!sed -n 228p dmg_slotter_mut.sv | grep -qF "slot_last_q  <= 1'b1;"
 !test "$(diff rtl/dmg_slotter.sv dmg_slotter_mut.sv | grep -c '^[<>]')" = 4
 full: read_slang -DDMG_M=8 -DSYNTHESIS -I rtl rtl/dmg_pkg.sv rtl/dmg_slotter.sv dmg_slotter_mut.sv dmg_mutant_miter_slotter.sv --top dmg_mutant_miter_slotter
 valid_tag: read_slang -DDMG_M=8 -DSYNTHESIS -DMITER_VALID_TAG -I rtl rtl/dmg_pkg.sv rtl/dmg_slotter.sv dmg_slotter_mut.sv dmg_mutant_miter_slotter.sv --top dmg_mutant_miter_slotter
