@@ -120,6 +120,7 @@ class dmg_model;
   // ---------------------------------------------------------------------------
   bit                  idle;
   bit                  dropping;
+  bit                  claim;
   int                  slot;
   int                  phase;
   longint              origin;
@@ -265,6 +266,7 @@ class dmg_model;
     foreach (due_irq[r]) forget(r);
     idle              = 1;
     dropping          = 0;
+    claim             = 0;
     slot              = 0;
     phase             = 0;
     origin            = 0;
@@ -570,9 +572,10 @@ class dmg_model;
   endfunction
 
   // The set a start of frame would take: the newest accepted set whose
-  // APPLY_DEC completed in this cycle or earlier
+  // APPLY_DEC completed in this cycle or earlier. A claim stands in for
+  // TUSER bit 1, whatever SYNC_SET now holds.
   function dmg_cfg candidate(bit new_set);
-    if (sync_set && !new_set) return null;
+    if (sync_set && !new_set && !claim) return null;
     if (apply_dec_now && apply_dec_code == CODE_OK) return apply_dec_set;
     if (pending_valid) return pending;
     return null;
@@ -582,6 +585,7 @@ class dmg_model;
     if (set == null) return;
     applied = set.copy();
     pending_taken = 1;
+    claim = 0;
     if (apply_dec_now && apply_dec_code == CODE_OK) apply_dec_taken = 1;
     due_take[land(now, 2)]   = 1;
     due_active[land(now, 2)] = set.copy();
@@ -594,7 +598,10 @@ class dmg_model;
     if (f >= 0) position_cadence[slot % NB_MOST] = 1;
   endfunction
 
-  function void drop(longint now);
+  // A marked start of frame dropped with SYNC_SET = 1 claims the pending set
+  // for the first start of frame that finds the decoder idle
+  function void drop(longint now, bit marked);
+    if (sync_set && marked) claim = 1;
     due_irq[land(now, 2)][IRQ_RECON_DROP] = 1;
     due_wait[land(now, 2)] = 1;
     due_increment[land(now, 3)][CNT_RECON_DROP] = 1;
@@ -632,6 +639,9 @@ class dmg_model;
   //   not counted; beats of accepted frames are still checked.
   //   A W or P change drops a start of frame only when that start of frame
   //   would take the set (SYNC_SET = 0, or TUSER bit 1).
+  //   Every reconfiguration drop is one of a W or P change waiting for idle,
+  //   so a marked start of frame dropped while the decoder waits claims the
+  //   set too, even when an APPLY_DEC in the wait kept W and P.
   function void line_step(longint now, bit valid, bit [LANES*6-1:0] data, bit [1:0] user, bit last);
     bit     sof = valid && user[0];
     int     f;
@@ -663,12 +673,12 @@ class dmg_model;
       if (phase == 0 && slot > last_position) begin
         if (!dec_en) return;
         if (dropping) begin
-          drop(now);
+          drop(now, user[1]);
           return;
         end
         set = candidate(user[1]);
         if (set != null && !set.same_grid(applied)) begin
-          drop(now);
+          drop(now, user[1]);
           return;
         end
         take(set, now);
@@ -676,7 +686,7 @@ class dmg_model;
         take_beat(frame_of(slot), now, data, last);
         return;
       end
-      if (dropping) drop(now);
+      if (dropping) drop(now, user[1]);
       else if (dec_en || f >= 0) cadence(f, now);
       return;
     end

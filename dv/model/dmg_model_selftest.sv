@@ -1130,6 +1130,84 @@ module dmg_model_selftest;
     check_bench(b, "reconfiguration");
   endfunction
 
+  // A marked start of frame dropped for a W change with SYNC_SET = 1 claims
+  // the pending set, and the next start of frame at idle takes it unmarked.
+  // Round 1 replaces the set while the claim stands, round 2 clears SYNC_SET
+  // and DEC_EN over an idle frame, and round 3 resets the idle decoder, so
+  // the unmarked frame keeps the reset set.
+  function automatic void test_sync_claim(int round);
+    bench      b      = new();
+    dmg_cfg    one    = small_set(6, 2, 18, 16);
+    dmg_cfg    two    = small_set(4, 1, 20, 16);
+    dmg_cfg    three  = small_set(5, 1, 24, 16);
+    dmg_cfg    reset  = new();
+    dmg_cfg    taken  = round == 1 ? three : round == 3 ? reset : two;
+    string     name   = $sformatf("sync claim round %0d", round);
+    sent_frame f0;
+    sent_frame f1;
+    sent_frame idle_frame;
+    sent_frame f2;
+    longint    next;
+
+    reset.set_reset();
+    b.reset();
+    b.apply(one);
+    b.run_bus();
+    f0 = b.send(one, b.cycle + 1, 1);
+    b.run_until(f0.start + wide(2 * one.P));
+    b.write(ADDR_CTRL, 32'h5);
+    b.apply(two);
+    b.run_bus();
+
+    // Marked first frame of the new set, before the decoder is idle
+    f1 = b.send(two, f0.stop, 1);
+    f1.new_set = 1;
+    f1.emitted = 0;
+    b.run_until(f1.start + 5);
+    next = f1.stop;
+    case (round)
+      1: begin
+        b.apply(three);
+        b.run_bus();
+      end
+      2: begin
+        b.write(ADDR_CTRL, 32'h0);
+        b.run_bus();
+        idle_frame = b.send(two, f1.stop, 1);
+        idle_frame.emitted = 0;
+        b.run_until(idle_frame.start + 5);
+        b.write(ADDR_CTRL, 32'h5);
+        b.run_bus();
+        next = idle_frame.stop;
+      end
+      3: begin
+        b.run_until(f0.stop + wide((one.W + 3) * one.P) + 2);
+        b.reset();
+        b.write(ADDR_CTRL, 32'h5);
+        b.apply(two);
+        b.run_bus();
+      end
+      default: ;
+    endcase
+
+    // Unmarked, at idle
+    f2 = b.send(taken, next, 1);
+    b.run_quiet();
+    b.read(ADDR_COUNTERS + 4 * CNT_RECON_DROP);
+    b.read(ADDR_STATUS);
+    b.read(ADDR_DEC_ACTIVE);
+    b.read(ADDR_COUNTERS + 4 * CNT_CADENCE);
+    b.run_bus();
+    check(b.reads[0] == (round == 3 ? 0 : 1), $sformatf("%s: CNT_RECON_DROP %0d", name, b.reads[0]));
+    check(b.reads[1][8] == (round == 3), $sformatf("%s: STATUS %h, DEC_PENDING", name, b.reads[1]));
+    check(b.reads[2][3:0] == 4'(taken.W) && b.reads[2][23:16] == 8'(taken.P),
+          $sformatf("%s: DEC_ACTIVE %h, W %0d and P %0d expected", name, b.reads[2], taken.W, taken.P));
+    check(b.reads[3] == 0, $sformatf("%s: CNT_CADENCE %0d", name, b.reads[3]));
+    if (round != 3) check_frame(b, f0, {name, ", frame before the drop"}, 0);
+    check_frame(b, f2, {name, ", frame at idle"}, 0);
+    check_bench(b, name);
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Idle, reset and same-cycle rules
   // ---------------------------------------------------------------------------
@@ -1525,6 +1603,7 @@ module dmg_model_selftest;
       test_apply_race();
       test_clear_race();
       test_enable_sync();
+      for (int round = 0; round < 4; round++) test_sync_claim(round);
       test_variant_a(4);
       test_variant_a(3);
       test_encoder_sets();
