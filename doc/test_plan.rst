@@ -354,6 +354,8 @@ t_es_regs 174, 175    B, A         register rules of CFG_ES and CNT_SKIP
 t_es_regs 176         B, M = 256   the shipped M, one frame at W = 16
 t_random 171          B            drawn sets with ES, noise and set changes
 t_codec_random 185    A            drawn sets with ES through the encoder loop and SYNC_SET
+t_codec_random 181    A            the stimulus of 185 on its own draw, which 185 once replaced
+                                   without a reason given, so it is back beside 185
 lb_pauses 194         loopback     ES drawn on a link, far variant B
 lb_z_back_to_back 195 loopback     ES drawn per frame with Z, far variant A
 ===================== ============ ==================================================================
@@ -813,6 +815,31 @@ lb_enc_enable   one random set, ENC_EN cleared in the middle of a coded frame   
                 of an idle input's first beat (the beat is accepted) or one
                 cycle before it (the beat waits)
 =============== ================================================================ ==========================
+
+The lb_sync_set lines with ``+CUT=1`` test the claim of a pending set by a
+dropped marked frame (Codec Specification, section 8.3). Empty slots are cut
+from the line before the first frame of the change of W or P, and the
+frames of the old sets travel that many cycles longer instead. The marked
+first frame of the new set then reaches the far decoder in slot L+k of the
+grid of the frame before it, with k drawn from 0 to W+1, after that frame's
+last position and before the decoder is idle. It must be dropped, and so
+must every later start of frame that arrives before the decoder is idle.
+The test sends enough frames of the new set that at least two arrive after
+that. The first of them is unmarked and must take the set and realign the
+grid. The bench predicts the drops from the far line cycles apart from the
+model. It expects no output from a dropped frame and expects every other
+frame's output (W+2)·P cycles after its first beat with the set it must
+take. Every far output beat and its cycle are compared with the far model.
+At the end CNT_RECON_DROP must equal the drops predicted, DEC_ACTIVE must
+show the new set and STATUS must show no set pending and DEC_WAIT clear. The
+lines run at M = 32 with both far variants and line delays of 200 and 1,500
+cycles, and at M = 8. Release 1.6 decodes the unmarked frame with the old
+set, so these lines fail on it at that frame's first output beat.
+
+The cut replay of the recorded one-processor stream (``lb-r2-replay-cut``)
+tests the same rule at W = 16. It moves every frame after the cut, not only
+the first frame of the new P, and the next frame of the new set, unmarked and
+at idle, must take the set.
 
 5.4 Limits
 ----------

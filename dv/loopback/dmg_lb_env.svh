@@ -71,7 +71,6 @@ class dmg_lb_env;
       dmg_tb_log::fail($sformatf("line delay %0d is below one cycle", delay));
       delay = 1;
     end
-    line.delay    = delay;
     monitor.delay = delay;
     if ($value$plusargs("OUT=%s", out)) monitor.out_dir = out;
     else dmg_tb_log::fail("no +OUT folder for the coded frames");

@@ -38,6 +38,7 @@ class dmg_lb_frame;
   bit        clean          = 1;
   longint    far_sof        = -1;
   bit        far_lost;
+  bit        far_dropped;
   int        positions_out;
   int        positions_compared;
   position_t far_word[];

@@ -16,7 +16,6 @@ class dmg_lb_line;
   virtual dmg_ctl_if            ctl;
   dmg_lb_monitor                monitor;
   dmg_tb_case                   noise;
-  int                           delay;
 
   beat_t                        planned[longint];
   longint                       beats;
@@ -56,7 +55,7 @@ class dmg_lb_line;
       beat.data[6 * i +: 6] = 6'(dmg_tb_stimulus::signed_value(values[i], coded.tdata[i] === 1'b1));
     beat.user = coded.tuser;
     beat.last = coded.tlast === 1'b1;
-    planned[cycle + delay] = beat;
+    planned[cycle + monitor.delay] = beat;
     beats++;
   endfunction
 

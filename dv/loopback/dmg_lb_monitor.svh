@@ -15,6 +15,14 @@ class dmg_lb_monitor;
   dmg_lb_far_check              far;
   int                           delay;
   string                        out_dir = "";
+
+  // Cut of the line before the first change of W or P. The far decoder
+  // drops every start of frame that reaches it before it is idle, and
+  // far_idle is the first far cycle at which it is.
+  bit                           cut_planned;
+  bit                           far_waiting;
+  longint                       far_idle = -1;
+  int                           far_drops;
   int                           stream_fd;
 
   // Encoder grid
@@ -142,6 +150,7 @@ class dmg_lb_monitor;
                                 user[1], frame.new_set));
 
     frame.cutoff_zero = cycle - period - 2;
+    if (cut_planned && coded.size() > 0 && !frame.set.same_grid(previous_set)) cut(cycle, frame);
     if (frame.set.P != period) begin
       origin_cycle = cycle;
       origin_slot  = slot;
@@ -158,9 +167,40 @@ class dmg_lb_monitor;
     current = frame;
     coded.push_back(frame);
     if (stream_fd != 0) $fdisplay(stream_fd, "frame %0d %0d %s", cycle - release_cycle, user[1], set_fields(frame.set));
-    far.expect_frame(frame);
     dmg_tb_log::note($sformatf("coded: %s starts in slot %0d at cycle %0d, at the far line in cycle %0d",
                                frame.describe(), slot, cycle, frame.far_sof));
+
+    // Far decoder, which drops while it waits for idle after a cut
+    if (far_waiting && frame.far_sof < far_idle) begin
+      frame.far_dropped = 1;
+      far_drops++;
+      dmg_tb_log::note($sformatf("far: %s dropped, the decoder is idle from cycle %0d", frame.describe(), far_idle));
+      return;
+    end
+    if (far_waiting)
+      dmg_tb_log::note($sformatf("far: %s finds the decoder idle and takes the set", frame.describe()));
+    far_waiting = 0;
+    far_idle    = frame.far_sof + longint'(frame.L() + frame.decoding().W + 2) * frame.decoding().P;
+    far.expect_frame(frame);
+  endfunction
+
+  // The frame reaches the far line in slot L + k of the grid of the frame
+  // before it, k from 0 to W+1, so it comes after that frame's last position
+  // and before the far decoder is idle
+  function void cut(longint cycle, dmg_lb_frame frame);
+    dmg_lb_frame previous = coded[coded.size() - 1];
+    int          k        = pick(0, previous.decoding().W + 1);
+    longint      target   = previous.far_sof + longint'(previous.L() + k) * previous.decoding().P;
+    cut_planned = 0;
+    if (target - cycle < 1 || target - cycle >= delay || previous.decoding().P != period) begin
+      dmg_tb_log::fail($sformatf("stimulus: %s cannot reach the far line in cycle %0d with a line delay of %0d",
+                                 frame.describe(), target, delay));
+      return;
+    end
+    dmg_tb_log::note($sformatf("line: %0d empty cycles cut before %s, which reaches the far line in slot %0d after %s",
+                               delay - (target - cycle), frame.describe(), previous.L() + k, previous.describe()));
+    delay       = int'(target - cycle);
+    far_waiting = 1;
   endfunction
 
   // ---------------------------------------------------------------------------

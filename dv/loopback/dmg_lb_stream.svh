@@ -97,8 +97,10 @@ endclass
 // must be decoded with the exact latency and no frame dropped.
 //
 // +CUT_SLOTS=n removes n empty slots of the old P before the first frame of
-// the new P, and drops the frames after it. That frame then arrives before
-// the decoder is idle and must be dropped, counted once in CNT_RECON_DROP.
+// the new P, and moves every later frame as much. That frame then arrives
+// before the decoder is idle and must be dropped, counted once in
+// CNT_RECON_DROP. Its start of frame is marked, so it claims the set, and the
+// next frame, unmarked and at idle, must take it and realign the grid.
 class dmg_lb_replay extends dmg_lb_test;
   typedef struct {
     longint              cycle;
@@ -239,6 +241,7 @@ class dmg_lb_replay extends dmg_lb_test;
     int     f = first_change();
     longint span;
     longint previous_end;
+    longint idle_from;
     beat_t  kept[$];
 
     if (f < 0) begin
@@ -258,22 +261,30 @@ class dmg_lb_replay extends dmg_lb_test;
                       $sformatf("%0d slots cut before %s reach into %s", slots, frames[f].describe(),
                                 frames[f - 1].describe()));
 
-    // Frame f moves earlier and the frames after it leave the stream
+    // Frame f and every frame after it move earlier
     foreach (beats[b]) begin
       beat_t beat = beats[b];
-      if (f + 1 < frames.size() && beat.cycle >= starts[f + 1]) continue;
       if (beat.cycle >= starts[f]) beat.cycle -= span;
       kept.push_back(beat);
     end
     beats = kept;
-    starts[f] -= span;
-    while (frames.size() > f + 1) begin
-      void'(frames.pop_back());
-      void'(starts.pop_back());
-    end
+    for (int g = f; g < frames.size(); g++) starts[g] -= span;
     dropped = f;
     dmg_tb_log::note($sformatf("%0d empty slots of P = %0d cut before %s, which the decoder must drop", slots,
                                frames[f - 1].set.P, frames[f].describe()));
+
+    // The next frame must find the decoder idle, at cycle 0 of slot
+    // g_last + W + 3 of the old grid or later
+    if (f + 1 >= frames.size()) begin
+      dmg_tb_log::fail($sformatf("the stream ends with %s, so no frame can take the set after it", frames[f].describe()));
+      return 0;
+    end
+    idle_from = starts[f - 1] + longint'(frames[f - 1].L() + dmg_lb_build::W_MAX + 2) * frames[f - 1].set.P;
+    if (starts[f] >= idle_from || starts[f + 1] < idle_from) begin
+      dmg_tb_log::fail($sformatf("stimulus: %s at cycle %0d and %s at cycle %0d, the decoder is idle from cycle %0d",
+                                 frames[f].describe(), starts[f], frames[f + 1].describe(), starts[f + 1], idle_from));
+      return 0;
+    end
     return 1;
   endfunction
 
@@ -437,8 +448,10 @@ class dmg_lb_replay extends dmg_lb_test;
       env.far_apb.read(REG_CNT_CADENCE, data, error);
       dmg_tb_log::note($sformatf("far CNT_CADENCE %0d after the drop", data));
       env.far_apb.read(REG_STATUS, data, error);
-      dmg_tb_log::check(!error && data[STATUS_DEC_IDLE] && !data[STATUS_DEC_WAIT],
-                        $sformatf("far STATUS 0x%08h at the end, idle and no longer waiting expected", data));
+      dmg_tb_log::check(!error && data[STATUS_DEC_IDLE] && !data[STATUS_DEC_WAIT] && !data[STATUS_DEC_PENDING],
+                        $sformatf("far STATUS 0x%08h at the end, idle, not waiting and no set pending expected", data));
+      env.far_expect(REG_DEC_ACTIVE, active_word(frames[dropped + 1].far_set), 32'h00FF_FFFF,
+                     "set taken by the frame after the drop");
     end
     env.finish(dropped < 0, dropped >= 0 ? 1 : 0);
   endtask

@@ -100,6 +100,11 @@ virtual class dmg_lb_test;
     end
   endtask
 
+  // DEC_ACTIVE of an applied set, I to P in bits 23:0
+  static function bit [31:0] active_word(dmg_cfg set);
+    return {8'd0, 8'(set.P), 1'(set.ES), 3'(set.J), 1'(set.W >> 4), 3'(set.T), 4'(set.I), 4'(set.W)};
+  endfunction
+
   // Both sides on one set before traffic: the first frame takes it at both ends
   task both(dmg_cfg set);
     env.apply_dec(set);
@@ -189,6 +194,11 @@ endclass
 // APPLY_DEC first, while frames of the old set are still on the line, then
 // APPLY_ENC in the middle of a coded frame. One change keeps W and P, the
 // other changes them. Every frame must be decoded with its own set.
+//
+// +CUT=1 cuts empty slots from the line before the first frame of the W or P
+// change, so that its marked start of frame reaches the far decoder before
+// it is idle and is dropped. The old set's frames travel that much longer
+// instead. The first start of frame at idle, unmarked, must take the set.
 class dmg_lb_sync_set extends dmg_lb_test;
   function new(dmg_lb_env env);
     super.new("lb_sync_set", env);
@@ -209,6 +219,9 @@ class dmg_lb_sync_set extends dmg_lb_test;
     int          per_set = 2;
     int          l_most  = 40;
     int          from;
+    bit          cutting = dmg_tb_test::plusarg("CUT", 0) != 0;
+    int          extra   = 0;
+    int          beyond  = 0;
 
     sets.push_back(draw(32, l_most));
     sets.push_back(same_grid(sets[0], l_most));
@@ -217,10 +230,22 @@ class dmg_lb_sync_set extends dmg_lb_test;
     // +J_CHANGE=1 flips J at both changes
     if (dmg_tb_test::plusarg("J_CHANGE", 0) != 0)
       for (int k = 1; k < sets.size(); k++) other_j(sets[k], sets[k - 1]);
+    // Frames of the new set that may reach the far line before the decoder
+    // is idle again, one more after the frame that takes the set, and room
+    // in the line delay for the cut
+    if (cutting) begin
+      extra  = (ENCODER_GAP + 8) * sets[1].P;
+      beyond = ((sets[1].W + 2) * sets[1].P + sets[2].L * sets[2].P - 1) / (sets[2].L * sets[2].P) + 1;
+    end
     foreach (sets[k])
-      env.budget += dmg_lb_env::cost(sets[k], per_set + 1 + filler(sets[k], env.delay), env.delay) + env.delay;
+      env.budget += dmg_lb_env::cost(sets[k], per_set + 1 + beyond + filler(sets[k], env.delay), env.delay) +
+                    env.delay + extra;
 
     env.reset_both();
+    if (cutting) begin
+      env.monitor.delay      += extra;
+      env.monitor.cut_planned = 1;
+    end
     env.far_sync_set(1);
     both(sets[0]);
     env.send(per_set, 2 * sets[0].P);
@@ -238,11 +263,34 @@ class dmg_lb_sync_set extends dmg_lb_test;
         @(env.tx_ctl.drv_cb);
       env.apply_dec(sets[k]);
       env.apply_enc(sets[k]);
-      env.send(per_set, 2 * sets[k].P);
+      env.send(per_set + (k == sets.size() - 1 ? beyond : 0), 2 * sets[k].P);
       wait_new_set_frame(from, first_new, last_old);
     end
     env.wait_quiet();
-    env.finish();
+    if (cutting) check_cut(sets[2]);
+    env.finish(1, env.monitor.far_drops);
+  endtask
+
+  // The marked frame dropped, and the first frame after the drops taken
+  // unmarked with the set, then decoded on its grid like every later frame
+  task check_cut(dmg_cfg set);
+    dmg_lb_frame taker;
+    int          dropped_marked = 0;
+
+    foreach (env.monitor.coded[k]) begin
+      dmg_lb_frame frame = env.monitor.coded[k];
+      if (frame.far_dropped && frame.new_set) dropped_marked++;
+      if (taker == null && k > 0 && env.monitor.coded[k - 1].far_dropped && !frame.far_dropped) taker = frame;
+    end
+    dmg_tb_log::check(dropped_marked == 1 && taker != null && !taker.new_set,
+                      $sformatf("stimulus: %0d marked frames dropped and %s after the drops, one and an unmarked frame planned",
+                                dropped_marked, taker == null ? "no frame" : taker.describe()));
+    dmg_tb_log::check(env.far.frames_taken == env.monitor.coded.size() - env.monitor.far_drops,
+                      $sformatf("far decoder took %0d frames, %0d coded and %0d dropped", env.far.frames_taken,
+                                env.monitor.coded.size(), env.monitor.far_drops));
+    env.far_expect(REG_DEC_ACTIVE, active_word(set), 32'h00FF_FFFF, "set taken after the drop");
+    env.far_expect(REG_STATUS, '0, 32'(1) << STATUS_DEC_PENDING | 32'(1) << STATUS_DEC_WAIT,
+                   "no set pending and no wait after the take");
   endtask
 endclass
 
