@@ -6,7 +6,7 @@
 # P, and an R = 2 decoder at W = 16 decodes it cycle for cycle. R is a build
 # define, so the two sides are two runs, and each run names its own R
 # whatever DMG_R is. The cut replay removes two empty slots before the change
-# of P and expects that frame to be dropped.
+# of P and expects that frame to be dropped and the next one to take the set.
 LB_STREAM_M      ?= 32
 LB_RECORD_SEED   ?= 94
 LB_REPLAY_SEED   ?= 95
