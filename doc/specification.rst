@@ -499,18 +499,20 @@ only at such a start of frame or under a claim, so a far decoder switches on
 the first frame coded with the new table whatever the line delay. With
 SYNC_SET = 0 (reset) it takes the set at the next accepted start of frame.
 
-With SYNC_SET = 1 only a marked start of frame can be dropped for a W or P
-change, and that start of frame claims the pending set, because the frames
-that follow it are coded with the new set and need not be marked. While the
-claim stands, the first start of frame that finds the decoder idle with
-DEC_EN set takes the pending set, marked or not, and realigns the grid
-exactly as with SYNC_SET = 0. The claim ends at that start of frame. An
-APPLY_DEC while the claim stands replaces the pending set as usual, and the
-claim then holds for the new set. Clearing SYNC_SET or DEC_EN while the
-claim stands does not end it. A reset clears the claim together with the
-pending set. No register shows the claim. A drop with SYNC_SET = 0 makes no
-claim, so when SYNC_SET is set before the decoder is idle, the set then
-waits for a marked start of frame.
+With SYNC_SET = 1 a marked start of frame that is dropped as a
+reconfiguration drop, at the change or in the wait for idle, claims the
+pending set, because the frames that follow it are coded with the new set
+and are not marked. While the claim stands, the first start of frame that
+finds the decoder idle with DEC_EN set takes the pending set, marked or not,
+and realigns the grid exactly as with SYNC_SET = 0. The claim ends at that
+start of frame. An APPLY_DEC while the claim stands replaces the pending set
+as usual, and the claim then holds for the new set. Clearing SYNC_SET or
+DEC_EN while the claim stands does not end it. A reset clears the claim
+together with the pending set. No register shows the claim. An unmarked
+start of frame, or any start of frame dropped with SYNC_SET = 0, makes no
+claim, so when SYNC_SET is set during the wait and no marked start of frame
+is dropped, the set waits for a marked start of frame after the decoder is
+idle.
 
 8.4 After reset
 ---------------

@@ -406,16 +406,16 @@ module dmg_slotter
   // ---------------------------------------------------------------------------
   // Claim of the pending set
   // ---------------------------------------------------------------------------
-  // A marked start of frame that is dropped for a W or P change leaves a
-  // claim, so the start of frame that later finds the decoder idle takes the
-  // set without a mark. Without it that frame would realign the grid on the
-  // old W and P.
+  // A marked start of frame that is dropped, at the W or P change or in the
+  // wait for idle, leaves a claim, so the start of frame that later finds the
+  // decoder idle takes the set without a mark. Without it that frame would
+  // realign the grid on the old W and P.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       claim_q <= 1'b0;
     end else if (take) begin
       claim_q <= 1'b0;
-    end else if (drop && ctrl.sync_set) begin
+    end else if (recon_drop && ctrl.sync_set && in_user_q[USER_NEWSET]) begin
       claim_q <= 1'b1;
     end
   end
