@@ -26,6 +26,11 @@ class dmg_tb_info_frame;
   int          late_position  = -1;
   int          late_beat;
 
+  // A beat held until exactly the cutoff cycle of its position, which must
+  // be position 2 or later so that the start is seen in time
+  int          cutoff_position = -1;
+  int          cutoff_beat;
+
   // Pauses of TVALID: percent of cycles inside the frame, longest pause
   // before its first beat
   int          pause_percent  = 25;
@@ -125,6 +130,8 @@ class dmg_tb_info_frame;
     if (early_position >= 0) text = {text, $sformatf(", TLAST on position %0d beat %0d", early_position, early_beat)};
     if (extra_beats >= 0) text = {text, $sformatf(", TLAST missing, %0d excess beats", extra_beats)};
     if (late_position >= 0) text = {text, $sformatf(", beat %0d of position %0d late", late_beat, late_position)};
+    if (cutoff_position >= 0)
+      text = {text, $sformatf(", beat %0d of position %0d in its cutoff cycle", cutoff_beat, cutoff_position)};
     return text;
   endfunction
 endclass
@@ -249,10 +256,15 @@ class dmg_tb_info_driver;
     drive_beat();
   endfunction
 
-  // A planned late beat waits for the cycle after its cutoff
+  // A planned late beat waits for the cycle after its cutoff, and a beat
+  // planned for the cutoff cycle waits for that cycle
   function bit held(longint cycle);
-    if (extra > 0 || current.late_position != position || current.late_beat != beat) return 0;
-    return current.sof < 0 || cycle <= current.cutoff(position);
+    if (extra > 0) return 0;
+    if (current.late_position == position && current.late_beat == beat)
+      return current.sof < 0 || cycle <= current.cutoff(position);
+    if (current.cutoff_position == position && current.cutoff_beat == beat)
+      return current.sof < 0 || cycle < current.cutoff(position);
+    return 0;
   endfunction
 
   function void drive_beat();

@@ -167,6 +167,7 @@ class dmg_t_codec_tlast extends dmg_tb_codec_test;
   task body();
     dmg_tb_set        set = draw(32, 32);
     dmg_tb_info_frame one;
+    dmg_tb_info_frame on_cutoff[$];
     int               last_position;
     if (!variant_a_build()) return;
     env.budget = first_frame(set) + longint'(12 + set.W) * set.L * set.P + 10_000;
@@ -217,9 +218,31 @@ class dmg_t_codec_tlast extends dmg_tb_codec_test;
     one.late_beat     = one.beats() - 1;
     codec.driver.send(one);
 
+    // The due TLAST, and an early one, on a beat taken in its cutoff cycle,
+    // which is still present
+    one = info_frame(set);
+    one.cutoff_position = last_position;
+    one.cutoff_beat     = one.beats() - 1;
+    codec.driver.send(one);
+    on_cutoff.push_back(one);
+    one = info_frame(set);
+    one.early_position  = pick(2, last_position - 1);
+    one.early_beat      = pick(0, one.beats() - 1);
+    one.cutoff_position = one.early_position;
+    one.cutoff_beat     = one.early_beat;
+    codec.driver.send(one);
+    on_cutoff.push_back(one);
+
     codec.driver.send(info_frame(set, INFO_WALKING, 7));
     wait_loop("late beats and TLAST");
     expect_encoder(set, "late beats and TLAST");
+    foreach (on_cutoff[k]) begin
+      int     p     = on_cutoff[k].cutoff_position;
+      longint taken = on_cutoff[k].accepted[p][on_cutoff[k].cutoff_beat];
+      dmg_tb_log::check(taken == on_cutoff[k].cutoff(p),
+                        $sformatf("%s: beat taken at cycle %0d, cutoff at %0d", on_cutoff[k].describe(), taken,
+                                  on_cutoff[k].cutoff(p)));
+    end
   endtask
 endclass
 
