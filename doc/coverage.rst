@@ -173,20 +173,10 @@ File                          Line              Branch            Excluded
 total without exclusions      706/710, 99.4 %   682/696, 98.0 %
 ============================= ================= ================= ========
 
-The points that no run hit are the floor arms of the two saturating adds
-of ``dmg_delta_writeback.sv``: the ``else if (sum <= SUM_FLOOR)`` arm and
-its branch of the single add (lines 44 and 46) and the three floor arms and
-their branch of the pair's add (lines 61 to 67). The write-back unit
-testbench drives deltas that push posteriors past −127 and compares every
-bank with its own reference in the simulator, and ``t_r_rails`` reaches
-−127 at the soft output, yet the merged data shows no hit of these arms.
-Why was not traced (known issue K29). The ``else`` of the late-beat test
-in ``dmg_enc_input.sv`` (line 420, a beat accepted in the cutoff cycle with
-TLAST or as the due beat) was hit in release 1.5 and is not hit now,
-because the random draws of the existing seeds changed with the new fit
-rule (known issue K29). The encoder's files count in the
-totals, and the rules of section 1 on files without logic, package
-functions and ```ifndef SYNTHESIS`` regions are unchanged.
+The points that no run hit, and the reasons, are given in section 3.1.
+The encoder's files count in the totals, and the rules of section 1 on
+files without logic, package functions and ```ifndef SYNTHESIS`` regions
+are unchanged.
 
 The bins of the covergroups are counted in the table below. The groups
 ``cg_es`` and ``cg_es_pass`` count the events of early stopping by settled
@@ -221,6 +211,109 @@ cg_z           22/22       2
 cg_z_change    14/14       0
 **total**      235/235     2
 ============== =========== ========
+
+3.1 Points without a hit
+------------------------
+
+Seven points had no hit in the figures above: four line and two branch
+points of the saturating adds of ``dmg_delta_writeback.sv`` and one branch
+point of ``dmg_enc_input.sv``.
+
+The points of the saturating adds are every arm of the two functions that
+ends in a ``return`` statement, and not only the floor arms. The table
+below gives the arm that each point stands for, because Verilator's
+comments do not name it.
+
+====== ============= ======= ==========================================
+Line   Type          Comment Arm
+====== ============= ======= ==========================================
+44     line          elsif   single add, sum at or above +128
+46     branch        if      single add, sum at or below −128
+61     line          elsif   pair, λ + δ0 at or above +128
+63     line          elsif   pair, λ + δ0 at or below −128
+65     line          elsif   pair, three-term sum at or above +128
+67     branch        if      pair, three-term sum at or below −128
+====== ============= ======= ==========================================
+
+Verilator 5.052 registers these six points but compiles no increment for
+them. In the C++ of the write-back unit testbench build at M = 32, every
+other point of the two functions is incremented at 384 places (one for
+each inlined call), and these six at none. Each of these arms is compiled
+as an assignment of the result and a jump to the end of the function,
+with no increment. Only the last test of each chain has a branch point
+(lines 46 and 67), and the block point of
+each function (lines 41 to 43 and 49, and 55, 57 to 60 and 70) counts
+every call, including those that return from an arm. The arms are
+therefore reported as unhit whatever the stimulus.
+
+The fault was shown on a small module written for the purpose. It holds
+both functions as written and a copy of each with one exit (a result
+variable set in every arm and returned at the end), calls them from an
+``always_comb`` and drives every operand: 32,768 pairs for the single add
+and 4,194,304 triples for the pair. All four functions agree with an
+integer reference on every operand. The arms of the functions as written
+record 0. The arms of the copies record about two evaluations for each
+operand that takes them, because Verilator evaluates the block twice per
+step there: 4,289 for the 2,145 pairs below −127 of the single add, and
+549,119 for the 274,560 triples that reach the floor arm of the pair.
+
+The arms are reached. The write-back unit testbench (seed 1, M = 32) counts
+151,682 lanes saturated high and 138,168 saturated low, and 3,581 pair
+lanes ordered past +127 and 3,450 past −127, and it passes with 204,589
+checks. Its coverage data also holds the conditional operators inside the
+two pair arms at lines 62 and 64, which Verilator does count, and the
+operator in the floor arm of the pair records 543,596 evaluations (510,644
+then and 32,952 else).
+The figures of section 3 count both conditional operators as hit, so the
+selected runs of release 1.6 reach the ceiling and the floor arm of the
+pair as well.
+
+A scratch copy of ``dmg_delta_writeback.sv`` with both functions in the
+one-exit form, not committed, was built into the write-back unit testbench
+with the flags of the coverage build. The run at seed 1 printed the same
+counts and passed the same 204,589 checks, and the data showed every arm
+hit, as the table below gives.
+
+============================================ ============
+Arm                                          Evaluations
+============================================ ============
+single add, at or above +128                 871,016
+single add, at or below −128                 753,157
+single add, neither                          1,603,475
+pair, λ + δ0 at or above +128                604,699
+pair, λ + δ0 at or below −128                543,596
+pair, three-term sum at or above +128        88,345
+pair, three-term sum at or below −128        82,435
+pair, none of the four                       1,908,573
+============================================ ============
+
+A second scratch copy, with a counter in each arm as written, ran
+``t_random`` at seed 3 (a selected run) in the simulator, and every arm of
+both functions was taken at least 1,000 times. The simulator draws other
+random values than Verilator for the same seed, so this shows that the
+test reaches the arms and not what the coverage run draws.
+
+The RTL was left as it is, and the six points are a fault of the tool. The
+one-exit form would let Verilator count every arm, and it gave the same
+result as the functions as written on every operand of the small module.
+
+The ``else`` of the late-beat test of ``dmg_enc_input.sv`` (line 420) is
+taken by a beat that is accepted in a cutoff cycle of a started frame and
+carries TLAST or is the due beat. Such a beat ends the frame's input and
+leaves no beat of the checked position missing. The branch is reachable.
+The random pauses of the information driver reached it in release 1.5 and
+no longer do at the seeds of release 1.6. ``t_codec_tlast`` now holds the
+case directly. It sends a frame whose due beat (beat Q−1 of position L−J,
+with TLAST) is held until exactly the cutoff cycle of that position, and a
+frame with an early TLAST on a beat of position 2 to L−J−1 held in the same
+way. The test checks that each beat was accepted in its cutoff cycle, and
+the coded monitor and the counter check expect both beats to be present
+and coded, with no late beat counted. Both lines of ``t_codec_tlast`` at
+M = 32 (seeds 35 and 36, the latter in the selection) record 6 hits of the
+branch in their coverage data, and a line at M = 8 (seed 246) runs the
+case in the simulator regression. Seed 36 was already an entry of the
+selection, and the selection was not written again after this change of
+the testbench.
 
 4 Runs
 ======
