@@ -37,16 +37,21 @@ module dmg_delta_writeback
   localparam logic signed [SUM_W-1:0] SUM_CEILING = SUM_W'(POST_MAX + 1);
   localparam logic signed [SUM_W-1:0] SUM_FLOOR = -SUM_CEILING;
 
-  // The range is symmetric, so -128 saturates to -127 as well
+  // The range is symmetric, so -128 saturates to -127 as well. Both adds
+  // return once at the end, because the coverage tool counts no arm that
+  // returns early.
   function automatic post_t saturate(input post_t post, input delta_t delta);
     logic signed [SUM_W-1:0] sum;
+    post_t                   result;
     sum = SUM_W'(post) + SUM_W'(delta);
     if (sum >= SUM_CEILING) begin
-      return post_t'(POST_MAX);
+      result = post_t'(POST_MAX);
     end else if (sum <= SUM_FLOOR) begin
-      return post_t'(-POST_MAX);
+      result = post_t'(-POST_MAX);
+    end else begin
+      result = post_t'(sum);
     end
-    return post_t'(sum);
+    return result;
   endfunction
 
   // sat(sat(λ + δ0) + δ1) in about one adder of depth. The three-term sum is
@@ -56,18 +61,21 @@ module dmg_delta_writeback
                                           input delta_t second);
     logic signed [SUM_W-1:0] sum;
     logic signed [  SUM_W:0] total;
+    post_t                   result;
     sum   = SUM_W'(post) + SUM_W'(first);
     total = (SUM_W + 1)'(post) + (SUM_W + 1)'(first) + (SUM_W + 1)'(second);
     if (sum >= SUM_CEILING) begin
-      return (second >= 0) ? post_t'(POST_MAX) : post_t'(POST_MAX + int'(second));
+      result = (second >= 0) ? post_t'(POST_MAX) : post_t'(POST_MAX + int'(second));
     end else if (sum <= SUM_FLOOR) begin
-      return (second <= 0) ? post_t'(-POST_MAX) : post_t'(-POST_MAX + int'(second));
+      result = (second <= 0) ? post_t'(-POST_MAX) : post_t'(-POST_MAX + int'(second));
     end else if (total >= (SUM_W + 1)'(SUM_CEILING)) begin
-      return post_t'(POST_MAX);
+      result = post_t'(POST_MAX);
     end else if (total <= (SUM_W + 1)'(SUM_FLOOR)) begin
-      return post_t'(-POST_MAX);
+      result = post_t'(-POST_MAX);
+    end else begin
+      result = post_t'(total);
     end
-    return post_t'(total);
+    return result;
   endfunction
 
   // Bit 7 of each saturated result is the sign of the sum before saturation,
