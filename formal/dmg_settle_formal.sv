@@ -129,18 +129,34 @@ module dmg_settle_formal
   // ---------------------------------------------------------------------------
   // Induction invariants
   // ---------------------------------------------------------------------------
-  // The bits, the visit history and the steps ahead of the unit match the
-  // state of the rule, with window index g - s + W for row block g in slot s.
+  // The bits, the visit history and the step delay line match the state of
+  // the rule, with window index g - s + W for row block g in slot s.
 `ifdef FORMAL
   typedef logic [W_W:0] id_t;
 
   localparam int unsigned ID_COUNT = 2 ** (W_W + 1);
+  localparam int unsigned LEAD = 2;
+  localparam int unsigned AGE_LAST = LEAD + D;
 
-  id_t                      base;
-  logic [   W_MAX-1:0]      bits_ok;
-  logic [       R-1:0][D:1] history_ok;
-  logic [       R-1:0]      ahead_ok;
-  logic [ID_COUNT-1:0]      state_ok;
+  // Row block of each stage of the delay line, from the props' own records
+  id_t [R-1:0][AGE_LAST:1] step_id;
+
+  always_comb begin
+    for (int p = 0; p < R; p++) begin
+      step_id[p][1] = u_settle_props.load_id_q[p];
+      step_id[p][2] = u_settle_props.issue_id_q[p];
+      for (int s = 1; s <= D; s++) begin
+        step_id[p][LEAD+s] = u_settle_props.visit_id_q[p][s];
+      end
+    end
+  end
+
+  id_t                           base;
+  logic [   W_MAX-1:0]           bits_ok;
+  logic [       R-1:0][     D:1] history_ok;
+  logic [       R-1:0]           ahead_ok;
+  logic [       R-1:0][AGE_LAST:1] line_ok;
+  logic [ID_COUNT-1:0]           state_ok;
 
   always_comb begin
     base = u_settle_props.slot_q - id_t'(SET_W);
@@ -153,32 +169,39 @@ module dmg_settle_formal
       end
     end
 
+    // A valid stage of age a was formed a clocks ago in a cycle below P - A
+    // and holds the index of its row block, which was in the window then.
+    // Stages up to LEAD have seen no slide, older ones one at most.
     for (int p = 0; p < R; p++) begin
-      ahead_ok[p] = (u_settle.ahead_q[p].valid == u_settle_props.load_valid_q[p]) &&
-          (!u_settle.ahead_q[p].valid ||
-           (id_t'(u_settle.ahead_q[p].index) == u_settle_props.load_id_q[p] - base)) &&
-          (u_settle.at_q[p].valid == u_settle_props.issue_valid_q[p]) &&
-          (!u_settle.at_q[p].valid ||
-           ((id_t'(u_settle.at_q[p].index) == u_settle_props.issue_id_q[p] - base) &&
-            (u_settle_props.issue_id_q[p] - base < id_t'(SET_W)))) &&
-          (!u_settle.ahead_q[p].valid ||
-           (u_settle_props.load_id_q[p] - base < id_t'(SET_W))) &&
+      for (int a = 1; a <= AGE_LAST; a++) begin
+        int unsigned formed_cycle;
+        id_t         slid;
+
+        formed_cycle = (int'(cycle_q) >= a) ? int'(cycle_q) - a : int'(cycle_q) + SET_P - a;
+        slid = (formed_cycle + a >= SET_P) ? id_t'(1) : '0;
+        line_ok[p][a] = !u_settle.step_q[p][a].valid ||
+            ((formed_cycle < SET_P - ISSUE_A) &&
+             (id_t'(u_settle.step_q[p][a].index) == step_id[p][a] - base) &&
+             (step_id[p][a] - base + slid < id_t'(SET_W)));
+      end
+
+      ahead_ok[p] = (u_settle.step_q[p][1].valid == u_settle_props.load_valid_q[p]) &&
+          (u_settle.step_q[p][LEAD].valid == u_settle_props.issue_valid_q[p]) &&
           (load_valid_q[p] == u_settle_props.load_valid_q[p]) &&
           (u_settle.drop_q == u_settle_props.drop_q) &&
           (visit_q[p] == (u_settle_props.issue_valid_q[p] && !skipped_q[p]));
+
       for (int s = 1; s <= D; s++) begin
         id_t  id;
         logic blocked;
 
         id = u_settle_props.visit_id_q[p][s];
         blocked = int'(u_settle_props.quiet_q[id]) <= s;
-        history_ok[p][s] = (u_settle.history_q[p][s].visit == u_settle_props.visit_age_q[p][s]) &&
-            (!u_settle.history_q[p][s].visit ||
-             ((id_t'(u_settle.history_q[p][s].index) == id - base) &&
-              (id - base + id_t'(1) <= id_t'(SET_W)))) &&
+        history_ok[p][s] = (u_settle.visit_q[p][s] == u_settle_props.visit_age_q[p][s]) &&
+            (!u_settle.visit_q[p][s] || u_settle.step_q[p][LEAD+s].valid) &&
             (trail_q[s-1][p] == u_settle_props.visit_age_q[p][s]) &&
-            (!u_settle.history_q[p][s].visit ||
-             (u_settle_props.visited_q[id] && (u_settle.history_q[p][s].blocked == blocked)) ||
+            (!u_settle.visit_q[p][s] ||
+             (u_settle_props.visited_q[id] && (u_settle.blocked_q[p][s] == blocked)) ||
              !u_settle_props.in_window(id, u_settle_props.slot_q, WINDOW_W));
       end
     end
@@ -195,6 +218,7 @@ module dmg_settle_formal
     if (rst_n) begin
       a_link_grid : assert (cycle_q < CYCLE_W'(SET_P));
       a_link_bits : assert (&bits_ok);
+      a_link_line : assert (&line_ok);
       a_link_history : assert (&history_ok);
       a_link_ahead : assert (&ahead_ok);
       a_link_state : assert (&state_ok);

@@ -104,30 +104,40 @@ module dmg_settle
   assign step_down = slide ? index_t'(1) : '0;
 
   // ---------------------------------------------------------------------------
-  // Steps ahead of their issue
+  // Step delay line
   // ---------------------------------------------------------------------------
-  step_t [R-1:0] ahead_q;
-  step_t [R-1:0] at_q;
-  step_t [R-1:0] formed;
+  // Stage a holds the step formed a clocks ago, stage 0 that of this clock.
+  // The skip decision reads stage 1, the issue stage LEAD, and the visit
+  // issued s clocks ago takes its index from stage LEAD + s.
+  localparam int unsigned AGE_AHEAD = 1;
+  localparam int unsigned AGE_ISSUE = LEAD;
+  localparam int unsigned AGE_LAST = LEAD + D;
+
+  step_t [R-1:0]             formed;
+  step_t [R-1:0][AGE_LAST:0] step;
+  step_t [R-1:0][AGE_LAST:1] step_q;
 
   always_comb begin
     for (int p = 0; p < R; p++) begin
       formed[p].valid = req[p].valid;
       formed[p].first = req[p].first;
       formed[p].index = index_t'(req[p].index);
+      step[p][0]      = formed[p];
+      for (int a = 1; a <= AGE_LAST; a++) begin
+        step[p][a] = step_q[p][a];
+      end
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ahead_q <= '0;
-      at_q    <= '0;
+      step_q <= '0;
     end else begin
       for (int p = 0; p < R; p++) begin
-        ahead_q[p]       <= formed[p];
-        ahead_q[p].index <= formed[p].index - step_down;
-        at_q[p]          <= ahead_q[p];
-        at_q[p].index    <= ahead_q[p].index - step_down;
+        for (int a = 1; a <= AGE_LAST; a++) begin
+          step_q[p][a]       <= step[p][a-1];
+          step_q[p][a].index <= step[p][a-1].index - step_down;
+        end
       end
     end
   end
@@ -138,15 +148,19 @@ module dmg_settle
   // Stage s holds the visit issued s clocks ago, stage 0 that of this clock.
   // The flags of stage D arrive in this clock and are known in the next.
   visit_t [R-1:0][D:0] history;
-  visit_t [R-1:0][D:1] history_q;
+  logic   [R-1:0][D:1] visit_q;
+  logic   [R-1:0][D:1] blocked_q;
 
   always_comb begin
     for (int p = 0; p < R; p++) begin
       history[p][0].visit   = visit[p];
       history[p][0].blocked = 1'b0;
-      history[p][0].index   = at_q[p].index;
       for (int s = 1; s <= D; s++) begin
-        history[p][s] = history_q[p][s];
+        history[p][s].visit   = visit_q[p][s];
+        history[p][s].blocked = blocked_q[p][s];
+      end
+      for (int s = 0; s <= D; s++) begin
+        history[p][s].index = step[p][AGE_ISSUE+s].index;
       end
     end
   end
@@ -188,13 +202,13 @@ module dmg_settle
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      history_q <= '0;
+      visit_q   <= '0;
+      blocked_q <= '0;
     end else begin
       for (int p = 0; p < R; p++) begin
         for (int s = 1; s <= D; s++) begin
-          history_q[p][s].visit   <= history[p][s-1].visit;
-          history_q[p][s].blocked <= history[p][s-1].blocked || block_hit[p][s-1];
-          history_q[p][s].index   <= history[p][s-1].index - step_down;
+          visit_q[p][s]   <= history[p][s-1].visit;
+          blocked_q[p][s] <= history[p][s-1].blocked || block_hit[p][s-1];
         end
       end
     end
@@ -322,11 +336,11 @@ module dmg_settle
     always_comb begin
       pending_landed = 1'b0;
       landed         = 1'b0;
-      skip_bit       = bit_at(settled_q, ahead_q[p].index);
+      skip_bit       = bit_at(settled_q, step[p][AGE_AHEAD].index);
       for (int q = 0; q < R; q++) begin
         for (int s = PENDING_FIRST + 1; s <= PENDING_LAST + 1; s++) begin
-          landed = near(ahead_q[p].index, history[q][s].index) &&
-              (ahead_q[p].index != history[q][s].index);
+          landed = near(step[p][AGE_AHEAD].index, history[q][s].index) &&
+              (step[p][AGE_AHEAD].index != history[q][s].index);
           if (history[q][s].visit && landed) begin
             pending_landed = 1'b1;
           end
@@ -343,18 +357,18 @@ module dmg_settle
     else $error("processor %0d issued and skipped at once", p);
 
     a_skip_request :
-    assert property (@(posedge clk) disable iff (!rst_n) skip[p] |-> ahead_q[p].valid)
+    assert property (@(posedge clk) disable iff (!rst_n) skip[p] |-> step[p][AGE_AHEAD].valid)
     else $error("skip of processor %0d without a request", p);
 
     a_first_never_skipped :
     assert property (@(posedge clk) disable iff (!rst_n)
-      (!skip[p] || !ahead_q[p].first) && (!skipped[p] || !at_q[p].first))
+      (!skip[p] || !step[p][AGE_AHEAD].first) && (!skipped[p] || !step[p][AGE_ISSUE].first))
     else $error("first visit of processor %0d skipped", p);
 
     a_skip_settled :
     assert property (@(posedge clk) disable iff (!rst_n)
-      skip[p] |-> (ahead_q[p].index >= 0) && skip_bit)
-    else $error("skip of index %0d, whose bit is clear", ahead_q[p].index);
+      skip[p] |-> (step[p][AGE_AHEAD].index >= 0) && skip_bit)
+    else $error("skip of index %0d, whose bit is clear", step[p][AGE_AHEAD].index);
 
     a_skipped_was_skip :
     assert property (@(posedge clk) disable iff (!rst_n) skipped[p] |-> $past(skip[p]))
@@ -362,14 +376,14 @@ module dmg_settle
 
     a_skip_not_pending :
     assert property (@(posedge clk) disable iff (!rst_n) skip[p] |-> !pending_landed)
-    else $error("skip of index %0d while a neighbour's flags are unknown", ahead_q[p].index);
+    else
+      $error("skip of index %0d while a neighbour's flags are unknown", step[p][AGE_AHEAD].index);
 
     for (genvar s = 1; s <= D; s++) begin : g_stage
       a_history_range :
       assert property (@(posedge clk) disable iff (!rst_n)
-        history_q[p][s].visit |->
-          (history_q[p][s].index >= -index_t'(1)) &&
-          (history_q[p][s].index < index_t'(W_MAX)))
+        visit_q[p][s] |->
+          (history[p][s].index >= -index_t'(1)) && (history[p][s].index < index_t'(W_MAX)))
       else $error("visit of processor %0d at stage %0d out of range", p, s);
     end
   end
