@@ -6,13 +6,9 @@
 w4_p8
 r1_w4_p8
 
-# At R = 1 the induction closes at depth 5. At R = 2 it did not close within
-# 25 minutes at depth 5 or 8, so that task is bounded, 20 clocks from reset.
 [options]
-r1_w4_p8: mode prove
-r1_w4_p8: depth 5
-w4_p8: mode bmc
-w4_p8: depth 20
+mode prove
+depth 3
 timeout 1800
 
 [engines]

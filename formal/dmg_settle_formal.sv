@@ -6,7 +6,10 @@ module dmg_settle_formal
   import dmg_pkg::*;
 #(
     parameter int unsigned SET_W = 4,
-    parameter int unsigned SET_P = P_MIN
+    parameter int unsigned SET_P = P_MIN,
+
+    // Sixteen row block numbers in the props keep the induction small
+    parameter int unsigned SET_ID_W = 4
 ) (
     input logic clk,
     input logic rst_n,
@@ -20,6 +23,10 @@ module dmg_settle_formal
 );
 
   localparam logic [W_W-1:0] WINDOW_W = W_W'(SET_W);
+
+  if ((2 ** SET_ID_W) <= (SET_W + 3)) begin : g_id_check
+    $error("row block numbers of the props alias within W + 3");
+  end
 
   // ---------------------------------------------------------------------------
   // Slot grid
@@ -113,7 +120,9 @@ module dmg_settle_formal
       .skip      (skip)
   );
 
-  dmg_settle_props u_settle_props (
+  dmg_settle_props #(
+      .ID_W(SET_ID_W)
+  ) u_settle_props (
       .clk       (clk),
       .rst_n     (rst_n),
       .grid      (grid),
@@ -132,9 +141,9 @@ module dmg_settle_formal
   // The bits, the visit history and the step delay line match the state of
   // the rule, with window index g - s + W for row block g in slot s.
 `ifdef FORMAL
-  typedef logic [W_W:0] id_t;
+  typedef logic [SET_ID_W-1:0] id_t;
 
-  localparam int unsigned ID_COUNT = 2 ** (W_W + 1);
+  localparam int unsigned ID_COUNT = 2 ** SET_ID_W;
   localparam int unsigned LEAD = 2;
   localparam int unsigned AGE_LAST = LEAD + D;
 
@@ -151,12 +160,12 @@ module dmg_settle_formal
     end
   end
 
-  id_t                           base;
-  logic [   W_MAX-1:0]           bits_ok;
-  logic [       R-1:0][     D:1] history_ok;
-  logic [       R-1:0]           ahead_ok;
+  id_t                             base;
+  logic [   W_MAX-1:0]             bits_ok;
+  logic [       R-1:0][       D:1] history_ok;
+  logic [       R-1:0]             ahead_ok;
   logic [       R-1:0][AGE_LAST:1] line_ok;
-  logic [ID_COUNT-1:0]           state_ok;
+  logic [ID_COUNT-1:0]             state_ok;
 
   always_comb begin
     base = u_settle_props.slot_q - id_t'(SET_W);
@@ -171,7 +180,9 @@ module dmg_settle_formal
 
     // A valid stage of age a was formed a clocks ago in a cycle below P - A
     // and holds the index of its row block, which was in the window then.
-    // Stages up to LEAD have seen no slide, older ones one at most.
+    // Stages up to LEAD have seen no slide, older ones one at most. The index
+    // is bounded on its own as well, because the row block numbers are
+    // narrower than the index.
     for (int p = 0; p < R; p++) begin
       for (int a = 1; a <= AGE_LAST; a++) begin
         int unsigned formed_cycle;
@@ -182,7 +193,9 @@ module dmg_settle_formal
         line_ok[p][a] = !u_settle.step_q[p][a].valid ||
             ((formed_cycle < SET_P - ISSUE_A) &&
              (id_t'(u_settle.step_q[p][a].index) == step_id[p][a] - base) &&
-             (step_id[p][a] - base + slid < id_t'(SET_W)));
+             (step_id[p][a] - base + slid < id_t'(SET_W)) &&
+             ($signed(u_settle.step_q[p][a].index) >= -int'(slid)) &&
+             ($signed(u_settle.step_q[p][a].index) < int'(SET_W) - int'(slid)));
       end
 
       ahead_ok[p] = (u_settle.step_q[p][1].valid == u_settle_props.load_valid_q[p]) &&

@@ -10,7 +10,12 @@ module dmg_settle_props
 #(
     parameter type grid_t        = dmg_pkg::grid_t,
     parameter type settle_req_t  = dmg_pkg::settle_req_t,
-    parameter type visit_flags_t = dmg_pkg::visit_flags_t
+    parameter type visit_flags_t = dmg_pkg::visit_flags_t,
+
+    // Row blocks are numbered modulo 2^ID_W, which must exceed W + 3, so that
+    // a row block of the window, one that has just left and the neighbours of
+    // either never share a number.
+    parameter int unsigned ID_W = W_W + 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -29,7 +34,6 @@ module dmg_settle_props
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
-  localparam int unsigned ID_W = W_W + 1;
   localparam int unsigned ID_COUNT = 2 ** ID_W;
   localparam int unsigned AGE_W = $clog2(ES_F + 1);
   localparam int unsigned REACH = 3;
