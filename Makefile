@@ -137,13 +137,44 @@ xcheck_cases   = $(subst $(space),$(comma),$(wildcard dv/tests/cases/llr_m$(1)_*
 # decoder's at R = 2 and R = 1
 FORMAL_RUNS   := formal-sim-m8 formal-sim-m8-r1 formal-enc-sim-m8
 
-# The long runs go first, so a parallel make does not end on them: those that
-# took over a minute in the last full regression, then the list runs at M = 256
-LONG_RUNS     := list-%-lb_sync_set-s38-m256 list-%-t_target-s28-m256 list-%-lb_wp_change-s43-m256 \
-                 list-%-t_target-s5-m256 list-%-lb_pauses-s41-m256 list-%-lb_info_errors-s53-m256
+# Build of each list run as RUN:BUILD, where BUILD names the testbench, M,
+# the word r1 and, for random-init, the seed, because the simulator keys its
+# kept builds by file list, top, defines and options.
+LIST_BUILDS   := $(if $(wildcard $(TESTS_LIST)),$(shell awk '{ sub(/\#.*/, "") } \
+                   NF >= 3 && $$2 ~ /^[0-9]+$$/ && $$3 ~ /^[0-9]+$$/ { \
+                     bench = "rx"; rows = ""; init = ""; \
+                     for (i = 4; i <= NF; i++) { \
+                       if ($$i == "codec") bench = "codec"; \
+                       else if ($$i == "loopback" && bench != "codec") bench = "loopback"; \
+                       else if ($$i == "r1") rows = "-r1"; \
+                       else if ($$i == "random-init") init = "-init" $$2; \
+                     } \
+                     printf "list-%d-%s-s%s-m%s:%s-m%s%s%s\n", NR, $$1, $$2, $$3, bench, $$3, rows, init }' $(TESTS_LIST)))
+SIM_BUILDS    := $(sort $(foreach pair,$(LIST_BUILDS),$(lastword $(subst :, ,$(pair)))))
+build_runs     = $(patsubst %:$(1),%,$(filter %:$(1),$(LIST_BUILDS)))
+
+# The simulator keeps a build when its first run ends, so runs of one build
+# that start together each compile it. The first run of every build, its
+# lead, therefore runs alone, and the other runs of that build wait for it
+# without holding a job. A lead is the first run of its build named in
+# SIM_LEADS, else the build's first line in the list. The leads named here
+# are the shortest runs of their builds in the last full regression.
+SIM_LEADS     := list-%-lb_z_back_to_back-s86-m256 list-%-t_es_clean-s177-m256
+build_lead     = $(firstword $(filter $(SIM_LEADS),$(call build_runs,$(1))) $(call build_runs,$(1)))
+LEAD_RUNS     := $(foreach b,$(SIM_BUILDS),$(call build_lead,$(b)))
+$(foreach b,$(SIM_BUILDS),$(foreach run,$(filter-out $(call build_lead,$(b)),$(call build_runs,$(b))), \
+  $(eval $(TEST_DIR)/$(run).result: | $(TEST_DIR)/$(call build_lead,$(b)).result)))
+
+# The long runs go first, so a parallel make does not end on them, behind
+# the leads of their builds: those that took over two minutes of processor
+# time in the last full regression, longest first, then the list runs at
+# M = 256. The leads of the other builds follow them.
+LONG_RUNS     := list-%-lb_pauses-s41-m256 list-%-lb_sync_set-s38-m256 list-%-t_target-s28-m256 \
+                 list-%-t_target-s5-m256 list-%-lb_wp_change-s43-m256 list-%-lb_info_errors-s53-m256
 ALL_RUNS      := $(filter %-m256,$(LIST_RUNS)) $(UNIT_RUNS) $(MODEL_RUNS) $(PY_RUNS) $(XCHECK_RUNS) \
                  $(FORMAL_RUNS) $(filter-out %-m256,$(LIST_RUNS))
-RUNS          := $(filter $(LONG_RUNS),$(ALL_RUNS)) $(filter-out $(LONG_RUNS),$(ALL_RUNS))
+RUNS          := $(filter %-m256,$(LEAD_RUNS)) $(foreach run,$(LONG_RUNS),$(filter $(run),$(ALL_RUNS))) \
+                 $(filter-out %-m256,$(LEAD_RUNS)) $(filter-out $(LONG_RUNS) $(LEAD_RUNS),$(ALL_RUNS))
 RESULTS       := $(addprefix $(TEST_DIR)/,$(addsuffix .result,$(RUNS)))
 
 # Verdict of one simulation log: exit code 0, and the last line that ends in

@@ -16,6 +16,14 @@ LB_STREAM_RUNS   := lb-r1-record-m$(LB_STREAM_M) lb-r2-replay-m$(LB_STREAM_M) lb
 RUNS             += $(LB_STREAM_RUNS)
 test-runs: $(addprefix $(TEST_DIR)/,$(addsuffix .result,$(LB_STREAM_RUNS)))
 
+# The replays name R = 2 only where the list runs do not build at R = 2, so
+# at the package default they share the build of the loopback list runs at
+# the same M and wait for its lead.
+LB_REPLAY_ROWS   := $(if $(filter-out 2,$(or $(DMG_R),2)),+define+DMG_R=2,$(R_DEFINE))
+LB_REPLAY_LEAD   := $(if $(filter-out 2,$(or $(DMG_R),2)),,$(call build_lead,loopback-m$(LB_STREAM_M)))
+$(if $(LB_REPLAY_LEAD),$(eval $(TEST_DIR)/lb-r2-replay-m$(LB_STREAM_M).result \
+  $(TEST_DIR)/lb-r2-replay-cut-m$(LB_STREAM_M).result: | $(TEST_DIR)/$(LB_REPLAY_LEAD).result))
+
 # Recording, a loopback run whose coded frames must also pass the H check
 $(TEST_DIR)/lb-r1-record-m%.result:
 	@mkdir -p $(@D); $(call job_timer,$(basename $@).time); log=$(TEST_DIR)/lb-r1-record-m$*.log; out=$(TEST_DIR)/lb-r1-record-m$*; rc=0; \
@@ -41,7 +49,7 @@ rm -rf $$out; mkdir -p $$out; \
 if ! grep -q '^PASS' $(TEST_DIR)/lb-r1-record-m$(1).result; then \
   verdict="FAIL the R = 1 recording did not pass, so there is no stream to replay"; \
 else \
-  timeout -k 30 $(TEST_TIMEOUT) $(call sim_run,$(TB_LIST_loopback),$(TB_TOP_loopback),$(LB_REPLAY_SEED),+define+DMG_R=2 +define+DMG_M=$(1) +TEST=lb_replay +STREAM=$$stream +OUT=$$out $(3)) \
+  timeout -k 30 $(TEST_TIMEOUT) $(call sim_run,$(TB_LIST_loopback),$(TB_TOP_loopback),$(LB_REPLAY_SEED),$(LB_REPLAY_ROWS) +define+DMG_M=$(1) +TEST=lb_replay +STREAM=$$stream +OUT=$$out $(3)) \
     > $$log 2>&1 || rc=$$?; \
   verdict=$$($(call sim_verdict,$$rc,$$log)); \
 fi; \
