@@ -8,13 +8,19 @@
 SIM         ?= poppy
 SIM_THREADS ?= 1
 
+# On an empty cache, t1_smoke at M = 256 took 207 s with one build thread
+# and 119 s with two on a loaded machine, for the same 74 s of processor
+# time, and the other runs of a build wait for its first, so builds get a
+# second thread.
+SIM_BUILD_THREADS ?= 2
+
 # Runs of one file list, top and defines share one build, which the first run
 # leaves in SIM_CACHE. Builds are keyed by their sources and options, so a
 # changed file or a mutant on a copy gets a build of its own.
 SIM_CACHE   ?= $(BUILD)/sim-cache
 
 # $(call sim_run,file list,top,seed,defines and plusargs)
-sim_run = $(SIM) sim --threads $(SIM_THREADS) --build-threads $(SIM_THREADS) \
+sim_run = $(SIM) sim --threads $(SIM_THREADS) --build-threads $(SIM_BUILD_THREADS) \
           $(if $(SIM_CACHE),--cache $(SIM_CACHE)) -f $(1) --top $(2) --seed $(3) $(4)
 
 # Ends a run at its first error or failed assertion, for the mutant runs
