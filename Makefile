@@ -158,7 +158,7 @@ build_runs     = $(patsubst %:$(1),%,$(filter %:$(1),$(LIST_BUILDS)))
 # lead, therefore runs alone, and the other runs of that build wait for it
 # without holding a job. A lead is the first run of its build named in
 # SIM_LEADS, else the build's first line in the list. The leads named here
-# are the shortest runs of their builds in the last full regression.
+# were the shortest measured runs of their builds in the last regression.
 SIM_LEADS     := list-%-lb_z_back_to_back-s86-m256 list-%-t_es_clean-s177-m256
 build_lead     = $(firstword $(filter $(SIM_LEADS),$(call build_runs,$(1))) $(call build_runs,$(1)))
 LEAD_RUNS     := $(foreach b,$(SIM_BUILDS),$(call build_lead,$(b)))

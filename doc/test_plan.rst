@@ -1260,3 +1260,136 @@ bench's own checks: rows 55, 59, 60, 61, 66, 71, 73, 74 and 75. Rows 36, 56,
 58 and 62 fail on a check of the bench. A netlist, which holds no
 assertions, would catch the first group only where the bench also sees the
 difference, and that was not measured.
+
+8 Regression Run Time
+=====================
+
+8.1 Where the Time Goes
+-----------------------
+
+The figures below come from one ``make test -j4`` on release 1.6 with the
+changes of section 8.3 not yet made, on the eight-core machine while other
+work kept its load between 13 and 24. The wall time of each job is its
+``.time`` file, which the load stretches about two and a half times, so
+the simulations are also given by processor time, sampled every 2 s from
+the simulator's own process. Three jobs were held while the probes of
+section 8.2 ran, which adds to their wall time only. The run took 4,498 s
+and 256 jobs of 17,933 job seconds, and make with all that it started used
+7,066 s of processor time. lb_j_change s62 at M = 256 reached the time
+limit of 1,800 s after it had been held for 457 s, and the H check of
+lb_pauses s41 and lb_sync_set s38 at M = 256 failed because galois was
+not yet installed for the Python that ran it. Every other run passed.
+
+The time of the jobs is divided as follows.
+
+======================== ==== ============ ============== ============================================
+Jobs                     Runs Wall time, s Processor, s   Largest
+======================== ==== ============ ============== ============================================
+list runs at M = 256     23   11,294       2,966          lb_pauses s41 607 s, lb_j_change s62 488 s,
+                                                          lb_sync_set s38 484 s, t_target s28 380 s
+list runs at M = 32, 8   205  5,830        2,876          lb_pauses s65 112 s, lb_info_errors s67 80 s,
+                                                          lb_sync_set s48 66 s
+Python self-tests        4    595          not sampled    dmg_girth 476 s, dmg_ber 106 s wall
+model cross-checks       2    111          not sampled    xcheck at M = 256 78 s wall
+unit runs                18   85           not sampled    events at M = 32 21 s wall
+formal and model runs    4    18           not sampled    formal-sim-m8 7 s wall
+======================== ==== ============ ============== ============================================
+
+The processor time of t_target s5 at M = 256 was not sampled. The 23 runs
+at M = 256 take as much processor time as the 205 others, and their time
+grows with their frames. t_target sends 64 frames of L = 64, and a
+loopback run simulates a variant A codec and a far decoder. Only three
+runs at M = 32 took over a minute of processor time. How the time of a run
+divides between the RTL, the model and the scoreboard was not measured,
+because the testbench has no plusarg that turns the model or the logging
+off and no copy of it with one was built.
+
+Logs and dumps cost nothing measurable. The 256 logs hold 897 kB
+together, with one line a frame and no line a beat, and the largest is
+12 kB. The 925 coded-frame dumps hold 4.3 MB, and every one is read by the
+H check. The H check is one call of ``dv/scripts/dmg_code.py`` for all
+dumps of a run. On the 14 dumps of lb_sync_set at M = 256 it took 2.5 s
+of processor time, 1.7 s of which is the import of galois. About 124
+runs write dumps, so the imports cost about 210 s of processor time in a
+regression.
+
+8.2 Simulator Builds
+--------------------
+
+The simulator keys a kept build by file list, top, defines and options,
+and writes the build into its cache when the first run of that build ends.
+Runs of one build that start before then each compile it. ``make test``
+of release 1.6 has the 39 builds listed below, and 38 once the stream
+replays share a build (section 8.3).
+
+================================== ====== ============================================
+Build                              Number Runs
+================================== ====== ============================================
+list runs, variant B               5      M = 32, 256 and 8, R = 1 at M = 32, and the
+                                          random-init run
+list runs, variant A               5      M = 32, 256 and 8, R = 1 at M = 32 and 8
+list runs, loopback                3      M = 32, 256 and 8
+unit testbenches                   18     nine units at M = 32 and 8
+model self-test, cross-checks      3      model at M = 32, xcheck at M = 32 and 256
+formal testbenches                 3      decoder at R = 2 and R = 1, encoder
+loopback stream                    2      recording at R = 1, replays with DMG_R=2
+================================== ====== ============================================
+
+A build was timed as the processor time of a run on an empty cache less
+that of the same run on a full one. The run on an empty cache was the
+command of ``make test`` for that run, given by hand with a cache folder
+of its own. The run on a full cache was the job of section 8.1, and for
+the unit a second run on the same cache.
+
+================================== ============ ============ ========
+Run                                Empty cache  Full cache   Build
+================================== ============ ============ ========
+t1_smoke, M = 256                  73.6 s       12.1 s       61.5 s
+lb_z_back_to_back s86, M = 256     76.9 s       70.2 s       6.7 s
+unit qsn_shifter, M = 8            4.8 s        1.7 s        3.1 s
+================================== ============ ============ ========
+
+The cache keeps two files a build, an image written in the first seconds
+of a run and compiled code written when a run ends. The files kept agree
+with the far smaller saving on the loopback build, which keeps a 675 MB
+image and 38 MB of code, where the variant B build at M = 256 keeps a
+310 MB image and 667 MB of code.
+
+In the run of section 8.1 the first four jobs were t_target s5 and s28,
+which share a build, and lb_pauses s41 and lb_sync_set s38, which share
+another, so each of these two builds was compiled twice. The same happens
+under CI wherever two runs of one build start before the first of them
+ends.
+
+8.3 Cuts
+--------
+
+The cuts below change no run, check or plusarg. The same runs are made
+with the same seeds, and the run names are unchanged.
+
+===================================== ===================================================== ==========================
+Cut                                   Effect                                                Measured
+===================================== ===================================================== ==========================
+first run of each build alone         the other runs of a build wait for its first run      61.5 s of processor time
+                                      (its lead) without holding a job, so every build      for each second compile
+                                      is compiled once, and the leads of the builds at      of the variant B build
+                                      M = 256 are short runs                                at M = 256
+two build threads                     ``--build-threads 2``, for the build that the other   t1_smoke at M = 256 on an
+                                      runs of it wait for                                   empty cache, 207 s wall
+                                                                                            on one thread, 119 s on
+                                                                                            two, same processor time
+stream replays share a build          the two replays no longer define DMG_R=2 where the    one build of the loopback
+                                      list runs build at the package default R = 2          testbench at M = 32
+long runs first                       ranked by measured time, with lb_j_change s62,        order only
+                                      t_codec_walk s34 and the girth self-test added
+===================================== ===================================================== ==========================
+
+The job seconds of ``make test -j4`` after these cuts were not measured,
+because the regression of section 8.1 ended too late for a second one.
+
+8.4 Shortened Runs
+------------------
+
+No run was shortened. The coverage data is recorded at M = 32 alone, so it
+cannot show that the later frames of a run at M = 256 reach nothing new,
+and those runs hold half of the processor time.
