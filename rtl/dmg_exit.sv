@@ -82,6 +82,7 @@ module dmg_exit
   logic        [   BUFFERS-1:0][HELD_W-1:0] held_data;
   logic        [   BUFFERS-1:0]             free;
   exit_stats_t [   BUFFERS-1:0]             counts;
+  logic        [   BUFFERS-1:0]             unsat_next;
 
   logic                                     arm;
   // Phase and bank of the armed position are not needed
@@ -145,7 +146,8 @@ module dmg_exit
       .held       (held),
       .held_data  (held_data),
       .free       (free),
-      .counts     (counts)
+      .counts     (counts),
+      .unsat_next (unsat_next)
   );
 
   // ---------------------------------------------------------------------------
@@ -265,9 +267,9 @@ module dmg_exit
   // ---------------------------------------------------------------------------
   // Output registers
   // ---------------------------------------------------------------------------
-  // The counts of a position are read from their buffer in the cycles of its
-  // beats, not a clock ahead, because at P = 8 they are ready only in the
-  // cycle of the first beat.
+  // The counts of a position reach its buffer in the clock that loads its
+  // first beat at P = 8, so the UNSAT bit is loaded from the flag that the
+  // buffer takes in that clock and the counts are read in the beat cycles.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tvalid_q      <= 1'b0;
@@ -283,7 +285,7 @@ module dmg_exit
         out_buf_q            <= send_buf_q;
         tuser_q[OUT_SOF]     <= send_first_q && first_beat;
         tuser_q[OUT_TAIL]    <= send_tail_q;
-        tuser_q[OUT_UNSAT]   <= 1'b0;
+        tuser_q[OUT_UNSAT]   <= unsat_next[send_buf_q];
         tuser_q[OUT_CADENCE] <= send_cadence_q;
       end else begin
         tuser_q <= '0;
@@ -304,13 +306,9 @@ module dmg_exit
 
   assign m_tvalid = tvalid_q;
   assign m_tdata  = tdata_q;
+  assign m_tuser  = tuser_q;
   assign m_tlast  = tlast_q;
   assign stats    = out_counts;
-
-  always_comb begin
-    m_tuser            = tuser_q;
-    m_tuser[OUT_UNSAT] = tvalid_q && counts[out_buf_q].unsat_flag;
-  end
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -482,6 +480,18 @@ module dmg_exit
       m_tuser[OUT_USER_W-1:OUT_TAIL]
   )) && !m_tuser[OUT_SOF])
   else $error("TUSER changed inside a position");
+
+  a_unsat_bit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (m_tuser[OUT_UNSAT] == (m_tvalid && counts[out_buf_q].unsat_flag)) &&
+    (!m_tvalid || (counts[out_buf_q].unsat_flag == (counts[out_buf_q].unsat != '0))))
+  else
+    $error(
+        "UNSAT %b on a beat of position %0d with %0d unsatisfied checks",
+        m_tuser[OUT_UNSAT],
+        armed_pos_q,
+        counts[out_buf_q].unsat
+    );
 
   a_unsat_range :
   assert property (@(posedge clk) disable iff (!rst_n)

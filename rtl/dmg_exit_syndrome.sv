@@ -40,7 +40,10 @@ module dmg_exit_syndrome
     output exit_req_t   [BUFFERS-1:0]             held,
     output logic        [BUFFERS-1:0][HELD_W-1:0] held_data,
     input  logic        [BUFFERS-1:0]             free,
-    output exit_stats_t [BUFFERS-1:0]             counts
+    output exit_stats_t [BUFFERS-1:0]             counts,
+
+    // UNSAT flag of each buffer as the next clock holds it
+    output logic [BUFFERS-1:0] unsat_next
 );
 
   // ---------------------------------------------------------------------------
@@ -450,6 +453,18 @@ module dmg_exit_syndrome
 
   assign counts = counts_q;
 
+  // The formatter registers the UNSAT bit of a beat with the beat, which at
+  // P = 8 is the clock that writes the counts, so the flag is also given as
+  // the buffer will hold it.
+  for (genvar b = 0; b < BUFFERS; b++) begin : g_unsat_next
+    always_comb begin
+      unsat_next[b] = counts_q[b].unsat_flag;
+      if (!(capture && (wr_ptr_q == 1'(b))) && pipe_q[PIPE-1] && (newest_q == 1'(b))) begin
+        unsat_next[b] = (syndrome_q != '0);
+      end
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
@@ -528,6 +543,14 @@ module dmg_exit_syndrome
     assert property (@(posedge clk) disable iff (!rst_n)
       req.valid && (wr_ptr_q == 1'(b)) |-> ##[1:P_MAX+BEATS] free[b])
     else $error("position %0d captured in buffer %0d but not emitted", req.pos, b);
+  end
+
+  for (genvar b = 0; b < BUFFERS; b++) begin : g_check_unsat
+    a_unsat_next :
+    assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> counts_q[b].unsat_flag == $past(
+        unsat_next[b]
+    ))
+    else $error("UNSAT flag of buffer %0d unlike the value given a clock ahead", b);
   end
 
   a_free_onehot :
