@@ -67,15 +67,6 @@ module dmg_exit
   typedef logic [BEAT_W-1:0] beat_t;
 
   // ---------------------------------------------------------------------------
-  // Helpers
-  // ---------------------------------------------------------------------------
-  // Beat n of a position counts from 0, 4 (quarter + 1) beats in all
-  function automatic beat_t beat_of(input quarter_t quarter, input int unsigned per_quarter,
-                                    input int unsigned offset);
-    return BEAT_W'(per_quarter * (int'(quarter) + 1) - offset);
-  endfunction
-
-  // ---------------------------------------------------------------------------
   // Declarations
   // ---------------------------------------------------------------------------
   exit_req_t   [   BUFFERS-1:0]             held;
@@ -164,12 +155,16 @@ module dmg_exit
   end
 
   // First and end beat sent, Q hard-decision beats or the 2Q + n_s soft
-  // beats of the line cadence, from beat 2Q for a tail position
+  // beats of the line cadence, from beat 2Q for a tail position. The last
+  // of Q hard-decision beats is beat Q - 1, which is the quarter itself.
   always_comb begin
-    arm_first    = armed.tail ? beat_of(armed.quarter, 2, 0) : '0;
+    arm_first    = armed.tail ? BEAT_W'(parity_beat(armed.quarter)) : '0;
     arm_slot_end = BEAT_W'(slot_beats(armed.sent, armed.quarter) - CYCLE_W'(1));
     if (VARIANT_A) begin
-      arm_end = armed.tail ? beat_of(armed.quarter, 3, 1) : beat_of(armed.quarter, 1, 1);
+      arm_end = BEAT_W'(armed.quarter);
+      if (armed.tail) begin
+        arm_end = BEAT_W'(parity_beat(armed.quarter) + CYCLE_W'(armed.quarter));
+      end
     end else begin
       arm_end = arm_slot_end;
     end
@@ -219,7 +214,7 @@ module dmg_exit
       send_quarter_q    <= armed.quarter;
       send_first_beat_q <= arm_first;
       send_end_beat_q   <= arm_end;
-      send_info_end_q   <= beat_of(armed.quarter, 2, 1);
+      send_info_end_q   <= BEAT_W'(parity_beat(armed.quarter) - CYCLE_W'(1));
       send_final_q      <= arm_final;
       send_pending_q    <= armed.sent;
     end else if (send_active_q) begin
