@@ -387,3 +387,33 @@ for all 18, against builds of about 390 s at ``-O0``, which ``-O1`` would
 lengthen by at least 270 s each), so every build stays at ``-O0``. ``COV_OPT`` sets the level of every build (``-O0`` by default) and
 ``COV_OPT_NAME`` that of build NAME (``top``, ``codec``, ``loopback`` or
 ``unit-NAME``).
+
+``make coverage`` was measured on the sources of release 1.7 with ``make
+-j3 coverage`` on the eight-core machine at a load average of about 20, so
+the wall times are about twice the processor times. The 27 jobs took
+3,553 s, 1,261 s from the first start to the last end. The five builds
+took 2,331 s of it and the 22 runs 1,222 s. Verilator's own report splits
+each build into the translation to C++ and the C++ build, and the table
+below gives both with the processor time of the whole build and of its
+selected runs.
+
+============== ====== =========== ========= ========= ======= =========
+Build          Wall   Translation C++ build Processor Runs    Processor
+                                                      (wall)  of runs
+============== ====== =========== ========= ========= ======= =========
+top level      833 s  89 s        730 s     417 s     1,017 s 569 s
+variant A      814 s  91 s        708 s     415 s     150 s   73 s
+unit register  320 s  23 s        294 s     189 s     30 s    13 s
+unit exit      291 s  25 s        260 s     102 s     9 s     4 s
+unit encoder   74 s   3 s         70 s      57 s      14 s    6 s
+============== ====== =========== ========= ========= ======= =========
+
+The C++ build is most of every build. Verilator 5.052 groups the generated
+files into one fast and one slow unit at ``-j 1``, so the number of files
+costs little, and the run-time library (six files at ``-Os``) is compiled
+again in every build. The 17 selected runs of the top-level testbench now
+take 569 s of processor time at ``-O0``, more than four thirds of the
+extra build time that ``-O1`` was seen to cost (about 360 s), so ``-O1``
+for that build alone (``COV_OPT_top=-O1``) may now shorten ``make
+coverage``. It was not measured on these sources, and every build stays at
+``-O0``.
