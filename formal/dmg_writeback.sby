@@ -33,8 +33,10 @@ mode prove
 timeout 1800
 depth 8
 
+# Bitwuzla closes the induction step of these tasks in about a third of the
+# time that Yices takes
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 w4_i3: read_slang -DDMG_M=8 -DDMG_R=2 -DFORMAL -f formal/dmg_formal.f --top dmg_formal_core -G EXIT_ORDER=0 -G SET_W=4 -G SET_I=3 -G SET_T=3
