@@ -91,3 +91,24 @@ rx-m8         13         no
 rx-m256-r1    164        no
 rx-m32-r1     44         yes
 ============= ========== =========
+
+``make lint`` was measured on the sources of release 1.7 with ``make -j3``
+on the eight-core machine at a load average of about 15, beside ``make
+mutants`` and proof tasks. The five jobs took 769 s. Each lint build runs
+Verilator and then slang in one job, and the table below gives the wall and
+processor time of each tool, as ``/usr/bin/time`` reported them around
+``VERILATOR`` and ``SLANG``.
+
+============= ======== ================== ================== =====
+Stem          Job      Verilator          slang              Kept
+============= ======== ================== ================== =====
+rx-m256       349 s    346 s (253 s cpu)  3.4 s (2.7 s cpu)  yes
+codec-m256    364 s    359 s (254 s cpu)  4.5 s (3.2 s cpu)  yes
+rx-m32-r1     25 s     24 s (20 s cpu)    0.7 s (0.3 s cpu)  yes
+codec-m32-r1  30 s     30 s (23 s cpu)    0.5 s (0.3 s cpu)  yes
+format        1.5 s    none               none               yes
+============= ======== ================== ================== =====
+
+Verilator at M = 256 is 97 % of the lint time, and each of these two runs
+holds about 2 GB of memory. slang reads the same builds in a few seconds.
+No lint build was dropped or changed.
