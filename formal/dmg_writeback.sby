@@ -33,8 +33,8 @@ mode prove
 timeout 1800
 depth 8
 
-# Bitwuzla closes the induction step of these tasks in about a third of the
-# time that Yices takes
+# Bitwuzla closes the induction step of the R = 2 tasks in about a third of
+# the time that Yices takes, and the R = 1 tasks in the same time
 [engines]
 smtbmc bitwuzla
 
