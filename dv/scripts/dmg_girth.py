@@ -4,6 +4,7 @@
 # =============================================================================
 
 import argparse
+import functools
 import pathlib
 import sys
 import time
@@ -58,12 +59,14 @@ def frame_length(period):
     return 3 * period + 8
 
 
-def base_edges(table, period, length, offsets=DL):
-    """Edges of the terminated base matrix: row block, column node 2 * position + c, shift, entry.
+@functools.lru_cache(maxsize=None)
+def frame_graph(period, length, offsets=DL):
+    """Edges of the terminated base matrix and their neighbours, which the shifts leave alone.
 
-    offsets is J, and entries with j >= J are left out.
+    Returns the row blocks, column nodes, entries and the four arrays of
+    neighbours(), all read-only.
     """
-    rows, columns, shifts, entries = [], [], [], []
+    rows, columns, entries = [], [], []
     for t in range(length):
         for j in range(offsets):
             if t - j < 0:
@@ -72,9 +75,23 @@ def base_edges(table, period, length, offsets=DL):
                 e = (t - j) % period
                 rows.append(t)
                 columns.append(2 * (t - j) + c)
-                shifts.append(int(table[e][j][c]))
                 entries.append((e * DL + j) * COLS + c)
-    return np.array(rows), np.array(columns), np.array(shifts), np.array(entries)
+    rows, columns, entries = np.array(rows), np.array(columns), np.array(entries)
+    graph = (rows, columns, entries) + neighbours(rows, columns)
+    for array in graph:
+        array.flags.writeable = False
+    return graph
+
+
+def base_edges(table, period, length, offsets=DL):
+    """Edges of the terminated base matrix: row block, column node 2 * position + c, shift, entry.
+
+    offsets is J, and entries with j >= J are left out.
+    """
+    rows, columns, entries = frame_graph(period, length, offsets)[:3]
+    table = np.asarray(table, dtype=np.int64)
+    shifts = table[entries // (DL * COLS), entries // COLS % DL, entries % COLS]
+    return rows, columns, shifts, entries
 
 
 # -----------------------------------------------------------------------------
@@ -97,6 +114,30 @@ def neighbours(rows, columns):
     return same_column, same_row, padded(same_column, DL - 1), padded(same_row, DL * COLS - 1)
 
 
+def lane_index(rotation):
+    """Rows of a lane-major state that a rotation of the lanes of every edge reads.
+
+    Row k * m + l of the state is lane l of edge k, and lane l of edge k
+    after the rotation is lane rotation[k, l] before it.
+    """
+    n, m = rotation.shape
+    return (np.arange(n)[:, None] * m + rotation).ravel()
+
+
+def bitset(mask):
+    """Rows of a boolean matrix as uint64 words, column s in bit s % 64 of word s // 64."""
+    words = -(-mask.shape[1] // 64)
+    padded = np.zeros((mask.shape[0], 64 * words), dtype=bool)
+    padded[:, : mask.shape[1]] = mask
+    return np.packbits(padded, axis=1, bitorder="little").view("<u8")
+
+
+def start_bits(count):
+    """Word and bit of each of count starts in a bitset."""
+    index = np.arange(count)
+    return index // 64, np.left_shift(np.uint64(1), (index % 64).astype(np.uint64))
+
+
 def girth(table, period, m, longest=LONGEST, at_least=None, j=DL):
     """Girth of the lifted code, or 0 when no cycle up to `longest` exists.
 
@@ -105,43 +146,49 @@ def girth(table, period, m, longest=LONGEST, at_least=None, j=DL):
     exists exactly when the shifts along it sum to 0 mod M, taking +p on a
     check-to-bit step and -p on a bit-to-check step (the cycle condition of
     Memory Efficient Quasi-Cyclic Spatially Coupled LDPC Codes, Section II.A).
-    The reachable offsets of every such walk are tracked as a boolean vector
-    over M, per start edge and per current edge. With at_least set, the
+    The reachable offsets of every such walk are tracked per current edge
+    and offset, as a bitset over the start edges. With at_least set, the
     search stops at the first cycle shorter than it.
     """
     length = frame_length(period)
     rows, columns, shifts, _ = base_edges(table, period, length, j)
     n = len(rows)
 
-    same_column, same_row, to_check, to_bit = neighbours(rows, columns)
+    _, same_row, to_check, to_bit = frame_graph(period, length, j)[3:]
 
     lanes = np.arange(m)
     down = (lanes[None, :] + shifts[:, None]) % m    # subtract p on arrival
     up = (lanes[None, :] - shifts[:, None]) % m      # add p on arrival
+    into_check = lane_index(down)
+    into_bit = lane_index(up)
 
     # Start with a check-to-bit step from the first rows, T + J - 1 of them
     starts = np.nonzero(rows < period + j - 1)[0]
-    state = np.zeros((len(starts), n + 1, m), dtype=bool)
-    state[np.arange(len(starts)), starts, shifts[starts] % m] = True
+    closing = bitset(same_row[starts].T)
+    state = np.zeros(((n + 1) * m, closing.shape[1]), dtype=np.uint64)
+    word, bit = start_bits(len(starts))
+    state[starts * m + shifts[starts] % m, word] = bit
+
+    # Rows n * m on belong to the dummy edge n and stay empty
+    def step(state, predecessors, index):
+        merged = np.bitwise_or.reduce(state.reshape(n + 1, m, -1)[predecessors], axis=1)
+        moved = np.zeros_like(state)
+        moved[: n * m] = merged.reshape(n * m, -1)[index]
+        return moved
 
     for half in range(1, longest // 2 + 1):
         # Bit-to-check step
-        merged = state[:, to_check, :].any(axis=2)
-        state = np.zeros((len(starts), n + 1, m), dtype=bool)
-        state[:, :n, :] = np.take_along_axis(merged, np.broadcast_to(down, merged.shape), axis=2)
+        state = step(state, to_check, into_check)
 
         # Closed at the start check, not over the start edge, offset 0
         if half >= 2:
-            back = same_row[starts]
-            if np.any(state[:, :n, 0] & back):
+            if np.any(state[: n * m : m] & closing):
                 return 2 * half
         if at_least is not None and 2 * half + 2 >= at_least:
             return 0
 
         # Check-to-bit step
-        merged = state[:, to_bit, :].any(axis=2)
-        state = np.zeros((len(starts), n + 1, m), dtype=bool)
-        state[:, :n, :] = np.take_along_axis(merged, np.broadcast_to(up, merged.shape), axis=2)
+        state = step(state, to_bit, into_bit)
     return 0
 
 
@@ -395,40 +442,49 @@ def conflicts(table, period, m, entry, shorter_than, offsets=DL):
     ks = 2 * halves + 3
     zero = halves + 1
 
-    same_column, same_row, to_check, to_bit = neighbours(rows, columns)
+    same_row = frame_graph(period, length, offsets)[4]
 
     lanes = np.arange(m)
     fixed = np.where(own, 0, shifts)
-    down = (lanes[None, :] + fixed[:, None]) % m
-    up = (lanes[None, :] - fixed[:, None]) % m
+    into_check = lane_index((lanes[None, :] + fixed[:, None]) % m)
+    into_bit = lane_index((lanes[None, :] - fixed[:, None]) % m)
 
     # A copy of every cycle through the entry passes it below row block T + 9
     starts = np.nonzero(own & (rows < period + 9))[0]
-    state = np.zeros((len(starts), n + 1, ks, m), dtype=np.int64)
-    state[np.arange(len(starts)), starts, zero + 1, 0] = 1
+    own_edges = np.nonzero(own)[0]
+    back = same_row[starts].astype(np.int64)
     counts = np.zeros((halves - 1, m), dtype=np.int64)
     values = np.arange(m)
 
-    def step(state, predecessors, index, k_move):
-        merged = state[:, predecessors].sum(axis=2)
-        merged = np.take_along_axis(merged, np.broadcast_to(index[None, :, None, :], merged.shape), axis=3)
-        moved = np.zeros_like(state)
-        moved[:, :n] = merged
-        moved[:, :n][:, own] = 0
+    # Lane-major state of edge, lane, start and k
+    state = np.zeros((n, m, len(starts), ks), dtype=np.int64)
+    state[starts, 0, np.arange(len(starts)), zero + 1] = 1
+
+    # The walks onto an edge are those onto its whole column or row less its own
+    def step(state, groups, index, k_move):
+        order = np.argsort(groups, kind="stable")
+        _, first, group = np.unique(groups[order], return_index=True, return_inverse=True)
+        totals = np.add.reduceat(state[order], first, axis=0)
+        merged = totals[group[np.argsort(order)]]
+        merged -= state
+        moved = merged.reshape(n * m, len(starts), ks)[index].reshape(state.shape)
+
+        # The entry's own edges keep their lanes and move k instead
+        held = moved[own_edges]
+        moved[own_edges] = 0
         if k_move > 0:
-            moved[:, np.nonzero(own)[0], 1:] = merged[:, own, :-1]
+            moved[own_edges, :, :, 1:] = held[..., :-1]
         else:
-            moved[:, np.nonzero(own)[0], :-1] = merged[:, own, 1:]
+            moved[own_edges, :, :, :-1] = held[..., 1:]
         return moved
 
     for half in range(1, halves + 1):
-        state = step(state, to_check, down, -1)
+        state = step(state, columns, into_check, -1)
         if half >= 2:
-            closing = same_row[starts][:, :, None, None] * state[:, :n]
-            per_k = closing.sum(axis=(0, 1))
+            per_k = np.tensordot(back, state, axes=([0, 1], [2, 0])).T
             for k in range(ks):
                 counts[half - 2] += per_k[k, (-(k - zero) * values) % m]
-        state = step(state, to_bit, up, +1)
+        state = step(state, rows, into_bit, +1)
     return counts
 
 
