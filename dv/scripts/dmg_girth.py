@@ -114,14 +114,26 @@ def neighbours(rows, columns):
     return same_column, same_row, padded(same_column, DL - 1), padded(same_row, DL * COLS - 1)
 
 
-def lane_index(rotation):
+def lane_index(rotation, source=None):
     """Rows of a lane-major state that a rotation of the lanes of every edge reads.
 
     Row k * m + l of the state is lane l of edge k, and lane l of edge k
-    after the rotation is lane rotation[k, l] before it.
+    after the rotation is lane rotation[k, l] of edge source[k] before it,
+    of edge k itself when source is left out.
     """
     n, m = rotation.shape
-    return (np.arange(n)[:, None] * m + rotation).ravel()
+    source = np.arange(n) if source is None else source
+    return (source[:, None] * m + rotation).ravel()
+
+
+def groups_of(labels):
+    """Edges of each group of equal labels, padded with -1, and the group of each edge."""
+    _, group = np.unique(labels, return_inverse=True)
+    members = np.full((group.max() + 1, np.bincount(group).max()), -1)
+    for g in range(len(members)):
+        found = np.nonzero(group == g)[0]
+        members[g, : len(found)] = found
+    return members, group
 
 
 def bitset(mask):
@@ -177,6 +189,10 @@ def girth(table, period, m, longest=LONGEST, at_least=None, j=DL):
         return moved
 
     for half in range(1, longest // 2 + 1):
+        # Check-to-bit step, after the one from the start
+        if half >= 2:
+            state = step(state, to_bit, into_bit)
+
         # Bit-to-check step
         state = step(state, to_check, into_check)
 
@@ -186,9 +202,6 @@ def girth(table, period, m, longest=LONGEST, at_least=None, j=DL):
                 return 2 * half
         if at_least is not None and 2 * half + 2 >= at_least:
             return 0
-
-        # Check-to-bit step
-        state = step(state, to_bit, into_bit)
     return 0
 
 
@@ -429,7 +442,7 @@ def conflicts(table, period, m, entry, shorter_than, offsets=DL):
     """Closed walks shorter than shorter_than through entry, for every value of it.
 
     The walks of girth() are tracked with the entry's shift kept apart as a
-    count k of its net uses, so one pass prices all M values. Returns walk
+    count u of its net uses, so one pass prices all M values. Returns walk
     counts shaped (cycle lengths 4, 6, ... below shorter_than, M), all zero in
     the column of a value that closes no short cycle.
     """
@@ -439,15 +452,17 @@ def conflicts(table, period, m, entry, shorter_than, offsets=DL):
     e, j, c = entry
     own = entries == (e * DL + j) * COLS + c
     halves = (shorter_than - 1) // 2
-    ks = 2 * halves + 3
-    zero = halves + 1
-
     same_row = frame_graph(period, length, offsets)[4]
 
+    # Walks onto an edge are those onto its column or row less its own
     lanes = np.arange(m)
     fixed = np.where(own, 0, shifts)
-    into_check = lane_index((lanes[None, :] + fixed[:, None]) % m)
-    into_bit = lane_index((lanes[None, :] - fixed[:, None]) % m)
+    moves = []
+    for labels, rotation in ((columns, (lanes[None, :] + fixed[:, None]) % m),
+                             (rows, (lanes[None, :] - fixed[:, None]) % m)):
+        members, group = groups_of(labels)
+        moves.append((members, lane_index(rotation, group), lane_index(rotation)))
+    into_check, into_bit = moves
 
     # A copy of every cycle through the entry passes it below row block T + 9
     starts = np.nonzero(own & (rows < period + 9))[0]
@@ -456,35 +471,45 @@ def conflicts(table, period, m, entry, shorter_than, offsets=DL):
     counts = np.zeros((halves - 1, m), dtype=np.int64)
     values = np.arange(m)
 
-    # Lane-major state of edge, lane, start and k
-    state = np.zeros((n, m, len(starts), ks), dtype=np.int64)
-    state[starts, 0, np.arange(len(starts)), zero + 1] = 1
+    # Lane-major state of edge, lane, start and u, which runs from 1 - halves
+    # to halves at index u + halves - 1
+    state = np.zeros((n, m, len(starts), 2 * halves), dtype=np.int64)
+    state[starts, 0, np.arange(len(starts)), halves] = 1
 
-    # The walks onto an edge are those onto its whole column or row less its own
-    def step(state, groups, index, k_move):
-        order = np.argsort(groups, kind="stable")
-        _, first, group = np.unique(groups[order], return_index=True, return_inverse=True)
-        totals = np.add.reduceat(state[order], first, axis=0)
-        merged = totals[group[np.argsort(order)]]
-        merged -= state
-        moved = merged.reshape(n * m, len(starts), ks)[index].reshape(state.shape)
+    # Only the u that the step reads or writes are stepped. At half h the
+    # walks have u from 1 - h to h, and the check-to-bit step adds one more.
+    def step(state, move, u_move, low, high):
+        members, from_group, from_edge = move
+        window = state[..., low:high]
+        totals = np.zeros((len(members),) + window.shape[1:], dtype=state.dtype)
+        for slot in range(members.shape[1]):
+            present = members[:, slot] >= 0
+            totals[present] += window[members[present, slot]]
+        flat = (-1,) + window.shape[2:]
+        moved = totals.reshape(flat)[from_group] - window.reshape(flat)[from_edge]
+        moved = moved.reshape(window.shape)
 
-        # The entry's own edges keep their lanes and move k instead
+        # The entry's own edges keep their lanes and move u instead
         held = moved[own_edges]
         moved[own_edges] = 0
-        if k_move > 0:
-            moved[own_edges, :, :, 1:] = held[..., :-1]
+        if u_move > 0:
+            moved[own_edges, ..., 1:] = held[..., :-1]
         else:
-            moved[own_edges, :, :, :-1] = held[..., 1:]
-        return moved
+            moved[own_edges, ..., :-1] = held[..., 1:]
+        result = np.zeros_like(state)
+        result[..., low:high] = moved
+        return result
 
     for half in range(1, halves + 1):
-        state = step(state, columns, into_check, -1)
+        low = halves - half
         if half >= 2:
-            per_k = np.tensordot(back, state, axes=([0, 1], [2, 0])).T
-            for k in range(ks):
-                counts[half - 2] += per_k[k, (-(k - zero) * values) % m]
-        state = step(state, rows, into_bit, +1)
+            state = step(state, into_bit, +1, low + 1, halves + half)
+        state = step(state, into_check, -1, low, halves + half)
+        if half >= 2:
+            per_u = np.tensordot(back, state[..., low : halves + half], axes=([0, 1], [2, 0])).T
+            for k in range(len(per_u)):
+                u = low + k - (halves - 1)
+                counts[half - 2] += per_u[k, (-u * values) % m]
     return counts
 
 
