@@ -1409,10 +1409,19 @@ stream replays share a build          the two replays no longer define DMG_R=2 w
                                       list runs build at the package default R = 2          testbench at M = 32
 long runs first                       ranked by measured time, with lb_j_change s62,        order only
                                       t_codec_walk s34 and the girth self-test added
+faster girth checker                  the checker keeps its walks as bitsets over their     girth self-test alone,
+                                      start edges, and the table search sums walks per      107 s wall before, 15 s
+                                      column and row and steps only the use counts a walk   after, same 2,845 checks
+                                      can reach; the checks, tables and verdicts are the    and verdicts
+                                      same
 ===================================== ===================================================== ==========================
 
 The job seconds of ``make test -j4`` after these cuts were not measured,
 because the regression of section 8.1 ended too late for a second one.
+
+The girth self-test times were taken one run at a time on the same
+machine, under a load of 10 to 17 before the change and about 19 after it.
+Its 476 s in section 8.1 is the old checker under the regression's load.
 
 8.4 Shortened Runs
 ------------------
