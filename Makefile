@@ -169,10 +169,9 @@ $(foreach b,$(SIM_BUILDS),$(foreach run,$(filter-out $(call build_lead,$(b)),$(c
 # the leads of their builds: those that took over two minutes in the last
 # full regression, longest first, then the list runs at M = 256. The leads
 # of the other builds follow them. The simulations are ranked by processor
-# time, and the girth self-test, which took 476 s on a loaded machine, by
-# its wall time.
+# time.
 LONG_RUNS     := list-%-lb_pauses-s41-m256 list-%-lb_sync_set-s38-m256 list-%-t_target-s28-m256 \
-                 list-%-lb_j_change-s62-m256 list-%-t_target-s5-m256 py-dmg_girth \
+                 list-%-lb_j_change-s62-m256 list-%-t_target-s5-m256 \
                  list-%-lb_wp_change-s43-m256 list-%-lb_info_errors-s53-m256 list-%-t_codec_walk-s34-m256
 ALL_RUNS      := $(filter %-m256,$(LIST_RUNS)) $(UNIT_RUNS) $(MODEL_RUNS) $(PY_RUNS) $(XCHECK_RUNS) \
                  $(FORMAL_RUNS) $(filter-out %-m256,$(LIST_RUNS))
