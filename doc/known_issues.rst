@@ -308,11 +308,11 @@ every feature and no known data corruption or hang.
        Z = M and R = 2 only, without early stopping.
      - ``make ber``
    * - K33
-     - Parts of early stopping rest on simulation or on a bounded proof.
+     - Parts of early stopping rest on simulation or on proofs with a
+       fixed window.
      - The settle proof (Codec Specification, section 12) is complete by
-       k-induction at R = 1 (depth 5) and bounded to 20 clocks at R = 2,
-       where the induction did not close within 25 minutes at depth 5 or
-       8. Its harness fixes W = 4 and P = 8 and leaves out realigns. The
+       k-induction at depth 3 at R = 1 and R = 2. Its harness fixes W = 4
+       and P = 8, numbers row blocks modulo 16 and leaves out realigns. The
        decoder proofs take the visit flags as free inputs and assume that
        a first visit is never skipped, which the settle proof shows, so
        they prove exit order and exactly-once write-back under any skips
@@ -348,3 +348,20 @@ every feature and no known data corruption or hang.
        from a dump, so no punctured set is in the cross-check of the
        model.
      - ``make formal``, ``make test``
+   * - K35
+     - Two output ports are not driven straight from a flop:
+       ``apb_prdata`` of both variants and ``s_info_tready`` of variant A.
+     - ``apb_prdata`` is the OR of the readable values, each gated by the
+       select that the setup phase registers, and ``s_info_tready`` is the
+       ready term of the encoder input, formed from its state and from the
+       encoder's cut and frame-start terms and gated by ``rst_n``.
+       ``apb_pready`` is tied to 1. Every other output port of both tops
+       comes from a flop, the UNSAT bit of the decoder's TUSER from release
+       1.7 on. A registered read value with the read timing of the
+       Deming-LDPC Interface, section 3.3, needs the next value of every
+       readable register in the setup phase, and a wait state would change
+       the access timing that software and the model rely on. A registered
+       TREADY needs the encoder's cut a clock early. Neither was built in
+       release 1.7. Both ports are compared with the model in every run,
+       and their paths are timed by synthesis and layout.
+     - port audit of the RTL, ``make synth``

@@ -2,12 +2,12 @@
 Deming-LDPC Release Notes
 ==========================================
 
-.. Ruled banner: release_notes.rst : contents, figures and limits of release 1.6
+.. Ruled banner: release_notes.rst : contents, figures and limits of release 1.7
 
 1 Release
 =========
 
-This is release 1.6 of Deming-LDPC, a streaming codec for a terminated,
+This is release 1.7 of Deming-LDPC, a streaming codec for a terminated,
 periodic time-variant quasi-cyclic spatially coupled LDPC code on the
 (4,8)-regular or, chosen for each frame, the (3,6)-regular protograph, with
 a circulant size Z of 64, 128, 192 or 256 chosen for each frame on
@@ -19,11 +19,42 @@ The encoder codes each parity column in the slot before the slot that sends
 it. The block runs on one 96 MHz clock in IHP SG13G2.
 
 Software reads the release from the VERSION register at offset 0x01C,
-which holds 0x00000106 (major 1, minor 6) in both variants, and the build
+which holds 0x00000107 (major 1, minor 7) in both variants, and the build
 from the CAPABILITY register at 0x050 (Deming-LDPC Interface, section 3.2).
 ``sw/dmg_regs.h`` names them ``DMG_VERSION`` and ``DMG_CAPABILITY``.
 
-1.1 Changes from release 1.5
+1.1 Changes from release 1.6
+----------------------------
+
+This release adds no feature. It settles one rule of the specification,
+registers one more output bit, merges helpers that were written twice,
+closes the settle proof and two coverage holes, and shortens the checks of
+continuous integration. The changes are listed below.
+
+- With CTRL.SYNC_SET = 1, a marked start of frame that is dropped because
+  the pending set changes W or P, at the change or in the wait for idle,
+  now claims the pending set. The first start of frame that finds the
+  decoder idle then takes the set, marked or not (Codec Specification,
+  section 8.3). Release 1.6 accepted that start of frame with the old set
+  and kept the set pending, so the frames coded with the new set were
+  decoded with the old one.
+- The UNSAT bit of the decoder's TUSER is loaded into the output register
+  with the rest of TUSER, in the same cycle as before. The port audit found
+  two output ports that still do not come straight from a flop,
+  ``apb_prdata`` and ``s_info_tready`` (known issue K35).
+- The shift rule of APPLY (SHIFT_RANGE) and the code table's take
+  assertions call one package function, the exit formatter takes its beat
+  numbers from the package, and the settle unit carries each issue step
+  through one delay line from its formation to its write-back. No port
+  changes in any cycle.
+- The write-back's saturating adds return once at the end, so the coverage
+  tool counts their arms, with the same result for every operand.
+- VERSION reads 0x00000107.
+
+With SYNC_SET = 0, or with no marked frame dropped, every output of
+release 1.6 is unchanged.
+
+1.2 Changes from release 1.5
 ----------------------------
 
 Parity can be punctured at a rate that software chooses, so a shorter P
@@ -57,7 +88,7 @@ section 13). The changes are listed below.
 
 With every mask 0 every output of release 1.5 is unchanged.
 
-1.2 Changes from release 1.4
+1.3 Changes from release 1.4
 ----------------------------
 
 Early stopping now works row block by row block. The field ES, its place in
@@ -86,7 +117,7 @@ changes are listed below (Codec Specification, section 12).
 
 With ES = 0 every output of release 1.4 is unchanged.
 
-1.3 Changes from release 1.3
+1.4 Changes from release 1.3
 ----------------------------
 
 The configuration set gains the field ES, which enables early stopping for
@@ -122,7 +153,7 @@ With ES = 0 every output of release 1.3 is unchanged, and every line of the
 release 1.3 regression passes with the register expectations updated for
 VERSION and the two new addresses.
 
-1.4 Changes from release 1.2
+1.5 Changes from release 1.2
 ----------------------------
 
 A build parameter R sets the number of row processors, 1 or 2, and both
@@ -158,7 +189,7 @@ A build with R = 1 decodes exactly as release 1.2. Its regression subset
 (the lines of ``dv/tests.list`` marked ``r1``), lint, elaboration and the
 decoder proofs run in CI besides the shipped R = 2 build.
 
-1.5 Changes from release 1.1
+1.6 Changes from release 1.1
 ----------------------------
 
 The configuration set gains the field Z, the circulant size of a frame,
@@ -202,7 +233,7 @@ release, with the testbench's register expectations updated for VERSION,
 CFG_Z, the Z field of DEC_ACTIVE_L and the P range. The shipped and recommended tables are for
 Z = M, and no table is given for a smaller Z.
 
-1.5 Changes of release 1.1
+1.7 Changes of release 1.1
 --------------------------
 
 The configuration set gains the field J, which selects the protograph of a

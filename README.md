@@ -112,10 +112,11 @@ it is sent.
   no frame.
 - Separate APPLY_DEC and APPLY_ENC. The encoder marks the first frame of a
   new set, and with SYNC_SET a far decoder takes its pending set at that
-  frame whatever the line delay.
+  frame whatever the line delay, or, when that frame is dropped for a
+  change of W or P, at the first frame that finds it idle.
 - Window LLR store and check-message store built from flops, with no SRAM
   macro.
-- APB4 register file with the release in its VERSION register (1.6) and
+- APB4 register file with the release in its VERSION register (1.7) and
   the build (R, W_MAX and M) in its CAPABILITY register,
   counters for positions, corrected bits,
   unsatisfied checks, cadence errors, reconfiguration drops, encoder
@@ -155,8 +156,10 @@ the longest jobs of each check named first. Each job has a time limit
 that starts when the job starts (`TEST_TIMEOUT` for a run, `FORMAL_TIMEOUT`
 for a proof task, 1,800 s each), and a job that reaches it is killed with
 everything that it started and fails under its name. Simulation runs of one
-build share that build, and the mutant run takes its equivalence proofs
-from `make formal`. Every job writes its start and end to a `.time` file
+build share that build: its first run goes before the others, which wait
+for it without holding a job, and builds use two threads (Deming-LDPC Test
+Plan, section 8). The mutant run takes its equivalence proofs from `make
+formal`. Every job writes its start and end to a `.time` file
 beside its result, and `.ci/run` ends by printing, for each check, its
 number of jobs, the sum of their seconds and the span from its first start
 to its last end, and then the whole run's time. The time that CI takes is
@@ -239,6 +242,6 @@ missed are listed in `doc/known_issues.rst` with their best figure.
 
 Synthesis, layout, coverage and formal details are on their own pages:
 `doc/synthesis.rst`, `doc/layout.rst`, `doc/coverage.rst` and
-`formal/README.rst`. The release notes of version 1.6 are in
+`formal/README.rst`. The release notes of version 1.7 are in
 `doc/release_notes.rst`. The design review and its covering tests are in
 `doc/design_review.rst`, and the test plan in `doc/test_plan.rst`.
