@@ -293,9 +293,12 @@ both functions was taken at least 1,000 times. The simulator draws other
 random values than Verilator for the same seed, so this shows that the
 test reaches the arms and not what the coverage run draws.
 
-The RTL was left as it is, and the six points are a fault of the tool. The
-one-exit form would let Verilator count every arm, and it gave the same
-result as the functions as written on every operand of the small module.
+The six points are a fault of the tool, so both functions were rewritten
+in the one-exit form, and Verilator now counts every arm. The rewrite was
+compared with the functions as written on every operand, all 256
+posteriors with every delta, or every pair of deltas, of 7 bits
+(4,227,072 cases), and no result differed. The write-back unit testbench
+passes at M = 32 and 8 on the rewritten unit.
 
 The ``else`` of the late-beat test of ``dmg_enc_input.sv`` (line 420) is
 taken by a beat that is accepted in a cutoff cycle of a started frame and

@@ -108,9 +108,12 @@ and the register event cycles (Interface 4.6 and 4.7).
      - high
      - Separate APPLY_DEC and APPLY_ENC. The encoder marks the first frame
        of a new set with TUSER bit 1, and with SYNC_SET the decoder takes a
-       pending set only at such a frame (Specification 8.3).
+       pending set only at such a frame, or, when that frame is dropped for
+       a change of W or P, at the first frame that finds it idle
+       (Specification 8.3).
      - t_sync_set (decoder side); lb_sync_set at line delays of 200 and
-       1,500 cycles
+       1,500 cycles, and with empty slots cut so that the marked frame is
+       dropped
    * - S2
      - After an encoder reset its new grid was out of phase with a far
        decoder still in its old frame, so two frames were lost.

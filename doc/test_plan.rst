@@ -1407,8 +1407,8 @@ two build threads                     ``--build-threads 2``, for the build that 
                                                                                             two, same processor time
 stream replays share a build          the two replays no longer define DMG_R=2 where the    one build of the loopback
                                       list runs build at the package default R = 2          testbench at M = 32
-long runs first                       ranked by measured time, with lb_j_change s62,        order only
-                                      t_codec_walk s34 and the girth self-test added
+long runs first                       ranked by measured time, with lb_j_change s62 and     order only
+                                      t_codec_walk s34 added
 faster girth checker                  the checker keeps its walks as bitsets over their     girth self-test alone,
                                       start edges, and the table search sums walks per      107 s wall before, 15 s
                                       column and row and steps only the use counts a walk   after, same 2,845 checks
@@ -1429,3 +1429,34 @@ Its 476 s in section 8.1 is the old checker under the regression's load.
 No run was shortened. The coverage data is recorded at M = 32 alone, so it
 cannot show that the later frames of a run at M = 256 reach nothing new,
 and those runs hold half of the processor time.
+
+8.5 Other Checks
+----------------
+
+The proofs, the coverage, the lint and the mutants were measured one
+target at a time at -j3 on the same loaded machine, and their own pages
+give the split of each job (Deming-LDPC Formal Proofs, section 5,
+Deming-LDPC Coverage, section 5, and Deming-LDPC Lint, section 3). One cut
+was made. The write-back proof uses Bitwuzla, whose induction step at
+depth 8 closes in about a third of the processor time of Yices, with the
+same checks, tasks and depth. The settle proof at R = 2, complete since
+this release, takes under a minute where the bounded proof of release 1.6
+took 217 s.
+
+=========== ==== ================== ================== ===========================================
+Check       Jobs Before, job s      After, job s       Where the time goes
+=========== ==== ================== ================== ===========================================
+formal      36   4,433              about 3,590        exit-order front end (879 s of 1,318 s in
+                                                       its six tasks at R = 2), write-back
+                                                       induction
+coverage    27   3,553              3,553              C++ build of the five coverage builds
+                                                       (730 s of the top-level build)
+lint        5    769                769                Verilator at M = 256, 346 s and 359 s
+mutants     117  589                589                96 mutant runs 436 s, 21 base runs 154 s
+=========== ==== ================== ================== ===========================================
+
+The formal figure after the cut adds the nine write-back tasks of CI, run
+again with Bitwuzla (661 s against 1,507 s), to the other 27 jobs as they
+were measured before. No proof task, depth, lint build, coverage run or
+mutant row was dropped or changed otherwise.
+

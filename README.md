@@ -198,14 +198,14 @@ missed are listed in `doc/known_issues.rst` with their best figure.
 
 | Figure                                   | Setting                         | Result                                   | Target          |
 |------------------------------------------|---------------------------------|------------------------------------------|-----------------|
-| regression                               | unit, model, script, proof-check, top-level and replay runs at M = 8, 32 and 256, R = 2 and the R = 1 subset, 29 top-level runs of puncturing and the random runs that draw masks | 256 runs passed, 0 failed, no known issue | `make test` |
+| regression                               | unit, model, script, proof-check, top-level and replay runs at M = 8, 32 and 256, R = 2 and the R = 1 subset, release 1.7 (three loopback runs that drop a marked frame, the cutoff-cycle case of the encoder input, seed 181 of the early-stopping random run) | 261 runs passed, 0 failed, no known issue | `make test` |
 | latency of every position, every test    | all runs of `dv/tests.list`     | exactly (W+2)·P, variation 0 cycles      | `make test`     |
 | target run                               | W = 6, I = 2, P = 16, L = 64, M = 256 | 64 frames, 4096 positions in order, no slot dropped, latency 128 cycles min and max | `make test` (t_target) |
 | target run at the reset set              | W = 8, I = 2, P = 16, L = 64, M = 256 | 64 frames, 4096 positions in order, no slot dropped, latency 160 cycles min and max | `make test` (t_target) |
 | slot-drop run at P = 8                   | Z = M/2, W = 8, I = 1, P = 8, M = 32 | 64 frames, no slot dropped, latency 80 cycles for every position | `make test` (t_z_target) |
 | slot-drop run at the widest window       | W = 16, I = 2, P = 16, L = 64, M = 32, R = 2 | 64 frames, 4096 positions, no slot dropped, latency 288 cycles min and max | `make test` (t_target) |
 | one-processor transmitter into a two-processor receiver | R = 1 encoder, P changed, replayed into R = 2 decoder at W = 16, M = 32 | no frame dropped, every frame against the model; with two empty slots removed the frame is dropped | `make test` (lb_record, lb_replay) |
-| bit-exact against the model              | 225 top-level runs (102 variant B, 60 variant A, 63 loopback), R = 2 and 1, J = 3 and 4, every Z, P from 8, masks drawn and the puncturing family, M = 8, 32, 256 | every output beat and its cycle, TUSER, TLAST, TREADY, `irq`, every APB read and, in the early-stopping runs, every issue and skip | `make test`     |
+| bit-exact against the model              | 230 top-level runs (102 variant B, 62 variant A, 66 loopback), R = 2 and 1, J = 3 and 4, every Z, P from 8, masks drawn and the puncturing family, M = 8, 32, 256 | every output beat and its cycle, TUSER, TLAST, TREADY, `irq`, every APB read and, in the early-stopping runs, every issue and skip | `make test`     |
 | H·c = 0 of every coded frame             | every variant A and loopback run, at the J and Z of each frame | every frame seen on `m_coded` checked by the galois H builder | `make test`     |
 | looped frames against the information    | loopback runs at M = 32         | every frame without UNSAT compared bit for bit with the information sent | `make test` |
 | model against NumPy port and galois H    | 14 sets each at M = 32 and 256, five of them with early stopping, J = 3 and 4, Z = M/4 to M | bit-exact, every codeword H·c = 0        | `make test` (xcheck) |
@@ -228,7 +228,7 @@ missed are listed in `doc/known_issues.rst` with their best figure.
 | cover point bins of the test plan        | M = 32, same runs               | 235 of 235 reachable bins hit, among them the 11 of puncturing and the 12 of early stopping, 2 bins that the beat rule refuses excluded | `make coverage` |
 | exit order, exactly-once write-back, skipped issues, copy of W | M = 8, R = 2 (W up to 16) and R = 1, ES, the visit flags and the puncturing masks free, sets at J = 3, 4 and J changing, Z = 2 to 8, P = 8, 9 (3Q at Z = 6) and 12 | 54 decoder tasks proved (complete k-induction), 30 to 266 s a task on a loaded machine; 20 of them in CI, the rest in the full sweep | `make formal`, `make formal-full` |
 | encoder beat order and coded grid        | M = 8, J = 3, 4 and J changing, Z below M and Z changing, the masks free (per frame in the tasks that change J or Z), P = 9 and 12 | 12 tasks proved (complete k-induction), 5 of them in CI | `make formal`, `make formal-full` |
-| settled bits and skips of early stopping | M = 8, W = 4, P = 8, requests, ES, flags and drops free | complete by k-induction at R = 1 (depth 5); bounded to 20 clocks at R = 2, where the induction did not close (known issue K33) | `make formal` |
+| settled bits and skips of early stopping | M = 8, W = 4, P = 8, requests, ES, flags and drops free | complete by k-induction at R = 1 and R = 2 (depth 3), row blocks numbered modulo 16 (known issue K33) | `make formal` |
 | mutants                                  | 96 one-line faults, 6 of them drawn from the lines of puncturing (three more drawn rows left when their lines were removed) | 87 killed, 7 proved equivalent, 2 waived | `make mutants`  |
 | synthesis at 96 MHz, slow corner, variant B | M = 256, R = 2, release 1.6 before the last register-file change (commit d90a592) | 5.23 M cells, 63.2 mm², met by 0.03 ns (layout estimate), static −3.67 ns at five register-file endpoints (a miss, known issue K7); the fix was synthesized at M = 32 only | `make synth` |
 | synthesis at 96 MHz, slow corner, variant A | M = 256, R = 2, release 1.6, final sources (commit 5c70867) | 5.17 M cells, 62.3 mm², met by 0.24 ns (layout estimate), static +0.045 ns at the worst endpoint, no negative endpoint | `make synth` |
