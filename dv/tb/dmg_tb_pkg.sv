@@ -271,5 +271,6 @@ package dmg_tb_pkg;
   `include "dmg_tb_tests_r.svh"
   `include "dmg_tb_tests_es.svh"
   `include "dmg_tb_tests_punct.svh"
+  `include "dmg_tb_tests_claim.svh"
 
 endpackage

@@ -679,6 +679,6 @@ function automatic dmg_tb_test make_punct_test(string name, dmg_tb_env env);
     "t_pm_es":        begin es        = new(env); return es;        end
     "t_pm_reset":     begin reset     = new(env); return reset;     end
     "t_pm_regs":      begin regs      = new(env); return regs;      end
-    default:          return null;
+    default:          return make_claim_test(name, env);
   endcase
 endfunction
