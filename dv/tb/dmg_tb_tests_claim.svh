@@ -36,6 +36,12 @@ class dmg_t_sync_claim extends dmg_tb_extra_test;
     return set;
   endfunction
 
+  // IRQ_ENABLE holds RECON_DROP and DEC_TAKE. RECON_DROP is cleared after the
+  // last drop of a case, so that irq rises again exactly at the take.
+  task clear_drop(longint at = -1);
+    env.write(REG_IRQ_STATUS, 32'(1) << EVENT_RECON_DROP, 4'hF, at);
+  endtask
+
   function void planned(dmg_tb_frame one, fate_e fate, string what);
     dmg_tb_log::check(one.fate == fate, $sformatf("plan: %s is %s, expected %s", what, one.fate.name(),
                                                   fate.name()));
@@ -51,6 +57,7 @@ class dmg_t_sync_claim extends dmg_tb_extra_test;
   task start_case(int number, bit sync);
     dmg_tb_frame one;
     dmg_tb_log::note($sformatf("case %0d", number));
+    env.write(REG_IRQ_STATUS, 32'h3F);
     env.write(REG_CTRL, 32'h7);
     env.configure(home);
     one = frame(home, DATA_CODEWORD, 0, 1);
@@ -101,6 +108,7 @@ class dmg_t_sync_claim extends dmg_tb_extra_test;
     look(REG_CNT_RECON_DROP, "case 1 after the unmarked drop", plain.sof_cycle + home.P + 4);
     look(REG_STATUS, "case 1 in the idle cycle", idle_at);
     look(REG_STATUS, "case 1 after the idle cycle", idle_at + 3);
+    clear_drop(idle_at + 6);
 
     env.wait_started(taker);
     planned(taker, FATE_ACCEPTED, "case 1 unmarked frame at idle");
@@ -148,6 +156,7 @@ class dmg_t_sync_claim extends dmg_tb_extra_test;
     registers("case 2 after the marked drop in the wait", marked.sof_cycle + 4);
     look(REG_STATUS, "case 2 in the idle cycle", idle_at);
     look(REG_STATUS, "case 2 after the idle cycle", idle_at + 3);
+    clear_drop(idle_at + 6);
 
     env.wait_started(taker);
     planned(taker, FATE_ACCEPTED, "case 2 unmarked frame at idle");
@@ -188,6 +197,7 @@ class dmg_t_sync_claim extends dmg_tb_extra_test;
     registers("case 3 after the marked drop with SYNC_SET = 0", marked.sof_cycle + home.P);
     env.write(REG_CTRL, 32'h7, 4'hF, marked.sof_cycle + 3 * home.P);
     look(REG_STATUS, "case 3 one slot before idle", idle_at - home.P);
+    clear_drop(idle_at - home.P + 3);
 
     env.wait_started(stays);
     planned(stays, FATE_ACCEPTED, "case 3 unmarked frame at idle");
@@ -239,6 +249,7 @@ class dmg_t_sync_claim extends dmg_tb_extra_test;
                       $sformatf("plan: case 4 APPLY_DEC in cycle %0d, idle from %0d", env.apb.last_access,
                                 idle_at));
     registers("case 4 after APPLY_DEC in the claim");
+    clear_drop();
 
     env.wait_started(taker);
     planned(taker, FATE_ACCEPTED, "case 4 unmarked frame at idle");
