@@ -96,6 +96,8 @@ t_counters       counters, STATUS and IRQ_STATUS read back to back through caden
                  frame in the idle cycle, a drop in the last cycle before idle
 t_random_init    the design starts from random flop values                             10
 t_sync_set       SYNC_SET with and without the new-set bit, W or P changes             8.2, 8.3
+t_sync_claim     claim of a pending set by a marked frame dropped at a W change or in  8.3
+                 the wait, none with SYNC_SET = 0, APPLY_DEC while the claim stands
 t_dec_enable     DEC_EN cleared with a frame in flight and set again                   Interface 4.5
 t_apply_race     APPLY_DEC one cycle before, in and after the start-of-frame cycle,    Interface 4.1, 4.2
                  with and without a pending set
@@ -840,6 +842,60 @@ The cut replay of the recorded one-processor stream (``lb-r2-replay-cut``)
 tests the same rule at W = 16. It moves every frame after the cut, not only
 the first frame of the new P, and the next frame of the new set, unmarked and
 at idle, must take the set.
+
+The variant B test t_sync_claim tests the claim with a line that the bench
+drives itself, so each start of frame is marked or unmarked as the case
+needs (Codec Specification, section 8.3). Every case starts from a home set
+of W = W_MAX (16), I = 2, P = 20 and L = 16, taken at idle by a marked
+frame, with the counters and IRQ_STATUS cleared. Each pending set has another
+W or P and L = 16, so a frame dropped at the change ends two slots before the
+decoder is idle and the next start of frame arrives in the wait. The four
+cases of one run are listed below.
+
+==== ================================================================ =================================
+Case Stimulus                                                         Required of the decoder
+==== ================================================================ =================================
+1    SYNC_SET = 1, a W change applied inside a frame, a marked frame  the unmarked frame takes the set
+     dropped at the change, an unmarked frame dropped in the wait,    and runs at the new latency
+     then an unmarked frame after idle
+2    SYNC_SET = 0, a W change, an unmarked frame dropped at the       the marked drop in the wait
+     change, SYNC_SET set in the wait, a marked frame dropped in the  claims the set, and the unmarked
+     wait, then an unmarked frame after idle                          frame after idle takes it
+3    as case 2, but the frame dropped at the change is marked and no  the unmarked frame keeps the old
+     frame arrives in the wait, an unmarked frame in the idle cycle,  set with the new one pending, and
+     then a marked frame after idle                                   the marked frame takes it
+4    SYNC_SET = 1, a W change, a marked frame dropped at the change,  the unmarked frame takes the
+     APPLY_DEC of a set with another W and P in the wait, then an     second set
+     unmarked frame after idle
+==== ================================================================ =================================
+
+STATUS, CNT_RECON_DROP, DEC_ACTIVE, DEC_ACTIVE_L and IRQ_STATUS are read one
+slot after each drop and each accepted start of frame and once the decoder is
+quiet, and STATUS also in the idle cycle and three cycles after it. These
+reads carry no expectation of their own, because the scoreboard compares
+every access with the model, as it does every output beat, its cycle, TUSER,
+TLAST and ``irq``. IRQ_ENABLE holds RECON_DROP and DEC_TAKE, and RECON_DROP
+is cleared after the last drop of a case, so ``irq`` rises in the cycle of
+the take. The bench checks that each drop and the APPLY_DEC of case 4 fall
+before the decoder is idle. The test runs at M = 32 (seed 254) and M = 8
+(seed 255).
+
+Each case fails against a copy of the model with one rule of the claim
+changed. The copies were run once each at M = 32 on seed 254 and are not
+kept. The first check that fired in every failing case was ``irq``, two
+cycles after the start of frame at idle, followed by the STATUS,
+DEC_ACTIVE and IRQ_STATUS reads one slot later and the first output beat of
+that frame. CNT_RECON_DROP fired in none of them, because the drops are the
+same.
+
+=============================================================== ===============
+Rule changed in the model copy                                  Cases failed
+=============================================================== ===============
+no claim, only a marked start of frame takes the set            1, 2 and 4
+a start of frame dropped in the wait claims nothing             2
+a marked drop claims the set with SYNC_SET = 0 as well          3
+an APPLY_DEC ends the claim                                     4
+=============================================================== ===============
 
 5.4 Limits
 ----------

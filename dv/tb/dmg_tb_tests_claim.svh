@@ -201,6 +201,9 @@ class dmg_t_sync_claim extends dmg_tb_extra_test;
 
     env.wait_started(stays);
     planned(stays, FATE_ACCEPTED, "case 3 unmarked frame at idle");
+    dmg_tb_log::check(stays.sof_cycle == idle_at,
+                      $sformatf("plan: case 3 unmarked frame starts in cycle %0d, idle from %0d",
+                                stays.sof_cycle, idle_at));
     registers("case 3 after the unmarked frame at idle", stays.sof_cycle + home.P);
 
     taker = frame(next, DATA_CODEWORD, 0, 1);
