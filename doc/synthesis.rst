@@ -60,6 +60,23 @@ hold is timed.
 3.1 Summary
 -----------
 
+Release 1.7 was synthesized for variant B by ``make synth VARIANTS=rx
+SYN_THREADS=8`` on the final sources of the release, with nothing else
+running on the machine. It has 5,230,646 cells with 361,536 flops and
+63.09 mm², and meets 96 MHz by the layout estimate with 0.41 ns to spare
+(1,318 s wall, 3,676 s CPU, 22.2 GB peak on eight threads, against 17.5 GB
+on two). No memory is inferred and no macro is linked. The register-file
+endpoints that missed in release 1.6 now meet by 0.98 ns or more. By the
+static figure 13 endpoints miss, by up to 0.046 ns (total −0.357 ns), all
+on one path of the write-back: from row processor 0's decoded select
+``result_hot`` through the delta select and the saturating add into
+column 1 of the LLR store banks (bits 281 to 284 and 1,289 to 1,292). This
+is the path that missed by 0.033 ns in release 1.4. Its saturating adds
+were written with one exit in this release, with the same function, and
+whether that moved the path was not tested. This was one attempt at the
+figure, and a second was not made in the time of the release (known issue
+K7).
+
 Release 1.6 (puncturing) was synthesized for variant B by ``make synth``
 on commit ``d90a592``, the sources of the release before two changes to
 the register file. It has 5,234,135 cells with 361,493 flops and
