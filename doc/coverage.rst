@@ -326,6 +326,19 @@ totals are lower than those of section 3 because the register file has 79
 line and 56 branch points in these sources, against 129 and 98 in the
 table.
 
+``make coverage`` in the two-core run of ``.ci/run`` on the final sources
+of release 1.7 (commit ``6981e54``, with the claim of a pending set in the
+slotter) passed: line 100.0 % (503 of 503), branch 99.8 % (513 of 514) and
+bins 235 of 235 after the exclusions, with 294 points excluded. Every
+point of ``dmg_delta_writeback.sv`` (53 line, 32 branch) and of
+``dmg_enc_input.sv`` (33 line, 62 branch) is hit. The one point without a
+hit is the branch of ``dmg_slotter.sv`` line 418 that sets the claim when
+a marked start of frame is dropped under SYNC_SET = 1. The runs that drop
+such a frame, ``t_sync_claim`` at M = 32 and 8 and the ``lb_sync_set``
+lines with ``+CUT=1``, came with the claim and are not in the selection,
+which was not generated again, so the figure does not show them (known
+issue K29).
+
 4 Runs
 ======
 

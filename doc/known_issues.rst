@@ -37,27 +37,27 @@ every feature and no known data corruption or hang.
      - The requirement is girth 8 or more at M = 256.
      - ``dv/scripts/dmg_girth.py --shipped``
    * - K7
-     - The margins at M = 256 are very small, variant B's last netlist at
-       that size has negative static endpoints, variant B of the final
-       sources was not synthesized at M = 256, and no layout was made at
-       that size.
-     - Release 1.6 variant B (commit ``d90a592``) meets 96 MHz by the
-       layout estimate of ``make synth`` by 0.03 ns, and by the static
-       figure five register-file endpoints miss by up to 3.67 ns (total
-       −17.78 ns): the counts of sent parity beats for the beat rules of
-       APPLY were worked out behind the input delay of the APB port. That
-       was the first attempt. The second moves the count into the setup
-       phase of the write and the rules into a register of their own
-       (commit ``ff82504``). It was synthesized at M = 32 only, where every
-       register-file endpoint meets the clock, the worst static endpoint is
-       the encoder's frame-start match at −0.97 ns (a net of large fan-out,
-       estimate met by 0.36 ns), and both layouts meet at both corners.
-       Variant A of the final sources was synthesized at M = 256 and meets
-       by 0.24 ns (estimate) with no negative static endpoint (worst
-       +0.045 ns), but variant B of the final sources was not synthesized
-       again at M = 256, because one run needs 16 to 18 GB and the time
-       ran out. Layout is made at M = 32 only (Deming-LDPC Layout Results,
-       section 1).
+     - Variant B of release 1.7 misses the static timing target at
+       M = 256 by 0.046 ns at 13 write-back endpoints, after one attempt,
+       the margins at that size are small, and no layout was made at that
+       size.
+     - ``make synth VARIANTS=rx`` on the sources of release 1.7 meets
+       96 MHz by the layout estimate with 0.41 ns to spare, and every
+       register-file endpoint that missed by up to 3.67 ns in release 1.6
+       (commit ``d90a592``) now meets by 0.98 ns or more. By the static
+       figure 13 endpoints miss, the worst by 0.046 ns (total −0.357 ns),
+       all on one path of the write-back, from row processor 0's decoded
+       select ``result_hot`` through the delta select and the saturating
+       add into column 1 of the LLR store. The same path missed by
+       0.033 ns in release 1.4 and met in release 1.6. Variant A of the
+       same sources, with the same write-back, meets every static endpoint
+       (worst +0.144 ns, write-back +0.266 ns) and the estimate by 0.25 ns.
+       This was one attempt at variant B's figure. A second, which would
+       change the write-back's RTL and so its proof, mutant rows and
+       regression, was not made in the time of the release; the best
+       figure is −0.046 ns. The static figure has no wire repair, and the
+       layout estimate meets in both tops. Layout is made at M = 32 only
+       (Deming-LDPC Layout Results, section 1).
      - ``make synth``, ``make pnr``
    * - K8
      - After an encoder reset, a far decoder that runs frames longer than 64
@@ -246,49 +246,49 @@ every feature and no known data corruption or hang.
        write-back proof drops data values and does not check it.
      - ``make test``
    * - K29
-     - The floor arms of the two saturating adds of the delta write-back,
-       and one branch of the encoder's information input, have no hit in
-       the coverage data.
-     - The ``else if (sum <= SUM_FLOOR)`` arms of the single and the pair
-       add (``dmg_delta_writeback.sv``, lines 37 to 60) are the only RTL
-       points that no coverage run hit (line 99.0 %, branch 99.5 %). The
-       write-back unit testbench drives deltas past −127 and compares every
-       bank with its own reference in the simulator, and t_r_rails reaches
-       −127 at the soft output, so the arms are exercised by reasoning and
-       by those checks, but why the coverage tool records no hit was not
-       traced. Since release 1.6 one more branch has no hit, the ``else``
-       of the late-beat test of the encoder's information input
-       (``dmg_enc_input.sv``, line 420, a beat accepted in the cutoff cycle
-       with TLAST or as the due beat). It was hit in release 1.5 by a
-       random draw that the new fit rule changed, and the line is unchanged
-       since then. Line 99.3 %, branch 99.5 % in release 1.6.
+     - One branch of the slotter, the setting of the claim of a pending
+       set, has no hit in the coverage figure of ``make coverage``. The
+       floor arms of the write-back's saturating adds and the encoder-input
+       branch listed here in release 1.6 are hit in release 1.7.
+     - The arms of the saturating adds that end in a ``return`` were
+       unhit because Verilator 5.052 compiles no coverage increment for an
+       arm that returns early (Deming-LDPC Coverage Results, section 3.1).
+       The adds were written with one exit, equal on all 4,227,072
+       operand cases, and every arm is now hit. The ``else`` of the
+       late-beat test of ``dmg_enc_input.sv`` is hit by the cutoff-cycle
+       case that ``t_codec_tlast`` now holds (seed 36, a selected run).
+       ``make coverage`` of ``.ci/run`` on commit ``6981e54`` gave line
+       100.0 % (503 of 503) and branch 99.8 % (513 of 514), and the one
+       missed point is ``dmg_slotter.sv`` line 418, the branch that sets
+       the claim when a marked start of frame is dropped under SYNC_SET.
+       The runs that drop such a frame (``t_sync_claim`` and the
+       ``lb_sync_set`` lines with ``+CUT=1``) came with this release and
+       are in ``make test`` but not in ``dv/coverage/selected.list``,
+       which was not generated again. That these runs reach the branch is
+       reasoned from their checks, which need the claimed set, and was not
+       read from coverage data.
      - ``make coverage``
    * - K30
-     - The time of ``.ci/run`` on two cores was not measured for release
-       1.6, and the eight-core run of the release failed one check that
-       was mended after it.
-     - On eight cores (``taskset -c 0-7``, fresh clone of commit
-       ``a4f6f29``, empty HOME) ``.ci/run`` took 1,716 s (28.6 minutes),
-       with the equivalence checks of the two layouts running beside it
-       for 18 of those minutes on up to four threads. Its job seconds were
-       regression 6,512, proofs 3,354, coverage 2,130, mutants 774, lint
-       591 and synthesis lint 16; job seconds count the time a job waits
-       for its shared simulator build, so they overstate the work. Every
-       check passed except the mutants: six register-file rows named lines
-       that the last register-file changes had moved or removed. Three were
-       moved to their lines, three left the table and three were drawn from
-       the new lines, and those six were run alone afterwards and killed;
-       the whole run was not repeated. Release 1.5 took 3,990 s on two
-       cores. Release 1.6 adds 29 top-level lines (about 13 % of the list's
-       run time in a loaded regression) and proof tasks that run with the
-       masks free and are slower, so its two-core time is expected to be
-       higher, but it was not measured, and whether it stays inside 90
-       minutes is not shown. A two-core run (``taskset -c 0,1``, fresh
-       clone of commit ``6401e61``) was started at the end and had
-       finished lint, synthesis lint, the coverage builds and 70 jobs,
-       none failing, after 31 minutes, when it had to be left unfinished.
-     - ``env -i PATH="$PATH" HOME="$(mktemp -d)" TERM=dumb taskset -c 0-7
-       ./.ci/run`` on a fresh clone
+     - The two-core time of ``.ci/run`` of release 1.7 is measured on this
+       machine only, and how much of its fall from release 1.6 the cuts
+       made is not known. The eight-core time of release 1.7 was not
+       measured.
+     - On two cores (``taskset -c 0,1``, fresh clone of commit
+       ``6981e54``, empty HOME, nothing else running) ``.ci/run`` passed
+       every check in 2,630 s (43.8 minutes), against 5,772 s for release
+       1.6. Its job seconds were regression 2,461 (263 jobs), proofs
+       1,198 (36), coverage 969 (27), lint 323 (5), mutants 284 (117) and
+       synthesis lint 7 (4); the checks share the two jobs, so the whole
+       run is their sum over two. The coverage and lint checks, which were
+       not cut, took 0.48 and 0.64 of their job seconds of release 1.6
+       (2,020 and 502), and the regression took 0.46 of its 5,309, so
+       this machine is faster than the one that measured release 1.6, and
+       the share of the cuts of the Deming-LDPC Test Plan, section 8.3,
+       cannot be read from the two runs. Scaled by 0.48, the run would
+       take about 91 minutes on the machine of release 1.6; scaled by
+       0.64, about 68. The release 1.6 eight-core run took 1,716 s.
+     - ``env -i PATH="$PATH" HOME="$(mktemp -d)" TERM=dumb CI=true taskset
+       -c 0,1 ./.ci/run``
    * - K31
      - The early-stopping and puncturing rows of the error-rate study ran
        with fewer frames than the study's other rows, and some points hold

@@ -330,7 +330,9 @@ smaller build).
 
 The figures below were measured on the sources of this release, in the
 shipped build with two row processors unless the setting names R = 1, up
-to the gate-level runs. The rows after them were measured on release 1.3
+to the gate-level runs, except the synthesis at M = 32, the layout, the
+equivalence of the routed netlists and the gate-level runs, which are
+those of release 1.6 (known issue K36). The rows after them were measured on release 1.3
 and were not rerun, except where the README's measured results say
 otherwise. Each names the make target that measured it.
 
@@ -344,10 +346,24 @@ otherwise. Each names the make target that measured it.
      - Target
    * - regression
      - unit, model, script, proof-check, top-level and replay runs at
-       M = 8, 32 and 256, with 29 top-level runs of puncturing and the
-       random runs that draw masks
-     - 256 runs passed, 0 failed, no known issue
+       M = 8, 32 and 256, with the runs that drop a marked frame under
+       SYNC_SET (``t_sync_claim``, the ``lb_sync_set`` lines with
+       ``+CUT=1``), the cutoff-cycle case of the encoder input and seed 181
+       of the early-stopping random run
+     - 263 runs passed, 0 failed, no known issue
      - ``make test``
+   * - claim of a pending set under SYNC_SET
+     - variant B at M = 32 and 8 (four cases each), loopback at M = 32 and
+       8 across the cut past the dropped frame to the frame that takes the
+       set
+     - every output beat, TUSER and APB read equal to the model, the set
+       taken by the frame that the Codec Specification, section 8.3, names
+     - ``make test`` (t_sync_claim, lb_sync_set)
+   * - continuous integration on two cores
+     - fresh clone, empty HOME, ``taskset -c 0,1``, nothing else running
+     - every check passed in 2,630 s (43.8 minutes), aim 80 minutes
+       (known issue K30)
+     - ``.ci/run``
    * - puncturing against the model
      - directed runs of both variants (one parity beat a phase with L−1
        in every phase, refusals, the family at P = 12 and 9, slot drop at
@@ -369,31 +385,32 @@ otherwise. Each names the make target that measured it.
        W = 16, all met (known issue K31)
      - ``make ber``
    * - coverage
-     - M = 32, R = 2, 170 runs, and the 22 selected runs of CI
-     - lines 99.3 %, branches 99.5 %, bins 235 of 235, the same in both
-       (known issue K29)
-     - ``make coverage-full``, ``make coverage``
+     - M = 32, R = 2, the 22 selected runs of CI
+     - lines 100.0 % (503 of 503), branches 99.8 % (513 of 514), bins
+       235 of 235; the one missed branch is the setting of the claim,
+       whose runs are outside the selection (known issue K29)
+     - ``make coverage``
    * - proofs
-     - 68 tasks at M = 8 with ES, the visit flags and the puncturing masks
-       free, and 9 mutant proofs; 27 tasks and the mutant proofs in CI
-     - all complete by k-induction, except the settle task at R = 2,
-       bounded to 20 clocks (known issue K33)
-     - ``make formal-full``, ``make formal``
-   * - mutants
-     - 96 rows, 6 drawn from the lines of puncturing (three more left
-       the table when the lines they were drawn on were removed)
+     - 27 tasks at M = 8 with ES, the visit flags and the puncturing
+       masks free, and 9 mutant proofs, in CI
+     - all complete by k-induction, the settle task at R = 2 too, at
+       depth 3, with row blocks numbered modulo 16 (known issue K33)
+     - ``make formal``
+   * - mutants (deliberate test bugs, each on a copy)
+     - 96 rows, 6 drawn from the lines of puncturing, rows moved to the
+       lines of this release
      - 87 killed, 7 proved equivalent, 2 waived
      - ``make mutants``
    * - synthesis of variant B at 96 MHz
-     - M = 256, R = 2, before the last register-file change
-     - met by 0.03 ns by the layout estimate, static −3.67 ns at five
-       register-file endpoints (a miss, fixed and checked at M = 32 only,
-       known issue K7)
+     - M = 256, R = 2, final sources
+     - 5.23 M cells, 63.1 mm², met by 0.41 ns by the layout estimate,
+       every register-file endpoint met, static −0.046 ns at 13
+       write-back endpoints (a miss after one attempt, known issue K7)
      - ``make synth``
    * - synthesis of variant A at 96 MHz
      - M = 256, R = 2, final sources
-     - 5.17 M cells, 62.3 mm², met by 0.24 ns by the layout estimate,
-       static +0.045 ns, no negative endpoint
+     - 5.18 M cells, 62.4 mm², met by 0.25 ns by the layout estimate,
+       static +0.144 ns, no negative endpoint
      - ``make synth``
    * - synthesis at M = 32
      - both tops, the netlists of the layout
@@ -538,9 +555,9 @@ Id   Issue                                          Why it stays
 ==== ============================================== ==========================================================
 K2   BER target missed at W = 6, I = 2, P = 16      a decoding margin of that setting, met at the reset set
 K6   shipped table has girth 6 at M = 8             the requirement is girth 8 at M = 256, which is met
-K7   very small timing margins at M = 256, static   both tops meet by the estimate at M = 256, the
-     endpoints, final sources not synthesized at    register-file fix meets at M = 32, and both layouts
-     that size, no layout at that size              at M = 32 meet at both corners
+K7   variant B static −0.046 ns at 13 write-back    both tops meet by the estimate at M = 256, variant A
+     endpoints at M = 256, small margins, no        meets every static endpoint, and both layouts at M = 32
+     layout at that size                            meet at both corners
 K8   a far decoder in a long old frame drops the    the early start of frame is a counted cadence error, and
      encoder's first frames after its reset         the decoder takes the next one that finds it idle
 K9   first frame after an encoder reset coded with  a rule of use stated in the Codec Specification, 8.4
@@ -562,16 +579,20 @@ K27  some checks of the circulant sizes rest on     a test limit; every beat is 
      the model, on assertions or on one Z per proof
 K28  the order of a pair's write-backs shows in a   a test limit; staged rails and t_r_rails check it
      random frame only where a sum saturates
-K29  the floor arms of the write-back's saturating  a test limit; the unit testbench checks the rails against
-     adds and one encoder-input branch have no      its own reference, and every beat is compared with the
-     coverage hit                                   model
-K30  CI time on two and eight cores                 see the Known Issues for the figures of this release
+K29  the branch that sets the claim of a pending    a test limit; the runs that reach it are in the
+     set has no hit in the coverage selection       regression, every beat against the model
+K30  two-core CI time measured on this machine      the run passed in 43.8 minutes; the share of the cuts
+     only, eight-core time not measured             is not known (see the Known Issues)
 K31  early-stopping and puncturing rows of the      a study limit; every row meets its target
      error-rate study ran with 1,024 frames a point
-K33  parts of early stopping rest on simulation or  a proof limit; every skip and flag is compared with
-     on a bounded proof at R = 2                    the model in simulation
+K33  parts of early stopping rest on simulation,    a proof limit; every skip and flag is compared with
+     the settle proof numbers row blocks modulo 16  the model in simulation
 K34  parts of puncturing rest on the model, on      a test limit; every beat is compared with the model and
      boundary cases or on proofs of beat counts     every coded frame is H-checked in full
+K35  ``apb_prdata`` and ``s_info_tready`` not       both are compared with the model in every run and timed
+     straight from a flop                           by synthesis and layout
+K36  no layout, equivalence or gate-level run on    release 1.6 figures; synthesis of both tops at M = 256
+     the sources of release 1.7                     on the final sources meets by the estimate
 ==== ============================================== ==========================================================
 
 No listed issue corrupts data or hangs the block when the rules of use in
@@ -585,9 +606,12 @@ The following checks were not run for this release:
 
 - Layout, hold timing, the fast corner and equivalence at M = 256. Only
   synthesis and its estimate cover the full size.
-- Synthesis at M = 256 of variant B on the final sources of release 1.6
-  (the last register-file change was synthesized at M = 32 and, in
-  variant A, at M = 256).
+- The layout at M = 32, the equivalence of the routed netlists and the
+  gate-level runs on the sources of release 1.7 (known issue K36).
+- A second synthesis attempt of variant B at M = 256 at the static figure
+  (known issue K7).
+- The eight-core time of ``.ci/run`` and ``make coverage-full`` on the
+  sources of release 1.7; the coverage selection was not generated again.
 - The error-rate study of puncturing at J = 3, at Z below M, with one
   row processor and with early stopping.
 - Synthesis of variant A with one row processor, and layout, equivalence

@@ -77,6 +77,21 @@ whether that moved the path was not tested. This was one attempt at the
 figure, and a second was not made in the time of the release (known issue
 K7).
 
+Variant A of release 1.7 was synthesized after it by ``make synth
+VARIANTS=codec SYN_THREADS=8`` on the same sources, again alone on the
+machine, because its exit unit, write-back, settle unit, register file and
+code table changed. It has 5,175,166 cells with 358,645 flops and
+62.35 mm², and meets 96 MHz by the layout estimate with 0.25 ns to spare,
+on the path from the encoder's ``wrap`` to its ``changes_q``. By the static
+figure every endpoint meets the clock, the worst by +0.144 ns (total 0 ns),
+from the encoder's ``wrap`` into the interrupt register; the worst
+write-back endpoint, on the path that misses in variant B, meets by
++0.266 ns. No memory is inferred and no macro is linked. The run took
+535 s wall and 1,262 s of CPU on eight threads, with a peak of 22.6 GB by
+the tool's report (23.1 GB resident by the operating system), on a machine
+that ran the regression in about half the time of the one that measured
+release 1.6.
+
 Release 1.6 (puncturing) was synthesized for variant B by ``make synth``
 on commit ``d90a592``, the sources of the release before two changes to
 the register file. It has 5,234,135 cells with 361,493 flops and

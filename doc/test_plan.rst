@@ -1516,3 +1516,33 @@ again with Bitwuzla (661 s against 1,507 s), to the other 27 jobs as they
 were measured before. No proof task, depth, lint build, coverage run or
 mutant row was dropped or changed otherwise.
 
+8.6 Two-Core Run
+----------------
+
+``.ci/run`` of release 1.7 ran once on a fresh clone of commit
+``6981e54``, by ``env -i PATH="$PATH" HOME="$(mktemp -d)" TERM=dumb
+CI=true taskset -c 0,1 ./.ci/run``, with nothing else running on the
+machine. It passed every check in 2,630 s (43.8 minutes), against the aim
+of 80 minutes and the 5,772 s of release 1.6. The figures below are its own
+summary. The checks share one pool of two jobs, so the whole run is the
+sum of their job seconds over two, and each check's span is close to the
+whole run.
+
+=========== ==== ============== ============== ===========================
+Check       Jobs Job seconds    Release 1.6    Ratio
+=========== ==== ============== ============== ===========================
+regression  263  2,461          5,309          0.46
+proofs      36   1,198          3,100          0.39
+coverage    27   969            2,020          0.48, no cut
+lint        5    323            502            0.64, no cut
+mutants     117  284            534            0.53
+synth. lint 4    7              26             −
+=========== ==== ============== ============== ===========================
+
+The coverage and lint checks were not cut and still took about half their
+job seconds of release 1.6, and the regression fell by about as much, so
+most of the fall comes from the machine of this run and not from the cuts
+of section 8.3. How much each cut gave was not measured on two cores.
+Scaled by the coverage and lint ratios, the run would take about 91 and 68
+minutes on the machine of release 1.6 (known issue K30).
+

@@ -198,14 +198,14 @@ missed are listed in `doc/known_issues.rst` with their best figure.
 
 | Figure                                   | Setting                         | Result                                   | Target          |
 |------------------------------------------|---------------------------------|------------------------------------------|-----------------|
-| regression                               | unit, model, script, proof-check, top-level and replay runs at M = 8, 32 and 256, R = 2 and the R = 1 subset, release 1.7 (three loopback runs that drop a marked frame, the cutoff-cycle case of the encoder input, seed 181 of the early-stopping random run) | 261 runs passed, 0 failed, no known issue | `make test` |
+| regression                               | unit, model, script, proof-check, top-level and replay runs at M = 8, 32 and 256, R = 2 and the R = 1 subset, release 1.7 (three loopback and two variant B runs that drop a marked frame, the cutoff-cycle case of the encoder input, seed 181 of the early-stopping random run) | 263 runs passed, 0 failed, no known issue (in `.ci/run` on two cores, commit 6981e54) | `make test` |
 | latency of every position, every test    | all runs of `dv/tests.list`     | exactly (W+2)·P, variation 0 cycles      | `make test`     |
 | target run                               | W = 6, I = 2, P = 16, L = 64, M = 256 | 64 frames, 4096 positions in order, no slot dropped, latency 128 cycles min and max | `make test` (t_target) |
 | target run at the reset set              | W = 8, I = 2, P = 16, L = 64, M = 256 | 64 frames, 4096 positions in order, no slot dropped, latency 160 cycles min and max | `make test` (t_target) |
 | slot-drop run at P = 8                   | Z = M/2, W = 8, I = 1, P = 8, M = 32 | 64 frames, no slot dropped, latency 80 cycles for every position | `make test` (t_z_target) |
 | slot-drop run at the widest window       | W = 16, I = 2, P = 16, L = 64, M = 32, R = 2 | 64 frames, 4096 positions, no slot dropped, latency 288 cycles min and max | `make test` (t_target) |
 | one-processor transmitter into a two-processor receiver | R = 1 encoder, P changed, replayed into R = 2 decoder at W = 16, M = 32 | no frame dropped, every frame against the model; with two empty slots removed the frame is dropped | `make test` (lb_record, lb_replay) |
-| bit-exact against the model              | 230 top-level runs (102 variant B, 62 variant A, 66 loopback), R = 2 and 1, J = 3 and 4, every Z, P from 8, masks drawn and the puncturing family, M = 8, 32, 256 | every output beat and its cycle, TUSER, TLAST, TREADY, `irq`, every APB read and, in the early-stopping runs, every issue and skip | `make test`     |
+| bit-exact against the model              | 232 top-level runs (104 variant B, 62 variant A, 66 loopback), R = 2 and 1, J = 3 and 4, every Z, P from 8, masks drawn and the puncturing family, M = 8, 32, 256 | every output beat and its cycle, TUSER, TLAST, TREADY, `irq`, every APB read and, in the early-stopping runs, every issue and skip | `make test`     |
 | H·c = 0 of every coded frame             | every variant A and loopback run, at the J and Z of each frame | every frame seen on `m_coded` checked by the galois H builder | `make test`     |
 | looped frames against the information    | loopback runs at M = 32         | every frame without UNSAT compared bit for bit with the information sent | `make test` |
 | model against NumPy port and galois H    | 14 sets each at M = 32 and 256, five of them with early stopping, J = 3 and 4, Z = M/4 to M | bit-exact, every codeword H·c = 0        | `make test` (xcheck) |
@@ -224,20 +224,20 @@ missed are listed in `doc/known_issues.rst` with their best figure.
 | random against all-zero codeword         | reset set, ES = 0, J = 4, R = 2 | crossing at 2.195 dB and 2.186 dB, inside the 0.0625 dB step of the study | `make ber` |
 | shipped T = 3 table girth                | M = 256, J = 4                  | 8                                        | `dmg_girth.py --shipped` |
 | recommended (3,6) table girth            | M = 256, J = 3                  | 10                                       | `dmg_girth.py --shipped` |
-| line and branch coverage of `rtl/`       | M = 32, R = 2, the 22 selected runs of `dv/coverage/selected.list`, which reach the same points as all 170 runs (top-level, loopback and unit) | 99.3 % (544 of 548) and 99.5 % (553 of 556) after exclusions over all runs; 99.2 % and 99.4 % for the selected runs on the final sources, after one later register-file change; the floor arms of the write-back's saturating adds and one encoder-input branch are not hit (known issue K29) | `make coverage`, `make coverage-full` |
+| line and branch coverage of `rtl/`       | M = 32, R = 2, the 22 selected runs of `dv/coverage/selected.list`, release 1.7 (commit 6981e54, in `.ci/run`) | 100.0 % (503 of 503) and 99.8 % (513 of 514) after exclusions; every arm of the write-back's saturating adds and the encoder-input branch of release 1.6 are hit; the one missed branch is the claim of a pending set in the slotter, reached only by runs outside the selection (known issue K29) | `make coverage` |
 | cover point bins of the test plan        | M = 32, same runs               | 235 of 235 reachable bins hit, among them the 11 of puncturing and the 12 of early stopping, 2 bins that the beat rule refuses excluded | `make coverage` |
 | exit order, exactly-once write-back, skipped issues, copy of W | M = 8, R = 2 (W up to 16) and R = 1, ES, the visit flags and the puncturing masks free, sets at J = 3, 4 and J changing, Z = 2 to 8, P = 8, 9 (3Q at Z = 6) and 12 | 54 decoder tasks proved (complete k-induction), 30 to 266 s a task on a loaded machine; 20 of them in CI, the rest in the full sweep | `make formal`, `make formal-full` |
 | encoder beat order and coded grid        | M = 8, J = 3, 4 and J changing, Z below M and Z changing, the masks free (per frame in the tasks that change J or Z), P = 9 and 12 | 12 tasks proved (complete k-induction), 5 of them in CI | `make formal`, `make formal-full` |
 | settled bits and skips of early stopping | M = 8, W = 4, P = 8, requests, ES, flags and drops free | complete by k-induction at R = 1 and R = 2 (depth 3), row blocks numbered modulo 16 (known issue K33) | `make formal` |
-| mutants                                  | 96 one-line faults, 6 of them drawn from the lines of puncturing (three more drawn rows left when their lines were removed) | 87 killed, 7 proved equivalent, 2 waived | `make mutants`  |
-| synthesis at 96 MHz, slow corner, variant B | M = 256, R = 2, release 1.6 before the last register-file change (commit d90a592) | 5.23 M cells, 63.2 mm², met by 0.03 ns (layout estimate), static −3.67 ns at five register-file endpoints (a miss, known issue K7); the fix was synthesized at M = 32 only | `make synth` |
-| synthesis at 96 MHz, slow corner, variant A | M = 256, R = 2, release 1.6, final sources (commit 5c70867) | 5.17 M cells, 62.3 mm², met by 0.24 ns (layout estimate), static +0.045 ns at the worst endpoint, no negative endpoint | `make synth` |
+| mutants                                  | 96 one-line faults (deliberate test bugs, each applied to a copy), 6 of them drawn from the lines of puncturing, release 1.7 in `.ci/run` | 87 killed, 7 proved equivalent, 2 waived | `make mutants`  |
+| synthesis at 96 MHz, slow corner, variant B | M = 256, R = 2, release 1.7, final sources | 5.23 M cells, 63.1 mm², met by 0.41 ns (layout estimate), every register-file endpoint met; static −0.046 ns at 13 write-back endpoints (total −0.357 ns), a miss after one attempt (known issue K7) | `make synth` |
+| synthesis at 96 MHz, slow corner, variant A | M = 256, R = 2, release 1.7, final sources | 5.18 M cells, 62.4 mm², met by 0.25 ns (layout estimate), static +0.144 ns at the worst endpoint, no negative endpoint | `make synth` |
 | synthesis at 96 MHz, slow corner, one row processor | M = 256, R = 1, variant B | 2.26 M cells, 29.1 mm², met by 0.02 ns (layout estimate), static +0.50 ns | `make synth SYNTH_R=1` |
 | layout at 96 MHz, variant B              | M = 32, R = 2, slow and fast corners, release 1.6 | 662,449 cells, every net routed, 0 DRC, setup +0.57 ns, hold +0.16 ns | `make pnr` |
 | layout at 96 MHz, variant A              | M = 32, R = 2, slow and fast corners, release 1.6 | 666,458 cells, every net routed, 0 DRC, setup +0.27 ns, hold +0.14 ns | `make pnr` |
 | routed netlist against RTL               | both tops, M = 32, R = 2, release 1.6 | equivalent                               | `make eqcheck`  |
 | synthesized netlist from X               | both tops, M = 32, R = 2, release 1.6, 11 runs, one at every Z, one at W = 16, two with early stopping and one with puncturing (variant B, the family at P = 12) | every run passes against the model, control outputs known from the first cycle after reset | `make gls` |
-| CI on two cores                          | release 1.5, fresh clone of commit cc5d835, empty HOME, `taskset -c 0,1`, other work on the other six cores | 3,990 s (66.5 minutes); not measured again for release 1.6 (known issue K30) | `env -i PATH="$PATH" HOME="$(mktemp -d)" TERM=dumb taskset -c 0,1 ./.ci/run` |
+| CI on two cores                          | release 1.7, fresh clone of commit 6981e54, empty HOME, `taskset -c 0,1`, nothing else running on the machine | 2,630 s (43.8 minutes), every check passed; job seconds: regression 263 jobs 2,461 s, proofs 36 jobs 1,198 s, coverage 27 jobs 969 s, lint 5 jobs 323 s, mutants 117 jobs 284 s, synthesis lint 4 jobs 7 s (the checks share the two jobs); the checks that were not cut also ran in about half their time of release 1.6, so the machine accounts for much of the fall (known issue K30) | `env -i PATH="$PATH" HOME="$(mktemp -d)" TERM=dumb CI=true taskset -c 0,1 ./.ci/run` |
 | CI on the eight-core machine             | release 1.6, fresh clone of commit a4f6f29, empty HOME, `taskset -c 0-7`, with the equivalence checks of the layouts running beside it for 18 minutes | 1,716 s (28.6 minutes); every check passed but the mutants, where six rows named register-file lines that had moved or gone (mended since, and the six rows run again alone and killed, known issue K30) | `env -i PATH="$PATH" HOME="$(mktemp -d)" TERM=dumb taskset -c 0-7 ./.ci/run` |
 
 Synthesis, layout, coverage and formal details are on their own pages:
