@@ -276,17 +276,14 @@ every feature and no known data corruption or hang.
      - On two cores (``taskset -c 0,1``, fresh clone of commit
        ``6981e54``, empty HOME, nothing else running) ``.ci/run`` passed
        every check in 2,630 s (43.8 minutes), against 5,772 s for release
-       1.6. Its job seconds were regression 2,461 (263 jobs), proofs
-       1,198 (36), coverage 969 (27), lint 323 (5), mutants 284 (117) and
-       synthesis lint 7 (4); the checks share the two jobs, so the whole
-       run is their sum over two. The coverage and lint checks, which were
-       not cut, took 0.48 and 0.64 of their job seconds of release 1.6
-       (2,020 and 502), and the regression took 0.46 of its 5,309, so
-       this machine is faster than the one that measured release 1.6, and
-       the share of the cuts of the Deming-LDPC Test Plan, section 8.3,
-       cannot be read from the two runs. Scaled by 0.48, the run would
-       take about 91 minutes on the machine of release 1.6; scaled by
-       0.64, about 68. The release 1.6 eight-core run took 1,716 s.
+       1.6. The job seconds of each check are in the Deming-LDPC Test
+       Plan, section 8.6. The coverage and lint checks, which were not
+       cut, took 0.48 and 0.64 of their job seconds of release 1.6, about
+       as the regression did, so this machine is faster than the one that
+       measured release 1.6, and the share of the cuts of section 8.3
+       cannot be read from the two runs. Scaled by those ratios, the run
+       would take about 91 and 68 minutes on the machine of release 1.6.
+       The release 1.6 eight-core run took 1,716 s.
      - ``env -i PATH="$PATH" HOME="$(mktemp -d)" TERM=dumb CI=true taskset
        -c 0,1 ./.ci/run``
    * - K31

@@ -332,9 +332,9 @@ The figures below were measured on the sources of this release, in the
 shipped build with two row processors unless the setting names R = 1, up
 to the gate-level runs, except the synthesis at M = 32, the layout, the
 equivalence of the routed netlists and the gate-level runs, which are
-those of release 1.6 (known issue K36). The rows after them were measured on release 1.3
-and were not rerun, except where the README's measured results say
-otherwise. Each names the make target that measured it.
+those of release 1.6 (known issue K36). The rows after them were measured
+on release 1.3 and were not rerun, except where the README's measured
+results say otherwise. Each names the make target that measured it.
 
 .. list-table:: Measured figures
    :header-rows: 1
