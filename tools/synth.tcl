@@ -70,6 +70,10 @@ read_rtl {*}$read_options {*}$sources
 
 read_sdc syn/dmg.sdc
 
+# The reset net is unbuffered until placement builds its tree, so synthesis
+# cuts every path from rst_n and times the data pins only.
+set_false_path -from [get_ports rst_n]
+
 # -----------------------------------------------------------------------------
 # Build
 # -----------------------------------------------------------------------------
