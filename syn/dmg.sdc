@@ -38,10 +38,7 @@ set_load 0.010 [all_outputs]
 # -----------------------------------------------------------------------------
 # Reset
 # -----------------------------------------------------------------------------
-# Before placement, time data pins only, because resets are unbuffered. The
-# cut also takes the reset term of s_info_tready. A layout run sets
-# DMG_RESET_TIMED to 1 once the reset tree is built, so recovery, removal and
-# that term are timed from then on.
-if {![info exists ::env(DMG_RESET_TIMED)] || !$::env(DMG_RESET_TIMED)} {
-  set_false_path -from [get_ports rst_n]
-}
+# rst_n takes the input delays above, so every path from it is timed. That
+# covers recovery and removal at the registers and the reset term of
+# s_info_tready. A step that runs before the reset tree is buffered cuts
+# these paths in its own script.

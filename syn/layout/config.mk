@@ -50,9 +50,10 @@ export SETUP_SLACK_MARGIN  = 0
 export HOLD_SLACK_MARGIN   = 0.2
 export TNS_END_PERCENT     = 100
 
-# The synthesized netlist keeps the reset out of timing. The reset tree is
-# buffered by the end of placement, so recovery and removal are timed from
-# the clock tree step on.
+# The reset is cut when the flow first reads the constraints, because its
+# net is unbuffered until placement builds the tree. Recovery, removal and
+# the reset term of the outputs are timed from the clock tree step on.
+export PRE_SYNTH_TCL       = $(LAYOUT_DIR)/cut_reset.tcl
 export PRE_CTS_TCL         = $(LAYOUT_DIR)/time_reset.tcl
 
 # -----------------------------------------------------------------------------

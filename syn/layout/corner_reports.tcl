@@ -1,5 +1,5 @@
 # =============================================================================
-# corner_reports.tcl : setup, hold and open nets of the final layout
+# corner_reports.tcl : setup, hold, reset and open nets of the layout
 # =============================================================================
 
 set report_dir $::env(REPORTS_DIR)
@@ -19,6 +19,27 @@ foreach corner $::env(CORNERS) {
       -group_path_count 1000000 -endpoint_path_count 1 -slack_max 0 \
       -format end -digits 3 \
       > $report_dir/dmg_${corner}_${side}_failing.rpt
+  }
+}
+
+# -----------------------------------------------------------------------------
+# Reset timing per corner
+# -----------------------------------------------------------------------------
+# Recovery and removal checks form the path group asynchronous. The paths
+# from rst_n to the outputs are listed by end point, one path each.
+foreach corner $::env(CORNERS) {
+  foreach {side delay} {recovery max removal min} {
+    report_checks -corner $corner -path_delay $delay -path_group asynchronous \
+      -group_path_count 5 -endpoint_path_count 1 \
+      -fields {slew cap fanout} -digits 3 \
+      > $report_dir/dmg_${corner}_${side}_paths.rpt
+  }
+  foreach {side delay} {setup max hold min} {
+    report_checks -corner $corner -path_delay $delay \
+      -from [get_ports rst_n] -to [all_outputs] \
+      -group_path_count 1000 -endpoint_path_count 1 \
+      -format end -digits 3 \
+      > $report_dir/dmg_${corner}_reset_output_${side}.rpt
   }
 }
 

@@ -15,6 +15,10 @@ from pathlib import Path
 PLATFORM = "ihp-sg13g2"
 CORNERS = ("slow", "fast")
 SIDES = ("setup", "hold")
+RESET_SIDES = ("recovery", "removal")
+
+# Outputs with a reset term, timed from rst_n at every corner
+RESET_OUTPUTS = ("s_info_tready",)
 
 
 class ReportError(Exception):
@@ -68,11 +72,11 @@ def worst_paths(path):
     return min(paths)
 
 
-def total_negative(path):
-    """Sum of the failing slacks listed in a report of ends."""
-    row = re.compile(r"\S+ \(\S+\)\s+-?\d+\.\d+\s+-?\d+\.\d+\s+(-?\d+\.\d+) \((MET|VIOLATED)\)")
+def end_slacks(path):
+    """End point and slack of each row of a report of ends."""
+    row = re.compile(r"(\S+) \(\S+\)\s+-?\d+\.\d+\s+-?\d+\.\d+\s+(-?\d+\.\d+) \((MET|VIOLATED)\)")
     skipped = re.compile(r"|-+|No paths found\.|(max|min)_delay/(setup|hold) group \S+|Required\s+Actual|Endpoint\s+Delay\s+Delay\s+Slack")
-    total = 0.0
+    ends = []
     for line in read_text(path).splitlines():
         text = line.strip()
         if skipped.fullmatch(text):
@@ -80,10 +84,37 @@ def total_negative(path):
         match = row.fullmatch(text)
         if not match:
             raise ReportError(f"{path}: cannot read '{text}'")
-        slack = float(match.group(1))
-        if slack < 0:
-            total += slack
-    return total
+        ends.append((match.group(1), float(match.group(2))))
+    return ends
+
+
+def total_negative(path):
+    """Sum of the failing slacks listed in a report of ends."""
+    return sum(slack for _, slack in end_slacks(path) if slack < 0)
+
+
+def reset_outputs(path, ports):
+    """Worst slack of each named output in a report of paths from rst_n."""
+    slacks = {}
+    for end, slack in end_slacks(path):
+        slacks[end] = min(slack, slacks.get(end, slack))
+    missing = [port for port in ports if port not in slacks]
+    if missing:
+        raise ReportError(f"{path} has no path from rst_n to {', '.join(missing)}")
+    return {port: slacks[port] for port in ports}
+
+
+def output_ports(path):
+    """Names of the output ports declared in a netlist, in either port style."""
+    ports = set()
+    text = read_text(path)
+    for declaration in re.findall(r"\boutput\b([^;)]*)", text):
+        declaration = re.sub(r"\[[^]]*\]|\b(wire|reg|logic|output)\b", "", declaration)
+        names = re.findall(r"[A-Za-z_][A-Za-z0-9_$]*", declaration.split("input")[0].split("inout")[0])
+        ports.update(names)
+    if not ports:
+        raise ReportError(f"{path} declares no output")
+    return ports
 
 
 def route_violations(path):
@@ -152,6 +183,15 @@ def figures(top, work):
             row[f"{corner} {side}"] = (slack, start, end)
             row[f"{corner} {side} total"] = total_negative(reports / f"dmg_{corner}_{side}_failing.rpt")
 
+    ports = sorted(port for port in RESET_OUTPUTS if port in output_ports(results / "6_final.v"))
+    row["reset outputs"] = ports
+    for corner in CORNERS:
+        for side in RESET_SIDES:
+            row[f"{corner} {side}"] = worst_paths(reports / f"dmg_{corner}_{side}_paths.rpt")
+        for side in SIDES:
+            row[f"{corner} reset output {side}"] = reset_outputs(
+                reports / f"dmg_{corner}_reset_output_{side}.rpt", ports)
+
     row["violations"] = route_violations(reports / "5_route_drc.rpt")
     row["router violations"] = metric(route, "detailedroute__route__drc_errors", route_path)
     row["open nets"] = open_nets(reports / "dmg_nets.rpt")
@@ -167,6 +207,14 @@ def verdict(row):
             slack, start, end = row[f"{corner} {side}"]
             if slack < 0:
                 failures.append(f"{side} at {corner} {slack:+.3f} ns from {start} to {end}")
+        for side in RESET_SIDES:
+            slack, start, end = row[f"{corner} {side}"]
+            if slack < 0:
+                failures.append(f"{side} at {corner} {slack:+.3f} ns from {start} to {end}")
+        for side in SIDES:
+            for port, slack in row[f"{corner} reset output {side}"].items():
+                if slack < 0:
+                    failures.append(f"{side} at {corner} {slack:+.3f} ns from rst_n to {port}")
     if row["violations"] or row["router violations"]:
         failures.append(f"{max(row['violations'], row['router violations'])} router DRC violations")
     if row["open nets"]:
@@ -203,6 +251,14 @@ def main(arguments):
             hold, start, end = row[f"{corner} hold"]
             print(f"  {corner + ' hold, worst':<28} {hold:+.3f} ns")
             print(f"  {'':<28} {start} to {end}")
+            for side in RESET_SIDES:
+                slack, start, end = row[f"{corner} {side}"]
+                print(f"  {corner + ' ' + side + ', worst':<28} {slack:+.3f} ns")
+                print(f"  {'':<28} {start} to {end}")
+            for port in row["reset outputs"]:
+                setup = row[f"{corner} reset output setup"][port]
+                hold = row[f"{corner} reset output hold"][port]
+                print(f"  {corner + ' rst_n to ' + port:<28} {setup:+.3f} ns setup  {hold:+.3f} ns hold")
         print(f"  {'router DRC violations':<28} {row['violations']} (report), {row['router violations']} (router)")
         print(f"  {'nets without wires':<28} {row['open nets']}")
         print(f"  {'wire length':<28} {row['wire length'] / 1e6:.2f} m")
