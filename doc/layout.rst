@@ -62,13 +62,14 @@ minimum and maximum delays on every input and output, as listed in the
 Deming-LDPC Synthesis Results, section 2. The clock uncertainty of 0.25 ns
 for setup and 0.10 ns for hold is kept after the clock tree is built.
 
-The reset input ``rst_n`` is cut from timing until the reset tree exists.
-The flow reads the constraint file once, before the floorplan, so the
-variable ``DMG_RESET_TIMED`` of the constraint file is not used in layout.
-Instead, a hook that runs at the start of the clock tree step
-(``syn/layout/time_reset.tcl``) takes the cut back, after placement has
-buffered the reset net. Recovery, removal and the reset term of
-``s_info_tready`` are timed, and repaired, from the clock tree step on.
+The constraint file times every path from ``rst_n``, but the reset net is
+unbuffered until placement has built its tree. A hook that runs where the
+flow first reads the constraints (``syn/layout/cut_reset.tcl``) therefore
+cuts the paths from ``rst_n`` for the floorplan and placement, and a hook
+at the start of the clock tree step (``syn/layout/time_reset.tcl``) takes
+the cut back. Recovery, removal and the reset term of ``s_info_tready``
+are timed, and repaired, from the clock tree step on, with the constraints
+as delivered.
 
 The die was sized for about 50 % utilization once the repair, hold and
 clock tree buffers are placed. The platform power grid was kept. Its static
@@ -77,13 +78,19 @@ IR drop at the end of the flow is listed in section 4.
 3 Corner Reports
 ================
 
-A second hook runs after the final report (``syn/layout/corner_reports.tcl``)
+A third hook runs after the final report (``syn/layout/corner_reports.tcl``)
 on the extracted parasitics. It writes, for each corner and for setup and
 hold, the five worst paths of each path group and the list of every failing
-end, and it counts the signal nets that have no wire. The report script
-takes the worst slack and its start and end points from the first list and
-the total negative slack from the second. The router's DRC count is taken
-from its report and from its metrics, and both must be zero.
+end, and it counts the signal nets that have no wire. For each corner it
+also writes the worst recovery and removal paths (the path group
+``asynchronous``) and every path from ``rst_n`` to an output, for setup and
+for hold. The report script takes the worst slack and its start and end
+points from the first list and the total negative slack from the second.
+It fails when a corner has no recovery or removal path, or when a top with
+the output ``s_info_tready`` has no setup or hold path from ``rst_n`` to it
+at either corner, and a negative slack of any of these fails the layout.
+The router's DRC count is taken from its report and from its metrics, and
+both must be zero.
 
 4 Results
 =========

@@ -43,13 +43,17 @@ output delay, max           3.125 ns          every output, 30 % of the period
 output delay, min           0.0 ns            every output
 driving cell                ``sg13g2_buf_2``  every input but ``clk``
 output load                 10 fF             every output
-``rst_n``                   false path        until the reset tree is built
 =========================== ================= ==========================================
 
-Before placement only data pins are timed, because the reset is unbuffered
-until then. The cut also covers the reset term of ``s_info_tready``. A
-layout run sets the environment variable ``DMG_RESET_TIMED`` to 1 once the
-reset tree is built, and every path from ``rst_n`` is timed from then on.
+The constraint file times every path from ``rst_n`` with the input delays
+above. These are the recovery and removal checks of the registers and the
+reset term of ``s_info_tready``, and an integrator who times with the file
+as delivered gets all of them. Before placement the reset net is
+unbuffered, so each step that runs before the reset tree exists cuts the
+paths from ``rst_n`` in its own script. The synthesis script does so after
+it reads the constraints, so synthesis times the data pins only. The
+layout cuts them until the clock tree step (Deming-LDPC Layout Results,
+section 2).
 
 Synthesis times setup only. The minimum delays are kept for layout, where
 hold is timed.
