@@ -107,13 +107,16 @@ it is sent.
 - Streaming encoder (variant A): information beats of 64 bits with
   backpressure, an 8-beat buffer, coded output at the line cadence on a
   free-running slot grid, late information beats encoded as zero and
-  counted, TLAST errors counted, and 19 empty slots before a change of W or
-  P and after reset in every build, so a far decoder of either build loses
-  no frame.
+  counted, TLAST errors counted, 19 empty slots before a change of W or P
+  in every build, so a far decoder of either build that takes the same set
+  loses no frame, and 83 empty slots after reset, so a far decoder that was
+  inside a frame of at most 64 positions at P = 16 is idle when the first
+  frame arrives (known issue K8 gives the longer frames).
 - Separate APPLY_DEC and APPLY_ENC. The encoder marks the first frame of a
   new set, and with SYNC_SET a far decoder takes its pending set at that
-  frame whatever the line delay, or, when that frame is dropped for a
-  change of W or P, at the first frame that finds it idle.
+  frame whatever the line delay, provided the set was applied before the
+  marked frame arrives, or, when that frame is dropped for a change of W
+  or P, at the first frame that finds it idle.
 - Window LLR store and check-message store built from flops, with no SRAM
   macro.
 - APB4 register file with the release in its VERSION register (1.7) and
