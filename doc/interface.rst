@@ -243,6 +243,13 @@ is dropped because the set changes W or P, the set is claimed and the first
 start of frame that finds the decoder idle takes it, marked or not (Codec
 Specification, section 8.3).
 
+APPLY_DEC must complete in the cycle in which the marked start of frame is
+on the line or earlier (4.1). When that start of frame is lost on the line
+or comes before APPLY_DEC completes, the set stays pending and later frames
+are decoded with the applied set. Software that sees no DEC_TAKE when it
+expects one clears SYNC_SET, and the next accepted start of frame then takes
+the set (Codec Specification, section 8.3).
+
 4.3 Shadow writes
 -----------------
 
