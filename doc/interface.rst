@@ -146,7 +146,7 @@ Offset  Name            Access Fields
 ======= =============== ====== ==========================================================================
 
 VERSION gives the release of the block, major and minor, and reads the same
-in both variants. This release is 1.6.
+in both variants.
 
 CAPABILITY gives the build: the number of row processors R (1 or 2), the
 largest window W_MAX = 8·R and the circulant size M. Software and
