@@ -174,9 +174,10 @@ ENC_CODE reads 15 (NONE). IRQ_ENABLE is fully writable in both variants.
 A CTRL write takes effect in the cycle after the access completes.
 
 Counters (RC) are 32 bits and saturate at 2^32−1. A write of any value to a
-counter clears it, whatever PSTRB holds. When an increment lands in the
-same cycle as the clearing write (section 4.6), the counter then holds just
-that increment. COMMAND acts only when PSTRB bit 0 is set.
+counter clears it, whatever PSTRB holds. A read leaves it unchanged. When an
+increment lands in the same cycle as the clearing write (section 4.6), the
+counter then holds just that increment. COMMAND acts only when PSTRB bit 0
+is set.
 
 3.3 STATUS
 ----------
