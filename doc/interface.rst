@@ -273,8 +273,8 @@ as zero at once.
 4.5 Decoder enable
 ------------------
 
-A start of frame whose beat is on the line in cycle n sees DEC_EN as
-written by an access that completed in cycle n or earlier.
+A start of frame whose beat is on the line in cycle n sees DEC_EN and
+SYNC_SET as written by an access that completed in cycle n or earlier.
 
 With CTRL.DEC_EN = 0 no start of frame is accepted, beats outside an
 accepted frame are ignored and not counted, and no reconfiguration drop is
