@@ -354,6 +354,7 @@ Changes that land in one cycle combine as follows:
 - A setting event and a W1C write of its bit leave the bit set.
 - A take and an accepted APPLY of the same side leave the set of that APPLY
   pending. A take and a refused APPLY leave no set pending.
+- A reconfiguration drop and the decoder becoming idle leave DEC_WAIT clear.
 
 4.7 Encoder
 -----------
