@@ -317,7 +317,8 @@ cadence error                  line       IRQ_STATUS.CADENCE set                
 cadence error                  line       CNT_CADENCE incremented                           3
 start of frame accepted        line       DEC_IDLE cleared                                  2
 pending set taken              line       DEC_PENDING cleared, IRQ_STATUS.DEC_TAKE set,     2
-                                          DEC_ACTIVE and DEC_ACTIVE_L show the new set
+                                          DEC_ACTIVE, DEC_ACTIVE_L and DEC_ACTIVE_PM show
+                                          the new set
 reconfiguration drop           line       IRQ_STATUS.RECON_DROP set, DEC_WAIT set           2
 reconfiguration drop           line       CNT_RECON_DROP incremented                        3
 decoder becomes idle           line       DEC_IDLE set, DEC_WAIT cleared                    1
@@ -336,8 +337,8 @@ late information beats         encoder    IRQ_STATUS.ENC_ERR set                
 late information beats         encoder    CNT_ENC_LATE adds the late beats                  2
 information TLAST error        encoder    IRQ_STATUS.ENC_ERR set                            1
 information TLAST error        encoder    CNT_ENC_LAST incremented                          2
-encoder takes a pending set    encoder    ENC_PENDING cleared, ENC_ACTIVE and               1
-                                          ENC_ACTIVE_L show the new set
+encoder takes a pending set    encoder    ENC_PENDING cleared, ENC_ACTIVE, ENC_ACTIVE_L     1
+                                          and ENC_ACTIVE_PM show the new set
 ============================== ========== ================================================= =====
 
 The decoder becomes idle at cycle 0 of slot g_last+W+3 (Codec
