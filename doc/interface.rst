@@ -146,7 +146,7 @@ Offset  Name            Access Fields
 ======= =============== ====== ==========================================================================
 
 VERSION gives the release of the block, major and minor, and reads the same
-in both variants. This release is 1.6.
+in both variants.
 
 CAPABILITY gives the build: the number of row processors R (1 or 2), the
 largest window W_MAX = 8·R and the circulant size M. Software and
@@ -174,9 +174,10 @@ ENC_CODE reads 15 (NONE). IRQ_ENABLE is fully writable in both variants.
 A CTRL write takes effect in the cycle after the access completes.
 
 Counters (RC) are 32 bits and saturate at 2^32−1. A write of any value to a
-counter clears it, whatever PSTRB holds. When an increment lands in the
-same cycle as the clearing write (section 4.6), the counter then holds just
-that increment. COMMAND acts only when PSTRB bit 0 is set.
+counter clears it, whatever PSTRB holds. A read leaves it unchanged. When an
+increment lands in the same cycle as the clearing write (section 4.6), the
+counter then holds just that increment. COMMAND acts only when PSTRB bit 0
+is set.
 
 3.3 STATUS
 ----------
@@ -243,6 +244,13 @@ is dropped because the set changes W or P, the set is claimed and the first
 start of frame that finds the decoder idle takes it, marked or not (Codec
 Specification, section 8.3).
 
+APPLY_DEC must complete in the cycle in which the marked start of frame is
+on the line or earlier (4.1). When that start of frame is lost on the line
+or comes before APPLY_DEC completes, the set stays pending and later frames
+are decoded with the applied set. Software that sees no DEC_TAKE when it
+expects one clears SYNC_SET, and the next accepted start of frame then takes
+the set (Codec Specification, section 8.3).
+
 4.3 Shadow writes
 -----------------
 
@@ -265,8 +273,8 @@ as zero at once.
 4.5 Decoder enable
 ------------------
 
-A start of frame whose beat is on the line in cycle n sees DEC_EN as
-written by an access that completed in cycle n or earlier.
+A start of frame whose beat is on the line in cycle n sees DEC_EN and
+SYNC_SET as written by an access that completed in cycle n or earlier.
 
 With CTRL.DEC_EN = 0 no start of frame is accepted, beats outside an
 accepted frame are ignored and not counted, and no reconfiguration drop is
@@ -309,7 +317,8 @@ cadence error                  line       IRQ_STATUS.CADENCE set                
 cadence error                  line       CNT_CADENCE incremented                           3
 start of frame accepted        line       DEC_IDLE cleared                                  2
 pending set taken              line       DEC_PENDING cleared, IRQ_STATUS.DEC_TAKE set,     2
-                                          DEC_ACTIVE and DEC_ACTIVE_L show the new set
+                                          DEC_ACTIVE, DEC_ACTIVE_L and DEC_ACTIVE_PM show
+                                          the new set
 reconfiguration drop           line       IRQ_STATUS.RECON_DROP set, DEC_WAIT set           2
 reconfiguration drop           line       CNT_RECON_DROP incremented                        3
 decoder becomes idle           line       DEC_IDLE set, DEC_WAIT cleared                    1
@@ -328,8 +337,8 @@ late information beats         encoder    IRQ_STATUS.ENC_ERR set                
 late information beats         encoder    CNT_ENC_LATE adds the late beats                  2
 information TLAST error        encoder    IRQ_STATUS.ENC_ERR set                            1
 information TLAST error        encoder    CNT_ENC_LAST incremented                          2
-encoder takes a pending set    encoder    ENC_PENDING cleared, ENC_ACTIVE and               1
-                                          ENC_ACTIVE_L show the new set
+encoder takes a pending set    encoder    ENC_PENDING cleared, ENC_ACTIVE, ENC_ACTIVE_L     1
+                                          and ENC_ACTIVE_PM show the new set
 ============================== ========== ================================================= =====
 
 The decoder becomes idle at cycle 0 of slot g_last+W+3 (Codec
@@ -346,6 +355,7 @@ Changes that land in one cycle combine as follows:
 - A setting event and a W1C write of its bit leave the bit set.
 - A take and an accepted APPLY of the same side leave the set of that APPLY
   pending. A take and a refused APPLY leave no set pending.
+- A reconfiguration drop and the decoder becoming idle leave DEC_WAIT clear.
 
 4.7 Encoder
 -----------
