@@ -363,9 +363,9 @@ Changes that land in one cycle combine as follows:
 A frame takes the encoder's pending set in the cycle in which its first
 information beat is accepted (Codec Specification, section 11.4). An
 APPLY_ENC that completes in the cycle before it or earlier is taken, and one
-that completes in the same cycle stays pending for the next frame. ENC_ACTIVE
-and ENC_ACTIVE_L show the set of the newest frame whose first information
-beat was accepted. A late beat and a TLAST error in one cycle each count in
+that completes in the same cycle stays pending for the next frame.
+ENC_ACTIVE, ENC_ACTIVE_L and ENC_ACTIVE_PM show the set of the newest frame
+whose first information beat was accepted. A late beat and a TLAST error in one cycle each count in
 their own counter. CTRL.ENC_EN = 0 stops the acceptance of the next frame's
 first information beat, with TREADY low, and frames already accepted are
 sent in full (Codec Specification, section 11.8).
