@@ -126,34 +126,55 @@ t−J+1), parity bit k is σ[(k − S[t mod T][0][1]) mod Z]. The encoder histor
 holds J−1 positions and clears at each frame start.
 
 The shipped table has T = 3 and girth 8 or more at M = 256, as found by the
-girth checker (``dv/scripts/dmg_girth.py``). Its values are in
-``rtl/dmg_shipped_table.svh``. Section 3.1 gives the table recommended for
-J = 3. Both tables are for Z = M. A set with a smaller Z needs its own
-table, whose entries in use are below Z (section 9.2), and no table or
-girth is given here for Z below M.
+girth checker (``dv/scripts/dmg_girth.py``). It is the reset value of S
+(section 2). Its entries S[e][j][c] at M = 256 are listed below by phase e,
+offset j and column c, where c = 0 is the information column and c = 1 the
+parity column.
+
++---------+---------------+---------------+---------------+---------------+
+|         | Offset j = 0  | Offset j = 1  | Offset j = 2  | Offset j = 3  |
+| Phase e +-------+-------+-------+-------+-------+-------+-------+-------+
+|         | c = 0 | c = 1 | c = 0 | c = 1 | c = 0 | c = 1 | c = 0 | c = 1 |
++=========+=======+=======+=======+=======+=======+=======+=======+=======+
+| 0       | 227   | 184   | 157   | 97    | 158   | 27    | 208   | 78    |
++---------+-------+-------+-------+-------+-------+-------+-------+-------+
+| 1       | 147   | 19    | 103   | 84    | 46    | 112   | 32    | 6     |
++---------+-------+-------+-------+-------+-------+-------+-------+-------+
+| 2       | 217   | 17    | 156   | 76    | 211   | 145   | 9     | 251   |
++---------+-------+-------+-------+-------+-------+-------+-------+-------+
+
+At M = 32, the size of the layout and the gate-level runs, the entries are
+the following.
+
++---------+---------------+---------------+---------------+---------------+
+|         | Offset j = 0  | Offset j = 1  | Offset j = 2  | Offset j = 3  |
+| Phase e +-------+-------+-------+-------+-------+-------+-------+-------+
+|         | c = 0 | c = 1 | c = 0 | c = 1 | c = 0 | c = 1 | c = 0 | c = 1 |
++=========+=======+=======+=======+=======+=======+=======+=======+=======+
+| 0       | 20    | 0     | 10    | 20    | 2     | 16    | 31    | 20    |
++---------+-------+-------+-------+-------+-------+-------+-------+-------+
+| 1       | 26    | 30    | 5     | 2     | 23    | 2     | 6     | 4     |
++---------+-------+-------+-------+-------+-------+-------+-------+-------+
+| 2       | 8     | 9     | 30    | 11    | 17    | 6     | 30    | 28    |
++---------+-------+-------+-------+-------+-------+-------+-------+-------+
+
+The entries of phase 3 are unused at T = 3 and reset to 0. Section 3.1
+gives the table recommended for J = 3. Both tables are for Z = M. A set with
+a smaller Z needs its own table, whose entries in use are below Z (section
+9.2), and no table or girth is given here for Z below M.
 
 3.1 Recommended (3,6) table
 ---------------------------
 
-The table recommended for J = 3 has T = 3 and is the shipped table with its
-entries j = 3 unused, so J can change between frames without a new table. At
-J = 3 the girth checker (``dv/scripts/dmg_girth.py``) finds girth 10 at
-M = 256, 8 at M = 32 and 6 at M = 8. The values at the three M are in
+The table recommended for J = 3 has T = 3 and is the shipped table of
+section 3 with its entries j = 3 unused, so J can change between frames
+without a new table. At J = 3 the girth checker (``dv/scripts/dmg_girth.py``)
+finds girth 10 at M = 256, 8 at M = 32 and 6 at M = 8. The values at the three M are in
 ``dv/tests/cases/dmg_recommended_j3.svh``, which the same script generates.
 A table of T = 1 reaches no more than girth 6 at J = 3 as measured by the
 checker's self-test. Every one of 700 random T = 1 tables at M = 8, 32 and
 256 had girth 4 or 6, every all-equal T = 1 table at these M had girth 4, and
 a search for girth 8 at M = 256 ended at girth 6.
-
-The M = 256 entries of the recommended table are listed below.
-
-======= ========== ========== ========== ========== ========== ==========
-Phase e S[e][0][0] S[e][0][1] S[e][1][0] S[e][1][1] S[e][2][0] S[e][2][1]
-======= ========== ========== ========== ========== ========== ==========
-0       227        184        157        97         158        27
-1       147        19         103        84         46         112
-2       217        17         156        76         211        145
-======= ========== ========== ========== ========== ========== ==========
 
 Frames at J = 3 are best decoded with a longer window than the reset set
 gives. In a build with two row processors the set W = 16, I = 2 at P = 16 is
