@@ -511,8 +511,11 @@ is ignored and every further start of frame is counted as a reconfiguration
 drop until the decoder is idle. The first start of frame that then finds the
 decoder idle with DEC_EN set is accepted and realigns the grid. With
 SYNC_SET = 0 it takes the set, and with SYNC_SET = 1 it takes the set under
-the claim described below. On a gap-free link exactly one frame is lost. With
-the decoder idle, a start of frame that would take the set takes it at once.
+the claim described below. On a gap-free link every frame that starts
+before the decoder is idle is lost. The decoder is idle (W+2)·P cycles after
+the first dropped start of frame, with the W and P of the old set, so one
+frame is lost only when that frame lasts at least as long. With the decoder
+idle, a start of frame that would take the set takes it at once.
 
 The encoder marks the first frame of each new encoder set with TUSER bit 1
 on its start of frame. With CTRL.SYNC_SET = 1 the decoder takes a pending set
