@@ -538,6 +538,14 @@ claim, so when SYNC_SET is set during the wait and no marked start of frame
 is dropped, the set waits for a marked start of frame after the decoder is
 idle.
 
+With SYNC_SET = 1, APPLY_DEC must complete no later than the cycle in which
+the marked start of frame is on the line (Deming-LDPC Interface, section
+4.1). When that start of frame is lost on the line or comes earlier, the
+set stays pending until the next marked start of frame, and the frames
+before it, which are not marked, are decoded with the applied set. Software
+that sees no IRQ_STATUS.DEC_TAKE when it expects one clears SYNC_SET, and
+the next accepted start of frame takes the set.
+
 8.4 After reset
 ---------------
 
