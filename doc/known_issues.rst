@@ -147,7 +147,7 @@ every feature and no known data corruption or hang.
        block of the frame's J joins, and the exit unit's syndrome query
        reads them too.
      - A context loads at a start of frame and its first issue comes a slot
-       later, and P is at least 16. ``a_issue_tables_current``,
+       later, and P is at least 8. ``a_issue_tables_current``,
        ``a_issue_edges``, ``a_query_tables_current``, ``a_query_edges``,
        ``a_slot_end_no_accept`` and ``a_next_slot`` check
        both in every simulation, and every output is compared with the
