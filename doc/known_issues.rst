@@ -362,16 +362,3 @@ every feature and no known data corruption or hang.
        release 1.7. Both ports are compared with the model in every run,
        and their paths are timed by synthesis and layout.
      - port audit of the RTL, ``make synth``
-   * - K36
-     - The layout at M = 32, the equivalence of the routed netlists and the
-       gate-level runs were not made on the sources of release 1.7.
-     - The figures of ``make pnr``, ``make eqcheck`` and ``make gls`` are
-       those of release 1.6. Release 1.7 changes the RTL of the slotter
-       (the claim register), the exit unit (the registered UNSAT bit), the
-       settle unit (one delay line), the write-back (one exit in the
-       saturating adds), the register file and the code table (one shift
-       rule in the package). The machine time of the release went to the
-       synthesis of both tops at M = 256 and to the two-core run of
-       continuous integration, each of which needs the machine alone, and
-       no layout could follow them in the time.
-     - ``make pnr``, ``make eqcheck``, ``make gls``

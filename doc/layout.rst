@@ -96,34 +96,42 @@ both must be zero.
 =========
 
 The figures below were measured by ``make pnr`` on the sources of release
-1.6 with puncturing (commit ``4f4bda9``, whose ``rtl/`` and ``syn/`` are
-those of commit ``ff82504``; later commits change no file of either).
-Slacks are those of the routed and extracted layout, at 96 MHz, with the
-port delays of the constraint file. The two tops were laid out at once, on
-three threads each, beside the coverage runs of the release.
+1.7 at commit ``66684b0``. Later commits change no file of ``rtl/``,
+``syn/`` or ``tools/``. Slacks are those of the routed and extracted
+layout, at 96 MHz, with the port delays of the constraint file and every
+path from ``rst_n`` timed. The two tops were laid out at once, on three
+threads each, beside the gate-level runs and other simulations.
 
 =============================== =========================== ===========================
 Figure                          Variant B (``dmg_rx_top``)  Variant A (``dmg_codec_top``)
 =============================== =========================== ===========================
-cells synthesized at M = 32     572,679                     568,233
-cells (without fillers)         662,449                     666,458
-cell area                       8.063 mm²                   8.074 mm²
-utilization                     52.8 %                      52.9 %
-hold buffers of the clock step  29,237                      34,263
-setup, slow, worst              +0.568 ns                   +0.268 ns
+cells synthesized at M = 32     572,780                     569,723
+cells (without fillers)         663,475                     658,452
+cell area                       8.060 mm²                   8.048 mm²
+utilization                     52.8 %                      52.7 %
+hold buffers of the clock step  28,126                      33,748
+setup, slow, worst              +0.418 ns                   +1.248 ns
 setup, slow, total negative     0 ns                        0 ns
-hold, slow, worst               +0.489 ns                   +0.363 ns
-setup, fast, worst              +4.411 ns                   +2.618 ns
+hold, slow, worst               +0.394 ns                   +0.430 ns
+recovery, slow, worst           +0.418 ns                   +1.285 ns
+removal, slow, worst            +1.215 ns                   +1.170 ns
+``rst_n`` to ``s_info_tready``, no such port                +1.265 ns setup,
+slow                                                        +2.967 ns hold
+setup, fast, worst              +4.389 ns                   +2.778 ns
 setup, fast, total negative     0 ns                        0 ns
-hold, fast, worst               +0.161 ns                   +0.143 ns
+hold, fast, worst               +0.133 ns                   +0.164 ns
+recovery, fast, worst           +4.389 ns                   +4.666 ns
+removal, fast, worst            +0.649 ns                   +0.634 ns
+``rst_n`` to ``s_info_tready``, no such port                +2.778 ns setup,
+fast                                                        +1.527 ns hold
 router DRC violations           0                           0
 nets without wires              0                           0
 antenna violations              not read                    not read
 slew, capacitance and fan-out   0                           0
 violations
-wire length                     55.40 m                     48.94 m
-worst IR drop, VDD and VSS      2.0 mV, 2.3 mV              2.1 mV, 1.8 mV
-run time, floorplan to GDS      1,400 s                     1,338 s
+wire length                     56.55 m                     48.38 m
+worst IR drop, VDD and VSS      1.9 mV, 2.2 mV              2.1 mV, 2.1 mV
+run time, floorplan to GDS      562 s                       517 s
 verdict                         pass                        pass
 =============================== =========================== ===========================
 
@@ -133,53 +141,49 @@ more than double the cells of release 1.2, so the die grew from 2600 µm to
 vectorless power estimate, which moved by a factor of three between runs
 of variant A on two sources of release 1.0. It shows that the platform
 grid has margin, and it is no power figure. The run time is the wall time
-of the flow on four threads of a machine shared with other work, with both
-tops laid out at once, and synthesis adds about five minutes.
+of the flow on three threads, and synthesis adds about five minutes.
 
 The worst path of each check is listed below, as start and end point.
 
-======== ====== ========================================= =========================================
-Top      Check  Start                                     End
-======== ====== ========================================= =========================================
-B        setup, ``rst_n``                                 code table ``issue_q[37]`` of processor 1
+======== ========= ========================================= =========================================
+Top      Check     Start                                     End
+======== ========= ========================================= =========================================
+B        setup,    ``rst_n``                                 code table ``issue_q[114]`` of processor 1
+         slow                                                (recovery)
+B        hold,     check unit ``sort_state[13]`` of lane 7   check unit ``update_old_sign[0]`` of the
+         slow      of row processor 1                        same lane
+B        setup,    ``rst_n``                                 code table ``issue_q[114]`` of processor 1
+         fast                                                (recovery)
+B        hold,     check unit ``sort_state[3]`` of lane 18   check unit ``update_old_min1[3]`` of the
+         fast      of row processor 0                        same lane
+B        removal,  ``rst_n``                                 code table ``issue_q[175]`` of processor 0
+         both
+A        setup,    ``apb_psel``                              register file ``read_select_q[31]``
          slow
-B        hold,  check unit ``sort_q[23]`` of lane 2 of    check unit ``update_sign[3]`` of the
-         slow   row processor 0                           same lane
-B        setup, ``rst_n``                                 code table ``issue_q[100]`` of processor 1
+A        hold,     check unit ``sort_state[13]`` of lane 7   check unit ``update_old_sign[0]`` of the
+         both      of row processor 1                        same lane
+A        setup,    ``rst_n``                                 ``s_info_tready`` (its reset term)
          fast
-B        hold,  check unit ``sort_q[23]`` of lane 2 of    check unit ``update_sign[3]`` of the
-         fast   row processor 0                           same lane
-A        setup, ``apb_paddr[9]``                          register file ``error_q``
+A        recovery, ``rst_n``                                 slotter ``commit_fill_q[0]``
          slow
-A        hold,  check unit ``sort_state[19]`` of lane 4   check unit ``update_old_sign[6]`` of
-         slow   of row processor 1                        the same lane
-A        setup, ``rst_n``                                 ``s_info_tready`` (its reset term)
+A        recovery, ``rst_n``                                 write-back ``enable_q[155]``
          fast
-A        hold,  check unit ``sort_state[19]`` of lane 4   check unit ``update_old_sign[6]`` of
-         fast   of row processor 1                        the same lane
-======== ====== ========================================= =========================================
+A        removal,  ``rst_n``                                 code table ``newest_q[158]`` of the
+         both                                                encoder
+======== ========= ========================================= =========================================
 
 The fast hold slack of both tops lies under the margin of 0.2 ns that the
-repair aims at, but above zero. Puncturing adds about 1,200 synthesized
-cells to variant B and 2,100 to variant A. The worst slow setup path of
-variant A is now the register file's decode of an APB address into its
-error response, and that of variant B a reset path into the code table.
-The register file's first puncturing netlist at M = 32 missed the clock
-by 2.38 ns on the count of sent beats, and the count was moved into the
-setup phase of the write before this layout (Deming-LDPC Synthesis
-Results, section 3.1).
+repair aims at, but above zero. The worst slow setup path of variant B is
+the recovery check of a code-table register, and that of variant A the
+register file's decode of an APB select.
 
-The layouts of release 1.4 (commit ``b7aa1ec``) passed with worst slow
-setup slacks of +0.283 ns (B) and +1.452 ns (A) and worst fast hold slacks
-of +0.167 ns and +0.164 ns.
-
-The layouts of release 1.3 (commit ``5de7237``) passed with worst slow
-setup slacks of +0.439 ns (B) and +1.061 ns (A) and worst fast hold slacks
-of +0.178 ns and +0.154 ns.
-
-The layouts of release 1.2 (commit ``f8afabf``, one row processor) passed
-as well, with worst slow setup slacks of +2.175 ns (B) and +2.745 ns (A)
-and worst fast hold slacks of +0.182 ns and +0.161 ns.
+The layouts of release 1.6 (commit ``4f4bda9``) passed with worst slow
+setup slacks of +0.568 ns (B) and +0.268 ns (A) and worst fast hold slacks
+of +0.161 ns and +0.143 ns, those of release 1.4 (commit ``b7aa1ec``) with
++0.283 ns and +1.452 ns and +0.167 ns and +0.164 ns, those of release 1.3
+(commit ``5de7237``) with +0.439 ns and +1.061 ns and +0.178 ns and
++0.154 ns, and those of release 1.2 (commit ``f8afabf``, one row processor)
+with +2.175 ns and +2.745 ns and +0.182 ns and +0.161 ns.
 
 5 Equivalence
 =============
@@ -194,23 +198,22 @@ reference holds no x, undriven net or full case at M = 32. The clock is
 ``clk``, the only clock, and the budget is one hour of wall time. Only an
 exit code of 0 passes.
 
-The results on the layouts of section 4 are listed below. The checker
-compares the outputs with the registers of both sides free. The output and
-register counts, the times and the memory were not read from the logs of
-this release, and those rows keep the figures of release 1.3.
+The results on the layouts of section 4 are listed below, read from the
+checker's report of each job. The checker compares the outputs with the
+registers of both sides free.
 
 =============================== =========================== ===========================
 Figure                          Variant B (``dmg_rx_top``)  Variant A (``dmg_codec_top``)
 =============================== =========================== ===========================
 verdict                         equivalent (exit 0)         equivalent (exit 0)
 outputs compared                73                          58
-registers, reference and        48,334 and 47,730           48,689 and 48,159
+registers, reference and        49,175 and 48,478           49,660 and 49,035
 netlist
-wall time                       162 s on 4 threads          152 s on 4 threads
-peak memory                     7.4 GB                      7.7 GB
+wall time                       107 s on 4 threads          110 s on 4 threads
+peak memory                     7.7 GB                      7.9 GB
 =============================== =========================== ===========================
 
-The layouts of releases 1.1 and 1.2 were proved equivalent as well.
+The layouts of releases 1.1, 1.2, 1.3 and 1.6 were proved equivalent as well.
 
 To show that the job can fail, a copy of the routed netlist of variant B
 of the run on commit ``8dbb9d3``, with one ``sg13g2_nand2_1`` replaced by an

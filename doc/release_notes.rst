@@ -49,6 +49,11 @@ continuous integration. The changes are listed below.
   changes in any cycle.
 - The write-back's saturating adds return once at the end, so the coverage
   tool counts their arms, with the same result for every operand.
+- The constraint file times every path from ``rst_n``, so timing with
+  the file as delivered checks recovery, removal and the reset term of
+  ``s_info_tready``. Synthesis and the layout up to the clock tree cut
+  these paths in their own scripts, because the reset net is unbuffered
+  until then.
 - VERSION reads 0x00000107.
 
 With SYNC_SET = 0, or with no marked frame dropped, every output of
@@ -330,11 +335,12 @@ smaller build).
 
 The figures below were measured on the sources of this release, in the
 shipped build with two row processors unless the setting names R = 1, up
-to the gate-level runs, except the synthesis at M = 32, the layout, the
-equivalence of the routed netlists and the gate-level runs, which are
-those of release 1.6 (known issue K36). The rows after them were measured
-on release 1.3 and were not rerun, except where the README's measured
-results say otherwise. Each names the make target that measured it.
+to the gate-level runs. The synthesis at M = 32, the layout, the
+equivalence of the routed netlists and the gate-level runs were made at
+commit ``66684b0``, and later commits change no file of ``rtl/``, ``syn/``
+or ``tools/``. The rows after them were measured on release 1.3 and were
+not rerun, except where the README's measured results say otherwise. Each
+names the make target that measured it.
 
 .. list-table:: Measured figures
    :header-rows: 1
@@ -414,13 +420,16 @@ results say otherwise. Each names the make target that measured it.
      - ``make synth``
    * - synthesis at M = 32
      - both tops, the netlists of the layout
-     - met by the layout estimate with 1.00 ns (B) and 0.36 ns (A) to
+     - met by the layout estimate with 0.72 ns (B) and 0.38 ns (A) to
        spare
      - ``make pnr``
    * - layout at 96 MHz
-     - M = 32, R = 2, both tops, slow and fast corners
-     - routed, 0 DRC, setup +0.568 ns (B) and +0.268 ns (A), hold
-       +0.161 ns and +0.143 ns
+     - M = 32, R = 2, both tops, slow and fast corners, every path from
+       ``rst_n`` timed
+     - routed, 0 DRC, setup +0.418 ns (B) and +1.248 ns (A), hold
+       +0.133 ns and +0.164 ns, recovery +0.418 ns and +1.285 ns, removal
+       +0.649 ns and +0.634 ns, ``rst_n`` to ``s_info_tready`` +1.265 ns
+       setup and +1.527 ns hold (A)
      - ``make pnr``
    * - routed netlist against RTL
      - both tops, M = 32
@@ -591,8 +600,6 @@ K34  parts of puncturing rest on the model, on      a test limit; every beat is 
      boundary cases or on proofs of beat counts     every coded frame is H-checked in full
 K35  ``apb_prdata`` and ``s_info_tready`` not       both are compared with the model in every run and timed
      straight from a flop                           by synthesis and layout
-K36  no layout, equivalence or gate-level run on    release 1.6 figures; synthesis of both tops at M = 256
-     the sources of release 1.7                     on the final sources meets by the estimate
 ==== ============================================== ==========================================================
 
 No listed issue corrupts data or hangs the block when the rules of use in
@@ -606,8 +613,6 @@ The following checks were not run for this release:
 
 - Layout, hold timing, the fast corner and equivalence at M = 256. Only
   synthesis and its estimate cover the full size.
-- The layout at M = 32, the equivalence of the routed netlists and the
-  gate-level runs on the sources of release 1.7 (known issue K36).
 - A second synthesis attempt of variant B at M = 256 at the static figure
   (known issue K7).
 - The eight-core time of ``.ci/run`` and ``make coverage-full`` on the

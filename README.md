@@ -149,7 +149,7 @@ The checks run from the repository root and write only into `build/`.
 | `make ber`  | BER study of the model against a floating-point sum-product decoder, outside CI |
 | `make formal-encoder` | the encoder proof of `make formal` alone |
 | `make gls`  | top-level tests on the synthesized netlists of both tops at M = 32, from X, outside CI |
-| `make pnr`  | layout of both tops at M = 32 to a routed, filled GDS, slow and fast corners, outside CI |
+| `make pnr`  | layout of both tops at M = 32 to a routed, filled GDS, setup, hold, recovery and removal at the slow and fast corners, outside CI |
 | `make eqcheck` | equivalence of each routed netlist with its RTL, after `make pnr`, outside CI |
 
 CI runs `.ci/run`, which installs the packages that it uses and then runs
@@ -236,10 +236,10 @@ missed are listed in `doc/known_issues.rst` with their best figure.
 | synthesis at 96 MHz, slow corner, variant B | M = 256, R = 2, release 1.7, final sources | 5.23 M cells, 63.1 mm², met by 0.41 ns (layout estimate), every register-file endpoint met; static −0.046 ns at 13 write-back endpoints (total −0.357 ns), a miss after one attempt (known issue K7) | `make synth` |
 | synthesis at 96 MHz, slow corner, variant A | M = 256, R = 2, release 1.7, final sources | 5.18 M cells, 62.4 mm², met by 0.25 ns (layout estimate), static +0.144 ns at the worst endpoint, no negative endpoint | `make synth` |
 | synthesis at 96 MHz, slow corner, one row processor | M = 256, R = 1, variant B | 2.26 M cells, 29.1 mm², met by 0.02 ns (layout estimate), static +0.50 ns | `make synth SYNTH_R=1` |
-| layout at 96 MHz, variant B              | M = 32, R = 2, slow and fast corners, release 1.6 | 662,449 cells, every net routed, 0 DRC, setup +0.57 ns, hold +0.16 ns | `make pnr` |
-| layout at 96 MHz, variant A              | M = 32, R = 2, slow and fast corners, release 1.6 | 666,458 cells, every net routed, 0 DRC, setup +0.27 ns, hold +0.14 ns | `make pnr` |
-| routed netlist against RTL               | both tops, M = 32, R = 2, release 1.6 | equivalent                               | `make eqcheck`  |
-| synthesized netlist from X               | both tops, M = 32, R = 2, release 1.6, 11 runs, one at every Z, one at W = 16, two with early stopping and one with puncturing (variant B, the family at P = 12) | every run passes against the model, control outputs known from the first cycle after reset | `make gls` |
+| layout at 96 MHz, variant B              | M = 32, R = 2, slow and fast corners, every path from `rst_n` timed, release 1.7 (commit 66684b0) | 663,475 cells, every net routed, 0 DRC, setup +0.418 ns, hold +0.133 ns, recovery +0.418 ns, removal +0.649 ns | `make pnr` |
+| layout at 96 MHz, variant A              | M = 32, R = 2, slow and fast corners, every path from `rst_n` timed, release 1.7 (commit 66684b0) | 658,452 cells, every net routed, 0 DRC, setup +1.248 ns, hold +0.164 ns, recovery +1.285 ns, removal +0.634 ns, `rst_n` to `s_info_tready` +1.265 ns setup and +1.527 ns hold | `make pnr` |
+| routed netlist against RTL               | both tops, M = 32, R = 2, release 1.7 (commit 66684b0) | equivalent                               | `make eqcheck`  |
+| synthesized netlist from X               | both tops, M = 32, R = 2, release 1.7 (commit 66684b0), 11 runs, one at every Z, one at W = 16, two with early stopping and one with puncturing (variant B, the family at P = 12) | every run passes against the model, control outputs known from the first cycle after reset | `make gls` |
 | CI on two cores                          | release 1.7, fresh clone of commit 6981e54, empty HOME, `taskset -c 0,1`, nothing else running on the machine | 2,630 s (43.8 minutes), every check passed; job seconds: regression 263 jobs 2,461 s, proofs 36 jobs 1,198 s, coverage 27 jobs 969 s, lint 5 jobs 323 s, mutants 117 jobs 284 s, synthesis lint 4 jobs 7 s (the checks share the two jobs); the checks that were not cut also ran in about half their time of release 1.6, so the machine accounts for much of the fall (known issue K30) | `env -i PATH="$PATH" HOME="$(mktemp -d)" TERM=dumb CI=true taskset -c 0,1 ./.ci/run` |
 | CI on the eight-core machine             | release 1.6, fresh clone of commit a4f6f29, empty HOME, `taskset -c 0-7`, with the equivalence checks of the layouts running beside it for 18 minutes | 1,716 s (28.6 minutes); every check passed but the mutants, where six rows named register-file lines that had moved or gone (mended since, and the six rows run again alone and killed, known issue K30) | `env -i PATH="$PATH" HOME="$(mktemp -d)" TERM=dumb taskset -c 0-7 ./.ci/run` |
 
