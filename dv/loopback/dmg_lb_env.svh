@@ -333,13 +333,14 @@ class dmg_lb_env;
       dmg_tb_log::check(data == 0, $sformatf("far CNT_CADENCE is %0d on a whole line", data));
     end
 
-    // Skips, compared with the far model like every other read. Whether a
-    // random draw skips at all depends on the simulator's random stream, so
-    // it is noted here, and the cover points of early stopping count it.
+    // Skips, compared with the far model like every other read. A run that
+    // draws ES must have drawn a set that skips.
     if (dmg_tb_test::plusarg("ESRANDOM", 0) != 0) begin
       far_apb.read(REG_CNT_SKIP, data, error);
       dmg_tb_log::note($sformatf("far CNT_SKIP %0d, %0d row blocks skipped in the far model", data,
                                  dmg_tb_es_model::skipped(far_model.model)));
+      dmg_tb_log::check(dmg_tb_es_model::skipped(far_model.model) > 0,
+                        "early stopping drawn, but no issue was skipped in the far model");
     end
 
     dmg_tb_log::note($sformatf("coded: %0d frames, %0d beats, %0d dumped, %0d cut off by a reset",

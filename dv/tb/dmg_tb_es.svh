@@ -573,10 +573,11 @@ class dmg_tb_es_check;
     mark();
   endfunction
 
-  // Whether a random draw skips at all depends on the simulator's random
-  // stream, so it is noted, and the cover points of early stopping count it
+  // A random run that draws ES must have drawn a set that skips
   function void check_drawn();
     dmg_tb_log::note($sformatf("%0d issues skipped in the model", dmg_tb_es_model::skipped(model)));
+    dmg_tb_log::check(dmg_tb_es_model::skipped(model) > 0,
+                      "early stopping drawn, but no issue was skipped in the model");
   endfunction
 
   function string figures();
