@@ -333,9 +333,20 @@ of the design and the model. The netlist runs bind no probe, and a check of
 the counts fails there.
 
 The random runs marked ``+ESRANDOM=1`` draw ES with the rest of each set
-(lb_z_back_to_back for each of its sets), and such a run fails when the
-model, or the far model on a link, skipped no issue. The early
-stopping lines of ``dv/tests.list`` are listed below with their reasons.
+(lb_z_back_to_back for each of its sets), except one set of each run,
+picked at random, which takes ES = 1. lb_pauses draws a single set, so that
+set always takes it. The picked set is applied and decodes frames in every
+test that takes the plusarg. Its first frame in t_random is a codeword that
+starts once the decoder is idle, so that no reconfiguration drop can lose
+it and its data is neither random nor noisy. Its first frame in
+t_codec_random is looped at a constant magnitude whatever the noise case.
+Every set of lb_z_back_to_back is applied and decodes its frame, and the
+links of lb_pauses 194 and lb_z_back_to_back 195 carry no noise. A run with
+the plusarg fails when the model, or the far model on a link, skipped no
+issue. Without the plusarg no set is picked and no value is drawn for it.
+The early stopping lines of ``dv/tests.list`` are listed below with their
+reasons, and t_random 243 among the puncturing lines also takes the
+plusarg.
 
 ===================== ============ ==================================================================
 Line                  Bench        Reason
@@ -356,8 +367,7 @@ t_es_regs 174, 175    B, A         register rules of CFG_ES and CNT_SKIP
 t_es_regs 176         B, M = 256   the shipped M, one frame at W = 16
 t_random 171          B            drawn sets with ES, noise and set changes
 t_codec_random 185    A            drawn sets with ES through the encoder loop and SYNC_SET
-t_codec_random 181    A            the stimulus of 185 on its own draw, which 185 once replaced
-                                   without a reason given, so it is back beside 185
+t_codec_random 181    A            the stimulus of 185 on another draw
 lb_pauses 194         loopback     ES drawn on a link, far variant B
 lb_z_back_to_back 195 loopback     ES drawn per frame with Z, far variant A
 ===================== ============ ==================================================================
@@ -985,12 +995,12 @@ lb_tx_reset
 5.7 Early Stopping
 ------------------
 
-With ``+ESRANDOM=1`` every loopback draw takes ES as well, and the bench
-writes CFG_ES on a side only when its value changes, so the lines without
-it make the accesses of release 1.3. The far decoder's CNT_SKIP is read at
-the end and compared with the far model. The encoder carries ES with its
-set and does not use it, so the coded frames and ENC_ACTIVE are checked as
-before.
+With ``+ESRANDOM=1`` every loopback draw takes ES as well, apart from the
+set of each run that section 2 holds to ES = 1, and the bench writes CFG_ES
+on a side only when its value changes, so the lines without it make the
+accesses of release 1.3. The far decoder's CNT_SKIP is read at the end and
+compared with the far model. The encoder carries ES with its set and does
+not use it, so the coded frames and ENC_ACTIVE are checked as before.
 
 5.8 Puncturing
 --------------

@@ -36,6 +36,9 @@ class dmg_tb_info_frame;
   int          pause_percent  = 25;
   int          lead_most      = 0;
 
+  // Looped at a constant magnitude whatever the noise case of the loop
+  bit          noise_free;
+
   // Filled by the driver and the coded monitor
   longint      accepted[][INFO_BEATS];
   bit          begun;
@@ -584,17 +587,18 @@ class dmg_tb_coded_monitor;
   // Loopback into the line input
   // ---------------------------------------------------------------------------
   function void open_loop(dmg_tb_info_frame frame, longint cycle);
-    dmg_tb_frame one = new(frame.set, noise_case >= 0 ? DATA_NOISY : DATA_CODEWORD);
+    bit          noisy = noise_case >= 0 && !frame.noise_free;
+    dmg_tb_frame one   = new(frame.set, noisy ? DATA_NOISY : DATA_CODEWORD);
     int          count = frame.set.L * BITS;
     one.llr       = new[count];
     one.start_at  = cycle + 1;
     one.new_set   = frame.new_set;
     magnitude     = new[count];
-    if (noise_case >= 0) stimulus.cases[noise_case % stimulus.cases.size()].draw(count, magnitude, 0);
+    if (noisy) stimulus.cases[noise_case % stimulus.cases.size()].draw(count, magnitude, 0);
     else foreach (magnitude[n]) magnitude[n] = byte'(loop_magnitude);
     foreach (one.llr[n]) one.llr[n] = 0;
     frame.line       = one;
-    frame.clean_loop = noise_case < 0;
+    frame.clean_loop = !noisy;
     looped.push_back(frame);
     line.send(one);
   endfunction

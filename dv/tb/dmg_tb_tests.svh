@@ -42,6 +42,13 @@ virtual class dmg_tb_test;
     return set;
   endfunction
 
+  // With +ESRANDOM=1 one set of a run, picked at random, takes ES = 1 and
+  // the others draw it, so that every run holds a set that can skip. The
+  // index is -1 without the plusarg, and no draw is then made.
+  function int es_carrier(int count);
+    return dmg_tb_set::es_random ? pick(0, count - 1) : -1;
+  endfunction
+
   // A set with given W, I and P, the rest drawn
   function dmg_tb_set fixed(int w, int i, int p, int l, table_kind_e kind = TABLE_RANDOM);
     dmg_tb_set set = new();
@@ -158,15 +165,18 @@ class dmg_t_random extends dmg_tb_test;
   task body();
     int          count = plusarg("SETS", 4);
     int          masked = 0;
+    int          carrier;
     dmg_tb_frame last;
     if (!env.stimulus.has_noise()) dmg_tb_log::fail("t_random needs channel cases, +CASES=file[,file]");
     env.budget = 2000;
     env.reset();
     env.capability();
+    carrier = es_carrier(count);
     for (int s = 0; s < count; s++) begin
       dmg_tb_set set      = pick(0, 5) == 0 ? draw(255, 20) : draw(64, 48);
       bit        new_grid = !set.same_grid(env.applied);
       int        frames   = pick(1, 3);
+      if (s == carrier) set.ES = 1;
       masked += set.punctured();
       env.budget += dmg_tb_env::cost(set, frames) + longint'(env.applied.W + 4) * env.applied.P +
                     longint'(frames) * 4 * set.P;
@@ -176,7 +186,13 @@ class dmg_t_random extends dmg_tb_test;
         int draw_gap = pick(0, 9);
         last = frame(set, env.any_data());
         last.new_set = $urandom_range(1);
-        if (n == 0 && new_grid) begin
+        if (s == carrier && n == 0) begin
+          // Random data or noise may settle no row block, and a start of
+          // frame before idle may be dropped, so the carrier's first frame is
+          // a codeword that starts once the decoder is idle
+          last.data       = DATA_CODEWORD;
+          last.after_idle = 1;
+        end else if (n == 0 && new_grid) begin
           // A start of frame before idle loses a frame to the W or P change
           last.after_idle = draw_gap < 6;
           last.gap_slots  = last.after_idle ? 0 : pick(0, 2);

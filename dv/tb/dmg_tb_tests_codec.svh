@@ -378,6 +378,7 @@ class dmg_t_codec_random extends dmg_tb_codec_test;
     dmg_tb_info_frame marked;
     longint           compared;
     longint           sent  = 0;
+    int               carrier;
     if (!variant_a_build()) return;
     start_codec();
     env.capability();
@@ -385,8 +386,10 @@ class dmg_t_codec_random extends dmg_tb_codec_test;
     // The looped frames are compared with the information sent, so the
     // corner tables, whose two columns meet the same checks, stay out
     dmg_tb_set::corners = 0;
+    carrier = es_carrier(count);
     for (int s = 0; s < count; s++) begin
       sets.push_back(pick(0, 4) == 0 ? draw(128, 24) : draw(48, 40));
+      if (s == carrier) sets[s].ES = 1;
       dmg_tb_log::check(sets[s].no_weight_two(),
                         $sformatf("plan: %s has a phase whose columns meet the same checks", sets[s].describe()));
     end
@@ -423,6 +426,10 @@ class dmg_t_codec_random extends dmg_tb_codec_test;
       for (int n = 0; n < frames; n++) begin
         dmg_tb_info_frame one = random_frame(sets[s]);
         if (n == 0) marked = one;
+
+        // Noise may settle no row block, so the carrier's first frame is
+        // looped without it
+        if (s == carrier && n == 0) one.noise_free = 1;
         codec.driver.send(one);
       end
       sent += frames;
