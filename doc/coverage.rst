@@ -419,13 +419,12 @@ M = 32 that the selection leaves out. Every unit testbench also runs in
 4.3 Failed runs of earlier measurements
 ---------------------------------------
 
-In the measurement of release 1.5, ``lb_pauses`` seed 194 failed on a
-check that a run with ``+ESRANDOM=1`` skips at least one issue. Verilator
-drew a set whose noisy frames settled no row block, while the simulator's
-draw for the same seed skips. That check depended on the random stream of
-the simulator and asked nothing of the design, so it became a note, and
-the cover points of early stopping count the skips of the whole set
-instead. The loopback testbench was built again and the run then passed.
+In the measurement of release 1.5, ``lb_pauses`` seed 194 failed on the
+check that a run with ``+ESRANDOM=1`` skips at least one issue, because
+Verilator's draw for that seed held no set that skips. The check fails such
+a run, and the draw holds one set of every such run to ES = 1 with frames
+that can settle (Deming-LDPC Test Plan, section 2), so no random stream can
+leave a run without a set that skips.
 
 Four runs had failed in an earlier measurement on intermediate sources,
 and each was mended before release 1.4. ``t_z_top_period`` fired the exit

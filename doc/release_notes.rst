@@ -54,6 +54,9 @@ continuous integration. The changes are listed below.
   ``s_info_tready``. Synthesis and the layout up to the clock tree cut
   these paths in their own scripts, because the reset net is unbuffered
   until then.
+- A random early-stopping run of the testbench again fails when the model
+  skipped no issue, and its draw holds ES = 1 in at least one set of every
+  run.
 - VERSION reads 0x00000107.
 
 With SYNC_SET = 0, or with no marked frame dropped, every output of
@@ -354,8 +357,9 @@ names the make target that measured it.
      - unit, model, script, proof-check, top-level and replay runs at
        M = 8, 32 and 256, with the runs that drop a marked frame under
        SYNC_SET (``t_sync_claim``, the ``lb_sync_set`` lines with
-       ``+CUT=1``), the cutoff-cycle case of the encoder input and seed 181
-       of the early-stopping random run
+       ``+CUT=1``), the cutoff-cycle case of the encoder input and the six
+       early-stopping random runs, each of which holds ES = 1 in at least
+       one set and fails unless the model skipped an issue
      - 263 runs passed, 0 failed, no known issue
      - ``make test``
    * - claim of a pending set under SYNC_SET

@@ -201,7 +201,7 @@ missed are listed in `doc/known_issues.rst` with their best figure.
 
 | Figure                                   | Setting                         | Result                                   | Target          |
 |------------------------------------------|---------------------------------|------------------------------------------|-----------------|
-| regression                               | unit, model, script, proof-check, top-level and replay runs at M = 8, 32 and 256, R = 2 and the R = 1 subset, release 1.7 (three loopback and two variant B runs that drop a marked frame, the cutoff-cycle case of the encoder input, seed 181 of the early-stopping random run) | 263 runs passed, 0 failed, no known issue (in `.ci/run` on two cores, commit 6981e54) | `make test` |
+| regression                               | unit, model, script, proof-check, top-level and replay runs at M = 8, 32 and 256, R = 2 and the R = 1 subset, release 1.7 (three loopback and two variant B runs that drop a marked frame, the cutoff-cycle case of the encoder input, and the six early-stopping random runs of `+ESRANDOM=1`, which hold early stopping in at least one set of every run, mixed with set changes, SYNC_SET and the encoder loop, and fail unless the model, or the far model on a link, skipped an issue) | 263 runs passed, 0 failed, no known issue (in `.ci/run` on two cores, commit 6981e54) | `make test` |
 | latency of every position, every test    | all runs of `dv/tests.list`     | exactly (W+2)·P, variation 0 cycles      | `make test`     |
 | target run                               | W = 6, I = 2, P = 16, L = 64, M = 256 | 64 frames, 4096 positions in order, no slot dropped, latency 128 cycles min and max | `make test` (t_target) |
 | target run at the reset set              | W = 8, I = 2, P = 16, L = 64, M = 256 | 64 frames, 4096 positions in order, no slot dropped, latency 160 cycles min and max | `make test` (t_target) |
