@@ -362,3 +362,13 @@ every feature and no known data corruption or hang.
        release 1.7. Both ports are compared with the model in every run,
        and their paths are timed by synthesis and layout.
      - port audit of the RTL, ``make synth``
+   * - K37
+     - t_random with ``+PMRANDOM=1`` fails a run whose draw holds no
+       punctured set.
+     - Each drawn set keeps every mask 0 with chance 3 in 10, so a run of
+       four sets draws none with chance 0.8 %. The check is on the draw, as
+       the early-stopping check of the random runs was before its draw held
+       one set to ES = 1, and the masks are not yet held the same way. The
+       regression's lines pass, and a change of seed, simulator or draw
+       order can make one fail without a fault of the design.
+     - by reasoning, ``make test``

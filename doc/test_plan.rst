@@ -522,10 +522,10 @@ leave a phase without a parity beat is left out of the solver. The solver
 applies the fit rules of Codec Specification, section 2, with P ≥ 3Q and
 P ≥ 2Q + n_max, and one draw in three then sets P to the smallest that fits
 W, I, Z and the masks. t_codec_reset with ``+PMRANDOM=1`` always runs its
-traffic before the first reset at a member 1 to 4. Unlike ``+ESRANDOM=1``,
-a run does not fail when none of its sets punctures, so a line with few
-draws (t_codec_walk 208 and t_corners 245) may run without masks, which
-only its log shows.
+traffic before the first reset at a member 1 to 4. t_random fails a run in
+which none of its sets punctures (known issue K37). The other tests do not,
+so a line with few draws (t_codec_walk 208 and t_corners 245) may run
+without masks, which only its log shows.
 
 The puncturing lines of ``dv/tests.list`` are listed below with their
 reasons.
