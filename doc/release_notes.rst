@@ -604,7 +604,7 @@ K34  parts of puncturing rest on the model, on      a test limit; every beat is 
      boundary cases or on proofs of beat counts     every coded frame is H-checked in full
 K35  ``apb_prdata`` and ``s_info_tready`` not       both are compared with the model in every run and timed
      straight from a flop                           by synthesis and layout
-K37  t_random with ``+PMRANDOM=1`` fails a draw    a test limit that fails a run and never passes one
+K37  t_random with ``+PMRANDOM=1`` fails a draw     a test limit that fails a run and never passes one
      without a punctured set
 ==== ============================================== ==========================================================
 
