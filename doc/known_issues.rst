@@ -365,10 +365,10 @@ every feature and no known data corruption or hang.
    * - K37
      - t_random with ``+PMRANDOM=1`` fails a run whose draw holds no
        punctured set.
-     - Each drawn set keeps every mask 0 with chance 3 in 10, so a run of
-       four sets draws none with chance 0.8 %. The check is on the draw, as
-       the early-stopping check of the random runs was before its draw held
-       one set to ES = 1, and the masks are not yet held the same way. The
-       regression's lines pass, and a change of seed, simulator or draw
-       order can make one fail without a fault of the design.
+     - Each drawn set keeps every mask 0 with a chance of about 3 in 10, so
+       a run of four sets draws none with a chance of about 0.8 %. The
+       check rests on the draw, and the mask draw, unlike the draw of ES,
+       holds no set of a run to a punctured one. The regression's lines
+       pass, and a change of seed, simulator or draw order can make one
+       fail without a fault of the design.
      - by reasoning, ``make test``
