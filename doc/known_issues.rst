@@ -271,8 +271,7 @@ every feature and no known data corruption or hang.
    * - K30
      - The two-core time of ``.ci/run`` of release 1.7 is measured on this
        machine only, and how much of its fall from release 1.6 the cuts
-       made is not known. The eight-core time of release 1.7 was not
-       measured.
+       made is not known.
      - On two cores (``taskset -c 0,1``, fresh clone of commit
        ``6981e54``, empty HOME, nothing else running) ``.ci/run`` passed
        every check in 2,630 s (43.8 minutes), against 5,772 s for release
@@ -283,7 +282,9 @@ every feature and no known data corruption or hang.
        measured release 1.6, and the share of the cuts of section 8.3
        cannot be read from the two runs. Scaled by those ratios, the run
        would take about 91 and 68 minutes on the machine of release 1.6.
-       The release 1.6 eight-core run took 1,716 s.
+       The release 1.6 eight-core run took 1,716 s, and that of release
+       1.7 (fresh clone of commit ``8c2baaa``, empty HOME, nothing else
+       running) 784 s.
      - ``env -i PATH="$PATH" HOME="$(mktemp -d)" TERM=dumb CI=true taskset
        -c 0,1 ./.ci/run``
    * - K31

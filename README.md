@@ -201,7 +201,7 @@ missed are listed in `doc/known_issues.rst` with their best figure.
 
 | Figure                                   | Setting                         | Result                                   | Target          |
 |------------------------------------------|---------------------------------|------------------------------------------|-----------------|
-| regression                               | unit, model, script, proof-check, top-level and replay runs at M = 8, 32 and 256, R = 2 and the R = 1 subset, release 1.7 (three loopback and two variant B runs that drop a marked frame, the cutoff-cycle case of the encoder input, and the six early-stopping random runs of `+ESRANDOM=1`, which hold early stopping in at least one set of every run, mixed with set changes, SYNC_SET and the encoder loop, and fail unless the model, or the far model on a link, skipped an issue) | 263 runs passed, 0 failed, no known issue (in `.ci/run` on two cores, commit 6981e54) | `make test` |
+| regression                               | unit, model, script, proof-check, top-level and replay runs at M = 8, 32 and 256, R = 2 and the R = 1 subset, release 1.7 (three loopback and two variant B runs that drop a marked frame, the cutoff-cycle case of the encoder input, and the six early-stopping random runs of `+ESRANDOM=1`, which hold early stopping in at least one set of every run, mixed with set changes, SYNC_SET and the encoder loop, and fail unless the model, or the far model on a link, skipped an issue) | 263 runs passed, 0 failed, no known issue (in `.ci/run` on eight cores, commit 8c2baaa) | `make test` |
 | latency of every position, every test    | all runs of `dv/tests.list`     | exactly (W+2)·P, variation 0 cycles      | `make test`     |
 | target run                               | W = 6, I = 2, P = 16, L = 64, M = 256 | 64 frames, 4096 positions in order, no slot dropped, latency 128 cycles min and max | `make test` (t_target) |
 | target run at the reset set              | W = 8, I = 2, P = 16, L = 64, M = 256 | 64 frames, 4096 positions in order, no slot dropped, latency 160 cycles min and max | `make test` (t_target) |
@@ -241,7 +241,7 @@ missed are listed in `doc/known_issues.rst` with their best figure.
 | routed netlist against RTL               | both tops, M = 32, R = 2, release 1.7 (commit 66684b0) | equivalent                               | `make eqcheck`  |
 | synthesized netlist from X               | both tops, M = 32, R = 2, release 1.7 (commit 66684b0), 11 runs, one at every Z, one at W = 16, two with early stopping and one with puncturing (variant B, the family at P = 12) | every run passes against the model, control outputs known from the first cycle after reset | `make gls` |
 | CI on two cores                          | release 1.7, fresh clone of commit 6981e54, empty HOME, `taskset -c 0,1`, nothing else running on the machine | 2,630 s (43.8 minutes), every check passed; job seconds: regression 263 jobs 2,461 s, proofs 36 jobs 1,198 s, coverage 27 jobs 969 s, lint 5 jobs 323 s, mutants 117 jobs 284 s, synthesis lint 4 jobs 7 s (the checks share the two jobs); the checks that were not cut also ran in about half their time of release 1.6, so the machine accounts for much of the fall (known issue K30) | `env -i PATH="$PATH" HOME="$(mktemp -d)" TERM=dumb CI=true taskset -c 0,1 ./.ci/run` |
-| CI on the eight-core machine             | release 1.6, fresh clone of commit a4f6f29, empty HOME, `taskset -c 0-7`, with the equivalence checks of the layouts running beside it for 18 minutes | 1,716 s (28.6 minutes); every check passed but the mutants, where six rows named register-file lines that had moved or gone (mended since, and the six rows run again alone and killed, known issue K30) | `env -i PATH="$PATH" HOME="$(mktemp -d)" TERM=dumb taskset -c 0-7 ./.ci/run` |
+| CI on the eight-core machine             | release 1.7, fresh clone of commit 8c2baaa, empty HOME, `env -i`, nothing else running on the machine | 784 s (13.1 minutes), every check passed; job seconds: regression 263 jobs 2,954 s, proofs 36 jobs 1,176 s, coverage 27 jobs 790 s, lint 5 jobs 319 s, mutants 117 jobs 372 s, synthesis lint 4 jobs 7 s | `env -i PATH="$PATH" HOME="$(mktemp -d)" TERM=dumb CI=true ./.ci/run` |
 
 Synthesis, layout, coverage and formal details are on their own pages:
 `doc/synthesis.rst`, `doc/layout.rst`, `doc/coverage.rst` and
