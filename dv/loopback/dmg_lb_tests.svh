@@ -42,13 +42,6 @@ virtual class dmg_lb_test;
     return set;
   endfunction
 
-  // With +ESRANDOM=1 one set of a run, picked at random, takes ES = 1 and
-  // the others draw it, so that every run holds a set that can skip. The
-  // index is -1 without the plusarg, and no draw is then made.
-  static function int es_carrier(int count);
-    return dmg_tb_test::plusarg("ESRANDOM", 0) != 0 ? pick(0, count - 1) : -1;
-  endfunction
-
   // J chosen by the test. A (3,6) set takes the recommended J = 3 table,
   // reduced modulo Z below Z = M, where no table is recommended.
   function void protograph(dmg_cfg set, int J);
@@ -184,7 +177,7 @@ class dmg_lb_pauses extends dmg_lb_test;
     dmg_cfg set    = env.line.noise == null ? draw() : noise_set();
     int     frames = dmg_tb_test::plusarg("FRAMES", 8);
 
-    if (es_carrier(1) == 0) set.ES = 1;
+    if (dmg_tb_test::es_carrier(1) == 0) set.ES = 1;
 
     env.budget += dmg_lb_env::cost(set, frames, env.delay);
     env.reset_both();
@@ -754,7 +747,7 @@ class dmg_lb_z_back_to_back extends dmg_lb_sequence_test;
     end
 
     // Every set is applied and decodes its frames, so any can carry ES = 1
-    carrier = es_carrier(sets.size());
+    carrier = dmg_tb_test::es_carrier(sets.size());
     if (carrier >= 0) sets[carrier].ES = 1;
     run_sets(sets, per_set);
     dmg_tb_log::check(joined == changes,

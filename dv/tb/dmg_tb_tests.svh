@@ -44,9 +44,10 @@ virtual class dmg_tb_test;
 
   // With +ESRANDOM=1 one set of a run, picked at random, takes ES = 1 and
   // the others draw it, so that every run holds a set that can skip. The
-  // index is -1 without the plusarg, and no draw is then made.
-  function int es_carrier(int count);
-    return dmg_tb_set::es_random ? pick(0, count - 1) : -1;
+  // index is -1 without the plusarg, and no draw is then made. The loopback
+  // tests call it too.
+  static function int es_carrier(int count);
+    return plusarg("ESRANDOM", 0) != 0 ? pick(0, count - 1) : -1;
   endfunction
 
   // A set with given W, I and P, the rest drawn
