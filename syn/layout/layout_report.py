@@ -110,7 +110,7 @@ def output_ports(path):
     text = read_text(path)
     for declaration in re.findall(r"\boutput\b([^;)]*)", text):
         declaration = re.sub(r"\[[^]]*\]|\b(wire|reg|logic|output)\b", "", declaration)
-        names = re.findall(r"[A-Za-z_][A-Za-z0-9_$]*", declaration.split("input")[0].split("inout")[0])
+        names = re.findall(r"[A-Za-z_][A-Za-z0-9_$]*", re.split(r"\b(?:input|inout)\b", declaration)[0])
         ports.update(names)
     if not ports:
         raise ReportError(f"{path} declares no output")
@@ -203,11 +203,7 @@ def figures(top, work):
 def verdict(row):
     failures = []
     for corner in CORNERS:
-        for side in SIDES:
-            slack, start, end = row[f"{corner} {side}"]
-            if slack < 0:
-                failures.append(f"{side} at {corner} {slack:+.3f} ns from {start} to {end}")
-        for side in RESET_SIDES:
+        for side in SIDES + RESET_SIDES:
             slack, start, end = row[f"{corner} {side}"]
             if slack < 0:
                 failures.append(f"{side} at {corner} {slack:+.3f} ns from {start} to {end}")
