@@ -96,8 +96,9 @@ both must be zero.
 =========
 
 The figures below were measured by ``make pnr`` on the sources of release
-1.7 at commit ``66684b0``. Later commits change no file of ``rtl/``,
-``syn/`` or ``tools/``. Slacks are those of the routed and extracted
+1.7 at commit ``66684b0``. Later commits change no file of ``rtl/`` or
+``tools/``, and in ``syn/`` only the report script, which prints the same
+figures from these layouts. Slacks are those of the routed and extracted
 layout, at 96 MHz, with the port delays of the constraint file and every
 path from ``rst_n`` timed. The two tops were laid out at once, on three
 threads each, beside the gate-level runs and other simulations.

@@ -340,8 +340,9 @@ The figures below were measured on the sources of this release, in the
 shipped build with two row processors unless the setting names R = 1, up
 to the gate-level runs. The synthesis at M = 32, the layout, the
 equivalence of the routed netlists and the gate-level runs were made at
-commit ``66684b0``, and later commits change no file of ``rtl/``, ``syn/``
-or ``tools/``. The rows after them were measured on release 1.3 and were
+commit ``66684b0``. Later commits change no file of ``rtl/`` or
+``tools/``, and in ``syn/`` only the layout's report script, which prints
+the same figures from those layouts. The rows after them were measured on release 1.3 and were
 not rerun, except where the README's measured results say otherwise. Each
 names the make target that measured it.
 
